@@ -1,0 +1,831 @@
+.. ===========================================================================
+.. interface.rst : Henley-LLC interface specification
+.. ===========================================================================
+
+=====================================
+Henley-LLC interface specification
+=====================================
+
+1 Design
+========
+
+Henley-LLC is a last-level cache of 4 MiB built from eight 512 KiB slices of
+512 sets by 16 ways with 64-byte lines. Four AXI4 host ports and one
+AXI4-Stream stash port send line requests through a crossbar to the slice
+that owns each line. Four slices share each of the two AXI4 memory ports.
+Registers, the window table, rings, maintenance and events are reached over
+APB4. The whole block runs on one clock with one synchronous active-low
+reset.
+
+.. code-block:: text
+
+   host 0..3 AXI4 256b --> hly_host_port x4 --+---------------+----> hly_slice x8 --> hly_mem_port x2 --> AXI4 512b x2
+                           uncached pieces ---|---------------|---------------------------^
+   stash AXIS 512b ---> hly_stash_ingress ----+-- hly_xbar ---+
+                        hly_ring_mgr
+   APB4 --> hly_regs (windows, partitions, rings, channels, error log) --> o_irq
+
+The size of the block is set by two parameters of the top, hly_llc. The
+following table gives the configurations that are built and tested.
+
+=============  ======  ====  ==========================================
+configuration  SLICES  SETS  use
+=============  ======  ====  ==========================================
+full           8       512   product, synthesis at full size, targets 1 and 4
+test           8       64    most simulation tests
+layout         2       64    place and route
+=============  ======  ====  ==========================================
+
+Line addresses are LA = PA[39:6] of the translated address. With
+SB = log2(SLICES) and XB = log2(SETS), a line maps to slice
+LA[SB-1:0] XOR F, where F is the SB-bit XOR fold of the tag LA[33:SB+XB]
+(tag bit i goes to fold bit i mod SB). The set is LA[SB+XB-1:SB]. Consecutive
+lines rotate through all slices.
+
+2 Ports
+=======
+
+2.1 Clock and reset
+-------------------
+
+The following table lists the global signals.
+
+==========  =====  =========================================================
+signal      dir    description
+==========  =====  =========================================================
+i_clk       in     the one clock, 450 MHz
+i_rst_n     in     synchronous active-low reset of the whole block
+o_irq       out    interrupt, registered, active high (section 12)
+==========  =====  =========================================================
+
+2.2 Host ports
+--------------
+
+Each of the four host ports is an AXI4 subordinate with 256-bit data. Every
+signal is a packed array indexed by host, for example
+``i_host_araddr[h]``. The following table lists the signals of one port.
+
+================  ===  =====  ===============================================
+signal            dir  width  note
+================  ===  =====  ===============================================
+i_host_awvalid    in   1
+o_host_awready    out  1
+i_host_awid       in   6
+i_host_awaddr     in   40
+i_host_awlen      in   8
+i_host_awsize     in   3      at most 5 (32 bytes)
+i_host_awburst    in   2      FIXED, INCR and WRAP
+i_host_awlock     in   1      exclusive is answered OKAY
+i_host_awcache    in   4      ignored
+i_host_awprot     in   3      ignored
+i_host_awqos      in   4      ignored
+i_host_awuser     in   2      non-temporal hint (table below)
+i_host_wvalid     in   1
+o_host_wready     out  1
+i_host_wdata      in   256
+i_host_wstrb      in   32
+i_host_wlast      in   1
+o_host_bvalid     out  1
+i_host_bready     in   1
+o_host_bid        out  6
+o_host_bresp      out  2
+i_host_ar*        in          as AW, with i_host_aruser
+o_host_arready    out  1
+o_host_rvalid     out  1
+i_host_rready     in   1
+o_host_rid        out  6
+o_host_rdata      out  256
+o_host_rresp      out  2
+o_host_rlast      out  1
+================  ===  =====  ===============================================
+
+The host ports are the application cluster (0), the DSP array (1), the
+PCIe endpoint's DMA (2) and the trigger processor (3). The following table
+gives the AxUSER encoding.
+
+=======  ==============================================
+AxUSER   meaning
+=======  ==============================================
+0        use the window's non-temporal default
+1        temporal
+2        non-temporal
+3        treated as 0
+=======  ==============================================
+
+2.3 Stash port
+--------------
+
+The stash port is an AXI4-Stream subordinate with 512-bit data. The header
+is sampled from TUSER on the first beat of each burst. The following table
+lists the signals.
+
+================  ===  =====  ===============================================
+signal            dir  width  note
+================  ===  =====  ===============================================
+i_stash_tvalid    in   1
+o_stash_tready    out  1
+i_stash_tdata     in   512    byte 0 in bits 7:0
+i_stash_tkeep     in   64     every beat must carry 64 bytes
+i_stash_tlast     in   1
+i_stash_tuser     in   160    burst header, first beat only
+================  ===  =====  ===============================================
+
+The following table gives the header layout.
+
+=========  =========  ========================================================
+bits       field      description
+=========  =========  ========================================================
+31:0       seq        sequence tag of the burst on its channel
+95:32      timestamp  passed to the record
+127:96     crc        CRC-32 of the payload
+140:128    length     payload bytes, a multiple of 64 from 64 to 4096
+143:141    channel    channel number
+159:144    reserved   must be zero
+=========  =========  ========================================================
+
+2.4 Memory ports
+----------------
+
+Each of the two memory ports is an AXI4 manager with 512-bit data and 7-bit
+IDs. The signals are packed arrays indexed by port, named ``o_mem_awvalid``,
+``i_mem_awready``, ``o_mem_awid``, ``o_mem_awaddr`` (40), ``o_mem_awlen``,
+``o_mem_awsize``, ``o_mem_awburst``, ``o_mem_wvalid``, ``i_mem_wready``,
+``o_mem_wdata``, ``o_mem_wstrb``, ``o_mem_wlast``, ``i_mem_bvalid``,
+``o_mem_bready``, ``i_mem_bid``, ``i_mem_bresp``, and likewise for AR and R.
+AxLOCK, AxCACHE, AxPROT, AxQOS and AxUSER are not driven by the memory
+ports. Memory port 0 serves slices 0 to SLICES/2-1 and the uncached pieces of
+hosts 0 and 1. Memory port 1 serves the other slices and hosts 2 and 3.
+
+2.5 APB
+-------
+
+The register port is an APB4 completer with a 16-bit byte address and 32-bit
+data. The following table lists the signals.
+
+===============  ===  =====  ================================================
+signal           dir  width  note
+===============  ===  =====  ================================================
+i_apb_psel       in   1
+i_apb_penable    in   1
+i_apb_pwrite     in   1
+i_apb_paddr      in   16     bits 1:0 ignored
+i_apb_pwdata     in   32
+i_apb_pstrb      in   4      a write with a strobe low keeps those bytes
+i_apb_pprot      in   3      ignored
+o_apb_pready     out  1      high in every access phase
+o_apb_prdata     out  32
+o_apb_pslverr    out  1      section 13
+===============  ===  =====  ================================================
+
+3 Windows and address decode
+============================
+
+Every host transaction and every ring address is decoded through a table of
+sixteen windows, following the downstream memory windows of a HyperTransport
+bridge (HyperTransport System Architecture, chapter 21, "DownStream HT to
+Expansion Bus Memory Mapping"). Each window has the following fields.
+
+=========  =====  ===========================================================
+field      bits   meaning
+=========  =====  ===========================================================
+EN         1      window enabled
+CACHEABLE  1      0 makes the window an uncached, strictly ordered pass-through
+MODE       2      0 normal, 1 ring, 2 bypass (3 is refused)
+ISO        1      requests through the window are isochronous
+PART       3      partition of the lines allocated through the window
+RING       3      ring that may stash into the window (ring mode)
+NT         1      default non-temporal hint
+DISCARD    1      whole-line reads consume the line
+BASE       20     PA[39:20] of the first MiB
+LIMIT      20     PA[39:20] of the last MiB, inclusive
+REMAP      20     PA[39:20] that BASE translates to
+=========  =====  ===========================================================
+
+An address PA hits window w when EN is set and BASE <= PA[39:20] <= LIMIT.
+The lowest-numbered window that hits wins. The translated address is
+PA[39:20] - BASE + REMAP (modulo 2^20) with PA[19:0] unchanged. Every later
+step (slice hash, tags, memory ports, maintenance ranges) uses the
+translated address, so two windows with the same REMAP alias the same memory.
+An address that hits no window is answered DECERR. A host transaction is
+decoded once, at its first address, because a legal burst stays within one
+4 KiB page and so within one window.
+
+The following table gives the behaviour of each window kind.
+
+=========  ======  ==========================================================
+CACHEABLE  MODE    behaviour
+=========  ======  ==========================================================
+1          normal  read- and write-allocate in the window's partition
+1          ring    as normal, and the window is a stash target for its RING
+1          bypass  looked up in the owning slice, hits are served and updated
+                   in place, misses are served from memory without allocation
+0          any     uncached pass-through to the memory port, never looked up
+=========  ======  ==========================================================
+
+The non-temporal hint of a request is the window's NT bit unless AxUSER
+overrides it. A non-temporal line is inserted at distant re-reference and a
+non-temporal hit does not promote the line.
+
+In a window with DISCARD set and MODE normal or ring, a read that covers all
+64 bytes of a line consumes that line. The line is returned and then dropped
+from the cache without write-back, and its value is undefined until it is
+written again. A read of part of a line never consumes. In a window whose
+RING uses the overwrite-oldest policy, a whole-line read is a plain read.
+
+Uncached accesses do not see cached copies. Software must clean and
+invalidate a range before its window is made non-cacheable. The result of an
+uncached access to a line that the cache holds is undefined.
+
+4 Window commit
+===============
+
+The window registers at offset 0x100 are a shadow copy. The decode uses the
+active copy at offset 0x200. Software writes the shadow windows and then
+writes 1 to COMMIT. The changed-window mask is the set of windows whose
+shadow and active entries differ. From the COMMIT write until the swap, the
+commit is pending (STATUS.COMMIT_PENDING).
+
+While the commit is pending, each source accepts no new transaction that
+hits a changed window under the active or the shadow table, and such a
+transaction waits at its port. Transactions already accepted complete with
+the attributes they decoded with. Each source counts its transactions in
+flight per window, from acceptance to the last R beat or the B response (for
+the stash, from the ring decision to the burst record). When the counts of
+every changed window are zero in every source, the active table takes the
+shadow in one cycle, the pending bit clears and the COMMIT_DONE interrupt
+cause is set. A commit with no changed window completes in a few cycles.
+
+A write to a shadow window register or to COMMIT while a commit is pending
+is refused with PSLVERR. A commit that makes a window non-cacheable does not
+yet clean the window's lines (section 15).
+
+5 Host port transactions
+========================
+
+5.1 Reads and writes
+--------------------
+
+A host port accepts up to 64 read and 64 write transactions. It supports
+FIXED, INCR and WRAP bursts of every size up to 32 bytes, with narrow
+transfers placed on their byte lanes. Exclusive accesses are performed as
+normal accesses and answered OKAY. QoS, cache and protection attributes are
+ignored.
+
+A read is split into the lines it touches, and every line is read in full
+from the owning slice. Each beat returns the bytes of its address from its
+line. A write gathers its beats into line writes with byte masks, and bytes
+whose strobes are low are not written. A line write with every byte enabled
+is a full-line write, which installs the line without reading memory. A
+FIXED burst touches one address in every beat, so each beat is its own line
+access.
+
+A read completes when its last beat has been sent. A write is complete when
+every line of it has been performed by its slice (cacheable windows) or
+acknowledged by memory (uncached windows), and only then is B returned.
+
+5.2 Response order
+------------------
+
+The following rules hold at each host port.
+
+* Beats of a transaction are returned in order.
+* Read transactions of one ID return in AR order, and B responses of one ID
+  in AW order.
+* Read data of different IDs may interleave at line boundaries.
+* Reads and writes are not ordered against each other, as AXI allows.
+* Transactions answered DECERR or SLVERR without touching a slice take the
+  same ordering path as the others.
+
+5.3 Write data rules
+--------------------
+
+A write ends at its AWLEN or at an early WLAST, whichever comes first. When
+WLAST comes early, the missing beats write nothing. When WLAST is late, the
+beats after AWLEN are taken and discarded up to WLAST. Either case answers
+SLVERR and logs ERR_WLAST. A W beat is never taken before its AW has been
+accepted. W data may arrive in any relation to other transactions, and a host
+may wait for read data before it sends W data of an earlier AW.
+
+5.4 Uncached transactions
+-------------------------
+
+A transaction in a non-cacheable window is cut at 64-byte boundaries into
+pieces. Each piece keeps the transaction's size and strobes, and is issued on
+the host's memory port as one INCR burst (one beat for each beat of a FIXED
+burst) with a fixed ID for that host. Pieces of one host are placed in a
+single ordered stream. A read piece takes its place when its AR is accepted.
+A write piece takes its place when all of its W data has arrived, so a write
+whose data waits on a read never blocks that read. The memory port issues no
+read of a stream while an earlier write of that stream waits for its B, and
+no write while an earlier read waits for its data. Uncached accesses of one
+host are therefore performed in stream order.
+
+Each read beat carries the RRESP of its piece. BRESP is the worst response of
+the write's pieces, DECERR above SLVERR above OKAY.
+
+6 Data and ordering
+===================
+
+6.1 What a read returns
+-----------------------
+
+Memory is the image of translated byte addresses. A cacheable read returns,
+for each byte, the value of the latest write to that byte in the order in
+which the owning slice performed them. For verification the following rules
+follow from it.
+
+* A write whose B response was received before a read's AR handshake is
+  visible to that read, whatever the ports, windows and modes (cacheable
+  windows).
+* For bytes written by transactions that overlap the read in time, the read
+  returns the value of one of those writes or the value before them, and
+  which one is free.
+* Two windows that alias one memory address are one line in the cache. When
+  their ISO bits differ, requests of one source through the two windows may
+  reach the slice in either order, so that order is free.
+* Uncached reads see memory. A line that has been written back is seen by
+  uncached reads only after the write-back, whose time is not visible at the
+  ports, so tests keep uncached windows apart from cached data.
+
+6.2 Requests that meet
+----------------------
+
+The following table gives the outcome wherever requests can meet on one
+address or one resource.
+
+=============================================  ===============================================
+requests                                       outcome
+=============================================  ===============================================
+two lines of one source, same slice            performed in issue order
+same line, different sources                   performed in slice issue order, which is free
+read and write of one host, same line          order free, as AXI allows
+read during a fill of the same line            served from the fill, after the primary request
+write during a fill of the same line           performed after the fill, so its bytes stand
+write while the line's write-back is in flight  performed in the cache, later write-back follows
+read of a line waiting in the write-back buffer  returns the buffer's bytes over memory
+two write-backs of one line                    at most one in flight, the later one waits
+uncached read and write of one host            stream order (section 5.4)
+uncached requests of two hosts, same address   order free
+commit and a transaction to a changed window   the transaction waits for the swap
+commit and a transaction in flight             the swap waits for the transaction
+stash burst and a consumer read, same line     section 10.5
+=============================================  ===============================================
+
+6.3 Poison and memory errors
+----------------------------
+
+A line fill answered SLVERR or DECERR by memory installs the line poisoned.
+A read of a poisoned line, and every read served from such a fill, answers
+SLVERR. A full-line write clears the poison. A partial write that meets a
+poisoned line drops the line and sends only its written bytes to memory as a
+masked write, so memory keeps its own data in the other bytes. A poisoned
+line is never written back. A bypass read that misses and is answered with an
+error answers SLVERR without installing.
+
+A write-back answered SLVERR or DECERR loses its bytes, and the error is
+logged with the line's address. Reads of those bytes afterwards return
+undefined values.
+
+6.4 ECC
+-------
+
+Data lines carry SECDED per 64 bits, and tag and state entries carry SECDED
+of their own. A single-bit error is corrected, the corrected entry is
+written back in place, and the response is unchanged. An uncorrectable error
+in a data word answers SLVERR, poisons the line and logs ERR_ECC_UNCORR. A
+poisoned line is never written back, so a line that was dirty when its data
+became uncorrectable loses its dirty bytes. An uncorrectable tag or state
+entry invalidates the affected ways, and a dirty line lost that way is logged
+as ERR_TAG_UNCORR. Scrub visits every valid line at SCRUB_INTERVAL and
+corrects single-bit errors in place.
+
+7 Partitions and replacement
+============================
+
+Each line is allocated in the partition of its window, and only in the ways
+of that partition's mask (PART_MASK). A partition whose mask is empty
+allocates nothing, and its misses are served from memory without allocation.
+Replacement is 2-bit RRIP over the masked ways. Hits and misses are not
+visible at the ports and are compared only through counters (section 12).
+
+8 Classes and arbitration
+=========================
+
+Requests belong to the host class (host ports) or the stash class (stash
+port). Each slice has an input queue and credits per class, so a full stash
+queue never blocks host requests. A request is isochronous when its window's
+ISO bit is set. Every arbiter of the block uses one rule. Isochronous
+requests, and requests that have waited AGE_LIMIT cycles or more, form the
+upper group, and the rest form the lower group. The upper group is served
+round robin ahead of the lower, which is served round robin. A request
+therefore waits at most a bounded time in every arbiter.
+
+9 Errors
+========
+
+9.1 Responses
+-------------
+
+The following table lists every error response.
+
+========================================================  ========  ==================
+cause                                                     response  log cause
+========================================================  ========  ==================
+address in no enabled window                              DECERR    ERR_DECERR
+burst crosses 4 KiB, WRAP length not 2, 4, 8 or 16,       SLVERR    ERR_BURST
+WRAP address unaligned, or size above 32 bytes
+write with early or late WLAST                            SLVERR    ERR_WLAST
+read of a poisoned line or served by a failed fill        SLVERR    ERR_POISON_READ
+fill answered SLVERR or DECERR by memory                  SLVERR    ERR_MEM_RD
+uncorrectable data word                                   SLVERR    ERR_ECC_UNCORR
+uncached piece answered with an error                     as memory ERR_MEM_RD or ERR_MEM_WR
+write-back answered with an error                         none      ERR_MEM_WR
+uncorrectable tag or state entry losing a dirty line      none      ERR_TAG_UNCORR
+single-bit error corrected                                none      ERR_ECC_CORR (cause only)
+ring address in no ring window of its ring                record    ERR_STASH_NOWIN
+consumer pointer write out of range                       PSLVERR   ERR_CONS_REFUSED
+stash protocol fault (partial beat, early or late TLAST)  record    ERR_STASH_PROTO
+unmapped register, write to a read-only register          PSLVERR   none
+refused register write (section 13)                       PSLVERR   none
+========================================================  ========  ==================
+
+A transaction answered with an error for its burst or decode is not
+performed. Its W beats are taken and discarded up to WLAST, and a read
+returns the error on every beat. RDATA of a beat answered with an error is
+undefined.
+
+9.2 Error log
+-------------
+
+The error log keeps the first error after it was cleared (cause, source and
+address), a count of errors and an overflow bit that is set by any error
+after the first. Corrected ECC errors set their cause bit and are not
+logged. The source field is 0 to 3 for the host ports, 4 for the stash port
+and 8 plus the slice number for the slices. Writing ERRLOG_COUNT clears the
+log.
+
+10 Stash, tracker, rings and records
+====================================
+
+10.1 Bursts
+-----------
+
+A burst is a run of beats ending in TLAST, with its header on the first beat.
+Its payload is length/64 beats. A burst is corrupt when:
+
+* its header is invalid (reserved bits set, length not a multiple of 64 or
+  outside 64 to 4096, or channel disabled);
+* a beat has a TKEEP bit low;
+* TLAST comes before the last payload beat (truncated) or after it
+  (overlong, the beats after the length are discarded up to TLAST);
+* the CRC-32 of the payload (IEEE 802.3, reflected, initial value all ones,
+  final complement, bytes in address order) differs from the header.
+
+10.2 Sequence tracker
+---------------------
+
+Each channel keeps the lowest unresolved sequence E, a 64-bit map of the
+bursts received in [E, E+63] and a 64-bit history of [E-64, E-1]. E is loaded
+from CH_START_SEQ when the channel is enabled or resynchronized, with the map
+and history cleared. Differences are taken modulo 2^32 with d = S - E. A
+valid burst with sequence S is classified as follows.
+
+=================================  ================================================
+condition                          class and effect
+=================================  ================================================
+d < 64, not received               good; mark it, then advance E over received bursts
+d < 64, received                   duplicate
+-64 <= d < 0, received in history  duplicate
+-64 <= d < 0, not received         late
+64 <= d < 2^31                     gap; E moves to S-63, unreceived sequences passed
+                                   over are lost and counted, S is marked; good when
+                                   none were lost
+otherwise (older)                  late
+=================================  ================================================
+
+Good and gap bursts are stored. Late, duplicate and corrupt bursts are
+dropped and counted. Corrupt bursts do not change the tracker.
+
+10.3 Rings
+----------
+
+Each of the eight rings is a whole number of MiB at RING_BASE with producer
+and consumer pointers in lines, each with a wrap bit. A burst of channel c is
+stored in the lowest-numbered enabled ring whose CHANNEL_MAP has bit c. Data
+lands at the producer pointer in arrival order and wraps at the ring end. The
+ring address is decoded through the window table and must hit an enabled
+cacheable window in ring mode with that RING, or the burst is dropped with
+reason no-window. When a burst does not fit the free space, the ring's policy
+applies.
+
+==========  ===================================================================
+policy      action when the burst does not fit
+==========  ===================================================================
+0 backpressure   the burst waits in staging, and the port stalls when staging is full
+1 overwrite      the consumer pointer advances by the shortfall, added to RING_LOSS
+2 drop-newest    the burst is dropped and its lines are added to RING_LOSS
+==========  ===================================================================
+
+A consumer-pointer write is accepted only when the new value lies between the
+consumer and producer pointers in ring order. The producer pointer advances
+over a stored burst only after all of its lines are acknowledged.
+
+10.4 Records
+------------
+
+Every accepted burst yields exactly one 64-byte record, written in burst
+order to the record ring at REC_BASE (a translated address, in partition
+REC_PART). A record-ring slot is reserved before a burst is granted ring
+space, so a full record ring stops the stash at its ring decision and never
+holds a burst that is counted against a window. A stored burst's record is
+written, and the producer pointers advanced, only after every data line is
+acknowledged. The following table gives the record layout in 32-bit words.
+
+=====  ======================================================================
+word   content
+=====  ======================================================================
+0      sequence
+1      channel in bits 2:0, class in bits 6:4, drop reason in bits 15:8,
+       ring in bits 18:16
+2, 3   timestamp
+4      declared length in bytes
+5      received length in bytes
+6      lost count
+7      ring offset of the first line, in lines
+8      received CRC
+9      computed CRC
+10-15  zero
+=====  ======================================================================
+
+Classes are 0 good, 1 gap, 2 late, 3 duplicate and 4 corrupt. Drop reasons
+are 0 none, 1 header, 2 partial beat, 3 truncated, 4 overlong, 5 CRC,
+6 late, 7 duplicate, 8 no ring, 9 no window and 10 ring full.
+
+10.5 Stash and consumer on one line
+-----------------------------------
+
+The consumer reads only lines between its pointer and the producer pointer,
+whose bursts are complete. A stash write to a line and a consumer read of it
+therefore meet only when the producer has passed the consumer, in the
+overwrite policy, where the read returns either burst's data. A range clean
+that meets a stash into the same ring writes back the lines that are dirty
+when its walker visits their set.
+
+11 Maintenance
+==============
+
+The maintenance engine runs clean, invalidate or clean-invalidate over a
+range of translated line addresses, a partition or the whole cache, beside
+traffic. Clean writes back dirty lines and keeps them. Invalidate drops clean
+lines and keeps dirty ones, which it counts. Clean-invalidate writes back
+dirty lines and drops every matching line. Lines that are dirty when the
+walker visits their set are written back before the operation completes, and
+lines written after that visit may stay dirty. Completion sets MAINT_DONE.
+
+12 Events and interrupts
+========================
+
+Per-partition occupancy, hit and miss counters, per-channel class counters
+and per-ring loss counters are 64 bits wide and are read through a snapshot
+taken by writing EVT_SNAPSHOT. INT_CAUSE bits are set by events and cleared
+by writing 1. o_irq is the registered OR of INT_CAUSE and INT_ENABLE. The
+following table lists the cause bits.
+
+=====  ================  ==================================================
+bit    name              set by
+=====  ================  ==================================================
+0-11   error causes      the causes of section 9, by their number
+16     COMMIT_DONE       window commit swap
+17     MAINT_DONE        maintenance completion
+18     RING_WMARK        a ring's fill level at or above its watermark
+19     REC_WMARK         the record ring's fill level at or above its watermark
+=====  ================  ==================================================
+
+13 Registers
+============
+
+All registers are 32 bits. Unmapped addresses, writes to read-only registers
+and refused writes answer PSLVERR and change nothing. Reads of write-only
+bits return 0. The following table gives the global registers.
+
+=======  ================  ====  ==========  ===========================================
+offset   name              type  reset       fields
+=======  ================  ====  ==========  ===========================================
+0x000    ID                RO    0x484C5901  block identifier
+0x004    CONFIG            RO    by build    3:0 log2 SLICES, 7:4 log2 SETS, 15:8 ways
+0x008    STATUS            RO    0           0 INIT_DONE, 1 COMMIT_PENDING, 2 MAINT_BUSY
+0x00C    COMMIT            WO    -           0 write 1 to commit; refused while pending
+0x010    AGE_LIMIT         RW    64          7:0 arbiter age limit in cycles
+0x014    COALESCE_WAIT     RW    8           7:0 write-back coalescing wait in cycles
+0x018    SCRUB_INTERVAL    RW    0           23:0 cycles between scrub visits, 0 off
+0x020    INT_CAUSE         W1C   0           causes of section 12
+0x024    INT_ENABLE        RW    0           enables of the same bits
+0x030    ERRLOG_INFO       RO    0           4:0 cause, 11:8 source, 31 valid
+0x034    ERRLOG_ADDR_LO    RO    0           address 31:0
+0x038    ERRLOG_ADDR_HI    RO    0           7:0 address 39:32
+0x03C    ERRLOG_COUNT      RW    0           30:0 count (saturating), 31 overflow; any write clears the log
+0x040    PART_MASK[p]      RW    0xFFFF      15:0 way mask of partition p, at 0x040 + 4p
+=======  ================  ====  ==========  ===========================================
+
+The window registers repeat every 16 bytes, shadow copies at 0x100 + 16w
+(RW) and active copies at 0x200 + 16w (RO). The following table gives one
+window.
+
+=======  ==========  ======  ===================================================================
+offset   name        reset   fields
+=======  ==========  ======  ===================================================================
++0x0     WIN_CTRL    0       0 EN, 1 CACHEABLE, 3:2 MODE, 4 ISO, 7:5 PART, 10:8 RING, 11 NT, 12 DISCARD
++0x4     WIN_BASE    0       19:0 PA[39:20]
++0x8     WIN_LIMIT   0       19:0 PA[39:20], inclusive
++0xC     WIN_REMAP   0       19:0 PA[39:20]
+=======  ==========  ======  ===================================================================
+
+A WIN_CTRL write with MODE 3 is refused. The ring registers repeat every 32
+bytes at 0x400 + 32r. Registers other than RING_CONS and RING_WMARK are
+writable only while the ring is disabled, except that a write that only
+clears EN is accepted. Enabling a ring sets both pointers to 0.
+
+=======  ============  ======  ====  =======================================================
+offset   name          reset   type  fields
+=======  ============  ======  ====  =======================================================
++0x00    RING_CTRL     0       RW    0 EN, 2:1 POLICY, 15:8 CHANNEL_MAP
++0x04    RING_BASE     0       RW    19:0 PA[39:20]
++0x08    RING_SIZE     1       RW    7:0 size in MiB, 1 to 255
++0x0C    RING_PROD     0       RO    23:0 line offset, 31 wrap
++0x10    RING_CONS     0       RW    23:0 line offset, 31 wrap; refused outside the ring order
++0x14    RING_WMARK    0       RW    23:0 fill level in lines
++0x18    RING_LOSS_LO  0       RO    lines lost, bits 31:0
++0x1C    RING_LOSS_HI  0       RO    lines lost, bits 63:32
+=======  ============  ======  ====  =======================================================
+
+The record ring registers are at 0x500. REC_CTRL and REC_BASE and REC_SIZE
+are writable only while REC_CTRL.EN is 0. While it is 0, the stash port
+holds TREADY low.
+
+=======  ============  ======  ====  =======================================================
+offset   name          reset   type  fields
+=======  ============  ======  ====  =======================================================
+0x500    REC_CTRL      0       RW    0 EN, 7:5 PART
+0x504    REC_BASE      0       RW    19:0 translated PA[39:20]
+0x508    REC_SIZE      1       RW    7:0 size in MiB
+0x50C    REC_PROD      0       RO    23:0 record offset, 31 wrap
+0x510    REC_CONS      0       RW    23:0 record offset, 31 wrap; refused outside the ring order
+0x514    REC_WMARK     0       RW    23:0 fill level in records
+=======  ============  ======  ====  =======================================================
+
+The channel registers repeat every 16 bytes at 0x600 + 16c.
+
+=======  =============  ======  ====  ===============================================
+offset   name           reset   type  fields
+=======  =============  ======  ====  ===============================================
++0x0     CH_CTRL        0       RW    0 EN, 1 RESYNC (write 1, reads 0)
++0x4     CH_START_SEQ   0       RW    31:0 sequence loaded into E on enable or resync
++0x8     CH_EXPECT      0       RO    31:0 current E
+=======  =============  ======  ====  ===============================================
+
+The maintenance registers are at 0x700. A MAINT_CMD write with START set
+while the engine is busy is refused.
+
+=======  ===============  ======  ====  ===============================================
+offset   name             reset   type  fields
+=======  ===============  ======  ====  ===============================================
+0x700    MAINT_CMD        0       RW    1:0 OP (1 clean, 2 invalidate, 3 clean-invalidate),
+                                        3:2 SCOPE (0 range, 1 partition, 2 all), 6:4 PART,
+                                        31 START (write 1, reads 0)
+0x704    MAINT_START_LO   0       RW    translated address 31:6 of the first line
+0x708    MAINT_START_HI   0       RW    7:0 address 39:32
+0x70C    MAINT_END_LO     0       RW    translated address 31:6 of the last line
+0x710    MAINT_END_HI     0       RW    7:0 address 39:32
+0x714    MAINT_STATUS     0       RO    0 BUSY
+0x718    MAINT_KEPT       0       RO    dirty lines kept by the last invalidate
+=======  ===============  ======  ====  ===============================================
+
+The event registers are at 0x800. Counter registers read the snapshot.
+
+==================  ==================  ====  ==========================================
+offset              name                type  fields
+==================  ==================  ====  ==========================================
+0x800               EVT_SNAPSHOT        WO    0 write 1 to copy every counter
+0x900 + 32p + 0x0   PART_OCC_LO/HI      RO    lines held by partition p (+0x4 high word)
+0x900 + 32p + 0x8   PART_HIT_LO/HI      RO    lookups that hit (+0xC high word)
+0x900 + 32p + 0x10  PART_MISS_LO/HI     RO    lookups that missed (+0x14 high word)
+0xA00 + 64c + 8k    CH_CLASS_LO/HI      RO    bursts of class k (0 to 4) on channel c
+==================  ==================  ====  ==========================================
+
+14 Reset and initialization
+===========================
+
+The block has one clock domain, so a reset resets the whole block. While
+i_rst_n is low, and until every slice has finished its initialization walk
+of SETS cycles after reset, no AXI or AXI-Stream port asserts a ready and no
+memory port asserts a valid. STATUS.INIT_DONE is set when the walks finish.
+APB completes transfers from the first cycle after reset. A reset in the
+middle of traffic discards every transaction in flight, and the cache comes
+out of it empty. The memory controller must be reset with the block, because
+responses to transactions issued before the reset are not expected.
+
+15 Performance and limits
+=========================
+
+The following table gives the figures that the block must meet.
+
+=====================================================  ==========================
+figure                                                 value
+=====================================================  ==========================
+first R beat of an idle read hit after the AR handshake  16 cycles or fewer
+read data per host port                                one beat per cycle
+stash input                                            4 KiB bursts at 25.6 GB/s
+                                                       without backpressure
+memory transactions in flight per port                 64 reads and 64 writes
+host completion under the target-3 fault mix           within 4,000 cycles
+=====================================================  ==========================
+
+The following features are specified above and not yet built: the stash
+port, rings and records (TREADY stays low), the maintenance engine, the
+clean of a window made non-cacheable by a commit, and the event counters.
+The README lists them as known issues.
+
+16 Unit interfaces
+==================
+
+16.1 Units
+----------
+
+The units and the types they exchange are defined in hly_pkg. Every
+valid/ready pair follows the AXI rule: a valid, once asserted, stays with its
+payload until taken. A response path marked "no ready" is never
+backpressured, because its sink reserved room before the request left.
+
+=====================  ==========================================================================
+unit                   ports (besides i_clk and i_rst_n)
+=====================  ==========================================================================
+hly_regs               APB4; o_win_active, o_win_shadow (hly_win_table_t), o_win_changed,
+                       o_commit_pending; i_win_busy (OR of the sources' busy masks);
+                       o_cfg (hly_cfg_t); i_err_valid[N], i_err[N] (hly_err_t);
+                       i_init_done; o_irq
+hly_host_port          AXI4 subordinate s_*; i_win_active, i_win_shadow, i_win_changed,
+                       i_commit_pending, o_win_busy; i_enable (INIT_DONE);
+                       o_req_valid, o_req (hly_req_t), i_req_ready; i_rsp_valid, i_rsp
+                       (no ready); o_unc_valid, o_unc (hly_unc_req_t), i_unc_ready;
+                       i_unc_rsp_valid, i_unc_rsp (no ready); o_err_valid, o_err
+hly_xbar               i_req_valid[SOURCES], i_req, o_req_ready; o_host_valid[SLICES],
+                       o_host_req, i_host_ready; o_stash_valid[SLICES], o_stash_req,
+                       i_stash_ready; i_slc_rsp_valid[SLICES], i_slc_rsp, o_slc_rsp_ready;
+                       o_rsp_valid[SOURCES], o_rsp (no ready); i_cfg
+hly_slice              i_host_valid, i_host_req, o_host_ready; i_stash_valid, i_stash_req,
+                       o_stash_ready; o_rsp_valid, o_rsp, i_rsp_ready; o_mem_rd_valid,
+                       o_mem_rd (hly_mem_rd_t), i_mem_rd_ready; i_fill_valid, i_fill (no ready);
+                       o_mem_wr_valid, o_mem_wr (hly_mem_wr_t), i_mem_wr_ready;
+                       i_wr_ack_valid, i_wr_ack (no ready); i_cfg; o_init_done;
+                       o_err_valid, o_err; o_evt (hly_slice_evt_t)
+hly_mem_port           per served slice the slice's memory ports, mirrored; per uncached
+                       stream i_unc_valid, i_unc, o_unc_ready, o_unc_rsp_valid, o_unc_rsp;
+                       AXI4 manager m_*; i_cfg; o_err_valid, o_err
+=====================  ==========================================================================
+
+16.2 Latency budget
+-------------------
+
+The idle read-hit budget of 16 cycles is divided among the units as follows.
+Each figure is from a handshake at the unit's input to valid at its output,
+with empty queues.
+
+================================================  ======
+step                                              cycles
+================================================  ======
+host port, AR handshake to o_req_valid            2
+crossbar, i_req_valid to slice input valid        2
+slice, request taken to o_rsp_valid (read hit)    7
+crossbar, slice o_rsp_valid to o_rsp_valid        2
+host port, i_rsp_valid to RVALID                  1
+total                                             14
+================================================  ======
+
+16.3 Slice rules
+----------------
+
+The slice answers every request once, in any order across lines. A write is
+answered when its data is in the cache or in the write-back buffer, where
+every later lookup sees it. The following rules settle cases inside the
+slice that reach the ports.
+
+* A superseded write-back entry stays visible to lookups until its B
+  response, unless the newer entry covers the whole line. A read that hits
+  several entries of a line takes memory's data, then the older entry's
+  bytes, then the newer entry's bytes.
+* When a fill returns for a request that does not install (bypass read,
+  consume miss, empty partition mask), the parked reads that do not consume
+  are answered from the fill data in arrival order, up to the first parked
+  write or consume-read. Only the remaining requests re-arm the MSHR.
+* A partial write that meets a poisoned line drops the line and leaves its
+  written bytes as a masked write-back entry.
+* Stash requests never take the last HOST_RD_MSHRS (8) MSHRs.
+
+16.4 Test hooks
+---------------
+
+Simulation builds (SYNTHESIS not defined) give every slice three tasks that
+flip one stored bit, so that tests can inject SRAM errors. They are
+``inject_data_flip(set, way, bit)`` with bit 0 to 575,
+``inject_tag_flip(set, way, bit)`` and ``inject_state_flip(set, bit)``. In
+hly_llc the slices are reached as ``g_slice[s].u_slice``.

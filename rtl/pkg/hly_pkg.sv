@@ -1,0 +1,319 @@
+// ============================================================================
+// hly_pkg.sv : shared types, sizes and request formats
+// ============================================================================
+
+package hly_pkg;
+
+  // ==========================================================================
+  // Sizes
+  // ==========================================================================
+
+  localparam int unsigned PA_W          = 40;
+  localparam int unsigned LINE_BYTES    = 64;
+  localparam int unsigned LINE_OFF_W    = 6;
+  localparam int unsigned LA_W          = PA_W - LINE_OFF_W;
+  localparam int unsigned LINE_W        = 512;
+  localparam int unsigned MASK_W        = LINE_W / 8;
+  localparam int unsigned WAYS          = 16;
+  localparam int unsigned WAY_W         = 4;
+  localparam int unsigned MB_W          = 20;
+
+  // Named configurations
+  localparam int unsigned FULL_SLICES   = 8;
+  localparam int unsigned FULL_SETS     = 512;
+  localparam int unsigned TEST_SLICES   = 8;
+  localparam int unsigned TEST_SETS     = 64;
+  localparam int unsigned LAYOUT_SLICES = 2;
+  localparam int unsigned LAYOUT_SETS   = 64;
+
+  // Sources
+  localparam int unsigned HOSTS         = 4;
+  localparam int unsigned SOURCES       = 5;
+  localparam int unsigned SRC_W         = 3;
+  localparam int unsigned SRC_STASH     = 4;
+  localparam int unsigned TAG_W         = 8;
+
+  // Windows, partitions, rings, channels
+  localparam int unsigned WINDOWS       = 16;
+  localparam int unsigned WIN_W         = 4;
+  localparam int unsigned PARTS         = 8;
+  localparam int unsigned PART_W        = 3;
+  localparam int unsigned RINGS         = 8;
+  localparam int unsigned RING_W        = 3;
+  localparam int unsigned CHANNELS      = 8;
+  localparam int unsigned CHAN_W        = 3;
+
+  // Host ports
+  localparam int unsigned HOST_DATA_W   = 256;
+  localparam int unsigned HOST_STRB_W   = HOST_DATA_W / 8;
+  localparam int unsigned HOST_ID_W     = 6;
+  localparam int unsigned HOST_USER_W   = 2;
+  localparam int unsigned HOST_TXNS     = 64;
+  localparam int unsigned ROB_LINES     = 64;
+
+  // Stash port
+  localparam int unsigned STASH_DATA_W  = 512;
+  localparam int unsigned STASH_KEEP_W  = STASH_DATA_W / 8;
+  localparam int unsigned STASH_USER_W  = 160;
+
+  // Memory ports
+  localparam int unsigned MEM_PORTS     = 2;
+  localparam int unsigned MEM_DATA_W    = 512;
+  localparam int unsigned MEM_STRB_W    = MEM_DATA_W / 8;
+  localparam int unsigned MEM_ID_W      = 7;
+  localparam int unsigned MEM_FILL_IDS  = 64;
+  localparam int unsigned MEM_WR_IDS    = 64;
+  localparam int unsigned UNC_STREAMS   = 2;
+
+  // Slice resources
+  localparam int unsigned MSHRS         = 32;
+  localparam int unsigned MSHR_W        = 5;
+  localparam int unsigned HOST_RD_MSHRS = 8;
+  localparam int unsigned PEND_ENTRIES  = 16;
+  localparam int unsigned WBB_ENTRIES   = 16;
+  localparam int unsigned WBB_W         = 4;
+  localparam int unsigned RRPV_W        = 2;
+
+  // Registers
+  localparam int unsigned APB_ADDR_W    = 16;
+  localparam int unsigned APB_DATA_W    = 32;
+  localparam int unsigned AGE_W         = 8;
+
+  // Error sources
+  localparam int unsigned ERR_SRC_W     = 4;
+  localparam int unsigned ERR_SRC_STASH = 4;
+  localparam int unsigned ERR_SRC_REGS  = 5;
+  localparam int unsigned ERR_SRC_MAINT = 6;
+  localparam int unsigned ERR_SRC_SLICE = 8;
+
+  // ==========================================================================
+  // Scalar types
+  // ==========================================================================
+
+  typedef logic [PA_W-1:0]     pa_t;
+  typedef logic [LA_W-1:0]     la_t;
+  typedef logic [LINE_W-1:0]   line_t;
+  typedef logic [MASK_W-1:0]   mask_t;
+  typedef logic [SRC_W-1:0]    src_t;
+  typedef logic [TAG_W-1:0]    tag_t;
+  typedef logic [PART_W-1:0]   part_t;
+  typedef logic [RING_W-1:0]   ring_t;
+  typedef logic [WIN_W-1:0]    win_idx_t;
+  typedef logic [MB_W-1:0]     mb_t;
+  typedef logic [WAYS-1:0]     way_mask_t;
+  typedef logic [AGE_W-1:0]    age_t;
+
+  // ==========================================================================
+  // Windows
+  // ==========================================================================
+
+  typedef enum logic [1:0] {
+    MODE_NORMAL = 2'd0,
+    MODE_RING   = 2'd1,
+    MODE_BYPASS = 2'd2
+  } hly_mode_e;
+
+  // AxUSER non-temporal hint
+  typedef enum logic [1:0] {
+    HINT_DEFAULT     = 2'd0,
+    HINT_TEMPORAL    = 2'd1,
+    HINT_NONTEMPORAL = 2'd2
+  } hly_hint_e;
+
+  typedef struct packed {
+    logic      en;
+    logic      cacheable;
+    hly_mode_e mode;
+    logic      iso;
+    part_t     part;
+    ring_t     ring;
+    logic      nt;
+    logic      discard;
+    mb_t       base;
+    mb_t       limit;
+    mb_t       remap;
+  } hly_win_t;
+
+  typedef hly_win_t [WINDOWS-1:0] hly_win_table_t;
+
+  // Result of one window decode
+  typedef struct packed {
+    logic     hit;
+    win_idx_t idx;
+    hly_win_t win;
+    pa_t      pa;
+  } hly_decode_t;
+
+  // ==========================================================================
+  // Run-time settings from the registers
+  // ==========================================================================
+
+  typedef struct packed {
+    way_mask_t [PARTS-1:0] part_mask;
+    age_t                  age_limit;
+    logic [7:0]            coalesce_wait;
+    logic [23:0]           scrub_interval;
+  } hly_cfg_t;
+
+  // ==========================================================================
+  // Line requests and responses (sources, crossbar, slices)
+  // ==========================================================================
+
+  typedef enum logic [2:0] {
+    OP_READ      = 3'd0,
+    OP_WRITE     = 3'd1,
+    OP_CONSUME   = 3'd2,
+    OP_BYP_READ  = 3'd3,
+    OP_BYP_WRITE = 3'd4
+  } hly_op_e;
+
+  typedef struct packed {
+    src_t    src;
+    tag_t    tag;
+    hly_op_e op;
+    la_t     la;
+    mask_t   mask;
+    line_t   data;
+    part_t   part;
+    logic    nt;
+    logic    iso;
+  } hly_req_t;
+
+  typedef struct packed {
+    src_t  src;
+    tag_t  tag;
+    line_t data;
+    logic  err;
+  } hly_rsp_t;
+
+  // ==========================================================================
+  // Slice to memory port
+  // ==========================================================================
+
+  typedef struct packed {
+    la_t                la;
+    logic [MSHR_W-1:0]  id;
+  } hly_mem_rd_t;
+
+  typedef struct packed {
+    logic [MSHR_W-1:0]  id;
+    line_t              data;
+    logic               err;
+  } hly_fill_t;
+
+  typedef struct packed {
+    la_t                la;
+    logic [WBB_W-1:0]   id;
+    line_t              data;
+    mask_t              mask;
+  } hly_mem_wr_t;
+
+  typedef struct packed {
+    logic [WBB_W-1:0]   id;
+    logic               err;
+  } hly_wr_ack_t;
+
+  // ==========================================================================
+  // Host port uncached stream to memory port
+  // ==========================================================================
+
+  typedef struct packed {
+    logic        write;
+    pa_t         addr;
+    logic [2:0]  size;
+    logic [5:0]  len;
+    tag_t        tag;
+    line_t       data;
+    mask_t       strb;
+  } hly_unc_req_t;
+
+  typedef struct packed {
+    logic        write;
+    tag_t        tag;
+    line_t       data;
+    logic [1:0]  resp;
+  } hly_unc_rsp_t;
+
+  // ==========================================================================
+  // Errors and events
+  // ==========================================================================
+
+  typedef enum logic [4:0] {
+    ERR_DECERR       = 5'd0,
+    ERR_BURST        = 5'd1,
+    ERR_WLAST        = 5'd2,
+    ERR_MEM_RD       = 5'd3,
+    ERR_MEM_WR       = 5'd4,
+    ERR_ECC_CORR     = 5'd5,
+    ERR_ECC_UNCORR   = 5'd6,
+    ERR_TAG_UNCORR   = 5'd7,
+    ERR_POISON_READ  = 5'd8,
+    ERR_STASH_NOWIN  = 5'd9,
+    ERR_CONS_REFUSED = 5'd10,
+    ERR_STASH_PROTO  = 5'd11
+  } hly_err_cause_e;
+
+  localparam int unsigned ERR_CAUSES = 12;
+
+  // Interrupt cause bits above the error causes
+  localparam int unsigned INT_COMMIT_DONE = 16;
+  localparam int unsigned INT_MAINT_DONE  = 17;
+  localparam int unsigned INT_RING_WMARK  = 18;
+  localparam int unsigned INT_REC_WMARK   = 19;
+  localparam int unsigned INT_CAUSES      = 20;
+
+  typedef struct packed {
+    hly_err_cause_e         cause;
+    logic [ERR_SRC_W-1:0]   src;
+    pa_t                    addr;
+  } hly_err_t;
+
+  typedef struct packed {
+    logic  hit;
+    logic  miss;
+    logic  fill;
+    logic  evict;
+    logic  consume;
+    logic  inval;
+    part_t part;
+    part_t fill_part;
+    part_t evict_part;
+    logic  ecc_corr;
+    logic  ecc_uncorr;
+  } hly_slice_evt_t;
+
+  // ==========================================================================
+  // Stash header on TUSER
+  // ==========================================================================
+
+  typedef struct packed {
+    logic [15:0] rsvd;
+    logic [2:0]  channel;
+    logic [12:0] length;
+    logic [31:0] crc;
+    logic [63:0] timestamp;
+    logic [31:0] seq;
+  } hly_stash_hdr_t;
+
+  // ==========================================================================
+  // Address helpers
+  // ==========================================================================
+
+  // Slice index of a line: low line bits XOR the fold of the tag
+  function automatic logic [7:0] slice_of(la_t la, int unsigned sb, int unsigned xb);
+    logic [7:0] fold;
+    logic [7:0] low;
+    fold = '0;
+    low  = '0;
+    for (int unsigned bit_idx = sb + xb; bit_idx < LA_W; bit_idx++) begin
+      if (sb != 0) begin
+        fold[(bit_idx - sb - xb) % sb] ^= la[bit_idx];
+      end
+    end
+    for (int unsigned bit_idx = 0; bit_idx < sb; bit_idx++) begin
+      low[bit_idx] = la[bit_idx];
+    end
+    return low ^ fold;
+  endfunction
+
+endpackage

@@ -150,6 +150,7 @@ package hly_pkg;
 
   typedef struct packed {
     way_mask_t [PARTS-1:0] part_mask;
+    logic [RINGS-1:0]      ring_overwrite;
     age_t                  age_limit;
     logic [7:0]            coalesce_wait;
     logic [23:0]           scrub_interval;

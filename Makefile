@@ -1,0 +1,75 @@
+# =============================================================================
+# Makefile : lint, tests, elaboration, models and sign-off runs
+# =============================================================================
+
+BUILD   ?= build
+SEED    ?= 1
+TESTS   ?= *
+TOP     := hly_llc
+FLIST   := rtl/hly_llc.f
+
+include tools/tools.mk
+
+# Shipped builds: name and top parameters
+BUILDS  := full:-GSLICES=8:-GSETS=512 test:-GSLICES=8:-GSETS=64 layout:-GSLICES=2:-GSETS=64
+
+.PHONY: all lint test elab model sim clean
+
+all: lint test elab
+
+# -----------------------------------------------------------------------------
+# Lint
+# -----------------------------------------------------------------------------
+
+lint:
+	@mkdir -p $(BUILD)/lint
+	@set -e; for b in $(BUILDS); do \
+	  name=$${b%%:*}; params=$$(echo $${b#*:} | tr ':' ' '); \
+	  echo "lint $$name: verilator"; \
+	  verilator --lint-only -Wall --top-module $(TOP) $$params rtl/lint/waivers.vlt -f $(FLIST); \
+	  echo "lint $$name: slang"; \
+	  slang --top $(TOP) $$(echo $$params | sed 's/-G/-G /g') -f $(FLIST) -q; \
+	done
+	@echo "lint passed"
+
+# -----------------------------------------------------------------------------
+# Tests
+# -----------------------------------------------------------------------------
+
+test:
+	@SIM_CMD="$(SIM_CMD)" dv/scripts/run_tests.sh dv/tests.list $(BUILD) '$(TESTS)'
+
+# One simulation: make sim SIM_F=dv/unit/x/x_tb.f SIM_TOP=tb SEED=3 ARGS=+foo
+sim:
+	$(SIM_CMD) -f $(SIM_F) --top $(SIM_TOP) --seed $(SEED) $(ARGS)
+
+# -----------------------------------------------------------------------------
+# Elaboration in synthesis
+# -----------------------------------------------------------------------------
+
+elab:
+	@mkdir -p $(BUILD)/elab
+	@set -e; for b in $(BUILDS); do \
+	  name=$${b%%:*}; params=$$(echo $${b#*:} | tr ':' ' '); \
+	  echo "elab $$name"; \
+	  $(ELAB_CMD) --top $(TOP) $$params -f $(FLIST) >$(BUILD)/elab/$$name.log 2>&1 \
+	    || { tail -n 30 $(BUILD)/elab/$$name.log; exit 1; }; \
+	done
+	@echo "elab passed"
+
+# -----------------------------------------------------------------------------
+# Protocol models (outside CI)
+# -----------------------------------------------------------------------------
+
+model:
+	@mkdir -p $(BUILD)/model
+	@set -e; for m in model/*.m; do \
+	  n=$$(basename $$m .m); \
+	  rumur --output $(BUILD)/model/$$n.c $$m; \
+	  cc -std=c11 -O2 -mcx16 -o $(BUILD)/model/$$n $(BUILD)/model/$$n.c -lpthread; \
+	  echo "model $$n"; \
+	  timeout 300 $(BUILD)/model/$$n; \
+	done
+
+clean:
+	rm -rf $(BUILD)

@@ -1,0 +1,43 @@
+#!/usr/bin/env bash
+# =============================================================================
+# run_tests.sh : run the test list and count the results
+# =============================================================================
+# Usage: run_tests.sh LIST BUILD_DIR [NAME_FILTER]
+# SIM_CMD holds the simulator command. A test passes when the simulator exits
+# 0 and its log holds the line "TEST PASSED". Tests named in
+# dv/known_issues.list are run and reported, and do not fail the run.
+set -u
+list=$1
+build=$2
+filter=${3:-}
+mkdir -p "$build/tests"
+known=$(dirname "$0")/../known_issues.list
+passed=0
+failed=0
+known_failed=0
+failed_names=()
+while read -r name flist top seed limit args; do
+  [[ -z "$name" || "$name" == \#* ]] && continue
+  [[ -n "$filter" && "$name" != $filter ]] && continue
+  log="$build/tests/$name.log"
+  start=$(date +%s)
+  # shellcheck disable=SC2086
+  timeout "$limit" $SIM_CMD -f "$flist" --top "$top" --seed "$seed" $args >"$log" 2>&1
+  rc=$?
+  took=$(( $(date +%s) - start ))
+  if [[ $rc -eq 0 ]] && grep -q "^TEST PASSED" "$log"; then
+    printf '%-40s pass  %4ds\n' "$name" "$took"
+    passed=$((passed + 1))
+  elif grep -qx "$name" "$known" 2>/dev/null; then
+    printf '%-40s FAIL  %4ds (known issue, rc %d)\n' "$name" "$took" "$rc"
+    known_failed=$((known_failed + 1))
+  else
+    printf '%-40s FAIL  %4ds (rc %d, log %s)\n' "$name" "$took" "$rc" "$log"
+    tail -n 15 "$log" | sed 's/^/    /'
+    failed=$((failed + 1))
+    failed_names+=("$name")
+  fi
+done <"$list"
+echo "known issues failing: $known_failed"
+echo "$passed passed, $failed failed"
+[[ $failed -eq 0 && $passed -gt 0 ]]

@@ -1,0 +1,15 @@
+# =============================================================================
+# tools.mk : commands of the team's synthesis, layout and simulation tools
+# =============================================================================
+
+# Simulator
+SIM_CMD      := poppy sim --cache $(abspath $(BUILD))/sim-cache
+SIM_RANDOM   := --two-state=random:$(SEED) --two-state-module
+
+# Synthesis read-in check
+ELAB_CMD     := gatesyn lint --rules chip --no-latches
+
+# Synthesis and layout
+SYNTH_CMD    := gatesyn
+PNR_EXE      := /usr/local/bin/laypnr
+EQ_CMD       := eqcheck

@@ -13,3 +13,8 @@ ELAB_CMD     := gatesyn lint --rules chip --no-latches
 SYNTH_CMD    := gatesyn
 PNR_EXE      := /usr/local/bin/laypnr
 EQ_CMD       := eqcheck
+
+# Presence of the tools that CI runs
+.PHONY: tools-check
+tools-check:
+	@for t in poppy gatesyn; do command -v $$t >/dev/null || { echo "missing tool: $$t"; exit 1; }; done

@@ -18,3 +18,6 @@ EQ_CMD       := eqcheck
 .PHONY: tools-check
 tools-check:
 	@for t in poppy gatesyn; do command -v $$t >/dev/null || { echo "missing tool: $$t"; exit 1; }; done
+
+# Macro models are trusted and read as black boxes by the elaboration check
+ELAB_MACROS   = $(foreach m,$(MACRO_FILES),--ours $(m))

@@ -7,6 +7,10 @@ SEED    ?= 1
 TESTS   ?= *
 TOP     := hly_llc
 FLIST   := rtl/hly_llc.f
+MACRO_FLIST := rtl/common/macros/macros.f
+MACRO_FILES  = $(shell grep -v '^\s*\(#\|//\|$$\)' $(MACRO_FLIST) 2>/dev/null)
+
+.DEFAULT_GOAL := all
 
 include tools/tools.mk
 
@@ -26,9 +30,9 @@ lint:
 	@set -e; for b in $(BUILDS); do \
 	  name=$${b%%:*}; params=$$(echo $${b#*:} | tr ':' ' '); \
 	  echo "lint $$name: verilator"; \
-	  verilator --lint-only -Wall --top-module $(TOP) $$params rtl/lint/waivers.vlt -f $(FLIST); \
+	  verilator --lint-only -Wall --top-module $(TOP) $$params rtl/lint/waivers.vlt -f $(MACRO_FLIST) -f $(FLIST); \
 	  echo "lint $$name: slang"; \
-	  slang --top $(TOP) $$(echo $$params | sed 's/-G/-G /g') -f $(FLIST) -q; \
+	  slang --top $(TOP) $$(echo $$params | sed 's/-G/-G /g') -f $(MACRO_FLIST) -f $(FLIST) -q; \
 	done
 	@echo "lint passed"
 
@@ -52,7 +56,7 @@ elab:
 	@set -e; for b in $(BUILDS); do \
 	  name=$${b%%:*}; params=$$(echo $${b#*:} | tr ':' ' '); \
 	  echo "elab $$name"; \
-	  $(ELAB_CMD) --top $(TOP) $$params -f $(FLIST) >$(BUILD)/elab/$$name.log 2>&1 \
+	  $(ELAB_CMD) --top $(TOP) $$params $(ELAB_MACROS) -f $(FLIST) >$(BUILD)/elab/$$name.log 2>&1 \
 	    || { tail -n 30 $(BUILD)/elab/$$name.log; exit 1; }; \
 	done
 	@echo "elab passed"

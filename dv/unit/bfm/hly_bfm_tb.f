@@ -1,0 +1,4 @@
+dv/bfm/hly_mem_img_pkg.sv
+dv/bfm/hly_mem_bfm.sv
+dv/bfm/hly_apb_bfm.sv
+dv/unit/bfm/hly_bfm_tb.sv

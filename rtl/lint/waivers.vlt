@@ -2,3 +2,11 @@
 // ============================================================================
 // waivers.vlt : lint waivers, each with its reason
 // ============================================================================
+
+// Crossbar and memory port: FIFO fill counts they do not need stay open
+lint_off -rule PINCONNECTEMPTY -file "*rtl/xbar/*.sv"
+lint_off -rule PINCONNECTEMPTY -file "*rtl/mem/*.sv"
+
+// Crossbar and memory port: each reads only its own fields of the settings
+lint_off -rule UNUSEDSIGNAL -file "*rtl/xbar/*.sv" -match "*'i_cfg'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/mem/*.sv" -match "*'i_cfg'*"

@@ -1,0 +1,3 @@
+-f rtl/common/common.f
+-f rtl/xbar/xbar.f
+dv/unit/xbar/xbar_tb.sv

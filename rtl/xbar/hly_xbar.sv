@@ -1,0 +1,440 @@
+// ============================================================================
+// hly_xbar.sv : source-to-slice request and response crossbar
+// ============================================================================
+
+module hly_xbar
+  import hly_pkg::*;
+#(
+    parameter int unsigned SLICES      = FULL_SLICES,
+    parameter int unsigned SETS        = FULL_SETS,
+    parameter int unsigned SRC_DEPTH   = 2,
+    parameter int unsigned QUEUE_DEPTH = 4,
+    parameter int unsigned RSP_DEPTH   = 2
+) (
+    input logic     i_clk,
+    input logic     i_rst_n,
+    input hly_cfg_t i_cfg,
+
+    // Sources
+    input  logic     [SOURCES-1:0] i_req_valid,
+    input  hly_req_t [SOURCES-1:0] i_req,
+    output logic     [SOURCES-1:0] o_req_ready,
+
+    // Host class to slices
+    output logic     [SLICES-1:0] o_host_valid,
+    output hly_req_t [SLICES-1:0] o_host_req,
+    input  logic     [SLICES-1:0] i_host_ready,
+
+    // Stash class to slices
+    output logic     [SLICES-1:0] o_stash_valid,
+    output hly_req_t [SLICES-1:0] o_stash_req,
+    input  logic     [SLICES-1:0] i_stash_ready,
+
+    // Slice responses
+    input  logic     [SLICES-1:0] i_slc_rsp_valid,
+    input  hly_rsp_t [SLICES-1:0] i_slc_rsp,
+    output logic     [SLICES-1:0] o_slc_rsp_ready,
+
+    // Responses to sources
+    output logic     [SOURCES-1:0] o_rsp_valid,
+    output hly_rsp_t [SOURCES-1:0] o_rsp
+);
+
+  localparam int unsigned SB = $clog2(SLICES);
+  localparam int unsigned XB = $clog2(SETS);
+  localparam int unsigned SLICE_W = (SLICES > 1) ? $clog2(SLICES) : 1;
+  localparam int unsigned QCNT_W = $clog2(QUEUE_DEPTH + 1);
+  localparam int unsigned HIDX_W = $clog2(HOSTS);
+  localparam int unsigned RIDX_W = $clog2((SLICES > 1) ? SLICES : 2);
+
+  typedef logic [SLICE_W-1:0] slice_t;
+
+  typedef struct packed {
+    slice_t   slice;
+    hly_req_t req;
+  } src_entry_t;
+
+  // Slice of a line: low line bits XOR the fold of the tag
+  function automatic slice_t slice_hash(la_t la);
+    slice_t hash;
+    hash = '0;
+    for (int bit_idx = 0; bit_idx < int'(SB); bit_idx++) begin
+      hash[bit_idx] = la[bit_idx];
+    end
+    for (int bit_idx = int'(SB + XB); bit_idx < int'(LA_W); bit_idx++) begin
+      if (SB != 0) begin
+        hash[(bit_idx-int'(SB+XB))%int'(SB)] ^= la[bit_idx];
+      end
+    end
+    return hash;
+  endfunction
+
+  // ==========================================================================
+  // Source input registers
+  // ==========================================================================
+
+  logic       [SOURCES-1:0] src_valid;
+  src_entry_t [SOURCES-1:0] src_head;
+  logic       [SOURCES-1:0] src_pop;
+
+  for (genvar src = 0; src < SOURCES; src++) begin : g_src
+    src_entry_t entry;
+
+    assign entry.slice = slice_hash(i_req[src].la);
+    assign entry.req   = i_req[src];
+
+    hly_fifo #(
+        .T     (src_entry_t),
+        .DEPTH (SRC_DEPTH),
+        .BYPASS(1'b0)
+    ) u_src_fifo (
+        .i_clk       (i_clk),
+        .i_rst_n     (i_rst_n),
+        .i_push_valid(i_req_valid[src]),
+        .i_push_data (entry),
+        .o_push_ready(o_req_ready[src]),
+        .o_pop_valid (src_valid[src]),
+        .o_pop_data  (src_head[src]),
+        .i_pop_ready (src_pop[src]),
+        .o_count     ()
+    );
+  end
+
+  // ==========================================================================
+  // Slice inputs
+  // ==========================================================================
+
+  logic [SLICES-1:0][HOSTS-1:0] host_gnt;
+  logic [SLICES-1:0]            host_push;
+  logic [SLICES-1:0]            stash_push;
+
+  for (genvar slc = 0; slc < SLICES; slc++) begin : g_slice_in
+    logic     [ HOSTS-1:0] host_req;
+    logic     [ HOSTS-1:0] host_iso;
+    logic     [HIDX_W-1:0] host_gnt_idx;
+    logic                  host_avail;
+    logic                  host_push_ready;
+    hly_req_t              host_sel;
+    logic     [QCNT_W-1:0] host_credits;
+    logic     [QCNT_W-1:0] host_count;
+    logic                  stash_avail;
+    logic                  stash_push_ready;
+    logic     [QCNT_W-1:0] stash_credits;
+    logic     [QCNT_W-1:0] stash_count;
+
+    // Host class
+    always_comb begin
+      for (int unsigned host = 0; host < HOSTS; host++) begin
+        host_req[host] = src_valid[host] && (src_head[host].slice == slice_t'(slc));
+        host_iso[host] = src_head[host].req.iso;
+      end
+    end
+
+    hly_arb #(
+        .N(HOSTS)
+    ) u_host_arb (
+        .i_clk      (i_clk),
+        .i_rst_n    (i_rst_n),
+        .i_req      (host_req),
+        .i_iso      (host_iso),
+        .i_age_limit(i_cfg.age_limit),
+        .i_take     (host_push[slc]),
+        .o_gnt      (host_gnt[slc]),
+        .o_gnt_idx  (host_gnt_idx)
+    );
+
+    assign host_push[slc] = (|host_req) && host_avail;
+    assign host_sel       = src_head[host_gnt_idx].req;
+
+    hly_credit #(
+        .MAX(QUEUE_DEPTH)
+    ) u_host_credit (
+        .i_clk  (i_clk),
+        .i_rst_n(i_rst_n),
+        .i_take (host_push[slc]),
+        .i_give (o_host_valid[slc] && i_host_ready[slc]),
+        .o_avail(host_avail),
+        .o_count(host_credits)
+    );
+
+    hly_fifo #(
+        .T     (hly_req_t),
+        .DEPTH (QUEUE_DEPTH),
+        .BYPASS(1'b0)
+    ) u_host_queue (
+        .i_clk       (i_clk),
+        .i_rst_n     (i_rst_n),
+        .i_push_valid(host_push[slc]),
+        .i_push_data (host_sel),
+        .o_push_ready(host_push_ready),
+        .o_pop_valid (o_host_valid[slc]),
+        .o_pop_data  (o_host_req[slc]),
+        .i_pop_ready (i_host_ready[slc]),
+        .o_count     (host_count)
+    );
+
+    // Stash class, one source
+    assign stash_push[slc] = src_valid[SRC_STASH] &&
+        (src_head[SRC_STASH].slice == slice_t'(slc)) && stash_avail;
+
+    hly_credit #(
+        .MAX(QUEUE_DEPTH)
+    ) u_stash_credit (
+        .i_clk  (i_clk),
+        .i_rst_n(i_rst_n),
+        .i_take (stash_push[slc]),
+        .i_give (o_stash_valid[slc] && i_stash_ready[slc]),
+        .o_avail(stash_avail),
+        .o_count(stash_credits)
+    );
+
+    hly_fifo #(
+        .T     (hly_req_t),
+        .DEPTH (QUEUE_DEPTH),
+        .BYPASS(1'b0)
+    ) u_stash_queue (
+        .i_clk       (i_clk),
+        .i_rst_n     (i_rst_n),
+        .i_push_valid(stash_push[slc]),
+        .i_push_data (src_head[SRC_STASH].req),
+        .o_push_ready(stash_push_ready),
+        .o_pop_valid (o_stash_valid[slc]),
+        .o_pop_data  (o_stash_req[slc]),
+        .i_pop_ready (i_stash_ready[slc]),
+        .o_count     (stash_count)
+    );
+
+`ifndef SYNTHESIS
+    // Credits mirror the queue, so a granted push always finds room
+    a_host_credit_room :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) host_push[slc] |-> host_push_ready);
+
+    a_stash_credit_room :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) stash_push[slc] |-> stash_push_ready);
+
+    a_host_credit_sum :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        32'(host_credits) + 32'(host_count) == QUEUE_DEPTH);
+
+    a_stash_credit_sum :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        32'(stash_credits) + 32'(stash_count) == QUEUE_DEPTH);
+`endif
+  end
+
+  // A source head leaves when its slice queue takes it
+  always_comb begin
+    src_pop = '0;
+    for (int unsigned slc = 0; slc < SLICES; slc++) begin
+      for (int unsigned host = 0; host < HOSTS; host++) begin
+        src_pop[host] |= host_gnt[slc][host] && host_push[slc];
+      end
+      src_pop[SRC_STASH] |= stash_push[slc];
+    end
+  end
+
+  // ==========================================================================
+  // Slice response queues
+  // ==========================================================================
+
+  logic     [ SLICES-1:0]             rsp_valid;
+  hly_rsp_t [ SLICES-1:0]             rsp_head;
+  logic     [ SLICES-1:0]             rsp_pop;
+  logic     [SOURCES-1:0][SLICES-1:0] rsp_gnt;
+
+  for (genvar slc = 0; slc < SLICES; slc++) begin : g_rsp_queue
+    hly_fifo #(
+        .T     (hly_rsp_t),
+        .DEPTH (RSP_DEPTH),
+        .BYPASS(1'b0)
+    ) u_rsp_fifo (
+        .i_clk       (i_clk),
+        .i_rst_n     (i_rst_n),
+        .i_push_valid(i_slc_rsp_valid[slc]),
+        .i_push_data (i_slc_rsp[slc]),
+        .o_push_ready(o_slc_rsp_ready[slc]),
+        .o_pop_valid (rsp_valid[slc]),
+        .o_pop_data  (rsp_head[slc]),
+        .i_pop_ready (rsp_pop[slc]),
+        .o_count     ()
+    );
+  end
+
+  always_comb begin
+    rsp_pop = '0;
+    for (int unsigned src = 0; src < SOURCES; src++) begin
+      rsp_pop |= rsp_gnt[src];
+    end
+  end
+
+  // ==========================================================================
+  // Source response outputs
+  // ==========================================================================
+
+  logic     [SOURCES-1:0] rsp_valid_r;
+  logic     [SOURCES-1:0] rsp_valid_nxt;
+  hly_rsp_t [SOURCES-1:0] rsp_r;
+  hly_rsp_t [SOURCES-1:0] rsp_nxt;
+
+  for (genvar src = 0; src < SOURCES; src++) begin : g_rsp_out
+    logic [SLICES-1:0] req;
+    logic [RIDX_W-1:0] gnt_idx;
+
+    always_comb begin
+      for (int unsigned slc = 0; slc < SLICES; slc++) begin
+        req[slc] = rsp_valid[slc] && (rsp_head[slc].src == src_t'(src));
+      end
+    end
+
+    hly_arb #(
+        .N(SLICES)
+    ) u_rsp_arb (
+        .i_clk      (i_clk),
+        .i_rst_n    (i_rst_n),
+        .i_req      (req),
+        .i_iso      ('0),
+        .i_age_limit(i_cfg.age_limit),
+        .i_take     (|req),
+        .o_gnt      (rsp_gnt[src]),
+        .o_gnt_idx  (gnt_idx)
+    );
+
+    assign rsp_valid_nxt[src] = |req;
+    assign rsp_nxt[src]       = rsp_head[gnt_idx];
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rsp_valid_r <= '0;
+    end else begin
+      rsp_valid_r <= rsp_valid_nxt;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int unsigned src = 0; src < SOURCES; src++) begin
+      if (rsp_valid_nxt[src]) begin
+        rsp_r[src] <= rsp_nxt[src];
+      end
+    end
+  end
+
+  assign o_rsp_valid = rsp_valid_r;
+  assign o_rsp       = rsp_r;
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+
+`ifndef SYNTHESIS
+  initial begin
+    assert (SLICES >= 1 && SLICES <= 8 && (SLICES & (SLICES - 1)) == 0)
+    else $fatal(1, "hly_xbar: SLICES must be a power of two from 1 to 8");
+    assert (SETS >= 64 && SETS <= 512 && (SETS & (SETS - 1)) == 0)
+    else $fatal(1, "hly_xbar: SETS must be a power of two from 64 to 512");
+  end
+
+  for (genvar src = 0; src < SOURCES; src++) begin : g_src_check
+    a_req_held :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        i_req_valid[src] && !o_req_ready[src] |=> i_req_valid[src] && $stable(
+        i_req[src]
+    ));
+
+    a_req_source :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        i_req_valid[src] |-> i_req[src].src == src_t'(src));
+
+    a_rsp_one_hot :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(rsp_gnt[src]));
+  end
+
+  for (genvar slc = 0; slc < SLICES; slc++) begin : g_slice_check
+    a_host_held :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        o_host_valid[slc] && !i_host_ready[slc] |=> o_host_valid[slc] && $stable(
+        o_host_req[slc]
+    ));
+
+    a_stash_held :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        o_stash_valid[slc] && !i_stash_ready[slc]
+        |=> o_stash_valid[slc] && $stable(
+        o_stash_req[slc]
+    ));
+
+    a_slc_rsp_held :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        i_slc_rsp_valid[slc] && !o_slc_rsp_ready[slc]
+        |=> i_slc_rsp_valid[slc] && $stable(
+        i_slc_rsp[slc]
+    ));
+
+    a_rsp_source_range :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        i_slc_rsp_valid[slc] |-> int'(i_slc_rsp[slc].src) < SOURCES);
+
+    a_host_class :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        o_host_valid[slc] |-> int'(o_host_req[slc].src) < HOSTS);
+
+    a_stash_class :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        o_stash_valid[slc] |-> o_stash_req[slc].src == src_t'(SRC_STASH));
+  end
+
+  // Order per source-slice path, kept by a shadow list of the requests sent
+  typedef struct packed {
+    tag_t    tag;
+    hly_op_e op;
+    la_t     la;
+  } order_key_t;
+
+  order_key_t order_q[SOURCES][SLICES][$];
+
+  function automatic order_key_t key_of(tag_t tag, hly_op_e op, la_t la);
+    return '{tag: tag, op: op, la: la};
+  endfunction
+
+  always @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int src = 0; src < SOURCES; src++) begin
+        for (int slc = 0; slc < SLICES; slc++) begin
+          order_q[src][slc].delete();
+        end
+      end
+    end else begin
+      for (int src = 0; src < SOURCES; src++) begin
+        if (src_pop[src]) begin
+          order_q[src][src_head[src].slice].push_back(
+              key_of(src_head[src].req.tag, src_head[src].req.op, src_head[src].req.la));
+        end
+      end
+      for (int slc = 0; slc < SLICES; slc++) begin
+        if (o_host_valid[slc] && i_host_ready[slc]) begin
+          a_host_order :
+          assert (order_q[o_host_req[slc].src][slc].size() != 0 &&
+                  order_q[o_host_req[slc].src][slc][0] == key_of(
+              o_host_req[slc].tag, o_host_req[slc].op, o_host_req[slc].la
+          ))
+          else $error("hly_xbar: host request out of order at slice %0d", slc);
+          if (order_q[o_host_req[slc].src][slc].size() != 0) begin
+            void'(order_q[o_host_req[slc].src][slc].pop_front());
+          end
+        end
+        if (o_stash_valid[slc] && i_stash_ready[slc]) begin
+          a_stash_order :
+          assert (order_q[SRC_STASH][slc].size() != 0 && order_q[SRC_STASH][slc][0] == key_of(
+              o_stash_req[slc].tag, o_stash_req[slc].op, o_stash_req[slc].la
+          ))
+          else $error("hly_xbar: stash request out of order at slice %0d", slc);
+          if (order_q[SRC_STASH][slc].size() != 0) begin
+            void'(order_q[SRC_STASH][slc].pop_front());
+          end
+        end
+      end
+    end
+  end
+`endif
+
+endmodule

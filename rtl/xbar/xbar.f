@@ -1,0 +1,1 @@
+rtl/xbar/hly_xbar.sv

@@ -1,0 +1,171 @@
+// ============================================================================
+// hly_host_pkg.sv : host port private types and helpers
+// ============================================================================
+
+package hly_host_pkg;
+
+  import hly_pkg::*;
+
+  // ==========================================================================
+  // Sizes
+  // ==========================================================================
+
+  localparam int unsigned SLOT_W = $clog2(ROB_LINES);
+  localparam int unsigned TXN_W = $clog2(HOST_TXNS);
+  localparam int unsigned PAGE_OFF_W = 12;
+  localparam int unsigned PAGE_W = PA_W - PAGE_OFF_W;
+  localparam int unsigned LINE_IDX_W = PAGE_OFF_W - LINE_OFF_W;
+  localparam int unsigned VISIT_W = 9;
+  localparam int unsigned BEATS_W = 7;
+  localparam int unsigned PEND_W = 9;
+  localparam int unsigned WIN_CNT_W = $clog2(HOST_TXNS + 1);
+  localparam int unsigned LANE_W = $clog2(HOST_STRB_W);
+  localparam int unsigned MAX_SIZE = $clog2(HOST_STRB_W);
+
+  // Tag layout: top bit marks a write, low bits hold the slot or index
+  localparam int unsigned TAG_WRITE = TAG_W - 1;
+
+  typedef logic [SLOT_W-1:0] slot_t;
+  typedef logic [TXN_W-1:0] txn_idx_t;
+  typedef logic [PAGE_OFF_W-1:0] page_off_t;
+  typedef logic [LINE_IDX_W-1:0] line_idx_t;
+  typedef logic [HOST_ID_W-1:0] axi_id_t;
+
+  // ==========================================================================
+  // AXI encodings
+  // ==========================================================================
+
+  localparam logic [1:0] BURST_FIXED = 2'd0;
+  localparam logic [1:0] BURST_INCR = 2'd1;
+  localparam logic [1:0] BURST_WRAP = 2'd2;
+
+  localparam logic [1:0] RESP_OKAY = 2'd0;
+  localparam logic [1:0] RESP_SLVERR = 2'd2;
+  localparam logic [1:0] RESP_DECERR = 2'd3;
+
+  // ==========================================================================
+  // Accepted transaction
+  // ==========================================================================
+
+  // Decoded once at acceptance, with the line visits of the burst worked out
+  typedef struct packed {
+    axi_id_t            id;
+    pa_t                addr;
+    logic [7:0]         len;
+    logic [2:0]         size;
+    logic [1:0]         burst;
+    logic [1:0]         err;
+    logic               hit;
+    win_idx_t           win;
+    logic               uncached;
+    logic               bypass;
+    logic               consume;
+    logic               nt;
+    part_t              part;
+    logic               iso;
+    logic [PAGE_W-1:0]  page;
+    logic [VISIT_W-1:0] visits;
+    line_idx_t          line_mask;
+    logic               first_full;
+    logic               last_full;
+    logic               mid_full;
+    logic [BEATS_W-1:0] first_beats;
+    logic [BEATS_W-1:0] mid_beats;
+    logic [BEATS_W-1:0] last_beats;
+  } hly_host_txn_t;
+
+  // Read transaction as seen by the R beat walker
+  typedef struct packed {
+    axi_id_t    id;
+    page_off_t  addr;
+    logic [7:0] len;
+    logic [2:0] size;
+    logic [1:0] burst;
+    logic [1:0] err;
+    logic       hit;
+    win_idx_t   win;
+  } hly_host_rtxn_t;
+
+  // Write transaction in W order
+  typedef struct packed {
+    txn_idx_t          idx;
+    pa_t               addr;
+    logic [7:0]        len;
+    logic [2:0]        size;
+    logic [1:0]        burst;
+    logic [1:0]        err;
+    logic              uncached;
+    logic              bypass;
+    logic              nt;
+    part_t             part;
+    logic              iso;
+    logic [PAGE_W-1:0] page;
+  } hly_host_wtxn_t;
+
+  // One line of read data on its way to R
+  typedef struct packed {
+    line_t      data;
+    logic [1:0] resp;
+  } hly_host_line_t;
+
+  // ==========================================================================
+  // Helpers
+  // ==========================================================================
+
+  // Address of the beat after the one at addr, inside its 4 KiB page
+  function automatic page_off_t next_beat_addr(page_off_t addr, logic [2:0] size, logic [1:0] burst,
+                                               logic [7:0] len);
+    page_off_t bytes;
+    page_off_t incr;
+    page_off_t wrap;
+    bytes = page_off_t'(1) << size;
+    incr  = (addr & ~(bytes - page_off_t'(1))) + bytes;
+    wrap  = (page_off_t'(len) + page_off_t'(1)) << size;
+    wrap  = wrap - page_off_t'(1);
+    case (burst)
+      BURST_FIXED: return addr;
+      BURST_WRAP:  return (addr & ~wrap) | (incr & wrap);
+      default:     return incr;
+    endcase
+  endfunction
+
+  // Byte lanes of one beat on the 256-bit bus
+  function automatic logic [HOST_STRB_W-1:0] beat_lanes(logic [LANE_W-1:0] addr, logic [2:0] size);
+    logic [LANE_W-1:0] last;
+    logic [HOST_STRB_W-1:0] lanes;
+    last = addr | LANE_W'((1 << size) - 1);
+    for (int unsigned lane = 0; lane < HOST_STRB_W; lane++) begin
+      lanes[lane] = (LANE_W'(lane) >= addr) && (LANE_W'(lane) <= last);
+    end
+    return lanes;
+  endfunction
+
+  // Worst of two responses, DECERR above SLVERR above OKAY
+  function automatic logic [1:0] worst_resp(logic [1:0] a, logic [1:0] b);
+    if ((a == RESP_DECERR) || (b == RESP_DECERR)) begin
+      return RESP_DECERR;
+    end
+    if ((a == RESP_SLVERR) || (b == RESP_SLVERR)) begin
+      return RESP_SLVERR;
+    end
+    return RESP_OKAY;
+  endfunction
+
+  // Round-robin pick of the first request at or above the pointer
+  function automatic logic [TXN_W-1:0] rr_pick(logic [HOST_TXNS-1:0] req, logic [TXN_W-1:0] ptr);
+    logic [2*HOST_TXNS-1:0] doubled;
+    logic [TXN_W-1:0] pick;
+    logic found;
+    doubled = {req, req} >> ptr;
+    pick = ptr;
+    found = 1'b0;
+    for (int unsigned offset = 0; offset < HOST_TXNS; offset++) begin
+      if (!found && doubled[offset]) begin
+        pick  = ptr + TXN_W'(offset);
+        found = 1'b1;
+      end
+    end
+    return pick;
+  endfunction
+
+endpackage

@@ -1,0 +1,422 @@
+// ============================================================================
+// hly_host_port.sv : AXI4 host port adapter
+// ============================================================================
+
+module hly_host_port
+  import hly_pkg::*;
+  import hly_host_pkg::*;
+#(
+    parameter int unsigned HOST_ID = 0
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+    input logic i_enable,
+
+    // AXI AW
+    input  logic                   i_awvalid,
+    output logic                   o_awready,
+    input  logic [  HOST_ID_W-1:0] i_awid,
+    input  logic [       PA_W-1:0] i_awaddr,
+    input  logic [            7:0] i_awlen,
+    input  logic [            2:0] i_awsize,
+    input  logic [            1:0] i_awburst,
+    input  logic                   i_awlock,
+    input  logic [            3:0] i_awcache,
+    input  logic [            2:0] i_awprot,
+    input  logic [            3:0] i_awqos,
+    input  logic [HOST_USER_W-1:0] i_awuser,
+
+    // AXI W
+    input  logic                   i_wvalid,
+    output logic                   o_wready,
+    input  logic [HOST_DATA_W-1:0] i_wdata,
+    input  logic [HOST_STRB_W-1:0] i_wstrb,
+    input  logic                   i_wlast,
+
+    // AXI B
+    output logic                 o_bvalid,
+    input  logic                 i_bready,
+    output logic [HOST_ID_W-1:0] o_bid,
+    output logic [          1:0] o_bresp,
+
+    // AXI AR
+    input  logic                   i_arvalid,
+    output logic                   o_arready,
+    input  logic [  HOST_ID_W-1:0] i_arid,
+    input  logic [       PA_W-1:0] i_araddr,
+    input  logic [            7:0] i_arlen,
+    input  logic [            2:0] i_arsize,
+    input  logic [            1:0] i_arburst,
+    input  logic                   i_arlock,
+    input  logic [            3:0] i_arcache,
+    input  logic [            2:0] i_arprot,
+    input  logic [            3:0] i_arqos,
+    input  logic [HOST_USER_W-1:0] i_aruser,
+
+    // AXI R
+    output logic                   o_rvalid,
+    input  logic                   i_rready,
+    output logic [  HOST_ID_W-1:0] o_rid,
+    output logic [HOST_DATA_W-1:0] o_rdata,
+    output logic [            1:0] o_rresp,
+    output logic                   o_rlast,
+
+    // Windows and settings
+    input  hly_win_table_t               i_win_active,
+    input  hly_win_table_t               i_win_shadow,
+    input  logic           [WINDOWS-1:0] i_win_changed,
+    input  logic                         i_commit_pending,
+    output logic           [WINDOWS-1:0] o_win_busy,
+    input  hly_cfg_t                     i_cfg,
+
+    // Line requests and responses
+    output logic     o_req_valid,
+    output hly_req_t o_req,
+    input  logic     i_req_ready,
+    input  logic     i_rsp_valid,
+    input  hly_rsp_t i_rsp,
+
+    // Uncached stream
+    output logic         o_unc_valid,
+    output hly_unc_req_t o_unc,
+    input  logic         i_unc_ready,
+    input  logic         i_unc_rsp_valid,
+    input  hly_unc_rsp_t i_unc_rsp,
+
+    // Error log
+    output logic     o_err_valid,
+    output hly_err_t o_err
+);
+
+  // Exclusive, cache, protection and QoS attributes do not change the access
+  logic unused_attr;
+  assign unused_attr = ^{i_awlock, i_awcache, i_awprot, i_awqos,
+                         i_arlock, i_arcache, i_arprot, i_arqos,
+                         i_cfg.part_mask, i_cfg.age_limit, i_cfg.coalesce_wait, i_cfg.scrub_interval};
+
+  // ==========================================================================
+  // Address channels
+  // ==========================================================================
+
+  logic          ar_valid;
+  hly_host_txn_t ar_txn;
+  logic          ar_ready;
+  logic          ar_err_valid;
+  hly_err_t      ar_err;
+  logic          ar_err_taken;
+
+  logic          aw_valid;
+  hly_host_txn_t aw_txn;
+  logic          aw_ready;
+  logic          aw_err_valid;
+  hly_err_t      aw_err;
+  logic          aw_err_taken;
+
+  hly_host_ax #(
+      .ERR_SRC(HOST_ID)
+  ) u_ar (
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_enable        (i_enable),
+      .i_valid         (i_arvalid),
+      .o_ready         (o_arready),
+      .i_id            (i_arid),
+      .i_addr          (i_araddr),
+      .i_len           (i_arlen),
+      .i_size          (i_arsize),
+      .i_burst         (i_arburst),
+      .i_user          (i_aruser),
+      .i_win_active    (i_win_active),
+      .i_win_shadow    (i_win_shadow),
+      .i_win_changed   (i_win_changed),
+      .i_commit_pending(i_commit_pending),
+      .i_ring_overwrite(i_cfg.ring_overwrite),
+      .o_valid         (ar_valid),
+      .o_txn           (ar_txn),
+      .i_ready         (ar_ready),
+      .o_err_valid     (ar_err_valid),
+      .o_err           (ar_err),
+      .i_err_taken     (ar_err_taken)
+  );
+
+  hly_host_ax #(
+      .ERR_SRC(HOST_ID)
+  ) u_aw (
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_enable        (i_enable),
+      .i_valid         (i_awvalid),
+      .o_ready         (o_awready),
+      .i_id            (i_awid),
+      .i_addr          (i_awaddr),
+      .i_len           (i_awlen),
+      .i_size          (i_awsize),
+      .i_burst         (i_awburst),
+      .i_user          (i_awuser),
+      .i_win_active    (i_win_active),
+      .i_win_shadow    (i_win_shadow),
+      .i_win_changed   (i_win_changed),
+      .i_commit_pending(i_commit_pending),
+      .i_ring_overwrite(i_cfg.ring_overwrite),
+      .o_valid         (aw_valid),
+      .o_txn           (aw_txn),
+      .i_ready         (aw_ready),
+      .o_err_valid     (aw_err_valid),
+      .o_err           (aw_err),
+      .i_err_taken     (aw_err_taken)
+  );
+
+  // ==========================================================================
+  // Read path
+  // ==========================================================================
+
+  logic           rtxn_valid;
+  hly_host_rtxn_t rtxn;
+  logic           rtxn_pop;
+  logic           rd_req_valid;
+  hly_req_t       rd_req;
+  logic           rd_req_ready;
+  logic           rd_unc_valid;
+  hly_unc_req_t   rd_unc;
+  logic           rd_unc_ready;
+  logic           alloc_valid;
+  slot_t          alloc_slot;
+  logic           alloc_uncached;
+  logic           slot_free;
+  logic           rd_done_valid;
+  win_idx_t       rd_done_win;
+
+  hly_host_rd #(
+      .HOST_ID(HOST_ID)
+  ) u_rd (
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_txn_valid     (ar_valid),
+      .i_txn           (ar_txn),
+      .o_txn_ready     (ar_ready),
+      .o_rtxn_valid    (rtxn_valid),
+      .o_rtxn          (rtxn),
+      .i_rtxn_pop      (rtxn_pop),
+      .o_req_valid     (rd_req_valid),
+      .o_req           (rd_req),
+      .i_req_ready     (rd_req_ready),
+      .o_unc_valid     (rd_unc_valid),
+      .o_unc           (rd_unc),
+      .i_unc_ready     (rd_unc_ready),
+      .o_alloc_valid   (alloc_valid),
+      .o_alloc_slot    (alloc_slot),
+      .o_alloc_uncached(alloc_uncached),
+      .i_slot_free     (slot_free)
+  );
+
+  hly_host_rob u_rob (
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_alloc_valid   (alloc_valid),
+      .i_alloc_slot    (alloc_slot),
+      .i_alloc_uncached(alloc_uncached),
+      .o_slot_free     (slot_free),
+      .i_rsp_valid     (i_rsp_valid),
+      .i_rsp           (i_rsp),
+      .i_unc_rsp_valid (i_unc_rsp_valid),
+      .i_unc_rsp       (i_unc_rsp),
+      .i_rtxn_valid    (rtxn_valid),
+      .i_rtxn          (rtxn),
+      .o_rtxn_pop      (rtxn_pop),
+      .o_rvalid        (o_rvalid),
+      .i_rready        (i_rready),
+      .o_rid           (o_rid),
+      .o_rdata         (o_rdata),
+      .o_rresp         (o_rresp),
+      .o_rlast         (o_rlast),
+      .o_done_valid    (rd_done_valid),
+      .o_done_win      (rd_done_win)
+  );
+
+  // ==========================================================================
+  // Write path
+  // ==========================================================================
+
+  logic         wr_req_valid;
+  hly_req_t     wr_req;
+  logic         wr_req_ready;
+  logic         wr_unc_valid;
+  hly_unc_req_t wr_unc;
+  logic         wr_unc_ready;
+  logic         w_err_valid;
+  hly_err_t     w_err;
+  logic         w_err_taken;
+  logic         wr_done_valid;
+  win_idx_t     wr_done_win;
+
+  hly_host_wr #(
+      .HOST_ID(HOST_ID)
+  ) u_wr (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_enable       (i_enable),
+      .i_txn_valid    (aw_valid),
+      .i_txn          (aw_txn),
+      .o_txn_ready    (aw_ready),
+      .i_wvalid       (i_wvalid),
+      .o_wready       (o_wready),
+      .i_wdata        (i_wdata),
+      .i_wstrb        (i_wstrb),
+      .i_wlast        (i_wlast),
+      .o_bvalid       (o_bvalid),
+      .i_bready       (i_bready),
+      .o_bid          (o_bid),
+      .o_bresp        (o_bresp),
+      .o_req_valid    (wr_req_valid),
+      .o_req          (wr_req),
+      .i_req_ready    (wr_req_ready),
+      .o_unc_valid    (wr_unc_valid),
+      .o_unc          (wr_unc),
+      .i_unc_ready    (wr_unc_ready),
+      .i_rsp_valid    (i_rsp_valid),
+      .i_rsp          (i_rsp),
+      .i_unc_rsp_valid(i_unc_rsp_valid),
+      .i_unc_rsp      (i_unc_rsp),
+      .o_err_valid    (w_err_valid),
+      .o_err          (w_err),
+      .i_err_taken    (w_err_taken),
+      .o_done_valid   (wr_done_valid),
+      .o_done_win     (wr_done_win)
+  );
+
+  // ==========================================================================
+  // Request and uncached outputs
+  // ==========================================================================
+
+  hly_host_mux #(
+      .T(hly_req_t)
+  ) u_req_mux (
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
+      .i_a_valid(rd_req_valid),
+      .i_a_data (rd_req),
+      .o_a_ready(rd_req_ready),
+      .i_b_valid(wr_req_valid),
+      .i_b_data (wr_req),
+      .o_b_ready(wr_req_ready),
+      .o_valid  (o_req_valid),
+      .o_data   (o_req),
+      .i_ready  (i_req_ready)
+  );
+
+  // Read pieces join the stream at their split, write pieces once their data is in
+  hly_host_mux #(
+      .T(hly_unc_req_t)
+  ) u_unc_mux (
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
+      .i_a_valid(rd_unc_valid),
+      .i_a_data (rd_unc),
+      .o_a_ready(rd_unc_ready),
+      .i_b_valid(wr_unc_valid),
+      .i_b_data (wr_unc),
+      .o_b_ready(wr_unc_ready),
+      .o_valid  (o_unc_valid),
+      .o_data   (o_unc),
+      .i_ready  (i_unc_ready)
+  );
+
+  // ==========================================================================
+  // Error log output
+  // ==========================================================================
+
+  // Each source refills its slot no sooner than the cycle after it is taken,
+  // so the fixed order cannot starve the later sources.
+  logic     err_valid_r;
+  hly_err_t err_r;
+
+  assign ar_err_taken = ar_err_valid;
+  assign aw_err_taken = aw_err_valid && !ar_err_valid;
+  assign w_err_taken  = w_err_valid && !ar_err_valid && !aw_err_valid;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      err_valid_r <= 1'b0;
+    end else begin
+      err_valid_r <= ar_err_valid || aw_err_valid || w_err_valid;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (ar_err_valid) begin
+      err_r <= ar_err;
+    end else if (aw_err_valid) begin
+      err_r <= aw_err;
+    end else if (w_err_valid) begin
+      err_r <= w_err;
+    end
+  end
+
+  assign o_err_valid = err_valid_r;
+  assign o_err       = err_r;
+
+  // ==========================================================================
+  // Transactions in flight per window
+  // ==========================================================================
+
+  logic [WINDOWS-1:0][WIN_CNT_W:0] win_cnt_r;
+  logic [WINDOWS-1:0][WIN_CNT_W:0] win_cnt_nxt;
+  logic                            rd_accept;
+  logic                            wr_accept;
+
+  assign rd_accept = ar_valid && ar_ready && ar_txn.hit;
+  assign wr_accept = aw_valid && aw_ready && aw_txn.hit;
+
+  always_comb begin
+    for (int unsigned win = 0; win < WINDOWS; win++) begin
+      win_cnt_nxt[win] = win_cnt_r[win]
+                       + (WIN_CNT_W + 1)'(rd_accept && (ar_txn.win == win_idx_t'(win)))
+                       + (WIN_CNT_W + 1)'(wr_accept && (aw_txn.win == win_idx_t'(win)))
+                       - (WIN_CNT_W + 1)'(rd_done_valid && (rd_done_win == win_idx_t'(win)))
+                       - (WIN_CNT_W + 1)'(wr_done_valid && (wr_done_win == win_idx_t'(win)));
+      o_win_busy[win] = (win_cnt_r[win] != '0);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      win_cnt_r <= '0;
+    end else begin
+      win_cnt_r <= win_cnt_nxt;
+    end
+  end
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+
+`ifndef SYNTHESIS
+  a_req_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_req_valid && !i_req_ready |=> o_req_valid && $stable(
+      o_req
+  ));
+
+  a_unc_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_unc_valid && !i_unc_ready |=> o_unc_valid && $stable(
+      o_unc
+  ));
+
+  a_req_src :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_req_valid |-> o_req.src == src_t'(HOST_ID));
+
+  a_rsp_ours :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rsp_valid |-> i_rsp.src == src_t'(HOST_ID));
+
+  a_no_ready_before_enable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !i_enable |-> !o_awready && !o_arready && !o_wready);
+
+  a_no_count_underflow :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (rd_done_valid |-> win_cnt_r[rd_done_win] != '0) and
+      (wr_done_valid |-> win_cnt_r[wr_done_win] != '0));
+`endif
+
+endmodule

@@ -1,0 +1,268 @@
+// ============================================================================
+// hly_host_rd.sv : read split into line requests and pieces
+// ============================================================================
+
+module hly_host_rd
+  import hly_pkg::*;
+  import hly_host_pkg::*;
+#(
+    parameter int unsigned HOST_ID = 0
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // Accepted reads
+    input  logic          i_txn_valid,
+    input  hly_host_txn_t i_txn,
+    output logic          o_txn_ready,
+
+    // Reads in AR order, to the R beat walker
+    output logic           o_rtxn_valid,
+    output hly_host_rtxn_t o_rtxn,
+    input  logic           i_rtxn_pop,
+
+    // Line requests
+    output logic     o_req_valid,
+    output hly_req_t o_req,
+    input  logic     i_req_ready,
+
+    // Uncached read pieces
+    output logic         o_unc_valid,
+    output hly_unc_req_t o_unc,
+    input  logic         i_unc_ready,
+
+    // Reorder slots
+    output logic  o_alloc_valid,
+    output slot_t o_alloc_slot,
+    output logic  o_alloc_uncached,
+    input  logic  i_slot_free
+);
+
+  localparam int unsigned FREE_W = SLOT_W + 1;
+
+  typedef logic [FREE_W-1:0] free_cnt_t;
+
+  // ==========================================================================
+  // Acceptance
+  // ==========================================================================
+
+  logic                     split_push_ready;
+  logic                     split_valid;
+  hly_host_txn_t            split_head;
+  logic                     split_pop;
+  logic                     order_push_ready;
+  logic                     accept;
+  hly_host_rtxn_t           rtxn;
+  logic           [    1:0] split_count;
+  logic           [TXN_W:0] order_count;
+  logic                     unused_count;
+
+  assign unused_count = ^{split_count, order_count};
+
+  assign o_txn_ready  = split_push_ready && order_push_ready;
+  assign accept       = i_txn_valid && o_txn_ready;
+
+  always_comb begin
+    rtxn       = '0;
+    rtxn.id    = i_txn.id;
+    rtxn.addr  = i_txn.addr[PAGE_OFF_W-1:0];
+    rtxn.len   = i_txn.len;
+    rtxn.size  = i_txn.size;
+    rtxn.burst = i_txn.burst;
+    rtxn.err   = i_txn.err;
+    rtxn.hit   = i_txn.hit;
+    rtxn.win   = i_txn.win;
+  end
+
+  // Refused reads skip the split and only produce beats
+  hly_fifo #(
+      .T     (hly_host_txn_t),
+      .DEPTH (2),
+      .BYPASS(1'b1)
+  ) u_split_fifo (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_push_valid(accept && (i_txn.err == RESP_OKAY)),
+      .i_push_data (i_txn),
+      .o_push_ready(split_push_ready),
+      .o_pop_valid (split_valid),
+      .o_pop_data  (split_head),
+      .i_pop_ready (split_pop),
+      .o_count     (split_count)
+  );
+
+  hly_fifo #(
+      .T     (hly_host_rtxn_t),
+      .DEPTH (HOST_TXNS),
+      .BYPASS(1'b0)
+  ) u_order_fifo (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_push_valid(accept),
+      .i_push_data (rtxn),
+      .o_push_ready(order_push_ready),
+      .o_pop_valid (o_rtxn_valid),
+      .o_pop_data  (o_rtxn),
+      .i_pop_ready (i_rtxn_pop),
+      .o_count     (order_count)
+  );
+
+  // ==========================================================================
+  // Line visits
+  // ==========================================================================
+
+  logic                        cur_vld_r;
+  logic                        cur_vld_nxt;
+  hly_host_txn_t               cur_r;
+  logic          [VISIT_W-1:0] visit_r;
+  logic          [VISIT_W-1:0] visit_nxt;
+
+  hly_host_txn_t               src;
+  logic                        src_vld;
+  logic          [VISIT_W-1:0] visit;
+  logic                        first;
+  logic                        last;
+  line_idx_t                   line;
+  logic                        full;
+  logic          [BEATS_W-1:0] beats;
+  page_off_t                   offset;
+  logic                        fire;
+
+  free_cnt_t                   free_cnt_r;
+  free_cnt_t                   free_cnt_nxt;
+  slot_t                       alloc_ptr_r;
+  logic                        slot_ok;
+
+  logic                        unused_src;
+  assign unused_src = ^{src.id, src.len, src.hit, src.win};
+
+  assign src        = cur_vld_r ? cur_r : split_head;
+  assign src_vld    = cur_vld_r || split_valid;
+  assign visit      = cur_vld_r ? visit_r : '0;
+  assign first      = (visit == '0);
+  assign last       = (visit == src.visits - VISIT_W'(1));
+  assign slot_ok    = (free_cnt_r != '0);
+
+  always_comb begin
+    line_idx_t start;
+    start  = src.addr[PAGE_OFF_W-1:LINE_OFF_W];
+    line   = (start & ~src.line_mask) | ((start + line_idx_t'(visit)) & src.line_mask);
+    full   = first ? src.first_full : (last ? src.last_full : src.mid_full);
+    beats  = first ? src.first_beats : (last ? src.last_beats : src.mid_beats);
+    offset = (first || (src.burst == BURST_FIXED)) ? src.addr[PAGE_OFF_W-1:0] : {line, 6'd0};
+  end
+
+  // Uncached pieces go to the ordered stream, the rest to the crossbar
+  assign o_req_valid = src_vld && slot_ok && !src.uncached;
+  assign o_unc_valid = src_vld && slot_ok && src.uncached;
+  assign fire        = (o_req_valid && i_req_ready) || (o_unc_valid && i_unc_ready);
+  assign split_pop   = fire && !cur_vld_r;
+
+  always_comb begin
+    o_req      = '0;
+    o_req.src  = src_t'(HOST_ID);
+    o_req.tag  = tag_t'(alloc_ptr_r);
+    o_req.la   = {src.page, line};
+    o_req.mask = '1;
+    o_req.part = src.part;
+    o_req.nt   = src.nt;
+    o_req.iso  = src.iso;
+    if (src.bypass) begin
+      o_req.op = OP_BYP_READ;
+    end else if (src.consume && full) begin
+      o_req.op = OP_CONSUME;
+    end else begin
+      o_req.op = OP_READ;
+    end
+
+    o_unc       = '0;
+    o_unc.write = 1'b0;
+    o_unc.addr  = {src.page, offset};
+    o_unc.size  = src.size;
+    o_unc.len   = 6'(beats - BEATS_W'(1));
+    o_unc.tag   = tag_t'(alloc_ptr_r);
+  end
+
+  always_comb begin
+    cur_vld_nxt = cur_vld_r;
+    visit_nxt   = visit_r;
+    if (fire) begin
+      cur_vld_nxt = !last;
+      visit_nxt   = visit + VISIT_W'(1);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      cur_vld_r <= 1'b0;
+    end else begin
+      cur_vld_r <= cur_vld_nxt;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    visit_r <= visit_nxt;
+    if (split_pop) begin
+      cur_r <= split_head;
+    end
+  end
+
+  // ==========================================================================
+  // Reorder slots
+  // ==========================================================================
+
+  always_comb begin
+    free_cnt_nxt = free_cnt_r;
+    if (fire && !i_slot_free) begin
+      free_cnt_nxt = free_cnt_r - free_cnt_t'(1);
+    end else if (!fire && i_slot_free) begin
+      free_cnt_nxt = free_cnt_r + free_cnt_t'(1);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      free_cnt_r  <= free_cnt_t'(ROB_LINES);
+      alloc_ptr_r <= '0;
+    end else begin
+      free_cnt_r  <= free_cnt_nxt;
+      alloc_ptr_r <= fire ? alloc_ptr_r + slot_t'(1) : alloc_ptr_r;
+    end
+  end
+
+  assign o_alloc_valid    = fire;
+  assign o_alloc_slot     = alloc_ptr_r;
+  assign o_alloc_uncached = src.uncached;
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+
+`ifndef SYNTHESIS
+  a_free_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) free_cnt_r <= free_cnt_t'(ROB_LINES));
+
+  a_no_free_when_all_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (free_cnt_r == free_cnt_t'(ROB_LINES)) |-> !i_slot_free);
+
+  a_req_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_req_valid && !i_req_ready |=> o_req_valid && $stable(
+      o_req
+  ));
+
+  a_unc_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_unc_valid && !i_unc_ready |=> o_unc_valid && $stable(
+      o_unc
+  ));
+
+  a_one_target :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(o_req_valid && o_unc_valid));
+
+  a_split_only_good :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) src_vld |-> src.err == RESP_OKAY);
+`endif
+
+endmodule

@@ -1,0 +1,972 @@
+/* ============================================================================
+ * hly_model.c : reference model of windows, memory image and responses
+ * ============================================================================ */
+
+#include "hly_model.h"
+
+#include <stdint.h>
+#include <stdio.h>
+#include <stdlib.h>
+#include <string.h>
+
+/* ============================================================================
+ * Sizes and encodings
+ * ============================================================================ */
+
+#define WINDOWS       16
+#define LINE_BYTES    64
+#define HOST_BYTES    32
+#define MB_MASK       0xFFFFFu
+#define CTRL_MASK     0x1FFFu
+#define PA_MASK       0xFFFFFFFFFFull
+#define T_OPEN        INT64_MAX
+#define LINE_BUCKETS  (1u << 16)
+#define TXN_BUCKETS   (1u << 12)
+#define MAX_BEATS     512
+#define PRUNE_RECORDS 12
+#define MAX_RANGES    16
+
+#define BURST_FIXED 0
+#define BURST_INCR  1
+#define BURST_WRAP  2
+
+#define MODE_NORMAL 0
+#define MODE_RING   1
+#define MODE_BYPASS 2
+
+#define RESP_BIT(r) (1u << (r))
+
+enum { ERR_NONE = 0, ERR_DECODE = 1, ERR_BURST = 2 };
+
+enum {
+  STAT_READS,
+  STAT_WRITES,
+  STAT_BEATS,
+  STAT_BYTES_CHECKED,
+  STAT_RESP_OKAY,
+  STAT_RESP_SLVERR,
+  STAT_RESP_DECERR,
+  STAT_CONSUMES,
+  STAT_UNCACHED,
+  STAT_BYPASS,
+  STAT_FULL_LINE,
+  STAT_COUNT
+};
+
+/* ============================================================================
+ * State
+ * ============================================================================ */
+
+typedef struct {
+  int en;
+  int cacheable;
+  int mode;
+  int iso;
+  int part;
+  int ring;
+  int nt;
+  int discard;
+  uint32_t base;
+  uint32_t limit;
+  uint32_t remap;
+} win_t;
+
+typedef struct {
+  uint32_t ctrl;
+  uint32_t base;
+  uint32_t limit;
+  uint32_t remap;
+} win_regs_t;
+
+typedef struct txn {
+  int64_t handle;
+  int write;
+  int port;
+  int id;
+  uint64_t addr;
+  int len;
+  int size;
+  int burst;
+  int user;
+  int64_t t_start;
+  int64_t t_end;
+  int refs;
+  int done;
+
+  /* decode */
+  int err;
+  int hit;
+  int win_idx;
+  win_t win;
+  int64_t offset; /* translated minus host address */
+  int consume;
+
+  /* write beats as sent */
+  int beats;
+  int wlast_beat;
+  uint8_t (*wdata)[HOST_BYTES];
+  uint32_t *wstrb;
+  unsigned bresp_ok;
+
+  struct txn *hash_next;
+  struct txn *rd_prev;
+  struct txn *rd_next;
+} txn_t;
+
+typedef struct rec {
+  txn_t *txn;
+  int seq;
+  uint64_t cover;
+  uint64_t live;
+  uint64_t wild;
+  int consume;
+  uint8_t val[LINE_BYTES];
+  struct rec *next;
+} rec_t;
+
+typedef struct line {
+  uint64_t la;
+  uint8_t seed[LINE_BYTES];
+  uint64_t seed_live;
+  int full_seen;
+  int poison_possible;
+  int records;
+  rec_t *recs;
+  struct line *next;
+} line_t;
+
+typedef struct {
+  uint64_t lo;
+  uint64_t hi;
+  int resp;
+} range_t;
+
+static struct {
+  int sb;
+  int xb;
+  win_regs_t shadow[WINDOWS];
+  win_regs_t active[WINDOWS];
+  int commit_pending;
+  unsigned changed;
+  int ring_overwrite[8];
+  range_t rd_err[MAX_RANGES];
+  range_t wr_err[MAX_RANGES];
+  int rd_err_count;
+  int wr_err_count;
+  line_t *lines[LINE_BUCKETS];
+  txn_t *txns[TXN_BUCKETS];
+  txn_t *rd_head;
+  txn_t *rd_tail;
+  int64_t next_handle;
+  int64_t now;
+  unsigned slices_seen;
+  int64_t stat[STAT_COUNT];
+  char msg[2048];
+} m;
+
+/* ============================================================================
+ * Helpers
+ * ============================================================================ */
+
+static void *xcalloc(size_t count, size_t size) {
+  void *p = calloc(count, size);
+  if (!p) {
+    fprintf(stderr, "hly_model: out of memory\n");
+    exit(2);
+  }
+  return p;
+}
+
+static uint8_t fill_byte(uint64_t addr) {
+  /* same rule as the memory image for bytes never written */
+  uint64_t product = (addr & PA_MASK) * 0x9E3779B97F4A7C15ull;
+  return (uint8_t)(product >> 56);
+}
+
+static win_t win_unpack(const win_regs_t *r) {
+  win_t w;
+  w.en = r->ctrl & 1;
+  w.cacheable = (r->ctrl >> 1) & 1;
+  w.mode = (r->ctrl >> 2) & 3;
+  w.iso = (r->ctrl >> 4) & 1;
+  w.part = (r->ctrl >> 5) & 7;
+  w.ring = (r->ctrl >> 8) & 7;
+  w.nt = (r->ctrl >> 11) & 1;
+  w.discard = (r->ctrl >> 12) & 1;
+  w.base = r->base & MB_MASK;
+  w.limit = r->limit & MB_MASK;
+  w.remap = r->remap & MB_MASK;
+  return w;
+}
+
+static int win_hits(const win_regs_t *r, uint64_t addr) {
+  uint32_t mb = (uint32_t)((addr >> 20) & MB_MASK);
+  return (r->ctrl & 1) && (r->base & MB_MASK) <= mb && mb <= (r->limit & MB_MASK);
+}
+
+static int win_differs(int w) {
+  return m.shadow[w].ctrl != m.active[w].ctrl || m.shadow[w].base != m.active[w].base ||
+         m.shadow[w].limit != m.active[w].limit || m.shadow[w].remap != m.active[w].remap;
+}
+
+/* While a commit is pending, a transaction that hits a changed window under
+ * either table is held until the swap, so it decodes under the shadow table.
+ * Every other transaction decodes the same under both. */
+static const win_regs_t *decode_table(uint64_t addr) {
+  if (m.commit_pending) {
+    for (int w = 0; w < WINDOWS; w++) {
+      if (((m.changed >> w) & 1) && (win_hits(&m.active[w], addr) || win_hits(&m.shadow[w], addr))) {
+        return m.shadow;
+      }
+    }
+  }
+  return m.active;
+}
+
+static int decode(uint64_t addr, int *idx, win_t *win, int64_t *offset) {
+  const win_regs_t *table = decode_table(addr);
+  for (int w = 0; w < WINDOWS; w++) {
+    if (win_hits(&table[w], addr)) {
+      uint64_t mb = (addr >> 20) & MB_MASK;
+      uint64_t tmb;
+      *idx = w;
+      *win = win_unpack(&table[w]);
+      tmb = (mb - win->base + win->remap) & MB_MASK;
+      *offset = (int64_t)((tmb << 20) | (addr & 0xFFFFFull)) - (int64_t)addr;
+      return 1;
+    }
+  }
+  return 0;
+}
+
+static int slice_of(uint64_t la) {
+  unsigned low = 0;
+  unsigned fold = 0;
+  if (m.sb == 0) return 0;
+  low = (unsigned)(la & ((1u << m.sb) - 1));
+  for (int bit = m.sb + m.xb; bit < 34; bit++) {
+    int tag_bit = bit - m.sb - m.xb;
+    fold ^= (unsigned)((la >> bit) & 1) << (tag_bit % m.sb);
+  }
+  return (int)(low ^ fold);
+}
+
+static uint64_t beat_addr(uint64_t addr, int len, int size, int burst, int beat) {
+  uint64_t nbytes = 1ull << size;
+  uint64_t aligned = addr & ~(nbytes - 1);
+  if (burst == BURST_FIXED) return addr;
+  if (burst == BURST_WRAP) {
+    uint64_t total = nbytes * (uint64_t)(len + 1);
+    uint64_t wrap_base = addr & ~(total - 1);
+    return wrap_base + ((aligned + nbytes * (uint64_t)beat - wrap_base) & (total - 1));
+  }
+  return beat == 0 ? addr : aligned + nbytes * (uint64_t)beat;
+}
+
+/* Bytes of one beat: first byte address and count */
+static void beat_bytes(const txn_t *t, int beat, uint64_t *first, int *count) {
+  uint64_t nbytes = 1ull << t->size;
+  uint64_t a = beat_addr(t->addr, t->len, t->size, t->burst, beat);
+  uint64_t aligned = a & ~(nbytes - 1);
+  *first = a;
+  *count = (int)(aligned + nbytes - a);
+}
+
+static int burst_illegal(uint64_t addr, int len, int size, int burst) {
+  if (size > 5) return 1;
+  if (burst == BURST_WRAP) {
+    if (len != 1 && len != 3 && len != 7 && len != 15) return 1;
+    if (addr & ((1ull << size) - 1)) return 1;
+  }
+  if (burst == BURST_INCR) {
+    uint64_t nbytes = 1ull << size;
+    uint64_t last = (addr & ~(nbytes - 1)) + nbytes * (uint64_t)(len + 1) - 1;
+    if ((addr >> 12) != (last >> 12)) return 1;
+  }
+  return 0;
+}
+
+static const range_t *range_of(const range_t *ranges, int count, uint64_t lo, uint64_t hi) {
+  for (int i = 0; i < count; i++) {
+    if (lo <= ranges[i].hi && hi >= ranges[i].lo) return &ranges[i];
+  }
+  return NULL;
+}
+
+static const range_t *rd_err_line(uint64_t la) {
+  return range_of(m.rd_err, m.rd_err_count, la << 6, (la << 6) + 63);
+}
+
+/* Write-backs of one aligned 256-byte block may share one memory burst, so an
+ * error on any line of the block can lose the others. */
+static const range_t *wr_err_block(uint64_t la) {
+  uint64_t lo = (la << 6) & ~0xFFull;
+  return range_of(m.wr_err, m.wr_err_count, lo, lo + 255);
+}
+
+static const char *resp_name(int r) {
+  static const char *names[4] = {"OKAY", "EXOKAY", "SLVERR", "DECERR"};
+  return names[r & 3];
+}
+
+static void resp_set_str(unsigned set, char *buf, size_t size) {
+  buf[0] = 0;
+  for (int r = 0; r < 4; r++) {
+    if ((set >> r) & 1) {
+      if (buf[0]) strncat(buf, "|", size - strlen(buf) - 1);
+      strncat(buf, resp_name(r), size - strlen(buf) - 1);
+    }
+  }
+}
+
+/* ============================================================================
+ * Lines and records
+ * ============================================================================ */
+
+static line_t *line_get(uint64_t la) {
+  unsigned bucket = (unsigned)((la ^ (la >> 16)) & (LINE_BUCKETS - 1));
+  line_t *l;
+  for (l = m.lines[bucket]; l; l = l->next) {
+    if (l->la == la) return l;
+  }
+  l = (line_t *)xcalloc(1, sizeof(line_t));
+  l->la = la;
+  for (int k = 0; k < LINE_BYTES; k++) l->seed[k] = fill_byte((la << 6) + (uint64_t)k);
+  l->seed_live = ~0ull;
+  l->next = m.lines[bucket];
+  m.lines[bucket] = l;
+  return l;
+}
+
+static void txn_release(txn_t *t);
+
+static rec_t *rec_add(line_t *l, txn_t *t, int seq) {
+  rec_t *r = (rec_t *)xcalloc(1, sizeof(rec_t));
+  r->txn = t;
+  r->seq = seq;
+  t->refs++;
+  r->next = l->recs;
+  l->recs = r;
+  l->records++;
+  return r;
+}
+
+static int dominates(const rec_t *d, const rec_t *w) {
+  if (d == w) return 0;
+  if (d->txn == w->txn) return w->seq < d->seq;
+  return w->txn->t_end < d->txn->t_start;
+}
+
+/* Every read that is yet to be checked has its AR at or after t_min. A record
+ * covered by a later one that completed before t_min can never be returned. */
+static void line_prune(line_t *l, int64_t t_min) {
+  rec_t **link;
+  for (rec_t *d = l->recs; d; d = d->next) {
+    if (d->txn->t_end >= t_min) continue;
+    l->seed_live &= ~d->cover;
+    for (rec_t *w = l->recs; w; w = w->next) {
+      if (dominates(d, w)) w->live &= ~d->cover;
+    }
+  }
+  link = &l->recs;
+  while (*link) {
+    rec_t *r = *link;
+    if (r->live == 0) {
+      *link = r->next;
+      l->records--;
+      txn_release(r->txn);
+      free(r);
+    } else {
+      link = &r->next;
+    }
+  }
+}
+
+static int64_t oldest_read_start(void) {
+  int64_t t = m.now;
+  if (m.rd_head && m.rd_head->t_start < t) t = m.rd_head->t_start;
+  return t;
+}
+
+/* One byte as read by a transaction that started at t_ar, seen at t_beat */
+static int byte_allowed(const line_t *l, int k, uint8_t v, const txn_t *reader, int64_t t_beat,
+                        char *cands, size_t cands_size) {
+  uint64_t bit = 1ull << k;
+  int any_dom = 0;
+  int ok = 0;
+  size_t used = 0;
+  int64_t t_ar = reader->t_start;
+  cands[0] = 0;
+  for (const rec_t *d = l->recs; d; d = d->next) {
+    if ((d->live & bit) && d->txn->t_end < t_ar && !(d->consume && d->txn == reader)) any_dom = 1;
+  }
+  if (!any_dom && (l->seed_live & bit)) {
+    if (l->seed[k] == v) ok = 1;
+    used += (size_t)snprintf(cands + used, cands_size - used, " mem:%02x", l->seed[k]);
+  }
+  for (const rec_t *w = l->recs; w; w = w->next) {
+    int dominated = 0;
+    if (!(w->live & bit) || w->txn->t_start > t_beat) continue;
+    if (w->consume && w->txn == reader) continue;
+    for (const rec_t *d = l->recs; d && !dominated; d = d->next) {
+      if ((d->live & bit) && d->txn->t_end < t_ar && !(d->consume && d->txn == reader) &&
+          dominates(d, w)) {
+        dominated = 1;
+      }
+    }
+    if (dominated) continue;
+    if (w->wild & bit) {
+      ok = 1;
+      if (used < cands_size) used += (size_t)snprintf(cands + used, cands_size - used, " any");
+    } else {
+      if (w->val[k] == v) ok = 1;
+      if (used < cands_size) {
+        used += (size_t)snprintf(cands + used, cands_size - used, " h%d:%02x",
+                                 (int)w->txn->handle, w->val[k]);
+      }
+    }
+  }
+  return ok;
+}
+
+/* ============================================================================
+ * Transactions
+ * ============================================================================ */
+
+static txn_t *txn_find(int64_t handle) {
+  for (txn_t *t = m.txns[handle & (TXN_BUCKETS - 1)]; t; t = t->hash_next) {
+    if (t->handle == handle) return t;
+  }
+  return NULL;
+}
+
+static void txn_unlink(txn_t *t) {
+  txn_t **link = &m.txns[t->handle & (TXN_BUCKETS - 1)];
+  while (*link && *link != t) link = &(*link)->hash_next;
+  if (*link) *link = t->hash_next;
+}
+
+static void txn_release(txn_t *t) {
+  t->refs--;
+  if (t->refs == 0 && t->done) {
+    free(t->wdata);
+    free(t->wstrb);
+    free(t);
+  }
+}
+
+static void txn_finish(txn_t *t) {
+  txn_unlink(t);
+  t->done = 1;
+  t->refs++;
+  txn_release(t);
+}
+
+static txn_t *txn_new(int write, int port, int id, int64_t addr, int len, int size, int burst,
+                      int user, int64_t cycle) {
+  txn_t *t = (txn_t *)xcalloc(1, sizeof(txn_t));
+  t->handle = ++m.next_handle;
+  t->write = write;
+  t->port = port;
+  t->id = id;
+  t->addr = (uint64_t)addr & PA_MASK;
+  t->len = len & 0xFF;
+  t->size = size & 7;
+  t->burst = burst & 3;
+  t->user = user;
+  t->t_start = cycle;
+  t->t_end = T_OPEN;
+  t->wlast_beat = -1;
+  if (cycle > m.now) m.now = cycle;
+
+  t->hit = decode(t->addr, &t->win_idx, &t->win, &t->offset);
+  if (!t->hit) t->err |= ERR_DECODE;
+  if (burst_illegal(t->addr, t->len, t->size, t->burst)) t->err |= ERR_BURST;
+
+  t->hash_next = m.txns[t->handle & (TXN_BUCKETS - 1)];
+  m.txns[t->handle & (TXN_BUCKETS - 1)] = t;
+  return t;
+}
+
+static unsigned error_resps(int err) {
+  unsigned set = 0;
+  if (err & ERR_DECODE) set |= RESP_BIT(HLY_RESP_DECERR);
+  if (err & ERR_BURST) set |= RESP_BIT(HLY_RESP_SLVERR);
+  return set;
+}
+
+static uint64_t translate(const txn_t *t, uint64_t a) {
+  return (uint64_t)((int64_t)a + t->offset) & PA_MASK;
+}
+
+static void note_slice(const txn_t *t, uint64_t la) {
+  if (t->win.cacheable) m.slices_seen |= 1u << slice_of(la);
+}
+
+/* ============================================================================
+ * Set-up and registers
+ * ============================================================================ */
+
+void hly_model_reset(void) {
+  for (unsigned b = 0; b < LINE_BUCKETS; b++) {
+    line_t *l = m.lines[b];
+    while (l) {
+      line_t *next = l->next;
+      rec_t *r = l->recs;
+      while (r) {
+        rec_t *rn = r->next;
+        free(r);
+        r = rn;
+      }
+      free(l);
+      l = next;
+    }
+    m.lines[b] = NULL;
+  }
+  memset(&m, 0, sizeof(m));
+  m.sb = 3;
+  m.xb = 6;
+}
+
+void hly_model_config(int slices, int sets) {
+  int sb = 0;
+  int xb = 0;
+  while ((1 << sb) < slices) sb++;
+  while ((1 << xb) < sets) xb++;
+  m.sb = sb;
+  m.xb = xb;
+}
+
+void hly_model_line_seed(int64_t la, const uint32_t *data) {
+  line_t *l = line_get((uint64_t)la);
+  for (int k = 0; k < LINE_BYTES; k++) l->seed[k] = (uint8_t)(data[k / 4] >> (8 * (k % 4)));
+}
+
+static uint32_t merge_strb(uint32_t old, uint32_t data, int strb) {
+  uint32_t keep = 0;
+  for (int b = 0; b < 4; b++) {
+    if ((strb >> b) & 1) keep |= 0xFFu << (8 * b);
+  }
+  return (old & ~keep) | (data & keep);
+}
+
+int hly_model_apb_write(int addr, int data, int strb) {
+  uint32_t a = (uint32_t)addr & 0xFFFCu;
+  uint32_t d = (uint32_t)data;
+
+  if (a == 0x00C) {
+    if (m.commit_pending) return 1;
+    if ((strb & 1) && (d & 1)) {
+      m.changed = 0;
+      for (int w = 0; w < WINDOWS; w++) {
+        if (win_differs(w)) m.changed |= 1u << w;
+      }
+      m.commit_pending = 1;
+    }
+    return 0;
+  }
+
+  if (a >= 0x100 && a < 0x200) {
+    int w = (int)((a - 0x100) >> 4);
+    int reg = (int)((a >> 2) & 3);
+    uint32_t *field = reg == 0   ? &m.shadow[w].ctrl
+                      : reg == 1 ? &m.shadow[w].base
+                      : reg == 2 ? &m.shadow[w].limit
+                                 : &m.shadow[w].remap;
+    uint32_t next = merge_strb(*field, d, strb) & (reg == 0 ? CTRL_MASK : MB_MASK);
+    if (m.commit_pending) return 1;
+    if (reg == 0 && ((next >> 2) & 3) == 3) return 1;
+    *field = next;
+    return 0;
+  }
+
+  if (a >= 0x200 && a < 0x300) return 1;
+
+  /* ring policy feeds the consume rule; the response itself is not modelled */
+  if (a >= 0x400 && a < 0x500 && (a & 0x1F) == 0 && (strb & 1)) {
+    m.ring_overwrite[(a - 0x400) >> 5] = ((d >> 1) & 3) == 1;
+  }
+  return -1;
+}
+
+int hly_model_apb_read(int addr, int *data) {
+  uint32_t a = (uint32_t)addr & 0xFFFCu;
+  const win_regs_t *table;
+  int w;
+  int reg;
+  if (a >= 0x100 && a < 0x200) {
+    table = m.shadow;
+  } else if (a >= 0x200 && a < 0x300 && !m.commit_pending) {
+    table = m.active;
+  } else {
+    return 0;
+  }
+  w = (int)((a & 0xF0) >> 4);
+  reg = (int)((a >> 2) & 3);
+  *data = (int)(reg == 0   ? table[w].ctrl
+                : reg == 1 ? table[w].base
+                : reg == 2 ? table[w].limit
+                           : table[w].remap);
+  return 1;
+}
+
+void hly_model_commit_done(void) {
+  memcpy(m.active, m.shadow, sizeof(m.active));
+  m.commit_pending = 0;
+  m.changed = 0;
+}
+
+int hly_model_commit_pending(void) { return m.commit_pending; }
+
+void hly_model_mem_rd_err(int64_t lo, int64_t hi, int resp) {
+  if (m.rd_err_count < MAX_RANGES) {
+    range_t r = {(uint64_t)lo, (uint64_t)hi, resp & 3};
+    m.rd_err[m.rd_err_count++] = r;
+  }
+}
+
+void hly_model_mem_wr_err(int64_t lo, int64_t hi, int resp) {
+  if (m.wr_err_count < MAX_RANGES) {
+    range_t r = {(uint64_t)lo, (uint64_t)hi, resp & 3};
+    m.wr_err[m.wr_err_count++] = r;
+  }
+}
+
+void hly_model_mem_err_clear(void) {
+  m.rd_err_count = 0;
+  m.wr_err_count = 0;
+}
+
+/* ============================================================================
+ * Writes
+ * ============================================================================ */
+
+int64_t hly_model_aw(int port, int id, int64_t addr, int len, int size, int burst, int lock,
+                     int user, int64_t cycle) {
+  txn_t *t = txn_new(1, port, id, addr, len, size, burst, user, cycle);
+  (void)lock;
+  t->wdata = (uint8_t(*)[HOST_BYTES])xcalloc(MAX_BEATS, HOST_BYTES);
+  t->wstrb = (uint32_t *)xcalloc(MAX_BEATS, sizeof(uint32_t));
+  m.stat[STAT_WRITES]++;
+  return t->handle;
+}
+
+void hly_model_w_beat(int64_t handle, const uint32_t *data, unsigned strb, int last) {
+  txn_t *t = txn_find(handle);
+  if (!t || t->beats >= MAX_BEATS) return;
+  for (int k = 0; k < HOST_BYTES; k++) t->wdata[t->beats][k] = (uint8_t)(data[k / 4] >> (8 * (k % 4)));
+  t->wstrb[t->beats] = strb;
+  if (last && t->wlast_beat < 0) t->wlast_beat = t->beats;
+  t->beats++;
+}
+
+void hly_model_w_end(int64_t handle) {
+  txn_t *t = txn_find(handle);
+  int performed;
+  int wlast_err;
+  unsigned worst = HLY_RESP_OKAY;
+  int partial_poison = 0;
+  uint64_t touched[MAX_BEATS];
+  int lines = 0;
+
+  if (!t) return;
+
+  /* the write ends at AWLEN or at an early WLAST */
+  performed = t->len + 1;
+  if (t->wlast_beat >= 0 && t->wlast_beat < t->len) performed = t->wlast_beat + 1;
+  if (performed > t->beats) performed = t->beats;
+  wlast_err = t->wlast_beat != t->len;
+
+  if (t->err) {
+    t->bresp_ok = error_resps(t->err);
+    if (wlast_err) t->bresp_ok |= RESP_BIT(HLY_RESP_SLVERR);
+    return;
+  }
+  if (!t->win.cacheable) m.stat[STAT_UNCACHED]++;
+  if (t->win.mode == MODE_BYPASS && t->win.cacheable) m.stat[STAT_BYPASS]++;
+
+  /* One record per line, except that FIXED beats are line writes of their
+   * own and get one record each, in beat order. */
+  for (int beat = 0; beat < performed; beat++) {
+    uint64_t first;
+    int count;
+    rec_t *r = NULL;
+    beat_bytes(t, beat, &first, &count);
+    for (int i = 0; i < count; i++) {
+      uint64_t a = first + (uint64_t)i;
+      uint64_t ta = translate(t, a);
+      uint64_t la = ta >> 6;
+      int k = (int)(ta & 63);
+      int lane = (int)(a & (HOST_BYTES - 1));
+      line_t *l;
+      if (!((t->wstrb[beat] >> lane) & 1)) continue;
+      if (!r) {
+        int s = 0;
+        l = line_get(la);
+        while (s < lines && touched[s] != la) s++;
+        if (s == lines) {
+          touched[lines++] = la;
+          note_slice(t, la);
+        }
+        if (t->burst != BURST_FIXED) {
+          for (r = l->recs; r && !(r->txn == t && !r->consume); r = r->next) {
+          }
+        }
+        if (!r) r = rec_add(l, t, beat);
+      }
+      r->cover |= 1ull << k;
+      r->live |= 1ull << k;
+      r->val[k] = t->wdata[beat][lane];
+    }
+  }
+
+  /* Responses and undefined bytes, line by line */
+  for (int s = 0; s < lines; s++) {
+    line_t *l = line_get(touched[s]);
+    uint64_t line_mask = 0;
+    for (rec_t *r = l->recs; r; r = r->next) {
+      if (r->txn == t) line_mask |= r->cover;
+    }
+    if (!t->win.cacheable) {
+      const range_t *e = range_of(m.wr_err, m.wr_err_count, touched[s] << 6, (touched[s] << 6) + 63);
+      if (e) {
+        if (e->resp == HLY_RESP_DECERR || worst != HLY_RESP_DECERR) worst = (unsigned)e->resp;
+        for (rec_t *r = l->recs; r; r = r->next) {
+          if (r->txn == t) r->wild = r->cover;
+        }
+      }
+    } else {
+      int full = line_mask == ~0ull && t->burst != BURST_FIXED && !wlast_err;
+      if (full) {
+        l->full_seen = 1;
+        m.stat[STAT_FULL_LINE]++;
+      } else if (rd_err_line(touched[s]) || l->poison_possible) {
+        l->poison_possible = 1;
+        partial_poison = 1;
+      }
+      if (wr_err_block(touched[s])) {
+        for (rec_t *r = l->recs; r; r = r->next) {
+          if (r->txn == t) r->wild = r->cover;
+        }
+      }
+    }
+  }
+
+  t->bresp_ok = RESP_BIT(worst);
+  if (wlast_err) t->bresp_ok = RESP_BIT(HLY_RESP_SLVERR) | (worst != HLY_RESP_OKAY ? RESP_BIT(worst) : 0);
+  /* Whether a partial write that meets poison reports the failed fill is
+   * left open by the rules, so both answers pass. */
+  if (partial_poison) t->bresp_ok |= RESP_BIT(HLY_RESP_SLVERR);
+}
+
+static void prune_txn_lines(txn_t *t) {
+  int64_t t_min = oldest_read_start();
+  for (int beat = 0; beat <= t->len && beat < MAX_BEATS; beat++) {
+    uint64_t first;
+    int count;
+    line_t *l;
+    if (t->err) break;
+    beat_bytes(t, beat, &first, &count);
+    l = line_get(translate(t, first) >> 6);
+    if (l->records > 1) line_prune(l, t_min);
+  }
+}
+
+int hly_model_b(int64_t handle, int resp, int64_t cycle) {
+  txn_t *t = txn_find(handle);
+  char exp[32];
+  if (!t) {
+    snprintf(m.msg, sizeof(m.msg), "B for unknown model handle %lld", (long long)handle);
+    return 1;
+  }
+  if (cycle > m.now) m.now = cycle;
+  t->t_end = cycle;
+  m.stat[resp == HLY_RESP_OKAY ? STAT_RESP_OKAY : resp == HLY_RESP_DECERR ? STAT_RESP_DECERR : STAT_RESP_SLVERR]++;
+  if (!((t->bresp_ok >> (resp & 3)) & 1)) {
+    resp_set_str(t->bresp_ok, exp, sizeof(exp));
+    snprintf(m.msg, sizeof(m.msg),
+             "host %d write id %d addr 0x%010llx len %d size %d burst %d: BRESP %s, expected %s "
+             "(window %d%s, translated 0x%010llx)",
+             t->port, t->id, (unsigned long long)t->addr, t->len, t->size, t->burst,
+             resp_name(resp), exp, t->hit ? t->win_idx : -1, t->hit ? "" : " none",
+             (unsigned long long)translate(t, t->addr));
+    prune_txn_lines(t);
+    txn_finish(t);
+    return 1;
+  }
+  prune_txn_lines(t);
+  txn_finish(t);
+  return 0;
+}
+
+/* ============================================================================
+ * Reads
+ * ============================================================================ */
+
+int64_t hly_model_ar(int port, int id, int64_t addr, int len, int size, int burst, int lock,
+                     int user, int64_t cycle) {
+  txn_t *t = txn_new(0, port, id, addr, len, size, burst, user, cycle);
+  (void)lock;
+  m.stat[STAT_READS]++;
+
+  /* outstanding reads, oldest first, bound the pruning */
+  t->rd_prev = m.rd_tail;
+  if (m.rd_tail) m.rd_tail->rd_next = t;
+  else m.rd_head = t;
+  m.rd_tail = t;
+
+  if (t->err) return t->handle;
+  if (!t->win.cacheable) m.stat[STAT_UNCACHED]++;
+  if (t->win.mode == MODE_BYPASS && t->win.cacheable) m.stat[STAT_BYPASS]++;
+
+  {
+    uint64_t covered_la[MAX_BEATS];
+    uint64_t covered_mask[MAX_BEATS];
+    int lines = 0;
+    for (int beat = 0; beat <= t->len; beat++) {
+      uint64_t first;
+      int count;
+      beat_bytes(t, beat, &first, &count);
+      for (int i = 0; i < count; i++) {
+        uint64_t ta = translate(t, first + (uint64_t)i);
+        uint64_t la = ta >> 6;
+        int s = 0;
+        while (s < lines && covered_la[s] != la) s++;
+        if (s == lines && lines < MAX_BEATS) {
+          covered_la[lines] = la;
+          covered_mask[lines] = 0;
+          lines++;
+          note_slice(t, la);
+        }
+        if (s < lines && t->burst != BURST_FIXED) covered_mask[s] |= 1ull << (ta & 63);
+      }
+    }
+    for (int s = 0; s < lines; s++) {
+      line_t *l = line_get(covered_la[s]);
+      if (t->win.cacheable && rd_err_line(covered_la[s])) l->poison_possible = 1;
+    }
+
+    /* a whole-line read in a discard window consumes the line */
+    if (t->win.cacheable && t->win.discard &&
+        (t->win.mode == MODE_NORMAL || t->win.mode == MODE_RING) &&
+        !(t->win.mode == MODE_RING && m.ring_overwrite[t->win.ring])) {
+      for (int s = 0; s < lines; s++) {
+        if (covered_mask[s] == ~0ull) {
+          line_t *l = line_get(covered_la[s]);
+          rec_t *r = rec_add(l, t, 0);
+          r->consume = 1;
+          r->cover = ~0ull;
+          r->live = ~0ull;
+          r->wild = ~0ull;
+          t->consume++;
+          m.stat[STAT_CONSUMES]++;
+        }
+      }
+    }
+  }
+  return t->handle;
+}
+
+int hly_model_r_beat(int64_t handle, int beat, const uint32_t *data, int resp, int64_t cycle) {
+  txn_t *t = txn_find(handle);
+  unsigned ok_set;
+  uint64_t first;
+  int count;
+  char exp[32];
+
+  if (!t) {
+    snprintf(m.msg, sizeof(m.msg), "R beat for unknown model handle %lld", (long long)handle);
+    return 1;
+  }
+  if (cycle > m.now) m.now = cycle;
+  m.stat[STAT_BEATS]++;
+  if (beat > t->len) {
+    snprintf(m.msg, sizeof(m.msg), "host %d read id %d addr 0x%010llx: beat %d beyond ARLEN %d",
+             t->port, t->id, (unsigned long long)t->addr, beat, t->len);
+    return 1;
+  }
+
+  beat_bytes(t, beat, &first, &count);
+
+  if (t->err) {
+    ok_set = error_resps(t->err);
+  } else if (!t->win.cacheable) {
+    uint64_t la = translate(t, first) >> 6;
+    const range_t *e = range_of(m.rd_err, m.rd_err_count, la << 6, (la << 6) + 63);
+    ok_set = RESP_BIT(e ? e->resp : HLY_RESP_OKAY);
+  } else {
+    uint64_t la = translate(t, first) >> 6;
+    line_t *l = line_get(la);
+    int in_range = rd_err_line(la) != NULL;
+    ok_set = 0;
+    if (in_range || l->poison_possible) ok_set |= RESP_BIT(HLY_RESP_SLVERR);
+    if (!in_range || l->full_seen) ok_set |= RESP_BIT(HLY_RESP_OKAY);
+  }
+
+  if (!((ok_set >> (resp & 3)) & 1)) {
+    resp_set_str(ok_set, exp, sizeof(exp));
+    snprintf(m.msg, sizeof(m.msg),
+             "host %d read id %d addr 0x%010llx len %d size %d burst %d beat %d: RRESP %s, "
+             "expected %s (window %d, translated 0x%010llx)",
+             t->port, t->id, (unsigned long long)t->addr, t->len, t->size, t->burst, beat,
+             resp_name(resp), exp, t->hit ? t->win_idx : -1,
+             (unsigned long long)translate(t, first));
+    return 1;
+  }
+  if (resp != HLY_RESP_OKAY) return 0;
+
+  for (int i = 0; i < count; i++) {
+    uint64_t a = first + (uint64_t)i;
+    uint64_t ta = translate(t, a);
+    int lane = (int)(a & (HOST_BYTES - 1));
+    uint8_t v = (uint8_t)(data[lane / 4] >> (8 * (lane % 4)));
+    line_t *l = line_get(ta >> 6);
+    char cands[512];
+    m.stat[STAT_BYTES_CHECKED]++;
+    if (l->records > PRUNE_RECORDS) line_prune(l, oldest_read_start());
+    if (!byte_allowed(l, (int)(ta & 63), v, t, cycle, cands, sizeof(cands))) {
+      snprintf(m.msg, sizeof(m.msg),
+               "host %d read id %d addr 0x%010llx len %d size %d burst %d beat %d: byte 0x%010llx "
+               "(translated 0x%010llx) read %02x, allowed:%s",
+               t->port, t->id, (unsigned long long)t->addr, t->len, t->size, t->burst, beat,
+               (unsigned long long)a, (unsigned long long)ta, v, cands);
+      return 1;
+    }
+  }
+  return 0;
+}
+
+void hly_model_r_end(int64_t handle, int64_t cycle) {
+  txn_t *t = txn_find(handle);
+  if (!t) return;
+  if (cycle > m.now) m.now = cycle;
+  t->t_end = cycle;
+  if (t->rd_prev) t->rd_prev->rd_next = t->rd_next;
+  else m.rd_head = t->rd_next;
+  if (t->rd_next) t->rd_next->rd_prev = t->rd_prev;
+  else m.rd_tail = t->rd_prev;
+  txn_finish(t);
+}
+
+/* ============================================================================
+ * Results
+ * ============================================================================ */
+
+const char *hly_model_msg(void) { return m.msg; }
+
+int hly_model_slices_seen(void) { return (int)m.slices_seen; }
+
+int64_t hly_model_stat(int which) {
+  if (which < 0 || which >= STAT_COUNT) return 0;
+  return m.stat[which];
+}
+
+int hly_model_slice_of(int64_t la) { return slice_of((uint64_t)la); }
+
+int64_t hly_model_translate(int64_t addr) {
+  int idx;
+  win_t win;
+  int64_t offset;
+  if (!decode((uint64_t)addr & PA_MASK, &idx, &win, &offset)) return -1;
+  return (addr + offset) & (int64_t)PA_MASK;
+}

@@ -1,0 +1,60 @@
+/* ============================================================================
+ * hly_model.h : transaction-level reference model interface
+ * ============================================================================ */
+
+#ifndef HLY_MODEL_H
+#define HLY_MODEL_H
+
+#include <stdint.h>
+
+#ifdef __cplusplus
+extern "C" {
+#endif
+
+/* AXI responses as bits of an allowed-response mask */
+#define HLY_RESP_OKAY   0
+#define HLY_RESP_EXOKAY 1
+#define HLY_RESP_SLVERR 2
+#define HLY_RESP_DECERR 3
+
+/* Set-up */
+void hly_model_reset(void);
+void hly_model_config(int slices, int sets);
+void hly_model_line_seed(int64_t la, const uint32_t *data);
+
+/* Registers: predicted PSLVERR, or -1 where the register is not modelled */
+int hly_model_apb_write(int addr, int data, int strb);
+int hly_model_apb_read(int addr, int *data);
+void hly_model_commit_done(void);
+int hly_model_commit_pending(void);
+
+/* Memory error ranges in translated addresses, hi inclusive */
+void hly_model_mem_rd_err(int64_t lo, int64_t hi, int resp);
+void hly_model_mem_wr_err(int64_t lo, int64_t hi, int resp);
+void hly_model_mem_err_clear(void);
+
+/* Writes: AW at its handshake, then every W beat the host will send */
+int64_t hly_model_aw(int port, int id, int64_t addr, int len, int size, int burst, int lock,
+                     int user, int64_t cycle);
+void hly_model_w_beat(int64_t handle, const uint32_t *data, unsigned strb, int last);
+void hly_model_w_end(int64_t handle);
+int hly_model_b(int64_t handle, int resp, int64_t cycle);
+
+/* Reads: AR at its handshake, each R beat as it arrives, then the end */
+int64_t hly_model_ar(int port, int id, int64_t addr, int len, int size, int burst, int lock,
+                     int user, int64_t cycle);
+int hly_model_r_beat(int64_t handle, int beat, const uint32_t *data, int resp, int64_t cycle);
+void hly_model_r_end(int64_t handle, int64_t cycle);
+
+/* Results */
+const char *hly_model_msg(void);
+int hly_model_slices_seen(void);
+int64_t hly_model_stat(int which);
+int hly_model_slice_of(int64_t la);
+int64_t hly_model_translate(int64_t addr);
+
+#ifdef __cplusplus
+}
+#endif
+
+#endif

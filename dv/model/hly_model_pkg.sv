@@ -1,0 +1,119 @@
+// ============================================================================
+// hly_model_pkg.sv : DPI-C imports of the reference model
+// ============================================================================
+
+package hly_model_pkg;
+
+  // Responses
+  localparam int RESP_OKAY = 0;
+  localparam int RESP_EXOKAY = 1;
+  localparam int RESP_SLVERR = 2;
+  localparam int RESP_DECERR = 3;
+
+  // Statistics of hly_model_stat
+  localparam int STAT_READS = 0;
+  localparam int STAT_WRITES = 1;
+  localparam int STAT_BEATS = 2;
+  localparam int STAT_BYTES_CHECKED = 3;
+  localparam int STAT_RESP_OKAY = 4;
+  localparam int STAT_RESP_SLVERR = 5;
+  localparam int STAT_RESP_DECERR = 6;
+  localparam int STAT_CONSUMES = 7;
+  localparam int STAT_UNCACHED = 8;
+  localparam int STAT_BYPASS = 9;
+  localparam int STAT_FULL_LINE = 10;
+
+  // Set-up
+  import "DPI-C" function void hly_model_reset();
+  import "DPI-C" function void hly_model_config(
+    int slices,
+    int sets
+  );
+  import "DPI-C" function void hly_model_line_seed(
+    longint la,
+    input bit [511:0] data
+  );
+
+  // Registers
+  import "DPI-C" function int hly_model_apb_write(
+    int addr,
+    int data,
+    int strb
+  );
+  import "DPI-C" function int hly_model_apb_read(
+    int addr,
+    output int data
+  );
+  import "DPI-C" function void hly_model_commit_done();
+  import "DPI-C" function int hly_model_commit_pending();
+
+  // Memory error ranges
+  import "DPI-C" function void hly_model_mem_rd_err(
+    longint lo,
+    longint hi,
+    int resp
+  );
+  import "DPI-C" function void hly_model_mem_wr_err(
+    longint lo,
+    longint hi,
+    int resp
+  );
+  import "DPI-C" function void hly_model_mem_err_clear();
+
+  // Writes
+  import "DPI-C" function longint hly_model_aw(
+    int port,
+    int id,
+    longint addr,
+    int len,
+    int size,
+    int burst,
+    int lock,
+    int user,
+    longint cycle
+  );
+  import "DPI-C" function void hly_model_w_beat(
+    longint handle,
+    input bit [255:0] data,
+    int unsigned strb,
+    int last
+  );
+  import "DPI-C" function void hly_model_w_end(longint handle);
+  import "DPI-C" function int hly_model_b(
+    longint handle,
+    int resp,
+    longint cycle
+  );
+
+  // Reads
+  import "DPI-C" function longint hly_model_ar(
+    int port,
+    int id,
+    longint addr,
+    int len,
+    int size,
+    int burst,
+    int lock,
+    int user,
+    longint cycle
+  );
+  import "DPI-C" function int hly_model_r_beat(
+    longint handle,
+    int beat,
+    input bit [255:0] data,
+    int resp,
+    longint cycle
+  );
+  import "DPI-C" function void hly_model_r_end(
+    longint handle,
+    longint cycle
+  );
+
+  // Results
+  import "DPI-C" function string hly_model_msg();
+  import "DPI-C" function int hly_model_slices_seen();
+  import "DPI-C" function longint hly_model_stat(int which);
+  import "DPI-C" function int hly_model_slice_of(longint la);
+  import "DPI-C" function longint hly_model_translate(longint addr);
+
+endpackage

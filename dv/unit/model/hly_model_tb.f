@@ -1,0 +1,4 @@
+dv/bfm/hly_mem_img_pkg.sv
+dv/model/hly_model_pkg.sv
+dv/model/hly_model.c
+dv/unit/model/hly_model_tb.sv

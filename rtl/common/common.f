@@ -1,0 +1,7 @@
+rtl/pkg/hly_pkg.sv
+rtl/common/hly_fifo.sv
+rtl/common/hly_credit.sv
+rtl/common/hly_arb.sv
+rtl/common/hly_win_decode.sv
+rtl/common/hly_sram_sp.sv
+rtl/common/hly_rf_1r1w.sv

@@ -1,0 +1,148 @@
+// ============================================================================
+// hly_arb.sv : two-group round-robin arbiter with ageing
+// ============================================================================
+
+module hly_arb
+  import hly_pkg::*;
+#(
+    parameter int unsigned N = 2
+) (
+    input  logic                         i_clk,
+    input  logic                         i_rst_n,
+    input  logic [                N-1:0] i_req,
+    input  logic [                N-1:0] i_iso,
+    input  age_t                         i_age_limit,
+    input  logic                         i_take,
+    output logic [                N-1:0] o_gnt,
+    output logic [$clog2(N>1?N : 2)-1:0] o_gnt_idx
+);
+
+  localparam int unsigned IDX_W = $clog2(N > 1 ? N : 2);
+
+  typedef logic [N-1:0] vec_t;
+
+  age_t age_r          [N];
+  age_t age_nxt        [N];
+  vec_t upper_mask_r;
+  vec_t upper_mask_nxt;
+  vec_t lower_mask_r;
+  vec_t lower_mask_nxt;
+
+  vec_t aged;
+  vec_t upper_req;
+  vec_t lower_req;
+  logic upper_any;
+  vec_t upper_gnt;
+  vec_t lower_gnt;
+
+  function automatic vec_t lowest_one(vec_t bits);
+    return bits & (~bits + vec_t'(1));
+  endfunction
+
+  // Lowest request at or after the pointer, else the lowest request
+  function automatic vec_t rr_pick(vec_t req, vec_t mask);
+    vec_t masked;
+    masked = req & mask;
+    return (masked != '0) ? lowest_one(masked) : lowest_one(req);
+  endfunction
+
+  // Positions strictly above a one-hot winner
+  function automatic vec_t above(vec_t gnt);
+    return ~(gnt | (gnt - vec_t'(1)));
+  endfunction
+
+  // ==========================================================================
+  // Groups and grant
+  // ==========================================================================
+
+  always_comb begin
+    for (int unsigned idx = 0; idx < N; idx++) begin
+      aged[idx] = (age_r[idx] >= i_age_limit);
+    end
+  end
+
+  assign upper_req = i_req & (i_iso | aged);
+  assign lower_req = i_req & ~upper_req;
+  assign upper_any = (upper_req != '0);
+  assign upper_gnt = rr_pick(upper_req, upper_mask_r);
+  assign lower_gnt = rr_pick(lower_req, lower_mask_r);
+  assign o_gnt     = upper_any ? upper_gnt : lower_gnt;
+
+  always_comb begin
+    o_gnt_idx = '0;
+    for (int unsigned idx = 0; idx < N; idx++) begin
+      if (o_gnt[idx]) begin
+        o_gnt_idx |= IDX_W'(idx);
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Pointers and ages
+  // ==========================================================================
+
+  always_comb begin
+    upper_mask_nxt = upper_mask_r;
+    lower_mask_nxt = lower_mask_r;
+    if (i_take && upper_any) begin
+      upper_mask_nxt = above(o_gnt);
+    end
+    if (i_take && !upper_any) begin
+      lower_mask_nxt = above(o_gnt);
+    end
+  end
+
+  // An age restarts when its request is taken or withdrawn
+  always_comb begin
+    for (int unsigned idx = 0; idx < N; idx++) begin
+      if (!i_req[idx] || (i_take && o_gnt[idx])) begin
+        age_nxt[idx] = '0;
+      end else if (age_r[idx] == '1) begin
+        age_nxt[idx] = age_r[idx];
+      end else begin
+        age_nxt[idx] = age_r[idx] + age_t'(1);
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      upper_mask_r <= '0;
+      lower_mask_r <= '0;
+      for (int unsigned idx = 0; idx < N; idx++) begin
+        age_r[idx] <= '0;
+      end
+    end else begin
+      upper_mask_r <= upper_mask_nxt;
+      lower_mask_r <= lower_mask_nxt;
+      for (int unsigned idx = 0; idx < N; idx++) begin
+        age_r[idx] <= age_nxt[idx];
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+
+`ifndef SYNTHESIS
+  a_grant_onehot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(o_gnt));
+
+  a_grant_requested :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_gnt & ~i_req) == '0);
+
+  a_grant_when_request :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (i_req != '0) |-> (o_gnt != '0));
+
+  a_upper_first :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) upper_any |-> (o_gnt & upper_req) != '0);
+
+  a_take_needs_grant :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_take |-> (o_gnt != '0));
+
+  a_index_matches :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_gnt != '0) |-> o_gnt[o_gnt_idx]);
+`endif
+
+endmodule

@@ -1,0 +1,309 @@
+// ============================================================================
+// hly_sram_sp.sv : single-port RAM wrapper over macros or flops
+// ============================================================================
+
+module hly_sram_sp #(
+    parameter int unsigned WIDTH = 64,
+    parameter int unsigned DEPTH = 256
+) (
+    input  logic                     i_clk,
+    input  logic                     i_en,
+    input  logic                     i_we,
+    input  logic [$clog2(DEPTH)-1:0] i_addr,
+    input  logic [        WIDTH-1:0] i_wdata,
+    output logic [        WIDTH-1:0] o_rdata
+);
+
+  localparam int unsigned ADDR_W = $clog2(DEPTH);
+  localparam int unsigned FLOP_MAX = 4096;
+
+  // ==========================================================================
+  // Macro choice
+  // ==========================================================================
+
+  // Footprint is the macro area with its 2 um placement halo, in um2
+  localparam int unsigned KINDS = 7;
+  localparam int unsigned K_256X256 = 0;
+  localparam int unsigned K_64X256 = 1;
+  localparam int unsigned K_256X128 = 2;
+  localparam int unsigned K_256X64 = 3;
+  localparam int unsigned K_128X64 = 4;
+  localparam int unsigned K_256X32 = 5;
+  localparam int unsigned K_2048X39 = 6;
+
+  function automatic int unsigned macro_depth(int unsigned kind);
+    case (kind)
+      K_256X256: return 256;
+      K_64X256:  return 64;
+      K_256X128: return 256;
+      K_256X64:  return 256;
+      K_128X64:  return 128;
+      K_256X32:  return 256;
+      K_2048X39: return 2048;
+      default:   return 0;
+    endcase
+  endfunction
+
+  function automatic int unsigned macro_width(int unsigned kind);
+    case (kind)
+      K_256X256: return 256;
+      K_64X256:  return 256;
+      K_256X128: return 128;
+      K_256X64:  return 64;
+      K_128X64:  return 64;
+      K_256X32:  return 32;
+      K_2048X39: return 39;
+      default:   return 0;
+    endcase
+  endfunction
+
+  function automatic int unsigned macro_footprint(int unsigned kind);
+    case (kind)
+      K_256X256: return 3278;
+      K_64X256:  return 1892;
+      K_256X128: return 1823;
+      K_256X64:  return 953;
+      K_128X64:  return 530;
+      K_256X32:  return 569;
+      K_2048X39: return 4151;
+      default:   return 0;
+    endcase
+  endfunction
+
+  function automatic int unsigned tiles(int unsigned kind);
+    return ((DEPTH + macro_depth(kind) - 1) / macro_depth(kind)) *
+        ((WIDTH + macro_width(kind) - 1) / macro_width(kind));
+  endfunction
+
+  // Smallest total footprint, fewer macros on a tie
+  function automatic int unsigned best_kind();
+    int unsigned best;
+    longint unsigned best_cost;
+    longint unsigned cost;
+    best      = 0;
+    best_cost = longint'(tiles(0)) * macro_footprint(0);
+    for (int unsigned kind = 1; kind < KINDS; kind++) begin
+      cost = longint'(tiles(kind)) * macro_footprint(kind);
+      if (cost < best_cost || (cost == best_cost && tiles(kind) < tiles(best))) begin
+        best      = kind;
+        best_cost = cost;
+      end
+    end
+    return best;
+  endfunction
+
+  localparam bit USE_MACRO = (WIDTH * DEPTH > FLOP_MAX);
+  localparam int unsigned KIND = best_kind();
+  localparam int unsigned MACRO_D = macro_depth(KIND);
+  localparam int unsigned MACRO_W = macro_width(KIND);
+  localparam int unsigned MACRO_A = $clog2(MACRO_D);
+  localparam int unsigned ROWS = (DEPTH + MACRO_D - 1) / MACRO_D;
+  localparam int unsigned COLS = (WIDTH + MACRO_W - 1) / MACRO_W;
+  localparam int unsigned ROW_W = (ROWS > 1) ? $clog2(ROWS) : 1;
+
+  logic [WIDTH-1:0] rdata_r;
+
+  assign o_rdata = rdata_r;
+
+`ifndef SYNTHESIS
+  int unsigned flip_addr;
+  int unsigned flip_bit;
+  event        flip_request;
+`endif
+
+  if (!USE_MACRO) begin : g_flops
+
+    // ========================================================================
+    // Flop array
+    // ========================================================================
+
+    logic [WIDTH-1:0] storage_r    [DEPTH];
+    logic [WIDTH-1:0] read_r;
+    logic             read_valid_r;
+
+    // Plain always, because the test hook also writes the array
+    always @(posedge i_clk) begin
+      if (i_en && i_we) begin
+        storage_r[i_addr] <= i_wdata;
+      end
+    end
+
+    always_ff @(posedge i_clk) begin
+      if (i_en && !i_we) begin
+        read_r <= storage_r[i_addr];
+      end
+      read_valid_r <= i_en && !i_we;
+      if (read_valid_r) begin
+        rdata_r <= read_r;
+      end
+    end
+
+`ifndef SYNTHESIS
+    always @(flip_request) begin
+      if (flip_addr < DEPTH && flip_bit < WIDTH) begin
+        storage_r[ADDR_W'(flip_addr)][$clog2(WIDTH)'(flip_bit)] ^= 1'b1;
+      end
+    end
+`endif
+
+  end else begin : g_macros
+
+    // ========================================================================
+    // Macro tiles
+    // ========================================================================
+
+    logic [       ROW_W-1:0] row;
+    logic [     MACRO_A-1:0] macro_addr;
+    logic [COLS*MACRO_W-1:0] padded_wdata;
+    logic [COLS*MACRO_W-1:0] tile_rdata   [ROWS];
+    logic [       ROW_W-1:0] read_row_r;
+    logic                    read_valid_r;
+
+    if (ROWS > 1) begin : g_row_select
+      assign row = i_addr[ADDR_W-1:MACRO_A];
+    end else begin : g_one_row
+      assign row = '0;
+    end
+
+    if (ADDR_W >= MACRO_A) begin : g_addr_full
+      assign macro_addr = i_addr[MACRO_A-1:0];
+    end else begin : g_addr_short
+      assign macro_addr = MACRO_A'(i_addr);
+    end
+
+    assign padded_wdata = (COLS * MACRO_W)'(i_wdata);
+
+    for (genvar r = 0; r < ROWS; r++) begin : g_row
+      logic row_en;
+
+      assign row_en = i_en && (row == ROW_W'(r));
+
+      for (genvar c = 0; c < COLS; c++) begin : g_col
+        logic [MACRO_W-1:0] wdata;
+        logic [MACRO_W-1:0] rdata;
+
+        assign wdata = padded_wdata[c*MACRO_W+:MACRO_W];
+        assign tile_rdata[r][c*MACRO_W+:MACRO_W] = rdata;
+
+        case (KIND)
+          K_256X256: begin : g_macro
+            fakeram7_256x256 u_macro (
+                .clk    (i_clk),
+                .ce_in  (row_en),
+                .we_in  (i_we),
+                .addr_in(macro_addr),
+                .wd_in  (wdata),
+                .rd_out (rdata)
+            );
+          end
+          K_64X256: begin : g_macro
+            fakeram7_64x256 u_macro (
+                .clk    (i_clk),
+                .ce_in  (row_en),
+                .we_in  (i_we),
+                .addr_in(macro_addr),
+                .wd_in  (wdata),
+                .rd_out (rdata)
+            );
+          end
+          K_256X128: begin : g_macro
+            fakeram_256x128 u_macro (
+                .clk    (i_clk),
+                .ce_in  (row_en),
+                .we_in  (i_we),
+                .addr_in(macro_addr),
+                .wd_in  (wdata),
+                .rd_out (rdata)
+            );
+          end
+          K_256X64: begin : g_macro
+            fakeram_256x64 u_macro (
+                .clk    (i_clk),
+                .ce_in  (row_en),
+                .we_in  (i_we),
+                .addr_in(macro_addr),
+                .wd_in  (wdata),
+                .rd_out (rdata)
+            );
+          end
+          K_128X64: begin : g_macro
+            fakeram7_128x64 u_macro (
+                .clk    (i_clk),
+                .ce_in  (row_en),
+                .we_in  (i_we),
+                .addr_in(macro_addr),
+                .wd_in  (wdata),
+                .rd_out (rdata)
+            );
+          end
+          K_256X32: begin : g_macro
+            fakeram7_256x32 u_macro (
+                .clk    (i_clk),
+                .ce_in  (row_en),
+                .we_in  (i_we),
+                .addr_in(macro_addr),
+                .wd_in  (wdata),
+                .rd_out (rdata)
+            );
+          end
+          default:
+          begin : g_macro
+            fakeram7_2048x39 u_macro (
+                .clk    (i_clk),
+                .ce_in  (row_en),
+                .we_in  (i_we),
+                .addr_in(macro_addr),
+                .wd_in  (wdata),
+                .rd_out (rdata)
+            );
+          end
+        endcase
+
+`ifndef SYNTHESIS
+        always @(flip_request) begin
+          if (flip_addr / MACRO_D == r && flip_bit / MACRO_W == c) begin
+            g_macro.u_macro.flip(MACRO_A'(flip_addr % MACRO_D), $clog2(MACRO_W
+                                 )'(flip_bit % MACRO_W));
+          end
+        end
+`endif
+      end
+    end
+
+    // Output register behind the row select
+    always_ff @(posedge i_clk) begin
+      read_valid_r <= i_en && !i_we;
+      read_row_r   <= row;
+      if (read_valid_r) begin
+        rdata_r <= tile_rdata[read_row_r][WIDTH-1:0];
+      end
+    end
+
+  end
+
+  // ==========================================================================
+  // Test hook and assertions
+  // ==========================================================================
+
+`ifndef SYNTHESIS
+  task automatic inject_flip(input int unsigned addr, input int unsigned bit_idx);
+    assert (addr < DEPTH && bit_idx < WIDTH)
+    else $error("inject_flip: address %0d or bit %0d out of range", addr, bit_idx);
+    flip_addr = addr;
+    flip_bit  = bit_idx;
+    ->flip_request;
+  endtask
+
+  initial begin
+    assert (DEPTH >= 2 && WIDTH >= 1)
+    else $fatal(1, "hly_sram_sp: DEPTH must be at least 2");
+  end
+
+  a_address_range :
+  assert property (@(posedge i_clk) i_en |-> int'(i_addr) < int'(DEPTH));
+
+  a_controls_known :
+  assert property (@(posedge i_clk) !$isunknown(i_en) && (!i_en || !$isunknown({i_we, i_addr})));
+`endif
+
+endmodule

@@ -1,0 +1,38 @@
+// ============================================================================
+// fakeregfile_64x64.sv : simulation model of the 64 by 64 register file macro
+// ============================================================================
+
+module fakeregfile_64x64 (
+    input  logic        rclk,
+    input  logic        wclk,
+    input  logic        ren_in,
+    input  logic [ 5:0] raddr_in,
+    output logic [63:0] rdata_out,
+    input  logic        wen_in,
+    input  logic [ 5:0] waddr_in,
+    input  logic [63:0] wdata_in,
+    input  logic [63:0] wmask_in
+);
+
+  logic [63:0] mem[64];
+
+  // Read before write, so a read of the address being written returns old data
+  always @(posedge rclk) begin
+    if (ren_in) begin
+      rdata_out <= mem[raddr_in];
+    end
+  end
+
+  always @(posedge wclk) begin
+    if (wen_in) begin
+      mem[waddr_in] <= (mem[waddr_in] & ~wmask_in) | (wdata_in & wmask_in);
+    end
+  end
+
+`ifndef SYNTHESIS
+  task automatic flip(input logic [5:0] flip_addr, input logic [5:0] flip_bit);
+    mem[flip_addr][flip_bit] = ~mem[flip_addr][flip_bit];
+  endtask
+`endif
+
+endmodule

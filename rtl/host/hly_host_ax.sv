@@ -59,6 +59,7 @@ module hly_host_ax
 
   // Burst shape, worked out at capture
   logic                          burst_err_r;
+  page_off_t                     first_off_r;
   logic        [    VISIT_W-1:0] visits_r;
   line_idx_t                     line_mask_r;
   logic                          first_full_r;
@@ -121,6 +122,7 @@ module hly_host_ax
   logic                     wrap_aligned;
   logic                     line_aligned;
   logic                     burst_err;
+  page_off_t                first_off;
   logic      [ VISIT_W-1:0] visits;
   line_idx_t                line_mask;
   logic                     first_full;
@@ -152,6 +154,7 @@ module hly_host_ax
     endcase
 
     mid_beats   = BEATS_W'(LINE_BYTES >> i_size);
+    first_off   = i_addr[PAGE_OFF_W-1:0];
     visits      = VISIT_W'(1);
     line_mask   = '0;
     first_full  = 1'b0;
@@ -179,6 +182,8 @@ module hly_host_ax
       BURST_WRAP: begin
         mid_full = 1'b1;
         if (total <= span_t'(LINE_BYTES)) begin
+          // A wrap inside one line is sent from its boundary, so its piece stays in the line
+          first_off   = i_addr[PAGE_OFF_W-1:0] & ~page_off_t'(total - span_t'(1));
           first_full  = (total == span_t'(LINE_BYTES));
           last_full   = first_full;
           first_beats = BEATS_W'(i_len) + BEATS_W'(1);
@@ -199,7 +204,8 @@ module hly_host_ax
 
       // FIXED: every beat is its own line access
       default: begin
-        visits = VISIT_W'(i_len) + VISIT_W'(1);
+        visits    = VISIT_W'(i_len) + VISIT_W'(1);
+        mid_beats = BEATS_W'(1);
       end
     endcase
   end
@@ -207,6 +213,7 @@ module hly_host_ax
   always_ff @(posedge i_clk) begin
     if (capture) begin
       burst_err_r   <= burst_err;
+      first_off_r   <= first_off;
       visits_r      <= visits;
       line_mask_r   <= line_mask;
       first_full_r  <= first_full;
@@ -283,6 +290,7 @@ module hly_host_ax
     o_txn.part        = dec_r.win.part;
     o_txn.iso         = dec_r.win.iso;
     o_txn.page        = dec_r.pa[PA_W-1:PAGE_OFF_W];
+    o_txn.first_off   = first_off_r;
     o_txn.visits      = visits_r;
     o_txn.line_mask   = line_mask_r;
     o_txn.first_full  = first_full_r;

@@ -64,6 +64,7 @@ package hly_host_pkg;
     part_t              part;
     logic               iso;
     logic [PAGE_W-1:0]  page;
+    page_off_t          first_off;
     logic [VISIT_W-1:0] visits;
     line_idx_t          line_mask;
     logic               first_full;
@@ -100,6 +101,7 @@ package hly_host_pkg;
     part_t             part;
     logic              iso;
     logic [PAGE_W-1:0] page;
+    page_off_t         first_off;
   } hly_host_wtxn_t;
 
   // One line of read data on its way to R

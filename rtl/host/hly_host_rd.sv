@@ -145,11 +145,17 @@ module hly_host_rd
 
   always_comb begin
     line_idx_t start;
-    start  = src.addr[PAGE_OFF_W-1:LINE_OFF_W];
-    line   = (start & ~src.line_mask) | ((start + line_idx_t'(visit)) & src.line_mask);
-    full   = first ? src.first_full : (last ? src.last_full : src.mid_full);
-    beats  = first ? src.first_beats : (last ? src.last_beats : src.mid_beats);
-    offset = (first || (src.burst == BURST_FIXED)) ? src.addr[PAGE_OFF_W-1:0] : {line, 6'd0};
+    start = src.addr[PAGE_OFF_W-1:LINE_OFF_W];
+    line  = (start & ~src.line_mask) | ((start + line_idx_t'(visit)) & src.line_mask);
+    full  = first ? src.first_full : (last ? src.last_full : src.mid_full);
+    beats = first ? src.first_beats : (last ? src.last_beats : src.mid_beats);
+    if (src.burst == BURST_FIXED) begin
+      offset = src.addr[PAGE_OFF_W-1:0];
+    end else if (first) begin
+      offset = src.first_off;
+    end else begin
+      offset = {line, 6'd0};
+    end
   end
 
   // Uncached pieces go to the ordered stream, the rest to the crossbar

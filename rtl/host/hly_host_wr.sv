@@ -114,19 +114,20 @@ module hly_host_wr
   assign accept      = i_txn_valid && o_txn_ready;
 
   always_comb begin
-    wtxn          = '0;
-    wtxn.idx      = alloc_idx;
-    wtxn.addr     = i_txn.addr;
-    wtxn.len      = i_txn.len;
-    wtxn.size     = i_txn.size;
-    wtxn.burst    = i_txn.burst;
-    wtxn.err      = i_txn.err;
-    wtxn.uncached = i_txn.uncached;
-    wtxn.bypass   = i_txn.bypass;
-    wtxn.nt       = i_txn.nt;
-    wtxn.part     = i_txn.part;
-    wtxn.iso      = i_txn.iso;
-    wtxn.page     = i_txn.page;
+    wtxn           = '0;
+    wtxn.idx       = alloc_idx;
+    wtxn.addr      = i_txn.addr;
+    wtxn.len       = i_txn.len;
+    wtxn.size      = i_txn.size;
+    wtxn.burst     = i_txn.burst;
+    wtxn.err       = i_txn.err;
+    wtxn.uncached  = i_txn.uncached;
+    wtxn.bypass    = i_txn.bypass;
+    wtxn.nt        = i_txn.nt;
+    wtxn.part      = i_txn.part;
+    wtxn.iso       = i_txn.iso;
+    wtxn.page      = i_txn.page;
+    wtxn.first_off = i_txn.first_off;
   end
 
   // W data is taken in AW order, never before its AW
@@ -208,7 +209,7 @@ module hly_host_wr
         merged_mask[addr[LINE_OFF_W-1]*HALF_BYTES+lane] = 1'b1;
       end
     end
-    piece_addr  = lb_vld_r ? lb_addr_r : addr;
+    piece_addr  = lb_vld_r ? lb_addr_r : ((idx == '0) ? wt.first_off : addr);
     piece_beats = (lb_vld_r ? lb_beats_r : '0) + BEATS_W'(1);
   end
 

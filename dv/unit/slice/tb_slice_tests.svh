@@ -1,0 +1,665 @@
+// ============================================================================
+// tb_slice_tests.svh : slice unit test sequences
+// ============================================================================
+
+// ============================================================================
+// Helpers of the directed tests
+// ============================================================================
+
+int unsigned next_set = 0;
+
+// A set that no earlier sequence of this test has used
+function automatic int unsigned fresh_set();
+  int unsigned set;
+  set      = (next_set * 5 + 3) % SETS;
+  next_set = next_set + 1;
+  if (next_set > SETS) $fatal(1, "%s: out of fresh sets", test_name);
+  return set;
+endfunction
+
+function automatic la_t fresh_line(input int unsigned set, input logic stash = 1'b0,
+                                   input part_t part = 3'd0);
+  la_t la;
+  la = line_at(set, LTAG_W'({$urandom, $urandom}));
+  add_line(la, stash, part, 1'b0);
+  return la;
+endfunction
+
+function automatic int unsigned reads_of(input la_t la);
+  return u_mem.reads_of.exists(la) ? u_mem.reads_of[la] : 0;
+endfunction
+
+function automatic logic logged(input hly_err_cause_e cause, input la_t la);
+  foreach (err_log[idx]) begin
+    if (err_log[idx].cause == cause && err_log[idx].addr[PA_W-1:LINE_OFF_W] == la) return 1'b1;
+  end
+  return 1'b0;
+endfunction
+
+// Flip one bit of one data word in every way of a set
+task automatic flip_word_all_ways(input int unsigned set, input int unsigned word,
+                                  input int unsigned bit_idx);
+  for (int unsigned way = 0; way < WAYS; way++) begin
+    u_dut.inject_data_flip(set, way, 64 * word + bit_idx);
+  end
+endtask
+
+// Request and its response cycle, for the latency check
+task automatic timed_read(input la_t la, output longint taken, output longint answered_at);
+  src_t src;
+  tag_t tag;
+  int   key;
+  send(la, OP_READ);
+  src = line_src[la];
+  while (!(host_valid && host_ready && host_req.la == la)) @(posedge clk);
+  tag   = host_req.tag;
+  taken = cycle;
+  key   = src * 256 + tag;
+  @(posedge clk);
+  while (!(rsp_valid && rsp.src == src && rsp.tag == tag)) @(posedge clk);
+  answered_at = cycle;
+endtask
+
+// ============================================================================
+// Random mixes
+// ============================================================================
+
+task automatic test_random();
+  make_pools(12, 20, 4);
+  random_traffic(6000);
+  drain();
+  sweep();
+endtask
+
+task automatic test_collide_line();
+  make_pools(1, 3, 0, 9);
+  make_pools(1, 0, 2, 20);
+  u_mem.rd_delay_min = 20;
+  u_mem.rd_delay_max = 200;
+  host_valid_pct = 100;
+  random_traffic(3000, 25, 2);
+  drain();
+  sweep();
+endtask
+
+task automatic test_collide_set();
+  make_pools(1, 26, 6, 17);
+  random_traffic(5000, 20, 3);
+  drain();
+  sweep();
+endtask
+
+// ============================================================================
+// Resource limits
+// ============================================================================
+
+// Stash reads fill their 24 MSHRs first, then host reads must reach the
+// reserve of 8
+task automatic test_mshr_full();
+  la_t stash_misses[$];
+  la_t host_misses [$];
+  u_mem.rd_delay_min = 600;
+  u_mem.rd_delay_max = 700;
+  u_mem.rd_ready_pct = 100;
+  for (int unsigned index = 0; index < 40; index++) begin
+    stash_misses.push_back(fresh_line(index % SETS, 1'b1));
+    host_misses.push_back(fresh_line((index + 40) % SETS, 1'b0));
+  end
+  stash_valid_pct = 100;
+  host_valid_pct  = 100;
+  foreach (stash_misses[idx]) send(stash_misses[idx], OP_READ);
+  wait_cycles(150);
+  foreach (host_misses[idx]) send(host_misses[idx], OP_READ);
+  drain();
+  $display(
+      "%s: most reads in flight: stash %0d, host %0d, total %0d, host beside a full stash pool %0d",
+      test_name, u_mem.max_stash, u_mem.max_host, u_mem.max_total, u_mem.max_host_with_stash_full);
+  if (u_mem.max_stash != STASH_MSHRS)
+    fail($sformatf("stash reads in flight peaked at %0d, expected %0d", u_mem.max_stash, STASH_MSHRS
+         ));
+  if (u_mem.max_host_with_stash_full != HOST_RD_MSHRS) begin
+    fail($sformatf(
+         "host reads beside a full stash pool peaked at %0d, expected %0d",
+         u_mem.max_host_with_stash_full,
+         HOST_RD_MSHRS
+         ));
+  end
+  if (u_mem.max_total > MSHRS) fail($sformatf("%0d reads in flight", u_mem.max_total));
+
+  // Then a random mix with both classes missing
+  u_mem.rd_delay_min = 100;
+  u_mem.rd_delay_max = 300;
+  make_pools(16, 6, 6, 1);
+  random_traffic(3000, 40);
+  drain();
+  sweep();
+endtask
+
+// Secondary misses to a few lines fill the pending buffer
+task automatic test_pend_full();
+  la_t   lines[$];
+  mask_t mask;
+  for (int unsigned index = 0; index < 4; index++) lines.push_back(fresh_line(fresh_set()));
+  u_mem.rd_delay_min = 300;
+  u_mem.rd_delay_max = 400;
+  host_valid_pct = 100;
+  for (int unsigned round = 0; round < 3; round++) begin
+    for (int unsigned index = 0; index < 48; index++) begin
+      mask = random_mask();
+      case ($urandom_range(
+          3
+      ))
+        0:       send(lines[index%4], OP_WRITE, mask, random_line());
+        1:       send(lines[index%4], OP_BYP_READ);
+        default: send(lines[index%4], OP_READ);
+      endcase
+    end
+    drain();
+  end
+  make_pools(4, 4, 4, 30);
+  u_mem.rd_delay_min = 100;
+  u_mem.rd_delay_max = 300;
+  random_traffic(2000, 20, 2);
+  drain();
+  sweep();
+endtask
+
+// Dirty evictions with slow acknowledgements fill the write-back buffer
+task automatic test_wbb_full();
+  for (int unsigned set_idx = 0; set_idx < 6; set_idx++) begin
+    int unsigned set;
+    set = fresh_set();
+    for (int unsigned index = 0; index < 5; index++) void'(fresh_line(set, 1'b0, 3'd3));
+  end
+  u_mem.wr_delay_min = 300;
+  u_mem.wr_delay_max = 600;
+  u_mem.wr_ready_pct = 40;
+  host_valid_pct = 100;
+  random_traffic(3000, 0, 0);
+  drain();
+  sweep();
+endtask
+
+// ============================================================================
+// ECC
+// ============================================================================
+
+// Single-bit errors at fresh places only, so no code word holds two
+task automatic test_ecc_single();
+  logic        data_done [int];
+  logic        tag_done  [int];
+  logic        state_done[int];
+  int unsigned set;
+  int unsigned way;
+  int unsigned word;
+  int unsigned flips;
+  allow_ecc_corr     = 1'b1;
+  cfg.scrub_interval = 24'd300;
+  make_pools(10, 14, 2);
+  flips = 0;
+  fork
+    random_traffic(6000);
+    begin
+      while (sent_count < 5800) begin
+        wait_cycles($urandom_range(10, 30));
+        set  = $urandom_range(SETS - 1);
+        way  = $urandom_range(WAYS - 1);
+        word = $urandom_range(7);
+        case ($urandom_range(
+            2
+        ))
+          0:
+          if (!data_done.exists((set * WAYS + way) * 8 + word)) begin
+            data_done[(set*WAYS+way)*8+word] = 1'b1;
+            if ($urandom_range(7) == 0)
+              u_dut.inject_data_flip(set, way, 512 + 8 * word + $urandom_range(7));
+            else u_dut.inject_data_flip(set, way, 64 * word + $urandom_range(63));
+            flips++;
+          end
+          1:
+          if (!tag_done.exists(set * WAYS + way)) begin
+            tag_done[set*WAYS+way] = 1'b1;
+            u_dut.inject_tag_flip(set, way, $urandom_range(LTAG_W + PART_W - 1));
+            flips++;
+          end
+          default:
+          if (!state_done.exists(set)) begin
+            state_done[set] = 1'b1;
+            u_dut.inject_state_flip(set, $urandom_range(WAYS * 5 - 1));
+            flips++;
+          end
+        endcase
+      end
+    end
+  join
+  drain();
+  sweep();
+  $display("%s: %0d single-bit flips, %0d corrections logged", test_name, flips, log_seen);
+  if (log_seen == 0) fail("no corrected error reported");
+endtask
+
+// Two flips in one data word: SLVERR, then poisoned until a full-line write
+task automatic test_ecc_double();
+  la_t         la;
+  int unsigned set;
+  line_t       data;
+  allow_any_err_log = 1'b1;
+  for (int unsigned round = 0; round < 6; round++) begin
+    set = fresh_set();
+    la  = fresh_line(set);
+    if (round % 2 == 0) send(la, OP_READ);
+    else send(la, OP_WRITE, random_mask(), random_line());
+    drain();
+
+    flip_word_all_ways(set, round % 8, 3);
+    flip_word_all_ways(set, round % 8, 40);
+    send(la, OP_READ, '1, '0, EXPECT_SLVERR, 1'b0);
+    drain();
+    if (!logged(ERR_ECC_UNCORR, la)) fail($sformatf("no ERR_ECC_UNCORR for line %h", la));
+
+    // Dirty bytes of a poisoned line are lost
+    image_known[la] = '0;
+    send(la, OP_READ, '1, '0, EXPECT_SLVERR, 1'b0);
+    send(la, OP_BYP_READ, '1, '0, EXPECT_SLVERR, 1'b0);
+    drain();
+    data = random_line();
+    send(la, OP_WRITE, '1, data);
+    send(la, OP_READ);
+    drain();
+  end
+  foreach (err_log[idx]) begin
+    if (!(err_log[idx].cause inside {ERR_ECC_UNCORR, ERR_POISON_READ, ERR_ECC_CORR})) begin
+      fail($sformatf("unexpected error %s", err_log[idx].cause.name()));
+    end
+  end
+endtask
+
+// A correction write must not undo a write of the same line that follows
+// the correcting read
+task automatic test_corr_race();
+  la_t         la;
+  int unsigned set;
+  mask_t       mask;
+  allow_ecc_corr = 1'b1;
+  host_valid_pct = 100;
+
+  // Hit: read that corrects, then a write right behind it
+  for (int unsigned round = 0; round < 8; round++) begin
+    set = fresh_set();
+    la  = fresh_line(set);
+    send(la, OP_READ);
+    drain();
+    flip_word_all_ways(set, round % 8, 5 + round);
+    mask = '0;
+    mask[8*(round%8)+:8] = 8'hFF;
+    mask |= random_mask();
+    send(la, OP_READ);
+    send(la, OP_WRITE, mask, random_line());
+    send(la, OP_READ);
+    drain();
+    send(la, OP_READ);
+    drain();
+  end
+
+  // Miss: replayed reads correct while a parked write waits behind them
+  u_mem.rd_delay_min = 60;
+  u_mem.rd_delay_max = 60;
+  for (int unsigned round = 0; round < 8; round++) begin
+    set = fresh_set();
+    la = fresh_line(set);
+    mask = '0;
+    mask[0+:16] = '1;
+    mask |= random_mask();
+    fork
+      begin
+        send(la, OP_READ);
+        send(la, OP_READ);
+        send(la, OP_READ);
+        send(la, OP_READ);
+        send(la, OP_WRITE, mask, random_line());
+        send(la, OP_READ);
+      end
+      begin
+        while (!(fill_valid && u_mem.rd_la[fill.id] == la)) @(posedge clk);
+        wait_cycles(2 + round);
+        flip_word_all_ways(set, 0, 11);
+        flip_word_all_ways(set, 1, 22);
+      end
+    join
+    drain();
+    send(la, OP_READ);
+    drain();
+  end
+endtask
+
+// Single-bit errors in the tag and state of dirty lines lose nothing
+task automatic test_tagstate_dirty();
+  la_t         dirty[$];
+  int unsigned sets [$];
+  allow_ecc_corr = 1'b1;
+  for (int unsigned set_idx = 0; set_idx < 8; set_idx++) begin
+    sets.push_back(fresh_set());
+    for (int unsigned index = 0; index < 10; index++) begin
+      dirty.push_back(fresh_line(sets[$]));
+      send(dirty[$], OP_WRITE, random_mask(), random_line());
+    end
+  end
+  drain();
+
+  // One flip in every tag entry and in the state word of each set
+  foreach (sets[idx]) begin
+    for (int unsigned way = 0; way < WAYS; way++) begin
+      u_dut.inject_tag_flip(sets[idx], way, (way * 3 + idx) % (LTAG_W + PART_W));
+    end
+    u_dut.inject_state_flip(sets[idx], (idx * 11) % (WAYS * 5));
+  end
+  foreach (dirty[idx]) send(dirty[idx], OP_READ);
+  drain();
+
+  // Evict them all, then read them back from memory
+  foreach (sets[idx]) begin
+    for (int unsigned index = 0; index < 20; index++) send(fresh_line(sets[idx]), OP_READ);
+  end
+  drain();
+  foreach (dirty[idx]) send(dirty[idx], OP_READ);
+  drain();
+  foreach (err_log[idx]) begin
+    if (err_log[idx].cause == ERR_TAG_UNCORR)
+      fail($sformatf("ERR_TAG_UNCORR at %h", err_log[idx].addr));
+  end
+endtask
+
+// ============================================================================
+// Miss handling (section 16.3)
+// ============================================================================
+
+// A bypass read miss with parked reads, then with a parked write that must
+// re-arm the MSHR
+task automatic test_replay_rearm();
+  la_t la;
+  u_mem.rd_delay_min = 150;
+  u_mem.rd_delay_max = 150;
+  host_valid_pct = 100;
+  for (int unsigned round = 0; round < 6; round++) begin
+    la = fresh_line(fresh_set());
+    send(la, OP_BYP_READ);
+    send(la, OP_READ);
+    send(la, OP_READ);
+    drain();
+    if (reads_of(la) != 1)
+      fail($sformatf("line %h: %0d memory reads for three parked reads", la, reads_of(la)));
+
+    la = fresh_line(fresh_set());
+    send(la, OP_BYP_READ);
+    send(la, OP_READ);
+    send(la, OP_WRITE, random_mask(), random_line());
+    send(la, OP_READ);
+    send(la, OP_BYP_READ);
+    drain();
+    if (reads_of(la) > 2)
+      fail($sformatf("line %h: %0d memory reads, at most 2 expected", la, reads_of(la)));
+    send(la, OP_READ);
+
+    la = fresh_line(fresh_set());
+    send(la, OP_CONSUME);
+    send(la, OP_READ);
+    send(la, OP_READ);
+    send(la, OP_WRITE, random_mask(), random_line());
+    send(la, OP_READ);
+    drain();
+  end
+  sweep();
+endtask
+
+// Bypass reads of one line parked on one miss are all served by its fill
+task automatic test_byp_one_fill();
+  la_t la;
+  u_mem.rd_delay_min = 200;
+  u_mem.rd_delay_max = 200;
+  host_valid_pct = 100;
+  for (int unsigned round = 0; round < 8; round++) begin
+    la = fresh_line(fresh_set(), 1'b0, round % 4 == 3 ? 3'd7 : 3'd0);
+    for (int unsigned index = 0; index < 3 + round; index++) send(la, OP_BYP_READ);
+    send(la, OP_READ);
+    drain();
+    if (reads_of(la) != 1) begin
+      fail($sformatf("line %h: %0d memory reads for %0d parked reads", la, reads_of(la), 4 + round
+           ));
+    end
+  end
+endtask
+
+// A line evicted twice leaves two write-back entries, the newer wins
+task automatic test_evict_twice();
+  la_t         line_x;
+  la_t         line_y;
+  int unsigned set;
+  u_mem.wr_delay_min = 300;
+  u_mem.wr_delay_max = 400;
+  u_mem.wr_ready_pct = 100;
+  host_valid_pct = 100;
+  for (int unsigned round = 0; round < 6; round++) begin
+    set    = fresh_set();
+    line_x = fresh_line(set, 1'b0, 3'd3);
+    line_y = fresh_line(set, 1'b0, 3'd3);
+    send(line_x, OP_WRITE, '1, random_line());
+    send(line_y, OP_READ);
+    if (round % 2 == 0) send(line_x, OP_WRITE, '1, random_line());
+    else send(line_x, OP_WRITE, random_mask(), random_line());
+    send(line_y, OP_READ);
+    send(line_x, OP_READ);
+    wait_answered(line_x);
+    send(line_x, OP_READ);
+    drain();
+    send(line_y, OP_READ);
+    send(line_x, OP_READ);
+    drain();
+    if (u_mem.writes_of[line_x] < 2)
+      fail($sformatf(
+           "line %h written back %0d times, twice expected", line_x, u_mem.writes_of[line_x]));
+  end
+endtask
+
+// Write-back entries are taken by installing ops only: full-line stash
+// writes go on while host read misses wait on held fills
+task automatic test_wbb_install_only();
+  int unsigned sets    [$];
+  la_t         victims [$];
+  la_t         installs[$];
+  longint      start;
+  for (int unsigned index = 0; index < 20; index++) begin
+    sets.push_back(fresh_set());
+    victims.push_back(fresh_line(sets[$], 1'b0, 3'd3));
+    send(victims[$], OP_WRITE, '1, random_line());
+  end
+  drain();
+
+  u_mem.hold_fills = 1'b1;
+  for (int unsigned index = 0; index < 24; index++) send(fresh_line(fresh_set()), OP_READ);
+  wait_cycles(200);
+  for (int unsigned index = 0; index < 40; index++)
+    installs.push_back(fresh_line(sets[index%20], 1'b1, 3'd3));
+  start = cycle;
+  foreach (installs[idx]) send(installs[idx], OP_WRITE, '1, random_line());
+  foreach (installs[idx]) begin
+    wait_answered(installs[idx]);
+    if (cycle - start > 4000) begin
+      fail("full-line stash writes held behind host read misses");
+      break;
+    end
+  end
+  u_mem.hold_fills = 1'b0;
+  drain();
+  sweep();
+endtask
+
+// A superseded entry stays visible until its B; a read takes memory, then
+// the older entry, then the newer
+task automatic test_superseded();
+  la_t   la;
+  mask_t older;
+  mask_t newer;
+  u_mem.wr_ready_pct = 100;
+  host_valid_pct = 100;
+  for (int unsigned round = 0; round < 9; round++) begin
+    la    = fresh_line(fresh_set());
+    older = random_mask();
+    case (round % 3)
+      0: newer = ~older;
+      1: newer = random_mask();
+      default: newer = '1;
+    endcase
+    u_mem.hold_acks = 1'b1;
+    send(la, OP_BYP_WRITE, older, random_line());
+    while (!(u_mem.writes_of.exists(la))) @(posedge clk);
+    send(la, OP_BYP_WRITE, newer, random_line());
+    wait_answered(la);
+    send(la, OP_READ);
+    send(la, OP_BYP_READ);
+    wait_answered(la);
+    u_mem.hold_acks = 1'b0;
+    drain();
+    send(la, OP_READ);
+    drain();
+  end
+endtask
+
+// ============================================================================
+// Poison
+// ============================================================================
+
+// A partial write that meets a poisoned line sends only its own bytes
+task automatic test_poison_partial();
+  la_t   la;
+  mask_t mask;
+  line_t data;
+  logic  seen;
+  allow_any_err_log = 1'b1;
+  for (int unsigned round = 0; round < 6; round++) begin
+    la = fresh_line(fresh_set());
+    u_mem.rd_err[la] = 1'b1;
+    if (round % 2 == 0) begin
+      send(la, OP_READ, '1, '0, EXPECT_SLVERR, 1'b0);
+      drain();
+      if (!logged(ERR_MEM_RD, la) && !logged(ERR_POISON_READ, la))
+        fail($sformatf("failed fill of %h not logged", la));
+      send(la, OP_READ, '1, '0, EXPECT_SLVERR, 1'b0);
+      drain();
+    end
+    mask = random_mask();
+    mask[63] = 1'b0;
+    data = random_line();
+    u_mem.all_writes.delete();
+    send(la, OP_WRITE, mask, data, EXPECT_EITHER, 1'b0);
+    drain();
+
+    seen = 1'b0;
+    foreach (u_mem.all_writes[idx]) begin
+      if (u_mem.all_writes[idx].la != la) continue;
+      if ((u_mem.all_writes[idx].mask & ~mask) != '0) begin
+        fail($sformatf("line %h: write-back carries bytes beyond the partial write", la));
+      end
+      for (int unsigned byte_idx = 0; byte_idx < MASK_W; byte_idx++) begin
+        if (u_mem.all_writes[idx].mask[byte_idx] && u_mem.all_writes[idx].data[8*byte_idx+:8] !== data[8*byte_idx+:8]) begin
+          fail($sformatf("line %h: written-back byte %0d differs from the write", la, byte_idx));
+        end
+      end
+      if (u_mem.all_writes[idx].mask == mask) seen = 1'b1;
+    end
+    if (!seen) fail($sformatf("line %h: the partial write's bytes never reached memory", la));
+
+    send(la, OP_READ, '1, '0, EXPECT_SLVERR, 1'b0);
+    drain();
+    send(la, OP_WRITE, '1, random_line());
+    send(la, OP_READ, '1, '0, EXPECT_OKAY, 1'b0);
+    drain();
+  end
+endtask
+
+// Random traffic with failing fills and failing write-backs
+task automatic test_mem_err();
+  allow_any_err_log = 1'b1;
+  make_pools(12, 16, 4);
+  foreach (host_lines[idx]) begin
+    if ($urandom_range(9) == 0) u_mem.rd_err[host_lines[idx]] = 1'b1;
+    else if ($urandom_range(9) == 0) u_mem.wr_err[host_lines[idx]] = 1'b1;
+  end
+  random_traffic(5000);
+  drain();
+  sweep();
+  foreach (err_log[idx]) begin
+    if (err_log[idx].cause inside {ERR_MEM_RD, ERR_POISON_READ}) begin
+      if (!u_mem.rd_err.exists(err_log[idx].addr[PA_W-1:LINE_OFF_W])) begin
+        fail($sformatf(
+             "%s logged for line %h, whose fills succeed",
+             err_log[idx].cause.name(),
+             err_log[idx].addr[PA_W-1:LINE_OFF_W]
+             ));
+      end
+    end else begin
+      fail($sformatf("unexpected error %s", err_log[idx].cause.name()));
+    end
+  end
+endtask
+
+// ============================================================================
+// Idle read hit latency (section 16.2)
+// ============================================================================
+
+task automatic test_latency();
+  la_t    la;
+  longint taken;
+  longint answered_at;
+  logic   hit_seen;
+  rsp_ready_pct  = 100;
+  host_valid_pct = 100;
+  for (int unsigned round = 0; round < 4; round++) begin
+    la = fresh_line(fresh_set());
+    send(la, OP_WRITE, '1, random_line());
+    drain();
+    wait_cycles(50);
+    hit_seen = 1'b0;
+    fork
+      timed_read(la, taken, answered_at);
+      begin
+        repeat (30) begin
+          @(posedge clk);
+          if (evt.hit && evt.part == 3'd0) hit_seen = 1'b1;
+        end
+      end
+    join
+    if (answered_at - taken != 7)
+      fail($sformatf(
+           "read hit answered %0d cycles after it was taken, 7 expected", answered_at - taken));
+    if (!hit_seen) fail("no hit event for the read hit");
+  end
+  drain();
+endtask
+
+// ============================================================================
+// Selection
+// ============================================================================
+
+task automatic run_test(input string name);
+  case (name)
+    "random":           test_random();
+    "collide_line":     test_collide_line();
+    "collide_set":      test_collide_set();
+    "mshr_full":        test_mshr_full();
+    "pend_full":        test_pend_full();
+    "wbb_full":         test_wbb_full();
+    "ecc_single":       test_ecc_single();
+    "ecc_double":       test_ecc_double();
+    "corr_race":        test_corr_race();
+    "tagstate_dirty":   test_tagstate_dirty();
+    "replay_rearm":     test_replay_rearm();
+    "byp_one_fill":     test_byp_one_fill();
+    "evict_twice":      test_evict_twice();
+    "wbb_install_only": test_wbb_install_only();
+    "superseded":       test_superseded();
+    "poison_partial":   test_poison_partial();
+    "mem_err":          test_mem_err();
+    "latency":          test_latency();
+    default:            $fatal(1, "unknown test %s", name);
+  endcase
+endtask

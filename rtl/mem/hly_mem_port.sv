@@ -1,0 +1,293 @@
+// ============================================================================
+// hly_mem_port.sv : AXI4 memory port for slices and uncached streams
+// ============================================================================
+
+module hly_mem_port
+  import hly_pkg::*;
+  import hly_mem_pkg::*;
+#(
+    parameter int unsigned PORT_ID   = 0,
+    parameter int unsigned NS        = 4,
+    parameter int unsigned SLOTS     = 8,
+    parameter int unsigned UNC_DEPTH = 16,
+    parameter int unsigned ERR_DEPTH = 4
+) (
+    input logic     i_clk,
+    input logic     i_rst_n,
+    input hly_cfg_t i_cfg,
+
+    // Served slices
+    input  logic        [NS-1:0] i_rd_valid,
+    input  hly_mem_rd_t [NS-1:0] i_rd,
+    output logic        [NS-1:0] o_rd_ready,
+    output logic        [NS-1:0] o_fill_valid,
+    output hly_fill_t   [NS-1:0] o_fill,
+    input  logic        [NS-1:0] i_wr_valid,
+    input  hly_mem_wr_t [NS-1:0] i_wr,
+    output logic        [NS-1:0] o_wr_ready,
+    output logic        [NS-1:0] o_wr_ack_valid,
+    output hly_wr_ack_t [NS-1:0] o_wr_ack,
+
+    // Uncached streams
+    input  logic         [UNC_STREAMS-1:0] i_unc_valid,
+    input  hly_unc_req_t [UNC_STREAMS-1:0] i_unc,
+    output logic         [UNC_STREAMS-1:0] o_unc_ready,
+    output logic         [UNC_STREAMS-1:0] o_unc_rsp_valid,
+    output hly_unc_rsp_t [UNC_STREAMS-1:0] o_unc_rsp,
+
+    // AXI4 manager
+    output logic                 o_awvalid,
+    input  logic                 i_awready,
+    output logic  [MEM_ID_W-1:0] o_awid,
+    output pa_t                  o_awaddr,
+    output logic  [         7:0] o_awlen,
+    output logic  [         2:0] o_awsize,
+    output logic  [         1:0] o_awburst,
+    output logic                 o_wvalid,
+    input  logic                 i_wready,
+    output line_t                o_wdata,
+    output mask_t                o_wstrb,
+    output logic                 o_wlast,
+    input  logic                 i_bvalid,
+    output logic                 o_bready,
+    input  logic  [MEM_ID_W-1:0] i_bid,
+    input  logic  [         1:0] i_bresp,
+    output logic                 o_arvalid,
+    input  logic                 i_arready,
+    output logic  [MEM_ID_W-1:0] o_arid,
+    output pa_t                  o_araddr,
+    output logic  [         7:0] o_arlen,
+    output logic  [         2:0] o_arsize,
+    output logic  [         1:0] o_arburst,
+    input  logic                 i_rvalid,
+    output logic                 o_rready,
+    input  logic  [MEM_ID_W-1:0] i_rid,
+    input  line_t                i_rdata,
+    input  logic  [         1:0] i_rresp,
+    input  logic                 i_rlast,
+
+    output logic     o_err_valid,
+    output hly_err_t o_err
+);
+
+  // ==========================================================================
+  // Stream order
+  // ==========================================================================
+
+  // A read waits for the stream's earlier writes to be answered, and a write for its reads
+  logic [UNC_STREAMS-1:0] unc_rd_valid;
+  logic [UNC_STREAMS-1:0] unc_wr_valid;
+  logic [UNC_STREAMS-1:0] unc_rd_take;
+  logic [UNC_STREAMS-1:0] unc_wr_take;
+  logic [UNC_STREAMS-1:0] unc_rd_busy;
+  logic [UNC_STREAMS-1:0] unc_wr_busy;
+  logic [UNC_STREAMS-1:0] unc_rd_rsp_valid;
+  logic [UNC_STREAMS-1:0] unc_wr_rsp_valid;
+  hly_unc_rsp_t [UNC_STREAMS-1:0] unc_rd_rsp;
+  hly_unc_rsp_t [UNC_STREAMS-1:0] unc_wr_rsp;
+
+  always_comb begin
+    for (int unsigned stream = 0; stream < UNC_STREAMS; stream++) begin
+      unc_rd_valid[stream] = i_unc_valid[stream] && !i_unc[stream].write && !unc_wr_busy[stream];
+      unc_wr_valid[stream] = i_unc_valid[stream] && i_unc[stream].write && !unc_rd_busy[stream];
+      o_unc_rsp_valid[stream] = unc_rd_rsp_valid[stream] || unc_wr_rsp_valid[stream];
+      o_unc_rsp[stream] = unc_wr_rsp_valid[stream] ? unc_wr_rsp[stream] : unc_rd_rsp[stream];
+    end
+  end
+
+  assign o_unc_ready = unc_rd_take | unc_wr_take;
+
+  // ==========================================================================
+  // Read and write halves
+  // ==========================================================================
+
+  logic     rd_err_valid;
+  hly_err_t rd_err;
+  logic     wr_err_valid;
+  hly_err_t wr_err;
+
+  hly_mem_rd #(
+      .PORT_ID  (PORT_ID),
+      .NS       (NS),
+      .UNC_DEPTH(UNC_DEPTH)
+  ) u_rd (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_cfg          (i_cfg),
+      .i_rd_valid     (i_rd_valid),
+      .i_rd           (i_rd),
+      .o_rd_ready     (o_rd_ready),
+      .o_fill_valid   (o_fill_valid),
+      .o_fill         (o_fill),
+      .i_unc_valid    (unc_rd_valid),
+      .i_unc          (i_unc),
+      .o_unc_take     (unc_rd_take),
+      .o_unc_busy     (unc_rd_busy),
+      .o_unc_rsp_valid(unc_rd_rsp_valid),
+      .o_unc_rsp      (unc_rd_rsp),
+      .o_arvalid      (o_arvalid),
+      .i_arready      (i_arready),
+      .o_arid         (o_arid),
+      .o_araddr       (o_araddr),
+      .o_arlen        (o_arlen),
+      .o_arsize       (o_arsize),
+      .o_arburst      (o_arburst),
+      .i_rvalid       (i_rvalid),
+      .o_rready       (o_rready),
+      .i_rid          (i_rid),
+      .i_rdata        (i_rdata),
+      .i_rresp        (i_rresp),
+      .i_rlast        (i_rlast),
+      .o_err_valid    (rd_err_valid),
+      .o_err          (rd_err)
+  );
+
+  hly_mem_wr #(
+      .PORT_ID  (PORT_ID),
+      .NS       (NS),
+      .SLOTS    (SLOTS),
+      .UNC_DEPTH(UNC_DEPTH)
+  ) u_wr (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_cfg          (i_cfg),
+      .i_wr_valid     (i_wr_valid),
+      .i_wr           (i_wr),
+      .o_wr_ready     (o_wr_ready),
+      .o_wr_ack_valid (o_wr_ack_valid),
+      .o_wr_ack       (o_wr_ack),
+      .i_unc_valid    (unc_wr_valid),
+      .i_unc          (i_unc),
+      .o_unc_take     (unc_wr_take),
+      .o_unc_busy     (unc_wr_busy),
+      .o_unc_rsp_valid(unc_wr_rsp_valid),
+      .o_unc_rsp      (unc_wr_rsp),
+      .o_awvalid      (o_awvalid),
+      .i_awready      (i_awready),
+      .o_awid         (o_awid),
+      .o_awaddr       (o_awaddr),
+      .o_awlen        (o_awlen),
+      .o_awsize       (o_awsize),
+      .o_awburst      (o_awburst),
+      .o_wvalid       (o_wvalid),
+      .i_wready       (i_wready),
+      .o_wdata        (o_wdata),
+      .o_wstrb        (o_wstrb),
+      .o_wlast        (o_wlast),
+      .i_bvalid       (i_bvalid),
+      .o_bready       (o_bready),
+      .i_bid          (i_bid),
+      .i_bresp        (i_bresp),
+      .o_err_valid    (wr_err_valid),
+      .o_err          (wr_err)
+  );
+
+  // ==========================================================================
+  // Error merge
+  // ==========================================================================
+
+  // An error that finds its queue full is dropped, which only a burst of
+  // memory errors on both channels at once can cause
+  logic     [1:0] err_valid;
+  hly_err_t [1:0] err_head;
+  logic     [1:0] err_gnt;
+  logic           err_idx;
+  logic           err_valid_r;
+  hly_err_t       err_r;
+
+  hly_fifo #(
+      .T     (hly_err_t),
+      .DEPTH (ERR_DEPTH),
+      .BYPASS(1'b1)
+  ) u_rd_err_fifo (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_push_valid(rd_err_valid),
+      .i_push_data (rd_err),
+      .o_push_ready(),
+      .o_pop_valid (err_valid[0]),
+      .o_pop_data  (err_head[0]),
+      .i_pop_ready (err_gnt[0]),
+      .o_count     ()
+  );
+
+  hly_fifo #(
+      .T     (hly_err_t),
+      .DEPTH (ERR_DEPTH),
+      .BYPASS(1'b1)
+  ) u_wr_err_fifo (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_push_valid(wr_err_valid),
+      .i_push_data (wr_err),
+      .o_push_ready(),
+      .o_pop_valid (err_valid[1]),
+      .o_pop_data  (err_head[1]),
+      .i_pop_ready (err_gnt[1]),
+      .o_count     ()
+  );
+
+  hly_arb #(
+      .N(2)
+  ) u_err_arb (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_req      (err_valid),
+      .i_iso      ('0),
+      .i_age_limit(i_cfg.age_limit),
+      .i_take     (|err_valid),
+      .o_gnt      (err_gnt),
+      .o_gnt_idx  (err_idx)
+  );
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      err_valid_r <= 1'b0;
+    end else begin
+      err_valid_r <= |err_valid;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (|err_valid) begin
+      err_r <= err_head[err_idx];
+    end
+  end
+
+  assign o_err_valid = err_valid_r;
+  assign o_err       = err_r;
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+
+`ifndef SYNTHESIS
+  initial begin
+    assert (PORT_ID < MEM_PORTS && NS >= 1 && (NS & (NS - 1)) == 0)
+    else $fatal(1, "hly_mem_port: PORT_ID below %0d and NS a power of two", MEM_PORTS);
+  end
+
+  for (genvar stream = 0; stream < UNC_STREAMS; stream++) begin : g_stream_check
+    a_unc_held :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        i_unc_valid[stream] && !o_unc_ready[stream]
+        |=> i_unc_valid[stream] && $stable(
+        i_unc[stream]
+    ));
+
+    a_unc_one_rsp :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        !(unc_rd_rsp_valid[stream] && unc_wr_rsp_valid[stream]));
+
+    // Reads and writes of one stream are never in flight together
+    a_unc_one_direction :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        !(unc_rd_busy[stream] && unc_wr_busy[stream]));
+
+    a_unc_one_take :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        !(unc_rd_take[stream] && unc_wr_take[stream]));
+  end
+`endif
+
+endmodule

@@ -1,0 +1,458 @@
+// ============================================================================
+// hly_mem_rd.sv : memory port read issue and return
+// ============================================================================
+
+module hly_mem_rd
+  import hly_pkg::*;
+  import hly_mem_pkg::*;
+#(
+    parameter int unsigned PORT_ID   = 0,
+    parameter int unsigned NS        = 4,
+    parameter int unsigned UNC_DEPTH = 16
+) (
+    input logic     i_clk,
+    input logic     i_rst_n,
+    input hly_cfg_t i_cfg,
+
+    // Slice reads and fills
+    input  logic        [NS-1:0] i_rd_valid,
+    input  hly_mem_rd_t [NS-1:0] i_rd,
+    output logic        [NS-1:0] o_rd_ready,
+    output logic        [NS-1:0] o_fill_valid,
+    output hly_fill_t   [NS-1:0] o_fill,
+
+    // Uncached read pieces, already cleared for issue
+    input  logic         [UNC_STREAMS-1:0] i_unc_valid,
+    input  hly_unc_req_t [UNC_STREAMS-1:0] i_unc,
+    output logic         [UNC_STREAMS-1:0] o_unc_take,
+    output logic         [UNC_STREAMS-1:0] o_unc_busy,
+    output logic         [UNC_STREAMS-1:0] o_unc_rsp_valid,
+    output hly_unc_rsp_t [UNC_STREAMS-1:0] o_unc_rsp,
+
+    // AXI4 read channels
+    output logic                 o_arvalid,
+    input  logic                 i_arready,
+    output logic  [MEM_ID_W-1:0] o_arid,
+    output pa_t                  o_araddr,
+    output logic  [         7:0] o_arlen,
+    output logic  [         2:0] o_arsize,
+    output logic  [         1:0] o_arburst,
+    input  logic                 i_rvalid,
+    output logic                 o_rready,
+    input  logic  [MEM_ID_W-1:0] i_rid,
+    input  line_t                i_rdata,
+    input  logic  [         1:0] i_rresp,
+    input  logic                 i_rlast,
+
+    output logic     o_err_valid,
+    output hly_err_t o_err
+);
+
+  localparam int unsigned SL_W = (NS > 1) ? $clog2(NS) : 1;
+  localparam int unsigned SRCS = NS + UNC_STREAMS;
+  localparam int unsigned ARB_W = $clog2(SRCS);
+  localparam int unsigned DCNT_W = $clog2(UNC_DEPTH + 1);
+  localparam int unsigned STRM_W = $clog2(UNC_STREAMS);
+
+  typedef logic [SL_W-1:0] slice_idx_t;
+  typedef logic [MEM_FILL_IDS-1:0] id_vec_t;
+
+  // A read piece waiting for its beats
+  typedef struct packed {
+    pa_t        addr;
+    logic [2:0] size;
+    logic [5:0] len;
+    tag_t       tag;
+  } unc_desc_t;
+
+  // ==========================================================================
+  // Fill ID free list and reads in flight
+  // ==========================================================================
+
+  id_vec_t                  free_r;
+  id_vec_t                  free_nxt;
+  logic    [INFLIGHT_W-1:0] inflight_r;
+  logic    [INFLIGHT_W-1:0] inflight_nxt;
+  logic    [ FILL_ID_W-1:0] alloc_id;
+  id_vec_t                  alloc_vec;
+  id_vec_t                  release_vec;
+  logic                     issue;
+  logic                     issue_fill;
+  logic                     retire;
+
+  always_comb begin
+    alloc_id = '0;
+    for (int idx = MEM_FILL_IDS - 1; idx >= 0; idx--) begin
+      if (free_r[idx]) begin
+        alloc_id = FILL_ID_W'(idx);
+      end
+    end
+  end
+
+  // Fill context by ID
+  slice_idx_t                                  ctx_slice_r     [MEM_FILL_IDS];
+  logic          [     MSHR_W-1:0]             ctx_mshr_r      [MEM_FILL_IDS];
+  la_t                                         ctx_la_r        [MEM_FILL_IDS];
+
+  // ==========================================================================
+  // AR arbitration
+  // ==========================================================================
+
+  logic          [       SRCS-1:0]             arb_req;
+  logic          [       SRCS-1:0]             arb_gnt;
+  logic          [      ARB_W-1:0]             arb_idx;
+  logic                                        ar_push_ready;
+  hly_mem_addr_t                               ar_entry;
+  hly_mem_addr_t                               ar_head;
+  logic          [UNC_STREAMS-1:0]             desc_push_ready;
+  logic          [UNC_STREAMS-1:0]             desc_valid;
+  unc_desc_t     [UNC_STREAMS-1:0]             desc_head;
+  logic          [UNC_STREAMS-1:0]             desc_pop;
+  logic          [UNC_STREAMS-1:0]             desc_push;
+  logic          [       SL_W-1:0]             gnt_slice;
+  logic          [UNC_STREAMS-1:0][DCNT_W-1:0] desc_count;
+
+  assign arb_req = {i_unc_valid & desc_push_ready, i_rd_valid};
+
+  hly_arb #(
+      .N(SRCS)
+  ) u_ar_arb (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_req      (arb_req),
+      .i_iso      ('0),
+      .i_age_limit(i_cfg.age_limit),
+      .i_take     (issue),
+      .o_gnt      (arb_gnt),
+      .o_gnt_idx  (arb_idx)
+  );
+
+  assign issue      = (|arb_req) && ar_push_ready && (inflight_r < INFLIGHT_W'(MEM_FILL_IDS));
+  assign issue_fill = issue && (|arb_gnt[NS-1:0]);
+  assign gnt_slice  = SL_W'(arb_idx);
+  assign o_rd_ready = issue ? arb_gnt[NS-1:0] : '0;
+  assign o_unc_take = issue ? arb_gnt[SRCS-1:NS] : '0;
+  assign desc_push  = o_unc_take;
+  assign alloc_vec  = issue_fill ? (id_vec_t'(1) << alloc_id) : '0;
+
+  always_comb begin
+    ar_entry      = '0;
+    ar_entry.size = SIZE_LINE;
+    if (int'(arb_idx) < NS) begin
+      ar_entry.id   = mem_id_t'(alloc_id);
+      ar_entry.addr = {i_rd[gnt_slice].la, {LINE_OFF_W{1'b0}}};
+    end
+    for (int unsigned stream = 0; stream < UNC_STREAMS; stream++) begin
+      if (arb_gnt[NS+stream]) begin
+        ar_entry.id   = unc_id(stream);
+        ar_entry.addr = i_unc[stream].addr;
+        ar_entry.len  = 8'(i_unc[stream].len);
+        ar_entry.size = i_unc[stream].size;
+      end
+    end
+  end
+
+  hly_fifo #(
+      .T     (hly_mem_addr_t),
+      .DEPTH (2),
+      .BYPASS(1'b0)
+  ) u_ar_fifo (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_push_valid(issue),
+      .i_push_data (ar_entry),
+      .o_push_ready(ar_push_ready),
+      .o_pop_valid (o_arvalid),
+      .o_pop_data  (ar_head),
+      .i_pop_ready (i_arready),
+      .o_count     ()
+  );
+
+  assign o_arid    = ar_head.id;
+  assign o_araddr  = ar_head.addr;
+  assign o_arlen   = ar_head.len;
+  assign o_arsize  = ar_head.size;
+  assign o_arburst = BURST_INCR;
+
+  always_ff @(posedge i_clk) begin
+    if (issue_fill) begin
+      ctx_slice_r[alloc_id] <= gnt_slice;
+      ctx_mshr_r[alloc_id]  <= i_rd[gnt_slice].id;
+      ctx_la_r[alloc_id]    <= i_rd[gnt_slice].la;
+    end
+  end
+
+  // ==========================================================================
+  // R capture
+  // ==========================================================================
+
+  logic                  r_valid_r;
+  logic  [ MEM_ID_W-1:0] r_id_r;
+  line_t                 r_data_r;
+  logic  [          1:0] r_resp_r;
+  logic                  r_last_r;
+  logic                  r_fill;
+  logic                  r_unc;
+  logic  [FILL_ID_W-1:0] r_fill_id;
+  logic  [   STRM_W-1:0] r_stream;
+
+  assign o_rready = 1'b1;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      r_valid_r <= 1'b0;
+    end else begin
+      r_valid_r <= i_rvalid;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_rvalid) begin
+      r_id_r   <= i_rid;
+      r_data_r <= i_rdata;
+      r_resp_r <= i_rresp;
+      r_last_r <= i_rlast;
+    end
+  end
+
+  assign r_fill    = r_valid_r && (int'(r_id_r) < MEM_FILL_IDS);
+  assign r_unc     = r_valid_r && (int'(r_id_r) >= MEM_FILL_IDS);
+  assign r_fill_id = r_id_r[FILL_ID_W-1:0];
+  assign r_stream  = STRM_W'(r_id_r - mem_id_t'(MEM_FILL_IDS));
+
+  // ==========================================================================
+  // Fill return
+  // ==========================================================================
+
+  for (genvar slc = 0; slc < NS; slc++) begin : g_fill
+    assign o_fill_valid[slc] = r_fill && (ctx_slice_r[r_fill_id] == slice_idx_t'(slc));
+    assign o_fill[slc].id    = ctx_mshr_r[r_fill_id];
+    assign o_fill[slc].data  = r_data_r;
+    assign o_fill[slc].err   = r_resp_r[1];
+  end
+
+  assign release_vec = r_fill ? (id_vec_t'(1) << r_fill_id) : '0;
+  assign free_nxt    = (free_r & ~alloc_vec) | release_vec;
+  assign retire      = r_fill || (r_unc && r_last_r);
+
+  always_comb begin
+    inflight_nxt = inflight_r;
+    if (issue && !retire) begin
+      inflight_nxt = inflight_r + INFLIGHT_W'(1);
+    end else if (!issue && retire) begin
+      inflight_nxt = inflight_r - INFLIGHT_W'(1);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      free_r     <= '1;
+      inflight_r <= '0;
+    end else begin
+      free_r     <= free_nxt;
+      inflight_r <= inflight_nxt;
+    end
+  end
+
+  // ==========================================================================
+  // Uncached read pieces
+  // ==========================================================================
+
+  beat_t [UNC_STREAMS-1:0]      beat_r;
+  beat_t [UNC_STREAMS-1:0]      beat_nxt;
+  line_t [UNC_STREAMS-1:0]      gather_r;
+  logic  [UNC_STREAMS-1:0][1:0] resp_r;
+  logic  [UNC_STREAMS-1:0][1:0] resp_nxt;
+  logic  [UNC_STREAMS-1:0]      done_r;
+  tag_t  [UNC_STREAMS-1:0]      done_tag_r;
+  logic  [UNC_STREAMS-1:0][1:0] done_resp_r;
+
+  for (genvar stream = 0; stream < UNC_STREAMS; stream++) begin : g_unc
+    unc_desc_t desc_in;
+    logic      beat_here;
+    mask_t     lanes;
+
+    assign desc_in.addr = i_unc[stream].addr;
+    assign desc_in.size = i_unc[stream].size;
+    assign desc_in.len  = i_unc[stream].len;
+    assign desc_in.tag  = i_unc[stream].tag;
+
+    hly_fifo #(
+        .T     (unc_desc_t),
+        .DEPTH (UNC_DEPTH),
+        .BYPASS(1'b0)
+    ) u_desc_fifo (
+        .i_clk       (i_clk),
+        .i_rst_n     (i_rst_n),
+        .i_push_valid(desc_push[stream]),
+        .i_push_data (desc_in),
+        .o_push_ready(desc_push_ready[stream]),
+        .o_pop_valid (desc_valid[stream]),
+        .o_pop_data  (desc_head[stream]),
+        .i_pop_ready (desc_pop[stream]),
+        .o_count     (desc_count[stream])
+    );
+
+    assign o_unc_busy[stream] = (desc_count[stream] != '0);
+    assign beat_here = r_unc && (r_stream == STRM_W'(stream));
+    assign desc_pop[stream] = beat_here && r_last_r;
+    assign lanes = beat_lanes(desc_head[stream].addr[5:0], desc_head[stream].size, beat_r[stream]);
+
+    always_comb begin
+      beat_nxt[stream] = beat_r[stream];
+      resp_nxt[stream] = resp_r[stream];
+      if (beat_here) begin
+        beat_nxt[stream] = r_last_r ? '0 : beat_r[stream] + beat_t'(1);
+        resp_nxt[stream] = (beat_r[stream] == '0) ? r_resp_r : worst_resp(resp_r[stream], r_resp_r);
+      end
+    end
+
+    // Gather the beat's lanes into the line
+    always_ff @(posedge i_clk) begin
+      if (beat_here) begin
+        for (int unsigned byte_idx = 0; byte_idx < MASK_W; byte_idx++) begin
+          if (lanes[byte_idx]) begin
+            gather_r[stream][byte_idx*8+:8] <= r_data_r[byte_idx*8+:8];
+          end
+        end
+      end
+      if (desc_pop[stream]) begin
+        done_tag_r[stream]  <= desc_head[stream].tag;
+        done_resp_r[stream] <= resp_nxt[stream];
+      end
+      resp_r[stream] <= resp_nxt[stream];
+    end
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        beat_r[stream] <= '0;
+        done_r[stream] <= 1'b0;
+      end else begin
+        beat_r[stream] <= beat_nxt[stream];
+        done_r[stream] <= desc_pop[stream];
+      end
+    end
+
+    // The line register holds the answer for the one cycle it is valid
+    assign o_unc_rsp_valid[stream] = done_r[stream];
+    assign o_unc_rsp[stream].write = 1'b0;
+    assign o_unc_rsp[stream].tag   = done_tag_r[stream];
+    assign o_unc_rsp[stream].data  = gather_r[stream];
+    assign o_unc_rsp[stream].resp  = done_resp_r[stream];
+
+`ifndef SYNTHESIS
+    a_beat_has_piece :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) beat_here |-> desc_valid[stream]);
+
+    a_last_matches_len :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        beat_here |-> r_last_r == (beat_r[stream] == beat_t'(desc_head[stream].len)));
+`endif
+  end
+
+  // ==========================================================================
+  // Errors
+  // ==========================================================================
+
+  logic                       err_valid_r;
+  hly_err_t                   err_r;
+  logic                       fill_err;
+  logic     [UNC_STREAMS-1:0] unc_err;
+
+  assign fill_err = r_fill && r_resp_r[1];
+
+  always_comb begin
+    for (int unsigned stream = 0; stream < UNC_STREAMS; stream++) begin
+      unc_err[stream] = desc_pop[stream] && resp_nxt[stream][1];
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      err_valid_r <= 1'b0;
+    end else begin
+      err_valid_r <= fill_err || (|unc_err);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (fill_err) begin
+      err_r.cause <= ERR_MEM_RD;
+      err_r.src   <= ERR_SRC_W'(ERR_SRC_SLICE + PORT_ID * NS) + ERR_SRC_W'(ctx_slice_r[r_fill_id]);
+      err_r.addr  <= {ctx_la_r[r_fill_id], {LINE_OFF_W{1'b0}}};
+    end
+    for (int unsigned stream = 0; stream < UNC_STREAMS; stream++) begin
+      if (unc_err[stream]) begin
+        err_r.cause <= ERR_MEM_RD;
+        err_r.src   <= ERR_SRC_W'(PORT_ID * UNC_STREAMS + stream);
+        err_r.addr  <= desc_head[stream].addr;
+      end
+    end
+  end
+
+  assign o_err_valid = err_valid_r;
+  assign o_err       = err_r;
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+
+`ifndef SYNTHESIS
+  logic [INFLIGHT_W:0] busy_fills;
+  logic [INFLIGHT_W:0] busy_pieces;
+
+  always_comb begin
+    busy_fills = '0;
+    for (int unsigned idx = 0; idx < MEM_FILL_IDS; idx++) begin
+      busy_fills += (INFLIGHT_W + 1)'(!free_r[idx]);
+    end
+    busy_pieces = '0;
+    for (int unsigned stream = 0; stream < UNC_STREAMS; stream++) begin
+      busy_pieces += (INFLIGHT_W + 1)'(desc_count[stream]);
+    end
+  end
+
+  a_ar_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_arvalid && !i_arready |=> o_arvalid && $stable(
+      ar_head
+  ));
+
+  a_inflight_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) inflight_r <= INFLIGHT_W'(MEM_FILL_IDS));
+
+  // Every read in flight holds exactly one fill ID or one piece descriptor
+  a_free_list_count :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      busy_fills + busy_pieces == (INFLIGHT_W + 1)'(inflight_r));
+
+  a_alloc_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) issue_fill |-> free_r[alloc_id]);
+
+  a_fill_id_busy :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) r_fill |-> !free_r[r_fill_id]);
+
+  a_fill_single_beat :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) r_fill |-> r_last_r);
+
+  a_unc_id_known :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      r_unc |-> int'(r_id_r) < MEM_FILL_IDS + UNC_STREAMS);
+
+  a_fill_slice_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) r_fill |-> int'(ctx_slice_r[r_fill_id]) < NS);
+
+  a_one_error :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0({fill_err, unc_err}));
+
+  for (genvar slc = 0; slc < NS; slc++) begin : g_rd_check
+    a_rd_held :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        i_rd_valid[slc] && !o_rd_ready[slc] |=> i_rd_valid[slc] && $stable(
+        i_rd[slc]
+    ));
+  end
+
+`endif
+
+endmodule

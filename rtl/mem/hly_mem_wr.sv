@@ -1,0 +1,777 @@
+// ============================================================================
+// hly_mem_wr.sv : memory port write coalescing, issue and acks
+// ============================================================================
+
+module hly_mem_wr
+  import hly_pkg::*;
+  import hly_mem_pkg::*;
+#(
+    parameter int unsigned PORT_ID   = 0,
+    parameter int unsigned NS        = 4,
+    parameter int unsigned SLOTS     = 8,
+    parameter int unsigned UNC_DEPTH = 16
+) (
+    input logic     i_clk,
+    input logic     i_rst_n,
+    input hly_cfg_t i_cfg,
+
+    // Slice write-backs and acks
+    input  logic        [NS-1:0] i_wr_valid,
+    input  hly_mem_wr_t [NS-1:0] i_wr,
+    output logic        [NS-1:0] o_wr_ready,
+    output logic        [NS-1:0] o_wr_ack_valid,
+    output hly_wr_ack_t [NS-1:0] o_wr_ack,
+
+    // Uncached write pieces, already cleared for issue; taken after their last W beat
+    input  logic         [UNC_STREAMS-1:0] i_unc_valid,
+    input  hly_unc_req_t [UNC_STREAMS-1:0] i_unc,
+    output logic         [UNC_STREAMS-1:0] o_unc_take,
+    output logic         [UNC_STREAMS-1:0] o_unc_busy,
+    output logic         [UNC_STREAMS-1:0] o_unc_rsp_valid,
+    output hly_unc_rsp_t [UNC_STREAMS-1:0] o_unc_rsp,
+
+    // AXI4 write channels
+    output logic                 o_awvalid,
+    input  logic                 i_awready,
+    output logic  [MEM_ID_W-1:0] o_awid,
+    output pa_t                  o_awaddr,
+    output logic  [         7:0] o_awlen,
+    output logic  [         2:0] o_awsize,
+    output logic  [         1:0] o_awburst,
+    output logic                 o_wvalid,
+    input  logic                 i_wready,
+    output line_t                o_wdata,
+    output mask_t                o_wstrb,
+    output logic                 o_wlast,
+    input  logic                 i_bvalid,
+    output logic                 o_bready,
+    input  logic  [MEM_ID_W-1:0] i_bid,
+    input  logic  [         1:0] i_bresp,
+
+    output logic     o_err_valid,
+    output hly_err_t o_err
+);
+
+  localparam int unsigned SL_W = (NS > 1) ? $clog2(NS) : 1;
+  localparam int unsigned NS_W = $clog2((NS > 1) ? NS : 2);
+  localparam int unsigned SLOT_W = $clog2(SLOTS);
+  localparam int unsigned AW_SRCS = SLOTS + UNC_STREAMS;
+  localparam int unsigned JOBS = 1 << $clog2(SLOTS + UNC_STREAMS);
+  localparam int unsigned STRM_W = $clog2(UNC_STREAMS);
+  localparam int unsigned LINES = 4;
+
+  typedef logic [SL_W-1:0] slice_idx_t;
+  typedef logic [MEM_WR_IDS-1:0] id_vec_t;
+  typedef logic [LINES-1:0] pos_vec_t;
+  typedef logic [BLOCK_W-1:0] block_t;
+
+  typedef enum logic [1:0] {
+    SLOT_FREE  = 2'd0,
+    SLOT_OPEN  = 2'd1,
+    SLOT_READY = 2'd2,
+    SLOT_SENT  = 2'd3
+  } slot_state_e;
+
+  // Work for the W channel, in AW order
+  typedef struct packed {
+    logic                                             stream;
+    logic [((SLOT_W > STRM_W) ? SLOT_W : STRM_W)-1:0] idx;
+    beat_t                                            first;
+    beat_t                                            last;
+  } wjob_t;
+
+  // Write-back burst waiting for its B
+  typedef struct packed {
+    pos_vec_t                    valid;
+    slice_idx_t [LINES-1:0]      slice;
+    logic [LINES-1:0][WBB_W-1:0] wbb;
+    la_t                         la;
+  } wctx_t;
+
+  // Uncached write piece waiting for its B
+  typedef struct packed {
+    tag_t tag;
+    pa_t  addr;
+  } unc_wait_t;
+
+  function automatic logic [1:0] first_pos(pos_vec_t valid);
+    for (int pos = 0; pos < int'(LINES); pos++) begin
+      if (valid[pos]) begin
+        return 2'(pos);
+      end
+    end
+    return '0;
+  endfunction
+
+  function automatic logic [1:0] last_pos(pos_vec_t valid);
+    for (int pos = int'(LINES) - 1; pos >= 0; pos--) begin
+      if (valid[pos]) begin
+        return 2'(pos);
+      end
+    end
+    return '0;
+  endfunction
+
+  // ==========================================================================
+  // Write-back intake
+  // ==========================================================================
+
+  slot_state_e                         slot_state_r  [SLOTS];
+  slot_state_e                         slot_state_nxt[SLOTS];
+  block_t                              slot_block_r  [SLOTS];
+  pos_vec_t                            slot_valid_r  [SLOTS];
+  logic        [       7:0]            slot_timer_r  [SLOTS];
+  line_t       [ LINES-1:0]            slot_data_r   [SLOTS];
+  mask_t       [ LINES-1:0]            slot_mask_r   [SLOTS];
+  slice_idx_t  [ LINES-1:0]            slot_slice_r  [SLOTS];
+  logic        [ LINES-1:0][WBB_W-1:0] slot_wbb_r    [SLOTS];
+
+  logic        [    NS-1:0]            in_gnt;
+  logic        [  NS_W-1:0]            in_idx;
+  slice_idx_t                          in_slice;
+  hly_mem_wr_t                         in_wr;
+  block_t                              in_block;
+  logic        [       1:0]            in_pos;
+  logic        [ SLOTS-1:0]            merge_hit;
+  logic        [ SLOTS-1:0]            slot_free;
+  logic        [SLOT_W-1:0]            merge_slot;
+  logic        [SLOT_W-1:0]            new_slot;
+  logic                                accept;
+  logic                                merge;
+  logic                                alloc;
+  logic        [SLOT_W-1:0]            fill_slot;
+
+  hly_arb #(
+      .N(NS)
+  ) u_in_arb (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_req      (i_wr_valid),
+      .i_iso      ('0),
+      .i_age_limit(i_cfg.age_limit),
+      .i_take     (accept),
+      .o_gnt      (in_gnt),
+      .o_gnt_idx  (in_idx)
+  );
+
+  assign in_slice = slice_idx_t'(in_idx);
+  assign in_wr    = i_wr[in_slice];
+  assign in_block = in_wr.la[LA_W-1:2];
+  assign in_pos   = in_wr.la[1:0];
+
+  // A line joins an open burst of its block when it extends the run
+  always_comb begin
+    for (int unsigned slot = 0; slot < SLOTS; slot++) begin
+      logic [LINES+1:0] padded;
+      padded = {1'b0, slot_valid_r[slot], 1'b0};
+      merge_hit[slot] = (slot_state_r[slot] == SLOT_OPEN) && (slot_block_r[slot] == in_block) &&
+          !slot_valid_r[slot][in_pos] && (padded[3'(in_pos)] || padded[3'(in_pos)+3'd2]);
+      slot_free[slot] = (slot_state_r[slot] == SLOT_FREE);
+    end
+    merge_slot = '0;
+    new_slot   = '0;
+    for (int slot = int'(SLOTS) - 1; slot >= 0; slot--) begin
+      if (merge_hit[slot]) begin
+        merge_slot = SLOT_W'(slot);
+      end
+      if (slot_free[slot]) begin
+        new_slot = SLOT_W'(slot);
+      end
+    end
+  end
+
+  assign merge      = (|i_wr_valid) && (|merge_hit);
+  assign alloc      = (|i_wr_valid) && !(|merge_hit) && (|slot_free);
+  assign accept     = merge || alloc;
+  assign fill_slot  = merge ? merge_slot : new_slot;
+  assign o_wr_ready = accept ? in_gnt : '0;
+
+  // ==========================================================================
+  // AW arbitration
+  // ==========================================================================
+
+  logic          [    AW_SRCS-1:0] aw_req;
+  logic          [    AW_SRCS-1:0] aw_gnt;
+  logic                            aw_push_ready;
+  logic                            job_push_ready;
+  logic                            issue;
+  logic                            issue_slot;
+  logic          [     SLOT_W-1:0] issue_slot_idx;
+  hly_mem_addr_t                   aw_entry;
+  hly_mem_addr_t                   aw_head;
+  wjob_t                           job_entry;
+  logic          [UNC_STREAMS-1:0] aw_sent_r;
+  logic          [UNC_STREAMS-1:0] aw_sent_nxt;
+  logic          [UNC_STREAMS-1:0] wait_push;
+  logic          [UNC_STREAMS-1:0] wait_push_ready;
+  id_vec_t                         free_r;
+  id_vec_t                         free_nxt;
+  logic          [    WR_ID_W-1:0] alloc_id;
+  logic          [ INFLIGHT_W-1:0] inflight_r;
+  logic          [ INFLIGHT_W-1:0] inflight_nxt;
+  logic          [            1:0] issue_first;
+  logic          [            1:0] issue_last;
+
+  always_comb begin
+    for (int unsigned slot = 0; slot < SLOTS; slot++) begin
+      aw_req[slot] = (slot_state_r[slot] == SLOT_READY);
+    end
+    for (int unsigned stream = 0; stream < UNC_STREAMS; stream++) begin
+      aw_req[SLOTS+stream] = i_unc_valid[stream] && !aw_sent_r[stream] && wait_push_ready[stream];
+    end
+  end
+
+  hly_arb #(
+      .N(AW_SRCS)
+  ) u_aw_arb (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_req      (aw_req),
+      .i_iso      ('0),
+      .i_age_limit(i_cfg.age_limit),
+      .i_take     (issue),
+      .o_gnt      (aw_gnt),
+      .o_gnt_idx  ()
+  );
+
+  always_comb begin
+    alloc_id = '0;
+    for (int idx = MEM_WR_IDS - 1; idx >= 0; idx--) begin
+      if (free_r[idx]) begin
+        alloc_id = WR_ID_W'(idx);
+      end
+    end
+  end
+
+  assign issue          = (|aw_req) && aw_push_ready && job_push_ready &&
+      (inflight_r < INFLIGHT_W'(MEM_WR_IDS));
+  assign issue_slot = issue && (|aw_gnt[SLOTS-1:0]);
+  always_comb begin
+    issue_slot_idx = '0;
+    for (int unsigned slot = 0; slot < SLOTS; slot++) begin
+      if (aw_gnt[slot]) begin
+        issue_slot_idx |= SLOT_W'(slot);
+      end
+    end
+  end
+
+  assign issue_first = first_pos(slot_valid_r[issue_slot_idx]);
+  assign issue_last  = last_pos(slot_valid_r[issue_slot_idx]);
+  assign wait_push   = issue ? aw_gnt[AW_SRCS-1:SLOTS] : '0;
+
+  always_comb begin
+    aw_entry        = '0;
+    aw_entry.id     = mem_id_t'(alloc_id);
+    aw_entry.addr   = {slot_block_r[issue_slot_idx], issue_first, {LINE_OFF_W{1'b0}}};
+    aw_entry.len    = 8'(issue_last - issue_first);
+    aw_entry.size   = SIZE_LINE;
+    job_entry       = '0;
+    job_entry.idx   = $bits(job_entry.idx)'(issue_slot_idx);
+    job_entry.first = beat_t'(issue_first);
+    job_entry.last  = beat_t'(issue_last);
+    for (int unsigned stream = 0; stream < UNC_STREAMS; stream++) begin
+      if (aw_gnt[SLOTS+stream]) begin
+        aw_entry.id      = unc_id(stream);
+        aw_entry.addr    = i_unc[stream].addr;
+        aw_entry.len     = 8'(i_unc[stream].len);
+        aw_entry.size    = i_unc[stream].size;
+        job_entry.stream = 1'b1;
+        job_entry.idx    = $bits(job_entry.idx)'(stream);
+        job_entry.first  = '0;
+        job_entry.last   = beat_t'(i_unc[stream].len);
+      end
+    end
+  end
+
+  hly_fifo #(
+      .T     (hly_mem_addr_t),
+      .DEPTH (2),
+      .BYPASS(1'b0)
+  ) u_aw_fifo (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_push_valid(issue),
+      .i_push_data (aw_entry),
+      .o_push_ready(aw_push_ready),
+      .o_pop_valid (o_awvalid),
+      .o_pop_data  (aw_head),
+      .i_pop_ready (i_awready),
+      .o_count     ()
+  );
+
+  assign o_awid    = aw_head.id;
+  assign o_awaddr  = aw_head.addr;
+  assign o_awlen   = aw_head.len;
+  assign o_awsize  = aw_head.size;
+  assign o_awburst = BURST_INCR;
+
+  // Burst context by write ID
+  wctx_t ctx_r[MEM_WR_IDS];
+
+  always_ff @(posedge i_clk) begin
+    if (issue_slot) begin
+      ctx_r[alloc_id].valid <= slot_valid_r[issue_slot_idx];
+      ctx_r[alloc_id].slice <= slot_slice_r[issue_slot_idx];
+      ctx_r[alloc_id].wbb   <= slot_wbb_r[issue_slot_idx];
+      ctx_r[alloc_id].la    <= {slot_block_r[issue_slot_idx], issue_first};
+    end
+  end
+
+  // ==========================================================================
+  // W beats
+  // ==========================================================================
+
+  logic                        job_valid;
+  wjob_t                       job_head;
+  logic                        job_pop;
+  beat_t                       wbeat_r;
+  beat_t                       wbeat_nxt;
+  logic                        w_push_ready;
+  logic                        w_push;
+  hly_mem_wbeat_t              w_entry;
+  hly_mem_wbeat_t              w_head;
+  logic           [SLOT_W-1:0] job_slot;
+  logic           [STRM_W-1:0] job_stream;
+  beat_t                       job_beat;
+  logic           [       1:0] job_pos;
+
+  hly_fifo #(
+      .T     (wjob_t),
+      .DEPTH (JOBS),
+      .BYPASS(1'b0)
+  ) u_job_fifo (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_push_valid(issue),
+      .i_push_data (job_entry),
+      .o_push_ready(job_push_ready),
+      .o_pop_valid (job_valid),
+      .o_pop_data  (job_head),
+      .i_pop_ready (job_pop),
+      .o_count     ()
+  );
+
+  assign job_slot   = SLOT_W'(job_head.idx);
+  assign job_stream = STRM_W'(job_head.idx);
+  assign job_beat   = job_head.first + wbeat_r;
+  assign job_pos    = 2'(job_beat);
+  assign w_push     = job_valid && w_push_ready;
+  assign job_pop    = w_push && (job_beat == job_head.last);
+  assign wbeat_nxt  = job_pop ? '0 : (w_push ? wbeat_r + beat_t'(1) : wbeat_r);
+
+  always_comb begin
+    w_entry.last = (job_beat == job_head.last);
+    if (job_head.stream) begin
+      w_entry.data = i_unc[job_stream].data;
+      w_entry.strb = i_unc[job_stream].strb &
+          beat_lanes(i_unc[job_stream].addr[5:0], i_unc[job_stream].size, wbeat_r);
+    end else begin
+      w_entry.data = slot_data_r[job_slot][job_pos];
+      w_entry.strb = slot_mask_r[job_slot][job_pos];
+    end
+  end
+
+  hly_fifo #(
+      .T     (hly_mem_wbeat_t),
+      .DEPTH (2),
+      .BYPASS(1'b0)
+  ) u_w_fifo (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_push_valid(w_push),
+      .i_push_data (w_entry),
+      .o_push_ready(w_push_ready),
+      .o_pop_valid (o_wvalid),
+      .o_pop_data  (w_head),
+      .i_pop_ready (i_wready),
+      .o_count     ()
+  );
+
+  assign o_wdata = w_head.data;
+  assign o_wstrb = w_head.strb;
+  assign o_wlast = w_head.last;
+
+  // A stream piece leaves its source once its data is in the W queue
+  always_comb begin
+    o_unc_take  = '0;
+    aw_sent_nxt = aw_sent_r | wait_push;
+    for (int unsigned stream = 0; stream < UNC_STREAMS; stream++) begin
+      if (job_pop && job_head.stream && (job_stream == STRM_W'(stream))) begin
+        o_unc_take[stream]  = 1'b1;
+        aw_sent_nxt[stream] = 1'b0;
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Slot state
+  // ==========================================================================
+
+  always_comb begin
+    for (int unsigned slot = 0; slot < SLOTS; slot++) begin
+      slot_state_nxt[slot] = slot_state_r[slot];
+      case (slot_state_r[slot])
+        SLOT_FREE: begin
+          if (alloc && (new_slot == SLOT_W'(slot))) begin
+            slot_state_nxt[slot] = (i_cfg.coalesce_wait == '0) ? SLOT_READY : SLOT_OPEN;
+          end
+        end
+        SLOT_OPEN: begin
+          if ((&slot_valid_r[slot]) || (slot_timer_r[slot] >= i_cfg.coalesce_wait)) begin
+            slot_state_nxt[slot] = SLOT_READY;
+          end
+        end
+        SLOT_READY: begin
+          if (issue_slot && (issue_slot_idx == SLOT_W'(slot))) begin
+            slot_state_nxt[slot] = SLOT_SENT;
+          end
+        end
+        default: begin
+          if (job_pop && !job_head.stream && (job_slot == SLOT_W'(slot))) begin
+            slot_state_nxt[slot] = SLOT_FREE;
+          end
+        end
+      endcase
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int unsigned slot = 0; slot < SLOTS; slot++) begin
+        slot_state_r[slot] <= SLOT_FREE;
+      end
+    end else begin
+      for (int unsigned slot = 0; slot < SLOTS; slot++) begin
+        slot_state_r[slot] <= slot_state_nxt[slot];
+      end
+    end
+  end
+
+  // Slot contents are qualified by the state
+  always_ff @(posedge i_clk) begin
+    for (int unsigned slot = 0; slot < SLOTS; slot++) begin
+      if (slot_state_r[slot] == SLOT_OPEN && slot_timer_r[slot] != '1) begin
+        slot_timer_r[slot] <= slot_timer_r[slot] + 8'd1;
+      end
+      if (accept && (fill_slot == SLOT_W'(slot))) begin
+        if (alloc) begin
+          slot_block_r[slot] <= in_block;
+          slot_valid_r[slot] <= pos_vec_t'(1) << in_pos;
+          slot_timer_r[slot] <= 8'd1;
+        end else begin
+          slot_valid_r[slot][in_pos] <= 1'b1;
+        end
+        slot_data_r[slot][in_pos]  <= in_wr.data;
+        slot_mask_r[slot][in_pos]  <= in_wr.mask;
+        slot_slice_r[slot][in_pos] <= in_slice;
+        slot_wbb_r[slot][in_pos]   <= in_wr.id;
+      end
+    end
+  end
+
+  // ==========================================================================
+  // B capture and acknowledgement
+  // ==========================================================================
+
+  logic                        b_valid_r;
+  logic      [   MEM_ID_W-1:0] b_id_r;
+  logic      [            1:0] b_resp_r;
+  logic                        b_wb;
+  logic                        b_unc;
+  logic      [    WR_ID_W-1:0] b_wr_id;
+  logic      [     STRM_W-1:0] b_stream;
+  wctx_t                       b_ctx;
+  unc_wait_t [UNC_STREAMS-1:0] wait_head;
+  logic      [UNC_STREAMS-1:0] wait_valid;
+  logic      [UNC_STREAMS-1:0] wait_pop;
+
+  assign o_bready = 1'b1;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      b_valid_r <= 1'b0;
+    end else begin
+      b_valid_r <= i_bvalid;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_bvalid) begin
+      b_id_r   <= i_bid;
+      b_resp_r <= i_bresp;
+    end
+  end
+
+  assign b_wb     = b_valid_r && (int'(b_id_r) < MEM_WR_IDS);
+  assign b_unc    = b_valid_r && (int'(b_id_r) >= MEM_WR_IDS);
+  assign b_wr_id  = b_id_r[WR_ID_W-1:0];
+  assign b_stream = STRM_W'(b_id_r - mem_id_t'(MEM_WR_IDS));
+  assign b_ctx    = ctx_r[b_wr_id];
+
+  // Write IDs and writes in flight
+  always_comb begin
+    free_nxt = free_r;
+    if (issue_slot) begin
+      free_nxt[alloc_id] = 1'b0;
+    end
+    if (b_wb) begin
+      free_nxt[b_wr_id] = 1'b1;
+    end
+    inflight_nxt = inflight_r;
+    if (issue && !b_valid_r) begin
+      inflight_nxt = inflight_r + INFLIGHT_W'(1);
+    end else if (!issue && b_valid_r) begin
+      inflight_nxt = inflight_r - INFLIGHT_W'(1);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      free_r     <= '1;
+      inflight_r <= '0;
+      aw_sent_r  <= '0;
+      wbeat_r    <= '0;
+    end else begin
+      free_r     <= free_nxt;
+      inflight_r <= inflight_nxt;
+      aw_sent_r  <= aw_sent_nxt;
+      wbeat_r    <= wbeat_nxt;
+    end
+  end
+
+  // Acks wait as one bit per write-back entry, so a burst never overflows them
+  logic        [NS-1:0][WBB_ENTRIES-1:0] ack_pend_r;
+  logic        [NS-1:0][WBB_ENTRIES-1:0] ack_pend_nxt;
+  logic        [NS-1:0][WBB_ENTRIES-1:0] ack_err_r;
+  logic        [NS-1:0][WBB_ENTRIES-1:0] ack_err_nxt;
+  logic        [NS-1:0][WBB_ENTRIES-1:0] ack_set;
+  logic        [NS-1:0]                  ack_valid_r;
+  hly_wr_ack_t [NS-1:0]                  ack_r;
+  hly_wr_ack_t [NS-1:0]                  ack_nxt;
+
+  always_comb begin
+    ack_set = '0;
+    if (b_wb) begin
+      for (int unsigned pos = 0; pos < LINES; pos++) begin
+        if (b_ctx.valid[pos]) begin
+          ack_set[b_ctx.slice[pos]][b_ctx.wbb[pos]] = 1'b1;
+        end
+      end
+    end
+    for (int unsigned slc = 0; slc < NS; slc++) begin
+      ack_nxt[slc]      = '0;
+      ack_pend_nxt[slc] = ack_pend_r[slc];
+      ack_err_nxt[slc]  = ack_err_r[slc];
+      for (int idx = WBB_ENTRIES - 1; idx >= 0; idx--) begin
+        if (ack_pend_r[slc][idx]) begin
+          ack_nxt[slc].id  = WBB_W'(idx);
+          ack_nxt[slc].err = ack_err_r[slc][idx];
+        end
+      end
+      if (ack_pend_r[slc] != '0) begin
+        ack_pend_nxt[slc][ack_nxt[slc].id] = 1'b0;
+      end
+      ack_pend_nxt[slc] |= ack_set[slc];
+      for (int unsigned idx = 0; idx < WBB_ENTRIES; idx++) begin
+        if (ack_set[slc][idx]) begin
+          ack_err_nxt[slc][idx] = b_resp_r[1];
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ack_pend_r  <= '0;
+      ack_valid_r <= '0;
+    end else begin
+      ack_pend_r <= ack_pend_nxt;
+      for (int unsigned slc = 0; slc < NS; slc++) begin
+        ack_valid_r[slc] <= (ack_pend_r[slc] != '0);
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    ack_err_r <= ack_err_nxt;
+    ack_r     <= ack_nxt;
+  end
+
+  assign o_wr_ack_valid = ack_valid_r;
+  assign o_wr_ack       = ack_r;
+
+  // ==========================================================================
+  // Uncached write pieces waiting for B
+  // ==========================================================================
+
+  logic [UNC_STREAMS-1:0] done_r;
+  tag_t [UNC_STREAMS-1:0] done_tag_r;
+  logic [UNC_STREAMS-1:0][1:0] done_resp_r;
+
+  for (genvar stream = 0; stream < UNC_STREAMS; stream++) begin : g_unc
+    unc_wait_t                           wait_in;
+    logic      [$clog2(UNC_DEPTH+1)-1:0] wait_count;
+
+    assign wait_in.tag  = i_unc[stream].tag;
+    assign wait_in.addr = i_unc[stream].addr;
+
+    hly_fifo #(
+        .T     (unc_wait_t),
+        .DEPTH (UNC_DEPTH),
+        .BYPASS(1'b0)
+    ) u_wait_fifo (
+        .i_clk       (i_clk),
+        .i_rst_n     (i_rst_n),
+        .i_push_valid(wait_push[stream]),
+        .i_push_data (wait_in),
+        .o_push_ready(wait_push_ready[stream]),
+        .o_pop_valid (wait_valid[stream]),
+        .o_pop_data  (wait_head[stream]),
+        .i_pop_ready (wait_pop[stream]),
+        .o_count     (wait_count)
+    );
+
+    assign o_unc_busy[stream] = (wait_count != '0);
+    assign wait_pop[stream]   = b_unc && (b_stream == STRM_W'(stream));
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        done_r[stream] <= 1'b0;
+      end else begin
+        done_r[stream] <= wait_pop[stream];
+      end
+    end
+
+    always_ff @(posedge i_clk) begin
+      if (wait_pop[stream]) begin
+        done_tag_r[stream]  <= wait_head[stream].tag;
+        done_resp_r[stream] <= b_resp_r;
+      end
+    end
+
+    assign o_unc_rsp_valid[stream] = done_r[stream];
+    assign o_unc_rsp[stream].write = 1'b1;
+    assign o_unc_rsp[stream].tag   = done_tag_r[stream];
+    assign o_unc_rsp[stream].data  = '0;
+    assign o_unc_rsp[stream].resp  = done_resp_r[stream];
+
+`ifndef SYNTHESIS
+    a_b_has_piece :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) wait_pop[stream] |-> wait_valid[stream]);
+`endif
+  end
+
+  // ==========================================================================
+  // Errors
+  // ==========================================================================
+
+  logic     err_valid_r;
+  hly_err_t err_r;
+  logic     b_err;
+
+  assign b_err = b_valid_r && b_resp_r[1];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      err_valid_r <= 1'b0;
+    end else begin
+      err_valid_r <= b_err;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (b_err) begin
+      err_r.cause <= ERR_MEM_WR;
+      if (b_wb) begin
+        err_r.src <= ERR_SRC_W'(ERR_SRC_SLICE + PORT_ID * NS) + ERR_SRC_W'(b_ctx.slice[first_pos(
+            b_ctx.valid
+        )]);
+        err_r.addr <= {b_ctx.la, {LINE_OFF_W{1'b0}}};
+      end else begin
+        err_r.src  <= ERR_SRC_W'(PORT_ID * UNC_STREAMS) + ERR_SRC_W'(b_stream);
+        err_r.addr <= wait_head[b_stream].addr;
+      end
+    end
+  end
+
+  assign o_err_valid = err_valid_r;
+  assign o_err       = err_r;
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+
+`ifndef SYNTHESIS
+  a_aw_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_awvalid && !i_awready |=> o_awvalid && $stable(
+      aw_head
+  ));
+
+  a_w_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_wvalid && !i_wready |=> o_wvalid && $stable(
+      w_head
+  ));
+
+  a_inflight_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) inflight_r <= INFLIGHT_W'(MEM_WR_IDS));
+
+  a_alloc_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) issue_slot |-> free_r[alloc_id]);
+
+  a_wr_id_busy :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) b_wb |-> !free_r[b_wr_id]);
+
+  a_unc_id_known :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      b_unc |-> int'(b_id_r) < MEM_WR_IDS + UNC_STREAMS);
+
+  a_ack_not_pending :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (ack_set & ack_pend_r) == '0);
+
+  a_slot_run :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) issue_slot |-> $countones(
+      slot_valid_r[issue_slot_idx]
+  ) == 32'(issue_last - issue_first) + 1);
+
+  for (genvar slc = 0; slc < NS; slc++) begin : g_wr_check
+    a_wr_held :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        i_wr_valid[slc] && !o_wr_ready[slc] |=> i_wr_valid[slc] && $stable(
+        i_wr[slc]
+    ));
+  end
+
+  // Lines between intake and B, to catch two writes of one line in flight
+  la_t lines_in_flight[$];
+
+  always @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      lines_in_flight.delete();
+    end else begin
+      if (b_wb) begin
+        for (int unsigned pos = 0; pos < LINES; pos++) begin
+          if (b_ctx.valid[pos]) begin
+            int found[$];
+            found =
+                lines_in_flight.find_first_index(line) with (line == {b_ctx.la[LA_W-1:2], 2'(pos)});
+            if (found.size() != 0) begin
+              lines_in_flight.delete(found[0]);
+            end
+          end
+        end
+      end
+      if (accept) begin
+        int found[$];
+        found = lines_in_flight.find_first_index(line) with (line == in_wr.la);
+        a_line_unique :
+        assert (found.size() == 0)
+        else $error("hly_mem_wr: line %h already has a write in flight", in_wr.la);
+        lines_in_flight.push_back(in_wr.la);
+      end
+    end
+  end
+`endif
+
+endmodule

@@ -1,0 +1,4 @@
+rtl/mem/hly_mem_pkg.sv
+rtl/mem/hly_mem_rd.sv
+rtl/mem/hly_mem_wr.sv
+rtl/mem/hly_mem_port.sv

@@ -145,6 +145,7 @@ module array_check #(
   data_expect_t  data_pipe  [4];
 
   int unsigned   reads_checked;
+  int unsigned   st_last_wset = 0;
   int unsigned   flips_seen;
 
   function automatic logic [1:0] flags_of(input int unsigned flips);
@@ -313,8 +314,9 @@ module array_check #(
     end
 
     // State array: independent read and write ports, writes ignored in init
-    st_re        = !in_init && $urandom_range(3) != 0;
-    st_rset      = SET_W'($urandom_range(SETS - 1));
+    st_re   = !in_init && $urandom_range(3) != 0;
+    st_rset = SET_W'($urandom_range(SETS - 1));
+    if ($urandom_range(3) == 0) st_rset = SET_W'(st_last_wset);
     st_write     = $urandom_range(2) == 0;
     st_write_set = $urandom_range(SETS - 1);
     if ($urandom_range(3) == 0) st_write_set = st_rset;
@@ -330,12 +332,13 @@ module array_check #(
       st_model[st_write_set] = st_wdata;
       st_flips[st_write_set] = '0;
     end
+    st_last_wset = st_write_set;
 
     // Data RAM: idle, write or read of one line
-    data_en   = $urandom_range(3) != 0;
-    data_we   = $urandom_range(2) == 0;
-    entry     = $urandom_range(ENTRIES - 1);
-    data_addr = (SET_W + 4)'(entry);
+    data_en      = $urandom_range(3) != 0;
+    data_we      = $urandom_range(2) == 0;
+    entry        = $urandom_range(ENTRIES - 1);
+    data_addr    = (SET_W + 4)'(entry);
     for (int unsigned word = 0; word < 16; word++) data_wdata[32*word+:32] = $urandom;
     if (data_en && data_we) begin
       data_model[entry]   = data_wdata;

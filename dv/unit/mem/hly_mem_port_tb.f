@@ -1,0 +1,5 @@
+-f rtl/common/common.f
+-f rtl/mem/mem.f
+dv/bfm/hly_mem_img_pkg.sv
+dv/bfm/hly_mem_bfm.sv
+dv/unit/mem/hly_mem_port_tb.sv

@@ -9,8 +9,7 @@ module hly_mem_port
     parameter int unsigned PORT_ID   = 0,
     parameter int unsigned NS        = 4,
     parameter int unsigned SLOTS     = 8,
-    parameter int unsigned UNC_DEPTH = 16,
-    parameter int unsigned ERR_DEPTH = 4
+    parameter int unsigned UNC_DEPTH = 16
 ) (
     input logic     i_clk,
     input logic     i_rst_n,
@@ -104,6 +103,7 @@ module hly_mem_port
   logic     rd_err_valid;
   hly_err_t rd_err;
   logic     wr_err_valid;
+  logic     wr_err_ready;
   hly_err_t wr_err;
 
   hly_mem_rd #(
@@ -179,6 +179,7 @@ module hly_mem_port
       .i_bid          (i_bid),
       .i_bresp        (i_bresp),
       .o_err_valid    (wr_err_valid),
+      .i_err_ready    (wr_err_ready),
       .o_err          (wr_err)
   );
 
@@ -186,71 +187,25 @@ module hly_mem_port
   // Error merge
   // ==========================================================================
 
-  // An error that finds its queue full is dropped, which only a burst of
-  // memory errors on both channels at once can cause
-  logic     [1:0] err_valid;
-  hly_err_t [1:0] err_head;
-  logic     [1:0] err_gnt;
-  logic           err_idx;
-  logic           err_valid_r;
-  hly_err_t       err_r;
+  // Read errors come at most one a cycle and go first, write errors wait
+  logic     err_valid_r;
+  hly_err_t err_r;
 
-  hly_fifo #(
-      .T     (hly_err_t),
-      .DEPTH (ERR_DEPTH),
-      .BYPASS(1'b1)
-  ) u_rd_err_fifo (
-      .i_clk       (i_clk),
-      .i_rst_n     (i_rst_n),
-      .i_push_valid(rd_err_valid),
-      .i_push_data (rd_err),
-      .o_push_ready(),
-      .o_pop_valid (err_valid[0]),
-      .o_pop_data  (err_head[0]),
-      .i_pop_ready (err_gnt[0]),
-      .o_count     ()
-  );
-
-  hly_fifo #(
-      .T     (hly_err_t),
-      .DEPTH (ERR_DEPTH),
-      .BYPASS(1'b1)
-  ) u_wr_err_fifo (
-      .i_clk       (i_clk),
-      .i_rst_n     (i_rst_n),
-      .i_push_valid(wr_err_valid),
-      .i_push_data (wr_err),
-      .o_push_ready(),
-      .o_pop_valid (err_valid[1]),
-      .o_pop_data  (err_head[1]),
-      .i_pop_ready (err_gnt[1]),
-      .o_count     ()
-  );
-
-  hly_arb #(
-      .N(2)
-  ) u_err_arb (
-      .i_clk      (i_clk),
-      .i_rst_n    (i_rst_n),
-      .i_req      (err_valid),
-      .i_iso      ('0),
-      .i_age_limit(i_cfg.age_limit),
-      .i_take     (|err_valid),
-      .o_gnt      (err_gnt),
-      .o_gnt_idx  (err_idx)
-  );
+  assign wr_err_ready = !rd_err_valid;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       err_valid_r <= 1'b0;
     end else begin
-      err_valid_r <= |err_valid;
+      err_valid_r <= rd_err_valid || wr_err_valid;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (|err_valid) begin
-      err_r <= err_head[err_idx];
+    if (rd_err_valid) begin
+      err_r <= rd_err;
+    end else if (wr_err_valid) begin
+      err_r <= wr_err;
     end
   end
 

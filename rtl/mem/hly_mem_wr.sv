@@ -49,6 +49,7 @@ module hly_mem_wr
     input  logic  [         1:0] i_bresp,
 
     output logic     o_err_valid,
+    input  logic     i_err_ready,
     output hly_err_t o_err
 );
 
@@ -65,11 +66,11 @@ module hly_mem_wr
   typedef logic [LINES-1:0] pos_vec_t;
   typedef logic [BLOCK_W-1:0] block_t;
 
+  // A closed slot sends its lines as runs of consecutive lines
   typedef enum logic [1:0] {
-    SLOT_FREE  = 2'd0,
-    SLOT_OPEN  = 2'd1,
-    SLOT_READY = 2'd2,
-    SLOT_SENT  = 2'd3
+    SLOT_FREE   = 2'd0,
+    SLOT_OPEN   = 2'd1,
+    SLOT_CLOSED = 2'd2
   } slot_state_e;
 
   // Work for the W channel, in AW order
@@ -103,6 +104,25 @@ module hly_mem_wr
     return '0;
   endfunction
 
+  // Lowest run of consecutive set positions
+  function automatic pos_vec_t first_run(pos_vec_t pend);
+    pos_vec_t run;
+    logic     started;
+    logic     ended;
+    run     = '0;
+    started = 1'b0;
+    ended   = 1'b0;
+    for (int pos = 0; pos < int'(LINES); pos++) begin
+      if (pend[pos] && !ended) begin
+        run[pos] = 1'b1;
+        started  = 1'b1;
+      end else if (started) begin
+        ended = 1'b1;
+      end
+    end
+    return run;
+  endfunction
+
   function automatic logic [1:0] last_pos(pos_vec_t valid);
     for (int pos = int'(LINES) - 1; pos >= 0; pos--) begin
       if (valid[pos]) begin
@@ -120,6 +140,9 @@ module hly_mem_wr
   slot_state_e                         slot_state_nxt[SLOTS];
   block_t                              slot_block_r  [SLOTS];
   pos_vec_t                            slot_valid_r  [SLOTS];
+  pos_vec_t                            slot_pend_r   [SLOTS];
+  pos_vec_t                            slot_valid_nxt[SLOTS];
+  pos_vec_t                            slot_pend_nxt [SLOTS];
   logic        [       7:0]            slot_timer_r  [SLOTS];
   line_t       [ LINES-1:0]            slot_data_r   [SLOTS];
   mask_t       [ LINES-1:0]            slot_mask_r   [SLOTS];
@@ -159,13 +182,11 @@ module hly_mem_wr
   assign in_block = in_wr.la[LA_W-1:2];
   assign in_pos   = in_wr.la[1:0];
 
-  // A line joins an open burst of its block when it extends the run
+  // A line joins the open slot of its block
   always_comb begin
     for (int unsigned slot = 0; slot < SLOTS; slot++) begin
-      logic [LINES+1:0] padded;
-      padded = {1'b0, slot_valid_r[slot], 1'b0};
       merge_hit[slot] = (slot_state_r[slot] == SLOT_OPEN) && (slot_block_r[slot] == in_block) &&
-          !slot_valid_r[slot][in_pos] && (padded[3'(in_pos)] || padded[3'(in_pos)+3'd2]);
+          !slot_valid_r[slot][in_pos];
       slot_free[slot] = (slot_state_r[slot] == SLOT_FREE);
     end
     merge_slot = '0;
@@ -211,10 +232,12 @@ module hly_mem_wr
   logic          [ INFLIGHT_W-1:0] inflight_nxt;
   logic          [            1:0] issue_first;
   logic          [            1:0] issue_last;
+  pos_vec_t                        issue_run;
+  logic                            id_avail;
 
   always_comb begin
     for (int unsigned slot = 0; slot < SLOTS; slot++) begin
-      aw_req[slot] = (slot_state_r[slot] == SLOT_READY);
+      aw_req[slot] = (slot_state_r[slot] == SLOT_CLOSED) && (slot_pend_r[slot] != '0) && id_avail;
     end
     for (int unsigned stream = 0; stream < UNC_STREAMS; stream++) begin
       aw_req[SLOTS+stream] = i_unc_valid[stream] && !aw_sent_r[stream] && wait_push_ready[stream];
@@ -243,7 +266,8 @@ module hly_mem_wr
     end
   end
 
-  assign issue          = (|aw_req) && aw_push_ready && job_push_ready &&
+  assign id_avail = (free_r != '0);
+  assign issue = (|aw_req) && aw_push_ready && job_push_ready &&
       (inflight_r < INFLIGHT_W'(MEM_WR_IDS));
   assign issue_slot = issue && (|aw_gnt[SLOTS-1:0]);
   always_comb begin
@@ -255,8 +279,9 @@ module hly_mem_wr
     end
   end
 
-  assign issue_first = first_pos(slot_valid_r[issue_slot_idx]);
-  assign issue_last  = last_pos(slot_valid_r[issue_slot_idx]);
+  assign issue_run   = first_run(slot_pend_r[issue_slot_idx]);
+  assign issue_first = first_pos(issue_run);
+  assign issue_last  = last_pos(issue_run);
   assign wait_push   = issue ? aw_gnt[AW_SRCS-1:SLOTS] : '0;
 
   always_comb begin
@@ -310,7 +335,7 @@ module hly_mem_wr
 
   always_ff @(posedge i_clk) begin
     if (issue_slot) begin
-      ctx_r[alloc_id].valid <= slot_valid_r[issue_slot_idx];
+      ctx_r[alloc_id].valid <= issue_run;
       ctx_r[alloc_id].slice <= slot_slice_r[issue_slot_idx];
       ctx_r[alloc_id].wbb   <= slot_wbb_r[issue_slot_idx];
       ctx_r[alloc_id].la    <= {slot_block_r[issue_slot_idx], issue_first};
@@ -410,24 +435,33 @@ module hly_mem_wr
   always_comb begin
     for (int unsigned slot = 0; slot < SLOTS; slot++) begin
       slot_state_nxt[slot] = slot_state_r[slot];
+      slot_valid_nxt[slot] = slot_valid_r[slot];
+      slot_pend_nxt[slot]  = slot_pend_r[slot];
       case (slot_state_r[slot])
         SLOT_FREE: begin
           if (alloc && (new_slot == SLOT_W'(slot))) begin
-            slot_state_nxt[slot] = (i_cfg.coalesce_wait == '0) ? SLOT_READY : SLOT_OPEN;
+            slot_state_nxt[slot] = (i_cfg.coalesce_wait == '0) ? SLOT_CLOSED : SLOT_OPEN;
+            slot_valid_nxt[slot] = pos_vec_t'(1) << in_pos;
+            slot_pend_nxt[slot]  = pos_vec_t'(1) << in_pos;
           end
         end
         SLOT_OPEN: begin
           if ((&slot_valid_r[slot]) || (slot_timer_r[slot] >= i_cfg.coalesce_wait)) begin
-            slot_state_nxt[slot] = SLOT_READY;
+            slot_state_nxt[slot] = SLOT_CLOSED;
           end
-        end
-        SLOT_READY: begin
-          if (issue_slot && (issue_slot_idx == SLOT_W'(slot))) begin
-            slot_state_nxt[slot] = SLOT_SENT;
+          if (merge && (merge_slot == SLOT_W'(slot))) begin
+            slot_valid_nxt[slot][in_pos] = 1'b1;
+            slot_pend_nxt[slot][in_pos]  = 1'b1;
           end
         end
         default: begin
-          if (job_pop && !job_head.stream && (job_slot == SLOT_W'(slot))) begin
+          if (issue_slot && (issue_slot_idx == SLOT_W'(slot))) begin
+            slot_pend_nxt[slot] = slot_pend_r[slot] & ~issue_run;
+          end
+          if (w_push && !job_head.stream && (job_slot == SLOT_W'(slot))) begin
+            slot_valid_nxt[slot][job_pos] = 1'b0;
+          end
+          if (slot_valid_r[slot] == '0) begin
             slot_state_nxt[slot] = SLOT_FREE;
           end
         end
@@ -439,15 +473,19 @@ module hly_mem_wr
     if (!i_rst_n) begin
       for (int unsigned slot = 0; slot < SLOTS; slot++) begin
         slot_state_r[slot] <= SLOT_FREE;
+        slot_valid_r[slot] <= '0;
+        slot_pend_r[slot]  <= '0;
       end
     end else begin
       for (int unsigned slot = 0; slot < SLOTS; slot++) begin
         slot_state_r[slot] <= slot_state_nxt[slot];
+        slot_valid_r[slot] <= slot_valid_nxt[slot];
+        slot_pend_r[slot]  <= slot_pend_nxt[slot];
       end
     end
   end
 
-  // Slot contents are qualified by the state
+  // Slot contents are qualified by the valid positions
   always_ff @(posedge i_clk) begin
     for (int unsigned slot = 0; slot < SLOTS; slot++) begin
       if (slot_state_r[slot] == SLOT_OPEN && slot_timer_r[slot] != '1) begin
@@ -456,10 +494,7 @@ module hly_mem_wr
       if (accept && (fill_slot == SLOT_W'(slot))) begin
         if (alloc) begin
           slot_block_r[slot] <= in_block;
-          slot_valid_r[slot] <= pos_vec_t'(1) << in_pos;
           slot_timer_r[slot] <= 8'd1;
-        end else begin
-          slot_valid_r[slot][in_pos] <= 1'b1;
         end
         slot_data_r[slot][in_pos]  <= in_wr.data;
         slot_mask_r[slot][in_pos]  <= in_wr.mask;
@@ -508,14 +543,34 @@ module hly_mem_wr
   assign b_stream = STRM_W'(b_id_r - mem_id_t'(MEM_WR_IDS));
   assign b_ctx    = ctx_r[b_wr_id];
 
+  // A failed burst keeps its write ID until each of its lines is logged
+  logic     [MEM_WR_IDS-1:0][LINES-1:0] log_pend_r;
+  logic     [MEM_WR_IDS-1:0][LINES-1:0] log_pend_nxt;
+  logic     [   WR_ID_W-1:0]            log_id;
+  logic     [           1:0]            log_pos;
+  logic                                 log_any;
+  logic                                 log_take;
+  logic                                 log_last;
+  logic                                 unc_err_push;
+  hly_err_t                             unc_err;
+  logic                                 unc_err_valid;
+  hly_err_t                             unc_err_head;
+  logic                                 unc_err_take;
+  logic                                 err_load;
+  logic                                 err_valid_r;
+  hly_err_t                             err_r;
+
   // Write IDs and writes in flight
   always_comb begin
     free_nxt = free_r;
     if (issue_slot) begin
       free_nxt[alloc_id] = 1'b0;
     end
-    if (b_wb) begin
+    if (b_wb && !b_resp_r[1]) begin
       free_nxt[b_wr_id] = 1'b1;
+    end
+    if (log_take && log_last) begin
+      free_nxt[log_id] = 1'b1;
     end
     inflight_nxt = inflight_r;
     if (issue && !b_valid_r) begin
@@ -665,32 +720,76 @@ module hly_mem_wr
   // Errors
   // ==========================================================================
 
-  logic     err_valid_r;
-  hly_err_t err_r;
-  logic     b_err;
+  always_comb begin
+    log_id  = '0;
+    log_any = 1'b0;
+    for (int idx = MEM_WR_IDS - 1; idx >= 0; idx--) begin
+      if (log_pend_r[idx] != '0) begin
+        log_id  = WR_ID_W'(idx);
+        log_any = 1'b1;
+      end
+    end
+  end
 
-  assign b_err = b_valid_r && b_resp_r[1];
+  assign log_pos  = first_pos(log_pend_r[log_id]);
+  assign log_last = (log_pend_r[log_id] & ~(pos_vec_t'(1) << log_pos)) == '0;
+
+  always_comb begin
+    log_pend_nxt = log_pend_r;
+    if (log_take) begin
+      log_pend_nxt[log_id][log_pos] = 1'b0;
+    end
+    if (b_wb && b_resp_r[1]) begin
+      log_pend_nxt[b_wr_id] = b_ctx.valid;
+    end
+  end
+
+  // Uncached write errors
+  assign unc_err_push  = b_unc && b_resp_r[1];
+  assign unc_err.cause = ERR_MEM_WR;
+  assign unc_err.src   = ERR_SRC_W'(PORT_ID * UNC_STREAMS) + ERR_SRC_W'(b_stream);
+  assign unc_err.addr  = wait_head[b_stream].addr;
+
+  hly_fifo #(
+      .T     (hly_err_t),
+      .DEPTH (4),
+      .BYPASS(1'b1)
+  ) u_unc_err_fifo (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_push_valid(unc_err_push),
+      .i_push_data (unc_err),
+      .o_push_ready(),
+      .o_pop_valid (unc_err_valid),
+      .o_pop_data  (unc_err_head),
+      .i_pop_ready (unc_err_take),
+      .o_count     ()
+  );
+
+  // Output register, uncached errors first
+  assign err_load     = !err_valid_r || i_err_ready;
+  assign unc_err_take = err_load && unc_err_valid;
+  assign log_take     = err_load && !unc_err_valid && log_any;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
+      log_pend_r  <= '0;
       err_valid_r <= 1'b0;
     end else begin
-      err_valid_r <= b_err;
+      log_pend_r <= log_pend_nxt;
+      if (err_load) begin
+        err_valid_r <= unc_err_valid || log_any;
+      end
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (b_err) begin
+    if (unc_err_take) begin
+      err_r <= unc_err_head;
+    end else if (log_take) begin
       err_r.cause <= ERR_MEM_WR;
-      if (b_wb) begin
-        err_r.src <= ERR_SRC_W'(ERR_SRC_SLICE + PORT_ID * NS) + ERR_SRC_W'(b_ctx.slice[first_pos(
-            b_ctx.valid
-        )]);
-        err_r.addr <= {b_ctx.la, {LINE_OFF_W{1'b0}}};
-      end else begin
-        err_r.src  <= ERR_SRC_W'(PORT_ID * UNC_STREAMS) + ERR_SRC_W'(b_stream);
-        err_r.addr <= wait_head[b_stream].addr;
-      end
+      err_r.src   <= ERR_SRC_W'(ERR_SRC_SLICE + PORT_ID * NS) + ERR_SRC_W'(ctx_r[log_id].slice[log_pos]);
+      err_r.addr <= {ctx_r[log_id].la[LA_W-1:2], log_pos, {LINE_OFF_W{1'b0}}};
     end
   end
 
@@ -730,10 +829,28 @@ module hly_mem_wr
   a_ack_not_pending :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (ack_set & ack_pend_r) == '0);
 
-  a_slot_run :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) issue_slot |-> $countones(
-      slot_valid_r[issue_slot_idx]
-  ) == 32'(issue_last - issue_first) + 1);
+  a_issue_pending :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      issue_slot |-> issue_run != '0 && (issue_run & ~slot_pend_r[issue_slot_idx]) == '0);
+
+  a_err_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_err_valid && !i_err_ready |=> o_err_valid && $stable(
+      o_err
+  ));
+
+  for (genvar slot = 0; slot < SLOTS; slot++) begin : g_slot_check
+    a_pend_held :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        (slot_pend_r[slot] & ~slot_valid_r[slot]) == '0);
+
+    a_free_empty :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        slot_state_r[slot] == SLOT_FREE |-> slot_valid_r[slot] == '0);
+  end
+
+  a_log_id_busy :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) log_any |-> !free_r[log_id]);
 
   for (genvar slc = 0; slc < NS; slc++) begin : g_wr_check
     a_wr_held :

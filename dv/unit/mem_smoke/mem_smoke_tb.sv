@@ -560,7 +560,7 @@ module mem_smoke_tb;
     if (log_rd != fill_errors) begin
       $error("%0d failed fills, %0d read errors logged", fill_errors, log_rd);
     end
-    if (log_wr == 0 || log_wr > ack_errors) begin
+    if (log_wr != ack_errors) begin
       $error("%0d failed write-backs, %0d write errors logged", ack_errors, log_wr);
     end
     $display("fills %0d (%0d failed), acks %0d (%0d failed), read back %0d lines, pieces %0d",

@@ -87,9 +87,8 @@ package hly_host_pkg;
     win_idx_t   win;
   } hly_host_rtxn_t;
 
-  // Write transaction in W order
+  // Write transaction attributes, kept in a register file by index
   typedef struct packed {
-    txn_idx_t          idx;
     pa_t               addr;
     logic [7:0]        len;
     logic [2:0]        size;
@@ -102,7 +101,7 @@ package hly_host_pkg;
     logic              iso;
     logic [PAGE_W-1:0] page;
     page_off_t         first_off;
-  } hly_host_wtxn_t;
+  } hly_host_wattr_t;
 
   // One line of read data on its way to R
   typedef struct packed {

@@ -74,31 +74,31 @@ module hly_host_wr
   // Transaction table
   // ==========================================================================
 
-  logic           [     HOST_TXNS-1:0]      valid_r;
-  logic           [     HOST_TXNS-1:0]      valid_nxt;
-  axi_id_t        [     HOST_TXNS-1:0]      id_r;
-  pend_t          [     HOST_TXNS-1:0]      pend_r;
-  pend_t          [     HOST_TXNS-1:0]      pend_nxt;
-  logic           [     HOST_TXNS-1:0]      data_done_r;
-  logic           [     HOST_TXNS-1:0]      data_done_nxt;
-  logic           [     HOST_TXNS-1:0][1:0] resp_r;
-  logic           [     HOST_TXNS-1:0][1:0] resp_nxt;
-  logic           [     HOST_TXNS-1:0]      dep_vld_r;
-  logic           [     HOST_TXNS-1:0]      dep_vld_nxt;
-  txn_idx_t       [     HOST_TXNS-1:0]      dep_idx_r;
-  logic           [     HOST_TXNS-1:0]      hit_r;
-  win_idx_t       [     HOST_TXNS-1:0]      win_r;
+  logic            [     HOST_TXNS-1:0]      valid_r;
+  logic            [     HOST_TXNS-1:0]      valid_nxt;
+  axi_id_t         [     HOST_TXNS-1:0]      id_r;
+  pend_t           [     HOST_TXNS-1:0]      pend_r;
+  pend_t           [     HOST_TXNS-1:0]      pend_nxt;
+  logic            [     HOST_TXNS-1:0]      data_done_r;
+  logic            [     HOST_TXNS-1:0]      data_done_nxt;
+  logic            [     HOST_TXNS-1:0][1:0] resp_r;
+  logic            [     HOST_TXNS-1:0][1:0] resp_nxt;
+  logic            [     HOST_TXNS-1:0]      dep_vld_r;
+  logic            [     HOST_TXNS-1:0]      dep_vld_nxt;
+  txn_idx_t        [     HOST_TXNS-1:0]      dep_idx_r;
+  logic            [     HOST_TXNS-1:0]      hit_r;
+  win_idx_t        [     HOST_TXNS-1:0]      win_r;
 
   // Youngest open write of every AXI ID
-  logic           [(1<<HOST_ID_W)-1:0]      tail_vld_r;
-  logic           [(1<<HOST_ID_W)-1:0]      tail_vld_nxt;
-  txn_idx_t       [(1<<HOST_ID_W)-1:0]      tail_idx_r;
+  logic            [(1<<HOST_ID_W)-1:0]      tail_vld_r;
+  logic            [(1<<HOST_ID_W)-1:0]      tail_vld_nxt;
+  txn_idx_t        [(1<<HOST_ID_W)-1:0]      tail_idx_r;
 
-  txn_idx_t                                 alloc_idx;
-  logic                                     alloc_ok;
-  logic                                     order_push_ready;
-  logic                                     accept;
-  hly_host_wtxn_t                           wtxn;
+  txn_idx_t                                  alloc_idx;
+  logic                                      alloc_ok;
+  logic                                      order_push_ready;
+  logic                                      accept;
+  hly_host_wattr_t                           wattr;
 
   always_comb begin
     alloc_idx = '0;
@@ -114,42 +114,77 @@ module hly_host_wr
   assign accept      = i_txn_valid && o_txn_ready;
 
   always_comb begin
-    wtxn           = '0;
-    wtxn.idx       = alloc_idx;
-    wtxn.addr      = i_txn.addr;
-    wtxn.len       = i_txn.len;
-    wtxn.size      = i_txn.size;
-    wtxn.burst     = i_txn.burst;
-    wtxn.err       = i_txn.err;
-    wtxn.uncached  = i_txn.uncached;
-    wtxn.bypass    = i_txn.bypass;
-    wtxn.nt        = i_txn.nt;
-    wtxn.part      = i_txn.part;
-    wtxn.iso       = i_txn.iso;
-    wtxn.page      = i_txn.page;
-    wtxn.first_off = i_txn.first_off;
+    wattr           = '0;
+    wattr.addr      = i_txn.addr;
+    wattr.len       = i_txn.len;
+    wattr.size      = i_txn.size;
+    wattr.burst     = i_txn.burst;
+    wattr.err       = i_txn.err;
+    wattr.uncached  = i_txn.uncached;
+    wattr.bypass    = i_txn.bypass;
+    wattr.nt        = i_txn.nt;
+    wattr.part      = i_txn.part;
+    wattr.iso       = i_txn.iso;
+    wattr.page      = i_txn.page;
+    wattr.first_off = i_txn.first_off;
   end
 
-  // W data is taken in AW order, never before its AW
-  logic           wt_valid;
-  hly_host_wtxn_t wt;
-  logic           wt_pop;
+  // W data is taken in AW order, never before its AW. The attributes wait in a
+  // register file, and the next head is read as the current one completes.
+  logic            order_valid;
+  txn_idx_t        order_idx;
+  logic            head_load;
+  logic            wt_valid;
+  txn_idx_t        wt_idx;
+  hly_host_wattr_t wt;
+  logic            wt_pop;
 
   hly_fifo #(
-      .T     (hly_host_wtxn_t),
+      .T     (txn_idx_t),
       .DEPTH (HOST_TXNS),
       .BYPASS(1'b0)
   ) u_order_fifo (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
       .i_push_valid(accept),
-      .i_push_data (wtxn),
+      .i_push_data (alloc_idx),
       .o_push_ready(order_push_ready),
-      .o_pop_valid (wt_valid),
-      .o_pop_data  (wt),
-      .i_pop_ready (wt_pop),
+      .o_pop_valid (order_valid),
+      .o_pop_data  (order_idx),
+      .i_pop_ready (head_load),
       .o_count     (order_count)
   );
+
+  hly_rf_1r1w #(
+      .WIDTH   ($bits(hly_host_wattr_t)),
+      .DEPTH   (HOST_TXNS),
+      .READ_LAT(1)
+  ) u_attr_rf (
+      .i_clk  (i_clk),
+      .i_re   (head_load),
+      .i_raddr(order_idx),
+      .o_rdata(wt),
+      .i_we   (accept),
+      .i_waddr(alloc_idx),
+      .i_wdata(wattr),
+      .i_wmask('1)
+  );
+
+  assign head_load = order_valid && (!wt_valid || wt_pop);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      wt_valid <= 1'b0;
+    end else if (head_load || wt_pop) begin
+      wt_valid <= head_load;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (head_load) begin
+      wt_idx <= order_idx;
+    end
+  end
 
   // ==========================================================================
   // W gather
@@ -254,7 +289,7 @@ module hly_host_wr
   always_comb begin
     line_req        = '0;
     line_req.src    = src_t'(HOST_ID);
-    line_req.tag    = tag_t'({1'b1, {(TAG_W - TXN_W - 1) {1'b0}}, wt.idx});
+    line_req.tag    = tag_t'({1'b1, {(TAG_W - TXN_W - 1) {1'b0}}, wt_idx});
     line_req.op     = wt.bypass ? OP_BYP_WRITE : OP_WRITE;
     line_req.la     = {wt.page, addr[PAGE_OFF_W-1:LINE_OFF_W]};
     line_req.mask   = merged_mask;
@@ -370,7 +405,7 @@ module hly_host_wr
     tail_vld_nxt  = tail_vld_r;
 
     for (int unsigned txn = 0; txn < HOST_TXNS; txn++) begin
-      pend_nxt[txn] = pend_r[txn] + pend_t'(emit && (wt.idx == txn_idx_t'(txn)))
+      pend_nxt[txn] = pend_r[txn] + pend_t'(emit && (wt_idx == txn_idx_t'(txn)))
                     - pend_t'(line_ack && (line_ack_idx == txn_idx_t'(txn)))
                     - pend_t'(piece_ack && (piece_ack_idx == txn_idx_t'(txn)));
       if (line_ack && (line_ack_idx == txn_idx_t'(txn)) && i_rsp.err) begin
@@ -385,10 +420,10 @@ module hly_host_wr
     end
 
     if (wlast_err) begin
-      resp_nxt[wt.idx] = worst_resp(resp_nxt[wt.idx], RESP_SLVERR);
+      resp_nxt[wt_idx] = worst_resp(resp_nxt[wt_idx], RESP_SLVERR);
     end
     if (complete) begin
-      data_done_nxt[wt.idx] = 1'b1;
+      data_done_nxt[wt_idx] = 1'b1;
     end
 
     if (b_load) begin
@@ -474,7 +509,7 @@ module hly_host_wr
 
   a_gather_owner_open :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      wt_valid |-> valid_r[wt.idx] && !data_done_r[wt.idx]);
+      wt_valid |-> valid_r[wt_idx] && !data_done_r[wt_idx]);
 
   a_alloc_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) accept |-> !valid_r[alloc_idx]);
@@ -484,7 +519,7 @@ module hly_host_wr
       emit |-> (wt.uncached ? piece_push_ready : line_push_ready));
 
   a_pend_no_wrap :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) emit |-> pend_r[wt.idx] != '1);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) emit |-> pend_r[wt_idx] != '1);
 `endif
 
 endmodule

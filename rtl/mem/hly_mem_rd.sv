@@ -196,18 +196,29 @@ module hly_mem_rd
   logic  [FILL_ID_W-1:0] r_fill_id;
   logic  [   STRM_W-1:0] r_stream;
 
-  assign o_rready = 1'b1;
+  // Every fill and ack has room reserved, so R and B are always taken once out of reset
+  logic                  rready_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rready_r <= 1'b0;
+    end else begin
+      rready_r <= 1'b1;
+    end
+  end
+
+  assign o_rready = rready_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       r_valid_r <= 1'b0;
     end else begin
-      r_valid_r <= i_rvalid;
+      r_valid_r <= i_rvalid && rready_r;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (i_rvalid) begin
+    if (i_rvalid && rready_r) begin
       r_id_r   <= i_rid;
       r_data_r <= i_rdata;
       r_resp_r <= i_rresp;

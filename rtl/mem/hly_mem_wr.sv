@@ -520,18 +520,29 @@ module hly_mem_wr
   logic      [UNC_STREAMS-1:0] wait_valid;
   logic      [UNC_STREAMS-1:0] wait_pop;
 
-  assign o_bready = 1'b1;
+  // Every fill and ack has room reserved, so R and B are always taken once out of reset
+  logic                        bready_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      bready_r <= 1'b0;
+    end else begin
+      bready_r <= 1'b1;
+    end
+  end
+
+  assign o_bready = bready_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       b_valid_r <= 1'b0;
     end else begin
-      b_valid_r <= i_bvalid;
+      b_valid_r <= i_bvalid && bready_r;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (i_bvalid) begin
+    if (i_bvalid && bready_r) begin
       b_id_r   <= i_bid;
       b_resp_r <= i_bresp;
     end

@@ -233,6 +233,20 @@ module array_check #(
     end
   endtask
 
+  // Element by element, oldest first, so no simulator reads a stage it has
+  // already overwritten
+  task automatic shift_pipes(input tag_expect_t tag_now, input state_expect_t state_now,
+                             input data_expect_t data_now);
+    for (int stage = 2; stage > 0; stage--) begin
+      tag_pipe[stage]   = tag_pipe[stage-1];
+      state_pipe[stage] = state_pipe[stage-1];
+    end
+    for (int stage = 3; stage > 0; stage--) data_pipe[stage] = data_pipe[stage-1];
+    tag_pipe[0]   = tag_now;
+    state_pipe[0] = state_now;
+    data_pipe[0]  = data_now;
+  endtask
+
   // ==========================================================================
   // Random accesses
   // ==========================================================================
@@ -355,9 +369,7 @@ module array_check #(
       end
     end
 
-    tag_pipe   = '{tag_now, tag_pipe[0], tag_pipe[1]};
-    state_pipe = '{state_now, state_pipe[0], state_pipe[1]};
-    data_pipe  = '{data_now, data_pipe[0], data_pipe[1], data_pipe[2]};
+    shift_pipes(tag_now, state_now, data_now);
   endtask
 
   // ==========================================================================
@@ -365,7 +377,8 @@ module array_check #(
   // ==========================================================================
 
   initial begin
-    int unsigned init_cycles;
+    int unsigned   init_cycles;
+    state_expect_t state_now;
     done          = 1'b0;
     errors        = 0;
     reads_checked = 0;
@@ -431,22 +444,16 @@ module array_check #(
     data_en = 1'b0;
     st_we   = 1'b0;
     for (int unsigned set = 0; set < SETS + 2; set++) begin
-      state_pipe = '{
-          state_expect_t'{valid: 1'b0, data: '0, single: 1'b0, double: 1'b0},
-          state_pipe[0],
-          state_pipe[1]
-      };
-      st_re = set < SETS;
+      state_now = '{valid: 1'b0, data: '0, single: 1'b0, double: 1'b0};
+      st_re     = set < SETS;
       if (st_re) begin
-        st_rset = SET_W'(set);
-        state_pipe[0].valid = 1'b1;
-        state_pipe[0].data = st_model[set];
-        {state_pipe[0].double, state_pipe[0].single} = flags_of($countones(st_flips[set]));
+        st_rset                              = SET_W'(set);
+        state_now.valid                      = 1'b1;
+        state_now.data                       = st_model[set];
+        {state_now.double, state_now.single} = flags_of($countones(st_flips[set]));
       end
-      tag_pipe = '{tag_pipe[0], tag_pipe[0], tag_pipe[1]};
-      tag_pipe[0].valid = 1'b0;
-      data_pipe = '{data_pipe[0], data_pipe[0], data_pipe[1], data_pipe[2]};
-      data_pipe[0].valid = 1'b0;
+      shift_pipes('{valid: 1'b0, data: '0, known: '0, single: '0, double: '0}, state_now,
+                  '{valid: 1'b0, known: 1'b0, data: '0, single: '0, double: '0});
       @(negedge clk);
       check_outputs();
       @(posedge clk);

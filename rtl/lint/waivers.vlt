@@ -10,3 +10,7 @@ lint_off -rule PINCONNECTEMPTY -file "*rtl/mem/*.sv"
 // Crossbar and memory port: each reads only its own fields of the settings
 lint_off -rule UNUSEDSIGNAL -file "*rtl/xbar/*.sv" -match "*'i_cfg'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/mem/*.sv" -match "*'i_cfg'*"
+
+// Registers: PPROT and the byte address bits 1:0 are ignored by the specification
+lint_off -rule UNUSEDSIGNAL -file "*rtl/regs/hly_regs.sv" -match "*'i_apb_pprot'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/regs/hly_regs.sv" -match "*'i_apb_paddr'*"

@@ -1,0 +1,3 @@
+-f rtl/common/common.f
+-f rtl/regs/regs.f
+dv/unit/regs/tb_regs.sv

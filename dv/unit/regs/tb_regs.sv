@@ -1,0 +1,768 @@
+// ============================================================================
+// tb_regs.sv : register block testbench against the register map
+// ============================================================================
+
+module tb_regs;
+
+  import hly_pkg::*;
+  import hly_regs_pkg::*;
+
+  localparam int unsigned N_ERR = 4;
+  localparam int unsigned WATCHDOG = 200000;
+
+  // Expected map values, typed in from the specification
+  localparam logic [31:0] EXP_ID = 32'h484C_5901;
+  localparam logic [31:0] EXP_CONFIG = 32'h0000_1063;
+  localparam logic [31:0] EXP_INT_BITS = 32'h000F_0FFF;
+  localparam logic [31:0] EXP_WIN_CTRL_BITS = 32'h0000_1FFF;
+  localparam int unsigned SRC_REGS = 5;
+  localparam int unsigned CAUSE_CONS_REFUSED = 10;
+  localparam int unsigned CAUSE_ECC_CORR = 5;
+
+  logic                                                     clk;
+  logic                                                     rst_n;
+  int                                                       errors;
+
+  logic                                                     psel;
+  logic                                                     penable;
+  logic                                                     pwrite;
+  logic            [        15:0]                           paddr;
+  logic            [        31:0]                           pwdata;
+  logic            [         3:0]                           pstrb;
+  logic                                                     pready;
+  logic            [        31:0]                           prdata;
+  logic                                                     pslverr;
+
+  hly_win_table_t                                           win_active;
+  hly_win_table_t                                           win_shadow;
+  logic            [ WINDOWS-1:0]                           win_changed;
+  logic                                                     commit_pending;
+  logic            [ WINDOWS-1:0]                           win_busy;
+  hly_cfg_t                                                 cfg;
+  logic            [   N_ERR-1:0]                           err_valid;
+  hly_err_t        [   N_ERR-1:0]                           err;
+  logic                                                     init_done;
+  hly_ring_cfg_t   [   RINGS-1:0]                           ring;
+  hly_ring_ptr_t   [   RINGS-1:0]                           ring_prod;
+  logic            [   RINGS-1:0]                           ring_cons_set;
+  hly_ring_ptr_t   [   RINGS-1:0]                           ring_cons;
+  logic            [   RINGS-1:0][COUNT_W-1:0]              ring_loss;
+  hly_rec_cfg_t                                             rec;
+  hly_ring_ptr_t                                            rec_prod;
+  hly_chan_cfg_t   [CHANNELS-1:0]                           chan;
+  logic            [CHANNELS-1:0][  SEQ_W-1:0]              ch_expect;
+  logic            [CHANNELS-1:0][CLASSES-1:0][COUNT_W-1:0] ch_class;
+  hly_maint_cmd_t                                           maint;
+  logic                                                     maint_busy;
+  logic                                                     maint_done;
+  logic            [        31:0]                           maint_kept;
+  logic                                                     evt_snapshot;
+  hly_part_count_t [   PARTS-1:0]                           part_count;
+  logic                                                     irq;
+
+  // Pulses seen since the last look
+  int                                                       snapshot_pulses;
+  int                                                       maint_starts;
+  int                                                       resync_pulses   [CHANNELS];
+
+  initial begin
+    clk = 1'b0;
+    forever #5 clk = ~clk;
+  end
+
+  hly_regs #(
+      .SLICES(8),
+      .SETS  (64),
+      .N_ERR (N_ERR)
+  ) u_dut (
+      .i_clk           (clk),
+      .i_rst_n         (rst_n),
+      .i_apb_psel      (psel),
+      .i_apb_penable   (penable),
+      .i_apb_pwrite    (pwrite),
+      .i_apb_paddr     (paddr),
+      .i_apb_pwdata    (pwdata),
+      .i_apb_pstrb     (pstrb),
+      .i_apb_pprot     (3'd0),
+      .o_apb_pready    (pready),
+      .o_apb_prdata    (prdata),
+      .o_apb_pslverr   (pslverr),
+      .o_win_active    (win_active),
+      .o_win_shadow    (win_shadow),
+      .o_win_changed   (win_changed),
+      .o_commit_pending(commit_pending),
+      .i_win_busy      (win_busy),
+      .o_cfg           (cfg),
+      .i_err_valid     (err_valid),
+      .i_err           (err),
+      .i_init_done     (init_done),
+      .o_ring          (ring),
+      .i_ring_prod     (ring_prod),
+      .i_ring_cons_set (ring_cons_set),
+      .i_ring_cons     (ring_cons),
+      .i_ring_loss     (ring_loss),
+      .o_rec           (rec),
+      .i_rec_prod      (rec_prod),
+      .o_chan          (chan),
+      .i_ch_expect     (ch_expect),
+      .i_ch_class      (ch_class),
+      .o_maint         (maint),
+      .i_maint_busy    (maint_busy),
+      .i_maint_done    (maint_done),
+      .i_maint_kept    (maint_kept),
+      .o_evt_snapshot  (evt_snapshot),
+      .i_part_count    (part_count),
+      .o_irq           (irq)
+  );
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      snapshot_pulses <= snapshot_pulses + int'(evt_snapshot);
+      maint_starts    <= maint_starts + int'(maint.start);
+      for (int ch = 0; ch < CHANNELS; ch++) begin
+        resync_pulses[ch] <= resync_pulses[ch] + int'(chan[ch].resync);
+      end
+    end
+  end
+
+  // ==========================================================================
+  // APB manager
+  // ==========================================================================
+
+  task automatic apb(input logic write, input logic [15:0] addr, input logic [31:0] data,
+                     input logic [3:0] strb, output logic [31:0] rdata, output logic slverr);
+    psel    = 1'b1;
+    penable = 1'b0;
+    pwrite  = write;
+    paddr   = addr;
+    pwdata  = data;
+    pstrb   = write ? strb : 4'h0;
+    @(posedge clk);
+    #1;
+    penable = 1'b1;
+    #7;
+    if (pready !== 1'b1) begin
+      $error("APB %h: PREADY low in the access phase", addr);
+      errors++;
+    end
+    rdata  = prdata;
+    slverr = pslverr;
+    @(posedge clk);
+    #1;
+    psel    = 1'b0;
+    penable = 1'b0;
+  endtask
+
+  task automatic wr(input logic [15:0] addr, input logic [31:0] data, input logic expect_err = 1'b0,
+                    input logic [3:0] strb = 4'hF);
+    logic [31:0] rdata;
+    logic        slverr;
+    apb(1'b1, addr, data, strb, rdata, slverr);
+    if (slverr !== expect_err) begin
+      $error("write %h = %h: PSLVERR %b, expected %b", addr, data, slverr, expect_err);
+      errors++;
+    end
+  endtask
+
+  task automatic rd(input logic [15:0] addr, input logic [31:0] expected,
+                    input logic expect_err = 1'b0);
+    logic [31:0] rdata;
+    logic        slverr;
+    apb(1'b0, addr, '0, '0, rdata, slverr);
+    if (slverr !== expect_err) begin
+      $error("read %h: PSLVERR %b, expected %b", addr, slverr, expect_err);
+      errors++;
+    end else if (!expect_err && rdata !== expected) begin
+      $error("read %h: %h, expected %h", addr, rdata, expected);
+      errors++;
+    end
+  endtask
+
+  function automatic logic [31:0] rand32();
+    return $urandom;
+  endfunction
+
+  task automatic idle(int cycles);
+    repeat (cycles) @(posedge clk);
+    #1;
+  endtask
+
+  task automatic check(input logic condition, input string what);
+    if (!condition) begin
+      $error("%s", what);
+      errors++;
+    end
+  endtask
+
+  // ==========================================================================
+  // Sections
+  // ==========================================================================
+
+  task automatic test_reset_values();
+    rd(16'h000, EXP_ID);
+    rd(16'h004, EXP_CONFIG);
+    rd(16'h008, 32'h1);
+    rd(16'h00C, 32'h0);
+    rd(16'h010, 32'd64);
+    rd(16'h014, 32'd8);
+    rd(16'h018, 32'd0);
+    rd(16'h020, 32'd0);
+    rd(16'h024, 32'd0);
+    rd(16'h030, 32'd0);
+    rd(16'h034, 32'd0);
+    rd(16'h038, 32'd0);
+    rd(16'h03C, 32'd0);
+    for (int p = 0; p < PARTS; p++) begin
+      rd(16'h040 + 16'(4 * p), 32'hFFFF);
+    end
+    for (int w = 0; w < WINDOWS; w++) begin
+      for (int word = 0; word < 4; word++) begin
+        rd(16'h100 + 16'(16 * w + 4 * word), 32'd0);
+        rd(16'h200 + 16'(16 * w + 4 * word), 32'd0);
+      end
+    end
+    for (int r = 0; r < RINGS; r++) begin
+      rd(16'h400 + 16'(32 * r), 32'd0);
+      rd(16'h408 + 16'(32 * r), 32'd1);
+      rd(16'h410 + 16'(32 * r), 32'd0);
+      rd(16'h414 + 16'(32 * r), 32'd0);
+    end
+    rd(16'h500, 32'd0);
+    rd(16'h508, 32'd1);
+    rd(16'h510, 32'd0);
+    for (int ch = 0; ch < CHANNELS; ch++) begin
+      rd(16'h600 + 16'(16 * ch), 32'd0);
+      rd(16'h604 + 16'(16 * ch), 32'd0);
+    end
+    for (int word = 0; word < 5; word++) begin
+      rd(16'h700 + 16'(4 * word), 32'd0);
+    end
+    rd(16'h800, 32'd0);
+    check(cfg.age_limit == 8'd64 && cfg.coalesce_wait == 8'd8 && cfg.scrub_interval == '0,
+          "settings outputs after reset");
+    check(irq == 1'b0 && commit_pending == 1'b0, "irq or pending after reset");
+  endtask
+
+  task automatic test_unmapped();
+    logic [15:0] holes[] = '{
+        16'h01C,
+        16'h028,
+        16'h02C,
+        16'h060,
+        16'h0FC,
+        16'h300,
+        16'h3FC,
+        16'h518,
+        16'h5FC,
+        16'h60C,
+        16'h680,
+        16'h71C,
+        16'h7FC,
+        16'h804,
+        16'h918,
+        16'h91C,
+        16'hA28,
+        16'hA3C,
+        16'hBFC,
+        16'hC00,
+        16'h1000,
+        16'hFFFC
+    };
+    foreach (holes[idx]) begin
+      rd(holes[idx], '0, 1'b1);
+      wr(holes[idx], rand32(), 1'b1);
+    end
+    // Byte address bits 1:0 are ignored
+    rd(16'h003, EXP_ID);
+  endtask
+
+  task automatic test_read_only();
+    logic [15:0] ro[] = '{
+        16'h000,
+        16'h004,
+        16'h008,
+        16'h030,
+        16'h034,
+        16'h038,
+        16'h200,
+        16'h2F4,
+        16'h40C,
+        16'h418,
+        16'h41C,
+        16'h50C,
+        16'h608,
+        16'h714,
+        16'h718,
+        16'h900,
+        16'h9F4,
+        16'hA00,
+        16'hBE4
+    };
+    foreach (ro[idx]) begin
+      wr(ro[idx], 32'hFFFF_FFFF, 1'b1);
+    end
+    rd(16'h000, EXP_ID);
+    rd(16'h200, 32'd0);
+  endtask
+
+  task automatic test_settings();
+    logic [31:0] value;
+    value = rand32();
+    wr(16'h010, value);
+    rd(16'h010, value & 32'hFF);
+    wr(16'h014, value);
+    rd(16'h014, value & 32'hFF);
+    wr(16'h018, value);
+    rd(16'h018, value & 32'hFF_FFFF);
+    idle(1);
+    check(
+        cfg.age_limit == value[7:0] && cfg.coalesce_wait == value[7:0]
+          && cfg.scrub_interval == value[23:0],
+        "settings outputs follow writes");
+
+    // A low strobe keeps its byte
+    wr(16'h018, 32'h00AB_CDEF, 1'b0, 4'b0010);
+    rd(16'h018, {8'd0, value[23:16], 8'hCD, value[7:0]});
+
+    for (int p = 0; p < PARTS; p++) begin
+      wr(16'h040 + 16'(4 * p), 32'hABCD_0000 | 32'(p * 16'h1111));
+    end
+    for (int p = 0; p < PARTS; p++) begin
+      rd(16'h040 + 16'(4 * p), 32'(p * 16'h1111));
+      check(cfg.part_mask[p] == 16'(p * 16'h1111), "partition mask output");
+    end
+    wr(16'h010, 32'd64);
+  endtask
+
+  task automatic test_windows_and_commit();
+    hly_win_t        expected[WINDOWS];
+    logic     [31:0] ctrl;
+    int              cycles;
+
+    // Shadow writes leave the active table alone
+    for (int w = 0; w < WINDOWS; w++) begin
+      ctrl = rand32() & EXP_WIN_CTRL_BITS;
+      if (ctrl[3:2] == 2'd3) begin
+        ctrl[3:2] = 2'd1;
+      end
+      wr(16'h100 + 16'(16 * w), ctrl | 32'hFFFF_E000);
+      wr(16'h104 + 16'(16 * w), 32'(w * 16));
+      wr(16'h108 + 16'(16 * w), 32'(w * 16 + 15));
+      wr(16'h10C + 16'(16 * w), 32'hFFF0_0000 | 32'(w * 4096));
+      rd(16'h100 + 16'(16 * w), ctrl);
+      rd(16'h104 + 16'(16 * w), 32'(w * 16));
+      rd(16'h108 + 16'(16 * w), 32'(w * 16 + 15));
+      rd(16'h10C + 16'(16 * w), 32'(w * 4096));
+      rd(16'h200 + 16'(16 * w), 32'd0);
+    end
+
+    // MODE 3 is refused and changes nothing
+    wr(16'h100, 32'h0000_000D, 1'b1);
+    rd(16'h100,
+       win_shadow[0].en | 32'(win_shadow[0].cacheable) << 1
+       | 32'(win_shadow[0].mode) << 2 | 32'(win_shadow[0].iso) << 4
+       | 32'(win_shadow[0].part) << 5 | 32'(win_shadow[0].ring) << 8
+       | 32'(win_shadow[0].nt) << 11 | 32'(win_shadow[0].discard) << 12);
+
+    // Commit while window 3 is busy. Its busy bit rises in the third cycle after
+    // the COMMIT write, the latest the design allows for a source that took a
+    // transaction in the write cycle.
+    win_busy = '0;
+    fork
+      begin
+        wr(16'h00C, 32'd1);
+      end
+      begin
+        @(posedge clk iff (psel && penable && pwrite && paddr == 16'h00C));
+        repeat (2) @(posedge clk);
+        #1;
+        win_busy[3] = 1'b1;
+      end
+    join
+    check(commit_pending && win_changed == 16'hFFFF, "commit pending with every window changed");
+    rd(16'h008, 32'h3);
+    wr(16'h104, 32'd5, 1'b1);
+    wr(16'h00C, 32'd1, 1'b1);
+    idle(20);
+    check(commit_pending && win_active[3] == '0, "commit waits for the busy window");
+    win_busy[3] = 1'b0;
+    cycles = 0;
+    while (commit_pending && cycles < 10) begin
+      idle(1);
+      cycles++;
+    end
+    check(!commit_pending && win_changed == '0, "commit completes when the window drains");
+    check(win_active == win_shadow, "active table takes the shadow");
+    rd(16'h200 + 16'(16 * 7), win_word_of(win_shadow[7], 0));
+    rd(16'h20C + 16'(16 * 7), 32'(7 * 4096));
+    rd(16'h020, 32'h0001_0000);
+    wr(16'h020, 32'h0001_0000);
+    rd(16'h020, 32'h0);
+
+    // A busy window that did not change never holds the commit
+    wr(16'h104 + 16'(16 * 9), 32'h12345);
+    win_busy = ~16'h0200;
+    wr(16'h00C, 32'd1);
+    check(win_changed == 16'h0200, "changed mask holds only window 9");
+    cycles = 0;
+    while (commit_pending && cycles < 10) begin
+      idle(1);
+      cycles++;
+    end
+    check(!commit_pending && win_active[9].base == 20'h12345, "commit of one idle window");
+    win_busy = '0;
+
+    // No changed window completes in a few cycles
+    wr(16'h00C, 32'd1);
+    cycles = 0;
+    while (commit_pending && cycles < 10) begin
+      idle(1);
+      cycles++;
+    end
+    check(!commit_pending && cycles <= 4, "empty commit completes in a few cycles");
+
+    // COMMIT with bit 0 clear does nothing
+    wr(16'h104, 32'd99);
+    wr(16'h00C, 32'd0);
+    idle(5);
+    check(!commit_pending && win_active[0].base != 20'd99, "COMMIT write of 0 is ignored");
+    wr(16'h020, 32'hFFFF_FFFF);
+  endtask
+
+  function automatic logic [31:0] win_word_of(hly_win_t win, int word);
+    case (word)
+      0: begin
+        return 32'(win.en) | 32'(win.cacheable) << 1 | 32'(win.mode) << 2 | 32'(win.iso) << 4
+            | 32'(win.part) << 5 | 32'(win.ring) << 8 | 32'(win.nt) << 11 | 32'(win.discard) << 12;
+      end
+      1: return 32'(win.base);
+      2: return 32'(win.limit);
+      default: return 32'(win.remap);
+    endcase
+  endfunction
+
+  task automatic raise_errors(input logic [N_ERR-1:0] valid, input hly_err_t entries[N_ERR]);
+    @(posedge clk);
+    #1;
+    err_valid = valid;
+    for (int idx = 0; idx < N_ERR; idx++) begin
+      err[idx] = entries[idx];
+    end
+    @(posedge clk);
+    #1;
+    err_valid = '0;
+    idle(3);
+  endtask
+
+  task automatic test_error_log();
+    hly_err_t entries[N_ERR];
+    for (int idx = 0; idx < N_ERR; idx++) begin
+      entries[idx] = '{
+          cause: hly_err_cause_e'(idx + 1),
+          src: 4'(8 + idx),
+          addr: pa_t'({8'hA0 + 8'(idx), 32'h1234_5600})
+      };
+    end
+    wr(16'h024, 32'hFFFF_FFFF);
+    rd(16'h024, EXP_INT_BITS);
+
+    // A corrected error sets its cause and is not logged
+    entries[0].cause = ERR_ECC_CORR;
+    raise_errors(4'b0001, entries);
+    rd(16'h030, 32'd0);
+    rd(16'h03C, 32'd0);
+    rd(16'h020, 32'(1) << CAUSE_ECC_CORR);
+    check(irq, "irq follows an enabled cause");
+
+    // Two at once: the lower index is logged, both counted
+    entries[1].cause = ERR_MEM_RD;
+    entries[3].cause = ERR_TAG_UNCORR;
+    raise_errors(4'b1010, entries);
+    rd(16'h030, 32'h8000_0000 | 32'(entries[1].src) << 8 | 32'(ERR_MEM_RD));
+    rd(16'h034, 32'h1234_5600);
+    rd(16'h038, 32'hA1);
+    rd(16'h03C, 32'h8000_0002);
+    rd(16'h020, 32'(1) << CAUSE_ECC_CORR | 32'(1) << 3 | 32'(1) << 7);
+
+    // Later errors only count
+    entries[2].cause = ERR_DECERR;
+    raise_errors(4'b0100, entries);
+    rd(16'h030, 32'h8000_0000 | 32'(entries[1].src) << 8 | 32'(ERR_MEM_RD));
+    rd(16'h03C, 32'h8000_0003);
+
+    // Any write clears the log
+    wr(16'h03C, 32'd0);
+    rd(16'h030, 32'd0);
+    rd(16'h03C, 32'd0);
+    entries[2].cause = ERR_BURST;
+    raise_errors(4'b0100, entries);
+    rd(16'h030, 32'h8000_0000 | 32'(entries[2].src) << 8 | 32'(ERR_BURST));
+    rd(16'h03C, 32'h0000_0001);
+
+    // Causes clear by writing 1, and irq drops
+    wr(16'h020, 32'hFFFF_FFFF);
+    idle(2);
+    rd(16'h020, 32'd0);
+    check(!irq, "irq drops after the causes clear");
+    wr(16'h03C, 32'd0);
+    wr(16'h024, 32'd0);
+  endtask
+
+  task automatic test_rings();
+    int r;
+    r = 2;
+
+    // Settings while disabled, watermark above any fill
+    wr(16'h404 + 16'(32 * r), 32'h0004_0000 | 32'hFFF0_0000);
+    wr(16'h408 + 16'(32 * r), 32'd2);
+    wr(16'h414 + 16'(32 * r), 32'hFFFF_FFFF);
+    rd(16'h414 + 16'(32 * r), 32'h00FF_FFFF);
+    wr(16'h400 + 16'(32 * r), 32'h0000_A503);
+    rd(16'h400 + 16'(32 * r), 32'h0000_A503);
+    rd(16'h404 + 16'(32 * r), 32'h0004_0000);
+    idle(1);
+    check(
+        ring[r].en && ring[r].policy == 2'd1 && ring[r].channel_map == 8'hA5
+          && cfg.ring_overwrite == 8'(1 << r),
+        "ring outputs");
+
+    // Enabled: only the consumer pointer, the watermark and clearing EN are taken
+    wr(16'h404 + 16'(32 * r), 32'd7, 1'b1);
+    wr(16'h408 + 16'(32 * r), 32'd7, 1'b1);
+    wr(16'h400 + 16'(32 * r), 32'h0000_A505, 1'b1);
+    wr(16'h400 + 16'(32 * r), 32'h0000_A403, 1'b1);
+    rd(16'h404 + 16'(32 * r), 32'h0004_0000);
+
+    // Consumer pointer order in a ring of 32768 lines, producer not wrapped
+    ring_prod[r] = '{wrap: 1'b0, off: 24'd32000};
+    idle(1);
+    rd(16'h40C + 16'(32 * r), 32'd32000);
+    wr(16'h410 + 16'(32 * r), 32'd40000, 1'b1);
+    wr(16'h410 + 16'(32 * r), 32'h8000_0000, 1'b1);
+    wr(16'h410 + 16'(32 * r), 32'd31000);
+    wr(16'h410 + 16'(32 * r), 32'd100, 1'b1);
+    wr(16'h410 + 16'(32 * r), 32'd32000);
+    rd(16'h410 + 16'(32 * r), 32'd32000);
+
+    // Producer wrapped
+    ring_prod[r] = '{wrap: 1'b1, off: 24'd10};
+    idle(1);
+    rd(16'h40C + 16'(32 * r), 32'h8000_000A);
+    wr(16'h410 + 16'(32 * r), 32'h8000_000B, 1'b1);
+    wr(16'h410 + 16'(32 * r), 32'd32770, 1'b1);
+    wr(16'h410 + 16'(32 * r), 32'd32767);
+    rd(16'h410 + 16'(32 * r), 32'd32767);
+    wr(16'h410 + 16'(32 * r), 32'h8000_0003);
+    wr(16'h410 + 16'(32 * r), 32'h8000_000A);
+    rd(16'h410 + 16'(32 * r), 32'h8000_000A);
+    wr(16'h410 + 16'(32 * r), 32'h8000_0009, 1'b1);
+    idle(3);
+    rd(16'h030, 32'h8000_0000 | 32'(SRC_REGS) << 8 | 32'(CAUSE_CONS_REFUSED));
+    rd(16'h03C, 32'h8000_0006);
+    rd(16'h020, 32'(1) << CAUSE_CONS_REFUSED);
+    wr(16'h03C, 32'd0);
+    wr(16'h020, 32'hFFFF_FFFF);
+
+    // Watermark: fill 0 is below 200, then 300 lines reach it
+    wr(16'h414 + 16'(32 * r), 32'd200);
+    idle(4);
+    rd(16'h020, 32'd0);
+    ring_prod[r] = '{wrap: 1'b1, off: 24'd310};
+    idle(4);
+    rd(16'h020, 32'(1) << INT_RING_WMARK);
+    ring_prod[r] = '{wrap: 1'b1, off: 24'd10};
+    idle(4);
+    wr(16'h020, 32'hFFFF_FFFF);
+    rd(16'h020, 32'd0);
+
+    // The ring manager moves the consumer pointer
+    @(posedge clk);
+    #1;
+    ring_cons_set[r] = 1'b1;
+    ring_cons[r]     = '{wrap: 1'b1, off: 24'd5};
+    @(posedge clk);
+    #1;
+    ring_cons_set[r] = 1'b0;
+    rd(16'h410 + 16'(32 * r), 32'h8000_0005);
+
+    // Clearing EN alone is taken, then enabling zeroes the consumer pointer
+    wr(16'h400 + 16'(32 * r), 32'h0000_A502);
+    rd(16'h400 + 16'(32 * r), 32'h0000_A502);
+    wr(16'h404 + 16'(32 * r), 32'd7);
+    ring_prod[r] = '0;
+    wr(16'h400 + 16'(32 * r), 32'h0000_0001);
+    rd(16'h410 + 16'(32 * r), 32'd0);
+    wr(16'h400 + 16'(32 * r), 32'h0000_0000);
+
+    // Record ring follows the same rules
+    wr(16'h504, 32'h0000_0300);
+    wr(16'h508, 32'd1);
+    wr(16'h500, 32'h0000_00A1);
+    rd(16'h500, 32'h0000_00A1);
+    wr(16'h504, 32'h0000_0301, 1'b1);
+    wr(16'h500, 32'h0000_0081, 1'b1);
+    rec_prod = '{wrap: 1'b0, off: 24'd4};
+    idle(1);
+    rd(16'h50C, 32'd4);
+    wr(16'h510, 32'd5, 1'b1);
+    wr(16'h510, 32'd3);
+    wr(16'h514, 32'd1);
+    idle(4);
+    rd(16'h020, 32'(1) << INT_REC_WMARK | 32'(1) << CAUSE_CONS_REFUSED);
+    wr(16'h500, 32'h0000_00A0);
+    rec_prod = '0;
+    wr(16'h514, 32'd0);
+    idle(4);
+    wr(16'h020, 32'hFFFF_FFFF);
+    wr(16'h03C, 32'd0);
+    rd(16'h020, 32'd0);
+  endtask
+
+  task automatic test_channels_and_maint();
+    int prior;
+    prior = resync_pulses[5];
+    wr(16'h654, 32'hDEAD_BEEF);
+    wr(16'h650, 32'h3);
+    rd(16'h650, 32'h1);
+    rd(16'h654, 32'hDEAD_BEEF);
+    check(chan[5].en && chan[5].start_seq == 32'hDEAD_BEEF, "channel outputs");
+    check(resync_pulses[5] == prior + 1, "one resync pulse");
+    ch_expect[5] = 32'h1234_5678;
+    rd(16'h658, 32'h1234_5678);
+
+    wr(16'h704, 32'hFFFF_FFFF);
+    rd(16'h704, 32'hFFFF_FFC0);
+    wr(16'h708, 32'h0000_01AB);
+    rd(16'h708, 32'h0000_00AB);
+    wr(16'h70C, 32'h1234_5678);
+    rd(16'h70C, 32'h1234_5640);
+    wr(16'h710, 32'h0000_0012);
+    prior = maint_starts;
+    wr(16'h700, 32'h8000_0057);
+    rd(16'h700, 32'h0000_0057);
+    check(
+        maint_starts == prior + 1 && maint.op == MAINT_OP_CLEAN_INV
+          && maint.scope == MAINT_SCOPE_PART && maint.part == 3'd5
+          && maint.first == {8'hAB, 26'h3FF_FFFF} && maint.last == {8'h12, 26'h048_D159},
+        "maintenance command outputs");
+    maint_busy = 1'b1;
+    wr(16'h700, 32'h8000_0011, 1'b1);
+    wr(16'h700, 32'h0000_0011);
+    rd(16'h714, 32'd1);
+    rd(16'h008, 32'h5);
+    maint_kept = 32'd77;
+    rd(16'h718, 32'd77);
+    check(maint_starts == prior + 1, "no start while busy");
+    maint_busy = 1'b0;
+    @(posedge clk);
+    #1;
+    maint_done = 1'b1;
+    @(posedge clk);
+    #1;
+    maint_done = 1'b0;
+    rd(16'h020, 32'(1) << INT_MAINT_DONE);
+    wr(16'h020, 32'(1) << INT_MAINT_DONE);
+  endtask
+
+  task automatic test_counters();
+    int prior;
+    for (int p = 0; p < PARTS; p++) begin
+      part_count[p] = '{
+          occ: {rand32(), rand32()},
+          hit: {rand32(), rand32()},
+          miss: {rand32(), rand32()}
+      };
+    end
+    for (int ch = 0; ch < CHANNELS; ch++) begin
+      for (int k = 0; k < CLASSES; k++) begin
+        ch_class[ch][k] = {rand32(), rand32()};
+      end
+    end
+    for (int r = 0; r < RINGS; r++) begin
+      ring_loss[r] = {rand32(), rand32()};
+    end
+    prior = snapshot_pulses;
+    wr(16'h800, 32'h1);
+    idle(2);
+    check(snapshot_pulses == prior + 1, "snapshot pulse");
+    for (int p = 0; p < PARTS; p++) begin
+      rd(16'h900 + 16'(32 * p), part_count[p].occ[31:0]);
+      rd(16'h904 + 16'(32 * p), part_count[p].occ[63:32]);
+      rd(16'h908 + 16'(32 * p), part_count[p].hit[31:0]);
+      rd(16'h90C + 16'(32 * p), part_count[p].hit[63:32]);
+      rd(16'h910 + 16'(32 * p), part_count[p].miss[31:0]);
+      rd(16'h914 + 16'(32 * p), part_count[p].miss[63:32]);
+    end
+    for (int ch = 0; ch < CHANNELS; ch++) begin
+      for (int k = 0; k < CLASSES; k++) begin
+        rd(16'hA00 + 16'(64 * ch + 8 * k), ch_class[ch][k][31:0]);
+        rd(16'hA04 + 16'(64 * ch + 8 * k), ch_class[ch][k][63:32]);
+      end
+    end
+    for (int r = 0; r < RINGS; r++) begin
+      rd(16'h418 + 16'(32 * r), ring_loss[r][31:0]);
+      rd(16'h41C + 16'(32 * r), ring_loss[r][63:32]);
+    end
+  endtask
+
+  // ==========================================================================
+  // Sequence
+  // ==========================================================================
+
+  initial begin
+    errors          = 0;
+    snapshot_pulses = 0;
+    maint_starts    = 0;
+    for (int ch = 0; ch < CHANNELS; ch++) begin
+      resync_pulses[ch] = 0;
+    end
+    psel          = 1'b0;
+    penable       = 1'b0;
+    pwrite        = 1'b0;
+    paddr         = '0;
+    pwdata        = '0;
+    pstrb         = '0;
+    win_busy      = '0;
+    err_valid     = '0;
+    err           = '0;
+    init_done     = 1'b1;
+    ring_prod     = '0;
+    ring_cons_set = '0;
+    ring_cons     = '0;
+    ring_loss     = '0;
+    rec_prod      = '0;
+    ch_expect     = '0;
+    ch_class      = '0;
+    maint_busy    = 1'b0;
+    maint_done    = 1'b0;
+    maint_kept    = '0;
+    part_count    = '0;
+    rst_n         = 1'b0;
+    repeat (4) @(posedge clk);
+    #1;
+    rst_n = 1'b1;
+
+    test_reset_values();
+    test_unmapped();
+    test_read_only();
+    test_settings();
+    test_windows_and_commit();
+    test_error_log();
+    test_rings();
+    test_channels_and_maint();
+    test_counters();
+
+    if (errors == 0) begin
+      $display("TEST PASSED");
+    end else begin
+      $error("%0d errors", errors);
+    end
+    $finish;
+  end
+
+  initial begin
+    repeat (WATCHDOG) @(posedge clk);
+    $fatal(1, "watchdog: %0d cycles", WATCHDOG);
+  end
+
+endmodule

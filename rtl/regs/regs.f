@@ -1,0 +1,3 @@
+rtl/regs/hly_regs_pkg.sv
+rtl/regs/hly_regs_errlog.sv
+rtl/regs/hly_regs.sv

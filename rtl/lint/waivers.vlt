@@ -14,3 +14,7 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/mem/*.sv" -match "*'i_cfg'*"
 // Registers: PPROT and the byte address bits 1:0 are ignored by the specification
 lint_off -rule UNUSEDSIGNAL -file "*rtl/regs/hly_regs.sv" -match "*'i_apb_pprot'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/regs/hly_regs.sv" -match "*'i_apb_paddr'*"
+
+// Slice: reads only its own fields of the settings, and write-back errors are logged by the memory port
+lint_off -rule UNUSEDSIGNAL -file "*rtl/slice/hly_slice.sv" -match "*'i_cfg'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/slice/hly_slice_wbb.sv" -match "*'i_wr_ack'*"

@@ -4,3 +4,12 @@ rtl/slice/hly_secded_dec.sv
 rtl/slice/hly_slice_tag_ram.sv
 rtl/slice/hly_slice_state_rf.sv
 rtl/slice/hly_slice_data_ram.sv
+rtl/slice/hly_slice_pipe_pkg.sv
+rtl/slice/hly_slice_rrip.sv
+rtl/slice/hly_slice_pend.sv
+rtl/slice/hly_slice_mshr.sv
+rtl/slice/hly_slice_wbb.sv
+rtl/slice/hly_slice_fix.sv
+rtl/slice/hly_slice_issue.sv
+rtl/slice/hly_slice_pipe.sv
+rtl/slice/hly_slice.sv

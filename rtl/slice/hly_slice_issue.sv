@@ -1,0 +1,417 @@
+// ============================================================================
+// hly_slice_issue.sv : issue arbitration, set interlock, reservations
+// ============================================================================
+
+module hly_slice_issue
+  import hly_pkg::*;
+  import hly_slice_pipe_pkg::*;
+#(
+    parameter int unsigned SLICES = 8,
+    parameter int unsigned SETS   = 512
+) (
+    input  logic                                i_clk,
+    input  logic                                i_rst_n,
+    input  logic                                i_enable,
+    input  age_t                                i_age_limit,
+    input  logic                                i_host_valid,
+    input  hly_req_t                            i_host_req,
+    output logic                                o_host_take,
+    input  logic                                i_stash_valid,
+    input  hly_req_t                            i_stash_req,
+    output logic                                o_stash_take,
+    input  logic                                i_fix_valid,
+    input  la_t                                 i_fix_la,
+    input  way_t                                i_fix_way,
+    input  logic                                i_fix_tag,
+    input  logic                                i_fix_data,
+    output logic                                o_fix_take,
+    input  logic      [          FIX_DEPTH-1:0] i_hold_valid,
+    input  la_t                                 i_hold_la        [FIX_DEPTH],
+    input  logic                                i_fill_cand,
+    input  mshr_id_t                            i_fill_id,
+    output logic                                o_fill_take,
+    input  logic                                i_replay_cand,
+    input  mshr_id_t                            i_replay_id,
+    input  pend_id_t                            i_replay_pend,
+    input  req_hdr_t                            i_replay_hdr,
+    output logic                                o_replay_take,
+    input  la_t                                 i_mshr_la        [    MSHRS],
+    input  mshr_vec_t                           i_mshr_install,
+    input  mshr_vec_t                           i_mshr_prim_valid,
+    input  req_hdr_t                            i_mshr_prim      [    MSHRS],
+    input  logic      [               MSHR_W:0] i_free_gen,
+    input  logic      [               MSHR_W:0] i_free_host,
+    input  logic      [               PEND_W:0] i_free_pend,
+    input  logic      [                WBB_W:0] i_free_wbb,
+    input  logic      [$clog2(RSP_DEPTH+1)-1:0] i_rsp_count,
+    output op_t                                 o_op,
+    output payload_t                            o_payload,
+    output mshr_vec_t                           o_mshr_busy
+);
+
+  localparam int unsigned SB = $clog2(SLICES);
+  localparam int unsigned XB = $clog2(SETS);
+  localparam int unsigned CNT_W = 6;
+
+  typedef logic [XB-1:0] set_t;
+  typedef logic [CNT_W-1:0] cnt_t;
+
+  // Per-stage record of issued ops
+  typedef struct packed {
+    logic     valid;
+    set_t     set;
+    logic     mshr_op;
+    mshr_id_t mshr;
+    logic     rsv_gen;
+    logic     rsv_host;
+    logic     rsv_pend;
+    logic     rsv_wbb;
+    logic     rsv_rsp;
+  } track_t;
+
+  track_t                 track_r       [1:ST_LAST];
+  track_t                 track_nxt;
+  logic   [          3:1] tag_busy_r;
+  logic   [          3:1] tag_busy_nxt;
+  logic   [          7:4] data_busy_r;
+  logic   [          7:4] data_busy_nxt;
+
+  cnt_t                   rsv_gen;
+  cnt_t                   rsv_host;
+  cnt_t                   rsv_pend;
+  cnt_t                   rsv_wbb;
+  cnt_t                   rsv_rsp;
+  logic                   gen_ok;
+  logic                   host_pool_ok;
+  logic                   pend_ok;
+  logic                   wbb_ok;
+  logic                   rsp_ok;
+
+  logic   [FIX_DEPTH-1:0] hold_valid;
+  set_t                   hold_set      [FIX_DEPTH];
+  op_t                    fix_op;
+  op_t                    fill_op;
+  op_t                    replay_op;
+  op_t                    host_op;
+  op_t                    stash_op;
+  logic                   fix_ok;
+  logic                   fill_ok;
+  logic                   replay_ok;
+  logic                   host_ok;
+  logic                   stash_ok;
+  logic   [          1:0] new_req;
+  logic   [          1:0] new_iso;
+  logic   [          1:0] new_gnt;
+  logic                   new_idx;
+  logic                   new_take;
+  op_t                    issue_op;
+  logic                   use_gen;
+  logic                   use_host;
+
+  // ==========================================================================
+  // Reservations held by ops in flight
+  // ==========================================================================
+
+  always_comb begin
+    rsv_gen  = '0;
+    rsv_host = '0;
+    rsv_pend = '0;
+    rsv_wbb  = '0;
+    rsv_rsp  = '0;
+    for (int unsigned stage = 1; stage <= ST_WRITE; stage++) begin
+      rsv_gen += cnt_t'(track_r[stage].valid && track_r[stage].rsv_gen);
+      rsv_host += cnt_t'(track_r[stage].valid && track_r[stage].rsv_host);
+      rsv_pend += cnt_t'(track_r[stage].valid && track_r[stage].rsv_pend);
+    end
+    for (int unsigned stage = 1; stage <= ST_RSP; stage++) begin
+      rsv_wbb += cnt_t'(track_r[stage].valid && track_r[stage].rsv_wbb);
+      rsv_rsp += cnt_t'(track_r[stage].valid && track_r[stage].rsv_rsp);
+    end
+  end
+
+  assign gen_ok       = cnt_t'(i_free_gen) > rsv_gen;
+  assign host_pool_ok = cnt_t'(i_free_host) > rsv_host;
+  assign pend_ok      = cnt_t'(i_free_pend) > rsv_pend;
+  assign wbb_ok       = cnt_t'(i_free_wbb) > rsv_wbb;
+  assign rsp_ok       = cnt_t'(RSP_DEPTH) > cnt_t'(i_rsp_count) + rsv_rsp;
+
+  // ==========================================================================
+  // Candidate ops
+  // ==========================================================================
+
+  always_comb begin
+    host_op = '0;
+    host_op.valid = 1'b1;
+    host_op.kind = KIND_LOOKUP;
+    host_op.la = i_host_req.la;
+    host_op.hdr = '{
+        src: i_host_req.src,
+        tag: i_host_req.tag,
+        op: i_host_req.op,
+        part: i_host_req.part,
+        nt: i_host_req.nt,
+        iso: i_host_req.iso,
+        full: (i_host_req.mask == '1)
+    };
+    host_op.tag_rd = 1'b1;
+    host_op.data_early = 1'b1;
+    host_op.data_late = is_write_op(i_host_req.op);
+    host_op.tag_wr = (i_host_req.op == OP_WRITE) && host_op.hdr.full;
+    host_op.rsv_rsp = 1'b1;
+    host_op.rsv_pend = 1'b1;
+    host_op.rsv_mshr = 1'b1;
+    host_op.host_pool = is_read_op(i_host_req.op);
+    host_op.rsv_wbb = is_write_op(i_host_req.op);
+
+    stash_op = '0;
+    stash_op.valid = 1'b1;
+    stash_op.kind = KIND_LOOKUP;
+    stash_op.stash = 1'b1;
+    stash_op.la = i_stash_req.la;
+    stash_op.hdr = '{
+        src: i_stash_req.src,
+        tag: i_stash_req.tag,
+        op: i_stash_req.op,
+        part: i_stash_req.part,
+        nt: i_stash_req.nt,
+        iso: i_stash_req.iso,
+        full: (i_stash_req.mask == '1)
+    };
+    stash_op.tag_rd = 1'b1;
+    stash_op.data_early = 1'b1;
+    stash_op.data_late = is_write_op(i_stash_req.op);
+    stash_op.tag_wr = (i_stash_req.op == OP_WRITE) && stash_op.hdr.full;
+    stash_op.rsv_rsp = 1'b1;
+    stash_op.rsv_pend = 1'b1;
+    stash_op.rsv_mshr = 1'b1;
+    stash_op.rsv_wbb = is_write_op(i_stash_req.op);
+
+    replay_op = '0;
+    replay_op.valid = 1'b1;
+    replay_op.kind = KIND_LOOKUP;
+    replay_op.replay = 1'b1;
+    replay_op.mshr = i_replay_id;
+    replay_op.pend = i_replay_pend;
+    replay_op.la = i_mshr_la[i_replay_id];
+    replay_op.hdr = i_replay_hdr;
+    replay_op.tag_rd = 1'b1;
+    replay_op.data_early = 1'b1;
+    replay_op.data_late = is_write_op(i_replay_hdr.op);
+    replay_op.tag_wr = (i_replay_hdr.op == OP_WRITE) && i_replay_hdr.full;
+    replay_op.rsv_rsp = 1'b1;
+    replay_op.rsv_wbb = is_write_op(i_replay_hdr.op);
+
+    fill_op = '0;
+    fill_op.valid = 1'b1;
+    fill_op.kind = KIND_FILL;
+    fill_op.mshr = i_fill_id;
+    fill_op.la = i_mshr_la[i_fill_id];
+    fill_op.hdr = i_mshr_prim[i_fill_id];
+    fill_op.tag_rd = 1'b1;
+    fill_op.tag_wr = i_mshr_install[i_fill_id];
+    fill_op.data_early = i_mshr_install[i_fill_id];
+    fill_op.data_late = i_mshr_install[i_fill_id];
+    fill_op.rsv_wbb = i_mshr_install[i_fill_id];
+    fill_op.rsv_rsp = i_mshr_prim_valid[i_fill_id];
+
+    fix_op = '0;
+    fix_op.valid = 1'b1;
+    fix_op.kind = KIND_FIX;
+    fix_op.la = i_fix_la;
+    fix_op.way = i_fix_way;
+    fix_op.tag_wr = i_fix_tag;
+    fix_op.data_early = i_fix_data;
+  end
+
+  // ==========================================================================
+  // Admission checks
+  // ==========================================================================
+
+  function automatic logic set_free(set_t set, logic hold_ok);
+    logic free;
+    free = 1'b1;
+    for (int unsigned stage = 1; stage < ST_LAST; stage++) begin
+      if (track_r[stage].valid && track_r[stage].set == set) begin
+        free = 1'b0;
+      end
+    end
+    for (int unsigned idx = 0; idx < FIX_DEPTH; idx++) begin
+      if (!hold_ok && hold_valid[idx] && hold_set[idx] == set) begin
+        free = 1'b0;
+      end
+    end
+    return free;
+  endfunction
+
+  function automatic logic slots_free(logic tag_rd, logic data_early);
+    return !(tag_rd && tag_busy_r[1]) && !(data_early && data_busy_r[4]);
+  endfunction
+
+  function automatic logic res_free(logic rsp, logic wbb, logic pend, logic mshr, logic host_pool);
+    return (!rsp || rsp_ok) && (!wbb || wbb_ok) && (!pend || pend_ok) &&
+        (!mshr || gen_ok || (host_pool && host_pool_ok));
+  endfunction
+
+  always_comb begin
+    for (int unsigned idx = 0; idx < FIX_DEPTH; idx++) begin
+      hold_valid[idx] = i_hold_valid[idx];
+      hold_set[idx]   = i_hold_la[idx][SB+XB-1:SB];
+    end
+  end
+
+  `define HLY_ISSUE_OK(cand, hold_ok) \
+      set_free(cand.la[SB+XB-1:SB], hold_ok) && slots_free(cand.tag_rd, cand.data_early) && \
+      res_free(cand.rsv_rsp, cand.rsv_wbb, cand.rsv_pend, cand.rsv_mshr, cand.host_pool)
+
+  assign fix_ok    = i_fix_valid && `HLY_ISSUE_OK(fix_op, 1'b1);
+  assign fill_ok   = i_fill_cand && `HLY_ISSUE_OK(fill_op, 1'b0);
+  assign replay_ok = i_replay_cand && `HLY_ISSUE_OK(replay_op, 1'b0);
+  assign host_ok   = i_host_valid && `HLY_ISSUE_OK(host_op, 1'b0);
+  assign stash_ok  = i_stash_valid && `HLY_ISSUE_OK(stash_op, 1'b0);
+
+  `undef HLY_ISSUE_OK
+
+  // ==========================================================================
+  // Priority and the host/stash arbiter
+  // ==========================================================================
+
+  assign new_req  = (i_enable && !fix_ok && !fill_ok && !replay_ok) ? {stash_ok, host_ok} : 2'b00;
+  assign new_iso  = {i_stash_req.iso, i_host_req.iso};
+  assign new_take = (new_gnt != '0);
+
+  hly_arb #(
+      .N(2)
+  ) u_new_arb (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_req      (new_req),
+      .i_iso      (new_iso),
+      .i_age_limit(i_age_limit),
+      .i_take     (new_take),
+      .o_gnt      (new_gnt),
+      .o_gnt_idx  (new_idx)
+  );
+
+  always_comb begin
+    issue_op      = '0;
+    o_fix_take    = 1'b0;
+    o_fill_take   = 1'b0;
+    o_replay_take = 1'b0;
+    o_host_take   = 1'b0;
+    o_stash_take  = 1'b0;
+    o_payload     = '0;
+    use_gen       = 1'b0;
+    use_host      = 1'b0;
+    if (!i_enable) begin
+      issue_op = '0;
+    end else if (fix_ok) begin
+      issue_op   = fix_op;
+      o_fix_take = 1'b1;
+    end else if (fill_ok) begin
+      issue_op    = fill_op;
+      o_fill_take = 1'b1;
+    end else if (replay_ok) begin
+      issue_op      = replay_op;
+      o_replay_take = 1'b1;
+    end else if (new_take) begin
+      if (new_idx) begin
+        issue_op     = stash_op;
+        o_stash_take = 1'b1;
+        o_payload    = '{mask: i_stash_req.mask, data: i_stash_req.data};
+      end else begin
+        issue_op    = host_op;
+        o_host_take = 1'b1;
+        o_payload   = '{mask: i_host_req.mask, data: i_host_req.data};
+      end
+      use_gen = gen_ok;
+      use_host = !gen_ok;
+      issue_op.host_pool = !gen_ok;
+    end
+  end
+
+  assign o_op = issue_op;
+
+  // ==========================================================================
+  // Stage records and port tables
+  // ==========================================================================
+
+  // Only late data writes and tag writes can meet a later op, because every
+  // op takes its tag read and early data slot at the same offsets.
+
+  always_comb begin
+    track_nxt          = '0;
+    track_nxt.valid    = issue_op.valid;
+    track_nxt.set      = issue_op.la[SB+XB-1:SB];
+    track_nxt.mshr_op  = issue_op.kind == KIND_FILL || issue_op.replay;
+    track_nxt.mshr     = issue_op.mshr;
+    track_nxt.rsv_gen  = use_gen;
+    track_nxt.rsv_host = use_host;
+    track_nxt.rsv_pend = issue_op.rsv_pend;
+    track_nxt.rsv_wbb  = issue_op.rsv_wbb;
+    track_nxt.rsv_rsp  = issue_op.rsv_rsp;
+
+    tag_busy_nxt       = {1'b0, tag_busy_r[3:2]};
+    data_busy_nxt      = {1'b0, data_busy_r[7:5]};
+    if (issue_op.valid) begin
+      tag_busy_nxt[3]  = issue_op.tag_wr;
+      data_busy_nxt[7] = issue_op.data_late;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int unsigned stage = 1; stage <= ST_LAST; stage++) begin
+        track_r[stage] <= '0;
+      end
+      tag_busy_r  <= '0;
+      data_busy_r <= '0;
+    end else begin
+      track_r[1] <= track_nxt;
+      for (int unsigned stage = 2; stage <= ST_LAST; stage++) begin
+        track_r[stage] <= track_r[stage-1];
+      end
+      tag_busy_r  <= tag_busy_nxt;
+      data_busy_r <= data_busy_nxt;
+    end
+  end
+
+  always_comb begin
+    o_mshr_busy = '0;
+    for (int unsigned stage = 1; stage <= ST_WRITE; stage++) begin
+      if (track_r[stage].valid && track_r[stage].mshr_op) begin
+        o_mshr_busy[track_r[stage].mshr] = 1'b1;
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+
+`ifndef SYNTHESIS
+  a_one_issue :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
+      {o_fix_take, o_fill_take, o_replay_take, o_host_take, o_stash_take}
+  ));
+
+  // No two ops of one set in the pipeline, except a correction behind its own lookup
+  logic issue_set_free;
+
+  assign issue_set_free = set_free(issue_op.la[SB+XB-1:SB], issue_op.kind == KIND_FIX);
+
+  a_set_interlock :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) issue_op.valid |-> issue_set_free);
+
+  a_tag_port_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      issue_op.valid && issue_op.tag_rd |-> !tag_busy_r[1]);
+
+  a_data_port_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      issue_op.valid && issue_op.data_early |-> !data_busy_r[4]);
+
+  a_no_issue_before_init :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_enable |-> !issue_op.valid);
+`endif
+
+endmodule

@@ -1,0 +1,401 @@
+// ============================================================================
+// hly_slice_mshr.sv : miss status registers, fill buffer, line reads
+// ============================================================================
+
+module hly_slice_mshr
+  import hly_pkg::*;
+  import hly_slice_pipe_pkg::*;
+(
+    input  logic                   i_clk,
+    input  logic                   i_rst_n,
+    input  age_t                   i_age_limit,
+    input  mshr_cmd_t              i_cmd,
+    input  mshr_vec_t              i_busy,
+    input  wbb_vec_t               i_wbb_free,
+    output mshr_vec_t              o_valid,
+    output la_t                    o_la             [MSHRS],
+    output mshr_vec_t              o_locked,
+    output way_t                   o_lock_way       [MSHRS],
+    output mshr_vec_t              o_serve_fill,
+    output mshr_vec_t              o_fill_err,
+    output mshr_vec_t              o_install,
+    output mshr_vec_t              o_prim_valid,
+    output req_hdr_t               o_prim           [MSHRS],
+    output mshr_id_t               o_free_gen_id,
+    output mshr_id_t               o_free_host_id,
+    output logic        [MSHR_W:0] o_free_gen_count,
+    output logic        [MSHR_W:0] o_free_host_count,
+    output logic                   o_fill_cand,
+    output mshr_id_t               o_fill_id,
+    input  logic                   i_fill_take,
+    output logic                   o_replay_cand,
+    output mshr_id_t               o_replay_id,
+    output pend_id_t               o_replay_pend,
+    input  logic                   i_replay_take,
+    input  logic                   i_fb_rd,
+    input  mshr_id_t               i_fb_rd_id,
+    output line_t                  o_fb_data,
+    output logic                   o_mem_rd_valid,
+    output hly_mem_rd_t            o_mem_rd,
+    input  logic                   i_mem_rd_ready,
+    input  logic                   i_fill_valid,
+    input  hly_fill_t              i_fill
+);
+
+  typedef enum logic [1:0] {
+    MS_SEND   = 2'd0,
+    MS_WAIT   = 2'd1,
+    MS_FILLED = 2'd2,
+    MS_REPLAY = 2'd3
+  } mshr_state_e;
+
+  mshr_vec_t   valid_r;
+  mshr_vec_t   valid_nxt;
+  mshr_state_e state_r        [       MSHRS];
+  mshr_state_e state_nxt      [       MSHRS];
+  la_t         la_r           [       MSHRS];
+  wbb_vec_t    wait_r         [       MSHRS];
+  wbb_vec_t    wait_nxt       [       MSHRS];
+  mshr_vec_t   prim_valid_r;
+  mshr_vec_t   prim_valid_nxt;
+  req_hdr_t    prim_r         [       MSHRS];
+  mshr_vec_t   install_r;
+  mshr_vec_t   install_nxt;
+  mshr_vec_t   fill_err_r;
+  mshr_vec_t   fill_err_nxt;
+  mshr_vec_t   serve_fill_r;
+  mshr_vec_t   serve_fill_nxt;
+  mshr_vec_t   locked_r;
+  mshr_vec_t   locked_nxt;
+  way_t        lock_way_r     [       MSHRS];
+  mshr_vec_t   listed_r;
+  mshr_vec_t   listed_nxt;
+  pend_id_t    head_r         [       MSHRS];
+  pend_id_t    head_nxt       [       MSHRS];
+  pend_id_t    tail_r         [       MSHRS];
+  pend_id_t    tail_nxt       [       MSHRS];
+  pend_id_t    next_r         [PEND_ENTRIES];
+
+  mshr_vec_t   send_req;
+  mshr_vec_t   fill_req;
+  mshr_vec_t   replay_req;
+  mshr_vec_t   send_gnt;
+  mshr_vec_t   fill_gnt;
+  mshr_vec_t   replay_gnt;
+  mshr_id_t    send_id;
+  logic        send_load;
+  logic        rd_valid_r;
+  hly_mem_rd_t rd_r;
+
+  // ==========================================================================
+  // Free entries per pool
+  // ==========================================================================
+
+  always_comb begin
+    o_free_gen_id     = '0;
+    o_free_host_id    = mshr_id_t'(GEN_MSHRS);
+    o_free_gen_count  = '0;
+    o_free_host_count = '0;
+    for (int idx = GEN_MSHRS - 1; idx >= 0; idx--) begin
+      if (!valid_r[idx]) begin
+        o_free_gen_id = mshr_id_t'(idx);
+      end
+    end
+    for (int idx = MSHRS - 1; idx >= int'(GEN_MSHRS); idx--) begin
+      if (!valid_r[idx]) begin
+        o_free_host_id = mshr_id_t'(idx);
+      end
+    end
+    for (int unsigned idx = 0; idx < MSHRS; idx++) begin
+      if (idx < GEN_MSHRS) begin
+        o_free_gen_count += (MSHR_W + 1)'(!valid_r[idx]);
+      end else begin
+        o_free_host_count += (MSHR_W + 1)'(!valid_r[idx]);
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Candidates
+  // ==========================================================================
+
+  always_comb begin
+    for (int unsigned idx = 0; idx < MSHRS; idx++) begin
+      send_req[idx] = valid_r[idx] && (state_r[idx] == MS_SEND) && (wait_r[idx] == '0);
+      fill_req[idx] = valid_r[idx] && (state_r[idx] == MS_FILLED) && !i_busy[idx];
+      replay_req[idx] = valid_r[idx] && (state_r[idx] == MS_REPLAY) && listed_r[idx] &&
+          !i_busy[idx];
+    end
+  end
+
+  hly_arb #(
+      .N(MSHRS)
+  ) u_fill_arb (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_req      (fill_req),
+      .i_iso      ('0),
+      .i_age_limit(i_age_limit),
+      .i_take     (i_fill_take),
+      .o_gnt      (fill_gnt),
+      .o_gnt_idx  (o_fill_id)
+  );
+
+  hly_arb #(
+      .N(MSHRS)
+  ) u_replay_arb (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_req      (replay_req),
+      .i_iso      ('0),
+      .i_age_limit(i_age_limit),
+      .i_take     (i_replay_take),
+      .o_gnt      (replay_gnt),
+      .o_gnt_idx  (o_replay_id)
+  );
+
+  assign o_fill_cand = (fill_gnt != '0);
+  assign o_replay_cand = (replay_gnt != '0);
+  assign o_replay_pend = head_r[o_replay_id];
+
+  // ==========================================================================
+  // Line reads to memory
+  // ==========================================================================
+
+  assign send_load = (send_gnt != '0) && (!rd_valid_r || i_mem_rd_ready);
+
+  hly_arb #(
+      .N(MSHRS)
+  ) u_send_arb (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_req      (send_req),
+      .i_iso      ('0),
+      .i_age_limit(i_age_limit),
+      .i_take     (send_load),
+      .o_gnt      (send_gnt),
+      .o_gnt_idx  (send_id)
+  );
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rd_valid_r <= 1'b0;
+    end else if (send_load) begin
+      rd_valid_r <= 1'b1;
+    end else if (i_mem_rd_ready) begin
+      rd_valid_r <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (send_load) begin
+      rd_r.la <= la_r[send_id];
+      rd_r.id <= send_id;
+    end
+  end
+
+  assign o_mem_rd_valid = rd_valid_r;
+  assign o_mem_rd       = rd_r;
+
+  // ==========================================================================
+  // Entry updates
+  // ==========================================================================
+
+  always_comb begin
+    valid_nxt      = valid_r;
+    prim_valid_nxt = prim_valid_r;
+    install_nxt    = install_r;
+    fill_err_nxt   = fill_err_r;
+    serve_fill_nxt = serve_fill_r;
+    locked_nxt     = locked_r;
+    listed_nxt     = listed_r;
+    for (int unsigned idx = 0; idx < MSHRS; idx++) begin
+      state_nxt[idx] = state_r[idx];
+      wait_nxt[idx]  = wait_r[idx] & ~i_wbb_free;
+      head_nxt[idx]  = head_r[idx];
+      tail_nxt[idx]  = tail_r[idx];
+    end
+
+    if (send_load) begin
+      state_nxt[send_id] = MS_WAIT;
+    end
+
+    if (i_fill_valid) begin
+      state_nxt[i_fill.id]    = MS_FILLED;
+      fill_err_nxt[i_fill.id] = i_fill.err;
+    end
+
+    // Alloc and arm
+    if (i_cmd.alloc) begin
+      valid_nxt[i_cmd.id]  = 1'b1;
+      listed_nxt[i_cmd.id] = 1'b0;
+    end
+    if (i_cmd.arm) begin
+      state_nxt[i_cmd.id]      = MS_SEND;
+      wait_nxt[i_cmd.id]       = i_cmd.wait_mask & ~i_wbb_free;
+      prim_valid_nxt[i_cmd.id] = i_cmd.prim_valid;
+      install_nxt[i_cmd.id]    = i_cmd.install;
+      serve_fill_nxt[i_cmd.id] = 1'b0;
+      locked_nxt[i_cmd.id]     = 1'b0;
+    end
+
+    // Fill op done: replay the parked list, or retire
+    if (i_cmd.fill_done) begin
+      state_nxt[i_cmd.id]      = MS_REPLAY;
+      locked_nxt[i_cmd.id]     = i_cmd.install;
+      serve_fill_nxt[i_cmd.id] = !i_cmd.install;
+      prim_valid_nxt[i_cmd.id] = 1'b0;
+      if (!listed_r[i_cmd.id]) begin
+        valid_nxt[i_cmd.id] = 1'b0;
+      end
+    end
+
+    // Head leaves after its replay
+    if (i_cmd.pop) begin
+      if (head_r[i_cmd.id] == tail_r[i_cmd.id]) begin
+        listed_nxt[i_cmd.id] = 1'b0;
+        if (!i_cmd.arm) begin
+          valid_nxt[i_cmd.id] = 1'b0;
+        end
+      end else begin
+        head_nxt[i_cmd.id] = next_r[head_r[i_cmd.id]];
+      end
+    end
+
+    // A parked request joins the tail
+    if (i_cmd.park) begin
+      tail_nxt[i_cmd.id]   = i_cmd.pend;
+      listed_nxt[i_cmd.id] = 1'b1;
+      if (!listed_r[i_cmd.id] || i_cmd.alloc) begin
+        head_nxt[i_cmd.id] = i_cmd.pend;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      valid_r      <= '0;
+      prim_valid_r <= '0;
+      install_r    <= '0;
+      fill_err_r   <= '0;
+      serve_fill_r <= '0;
+      locked_r     <= '0;
+      listed_r     <= '0;
+      for (int unsigned idx = 0; idx < MSHRS; idx++) begin
+        state_r[idx] <= MS_SEND;
+        wait_r[idx]  <= '0;
+        head_r[idx]  <= '0;
+        tail_r[idx]  <= '0;
+      end
+    end else begin
+      valid_r      <= valid_nxt;
+      prim_valid_r <= prim_valid_nxt;
+      install_r    <= install_nxt;
+      fill_err_r   <= fill_err_nxt;
+      serve_fill_r <= serve_fill_nxt;
+      locked_r     <= locked_nxt;
+      listed_r     <= listed_nxt;
+      for (int unsigned idx = 0; idx < MSHRS; idx++) begin
+        state_r[idx] <= state_nxt[idx];
+        wait_r[idx]  <= wait_nxt[idx];
+        head_r[idx]  <= head_nxt[idx];
+        tail_r[idx]  <= tail_nxt[idx];
+      end
+    end
+  end
+
+  // Line address, primary request, installed way, list links
+  always_ff @(posedge i_clk) begin
+    if (i_cmd.alloc) begin
+      la_r[i_cmd.id] <= i_cmd.la;
+    end
+    if (i_cmd.arm) begin
+      prim_r[i_cmd.id] <= i_cmd.prim;
+    end
+    if (i_cmd.fill_done) begin
+      lock_way_r[i_cmd.id] <= i_cmd.way;
+    end
+    if (i_cmd.park && listed_r[i_cmd.id] && !i_cmd.alloc) begin
+      next_r[tail_r[i_cmd.id]] <= i_cmd.pend;
+    end
+  end
+
+  // ==========================================================================
+  // Fill buffer
+  // ==========================================================================
+
+  hly_rf_1r1w #(
+      .WIDTH   (LINE_W),
+      .DEPTH   (MSHRS),
+      .READ_LAT(2)
+  ) u_fill_buf (
+      .i_clk  (i_clk),
+      .i_re   (i_fb_rd),
+      .i_raddr(i_fb_rd_id),
+      .o_rdata(o_fb_data),
+      .i_we   (i_fill_valid),
+      .i_waddr(i_fill.id),
+      .i_wdata(i_fill.data),
+      .i_wmask('1)
+  );
+
+  // ==========================================================================
+  // Outputs
+  // ==========================================================================
+
+  assign o_valid      = valid_r;
+  assign o_locked     = locked_r & valid_r;
+  assign o_serve_fill = serve_fill_r;
+  assign o_fill_err   = fill_err_r;
+  assign o_install    = install_r;
+  assign o_prim_valid = prim_valid_r;
+
+  always_comb begin
+    for (int unsigned idx = 0; idx < MSHRS; idx++) begin
+      o_la[idx]       = la_r[idx];
+      o_lock_way[idx] = lock_way_r[idx];
+      o_prim[idx]     = prim_r[idx];
+    end
+  end
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+
+`ifndef SYNTHESIS
+  a_fill_expected :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_fill_valid |-> valid_r[i_fill.id] && (state_r[i_fill.id] == MS_WAIT));
+
+  a_mem_rd_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_mem_rd_valid && !i_mem_rd_ready |=> o_mem_rd_valid && $stable(
+      o_mem_rd
+  ));
+
+  a_alloc_free_entry :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_cmd.alloc |-> !valid_r[i_cmd.id]);
+
+  a_cmd_live_entry :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (i_cmd.arm || i_cmd.park || i_cmd.pop || i_cmd.fill_done) && !i_cmd.alloc |->
+      valid_r[i_cmd.id]);
+
+  a_pop_listed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_cmd.pop |-> listed_r[i_cmd.id]);
+
+  a_fill_done_filled :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_cmd.fill_done |-> state_r[i_cmd.id] == MS_FILLED);
+
+  // One MSHR per line
+  for (genvar idx_a = 0; idx_a < MSHRS; idx_a++) begin : g_one_per_line
+    for (genvar idx_b = idx_a + 1; idx_b < MSHRS; idx_b++) begin : g_pair
+      a_one_mshr_per_line :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n)
+          !(valid_r[idx_a] && valid_r[idx_b] && la_r[idx_a] == la_r[idx_b]));
+    end
+  end
+`endif
+
+endmodule

@@ -1,0 +1,846 @@
+// ============================================================================
+// hly_slice_pipe.sv : slice tag, state and data pipeline
+// ============================================================================
+
+module hly_slice_pipe
+  import hly_pkg::*;
+  import hly_slice_pkg::*;
+  import hly_slice_pipe_pkg::*;
+#(
+    parameter  int unsigned SLICE_ID = 0,
+    parameter  int unsigned SLICES   = 8,
+    parameter  int unsigned SETS     = 512,
+    localparam int unsigned SB       = $clog2(SLICES),
+    localparam int unsigned XB       = $clog2(SETS),
+    localparam int unsigned TAG_BITS = LA_W - SB - XB,
+    localparam int unsigned ENTRY_W  = TAG_BITS + PART_W
+) (
+    input  logic                                       i_clk,
+    input  logic                                       i_rst_n,
+    input  way_mask_t                                  i_part_mask      [      PARTS],
+    // Issue
+    input  op_t                                        i_op,
+    input  payload_t                                   i_payload,
+    input  payload_t                                   i_pend_payload,
+    // Tag RAM
+    output logic                                       o_tag_en,
+    output logic                                       o_tag_we,
+    output logic           [      XB-1:0]              o_tag_set,
+    output logic           [    WAYS-1:0][ENTRY_W-1:0] o_tag_wdata,
+    input  logic           [    WAYS-1:0][ENTRY_W-1:0] i_tag_rdata,
+    input  logic           [    WAYS-1:0]              i_tag_single,
+    input  logic           [    WAYS-1:0]              i_tag_double,
+    // State array
+    output logic                                       o_st_re,
+    output logic           [      XB-1:0]              o_st_rset,
+    output logic                                       o_st_we,
+    output logic           [      XB-1:0]              o_st_wset,
+    output hly_set_state_t                             o_st_wdata,
+    input  hly_set_state_t                             i_st_rdata,
+    input  logic                                       i_st_single,
+    input  logic                                       i_st_double,
+    // Data RAM
+    output logic                                       o_data_en,
+    output logic                                       o_data_we,
+    output logic           [XB+WAY_W-1:0]              o_data_addr,
+    output line_t                                      o_data_wdata,
+    input  line_t                                      i_data_rdata,
+    input  logic           [         7:0]              i_data_single,
+    input  logic           [         7:0]              i_data_double,
+    // MSHRs and fill buffer
+    input  mshr_vec_t                                  i_mshr_valid,
+    input  la_t                                        i_mshr_la        [      MSHRS],
+    input  mshr_vec_t                                  i_mshr_locked,
+    input  way_t                                       i_mshr_lock_way  [      MSHRS],
+    input  mshr_vec_t                                  i_mshr_serve_fill,
+    input  mshr_vec_t                                  i_mshr_fill_err,
+    input  mshr_vec_t                                  i_mshr_install,
+    input  mshr_vec_t                                  i_mshr_prim_valid,
+    input  mshr_id_t                                   i_free_gen_id,
+    input  mshr_id_t                                   i_free_host_id,
+    output mshr_cmd_t                                  o_mshr_cmd,
+    output logic                                       o_fb_rd,
+    output mshr_id_t                                   o_fb_rd_id,
+    input  line_t                                      i_fb_data,
+    // Pending buffer
+    output logic                                       o_park,
+    output req_hdr_t                                   o_park_hdr,
+    output payload_t                                   o_park_payload,
+    input  pend_id_t                                   i_park_id,
+    output logic                                       o_pend_free,
+    output pend_id_t                                   o_pend_free_id,
+    // Write-back buffer
+    input  wbb_vec_t                                   i_wbb_valid,
+    input  wbb_vec_t                                   i_wbb_flight,
+    input  wbb_vec_t                                   i_wbb_full,
+    input  la_t                                        i_wbb_la         [WBB_ENTRIES],
+    output wbb_put_t                                   o_wbb_put,
+    output line_t                                      o_wbb_put_data,
+    output wbb_vec_t                                   o_wbb_pin_send,
+    output wbb_vec_t                                   o_wbb_pin_reuse,
+    output logic                                       o_wbb_rd,
+    output wbb_id_t                                    o_wbb_rd_id,
+    input  line_t                                      i_wbb_rd_data,
+    // Corrections
+    output logic                                       o_fix_push,
+    output fix_t                                       o_fix,
+    output logic           [    WAYS-1:0][ENTRY_W-1:0] o_fix_tag_row,
+    output line_t                                      o_fix_data,
+    input  logic                                       i_fix_poison,
+    input  logic                                       i_fix_inval,
+    input  way_t                                       i_fix_way,
+    input  logic           [    WAYS-1:0][ENTRY_W-1:0] i_fix_tag_row,
+    input  line_t                                      i_fix_data,
+    // Results
+    output logic                                       o_rsp_push,
+    output hly_rsp_t                                   o_rsp,
+    output logic                                       o_err_valid,
+    output hly_err_t                                   o_err,
+    output logic                                       o_fix_done,
+    output hly_slice_evt_t                             o_evt
+);
+
+  typedef logic [XB-1:0] set_t;
+  typedef logic [TAG_BITS-1:0] ltag_t;
+  typedef logic [WAYS-1:0][ENTRY_W-1:0] tag_row_t;
+
+  typedef enum logic [1:0] {
+    RSP_NONE = 2'd0,
+    RSP_RAM  = 2'd1,
+    RSP_FB   = 2'd2,
+    RSP_WBB  = 2'd3
+  } rsp_src_e;
+
+  typedef enum logic [1:0] {
+    WR_PAY   = 2'd0,
+    WR_MERGE = 2'd1,
+    WR_FB    = 2'd2
+  } wr_src_e;
+
+  // Outcome of the decide stage
+  typedef struct packed {
+    way_t           way;
+    logic           tag_wr;
+    logic           st_wr;
+    logic           data_rd;
+    logic           data_wr;
+    wr_src_e        wr_src;
+    logic           evict;
+    la_t            victim_la;
+    logic           put_req;
+    logic           fb_rd;
+    logic           wbb_rd;
+    wbb_id_t        wbb_id;
+    logic           rsp;
+    rsp_src_e       rsp_src;
+    logic           rsp_err;
+    logic           poisoned;
+    logic           ecc_chk;
+    logic           err_tag;
+    logic           fix_tag;
+    wbb_vec_t       wmatch;
+    hly_slice_evt_t evt;
+  } dec_t;
+
+  // ==========================================================================
+  // Helpers
+  // ==========================================================================
+
+  // Line address of a stored tag in this slice
+  function automatic la_t line_of(ltag_t tag, set_t set);
+    la_t        la;
+    logic [7:0] low;
+    la  = (la_t'(tag) << (SB + XB)) | (la_t'(set) << SB);
+    low = 8'(SLICE_ID) ^ slice_of(la, SB, XB);
+    for (int unsigned bit_idx = 0; bit_idx < SB; bit_idx++) begin
+      la[bit_idx] = low[bit_idx];
+    end
+    return la;
+  endfunction
+
+  function automatic logic [RRPV_W-1:0] insert_rrpv(logic nt);
+    return nt ? 2'd3 : 2'd2;
+  endfunction
+
+  // ==========================================================================
+  // Stage registers
+  // ==========================================================================
+
+  op_t       op_r           [       1:ST_LAST];
+  payload_t  pay_r          [       2:ST_LAST];
+  payload_t  pay_new_r;
+  payload_t  pay_s1;
+  dec_t      dec_r          [ST_WRITE:ST_LAST];
+  dec_t      dec_s3;
+
+  logic      mshr_hit_r;
+  mshr_id_t  mshr_hit_id_r;
+  logic      mshr_hit3_r;
+  mshr_id_t  mshr_hit_id3_r;
+  wbb_vec_t  wmatch3_r;
+  way_mask_t locked3_r;
+  wbb_vec_t  vmatch_r       [ST_BUF_RD:ST_RSP];
+  logic      ecc_bad;
+  logic      ecc_fixed;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int unsigned stage = 1; stage <= ST_LAST; stage++) begin
+        op_r[stage].valid <= 1'b0;
+      end
+    end else begin
+      op_r[1].valid <= i_op.valid;
+      for (int unsigned stage = 2; stage <= ST_LAST; stage++) begin
+        op_r[stage].valid <= op_r[stage-1].valid;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    op_r[1][$bits(op_t)-2:0] <= i_op[$bits(op_t)-2:0];
+    for (int unsigned stage = 2; stage <= ST_LAST; stage++) begin
+      op_r[stage][$bits(op_t)-2:0] <= op_r[stage-1][$bits(op_t)-2:0];
+    end
+    pay_new_r <= i_payload;
+    pay_r[2]  <= pay_s1;
+    for (int unsigned stage = 3; stage <= ST_LAST; stage++) begin
+      pay_r[stage] <= pay_r[stage-1];
+    end
+    dec_r[ST_WRITE] <= dec_s3;
+    for (int unsigned stage = ST_WRITE + 1; stage <= ST_LAST; stage++) begin
+      dec_r[stage] <= dec_r[stage-1];
+    end
+  end
+
+  assign pay_s1 = op_r[1].replay ? i_pend_payload : pay_new_r;
+
+  // ==========================================================================
+  // Stage 1: array reads and MSHR search
+  // ==========================================================================
+
+  logic     mshr_hit_s1;
+  mshr_id_t mshr_hit_id_s1;
+
+  always_comb begin
+    mshr_hit_s1    = 1'b0;
+    mshr_hit_id_s1 = '0;
+    for (int unsigned idx = 0; idx < MSHRS; idx++) begin
+      if (i_mshr_valid[idx] && i_mshr_la[idx] == op_r[1].la) begin
+        mshr_hit_s1    = 1'b1;
+        mshr_hit_id_s1 = mshr_id_t'(idx);
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    mshr_hit_r     <= mshr_hit_s1;
+    mshr_hit_id_r  <= mshr_hit_id_s1;
+    mshr_hit3_r    <= mshr_hit_r;
+    mshr_hit_id3_r <= mshr_hit_id_r;
+  end
+
+  // ==========================================================================
+  // Stage 2: write-back buffer search and locked ways
+  // ==========================================================================
+
+  wbb_vec_t  wmatch_s2;
+  way_mask_t locked_s2;
+
+  always_comb begin
+    for (int unsigned idx = 0; idx < WBB_ENTRIES; idx++) begin
+      wmatch_s2[idx] = i_wbb_valid[idx] && (i_wbb_la[idx] == op_r[2].la);
+    end
+    locked_s2 = '0;
+    for (int unsigned idx = 0; idx < MSHRS; idx++) begin
+      if (i_mshr_locked[idx] && i_mshr_la[idx][SB+XB-1:SB] == op_r[2].la[SB+XB-1:SB]) begin
+        locked_s2[i_mshr_lock_way[idx]] = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    wmatch3_r <= wmatch_s2;
+    locked3_r <= locked_s2;
+  end
+
+  // ==========================================================================
+  // Stage 3: compare, victim choice and decision
+  // ==========================================================================
+
+  set_t           set3;
+  hly_set_state_t st_read;
+  hly_set_state_t st_base;
+  hly_set_state_t st_new;
+  hly_set_state_t st_aged;
+  tag_row_t       tag_new;
+  way_mask_t      tag_lost;
+  way_mask_t      read_valid;
+  way_mask_t      match;
+  logic           hit;
+  way_t           hit_way;
+  way_mask_t      part_mask;
+  way_mask_t      allowed;
+  logic           victim_found;
+  way_t           victim_way;
+  logic           victim_dirty;
+  logic           sec_miss;
+  wbb_vec_t       wlive;
+  wbb_vec_t       wwait;
+  logic           wbb_any;
+  wbb_id_t        newest;
+  logic           newest_full;
+  mshr_cmd_t      cmd_s3;
+  logic           park_s3;
+  logic           alloc_host_s3;
+  logic           serve_fill;
+  logic           lost_dirty;
+
+  assign set3 = op_r[ST_DECIDE].la[SB+XB-1:SB];
+  assign part_mask = i_part_mask[op_r[ST_DECIDE].hdr.part];
+  assign allowed = part_mask & ~locked3_r;
+  assign sec_miss  = mshr_hit3_r && !(op_r[ST_DECIDE].replay && mshr_hit_id3_r == op_r[ST_DECIDE].mshr);
+  assign serve_fill = op_r[ST_DECIDE].replay && i_mshr_serve_fill[op_r[ST_DECIDE].mshr];
+
+  // Uncorrectable tags drop their ways, an uncorrectable state word the whole set
+  always_comb begin
+    st_read    = i_st_double ? '0 : i_st_rdata;
+    lost_dirty = i_st_double;
+    st_base    = st_read;
+    tag_lost   = '0;
+    match      = '0;
+    for (int unsigned way = 0; way < WAYS; way++) begin
+      read_valid[way] = st_read[way].valid;
+      if (st_read[way].valid && i_tag_double[way]) begin
+        tag_lost[way]      = 1'b1;
+        lost_dirty         = lost_dirty || st_read[way].dirty;
+        st_base[way].valid = 1'b0;
+      end
+      match[way] = st_base[way].valid &&
+          (i_tag_rdata[way][TAG_BITS-1:0] == op_r[ST_DECIDE].la[LA_W-1:SB+XB]);
+    end
+  end
+
+  always_comb begin
+    hit     = (match != '0);
+    hit_way = '0;
+    for (int way = WAYS - 1; way >= 0; way--) begin
+      if (match[way]) begin
+        hit_way = WAY_W'(way);
+      end
+    end
+  end
+
+  hly_slice_rrip u_rrip (
+      .i_state  (st_base),
+      .i_allowed(allowed),
+      .o_found  (victim_found),
+      .o_way    (victim_way),
+      .o_aged   (st_aged)
+  );
+
+  assign victim_dirty = st_base[victim_way].valid && st_base[victim_way].dirty &&
+      !st_base[victim_way].poison;
+
+  // Write-back buffer state of the line
+  always_comb begin
+    wlive   = wmatch3_r & i_wbb_valid;
+    wwait   = wlive & ~i_wbb_flight;
+    wbb_any = (wlive != '0);
+    newest  = '0;
+    for (int idx = WBB_ENTRIES - 1; idx >= 0; idx--) begin
+      if (wwait != '0 ? wwait[idx] : wlive[idx]) begin
+        newest = WBB_W'(idx);
+      end
+    end
+    newest_full = wbb_any && i_wbb_full[newest];
+  end
+
+  // Decision
+  always_comb begin
+    dec_s3           = '0;
+    dec_s3.wmatch    = wlive;
+    dec_s3.err_tag   = lost_dirty && (op_r[ST_DECIDE].kind != KIND_FIX);
+    dec_s3.victim_la = line_of(i_tag_rdata[victim_way][TAG_BITS-1:0], set3);
+    st_new           = st_base;
+    tag_new          = i_tag_rdata;
+    cmd_s3           = '0;
+    cmd_s3.id        = op_r[ST_DECIDE].mshr;
+    cmd_s3.la        = op_r[ST_DECIDE].la;
+    cmd_s3.prim      = op_r[ST_DECIDE].hdr;
+    cmd_s3.wait_mask = wlive;
+    park_s3          = 1'b0;
+    alloc_host_s3    = op_r[ST_DECIDE].host_pool;
+
+    if (op_r[ST_DECIDE].valid && op_r[ST_DECIDE].kind == KIND_LOOKUP) begin
+      dec_s3.evt.part = op_r[ST_DECIDE].hdr.part;
+      if (!op_r[ST_DECIDE].replay) begin
+        dec_s3.evt.hit  = hit && !sec_miss;
+        dec_s3.evt.miss = !hit || sec_miss;
+      end
+
+      if (sec_miss) begin
+        // Secondary miss parks behind the line's MSHR
+        park_s3     = 1'b1;
+        cmd_s3.park = 1'b1;
+        cmd_s3.id   = mshr_hit_id3_r;
+      end else if (hit) begin
+        dec_s3.way      = hit_way;
+        dec_s3.poisoned = st_base[hit_way].poison;
+        cmd_s3.pop      = op_r[ST_DECIDE].replay;
+        unique case (op_r[ST_DECIDE].hdr.op)
+          OP_READ, OP_BYP_READ: begin
+            dec_s3.data_rd = 1'b1;
+            dec_s3.ecc_chk = 1'b1;
+            dec_s3.rsp     = 1'b1;
+            dec_s3.rsp_src = RSP_RAM;
+            dec_s3.rsp_err = st_base[hit_way].poison;
+            if (!op_r[ST_DECIDE].hdr.nt) begin
+              st_new[hit_way].rrpv = '0;
+            end
+          end
+          OP_CONSUME: begin
+            dec_s3.data_rd         = 1'b1;
+            dec_s3.ecc_chk         = 1'b1;
+            dec_s3.rsp             = 1'b1;
+            dec_s3.rsp_src         = RSP_RAM;
+            dec_s3.rsp_err         = st_base[hit_way].poison;
+            dec_s3.evt.consume     = 1'b1;
+            st_new[hit_way].valid  = 1'b0;
+            st_new[hit_way].dirty  = 1'b0;
+            st_new[hit_way].poison = 1'b0;
+          end
+          default: begin
+            dec_s3.rsp = 1'b1;
+            if (op_r[ST_DECIDE].hdr.full) begin
+              dec_s3.data_wr         = 1'b1;
+              dec_s3.wr_src          = WR_PAY;
+              st_new[hit_way].dirty  = 1'b1;
+              st_new[hit_way].poison = 1'b0;
+              if (!op_r[ST_DECIDE].hdr.nt) begin
+                st_new[hit_way].rrpv = '0;
+              end
+            end else if (st_base[hit_way].poison) begin
+              // Partial write over poison: drop the line, keep only the new bytes
+              dec_s3.put_req        = 1'b1;
+              dec_s3.evt.inval      = 1'b1;
+              st_new[hit_way].valid = 1'b0;
+              st_new[hit_way].dirty = 1'b0;
+            end else begin
+              dec_s3.data_rd        = 1'b1;
+              dec_s3.ecc_chk        = 1'b1;
+              dec_s3.data_wr        = 1'b1;
+              dec_s3.wr_src         = WR_MERGE;
+              st_new[hit_way].dirty = 1'b1;
+              if (!op_r[ST_DECIDE].hdr.nt) begin
+                st_new[hit_way].rrpv = '0;
+              end
+            end
+          end
+        endcase
+      end else if (is_read_op(op_r[ST_DECIDE].hdr.op)) begin
+        if (serve_fill && op_r[ST_DECIDE].hdr.op != OP_CONSUME) begin
+          // Fill that installed nothing answers the parked reads
+          dec_s3.rsp     = 1'b1;
+          dec_s3.rsp_src = RSP_FB;
+          dec_s3.rsp_err = i_mshr_fill_err[op_r[ST_DECIDE].mshr];
+          dec_s3.fb_rd   = 1'b1;
+          cmd_s3.pop     = 1'b1;
+        end else if (newest_full) begin
+          dec_s3.rsp     = 1'b1;
+          dec_s3.rsp_src = RSP_WBB;
+          dec_s3.wbb_rd  = 1'b1;
+          dec_s3.wbb_id  = newest;
+          cmd_s3.pop     = op_r[ST_DECIDE].replay;
+        end else begin
+          cmd_s3.alloc      = !op_r[ST_DECIDE].replay;
+          cmd_s3.arm        = 1'b1;
+          cmd_s3.pop        = op_r[ST_DECIDE].replay;
+          cmd_s3.prim_valid = 1'b1;
+          cmd_s3.install    = (op_r[ST_DECIDE].hdr.op == OP_READ) && (part_mask != '0);
+        end
+      end else if (op_r[ST_DECIDE].hdr.op == OP_WRITE && op_r[ST_DECIDE].hdr.full && victim_found) begin
+        // Full-line write miss installs at once
+        dec_s3.rsp = 1'b1;
+        dec_s3.way = victim_way;
+        dec_s3.tag_wr = 1'b1;
+        dec_s3.data_rd = victim_dirty;
+        dec_s3.ecc_chk = victim_dirty;
+        dec_s3.evict = victim_dirty;
+        dec_s3.data_wr = 1'b1;
+        dec_s3.wr_src = WR_PAY;
+        dec_s3.evt.fill = 1'b1;
+        dec_s3.evt.fill_part = op_r[ST_DECIDE].hdr.part;
+        dec_s3.evt.evict = st_base[victim_way].valid;
+        dec_s3.evt.evict_part = part_t'(i_tag_rdata[victim_way][ENTRY_W-1:TAG_BITS]);
+        cmd_s3.pop = op_r[ST_DECIDE].replay;
+        st_new = st_aged;
+        st_new[victim_way] = '{
+            valid: 1'b1,
+            dirty: 1'b1,
+            poison: 1'b0,
+            rrpv: insert_rrpv(op_r[ST_DECIDE].hdr.nt)
+        };
+        tag_new[victim_way] = {op_r[ST_DECIDE].hdr.part, op_r[ST_DECIDE].la[LA_W-1:SB+XB]};
+      end else if (op_r[ST_DECIDE].hdr.op == OP_WRITE && !op_r[ST_DECIDE].hdr.full && part_mask != '0) begin
+        // Partial write miss fetches the line and waits at the head of its list
+        cmd_s3.alloc   = !op_r[ST_DECIDE].replay;
+        cmd_s3.arm     = 1'b1;
+        cmd_s3.install = 1'b1;
+        cmd_s3.park    = !op_r[ST_DECIDE].replay;
+        park_s3        = !op_r[ST_DECIDE].replay;
+      end else begin
+        // Bypass write, or a write with no way to allocate
+        dec_s3.rsp     = 1'b1;
+        dec_s3.put_req = 1'b1;
+        cmd_s3.pop     = op_r[ST_DECIDE].replay;
+      end
+    end
+
+    if (op_r[ST_DECIDE].valid && op_r[ST_DECIDE].kind == KIND_FILL) begin
+      cmd_s3.fill_done = 1'b1;
+      dec_s3.rsp       = i_mshr_prim_valid[op_r[ST_DECIDE].mshr];
+      dec_s3.rsp_src   = RSP_FB;
+      dec_s3.rsp_err   = i_mshr_fill_err[op_r[ST_DECIDE].mshr];
+      dec_s3.fb_rd     = 1'b1;
+      if (i_mshr_install[op_r[ST_DECIDE].mshr] && part_mask != '0 && victim_found) begin
+        cmd_s3.install = 1'b1;
+        cmd_s3.way = victim_way;
+        dec_s3.way = victim_way;
+        dec_s3.tag_wr = 1'b1;
+        dec_s3.data_rd = victim_dirty;
+        dec_s3.ecc_chk = victim_dirty;
+        dec_s3.evict = victim_dirty;
+        dec_s3.data_wr = 1'b1;
+        dec_s3.wr_src = WR_FB;
+        dec_s3.evt.fill = 1'b1;
+        dec_s3.evt.fill_part = op_r[ST_DECIDE].hdr.part;
+        dec_s3.evt.evict = st_base[victim_way].valid;
+        dec_s3.evt.evict_part = part_t'(i_tag_rdata[victim_way][ENTRY_W-1:TAG_BITS]);
+        st_new = st_aged;
+        st_new[victim_way] = '{
+            valid: 1'b1,
+            dirty: 1'b0,
+            poison: i_mshr_fill_err[op_r[ST_DECIDE].mshr],
+            rrpv: insert_rrpv(op_r[ST_DECIDE].hdr.nt)
+        };
+        tag_new[victim_way] = {op_r[ST_DECIDE].hdr.part, op_r[ST_DECIDE].la[LA_W-1:SB+XB]};
+      end
+    end
+
+    if (op_r[ST_DECIDE].valid && op_r[ST_DECIDE].kind == KIND_FIX && i_fix_poison) begin
+      st_new[i_fix_way].poison = st_new[i_fix_way].valid;
+    end
+    if (op_r[ST_DECIDE].valid && op_r[ST_DECIDE].kind == KIND_FIX && i_fix_inval) begin
+      st_new[i_fix_way].valid = 1'b0;
+      st_new[i_fix_way].dirty = 1'b0;
+    end
+
+    // Tag corrections ride on installs, others queue a rewrite
+    dec_s3.fix_tag = op_r[ST_DECIDE].valid && op_r[ST_DECIDE].kind != KIND_FIX && !dec_s3.tag_wr &&
+        ((i_tag_single & read_valid) != '0);
+    dec_s3.st_wr = op_r[ST_DECIDE].valid && (st_new != st_read || i_st_single || i_st_double ||
+                                 tag_lost != '0);
+    dec_s3.evt.inval = dec_s3.evt.inval || (op_r[ST_DECIDE].valid && tag_lost != '0);
+    dec_s3.evt.ecc_corr = op_r[ST_DECIDE].valid && (((i_tag_single & read_valid) != '0) || i_st_single);
+    dec_s3.evt.ecc_uncorr = op_r[ST_DECIDE].valid && (tag_lost != '0 || i_st_double);
+  end
+
+  // ==========================================================================
+  // Stage 4: array writes and buffer updates
+  // ==========================================================================
+
+  hly_set_state_t st_new4_r;
+  tag_row_t       tag_new4_r;
+  mshr_cmd_t      cmd4_r;
+  logic           park4_r;
+  logic           alloc_host4_r;
+
+  always_ff @(posedge i_clk) begin
+    st_new4_r     <= st_new;
+    tag_new4_r    <= tag_new;
+    cmd4_r        <= cmd_s3;
+    park4_r       <= park_s3;
+    alloc_host4_r <= alloc_host_s3;
+  end
+
+
+  always_comb begin
+    o_mshr_cmd = '0;
+    if (op_r[ST_WRITE].valid) begin
+      o_mshr_cmd = cmd4_r;
+      if (cmd4_r.alloc) begin
+        o_mshr_cmd.id = alloc_host4_r ? i_free_host_id : i_free_gen_id;
+      end
+      o_mshr_cmd.pend = i_park_id;
+    end
+  end
+
+  assign o_park         = op_r[ST_WRITE].valid && park4_r;
+  assign o_park_hdr     = op_r[ST_WRITE].hdr;
+  assign o_park_payload = pay_r[ST_WRITE];
+  assign o_pend_free    = op_r[ST_WRITE].valid && cmd4_r.pop;
+  assign o_pend_free_id = op_r[ST_WRITE].pend;
+
+  // Tag RAM: reads in stage 1, writes in stage 4
+  always_comb begin
+    o_tag_en    = 1'b0;
+    o_tag_we    = 1'b0;
+    o_tag_set   = op_r[1].la[SB+XB-1:SB];
+    o_tag_wdata = tag_new4_r;
+    if (op_r[ST_WRITE].valid && op_r[ST_WRITE].kind == KIND_FIX) begin
+      o_tag_wdata = i_fix_tag_row;
+    end
+    if (op_r[ST_WRITE].valid && (dec_r[ST_WRITE].tag_wr || (op_r[ST_WRITE].kind == KIND_FIX && op_r[ST_WRITE].tag_wr))) begin
+      o_tag_en  = 1'b1;
+      o_tag_we  = 1'b1;
+      o_tag_set = op_r[ST_WRITE].la[SB+XB-1:SB];
+    end else if (op_r[1].valid && op_r[1].tag_rd) begin
+      o_tag_en = 1'b1;
+    end
+  end
+
+  assign o_st_re    = op_r[1].valid;
+  assign o_st_rset  = op_r[1].la[SB+XB-1:SB];
+  assign o_st_we    = op_r[ST_WRITE].valid && dec_r[ST_WRITE].st_wr;
+  assign o_st_wset  = op_r[ST_WRITE].la[SB+XB-1:SB];
+  assign o_st_wdata = st_new4_r;
+
+  // Victim line in the write-back buffer
+  always_ff @(posedge i_clk) begin
+    for (int unsigned idx = 0; idx < WBB_ENTRIES; idx++) begin
+      vmatch_r[ST_BUF_RD][idx] <= i_wbb_valid[idx] && (i_wbb_la[idx] == dec_r[ST_WRITE].victim_la);
+    end
+    for (int unsigned stage = ST_BUF_RD + 1; stage <= ST_RSP; stage++) begin
+      vmatch_r[stage] <= vmatch_r[stage-1];
+    end
+  end
+
+  // Array events of stage 4, data ECC events of stage 7
+  always_comb begin
+    o_evt = '0;
+    if (op_r[ST_WRITE].valid) begin
+      o_evt = dec_r[ST_WRITE].evt;
+    end
+    o_evt.ecc_corr   = o_evt.ecc_corr || ecc_fixed;
+    o_evt.ecc_uncorr = o_evt.ecc_uncorr || ecc_bad;
+  end
+
+  assign o_fix_done = op_r[ST_WRITE].valid && op_r[ST_WRITE].kind == KIND_FIX;
+
+  // ==========================================================================
+  // Stage 5: buffer reads
+  // ==========================================================================
+
+  assign o_fb_rd = op_r[ST_BUF_RD].valid && dec_r[ST_BUF_RD].fb_rd;
+  assign o_fb_rd_id = op_r[ST_BUF_RD].mshr;
+  assign o_wbb_rd = op_r[ST_BUF_RD].valid && dec_r[ST_BUF_RD].wbb_rd;
+  assign o_wbb_rd_id = dec_r[ST_BUF_RD].wbb_id;
+
+  assign o_wbb_pin_reuse = (op_r[ST_DECIDE].valid ? wmatch3_r : '0) |
+      (op_r[ST_WRITE].valid ? dec_r[ST_WRITE].wmatch : '0) |
+      (op_r[ST_BUF_RD].valid ? dec_r[ST_BUF_RD].wmatch : '0);
+
+  // ==========================================================================
+  // Stage 7: response, write-back puts, merge
+  // ==========================================================================
+
+  payload_t pay7;
+  line_t    merged;
+  line_t    wr_data_r;
+  logic     wr_cancel_r;
+  wbb_vec_t put_match;
+  wbb_vec_t put_wait;
+  wbb_vec_t put_flight;
+
+  assign pay7 = pay_r[ST_RSP];
+
+  assign ecc_bad   = op_r[ST_RSP].valid && dec_r[ST_RSP].ecc_chk && (i_data_double != '0);
+  assign ecc_fixed = op_r[ST_RSP].valid && dec_r[ST_RSP].ecc_chk && (i_data_single != '0);
+  assign merged    = (i_data_rdata & ~bit_mask(pay7.mask)) | (pay7.data & bit_mask(pay7.mask));
+
+  always_ff @(posedge i_clk) begin
+    unique case (dec_r[ST_RSP].wr_src)
+      WR_MERGE: wr_data_r <= merged;
+      WR_FB:    wr_data_r <= i_fb_data;
+      default:  wr_data_r <= pay7.data;
+    endcase
+    wr_cancel_r <= ecc_bad && dec_r[ST_RSP].wr_src == WR_MERGE;
+  end
+
+  // Response
+  always_comb begin
+    o_rsp_push = op_r[ST_RSP].valid && dec_r[ST_RSP].rsp;
+    o_rsp.src  = op_r[ST_RSP].hdr.src;
+    o_rsp.tag  = op_r[ST_RSP].hdr.tag;
+    o_rsp.err  = dec_r[ST_RSP].rsp_err;
+    unique case (dec_r[ST_RSP].rsp_src)
+      RSP_RAM: begin
+        o_rsp.data = i_data_rdata;
+        o_rsp.err  = dec_r[ST_RSP].rsp_err || (i_data_double != '0);
+      end
+      RSP_FB:  o_rsp.data = i_fb_data;
+      RSP_WBB: o_rsp.data = i_wbb_rd_data;
+      default: o_rsp.data = '0;
+    endcase
+  end
+
+  // Write-back buffer put: a dirty victim, or the bytes of a write
+  always_comb begin
+    o_wbb_put      = '0;
+    o_wbb_put_data = pay7.data;
+    put_match      = dec_r[ST_RSP].put_req ? dec_r[ST_RSP].wmatch : vmatch_r[ST_RSP];
+    o_wbb_put.la   = dec_r[ST_RSP].put_req ? op_r[ST_RSP].la : dec_r[ST_RSP].victim_la;
+    o_wbb_put.mask = pay7.mask;
+    if (dec_r[ST_RSP].evict) begin
+      o_wbb_put_data = i_data_rdata;
+      o_wbb_put.mask = '1;
+    end
+    if (dec_r[ST_RSP].put_req && ecc_bad) begin
+      o_wbb_put.mask = pay7.mask;
+    end
+    o_wbb_put.valid = op_r[ST_RSP].valid && ((dec_r[ST_RSP].evict && !ecc_bad) || dec_r[ST_RSP].put_req ||
+                                    (ecc_bad && dec_r[ST_RSP].wr_src == WR_MERGE));
+    if (ecc_bad && dec_r[ST_RSP].wr_src == WR_MERGE) begin
+      put_match      = dec_r[ST_RSP].wmatch;
+      o_wbb_put.la   = op_r[ST_RSP].la;
+      o_wbb_put_data = pay7.data;
+    end
+    put_wait = put_match & i_wbb_valid & ~i_wbb_flight;
+    put_flight = put_match & i_wbb_valid & i_wbb_flight;
+    o_wbb_put.merge = (put_wait != '0);
+    for (int idx = WBB_ENTRIES - 1; idx >= 0; idx--) begin
+      if (put_wait[idx]) begin
+        o_wbb_put.target = WBB_W'(idx);
+      end
+      if (put_flight[idx]) begin
+        o_wbb_put.older = WBB_W'(idx);
+      end
+    end
+    o_wbb_put.older_valid = (put_flight != '0);
+  end
+
+  assign o_wbb_pin_send = op_r[ST_RSP].valid ? (dec_r[ST_RSP].wmatch | vmatch_r[ST_RSP]) : '0;
+
+  // Corrections: rewrite a corrected tag row or line, poison an unreadable line
+  tag_row_t tag_fix4_r;
+  tag_row_t tag_fix5_r;
+  tag_row_t tag_fix6_r;
+  tag_row_t tag_fix7_r;
+
+  always_ff @(posedge i_clk) begin
+    tag_fix4_r <= i_tag_rdata;
+    tag_fix5_r <= tag_fix4_r;
+    tag_fix6_r <= tag_fix5_r;
+    tag_fix7_r <= tag_fix6_r;
+  end
+
+  always_comb begin
+    o_fix = '0;
+    o_fix.la = op_r[ST_RSP].la;
+    o_fix.way = dec_r[ST_RSP].way;
+    o_fix.tag_fix = op_r[ST_RSP].valid && dec_r[ST_RSP].fix_tag;
+    o_fix.data_fix = ecc_fixed && !ecc_bad && dec_r[ST_RSP].rsp_src == RSP_RAM &&
+        op_r[ST_RSP].hdr.op != OP_CONSUME;
+    o_fix.poison = ecc_bad && dec_r[ST_RSP].rsp_src == RSP_RAM && op_r[ST_RSP].hdr.op != OP_CONSUME;
+    o_fix.inval = ecc_bad && dec_r[ST_RSP].wr_src == WR_MERGE;
+    o_fix_push = o_fix.tag_fix || o_fix.data_fix || o_fix.poison || o_fix.inval;
+    o_fix_tag_row = tag_fix7_r;
+    o_fix_data = i_data_rdata;
+  end
+
+  // Errors
+  always_comb begin
+    o_err_valid = 1'b0;
+    o_err       = '0;
+    o_err.src   = ERR_SRC_W'(ERR_SRC_SLICE + SLICE_ID);
+    o_err.addr  = {op_r[ST_RSP].la, LINE_OFF_W'(0)};
+    if (op_r[ST_RSP].valid) begin
+      if (ecc_bad && !dec_r[ST_RSP].poisoned) begin
+        o_err_valid = 1'b1;
+        o_err.cause = ERR_ECC_UNCORR;
+      end else if (dec_r[ST_RSP].rsp && dec_r[ST_RSP].rsp_err) begin
+        o_err_valid = 1'b1;
+        o_err.cause = ERR_POISON_READ;
+      end else if (dec_r[ST_RSP].err_tag) begin
+        o_err_valid = 1'b1;
+        o_err.cause = ERR_TAG_UNCORR;
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Data RAM: early access in stage 4, late write in stage 8
+  // ==========================================================================
+
+
+
+  always_comb begin
+    o_data_en    = 1'b0;
+    o_data_we    = 1'b0;
+    o_data_addr  = {op_r[ST_WRITE].la[SB+XB-1:SB], dec_r[ST_WRITE].way};
+    o_data_wdata = wr_data_r;
+    if (op_r[ST_DATA_WR].valid && dec_r[ST_DATA_WR].data_wr && !wr_cancel_r) begin
+      o_data_en   = 1'b1;
+      o_data_we   = 1'b1;
+      o_data_addr = {op_r[ST_DATA_WR].la[SB+XB-1:SB], dec_r[ST_DATA_WR].way};
+    end else if (op_r[ST_WRITE].valid && op_r[ST_WRITE].kind == KIND_FIX && op_r[ST_WRITE].data_early) begin
+      o_data_en    = 1'b1;
+      o_data_we    = 1'b1;
+      o_data_addr  = {op_r[ST_WRITE].la[SB+XB-1:SB], op_r[ST_WRITE].way};
+      o_data_wdata = i_fix_data;
+    end else if (op_r[ST_WRITE].valid && dec_r[ST_WRITE].data_rd) begin
+      o_data_en = 1'b1;
+    end
+  end
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+
+`ifndef SYNTHESIS
+  a_data_port_single :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !(op_r[ST_DATA_WR].valid && dec_r[ST_DATA_WR].data_wr && op_r[ST_WRITE].valid && (dec_r[ST_WRITE].data_rd ||
+        (op_r[ST_WRITE].kind == KIND_FIX && op_r[ST_WRITE].data_early))));
+
+  a_tag_port_single :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !(op_r[ST_WRITE].valid && dec_r[ST_WRITE].tag_wr && op_r[1].valid && op_r[1].tag_rd));
+
+  a_late_write_reserved :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      op_r[ST_DATA_WR].valid && dec_r[ST_DATA_WR].data_wr |-> op_r[ST_DATA_WR].data_late);
+
+  a_early_read_reserved :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      op_r[ST_WRITE].valid && dec_r[ST_WRITE].data_rd |-> op_r[ST_WRITE].data_early);
+
+  a_install_reserved :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      op_r[ST_WRITE].valid && dec_r[ST_WRITE].tag_wr |-> op_r[ST_WRITE].tag_wr);
+
+  a_put_reserved :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_wbb_put.valid && !o_wbb_put.merge |-> op_r[ST_RSP].rsv_wbb);
+
+  a_rsp_reserved :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_rsp_push |-> op_r[ST_RSP].rsv_rsp);
+
+  a_park_reserved :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_park |-> op_r[ST_WRITE].rsv_pend);
+
+  a_alloc_reserved :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_mshr_cmd.alloc |-> op_r[ST_WRITE].rsv_mshr);
+
+  // A line is valid in at most one way, and installs stay inside the mask
+  always_comb begin
+    if (op_r[ST_DECIDE].valid && !$isunknown(match)) begin
+      a_one_way_per_line : assert final ($onehot0(match));
+    end
+    if (op_r[ST_DECIDE].valid && dec_s3.tag_wr) begin
+      a_install_in_mask : assert final (part_mask[dec_s3.way]);
+    end
+  end
+`endif
+
+endmodule

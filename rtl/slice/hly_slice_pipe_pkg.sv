@@ -1,0 +1,145 @@
+// ============================================================================
+// hly_slice_pipe_pkg.sv : slice pipeline types and commands
+// ============================================================================
+
+package hly_slice_pipe_pkg;
+
+  import hly_pkg::*;
+
+  // ==========================================================================
+  // Sizes
+  // ==========================================================================
+
+  localparam int unsigned PEND_W = $clog2(PEND_ENTRIES);
+  localparam int unsigned GEN_MSHRS = MSHRS - HOST_RD_MSHRS;
+  localparam int unsigned RSP_DEPTH = 8;
+  localparam int unsigned FIX_DEPTH = 2;
+
+  // Stage numbers counted from the issue cycle
+  localparam int unsigned ST_DECIDE = 3;
+  localparam int unsigned ST_WRITE = 4;
+  localparam int unsigned ST_BUF_RD = 5;
+  localparam int unsigned ST_RSP = 7;
+  localparam int unsigned ST_DATA_WR = 8;
+  localparam int unsigned ST_LAST = 8;
+
+  typedef logic [MSHR_W-1:0] mshr_id_t;
+  typedef logic [PEND_W-1:0] pend_id_t;
+  typedef logic [WBB_W-1:0] wbb_id_t;
+  typedef logic [WAY_W-1:0] way_t;
+  typedef logic [MSHRS-1:0] mshr_vec_t;
+  typedef logic [PEND_ENTRIES-1:0] pend_vec_t;
+  typedef logic [WBB_ENTRIES-1:0] wbb_vec_t;
+
+  // ==========================================================================
+  // Ops in the pipeline
+  // ==========================================================================
+
+  typedef enum logic [1:0] {
+    KIND_LOOKUP = 2'd0,
+    KIND_FILL   = 2'd1,
+    KIND_FIX    = 2'd2,
+    KIND_SCRUB  = 2'd3
+  } op_kind_e;
+
+  // Request without its line payload
+  typedef struct packed {
+    src_t    src;
+    tag_t    tag;
+    hly_op_e op;
+    part_t   part;
+    logic    nt;
+    logic    iso;
+    logic    full;
+  } req_hdr_t;
+
+  typedef struct packed {
+    mask_t mask;
+    line_t data;
+  } payload_t;
+
+  typedef struct packed {
+    logic     valid;
+    op_kind_e kind;
+    logic     replay;
+    logic     stash;
+    logic     host_pool;
+    logic     rsv_mshr;
+    logic     rsv_pend;
+    logic     rsv_wbb;
+    logic     rsv_rsp;
+    logic     tag_rd;
+    logic     tag_wr;
+    logic     data_early;
+    logic     data_late;
+    mshr_id_t mshr;
+    pend_id_t pend;
+    way_t     way;
+    la_t      la;
+    req_hdr_t hdr;
+  } op_t;
+
+  // ==========================================================================
+  // Commands from the decide stage
+  // ==========================================================================
+
+  // MSHR update, applied in the write stage
+  typedef struct packed {
+    logic     alloc;
+    logic     arm;
+    logic     park;
+    logic     pop;
+    logic     fill_done;
+    logic     install;
+    logic     prim_valid;
+    req_hdr_t prim;
+    la_t      la;
+    wbb_vec_t wait_mask;
+    way_t     way;
+    mshr_id_t id;
+    pend_id_t pend;
+  } mshr_cmd_t;
+
+  // Write-back buffer put, applied in the response stage
+  typedef struct packed {
+    logic    valid;
+    logic    merge;
+    wbb_id_t target;
+    logic    older_valid;
+    wbb_id_t older;
+    la_t     la;
+    mask_t   mask;
+  } wbb_put_t;
+
+  // Correction write queued behind a lookup
+  typedef struct packed {
+    logic tag_fix;
+    logic data_fix;
+    logic poison;
+    logic inval;
+    way_t way;
+    la_t  la;
+  } fix_t;
+
+  // ==========================================================================
+  // Helpers
+  // ==========================================================================
+
+  function automatic logic is_read_op(hly_op_e op);
+    return (op == OP_READ) || (op == OP_CONSUME) || (op == OP_BYP_READ);
+  endfunction
+
+  function automatic logic is_write_op(hly_op_e op);
+    return (op == OP_WRITE) || (op == OP_BYP_WRITE);
+  endfunction
+
+  // Byte mask to bit mask
+  function automatic line_t bit_mask(mask_t mask);
+    line_t bits;
+    for (int unsigned byte_idx = 0; byte_idx < MASK_W; byte_idx++) begin
+      bits[byte_idx*8+:8] = {8{mask[byte_idx]}};
+    end
+    return bits;
+  endfunction
+
+endpackage

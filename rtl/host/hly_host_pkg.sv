@@ -21,6 +21,7 @@ package hly_host_pkg;
   localparam int unsigned WIN_CNT_W = $clog2(HOST_TXNS + 1);
   localparam int unsigned LANE_W = $clog2(HOST_STRB_W);
   localparam int unsigned MAX_SIZE = $clog2(HOST_STRB_W);
+  localparam int unsigned UNC_SEQ_W = 8;
 
   // Tag layout: top bit marks a write, low bits hold the slot or index
   localparam int unsigned TAG_WRITE = TAG_W - 1;
@@ -30,6 +31,7 @@ package hly_host_pkg;
   typedef logic [PAGE_OFF_W-1:0] page_off_t;
   typedef logic [LINE_IDX_W-1:0] line_idx_t;
   typedef logic [HOST_ID_W-1:0] axi_id_t;
+  typedef logic [UNC_SEQ_W-1:0] unc_seq_t;
 
   // ==========================================================================
   // AXI encodings
@@ -47,7 +49,8 @@ package hly_host_pkg;
   // Accepted transaction
   // ==========================================================================
 
-  // Decoded once at acceptance, with the line visits of the burst worked out
+  // Decoded once at acceptance, with the line visits of the burst worked out.
+  // unc_mark is the count of uncached write pieces ahead in the stream.
   typedef struct packed {
     axi_id_t            id;
     pa_t                addr;
@@ -73,6 +76,7 @@ package hly_host_pkg;
     logic [BEATS_W-1:0] first_beats;
     logic [BEATS_W-1:0] mid_beats;
     logic [BEATS_W-1:0] last_beats;
+    unc_seq_t           unc_mark;
   } hly_host_txn_t;
 
   // Read transaction as seen by the R beat walker

@@ -94,6 +94,13 @@ module hly_host_port
                          i_arlock, i_arcache, i_arprot, i_arqos,
                          i_cfg.part_mask, i_cfg.age_limit, i_cfg.coalesce_wait, i_cfg.scrub_interval};
 
+  // Uncached stream positions
+  unc_seq_t      unc_rd_count_r;
+  unc_seq_t      unc_rd_count_nxt;
+  unc_seq_t      unc_rd_sent_r;
+  unc_seq_t      unc_wr_count_r;
+  unc_seq_t      unc_wr_sent_r;
+
   // ==========================================================================
   // Address channels
   // ==========================================================================
@@ -179,6 +186,7 @@ module hly_host_port
   logic           rd_unc_valid;
   hly_unc_req_t   rd_unc;
   logic           rd_unc_ready;
+  logic           rd_unc_done;
   logic           alloc_valid;
   slot_t          alloc_slot;
   logic           alloc_uncached;
@@ -203,6 +211,9 @@ module hly_host_port
       .o_unc_valid     (rd_unc_valid),
       .o_unc           (rd_unc),
       .i_unc_ready     (rd_unc_ready),
+      .o_unc_done      (rd_unc_done),
+      .i_unc_wr_count  (unc_wr_count_r),
+      .i_unc_wr_sent   (unc_wr_sent_r),
       .o_alloc_valid   (alloc_valid),
       .o_alloc_slot    (alloc_slot),
       .o_alloc_uncached(alloc_uncached),
@@ -243,6 +254,7 @@ module hly_host_port
   logic         wr_unc_valid;
   hly_unc_req_t wr_unc;
   logic         wr_unc_ready;
+  logic         wr_unc_emit;
   logic         w_err_valid;
   hly_err_t     w_err;
   logic         w_err_taken;
@@ -273,6 +285,9 @@ module hly_host_port
       .o_unc_valid    (wr_unc_valid),
       .o_unc          (wr_unc),
       .i_unc_ready    (wr_unc_ready),
+      .o_unc_emit     (wr_unc_emit),
+      .i_unc_rd_count (unc_rd_count_nxt),
+      .i_unc_rd_sent  (unc_rd_sent_r),
       .i_rsp_valid    (i_rsp_valid),
       .i_rsp          (i_rsp),
       .i_unc_rsp_valid(i_unc_rsp_valid),
@@ -283,6 +298,32 @@ module hly_host_port
       .o_done_valid   (wr_done_valid),
       .o_done_win     (wr_done_win)
   );
+
+  // ==========================================================================
+  // Uncached stream order
+  // ==========================================================================
+
+  // A read takes its stream place at AR acceptance and a write piece when its
+  // data is in. Each side counts the other's entries ahead of it, and a read
+  // accepted in the same cycle as a write piece goes first.
+  logic rd_unc_accept;
+
+  assign rd_unc_accept = ar_valid && ar_ready && ar_txn.uncached && (ar_txn.err == RESP_OKAY);
+  assign unc_rd_count_nxt = unc_rd_count_r + unc_seq_t'(rd_unc_accept);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      unc_rd_count_r <= '0;
+      unc_rd_sent_r  <= '0;
+      unc_wr_count_r <= '0;
+      unc_wr_sent_r  <= '0;
+    end else begin
+      unc_rd_count_r <= unc_rd_count_nxt;
+      unc_rd_sent_r  <= unc_rd_sent_r + unc_seq_t'(rd_unc_done);
+      unc_wr_count_r <= unc_wr_count_r + unc_seq_t'(wr_unc_emit);
+      unc_wr_sent_r  <= unc_wr_sent_r + unc_seq_t'(wr_unc_valid && wr_unc_ready);
+    end
+  end
 
   // ==========================================================================
   // Request and uncached outputs
@@ -412,6 +453,11 @@ module hly_host_port
   a_no_ready_before_enable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       !i_enable |-> !o_awready && !o_arready && !o_wready);
+
+  a_unc_sent_behind_count :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (unc_seq_t'(unc_rd_count_r - unc_rd_sent_r) <= unc_seq_t'(HOST_TXNS)) &&
+      (unc_seq_t'(unc_wr_count_r - unc_wr_sent_r) <= unc_seq_t'(4)));
 
   a_no_count_underflow :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -30,6 +30,9 @@ module hly_host_rd
     output logic         o_unc_valid,
     output hly_unc_req_t o_unc,
     input  logic         i_unc_ready,
+    output logic         o_unc_done,
+    input  unc_seq_t     i_unc_wr_count,
+    input  unc_seq_t     i_unc_wr_sent,
 
     // Reorder slots
     output logic  o_alloc_valid,
@@ -49,6 +52,7 @@ module hly_host_rd
   logic                     split_push_ready;
   logic                     split_valid;
   hly_host_txn_t            split_head;
+  hly_host_txn_t            split_in;
   logic                     split_pop;
   logic                     order_push_ready;
   logic                     accept;
@@ -60,7 +64,12 @@ module hly_host_rd
   assign unused_count = ^{split_count, order_count};
 
   assign o_txn_ready  = split_push_ready && order_push_ready;
-  assign accept       = i_txn_valid && o_txn_ready;
+
+  always_comb begin
+    split_in          = i_txn;
+    split_in.unc_mark = i_unc_wr_count;
+  end
+  assign accept = i_txn_valid && o_txn_ready;
 
   always_comb begin
     rtxn       = '0;
@@ -83,7 +92,7 @@ module hly_host_rd
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
       .i_push_valid(accept && (i_txn.err == RESP_OKAY)),
-      .i_push_data (i_txn),
+      .i_push_data (split_in),
       .o_push_ready(split_push_ready),
       .o_pop_valid (split_valid),
       .o_pop_data  (split_head),
@@ -160,7 +169,9 @@ module hly_host_rd
 
   // Uncached pieces go to the ordered stream, the rest to the crossbar
   assign o_req_valid = src_vld && slot_ok && !src.uncached;
-  assign o_unc_valid = src_vld && slot_ok && src.uncached;
+  // A read piece waits for the write pieces that were ahead of its AR
+  assign o_unc_valid = src_vld && slot_ok && src.uncached && (i_unc_wr_sent == src.unc_mark);
+  assign o_unc_done  = o_unc_valid && i_unc_ready && last;
   assign fire        = (o_req_valid && i_req_ready) || (o_unc_valid && i_unc_ready);
   assign split_pop   = fire && !cur_vld_r;
 

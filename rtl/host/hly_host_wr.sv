@@ -39,6 +39,9 @@ module hly_host_wr
     output logic         o_unc_valid,
     output hly_unc_req_t o_unc,
     input  logic         i_unc_ready,
+    output logic         o_unc_emit,
+    input  unc_seq_t     i_unc_rd_count,
+    input  unc_seq_t     i_unc_rd_sent,
 
     // Acknowledgements
     input logic         i_rsp_valid,
@@ -60,6 +63,12 @@ module hly_host_wr
 
   typedef logic [PEND_W-1:0] pend_t;
 
+  // A write piece with the count of uncached reads ahead of it in the stream
+  typedef struct packed {
+    hly_unc_req_t req;
+    unc_seq_t     mark;
+  } piece_t;
+
   logic [TXN_W:0] order_count;
   logic [    1:0] line_count;
   logic [    1:0] piece_count;
@@ -67,7 +76,7 @@ module hly_host_wr
 
   assign unused_inputs = ^{i_txn.consume, i_txn.visits, i_txn.line_mask, i_txn.first_full,
                            i_txn.last_full, i_txn.mid_full, i_txn.first_beats, i_txn.mid_beats,
-                           i_txn.last_beats, i_rsp.src, i_rsp.data, i_unc_rsp.data,
+                           i_txn.last_beats, i_txn.unc_mark, i_rsp.src, i_rsp.data, i_unc_rsp.data,
                            order_count, line_count, piece_count};
 
   // ==========================================================================
@@ -324,21 +333,33 @@ module hly_host_wr
       .o_count     (line_count)
   );
 
+  piece_t piece_in;
+  logic   piece_valid;
+  piece_t piece_head;
+
+  assign piece_in.req  = piece_req;
+  assign piece_in.mark = i_unc_rd_count;
+
   hly_fifo #(
-      .T     (hly_unc_req_t),
+      .T     (piece_t),
       .DEPTH (2),
       .BYPASS(1'b0)
   ) u_piece_fifo (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
       .i_push_valid(emit && wt.uncached),
-      .i_push_data (piece_req),
+      .i_push_data (piece_in),
       .o_push_ready(piece_push_ready),
-      .o_pop_valid (o_unc_valid),
-      .o_pop_data  (o_unc),
+      .o_pop_valid (piece_valid),
+      .o_pop_data  (piece_head),
       .i_pop_ready (i_unc_ready),
       .o_count     (piece_count)
   );
+
+  // A write piece waits for the reads that were accepted before its data was in
+  assign o_unc_valid = piece_valid && (i_unc_rd_sent == piece_head.mark);
+  assign o_unc       = piece_head.req;
+  assign o_unc_emit  = emit && wt.uncached;
 
   // ==========================================================================
   // WLAST error report

@@ -541,6 +541,94 @@ module host_smoke_tb;
   end
 
   // ==========================================================================
+  // Uncached stream order: no read piece ahead of a write piece whose data
+  // was complete by the read's AR handshake
+  // ==========================================================================
+
+  longint unsigned stream_w[$];
+  longint unsigned stream_r[$];
+  ax_t aw_taken[$];
+  ax_t w_cur;
+  logic w_active;
+  logic w_discard;
+  int w_beat;
+  mask_t w_mask;
+
+  function automatic logic stream_ok(ax_t ax);
+    return (ax.addr[PA_W-1:20] == MB_UNCACHED) && (burst_err(ax) == OKAY);
+  endfunction
+
+  always @(posedge clk) begin
+    if (rst_n && awvalid && awready) begin
+      aw_taken.push_back('{id: awid, addr: awaddr, len: awlen, size: awsize, burst: awburst,
+                         user: awuser});
+    end
+    if (rst_n && arvalid && arready) begin
+      ax_t ax;
+      ax = '{id: arid, addr: araddr, len: arlen, size: arsize, burst: arburst, user: aruser};
+      if (stream_ok(ax)) begin
+        for (int n = 0; n <= int'(ax.len); n++) begin
+          if ((n == 0) || (ax.burst == FIXED) || ((beat_addr(
+                  ax.addr, ax.size, ax.len, ax.burst, n
+              ) >> 6) != (beat_addr(
+                  ax.addr, ax.size, ax.len, ax.burst, n - 1
+              ) >> 6))) begin
+            stream_r.push_back(cycle);
+          end
+        end
+      end
+    end
+    if (rst_n && wvalid && wready) begin
+      pa_t  addr;
+      logic visit_end;
+      if (!w_active) begin
+        w_cur     = aw_taken.pop_front();
+        w_active  = 1'b1;
+        w_discard = 1'b0;
+        w_beat    = 0;
+        w_mask    = '0;
+      end
+      if (stream_ok(w_cur) && !w_discard) begin
+        addr = beat_addr(w_cur.addr, w_cur.size, w_cur.len, w_cur.burst, w_beat);
+        w_mask = w_mask | (mask_t'(lanes_of(addr, w_cur.size) & wstrb) << (addr[5] ? 32 : 0));
+        visit_end = (w_cur.burst == FIXED) || (w_beat == int'(w_cur.len)) || wlast ||
+            ((beat_addr(w_cur.addr, w_cur.size, w_cur.len, w_cur.burst, w_beat + 1) >> 6) !=
+             (addr >> 6));
+        if (visit_end) begin
+          if (w_mask != '0) begin
+            stream_w.push_back(cycle);
+          end
+          w_mask = '0;
+        end
+        w_discard = (w_beat == int'(w_cur.len)) && !wlast;
+      end
+      w_beat++;
+      w_active = !wlast;
+    end
+    if (rst_n && unc_valid && unc_ready) begin
+      if (unc.write) begin
+        if (stream_w.size() == 0) begin
+          fail("uncached write piece with no write data behind it");
+        end else begin
+          void'(stream_w.pop_front());
+        end
+      end else if (stream_r.size() == 0) begin
+        fail("uncached read piece with no read behind it");
+      end else begin
+        longint unsigned t_read;
+        t_read = stream_r.pop_front();
+        if ((stream_w.size() != 0) && (stream_w[0] <= t_read)) begin
+          fail($sformatf(
+               "read piece of an AR taken in cycle %0d passed a write piece complete in %0d",
+               t_read,
+               stream_w[0]
+               ));
+        end
+      end
+    end
+  end
+
+  // ==========================================================================
   // Slice stand-in: random latency, any order
   // ==========================================================================
 
@@ -1097,6 +1185,7 @@ module host_smoke_tb;
     aw_fire            = 1'b0;
     w_fire             = 1'b0;
     w_in_txn           = 1'b0;
+    w_active           = 1'b0;
 
     win_active[0]      = window(MB_CACHED, 1'b1, MODE_NORMAL, 1'b0, 3'd0);
     win_active[1]      = window(MB_UNCACHED, 1'b0, MODE_NORMAL, 1'b0, 3'd0);
@@ -1123,6 +1212,9 @@ module host_smoke_tb;
 
     if (exp_err.size() != 0) begin
       fail($sformatf("%0d expected error reports missing", exp_err.size()));
+    end
+    if ((stream_r.size() != 0) || (stream_w.size() != 0)) begin
+      fail($sformatf("%0d read and %0d write pieces never sent", stream_r.size(), stream_w.size()));
     end
     if (win_busy != '0) begin
       fail($sformatf("windows busy after every transaction completed: %h", win_busy));

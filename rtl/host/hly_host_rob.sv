@@ -277,6 +277,36 @@ module hly_host_rob
   // ==========================================================================
 
 `ifndef SYNTHESIS
+  // Slots waiting for their response, to catch responses nobody asked for
+  logic [ROB_LINES-1:0] owed_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      owed_r <= '0;
+    end else begin
+      if (line_rsp) begin
+        owed_r[line_slot] <= 1'b0;
+      end
+      if (piece_rsp) begin
+        owed_r[piece_slot] <= 1'b0;
+      end
+      if (i_alloc_valid) begin
+        owed_r[i_alloc_slot] <= 1'b1;
+      end
+    end
+  end
+
+  a_line_rsp_owed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      line_rsp |-> owed_r[line_slot] && !uncached_r[line_slot]);
+
+  a_piece_rsp_owed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      piece_rsp |-> owed_r[piece_slot] && uncached_r[piece_slot]);
+
+  a_alloc_free_slot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_alloc_valid |-> !owed_r[i_alloc_slot]);
+
   a_r_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_rvalid && !i_rready |=> o_rvalid && $stable(

@@ -68,277 +68,75 @@ module hly_regs
     output logic o_irq
 );
 
-  typedef logic [APB_DATA_W-1:0] word_t;
-
-  typedef enum logic [4:0] {
-    K_NONE,
-    K_ID,
-    K_CONFIG,
-    K_STATUS,
-    K_COMMIT,
-    K_AGE_LIMIT,
-    K_COALESCE,
-    K_SCRUB,
-    K_INT_CAUSE,
-    K_INT_ENABLE,
-    K_ERR_INFO,
-    K_ERR_ADDR_LO,
-    K_ERR_ADDR_HI,
-    K_ERR_COUNT,
-    K_PART_MASK,
-    K_WIN_SHADOW,
-    K_WIN_ACTIVE,
-    K_RING,
-    K_REC,
-    K_CHAN,
-    K_MAINT,
-    K_SNAPSHOT,
-    K_PART_COUNT,
-    K_CH_CLASS
-  } reg_kind_e;
-
-  // Decoded register: kind, block number and word inside the block
-  typedef struct packed {
-    reg_kind_e  kind;
-    logic [3:0] unit;
-    logic [3:0] word;
-  } reg_sel_t;
-
   localparam int unsigned SLICE_BITS = $clog2(SLICES);
   localparam int unsigned SET_BITS = $clog2(SETS);
-  localparam word_t CONFIG_VALUE = {16'd0, 8'(WAYS), 4'(SET_BITS), 4'(SLICE_BITS)};
+  localparam reg_word_t CONFIG_VALUE = {16'd0, 8'(WAYS), 4'(SET_BITS), 4'(SLICE_BITS)};
 
   // ==========================================================================
   // State
   // ==========================================================================
 
   // APB
-  reg_sel_t                                      sel_r;
-  reg_sel_t                                      sel;
-  word_t                                         rdata_r;
-  word_t                                         rdata_nxt;
+  reg_sel_t                         sel_r;
+  reg_sel_t                         sel;
+  reg_word_t                        rdata_r;
+  reg_word_t                        rdata_nxt;
 
   // Windows and commit
-  hly_win_table_t                                shadow_r;
-  hly_win_table_t                                shadow_nxt;
-  hly_win_table_t                                active_r;
-  hly_win_table_t                                active_nxt;
-  logic           [    WINDOWS-1:0]              changed_r;
-  logic           [    WINDOWS-1:0]              changed_nxt;
-  logic                                          pending_r;
-  logic                                          pending_nxt;
-  logic           [            1:0]              hold_r;
-  logic           [            1:0]              hold_nxt;
-  logic                                          commit_done;
+  hly_win_table_t                   shadow_r;
+  hly_win_table_t                   shadow_nxt;
+  hly_win_table_t                   active;
+  logic           [    WINDOWS-1:0] changed;
+  logic                             pending;
+  logic                             commit;
+  logic                             commit_done;
 
   // Global settings
-  hly_cfg_t                                      cfg_r;
-  hly_cfg_t                                      cfg_nxt;
-  word_t                                         int_cause_r;
-  word_t                                         int_cause_nxt;
-  word_t                                         int_enable_r;
-  word_t                                         int_enable_nxt;
-  logic                                          irq_r;
+  hly_cfg_t                         cfg_r;
+  hly_cfg_t                         cfg_nxt;
+  reg_word_t                        int_cause_r;
+  reg_word_t                        int_cause_nxt;
+  reg_word_t                        int_enable_r;
+  reg_word_t                        int_enable_nxt;
+  logic                             irq_r;
 
   // Rings, record ring, channels, maintenance
-  hly_ring_cfg_t  [      RINGS-1:0]              ring_r;
-  hly_ring_cfg_t  [      RINGS-1:0]              ring_nxt;
-  hly_rec_cfg_t                                  rec_r;
-  hly_rec_cfg_t                                  rec_nxt;
-  hly_chan_cfg_t  [   CHANNELS-1:0]              chan_r;
-  hly_chan_cfg_t  [   CHANNELS-1:0]              chan_nxt;
-  hly_maint_cmd_t                                maint_r;
-  hly_maint_cmd_t                                maint_nxt;
-  logic                                          snapshot_r;
-  logic                                          snapshot_nxt;
+  hly_ring_cfg_t  [      RINGS-1:0] ring_r;
+  hly_ring_cfg_t  [      RINGS-1:0] ring_nxt;
+  hly_rec_cfg_t                     rec_r;
+  hly_rec_cfg_t                     rec_nxt;
+  hly_chan_cfg_t  [   CHANNELS-1:0] chan_r;
+  hly_chan_cfg_t  [   CHANNELS-1:0] chan_nxt;
+  hly_maint_cmd_t                   maint_r;
+  hly_maint_cmd_t                   maint_nxt;
+  logic                             snapshot_r;
+  logic                             snapshot_nxt;
 
   // Watermarks
-  logic           [      RINGS-1:0][PTR_OFF_W:0] ring_fill_r;
-  logic           [    PTR_OFF_W:0]              rec_fill_r;
-  logic           [      RINGS-1:0]              ring_wmark_r;
-  logic           [      RINGS-1:0][        1:0] ring_on_r;
-  logic           [            1:0]              rec_on_r;
-  logic                                          rec_wmark_r;
+  logic                             ring_wmark;
+  logic                             rec_wmark;
 
   // Error log
-  logic                                          log_valid;
-  hly_err_t                                      log_entry;
-  logic           [ERR_COUNT_W-1:0]              log_count;
-  logic                                          log_overflow;
-  logic           [ ERR_CAUSES-1:0]              err_cause_set;
-  logic                                          log_clear;
-  logic                                          cons_refused;
-  logic                                          cons_refused_r;
-  logic           [ APB_ADDR_W-1:0]              cons_refused_addr_r;
-  hly_err_t       [        N_ERR:0]              errors;
-  logic           [        N_ERR:0]              error_valid;
+  logic                             log_valid;
+  hly_err_t                         log_entry;
+  logic           [ERR_COUNT_W-1:0] log_count;
+  logic                             log_overflow;
+  logic           [ ERR_CAUSES-1:0] err_cause_set;
+  logic                             log_clear;
+  logic                             cons_refused;
+  logic                             cons_refused_r;
+  logic           [ APB_ADDR_W-1:0] cons_refused_addr_r;
+  hly_err_t       [        N_ERR:0] errors;
+  logic           [        N_ERR:0] error_valid;
 
   // Access phase
-  logic                                          setup;
-  logic                                          access;
-  logic                                          write;
-  word_t                                         byte_mask;
-  logic                                          read_only;
-  logic                                          refused;
-  logic                                          accept;
-
-  // ==========================================================================
-  // Address decode
-  // ==========================================================================
-
-  function automatic reg_sel_t decode(logic [APB_ADDR_W-1:2] addr);
-    reg_sel_t result;
-    result = '{kind: K_NONE, unit: '0, word: '0};
-    if (addr[15:12] == 4'h0) begin
-      case (addr[11:8])
-        4'h0: begin
-          case (addr[7:2])
-            6'h00:   result.kind = K_ID;
-            6'h01:   result.kind = K_CONFIG;
-            6'h02:   result.kind = K_STATUS;
-            6'h03:   result.kind = K_COMMIT;
-            6'h04:   result.kind = K_AGE_LIMIT;
-            6'h05:   result.kind = K_COALESCE;
-            6'h06:   result.kind = K_SCRUB;
-            6'h08:   result.kind = K_INT_CAUSE;
-            6'h09:   result.kind = K_INT_ENABLE;
-            6'h0C:   result.kind = K_ERR_INFO;
-            6'h0D:   result.kind = K_ERR_ADDR_LO;
-            6'h0E:   result.kind = K_ERR_ADDR_HI;
-            6'h0F:   result.kind = K_ERR_COUNT;
-            default: result.kind = K_NONE;
-          endcase
-          if (addr[7:5] == 3'b010) begin
-            result.kind = K_PART_MASK;
-            result.unit = {1'b0, addr[4:2]};
-          end
-        end
-        4'h1, 4'h2: begin
-          result.kind = (addr[9:8] == 2'h1) ? K_WIN_SHADOW : K_WIN_ACTIVE;
-          result.unit = addr[7:4];
-          result.word = {2'b0, addr[3:2]};
-        end
-        4'h4: begin
-          result.kind = K_RING;
-          result.unit = {1'b0, addr[7:5]};
-          result.word = {1'b0, addr[4:2]};
-        end
-        4'h5: begin
-          if (addr[7:2] <= 6'h05) begin
-            result.kind = K_REC;
-            result.word = {1'b0, addr[4:2]};
-          end
-        end
-        4'h6: begin
-          if (!addr[7] && addr[3:2] != 2'h3) begin
-            result.kind = K_CHAN;
-            result.unit = {1'b0, addr[6:4]};
-            result.word = {2'b0, addr[3:2]};
-          end
-        end
-        4'h7: begin
-          if (addr[7:2] <= 6'h06) begin
-            result.kind = K_MAINT;
-            result.word = {1'b0, addr[4:2]};
-          end
-        end
-        4'h8: begin
-          if (addr[7:2] == 6'h00) begin
-            result.kind = K_SNAPSHOT;
-          end
-        end
-        4'h9: begin
-          if (addr[4:2] <= 3'h5) begin
-            result.kind = K_PART_COUNT;
-            result.unit = {1'b0, addr[7:5]};
-            result.word = {1'b0, addr[4:2]};
-          end
-        end
-        4'hA, 4'hB: begin
-          if (addr[5:3] < 3'(CLASSES)) begin
-            result.kind = K_CH_CLASS;
-            result.unit = {1'b0, addr[8:6]};
-            result.word = addr[5:2];
-          end
-        end
-        default: result.kind = K_NONE;
-      endcase
-    end
-    return result;
-  endfunction
-
-  // ==========================================================================
-  // Field packing
-  // ==========================================================================
-
-  function automatic word_t win_word(hly_win_t win, logic [1:0] word);
-    case (word)
-      WIN_CTRL: begin
-        return {
-          19'd0, win.discard, win.nt, win.ring, win.part, win.iso, win.mode, win.cacheable, win.en
-        };
-      end
-      WIN_BASE:  return word_t'(win.base);
-      WIN_LIMIT: return word_t'(win.limit);
-      WIN_REMAP: return word_t'(win.remap);
-      default:   return '0;
-    endcase
-  endfunction
-
-  function automatic hly_win_t win_write(hly_win_t win, logic [1:0] word, logic [MB_W-1:0] value);
-    hly_win_t result;
-    result = win;
-    case (word)
-      WIN_CTRL: begin
-        result.en        = value[0];
-        result.cacheable = value[1];
-        result.mode      = hly_mode_e'(value[3:2]);
-        result.iso       = value[4];
-        result.part      = value[7:5];
-        result.ring      = value[10:8];
-        result.nt        = value[11];
-        result.discard   = value[12];
-      end
-      WIN_BASE:  result.base = value[MB_W-1:0];
-      WIN_LIMIT: result.limit = value[MB_W-1:0];
-      WIN_REMAP: result.remap = value[MB_W-1:0];
-      default:   result = win;
-    endcase
-    return result;
-  endfunction
-
-  function automatic word_t ptr_word(hly_ring_ptr_t ptr);
-    return {ptr.wrap, 7'd0, ptr.off};
-  endfunction
-
-  function automatic hly_ring_ptr_t word_ptr(logic wrap, logic [PTR_OFF_W-1:0] off);
-    return '{wrap: wrap, off: off};
-  endfunction
-
-  function automatic word_t ring_ctrl_word(logic en, logic [1:0] policy,
-                                           logic [CHANNELS-1:0] channel_map);
-    return {16'd0, channel_map, 5'd0, policy, en};
-  endfunction
-
-  function automatic word_t rec_ctrl_word(logic en, part_t part);
-    return {24'd0, part, 4'd0, en};
-  endfunction
-
-  function automatic word_t count_word(logic [COUNT_W-1:0] count, logic high);
-    return high ? count[63:32] : count[31:0];
-  endfunction
-
-  // A new consumer pointer must lie from the consumer to the producer in ring order
-  function automatic logic cons_in_order(hly_ring_ptr_t cons, hly_ring_ptr_t prod,
-                                         hly_ring_ptr_t value, logic [RING_SIZE_W-1:0] size);
-    logic [PTR_OFF_W-1:0] entries;
-    logic [  PTR_OFF_W:0] step;
-    logic [  PTR_OFF_W:0] fill;
-    entries = ring_entries(size);
-    step    = ring_distance(cons, value, entries);
-    fill    = ring_distance(cons, prod, entries);
-    return (value.off < entries) && (step <= fill);
-  endfunction
+  logic                             setup;
+  logic                             access;
+  logic                             write;
+  reg_word_t                        byte_mask;
+  logic                             read_only;
+  logic                             refused;
+  logic                             accept;
 
   // ==========================================================================
   // Setup phase: decode and read data
@@ -354,21 +152,21 @@ module hly_regs
     case (sel.kind)
       K_ID:          rdata_nxt = ID_VALUE;
       K_CONFIG:      rdata_nxt = CONFIG_VALUE;
-      K_STATUS:      rdata_nxt = {29'd0, i_maint_busy, pending_r, i_init_done};
-      K_AGE_LIMIT:   rdata_nxt = word_t'(cfg_r.age_limit);
-      K_COALESCE:    rdata_nxt = word_t'(cfg_r.coalesce_wait);
-      K_SCRUB:       rdata_nxt = word_t'(cfg_r.scrub_interval);
+      K_STATUS:      rdata_nxt = {29'd0, i_maint_busy, pending, i_init_done};
+      K_AGE_LIMIT:   rdata_nxt = reg_word_t'(cfg_r.age_limit);
+      K_COALESCE:    rdata_nxt = reg_word_t'(cfg_r.coalesce_wait);
+      K_SCRUB:       rdata_nxt = reg_word_t'(cfg_r.scrub_interval);
       K_INT_CAUSE:   rdata_nxt = int_cause_r;
       K_INT_ENABLE:  rdata_nxt = int_enable_r;
       K_ERR_INFO: begin
         rdata_nxt = {log_valid, 19'd0, log_entry.src, 3'd0, log_entry.cause};
       end
       K_ERR_ADDR_LO: rdata_nxt = log_entry.addr[31:0];
-      K_ERR_ADDR_HI: rdata_nxt = word_t'(log_entry.addr[PA_W-1:32]);
+      K_ERR_ADDR_HI: rdata_nxt = reg_word_t'(log_entry.addr[PA_W-1:32]);
       K_ERR_COUNT:   rdata_nxt = {log_overflow, log_count};
-      K_PART_MASK:   rdata_nxt = word_t'(cfg_r.part_mask[sel.unit[2:0]]);
+      K_PART_MASK:   rdata_nxt = reg_word_t'(cfg_r.part_mask[sel.unit[2:0]]);
       K_WIN_SHADOW:  rdata_nxt = win_word(shadow_r[sel.unit], sel.word[1:0]);
-      K_WIN_ACTIVE:  rdata_nxt = win_word(active_r[sel.unit], sel.word[1:0]);
+      K_WIN_ACTIVE:  rdata_nxt = win_word(active[sel.unit], sel.word[1:0]);
       K_RING: begin
         case (sel.word[2:0])
           RING_CTRL:
@@ -377,11 +175,11 @@ module hly_regs
             ring_r[sel.unit[2:0]].policy,
             ring_r[sel.unit[2:0]].channel_map
           );
-          RING_BASE: rdata_nxt = word_t'(ring_r[sel.unit[2:0]].base);
-          RING_SIZE: rdata_nxt = word_t'(ring_r[sel.unit[2:0]].size);
+          RING_BASE: rdata_nxt = reg_word_t'(ring_r[sel.unit[2:0]].base);
+          RING_SIZE: rdata_nxt = reg_word_t'(ring_r[sel.unit[2:0]].size);
           RING_PROD: rdata_nxt = ptr_word(i_ring_prod[sel.unit[2:0]]);
           RING_CONS: rdata_nxt = ptr_word(ring_r[sel.unit[2:0]].cons);
-          RING_WMARK: rdata_nxt = word_t'(ring_r[sel.unit[2:0]].wmark);
+          RING_WMARK: rdata_nxt = reg_word_t'(ring_r[sel.unit[2:0]].wmark);
           RING_LOSS_LO: rdata_nxt = count_word(i_ring_loss[sel.unit[2:0]], 1'b0);
           default: rdata_nxt = count_word(i_ring_loss[sel.unit[2:0]], 1'b1);
         endcase
@@ -389,16 +187,16 @@ module hly_regs
       K_REC: begin
         case (sel.word[2:0])
           3'd0:    rdata_nxt = rec_ctrl_word(rec_r.en, rec_r.part);
-          3'd1:    rdata_nxt = word_t'(rec_r.base);
-          3'd2:    rdata_nxt = word_t'(rec_r.size);
+          3'd1:    rdata_nxt = reg_word_t'(rec_r.base);
+          3'd2:    rdata_nxt = reg_word_t'(rec_r.size);
           3'd3:    rdata_nxt = ptr_word(i_rec_prod);
           3'd4:    rdata_nxt = ptr_word(rec_r.cons);
-          default: rdata_nxt = word_t'(rec_r.wmark);
+          default: rdata_nxt = reg_word_t'(rec_r.wmark);
         endcase
       end
       K_CHAN: begin
         case (sel.word[1:0])
-          CH_CTRL:      rdata_nxt = word_t'(chan_r[sel.unit[2:0]].en);
+          CH_CTRL:      rdata_nxt = reg_word_t'(chan_r[sel.unit[2:0]].en);
           CH_START_SEQ: rdata_nxt = chan_r[sel.unit[2:0]].start_seq;
           default:      rdata_nxt = i_ch_expect[sel.unit[2:0]];
         endcase
@@ -407,10 +205,10 @@ module hly_regs
         case (sel.word[2:0])
           MAINT_CMD:      rdata_nxt = {25'd0, maint_r.part, maint_r.scope, maint_r.op};
           MAINT_START_LO: rdata_nxt = {maint_r.first[25:0], 6'd0};
-          MAINT_START_HI: rdata_nxt = word_t'(maint_r.first[LA_W-1:26]);
+          MAINT_START_HI: rdata_nxt = reg_word_t'(maint_r.first[LA_W-1:26]);
           MAINT_END_LO:   rdata_nxt = {maint_r.last[25:0], 6'd0};
-          MAINT_END_HI:   rdata_nxt = word_t'(maint_r.last[LA_W-1:26]);
-          MAINT_STATUS:   rdata_nxt = word_t'(i_maint_busy);
+          MAINT_END_HI:   rdata_nxt = reg_word_t'(maint_r.last[LA_W-1:26]);
+          MAINT_STATUS:   rdata_nxt = reg_word_t'(i_maint_busy);
           default:        rdata_nxt = i_maint_kept;
         endcase
       end
@@ -448,12 +246,8 @@ module hly_regs
     end
   end
 
-  function automatic word_t merge(word_t old, word_t value, word_t mask);
-    return (old & ~mask) | (value & mask);
-  endfunction
-
   always_comb begin
-    word_t merged;
+    reg_word_t merged;
     read_only    = 1'b0;
     refused      = 1'b0;
     cons_refused = 1'b0;
@@ -463,10 +257,10 @@ module hly_regs
       K_PART_COUNT, K_CH_CLASS: begin
         read_only = 1'b1;
       end
-      K_COMMIT: refused = pending_r;
+      K_COMMIT: refused = pending;
       K_WIN_SHADOW: begin
         merged  = merge(win_word(shadow_r[sel_r.unit], sel_r.word[1:0]), i_apb_pwdata, byte_mask);
-        refused = pending_r || (sel_r.word[1:0] == WIN_CTRL && merged[3:2] == 2'd3);
+        refused = pending || (sel_r.word[1:0] == WIN_CTRL && merged[3:2] == 2'd3);
       end
       K_RING: begin
         case (sel_r.word[2:0])
@@ -498,7 +292,7 @@ module hly_regs
               ring_r[sel_r.unit[2:0]].en,
               ring_r[sel_r.unit[2:0]].policy,
               ring_r[sel_r.unit[2:0]].channel_map
-            ) & ~word_t'(1)));
+            ) & ~reg_word_t'(1)));
           end
           default:                               refused = ring_r[sel_r.unit[2:0]].en;
         endcase
@@ -514,7 +308,7 @@ module hly_regs
           3'd5:    refused = 1'b0;
           3'd0: begin
             merged  = merge(rec_ctrl_word(rec_r.en, rec_r.part), i_apb_pwdata, byte_mask);
-            refused = rec_r.en && (merged != (rec_ctrl_word(rec_r.en, rec_r.part) & ~word_t'(1)));
+            refused = rec_r.en && (merged != (rec_ctrl_word(rec_r.en, rec_r.part) & ~reg_word_t'(1)));
           end
           default: refused = rec_r.en;
         endcase
@@ -545,7 +339,7 @@ module hly_regs
   // ==========================================================================
 
   always_comb begin
-    word_t value;
+    reg_word_t value;
     shadow_nxt      = shadow_r;
     cfg_nxt         = cfg_r;
     int_enable_nxt  = int_enable_r;
@@ -564,21 +358,21 @@ module hly_regs
     if (accept) begin
       case (sel_r.kind)
         K_AGE_LIMIT: begin
-          value             = merge(word_t'(cfg_r.age_limit), i_apb_pwdata, byte_mask);
+          value             = merge(reg_word_t'(cfg_r.age_limit), i_apb_pwdata, byte_mask);
           cfg_nxt.age_limit = value[AGE_W-1:0];
         end
         K_COALESCE: begin
-          value                 = merge(word_t'(cfg_r.coalesce_wait), i_apb_pwdata, byte_mask);
+          value                 = merge(reg_word_t'(cfg_r.coalesce_wait), i_apb_pwdata, byte_mask);
           cfg_nxt.coalesce_wait = value[7:0];
         end
         K_SCRUB: begin
-          value                  = merge(word_t'(cfg_r.scrub_interval), i_apb_pwdata, byte_mask);
+          value = merge(reg_word_t'(cfg_r.scrub_interval), i_apb_pwdata, byte_mask);
           cfg_nxt.scrub_interval = value[23:0];
         end
         K_INT_ENABLE: int_enable_nxt = merge(int_enable_r, i_apb_pwdata, byte_mask) & INT_MASK;
         K_ERR_COUNT:  log_clear = 1'b1;
         K_PART_MASK: begin
-          value = merge(word_t'(cfg_r.part_mask[sel_r.unit[2:0]]), i_apb_pwdata, byte_mask);
+          value = merge(reg_word_t'(cfg_r.part_mask[sel_r.unit[2:0]]), i_apb_pwdata, byte_mask);
           cfg_nxt.part_mask[sel_r.unit[2:0]] = value[WAYS-1:0];
         end
         K_WIN_SHADOW: begin
@@ -606,11 +400,11 @@ module hly_regs
               end
             end
             RING_BASE: begin
-              value = merge(word_t'(ring_r[sel_r.unit[2:0]].base), i_apb_pwdata, byte_mask);
+              value = merge(reg_word_t'(ring_r[sel_r.unit[2:0]].base), i_apb_pwdata, byte_mask);
               ring_nxt[sel_r.unit[2:0]].base = value[MB_W-1:0];
             end
             RING_SIZE: begin
-              value = merge(word_t'(ring_r[sel_r.unit[2:0]].size), i_apb_pwdata, byte_mask);
+              value = merge(reg_word_t'(ring_r[sel_r.unit[2:0]].size), i_apb_pwdata, byte_mask);
               ring_nxt[sel_r.unit[2:0]].size = value[RING_SIZE_W-1:0];
             end
             RING_CONS: begin
@@ -618,7 +412,7 @@ module hly_regs
               ring_nxt[sel_r.unit[2:0]].cons = word_ptr(value[31], value[PTR_OFF_W-1:0]);
             end
             default: begin
-              value = merge(word_t'(ring_r[sel_r.unit[2:0]].wmark), i_apb_pwdata, byte_mask);
+              value = merge(reg_word_t'(ring_r[sel_r.unit[2:0]].wmark), i_apb_pwdata, byte_mask);
               ring_nxt[sel_r.unit[2:0]].wmark = value[PTR_OFF_W-1:0];
             end
           endcase
@@ -634,11 +428,11 @@ module hly_regs
               end
             end
             3'd1: begin
-              value        = merge(word_t'(rec_r.base), i_apb_pwdata, byte_mask);
+              value        = merge(reg_word_t'(rec_r.base), i_apb_pwdata, byte_mask);
               rec_nxt.base = value[MB_W-1:0];
             end
             3'd2: begin
-              value        = merge(word_t'(rec_r.size), i_apb_pwdata, byte_mask);
+              value        = merge(reg_word_t'(rec_r.size), i_apb_pwdata, byte_mask);
               rec_nxt.size = value[RING_SIZE_W-1:0];
             end
             3'd4: begin
@@ -646,14 +440,14 @@ module hly_regs
               rec_nxt.cons = word_ptr(value[31], value[PTR_OFF_W-1:0]);
             end
             default: begin
-              value         = merge(word_t'(rec_r.wmark), i_apb_pwdata, byte_mask);
+              value         = merge(reg_word_t'(rec_r.wmark), i_apb_pwdata, byte_mask);
               rec_nxt.wmark = value[PTR_OFF_W-1:0];
             end
           endcase
         end
         K_CHAN: begin
           if (sel_r.word[1:0] == CH_CTRL) begin
-            value = merge(word_t'(chan_r[sel_r.unit[2:0]].en), i_apb_pwdata, byte_mask);
+            value = merge(reg_word_t'(chan_r[sel_r.unit[2:0]].en), i_apb_pwdata, byte_mask);
             chan_nxt[sel_r.unit[2:0]].en = value[0];
             chan_nxt[sel_r.unit[2:0]].resync = value[1];
           end else begin
@@ -676,7 +470,7 @@ module hly_regs
               maint_nxt.first[25:0] = value[31:6];
             end
             MAINT_START_HI: begin
-              value = merge(word_t'(maint_r.first[LA_W-1:26]), i_apb_pwdata, byte_mask);
+              value = merge(reg_word_t'(maint_r.first[LA_W-1:26]), i_apb_pwdata, byte_mask);
               maint_nxt.first[LA_W-1:26] = value[LA_W-27:0];
             end
             MAINT_END_LO: begin
@@ -684,7 +478,7 @@ module hly_regs
               maint_nxt.last[25:0] = value[31:6];
             end
             default: begin
-              value = merge(word_t'(maint_r.last[LA_W-1:26]), i_apb_pwdata, byte_mask);
+              value = merge(reg_word_t'(maint_r.last[LA_W-1:26]), i_apb_pwdata, byte_mask);
               maint_nxt.last[LA_W-1:26] = value[LA_W-27:0];
             end
           endcase
@@ -744,78 +538,38 @@ module hly_regs
   end
 
   // ==========================================================================
-  // Window commit
+  // Window commit and watermarks
   // ==========================================================================
 
-  // Busy masks are ignored for COMMIT_HOLD cycles after the COMMIT write, so a
-  // transaction accepted in the write cycle reaches i_win_busy before the check
-  always_comb begin
-    logic [WINDOWS-1:0] differ;
-    for (int unsigned w = 0; w < WINDOWS; w++) begin
-      differ[w] = (shadow_r[w] != active_r[w]);
-    end
-    pending_nxt = pending_r;
-    changed_nxt = changed_r;
-    hold_nxt    = hold_r;
-    active_nxt  = active_r;
-    commit_done = 1'b0;
-    if (!pending_r) begin
-      if (accept && sel_r.kind == K_COMMIT && i_apb_pstrb[0] && i_apb_pwdata[0]) begin
-        pending_nxt = 1'b1;
-        changed_nxt = differ;
-        hold_nxt    = 2'(COMMIT_HOLD);
-      end
-    end else if (hold_r != '0) begin
-      hold_nxt = hold_r - 2'd1;
-    end else if ((changed_r & i_win_busy) == '0) begin
-      active_nxt  = shadow_r;
-      pending_nxt = 1'b0;
-      changed_nxt = '0;
-      commit_done = 1'b1;
-    end
-  end
+  assign commit = accept && sel_r.kind == K_COMMIT && i_apb_pstrb[0] && i_apb_pwdata[0];
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      active_r  <= '0;
-      pending_r <= 1'b0;
-      changed_r <= '0;
-      hold_r    <= '0;
-    end else begin
-      active_r  <= active_nxt;
-      pending_r <= pending_nxt;
-      changed_r <= changed_nxt;
-      hold_r    <= hold_nxt;
-    end
-  end
+  hly_regs_commit #(
+      .COMMIT_HOLD(COMMIT_HOLD)
+  ) u_commit (
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .i_shadow  (shadow_r),
+      .i_commit  (commit),
+      .i_win_busy(i_win_busy),
+      .o_active  (active),
+      .o_changed (changed),
+      .o_pending (pending),
+      .o_done    (commit_done)
+  );
 
-  // ==========================================================================
-  // Watermarks
-  // ==========================================================================
-
-  // Fill levels are registered, then compared a cycle later. A ring counts
-  // only from its third enabled cycle, so the pointers cleared on enable have
-  // reached the fill stage.
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      ring_on_r    <= '0;
-      rec_on_r     <= '0;
-      ring_wmark_r <= '0;
-      rec_wmark_r  <= 1'b0;
-    end else begin
-      for (int unsigned r = 0; r < RINGS; r++) begin
-        ring_on_r[r] <= {ring_on_r[r][0] && ring_r[r].en, ring_r[r].en};
-        ring_wmark_r[r] <= ring_r[r].en && ring_on_r[r][1]
-                         && (ring_fill_r[r] >= {1'b0, ring_r[r].wmark});
-      end
-      rec_on_r    <= {rec_on_r[0] && rec_r.en, rec_r.en};
-      rec_wmark_r <= rec_r.en && rec_on_r[1] && (rec_fill_r >= {1'b0, rec_r.wmark});
-    end
-    for (int unsigned r = 0; r < RINGS; r++) begin
-      ring_fill_r[r] <= ring_distance(ring_r[r].cons, i_ring_prod[r], ring_entries(ring_r[r].size));
-    end
-    rec_fill_r <= ring_distance(rec_r.cons, i_rec_prod, ring_entries(rec_r.size));
-  end
+  hly_regs_wmark u_wmark (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_ring      (ring_r),
+      .i_ring_prod (i_ring_prod),
+      .i_rec_en    (rec_r.en),
+      .i_rec_size  (rec_r.size),
+      .i_rec_cons  (rec_r.cons),
+      .i_rec_wmark (rec_r.wmark),
+      .i_rec_prod  (i_rec_prod),
+      .o_ring_wmark(ring_wmark),
+      .o_rec_wmark (rec_wmark)
+  );
 
   // ==========================================================================
   // Error log and interrupts
@@ -854,13 +608,13 @@ module hly_regs
 
   // Events set causes ahead of a clear in the same cycle
   always_comb begin
-    word_t set;
-    word_t clear;
-    set                  = word_t'(err_cause_set);
+    reg_word_t set;
+    reg_word_t clear;
+    set                  = reg_word_t'(err_cause_set);
     set[INT_COMMIT_DONE] = commit_done;
     set[INT_MAINT_DONE]  = i_maint_done;
-    set[INT_RING_WMARK]  = (ring_wmark_r != '0);
-    set[INT_REC_WMARK]   = rec_wmark_r;
+    set[INT_RING_WMARK]  = ring_wmark;
+    set[INT_REC_WMARK]   = rec_wmark;
     clear                = '0;
     if (accept && sel_r.kind == K_INT_CAUSE) begin
       clear = i_apb_pwdata & byte_mask;
@@ -882,10 +636,10 @@ module hly_regs
   // Outputs
   // ==========================================================================
 
-  assign o_win_active     = active_r;
+  assign o_win_active     = active;
   assign o_win_shadow     = shadow_r;
-  assign o_win_changed    = changed_r;
-  assign o_commit_pending = pending_r;
+  assign o_win_changed    = changed;
+  assign o_commit_pending = pending;
   assign o_cfg            = cfg_r;
   assign o_ring           = ring_r;
   assign o_rec            = rec_r;
@@ -899,47 +653,39 @@ module hly_regs
   // ==========================================================================
 
 `ifndef SYNTHESIS
-  a_access_after_setup :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_apb_psel && i_apb_penable |-> $past(
-      i_apb_psel && !i_apb_penable
-  ));
-
-  a_stable_in_access :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_apb_psel && i_apb_penable |-> $stable(
-      i_apb_paddr
-  ) && $stable(
-      i_apb_pwrite
-  ) && (!i_apb_pwrite || $stable(
-      i_apb_pwdata
-  )));
-
-  a_no_shadow_change_while_pending :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) pending_r && $past(
-      pending_r
-  ) |-> $stable(
-      shadow_r
-  ));
-
-  a_changed_only_while_pending :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !pending_r |-> changed_r == '0);
-
   logic [WINDOWS-1:0] mode_three;
 
   always_comb begin
     for (int unsigned w = 0; w < WINDOWS; w++) begin
-      mode_three[w] = (shadow_r[w].mode == 2'd3) || (active_r[w].mode == 2'd3);
+      mode_three[w] = (shadow_r[w].mode == 2'd3) || (active[w].mode == 2'd3);
     end
   end
+
+  a_access_after_setup :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) access |-> $past(setup));
+
+  a_stable_in_access :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) access |-> $stable(
+      {i_apb_paddr, i_apb_pwrite, i_apb_pwdata}
+  ));
+
+  a_no_shadow_write_while_pending :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      pending |-> !(accept && sel_r.kind == K_WIN_SHADOW));
 
   a_no_mode_three :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) mode_three == '0);
 
-  a_swap_drained :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      commit_done |-> (changed_r & i_win_busy) == '0 && hold_r == '0);
-
   a_maint_start_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) maint_r.start |-> !$past(i_maint_busy));
+
+  a_refused_write_changes_nothing :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      write && (refused || cons_refused) |=> $stable(
+      shadow_r
+  ) && $stable(
+      ring_r[0].base
+  ));
 `endif
 
 endmodule

@@ -140,4 +140,202 @@ package hly_regs_pkg;
     logic [COUNT_W-1:0] miss;
   } hly_part_count_t;
 
+  // ==========================================================================
+  // Register decode
+  // ==========================================================================
+
+  typedef logic [APB_DATA_W-1:0] reg_word_t;
+
+  typedef enum logic [4:0] {
+    K_NONE,
+    K_ID,
+    K_CONFIG,
+    K_STATUS,
+    K_COMMIT,
+    K_AGE_LIMIT,
+    K_COALESCE,
+    K_SCRUB,
+    K_INT_CAUSE,
+    K_INT_ENABLE,
+    K_ERR_INFO,
+    K_ERR_ADDR_LO,
+    K_ERR_ADDR_HI,
+    K_ERR_COUNT,
+    K_PART_MASK,
+    K_WIN_SHADOW,
+    K_WIN_ACTIVE,
+    K_RING,
+    K_REC,
+    K_CHAN,
+    K_MAINT,
+    K_SNAPSHOT,
+    K_PART_COUNT,
+    K_CH_CLASS
+  } reg_kind_e;
+
+  // Decoded register: kind, block number and word inside the block
+  typedef struct packed {
+    reg_kind_e  kind;
+    logic [3:0] unit;
+    logic [3:0] word;
+  } reg_sel_t;
+
+  function automatic reg_sel_t decode(logic [APB_ADDR_W-1:2] addr);
+    reg_sel_t result;
+    result = '{kind: K_NONE, unit: '0, word: '0};
+    if (addr[15:12] == 4'h0) begin
+      case (addr[11:8])
+        4'h0: begin
+          case (addr[7:2])
+            6'h00:   result.kind = K_ID;
+            6'h01:   result.kind = K_CONFIG;
+            6'h02:   result.kind = K_STATUS;
+            6'h03:   result.kind = K_COMMIT;
+            6'h04:   result.kind = K_AGE_LIMIT;
+            6'h05:   result.kind = K_COALESCE;
+            6'h06:   result.kind = K_SCRUB;
+            6'h08:   result.kind = K_INT_CAUSE;
+            6'h09:   result.kind = K_INT_ENABLE;
+            6'h0C:   result.kind = K_ERR_INFO;
+            6'h0D:   result.kind = K_ERR_ADDR_LO;
+            6'h0E:   result.kind = K_ERR_ADDR_HI;
+            6'h0F:   result.kind = K_ERR_COUNT;
+            default: result.kind = K_NONE;
+          endcase
+          if (addr[7:5] == 3'b010) begin
+            result.kind = K_PART_MASK;
+            result.unit = {1'b0, addr[4:2]};
+          end
+        end
+        4'h1, 4'h2: begin
+          result.kind = (addr[9:8] == 2'h1) ? K_WIN_SHADOW : K_WIN_ACTIVE;
+          result.unit = addr[7:4];
+          result.word = {2'b0, addr[3:2]};
+        end
+        4'h4: begin
+          result.kind = K_RING;
+          result.unit = {1'b0, addr[7:5]};
+          result.word = {1'b0, addr[4:2]};
+        end
+        4'h5: begin
+          if (addr[7:2] <= 6'h05) begin
+            result.kind = K_REC;
+            result.word = {1'b0, addr[4:2]};
+          end
+        end
+        4'h6: begin
+          if (!addr[7] && addr[3:2] != 2'h3) begin
+            result.kind = K_CHAN;
+            result.unit = {1'b0, addr[6:4]};
+            result.word = {2'b0, addr[3:2]};
+          end
+        end
+        4'h7: begin
+          if (addr[7:2] <= 6'h06) begin
+            result.kind = K_MAINT;
+            result.word = {1'b0, addr[4:2]};
+          end
+        end
+        4'h8: begin
+          if (addr[7:2] == 6'h00) begin
+            result.kind = K_SNAPSHOT;
+          end
+        end
+        4'h9: begin
+          if (addr[4:2] <= 3'h5) begin
+            result.kind = K_PART_COUNT;
+            result.unit = {1'b0, addr[7:5]};
+            result.word = {1'b0, addr[4:2]};
+          end
+        end
+        4'hA, 4'hB: begin
+          if (addr[5:3] < 3'(CLASSES)) begin
+            result.kind = K_CH_CLASS;
+            result.unit = {1'b0, addr[8:6]};
+            result.word = addr[5:2];
+          end
+        end
+        default: result.kind = K_NONE;
+      endcase
+    end
+    return result;
+  endfunction
+
+  // ==========================================================================
+  // Field packing
+  // ==========================================================================
+
+  function automatic reg_word_t win_word(hly_win_t win, logic [1:0] word);
+    case (word)
+      WIN_CTRL: begin
+        return {
+          19'd0, win.discard, win.nt, win.ring, win.part, win.iso, win.mode, win.cacheable, win.en
+        };
+      end
+      WIN_BASE:  return reg_word_t'(win.base);
+      WIN_LIMIT: return reg_word_t'(win.limit);
+      WIN_REMAP: return reg_word_t'(win.remap);
+      default:   return '0;
+    endcase
+  endfunction
+
+  function automatic hly_win_t win_write(hly_win_t win, logic [1:0] word, logic [MB_W-1:0] value);
+    hly_win_t result;
+    result = win;
+    case (word)
+      WIN_CTRL: begin
+        result.en        = value[0];
+        result.cacheable = value[1];
+        result.mode      = hly_mode_e'(value[3:2]);
+        result.iso       = value[4];
+        result.part      = value[7:5];
+        result.ring      = value[10:8];
+        result.nt        = value[11];
+        result.discard   = value[12];
+      end
+      WIN_BASE:  result.base = value[MB_W-1:0];
+      WIN_LIMIT: result.limit = value[MB_W-1:0];
+      WIN_REMAP: result.remap = value[MB_W-1:0];
+      default:   result = win;
+    endcase
+    return result;
+  endfunction
+
+  function automatic reg_word_t ptr_word(hly_ring_ptr_t ptr);
+    return {ptr.wrap, 7'd0, ptr.off};
+  endfunction
+
+  function automatic hly_ring_ptr_t word_ptr(logic wrap, logic [PTR_OFF_W-1:0] off);
+    return '{wrap: wrap, off: off};
+  endfunction
+
+  function automatic reg_word_t ring_ctrl_word(logic en, logic [1:0] policy,
+                                               logic [CHANNELS-1:0] channel_map);
+    return {16'd0, channel_map, 5'd0, policy, en};
+  endfunction
+
+  function automatic reg_word_t rec_ctrl_word(logic en, part_t part);
+    return {24'd0, part, 4'd0, en};
+  endfunction
+
+  function automatic reg_word_t count_word(logic [COUNT_W-1:0] count, logic high);
+    return high ? count[63:32] : count[31:0];
+  endfunction
+
+  // A new consumer pointer must lie from the consumer to the producer in ring order
+  function automatic logic cons_in_order(hly_ring_ptr_t cons, hly_ring_ptr_t prod,
+                                         hly_ring_ptr_t value, logic [RING_SIZE_W-1:0] size);
+    logic [PTR_OFF_W-1:0] entries;
+    logic [  PTR_OFF_W:0] step;
+    logic [  PTR_OFF_W:0] fill;
+    entries = ring_entries(size);
+    step    = ring_distance(cons, value, entries);
+    fill    = ring_distance(cons, prod, entries);
+    return (value.off < entries) && (step <= fill);
+  endfunction
+
+  function automatic reg_word_t merge(reg_word_t old, reg_word_t value, reg_word_t mask);
+    return (old & ~mask) | (value & mask);
+  endfunction
+
 endpackage

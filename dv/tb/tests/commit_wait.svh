@@ -109,7 +109,7 @@ task automatic test_commit_wait();
   cw_write(16'h110, 32'h3, 1'b0, "WIN_CTRL[1]");
   cw_commit(2000, swap_seen);
   cw_write(16'h020, 32'hFFFF_FFFF, 1'b0, "INT_CAUSE clear");
-  cw_expect(16'h020, 32'h000F_0FFF, 32'h0, "INT_CAUSE clear");
+  cw_expect(16'h020, 32'h0003_0FFF, 32'h0, "INT_CAUSE clear");
 
   // A read of window 0 whose fill memory holds
   g_mem[0].u_mem.set_rd_hold_range(OLD_HELD, OLD_HELD + 63);

@@ -106,4 +106,340 @@ module hly_llc
     output logic o_irq
 );
 
+  localparam int unsigned NS = SLICES / MEM_PORTS;
+  localparam int unsigned N_ERR = HOSTS + SLICES + MEM_PORTS;
+
+  // ==========================================================================
+  // Shared state
+  // ==========================================================================
+
+  hly_win_table_t                            win_active;
+  hly_win_table_t                            win_shadow;
+  logic           [WINDOWS-1:0]              win_changed;
+  logic                                      commit_pending;
+  logic           [  HOSTS-1:0][WINDOWS-1:0] host_win_busy;
+  logic           [WINDOWS-1:0]              win_busy;
+  hly_cfg_t                                  cfg;
+  logic           [ SLICES-1:0]              slice_init_done;
+  logic                                      init_done;
+
+  logic           [  N_ERR-1:0]              err_valid;
+  hly_err_t       [  N_ERR-1:0]              err;
+
+  always_comb begin
+    win_busy = '0;
+    for (int unsigned h = 0; h < HOSTS; h++) begin
+      win_busy |= host_win_busy[h];
+    end
+  end
+
+  assign init_done = &slice_init_done;
+
+  // ==========================================================================
+  // Registers
+  // ==========================================================================
+
+  hly_regs #(
+      .SLICES(SLICES),
+      .SETS  (SETS),
+      .N_ERR (N_ERR)
+  ) u_regs (
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_apb_psel      (i_apb_psel),
+      .i_apb_penable   (i_apb_penable),
+      .i_apb_pwrite    (i_apb_pwrite),
+      .i_apb_paddr     (i_apb_paddr),
+      .i_apb_pwdata    (i_apb_pwdata),
+      .i_apb_pstrb     (i_apb_pstrb),
+      .i_apb_pprot     (i_apb_pprot),
+      .o_apb_pready    (o_apb_pready),
+      .o_apb_prdata    (o_apb_prdata),
+      .o_apb_pslverr   (o_apb_pslverr),
+      .o_win_active    (win_active),
+      .o_win_shadow    (win_shadow),
+      .o_win_changed   (win_changed),
+      .o_commit_pending(commit_pending),
+      .i_win_busy      (win_busy),
+      .o_cfg           (cfg),
+      .i_err_valid     (err_valid),
+      .i_err           (err),
+      .i_init_done     (init_done),
+      .o_ring          (),
+      .i_ring_prod     ('0),
+      .i_ring_cons_set ('0),
+      .i_ring_cons     ('0),
+      .i_ring_loss     ('0),
+      .o_rec           (),
+      .i_rec_prod      ('0),
+      .o_chan          (),
+      .i_ch_expect     ('0),
+      .i_ch_class      ('0),
+      .o_maint         (),
+      .i_maint_busy    (1'b0),
+      .i_maint_done    (1'b0),
+      .i_maint_kept    ('0),
+      .o_evt_snapshot  (),
+      .i_part_count    ('0),
+      .o_irq           (o_irq)
+  );
+
+  // ==========================================================================
+  // Host ports
+  // ==========================================================================
+
+  logic         [SOURCES-1:0] src_req_valid;
+  hly_req_t     [SOURCES-1:0] src_req;
+  logic         [SOURCES-1:0] src_req_ready;
+  logic         [SOURCES-1:0] src_rsp_valid;
+  hly_rsp_t     [SOURCES-1:0] src_rsp;
+
+  logic         [  HOSTS-1:0] unc_valid;
+  hly_unc_req_t [  HOSTS-1:0] unc;
+  logic         [  HOSTS-1:0] unc_ready;
+  logic         [  HOSTS-1:0] unc_rsp_valid;
+  hly_unc_rsp_t [  HOSTS-1:0] unc_rsp;
+
+  for (genvar h = 0; h < HOSTS; h++) begin : g_host
+    hly_host_port #(
+        .HOST_ID(h)
+    ) u_host_port (
+        .i_clk           (i_clk),
+        .i_rst_n         (i_rst_n),
+        .i_enable        (init_done),
+        .i_awvalid       (i_host_awvalid[h]),
+        .o_awready       (o_host_awready[h]),
+        .i_awid          (i_host_awid[h]),
+        .i_awaddr        (i_host_awaddr[h]),
+        .i_awlen         (i_host_awlen[h]),
+        .i_awsize        (i_host_awsize[h]),
+        .i_awburst       (i_host_awburst[h]),
+        .i_awlock        (i_host_awlock[h]),
+        .i_awcache       (i_host_awcache[h]),
+        .i_awprot        (i_host_awprot[h]),
+        .i_awqos         (i_host_awqos[h]),
+        .i_awuser        (i_host_awuser[h]),
+        .i_wvalid        (i_host_wvalid[h]),
+        .o_wready        (o_host_wready[h]),
+        .i_wdata         (i_host_wdata[h]),
+        .i_wstrb         (i_host_wstrb[h]),
+        .i_wlast         (i_host_wlast[h]),
+        .o_bvalid        (o_host_bvalid[h]),
+        .i_bready        (i_host_bready[h]),
+        .o_bid           (o_host_bid[h]),
+        .o_bresp         (o_host_bresp[h]),
+        .i_arvalid       (i_host_arvalid[h]),
+        .o_arready       (o_host_arready[h]),
+        .i_arid          (i_host_arid[h]),
+        .i_araddr        (i_host_araddr[h]),
+        .i_arlen         (i_host_arlen[h]),
+        .i_arsize        (i_host_arsize[h]),
+        .i_arburst       (i_host_arburst[h]),
+        .i_arlock        (i_host_arlock[h]),
+        .i_arcache       (i_host_arcache[h]),
+        .i_arprot        (i_host_arprot[h]),
+        .i_arqos         (i_host_arqos[h]),
+        .i_aruser        (i_host_aruser[h]),
+        .o_rvalid        (o_host_rvalid[h]),
+        .i_rready        (i_host_rready[h]),
+        .o_rid           (o_host_rid[h]),
+        .o_rdata         (o_host_rdata[h]),
+        .o_rresp         (o_host_rresp[h]),
+        .o_rlast         (o_host_rlast[h]),
+        .i_win_active    (win_active),
+        .i_win_shadow    (win_shadow),
+        .i_win_changed   (win_changed),
+        .i_commit_pending(commit_pending),
+        .o_win_busy      (host_win_busy[h]),
+        .i_cfg           (cfg),
+        .o_req_valid     (src_req_valid[h]),
+        .o_req           (src_req[h]),
+        .i_req_ready     (src_req_ready[h]),
+        .i_rsp_valid     (src_rsp_valid[h]),
+        .i_rsp           (src_rsp[h]),
+        .o_unc_valid     (unc_valid[h]),
+        .o_unc           (unc[h]),
+        .i_unc_ready     (unc_ready[h]),
+        .i_unc_rsp_valid (unc_rsp_valid[h]),
+        .i_unc_rsp       (unc_rsp[h]),
+        .o_err_valid     (err_valid[h]),
+        .o_err           (err[h])
+    );
+  end
+
+  // ==========================================================================
+  // Stash port
+  // ==========================================================================
+
+  // The stash ingress is not built: the port takes nothing and the crossbar's
+  // stash source stays idle.
+  assign o_stash_tready           = 1'b0;
+  assign src_req_valid[SRC_STASH] = 1'b0;
+  assign src_req[SRC_STASH]       = '0;
+
+  // ==========================================================================
+  // Crossbar
+  // ==========================================================================
+
+  logic     [SLICES-1:0] slc_host_valid;
+  hly_req_t [SLICES-1:0] slc_host_req;
+  logic     [SLICES-1:0] slc_host_ready;
+  logic     [SLICES-1:0] slc_stash_valid;
+  hly_req_t [SLICES-1:0] slc_stash_req;
+  logic     [SLICES-1:0] slc_stash_ready;
+  logic     [SLICES-1:0] slc_rsp_valid;
+  hly_rsp_t [SLICES-1:0] slc_rsp;
+  logic     [SLICES-1:0] slc_rsp_ready;
+
+  hly_xbar #(
+      .SLICES(SLICES),
+      .SETS  (SETS)
+  ) u_xbar (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_cfg          (cfg),
+      .i_req_valid    (src_req_valid),
+      .i_req          (src_req),
+      .o_req_ready    (src_req_ready),
+      .o_host_valid   (slc_host_valid),
+      .o_host_req     (slc_host_req),
+      .i_host_ready   (slc_host_ready),
+      .o_stash_valid  (slc_stash_valid),
+      .o_stash_req    (slc_stash_req),
+      .i_stash_ready  (slc_stash_ready),
+      .i_slc_rsp_valid(slc_rsp_valid),
+      .i_slc_rsp      (slc_rsp),
+      .o_slc_rsp_ready(slc_rsp_ready),
+      .o_rsp_valid    (src_rsp_valid),
+      .o_rsp          (src_rsp)
+  );
+
+  // ==========================================================================
+  // Slices
+  // ==========================================================================
+
+  logic           [SLICES-1:0] mem_rd_valid;
+  hly_mem_rd_t    [SLICES-1:0] mem_rd;
+  logic           [SLICES-1:0] mem_rd_ready;
+  logic           [SLICES-1:0] fill_valid;
+  hly_fill_t      [SLICES-1:0] fill;
+  logic           [SLICES-1:0] mem_wr_valid;
+  hly_mem_wr_t    [SLICES-1:0] mem_wr;
+  logic           [SLICES-1:0] mem_wr_ready;
+  logic           [SLICES-1:0] wr_ack_valid;
+  hly_wr_ack_t    [SLICES-1:0] wr_ack;
+  hly_slice_evt_t [SLICES-1:0] slice_evt;
+
+  for (genvar s = 0; s < SLICES; s++) begin : g_slice
+    hly_slice #(
+        .SLICE_ID(s),
+        .SLICES  (SLICES),
+        .SETS    (SETS)
+    ) u_slice (
+        .i_clk         (i_clk),
+        .i_rst_n       (i_rst_n),
+        .i_cfg         (cfg),
+        .i_host_valid  (slc_host_valid[s]),
+        .i_host_req    (slc_host_req[s]),
+        .o_host_ready  (slc_host_ready[s]),
+        .i_stash_valid (slc_stash_valid[s]),
+        .i_stash_req   (slc_stash_req[s]),
+        .o_stash_ready (slc_stash_ready[s]),
+        .o_rsp_valid   (slc_rsp_valid[s]),
+        .o_rsp         (slc_rsp[s]),
+        .i_rsp_ready   (slc_rsp_ready[s]),
+        .o_mem_rd_valid(mem_rd_valid[s]),
+        .o_mem_rd      (mem_rd[s]),
+        .i_mem_rd_ready(mem_rd_ready[s]),
+        .i_fill_valid  (fill_valid[s]),
+        .i_fill        (fill[s]),
+        .o_mem_wr_valid(mem_wr_valid[s]),
+        .o_mem_wr      (mem_wr[s]),
+        .i_mem_wr_ready(mem_wr_ready[s]),
+        .i_wr_ack_valid(wr_ack_valid[s]),
+        .i_wr_ack      (wr_ack[s]),
+        .o_init_done   (slice_init_done[s]),
+        .o_err_valid   (err_valid[HOSTS+s]),
+        .o_err         (err[HOSTS+s]),
+        .o_evt         (slice_evt[s])
+    );
+  end
+
+  // ==========================================================================
+  // Memory ports
+  // ==========================================================================
+
+  for (genvar p = 0; p < MEM_PORTS; p++) begin : g_mem
+    localparam int unsigned FIRST = p * NS;
+
+    logic [NS-1:0] port_rd_ready;
+    logic [NS-1:0] port_fill_valid;
+    hly_fill_t [NS-1:0] port_fill;
+    logic [NS-1:0] port_wr_ready;
+    logic [NS-1:0] port_wr_ack_valid;
+    hly_wr_ack_t [NS-1:0] port_wr_ack;
+
+    hly_mem_port #(
+        .PORT_ID(p),
+        .NS     (NS)
+    ) u_mem_port (
+        .i_clk          (i_clk),
+        .i_rst_n        (i_rst_n),
+        .i_cfg          (cfg),
+        .i_rd_valid     (mem_rd_valid[FIRST+:NS]),
+        .i_rd           (mem_rd[FIRST+:NS]),
+        .o_rd_ready     (port_rd_ready),
+        .o_fill_valid   (port_fill_valid),
+        .o_fill         (port_fill),
+        .i_wr_valid     (mem_wr_valid[FIRST+:NS]),
+        .i_wr           (mem_wr[FIRST+:NS]),
+        .o_wr_ready     (port_wr_ready),
+        .o_wr_ack_valid (port_wr_ack_valid),
+        .o_wr_ack       (port_wr_ack),
+        .i_unc_valid    (unc_valid[2*p+:UNC_STREAMS]),
+        .i_unc          (unc[2*p+:UNC_STREAMS]),
+        .o_unc_ready    (unc_ready[2*p+:UNC_STREAMS]),
+        .o_unc_rsp_valid(unc_rsp_valid[2*p+:UNC_STREAMS]),
+        .o_unc_rsp      (unc_rsp[2*p+:UNC_STREAMS]),
+        .o_awvalid      (o_mem_awvalid[p]),
+        .i_awready      (i_mem_awready[p]),
+        .o_awid         (o_mem_awid[p]),
+        .o_awaddr       (o_mem_awaddr[p]),
+        .o_awlen        (o_mem_awlen[p]),
+        .o_awsize       (o_mem_awsize[p]),
+        .o_awburst      (o_mem_awburst[p]),
+        .o_wvalid       (o_mem_wvalid[p]),
+        .i_wready       (i_mem_wready[p]),
+        .o_wdata        (o_mem_wdata[p]),
+        .o_wstrb        (o_mem_wstrb[p]),
+        .o_wlast        (o_mem_wlast[p]),
+        .i_bvalid       (i_mem_bvalid[p]),
+        .o_bready       (o_mem_bready[p]),
+        .i_bid          (i_mem_bid[p]),
+        .i_bresp        (i_mem_bresp[p]),
+        .o_arvalid      (o_mem_arvalid[p]),
+        .i_arready      (i_mem_arready[p]),
+        .o_arid         (o_mem_arid[p]),
+        .o_araddr       (o_mem_araddr[p]),
+        .o_arlen        (o_mem_arlen[p]),
+        .o_arsize       (o_mem_arsize[p]),
+        .o_arburst      (o_mem_arburst[p]),
+        .i_rvalid       (i_mem_rvalid[p]),
+        .o_rready       (o_mem_rready[p]),
+        .i_rid          (i_mem_rid[p]),
+        .i_rdata        (i_mem_rdata[p]),
+        .i_rresp        (i_mem_rresp[p]),
+        .i_rlast        (i_mem_rlast[p]),
+        .o_err_valid    (err_valid[HOSTS+SLICES+p]),
+        .o_err          (err[HOSTS+SLICES+p])
+    );
+
+    assign mem_rd_ready[FIRST+:NS] = port_rd_ready;
+    assign fill_valid[FIRST+:NS]   = port_fill_valid;
+    assign fill[FIRST+:NS]         = port_fill;
+    assign mem_wr_ready[FIRST+:NS] = port_wr_ready;
+    assign wr_ack_valid[FIRST+:NS] = port_wr_ack_valid;
+    assign wr_ack[FIRST+:NS]       = port_wr_ack;
+  end
+
 endmodule

@@ -1,0 +1,7 @@
+-f rtl/common/common.f
+-f rtl/regs/regs.f
+-f rtl/host/host.f
+-f rtl/xbar/xbar.f
+-f rtl/slice/slice.f
+-f rtl/mem/mem.f
+rtl/top/hly_llc.sv

@@ -18,3 +18,14 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/regs/hly_regs.sv" -match "*'i_apb_paddr'
 // Slice: reads only its own fields of the settings, and write-back errors are logged by the memory port
 lint_off -rule UNUSEDSIGNAL -file "*rtl/slice/hly_slice.sv" -match "*'i_cfg'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/slice/hly_slice_wbb.sv" -match "*'i_wr_ack'*"
+
+// Package: constants of the named configurations and of units not yet built serve the testbench and later units
+lint_off -rule UNUSEDPARAM -file "*rtl/pkg/hly_pkg.sv"
+
+// Top: the stash ingress and the event unit are not built, so the stash inputs, the stash source's crossbar
+// handshake, the slices' event vectors and the register outputs for rings, channels, maintenance and events
+// have no reader yet
+lint_off -rule UNUSEDSIGNAL -file "*rtl/top/hly_llc.sv" -match "*'i_stash_t*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/top/hly_llc.sv" -match "*'slice_evt'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/top/hly_llc.sv" -match "*'src_r*'*"
+lint_off -rule PINCONNECTEMPTY -file "*rtl/top/hly_llc.sv"

@@ -3,3 +3,4 @@ rtl/regs/hly_regs_errlog.sv
 rtl/regs/hly_regs_commit.sv
 rtl/regs/hly_regs_wmark.sv
 rtl/regs/hly_regs.sv
+rtl/regs/hly_events.sv

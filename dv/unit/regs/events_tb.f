@@ -1,0 +1,4 @@
+-f rtl/common/common.f
+-f rtl/regs/regs.f
+dv/unit/regs/tb_events_check.sv
+dv/unit/regs/tb_events.sv

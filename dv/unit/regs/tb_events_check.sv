@@ -1,0 +1,173 @@
+// ============================================================================
+// tb_events_check.sv : one event counter block against a counting model
+// ============================================================================
+
+module tb_events_check #(
+    parameter int unsigned SLICES = 8,
+    parameter int unsigned LOW_W  = 32,
+    parameter int unsigned OCC_W  = 32,
+    parameter int unsigned CYCLES = 20000
+) (
+    input  logic i_clk,
+    input  logic i_rst_n,
+    output logic o_done,
+    output int   o_errors
+);
+
+  import hly_pkg::*;
+  import hly_regs_pkg::*;
+
+  // Events reach the counters three edges after they are presented
+  localparam int unsigned LATENCY = 3;
+
+  hly_slice_evt_t  [SLICES-1:0] evt;
+  logic                         snapshot;
+  hly_part_count_t [ PARTS-1:0] counts;
+
+  longint                       occ           [  PARTS];
+  longint                       hits          [  PARTS];
+  longint                       misses        [  PARTS];
+  longint                       occ_hist      [LATENCY] [PARTS];
+  longint                       hit_hist      [LATENCY] [PARTS];
+  longint                       miss_hist     [LATENCY] [PARTS];
+  longint                       expect_occ    [  PARTS];
+  longint                       expect_hit    [  PARTS];
+  longint                       expect_miss   [  PARTS];
+  logic                         expect_valid;
+  int unsigned                  snapshots;
+  int unsigned                  negative_seen;
+
+  hly_events #(
+      .SLICES(SLICES),
+      .LOW_W (LOW_W),
+      .OCC_W (OCC_W)
+  ) u_dut (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_evt       (evt),
+      .i_snapshot  (snapshot),
+      .o_part_count(counts)
+  );
+
+  // Occupancy is kept in OCC_W bits and read sign-extended
+  function automatic longint occ_view(longint value);
+    longint shifted;
+    shifted = value <<< (64 - OCC_W);
+    return shifted >>> (64 - OCC_W);
+  endfunction
+
+  task automatic random_events(int busy_pct);
+    for (int s = 0; s < SLICES; s++) begin
+      evt[s] = '0;
+      if ($urandom_range(99) < busy_pct) begin
+        evt[s].part = part_t'($urandom);
+        case ($urandom_range(
+            2
+        ))
+          0:       evt[s].hit = 1'b1;
+          1:       evt[s].miss = 1'b1;
+          default: ;
+        endcase
+        evt[s].fill       = ($urandom_range(3) == 0);
+        evt[s].fill_part  = part_t'($urandom);
+        evt[s].evict      = ($urandom_range(3) == 0);
+        evt[s].evict_part = part_t'($urandom);
+        evt[s].consume    = ($urandom_range(15) == 0);
+        evt[s].inval      = ($urandom_range(15) == 0);
+      end
+    end
+  endtask
+
+  // Model of one cycle, written from the event rules
+  task automatic count_events();
+    for (int s = 0; s < SLICES; s++) begin
+      if (evt[s].hit) hits[evt[s].part]++;
+      if (evt[s].miss) misses[evt[s].part]++;
+      if (evt[s].fill) occ[evt[s].fill_part]++;
+      if (evt[s].evict) occ[evt[s].evict_part]--;
+      if (evt[s].consume) occ[evt[s].part]--;
+      if (evt[s].inval) occ[evt[s].part]--;
+    end
+  endtask
+
+  initial begin
+    int busy_pct;
+    o_done        = 1'b0;
+    o_errors      = 0;
+    evt           = '0;
+    snapshot      = 1'b0;
+    expect_valid  = 1'b0;
+    snapshots     = 0;
+    negative_seen = 0;
+    busy_pct      = 50;
+    for (int p = 0; p < PARTS; p++) begin
+      occ[p]    = 0;
+      hits[p]   = 0;
+      misses[p] = 0;
+      for (int stage = 0; stage < LATENCY; stage++) begin
+        occ_hist[stage][p]  = 0;
+        hit_hist[stage][p]  = 0;
+        miss_hist[stage][p] = 0;
+      end
+    end
+    @(posedge i_clk iff i_rst_n);
+    #1;
+    for (int cycle = 0; cycle < CYCLES; cycle++) begin
+      if (cycle % 2000 == 0) begin
+        busy_pct = $urandom_range(0, 100);
+      end
+      random_events(busy_pct);
+      snapshot = ($urandom_range(31) == 0);
+
+      // A snapshot taken now holds the totals from LATENCY cycles back
+      if (snapshot) begin
+        for (int p = 0; p < PARTS; p++) begin
+          expect_occ[p]  = occ_hist[LATENCY-1][p];
+          expect_hit[p]  = hit_hist[LATENCY-1][p];
+          expect_miss[p] = miss_hist[LATENCY-1][p];
+        end
+      end
+      count_events();
+      @(posedge i_clk);
+      for (int stage = LATENCY - 1; stage > 0; stage--) begin
+        occ_hist[stage]  = occ_hist[stage-1];
+        hit_hist[stage]  = hit_hist[stage-1];
+        miss_hist[stage] = miss_hist[stage-1];
+      end
+      occ_hist[0]  = occ;
+      hit_hist[0]  = hits;
+      miss_hist[0] = misses;
+      if (snapshot) begin
+        expect_valid = 1'b1;
+        snapshots++;
+      end
+      #1;
+
+      // Snapshot registers hold between snapshots
+      if (expect_valid) begin
+        for (int p = 0; p < PARTS; p++) begin
+          if (counts[p].occ !== occ_view(
+                  expect_occ[p]
+              ) || counts[p].hit !== expect_hit[p] || counts[p].miss !== expect_miss[p]) begin
+            $error("events S%0d L%0d: partition %0d reads %0d/%0d/%0d, expected %0d/%0d/%0d",
+                   SLICES, LOW_W, p, $signed(counts[p].occ), counts[p].hit, counts[p].miss,
+                   occ_view(expect_occ[p]), expect_hit[p], expect_miss[p]);
+            o_errors++;
+          end
+          if ($signed(counts[p].occ) < 0) begin
+            negative_seen++;
+          end
+        end
+      end
+    end
+    if (snapshots < CYCLES / 64 || negative_seen == 0) begin
+      $error("events S%0d L%0d: %0d snapshots, %0d negative occupancy reads", SLICES, LOW_W,
+             snapshots, negative_seen);
+      o_errors++;
+    end
+    $display("events S%0d L%0d O%0d: %0d snapshots, hits of partition 0 %0d", SLICES, LOW_W, OCC_W,
+             snapshots, hits[0]);
+    o_done = 1'b1;
+  end
+
+endmodule

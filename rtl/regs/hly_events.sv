@@ -1,0 +1,168 @@
+// ============================================================================
+// hly_events.sv : per-partition occupancy, hit and miss counters
+// ============================================================================
+
+module hly_events
+  import hly_pkg::*;
+  import hly_regs_pkg::*;
+#(
+    parameter int unsigned SLICES = FULL_SLICES,
+    parameter int unsigned LOW_W  = 32,
+    parameter int unsigned OCC_W  = 32
+) (
+    input  logic                         i_clk,
+    input  logic                         i_rst_n,
+    input  hly_slice_evt_t  [SLICES-1:0] i_evt,
+    input  logic                         i_snapshot,
+    output hly_part_count_t [ PARTS-1:0] o_part_count
+);
+
+  localparam int unsigned HIGH_W = COUNT_W - LOW_W;
+  localparam int unsigned NUM_W = $clog2(SLICES + 1);
+  localparam int unsigned DELTA_W = NUM_W + 3;
+
+  typedef logic [NUM_W-1:0] num_t;
+  typedef logic signed [DELTA_W-1:0] delta_t;
+  typedef logic [LOW_W-1:0] low_t;
+  typedef logic [HIGH_W-1:0] high_t;
+  typedef logic signed [OCC_W-1:0] occ_t;
+
+  // Input stage
+  hly_slice_evt_t  [SLICES-1:0] evt_r;
+
+  // Per-partition counts of one cycle
+  num_t            [ PARTS-1:0] hits_r;
+  num_t            [ PARTS-1:0] misses_r;
+  delta_t          [ PARTS-1:0] occ_delta_r;
+  num_t            [ PARTS-1:0] hits;
+  num_t            [ PARTS-1:0] misses;
+  delta_t          [ PARTS-1:0] occ_delta;
+
+  // Counters: the low part carries into the high part a cycle later
+  low_t            [ PARTS-1:0] hit_low_r;
+  high_t           [ PARTS-1:0] hit_high_r;
+  logic            [ PARTS-1:0] hit_carry_r;
+  low_t            [ PARTS-1:0] miss_low_r;
+  high_t           [ PARTS-1:0] miss_high_r;
+  logic            [ PARTS-1:0] miss_carry_r;
+  occ_t            [ PARTS-1:0] occ_r;
+
+  hly_part_count_t [ PARTS-1:0] snap_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      evt_r <= '0;
+    end else begin
+      evt_r <= i_evt;
+    end
+  end
+
+  // ==========================================================================
+  // Per-partition sums
+  // ==========================================================================
+
+  // A fill adds a line to its partition, an eviction takes one from the
+  // victim's partition, and a consume or invalidate takes one from the
+  // request's partition
+  always_comb begin
+    for (int unsigned p = 0; p < PARTS; p++) begin
+      hits[p]      = '0;
+      misses[p]    = '0;
+      occ_delta[p] = '0;
+      for (int unsigned s = 0; s < SLICES; s++) begin
+        if (evt_r[s].part == part_t'(p)) begin
+          hits[p]      = hits[p] + num_t'(evt_r[s].hit);
+          misses[p]    = misses[p] + num_t'(evt_r[s].miss);
+          occ_delta[p] = occ_delta[p] - delta_t'(evt_r[s].consume) - delta_t'(evt_r[s].inval);
+        end
+        if (evt_r[s].fill && evt_r[s].fill_part == part_t'(p)) begin
+          occ_delta[p] = occ_delta[p] + delta_t'(1);
+        end
+        if (evt_r[s].evict && evt_r[s].evict_part == part_t'(p)) begin
+          occ_delta[p] = occ_delta[p] - delta_t'(1);
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      hits_r      <= '0;
+      misses_r    <= '0;
+      occ_delta_r <= '0;
+    end else begin
+      hits_r      <= hits;
+      misses_r    <= misses;
+      occ_delta_r <= occ_delta;
+    end
+  end
+
+  // ==========================================================================
+  // Counters
+  // ==========================================================================
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      hit_low_r    <= '0;
+      hit_high_r   <= '0;
+      hit_carry_r  <= '0;
+      miss_low_r   <= '0;
+      miss_high_r  <= '0;
+      miss_carry_r <= '0;
+      occ_r        <= '0;
+    end else begin
+      for (int unsigned p = 0; p < PARTS; p++) begin
+        {hit_carry_r[p], hit_low_r[p]}   <= {1'b0, hit_low_r[p]} + (LOW_W + 1)'(hits_r[p]);
+        {miss_carry_r[p], miss_low_r[p]} <= {1'b0, miss_low_r[p]} + (LOW_W + 1)'(misses_r[p]);
+        hit_high_r[p]                    <= hit_high_r[p] + high_t'(hit_carry_r[p]);
+        miss_high_r[p]                   <= miss_high_r[p] + high_t'(miss_carry_r[p]);
+        occ_r[p]                         <= occ_r[p] + OCC_W'(occ_delta_r[p]);
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Snapshot
+  // ==========================================================================
+
+  // The high part takes the carry still in flight
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      snap_r <= '0;
+    end else if (i_snapshot) begin
+      for (int unsigned p = 0; p < PARTS; p++) begin
+        snap_r[p].occ  <= COUNT_W'(occ_r[p]);
+        snap_r[p].hit  <= {hit_high_r[p] + high_t'(hit_carry_r[p]), hit_low_r[p]};
+        snap_r[p].miss <= {miss_high_r[p] + high_t'(miss_carry_r[p]), miss_low_r[p]};
+      end
+    end
+  end
+
+  assign o_part_count = snap_r;
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+
+`ifndef SYNTHESIS
+  initial begin
+    assert (LOW_W >= NUM_W + 1 && LOW_W < COUNT_W && OCC_W <= COUNT_W)
+    else $fatal(1, "hly_events: LOW_W or OCC_W out of range");
+  end
+
+  logic [SLICES-1:0] both;
+
+  always_comb begin
+    for (int unsigned s = 0; s < SLICES; s++) begin
+      both[s] = evt_r[s].hit && evt_r[s].miss;
+    end
+  end
+
+  a_hit_or_miss :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) both == '0);
+
+  a_snapshot_holds :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !$past(i_snapshot) |-> $stable(snap_r));
+`endif
+
+endmodule

@@ -4,7 +4,7 @@
 
 # Simulator
 SIM_CMD      := poppy sim --cache $(abspath $(BUILD))/sim-cache
-SIM_RANDOM   := --two-state=random:$(SEED) --two-state-module
+SIM_RANDOM   := --two-state=random:RANDOM_SEED --two-state-module RANDOM_MODULE
 
 # Synthesis read-in check
 ELAB_CMD     := gatesyn lint --rules chip --no-latches

@@ -41,7 +41,7 @@ lint:
 # -----------------------------------------------------------------------------
 
 test:
-	@SIM_CMD="$(SIM_CMD)" dv/scripts/run_tests.sh dv/tests.list $(BUILD) '$(TESTS)'
+	@SIM_CMD="$(SIM_CMD)" SIM_RANDOM="$(SIM_RANDOM)" dv/scripts/run_tests.sh dv/tests.list $(BUILD) '$(TESTS)'
 
 # One simulation: make sim SIM_F=dv/unit/x/x_tb.f SIM_TOP=tb SEED=3 ARGS=+foo
 sim:

@@ -3,7 +3,9 @@
 # run_tests.sh : run the test list and count the results
 # =============================================================================
 # Usage: run_tests.sh LIST BUILD_DIR [NAME_FILTER]
-# SIM_CMD holds the simulator command. A test passes when the simulator exits
+# SIM_CMD holds the simulator command, and SIM_RANDOM the option that starts the
+# registers of one module from random values (RANDOM_SEED and RANDOM_MODULE are
+# replaced), which a list entry asks for with @random=MODULE. A test passes when the simulator exits
 # 0 and its log holds the line "TEST PASSED". Tests named in
 # dv/known_issues.list are run and reported, and do not fail the run.
 set -u
@@ -20,9 +22,20 @@ while read -r name flist top seed limit args; do
   [[ -z "$name" || "$name" == \#* ]] && continue
   [[ -n "$filter" && "$name" != $filter ]] && continue
   log="$build/tests/$name.log"
+  opts=()
+  for arg in $args; do
+    if [[ "$arg" == @random=* ]]; then
+      rnd=${SIM_RANDOM//RANDOM_SEED/$seed}
+      rnd=${rnd//RANDOM_MODULE/${arg#@random=}}
+      # shellcheck disable=SC2206
+      opts+=($rnd)
+    else
+      opts+=("$arg")
+    fi
+  done
   start=$(date +%s)
   # shellcheck disable=SC2086
-  timeout "$limit" $SIM_CMD -f "$flist" --top "$top" --seed "$seed" $args >"$log" 2>&1
+  timeout "$limit" $SIM_CMD -f "$flist" --top "$top" --seed "$seed" "${opts[@]}" >"$log" 2>&1
   rc=$?
   took=$(( $(date +%s) - start ))
   if [[ $rc -eq 0 ]] && grep -q "^TEST PASSED" "$log"; then

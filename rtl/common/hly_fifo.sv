@@ -32,6 +32,7 @@ module hly_fifo #(
   cnt_t count_r;
   cnt_t count_nxt;
 
+  T     head;
   logic empty;
   logic bypass_pop;
   logic store;
@@ -54,12 +55,22 @@ module hly_fifo #(
   assign empty        = (count_r == '0);
   assign o_push_ready = (count_r != cnt_t'(DEPTH));
 
+  // Head select over the entries only, so odd depths have no out-of-range read
+  always_comb begin
+    head = storage_r[0];
+    for (int unsigned idx = 1; idx < DEPTH; idx++) begin
+      if (rd_ptr_r == ptr_t'(idx)) begin
+        head = storage_r[idx];
+      end
+    end
+  end
+
   if (BYPASS) begin : g_bypass
     assign o_pop_valid = !empty || i_push_valid;
-    assign o_pop_data  = empty ? i_push_data : storage_r[rd_ptr_r];
+    assign o_pop_data  = empty ? i_push_data : head;
   end else begin : g_plain
     assign o_pop_valid = !empty;
-    assign o_pop_data  = storage_r[rd_ptr_r];
+    assign o_pop_data  = head;
   end
 
   // A bypassed entry goes straight to the pop side and never takes a slot

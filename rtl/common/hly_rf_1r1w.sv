@@ -141,6 +141,7 @@ module hly_rf_1r1w #(
     logic [COLS*MACRO_W-1:0] padded_wdata;
     logic [COLS*MACRO_W-1:0] padded_wmask;
     logic [COLS*MACRO_W-1:0] tile_rdata   [ROWS];
+    logic [       WIDTH-1:0] row_rdata;
     logic [       ROW_W-1:0] read_row_r;
 
     if (ROWS > 1) begin : g_row_select
@@ -239,7 +240,17 @@ module hly_rf_1r1w #(
       end
     end
 
-    assign read_data = tile_rdata[read_row_r][WIDTH-1:0];
+    // Row select over the rows only, so odd row counts have no out-of-range read
+    always_comb begin
+      row_rdata = tile_rdata[0][WIDTH-1:0];
+      for (int unsigned r = 1; r < ROWS; r++) begin
+        if (read_row_r == ROW_W'(r)) begin
+          row_rdata = tile_rdata[r][WIDTH-1:0];
+        end
+      end
+    end
+
+    assign read_data = row_rdata;
 
   end
 

@@ -156,6 +156,7 @@ module hly_sram_sp #(
     logic [     MACRO_A-1:0] macro_addr;
     logic [COLS*MACRO_W-1:0] padded_wdata;
     logic [COLS*MACRO_W-1:0] tile_rdata   [ROWS];
+    logic [       WIDTH-1:0] row_rdata;
     logic [       ROW_W-1:0] read_row_r;
     logic                    read_valid_r;
 
@@ -270,12 +271,22 @@ module hly_sram_sp #(
       end
     end
 
+    // Row select over the rows only, so odd row counts have no out-of-range read
+    always_comb begin
+      row_rdata = tile_rdata[0][WIDTH-1:0];
+      for (int unsigned r = 1; r < ROWS; r++) begin
+        if (read_row_r == ROW_W'(r)) begin
+          row_rdata = tile_rdata[r][WIDTH-1:0];
+        end
+      end
+    end
+
     // Output register behind the row select
     always_ff @(posedge i_clk) begin
       read_valid_r <= i_en && !i_we;
       read_row_r   <= row;
       if (read_valid_r) begin
-        rdata_r <= tile_rdata[read_row_r][WIDTH-1:0];
+        rdata_r <= row_rdata;
       end
     end
 

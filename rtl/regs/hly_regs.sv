@@ -220,7 +220,11 @@ module hly_regs
         endcase
       end
       K_CH_CLASS: begin
-        rdata_nxt = count_word(i_ch_class[sel.unit[2:0]][sel.word[3:1]], sel.word[0]);
+        for (int unsigned k = 0; k < CLASSES; k++) begin
+          if (sel.word[3:1] == 3'(k)) begin
+            rdata_nxt = count_word(i_ch_class[sel.unit[2:0]][k], sel.word[0]);
+          end
+        end
       end
       default:       rdata_nxt = '0;
     endcase

@@ -137,6 +137,14 @@ module hly_regs
   logic                             read_only;
   logic                             refused;
   logic                             accept;
+  logic           [            2:0] unit;
+  reg_word_t                        value;
+  hly_ring_ptr_t                    ring_cons;
+  hly_ring_ptr_t                    cons_value;
+  hly_ring_ptr_t                    rec_value;
+  logic                             ring_cons_ok;
+  logic                             rec_cons_ok;
+  logic                             only_clears_en;
 
   // ==========================================================================
   // Setup phase: decode and read data
@@ -186,12 +194,12 @@ module hly_regs
       end
       K_REC: begin
         case (sel.word[2:0])
-          3'd0:    rdata_nxt = rec_ctrl_word(rec_r.en, rec_r.part);
-          3'd1:    rdata_nxt = reg_word_t'(rec_r.base);
-          3'd2:    rdata_nxt = reg_word_t'(rec_r.size);
-          3'd3:    rdata_nxt = ptr_word(i_rec_prod);
-          3'd4:    rdata_nxt = ptr_word(rec_r.cons);
-          default: rdata_nxt = reg_word_t'(rec_r.wmark);
+          REC_CTRL: rdata_nxt = rec_ctrl_word(rec_r.en, rec_r.part);
+          REC_BASE: rdata_nxt = reg_word_t'(rec_r.base);
+          REC_SIZE: rdata_nxt = reg_word_t'(rec_r.size);
+          REC_PROD: rdata_nxt = ptr_word(i_rec_prod);
+          REC_CONS: rdata_nxt = ptr_word(rec_r.cons);
+          default:  rdata_nxt = reg_word_t'(rec_r.wmark);
         endcase
       end
       K_CHAN: begin
@@ -250,84 +258,62 @@ module hly_regs
     end
   end
 
+  // Every writable register reads back what it holds, so the word captured in
+  // the setup phase is the base that the strobes merge into. Consumer pointers
+  // also move by hardware and merge into their live value.
+  assign unit = sel_r.unit[2:0];
+  assign value = merge(rdata_r, i_apb_pwdata, byte_mask);
+  assign ring_cons = ring_r[unit].cons;
+  assign cons_value = merge_ptr(
+      ring_cons, i_apb_pwdata[31], i_apb_pwdata[PTR_OFF_W-1:0], i_apb_pstrb
+  );
+  assign rec_value = merge_ptr(
+      rec_r.cons, i_apb_pwdata[31], i_apb_pwdata[PTR_OFF_W-1:0], i_apb_pstrb
+  );
+  assign ring_cons_ok = cons_in_order(ring_cons, i_ring_prod[unit], cons_value, ring_r[unit].size);
+  assign rec_cons_ok = cons_in_order(rec_r.cons, i_rec_prod, rec_value, rec_r.size);
+
+  // Only a write that clears EN alone reaches an enabled ring
+  assign only_clears_en = (value == (rdata_r & ~reg_word_t'(1)));
+
   always_comb begin
-    reg_word_t merged;
     read_only    = 1'b0;
     refused      = 1'b0;
     cons_refused = 1'b0;
-    merged       = '0;
     case (sel_r.kind)
       K_ID, K_CONFIG, K_STATUS, K_ERR_INFO, K_ERR_ADDR_LO, K_ERR_ADDR_HI, K_WIN_ACTIVE,
       K_PART_COUNT, K_CH_CLASS: begin
         read_only = 1'b1;
       end
       K_COMMIT: refused = pending;
-      K_WIN_SHADOW: begin
-        merged  = merge(win_word(shadow_r[sel_r.unit], sel_r.word[1:0]), i_apb_pwdata, byte_mask);
-        refused = pending || (sel_r.word[1:0] == WIN_CTRL && merged[3:2] == 2'd3);
-      end
+      K_WIN_SHADOW: refused = pending || (sel_r.word[1:0] == WIN_CTRL && value[3:2] == 2'd3);
       K_RING: begin
         case (sel_r.word[2:0])
           RING_PROD, RING_LOSS_LO, RING_LOSS_HI: read_only = 1'b1;
-          RING_CONS: begin
-            merged = merge(ptr_word(ring_r[sel_r.unit[2:0]].cons), i_apb_pwdata, byte_mask);
-            cons_refused = !cons_in_order(
-              ring_r[sel_r.unit[2:0]].cons,
-              i_ring_prod[sel_r.unit[2:0]],
-              word_ptr(
-                merged[31], merged[PTR_OFF_W-1:0]
-              ),
-              ring_r[sel_r.unit[2:0]].size
-            );
-          end
-          RING_WMARK:                            refused = 1'b0;
-          RING_CTRL: begin
-            // While enabled, only a write that clears EN alone is taken
-            merged = merge(
-              ring_ctrl_word(
-                ring_r[sel_r.unit[2:0]].en,
-                ring_r[sel_r.unit[2:0]].policy,
-                ring_r[sel_r.unit[2:0]].channel_map
-              ),
-              i_apb_pwdata,
-              byte_mask
-            );
-            refused = ring_r[sel_r.unit[2:0]].en && (merged != (ring_ctrl_word(
-              ring_r[sel_r.unit[2:0]].en,
-              ring_r[sel_r.unit[2:0]].policy,
-              ring_r[sel_r.unit[2:0]].channel_map
-            ) & ~reg_word_t'(1)));
-          end
-          default:                               refused = ring_r[sel_r.unit[2:0]].en;
+          RING_CONS:  cons_refused = !ring_cons_ok;
+          RING_WMARK: refused = 1'b0;
+          RING_CTRL:  refused = ring_r[unit].en && !only_clears_en;
+          default:    refused = ring_r[unit].en;
         endcase
       end
       K_REC: begin
         case (sel_r.word[2:0])
-          3'd3:    read_only = 1'b1;
-          3'd4: begin
-            merged = merge(ptr_word(rec_r.cons), i_apb_pwdata, byte_mask);
-            cons_refused = !cons_in_order(rec_r.cons, i_rec_prod,
-                                          word_ptr(merged[31], merged[PTR_OFF_W-1:0]), rec_r.size);
-          end
-          3'd5:    refused = 1'b0;
-          3'd0: begin
-            merged  = merge(rec_ctrl_word(rec_r.en, rec_r.part), i_apb_pwdata, byte_mask);
-            refused = rec_r.en && (merged != (rec_ctrl_word(rec_r.en, rec_r.part) & ~reg_word_t'(1)));
-          end
-          default: refused = rec_r.en;
+          REC_PROD:  read_only = 1'b1;
+          REC_CONS:  cons_refused = !rec_cons_ok;
+          REC_WMARK: refused = 1'b0;
+          REC_CTRL:  refused = rec_r.en && !only_clears_en;
+          default:   refused = rec_r.en;
         endcase
       end
-      K_CHAN:   read_only = (sel_r.word[1:0] == CH_EXPECT);
+      K_CHAN: read_only = (sel_r.word[1:0] == CH_EXPECT);
       K_MAINT: begin
         case (sel_r.word[2:0])
           MAINT_STATUS, MAINT_KEPT: read_only = 1'b1;
-          MAINT_CMD: begin
-            refused = i_apb_pstrb[3] && i_apb_pwdata[31] && (i_maint_busy || maint_r.start);
-          end
+          MAINT_CMD: refused = value[31] && (i_maint_busy || maint_r.start);
           default: refused = 1'b0;
         endcase
       end
-      default:  refused = 1'b0;
+      default: refused = 1'b0;
     endcase
   end
 
@@ -343,7 +329,6 @@ module hly_regs
   // ==========================================================================
 
   always_comb begin
-    reg_word_t value;
     shadow_nxt      = shadow_r;
     cfg_nxt         = cfg_r;
     int_enable_nxt  = int_enable_r;
@@ -357,138 +342,76 @@ module hly_regs
     for (int unsigned ch = 0; ch < CHANNELS; ch++) begin
       chan_nxt[ch].resync = 1'b0;
     end
-    value = '0;
 
     if (accept) begin
       case (sel_r.kind)
-        K_AGE_LIMIT: begin
-          value             = merge(reg_word_t'(cfg_r.age_limit), i_apb_pwdata, byte_mask);
-          cfg_nxt.age_limit = value[AGE_W-1:0];
-        end
-        K_COALESCE: begin
-          value                 = merge(reg_word_t'(cfg_r.coalesce_wait), i_apb_pwdata, byte_mask);
-          cfg_nxt.coalesce_wait = value[7:0];
-        end
-        K_SCRUB: begin
-          value = merge(reg_word_t'(cfg_r.scrub_interval), i_apb_pwdata, byte_mask);
-          cfg_nxt.scrub_interval = value[23:0];
-        end
-        K_INT_ENABLE: int_enable_nxt = merge(int_enable_r, i_apb_pwdata, byte_mask) & INT_MASK;
+        K_AGE_LIMIT:  cfg_nxt.age_limit = value[AGE_W-1:0];
+        K_COALESCE:   cfg_nxt.coalesce_wait = value[7:0];
+        K_SCRUB:      cfg_nxt.scrub_interval = value[23:0];
+        K_INT_ENABLE: int_enable_nxt = value & INT_MASK;
         K_ERR_COUNT:  log_clear = 1'b1;
-        K_PART_MASK: begin
-          value = merge(reg_word_t'(cfg_r.part_mask[sel_r.unit[2:0]]), i_apb_pwdata, byte_mask);
-          cfg_nxt.part_mask[sel_r.unit[2:0]] = value[WAYS-1:0];
-        end
+        K_PART_MASK:  cfg_nxt.part_mask[unit] = value[WAYS-1:0];
         K_WIN_SHADOW: begin
-          value = merge(win_word(shadow_r[sel_r.unit], sel_r.word[1:0]), i_apb_pwdata, byte_mask);
           shadow_nxt[sel_r.unit] =
               win_write(shadow_r[sel_r.unit], sel_r.word[1:0], value[MB_W-1:0]);
         end
         K_RING: begin
           case (sel_r.word[2:0])
             RING_CTRL: begin
-              value = merge(
-                ring_ctrl_word(
-                  ring_r[sel_r.unit[2:0]].en,
-                  ring_r[sel_r.unit[2:0]].policy,
-                  ring_r[sel_r.unit[2:0]].channel_map
-                ),
-                i_apb_pwdata,
-                byte_mask
-              );
-              ring_nxt[sel_r.unit[2:0]].en = value[0];
-              ring_nxt[sel_r.unit[2:0]].policy = value[2:1];
-              ring_nxt[sel_r.unit[2:0]].channel_map = value[15:8];
-              if (value[0] && !ring_r[sel_r.unit[2:0]].en) begin
-                ring_nxt[sel_r.unit[2:0]].cons = '0;
+              ring_nxt[unit].en          = value[0];
+              ring_nxt[unit].policy      = value[2:1];
+              ring_nxt[unit].channel_map = value[15:8];
+              if (value[0] && !ring_r[unit].en) begin
+                ring_nxt[unit].cons = '0;
               end
             end
-            RING_BASE: begin
-              value = merge(reg_word_t'(ring_r[sel_r.unit[2:0]].base), i_apb_pwdata, byte_mask);
-              ring_nxt[sel_r.unit[2:0]].base = value[MB_W-1:0];
-            end
-            RING_SIZE: begin
-              value = merge(reg_word_t'(ring_r[sel_r.unit[2:0]].size), i_apb_pwdata, byte_mask);
-              ring_nxt[sel_r.unit[2:0]].size = value[RING_SIZE_W-1:0];
-            end
-            RING_CONS: begin
-              value = merge(ptr_word(ring_r[sel_r.unit[2:0]].cons), i_apb_pwdata, byte_mask);
-              ring_nxt[sel_r.unit[2:0]].cons = word_ptr(value[31], value[PTR_OFF_W-1:0]);
-            end
-            default: begin
-              value = merge(reg_word_t'(ring_r[sel_r.unit[2:0]].wmark), i_apb_pwdata, byte_mask);
-              ring_nxt[sel_r.unit[2:0]].wmark = value[PTR_OFF_W-1:0];
-            end
+            RING_BASE:  ring_nxt[unit].base = value[MB_W-1:0];
+            RING_SIZE:  ring_nxt[unit].size = value[RING_SIZE_W-1:0];
+            RING_CONS:  ring_nxt[unit].cons = cons_value;
+            RING_WMARK: ring_nxt[unit].wmark = value[PTR_OFF_W-1:0];
+            default:    ring_nxt[unit].wmark = ring_r[unit].wmark;
           endcase
         end
         K_REC: begin
           case (sel_r.word[2:0])
-            3'd0: begin
-              value        = merge(rec_ctrl_word(rec_r.en, rec_r.part), i_apb_pwdata, byte_mask);
+            REC_CTRL: begin
               rec_nxt.en   = value[0];
               rec_nxt.part = value[7:5];
               if (value[0] && !rec_r.en) begin
                 rec_nxt.cons = '0;
               end
             end
-            3'd1: begin
-              value        = merge(reg_word_t'(rec_r.base), i_apb_pwdata, byte_mask);
-              rec_nxt.base = value[MB_W-1:0];
-            end
-            3'd2: begin
-              value        = merge(reg_word_t'(rec_r.size), i_apb_pwdata, byte_mask);
-              rec_nxt.size = value[RING_SIZE_W-1:0];
-            end
-            3'd4: begin
-              value        = merge(ptr_word(rec_r.cons), i_apb_pwdata, byte_mask);
-              rec_nxt.cons = word_ptr(value[31], value[PTR_OFF_W-1:0]);
-            end
-            default: begin
-              value         = merge(reg_word_t'(rec_r.wmark), i_apb_pwdata, byte_mask);
-              rec_nxt.wmark = value[PTR_OFF_W-1:0];
-            end
+            REC_BASE:  rec_nxt.base = value[MB_W-1:0];
+            REC_SIZE:  rec_nxt.size = value[RING_SIZE_W-1:0];
+            REC_CONS:  rec_nxt.cons = rec_value;
+            REC_WMARK: rec_nxt.wmark = value[PTR_OFF_W-1:0];
+            default:   rec_nxt.wmark = rec_r.wmark;
           endcase
         end
         K_CHAN: begin
           if (sel_r.word[1:0] == CH_CTRL) begin
-            value = merge(reg_word_t'(chan_r[sel_r.unit[2:0]].en), i_apb_pwdata, byte_mask);
-            chan_nxt[sel_r.unit[2:0]].en = value[0];
-            chan_nxt[sel_r.unit[2:0]].resync = value[1];
+            chan_nxt[unit].en     = value[0];
+            chan_nxt[unit].resync = value[1];
           end else begin
-            value = merge(chan_r[sel_r.unit[2:0]].start_seq, i_apb_pwdata, byte_mask);
-            chan_nxt[sel_r.unit[2:0]].start_seq = value;
+            chan_nxt[unit].start_seq = value;
           end
         end
         K_MAINT: begin
           case (sel_r.word[2:0])
             MAINT_CMD: begin
-              value = merge({1'b0, 24'd0, maint_r.part, maint_r.scope, maint_r.op}, i_apb_pwdata,
-                            byte_mask);
-              maint_nxt.op = hly_maint_op_e'(value[1:0]);
+              maint_nxt.op    = hly_maint_op_e'(value[1:0]);
               maint_nxt.scope = hly_maint_scope_e'(value[3:2]);
-              maint_nxt.part = value[6:4];
+              maint_nxt.part  = value[6:4];
               maint_nxt.start = value[31];
             end
-            MAINT_START_LO: begin
-              value = merge({maint_r.first[25:0], 6'd0}, i_apb_pwdata, byte_mask);
-              maint_nxt.first[25:0] = value[31:6];
-            end
-            MAINT_START_HI: begin
-              value = merge(reg_word_t'(maint_r.first[LA_W-1:26]), i_apb_pwdata, byte_mask);
-              maint_nxt.first[LA_W-1:26] = value[LA_W-27:0];
-            end
-            MAINT_END_LO: begin
-              value = merge({maint_r.last[25:0], 6'd0}, i_apb_pwdata, byte_mask);
-              maint_nxt.last[25:0] = value[31:6];
-            end
-            default: begin
-              value = merge(reg_word_t'(maint_r.last[LA_W-1:26]), i_apb_pwdata, byte_mask);
-              maint_nxt.last[LA_W-1:26] = value[LA_W-27:0];
-            end
+            MAINT_START_LO: maint_nxt.first[25:0] = value[31:6];
+            MAINT_START_HI: maint_nxt.first[LA_W-1:26] = value[LA_W-27:0];
+            MAINT_END_LO:   maint_nxt.last[25:0] = value[31:6];
+            default:        maint_nxt.last[LA_W-1:26] = value[LA_W-27:0];
           endcase
         end
-        K_SNAPSHOT:   snapshot_nxt = i_apb_pstrb[0] && i_apb_pwdata[0];
-        default:      value = '0;
+        K_SNAPSHOT:   snapshot_nxt = value[0];
+        default:      snapshot_nxt = 1'b0;
       endcase
     end
 

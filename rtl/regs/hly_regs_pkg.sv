@@ -39,6 +39,13 @@ package hly_regs_pkg;
   localparam logic [2:0] RING_LOSS_LO = 3'd6;
   localparam logic [2:0] RING_LOSS_HI = 3'd7;
 
+  localparam logic [2:0] REC_CTRL = 3'd0;
+  localparam logic [2:0] REC_BASE = 3'd1;
+  localparam logic [2:0] REC_SIZE = 3'd2;
+  localparam logic [2:0] REC_PROD = 3'd3;
+  localparam logic [2:0] REC_CONS = 3'd4;
+  localparam logic [2:0] REC_WMARK = 3'd5;
+
   localparam logic [1:0] CH_CTRL = 2'd0;
   localparam logic [1:0] CH_START_SEQ = 2'd1;
   localparam logic [1:0] CH_EXPECT = 2'd2;
@@ -305,10 +312,6 @@ package hly_regs_pkg;
     return {ptr.wrap, 7'd0, ptr.off};
   endfunction
 
-  function automatic hly_ring_ptr_t word_ptr(logic wrap, logic [PTR_OFF_W-1:0] off);
-    return '{wrap: wrap, off: off};
-  endfunction
-
   function automatic reg_word_t ring_ctrl_word(logic en, logic [1:0] policy,
                                                logic [CHANNELS-1:0] channel_map);
     return {16'd0, channel_map, 5'd0, policy, en};
@@ -336,6 +339,22 @@ package hly_regs_pkg;
 
   function automatic reg_word_t merge(reg_word_t old, reg_word_t value, reg_word_t mask);
     return (old & ~mask) | (value & mask);
+  endfunction
+
+  // Pointer write with byte strobes: offset in bytes 0 to 2, wrap in byte 3
+  function automatic hly_ring_ptr_t merge_ptr(hly_ring_ptr_t ptr, logic wrap,
+                                              logic [PTR_OFF_W-1:0] off, logic [3:0] strb);
+    hly_ring_ptr_t result;
+    result = ptr;
+    for (int unsigned lane = 0; lane < PTR_OFF_W / 8; lane++) begin
+      if (strb[lane]) begin
+        result.off[lane*8+:8] = off[lane*8+:8];
+      end
+    end
+    if (strb[3]) begin
+      result.wrap = wrap;
+    end
+    return result;
   endfunction
 
 endpackage

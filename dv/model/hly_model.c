@@ -147,6 +147,7 @@ static struct {
   win_regs_t shadow[WINDOWS];
   win_regs_t active[WINDOWS];
   int commit_pending;
+  int64_t commit_cycle;
   unsigned changed;
   int ring_overwrite[8];
   range_t rd_err[MAX_RANGES];
@@ -211,9 +212,10 @@ static int win_differs(int w) {
 
 /* While a commit is pending, a transaction that hits a changed window under
  * either table is held until the swap, so it decodes under the shadow table.
- * Every other transaction decodes the same under both. */
-static const win_regs_t *decode_table(uint64_t addr) {
-  if (m.commit_pending) {
+ * Every other transaction decodes the same under both. A transaction taken
+ * on the edge of the COMMIT access itself is still under the old table. */
+static const win_regs_t *decode_table(uint64_t addr, int64_t cycle) {
+  if (m.commit_pending && cycle > m.commit_cycle) {
     for (int w = 0; w < WINDOWS; w++) {
       if (((m.changed >> w) & 1) && (win_hits(&m.active[w], addr) || win_hits(&m.shadow[w], addr))) {
         return m.shadow;
@@ -223,8 +225,8 @@ static const win_regs_t *decode_table(uint64_t addr) {
   return m.active;
 }
 
-static int decode(uint64_t addr, int *idx, win_t *win, int64_t *offset) {
-  const win_regs_t *table = decode_table(addr);
+static int decode(uint64_t addr, int64_t cycle, int *idx, win_t *win, int64_t *offset) {
+  const win_regs_t *table = decode_table(addr, cycle);
   for (int w = 0; w < WINDOWS; w++) {
     if (win_hits(&table[w], addr)) {
       uint64_t mb = (addr >> 20) & MB_MASK;
@@ -479,7 +481,7 @@ static txn_t *txn_new(int write, int port, int id, int64_t addr, int len, int si
   t->wlast_beat = -1;
   if (cycle > m.now) m.now = cycle;
 
-  t->hit = decode(t->addr, &t->win_idx, &t->win, &t->offset);
+  t->hit = decode(t->addr, cycle, &t->win_idx, &t->win, &t->offset);
   if (!t->hit) t->err |= ERR_DECODE;
   if (burst_illegal(t->addr, t->len, t->size, t->burst)) t->err |= ERR_BURST;
 
@@ -550,7 +552,7 @@ static uint32_t merge_strb(uint32_t old, uint32_t data, int strb) {
   return (old & ~keep) | (data & keep);
 }
 
-int hly_model_apb_write(int addr, int data, int strb) {
+int hly_model_apb_write(int addr, int data, int strb, int64_t cycle) {
   uint32_t a = (uint32_t)addr & 0xFFFCu;
   uint32_t d = (uint32_t)data;
 
@@ -562,6 +564,7 @@ int hly_model_apb_write(int addr, int data, int strb) {
         if (win_differs(w)) m.changed |= 1u << w;
       }
       m.commit_pending = 1;
+      m.commit_cycle = cycle;
     }
     return 0;
   }
@@ -967,6 +970,6 @@ int64_t hly_model_translate(int64_t addr) {
   int idx;
   win_t win;
   int64_t offset;
-  if (!decode((uint64_t)addr & PA_MASK, &idx, &win, &offset)) return -1;
+  if (!decode((uint64_t)addr & PA_MASK, INT64_MAX, &idx, &win, &offset)) return -1;
   return (addr + offset) & (int64_t)PA_MASK;
 }

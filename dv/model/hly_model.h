@@ -23,7 +23,7 @@ void hly_model_config(int slices, int sets);
 void hly_model_line_seed(int64_t la, const uint32_t *data);
 
 /* Registers: predicted PSLVERR, or -1 where the register is not modelled */
-int hly_model_apb_write(int addr, int data, int strb);
+int hly_model_apb_write(int addr, int data, int strb, int64_t cycle);
 int hly_model_apb_read(int addr, int *data);
 void hly_model_commit_done(void);
 int hly_model_commit_pending(void);

@@ -38,7 +38,8 @@ package hly_model_pkg;
   import "DPI-C" function int hly_model_apb_write(
     int addr,
     int data,
-    int strb
+    int strb,
+    longint cycle
   );
   import "DPI-C" function int hly_model_apb_read(
     int addr,

@@ -44,14 +44,14 @@ module hly_model_tb;
   endfunction
 
   function automatic void set_window(int w, int ctrl, int base, int limit, int remap);
-    expect_eq($sformatf("win%0d ctrl", w), hly_model_apb_write('h100 + 16 * w, ctrl, 'hF), 0);
-    expect_eq($sformatf("win%0d base", w), hly_model_apb_write('h104 + 16 * w, base, 'hF), 0);
-    expect_eq($sformatf("win%0d limit", w), hly_model_apb_write('h108 + 16 * w, limit, 'hF), 0);
-    expect_eq($sformatf("win%0d remap", w), hly_model_apb_write('h10C + 16 * w, remap, 'hF), 0);
+    expect_eq($sformatf("win%0d ctrl", w), hly_model_apb_write('h100 + 16 * w, ctrl, 'hF, 0), 0);
+    expect_eq($sformatf("win%0d base", w), hly_model_apb_write('h104 + 16 * w, base, 'hF, 0), 0);
+    expect_eq($sformatf("win%0d limit", w), hly_model_apb_write('h108 + 16 * w, limit, 'hF, 0), 0);
+    expect_eq($sformatf("win%0d remap", w), hly_model_apb_write('h10C + 16 * w, remap, 'hF, 0), 0);
   endfunction
 
   function automatic void commit();
-    expect_eq("commit", hly_model_apb_write('h00C, 1, 'hF), 0);
+    expect_eq("commit", hly_model_apb_write('h00C, 1, 'hF, 0), 0);
     hly_model_commit_done();
   endfunction
 
@@ -93,20 +93,20 @@ module hly_model_tb;
     set_window(1, 'h003, 'h002, 'h003, 'h200);
     set_window(2, 'h001, 'h030, 'h030, 'h300);
     set_window(3, 'h1003, 'h040, 'h040, 'h400);
-    expect_eq("mode 3 refused", hly_model_apb_write('h100, 'h00F, 'hF), 1);
-    expect_eq("active read-only", hly_model_apb_write('h200, 'h001, 'hF), 1);
-    expect_eq("commit", hly_model_apb_write('h00C, 1, 'hF), 0);
+    expect_eq("mode 3 refused", hly_model_apb_write('h100, 'h00F, 'hF, 0), 1);
+    expect_eq("active read-only", hly_model_apb_write('h200, 'h001, 'hF, 0), 1);
+    expect_eq("commit", hly_model_apb_write('h00C, 1, 'hF, 0), 0);
     expect_eq("pending", hly_model_commit_pending(), 1);
-    expect_eq("shadow write while pending", hly_model_apb_write('h104, 'h5, 'hF), 1);
-    expect_eq("commit while pending", hly_model_apb_write('h00C, 1, 'hF), 1);
+    expect_eq("shadow write while pending", hly_model_apb_write('h104, 'h5, 'hF, 0), 1);
+    expect_eq("commit while pending", hly_model_apb_write('h00C, 1, 'hF, 0), 1);
     hly_model_commit_done();
     expect_eq("pending after swap", hly_model_commit_pending(), 0);
     void'(hly_model_apb_read('h20C, data));
     expect_eq("active remap", data, 'h100);
-    expect_eq("strobed write", hly_model_apb_write('h13C, 'h00AB_CDEF, 'h1), 0);
+    expect_eq("strobed write", hly_model_apb_write('h13C, 'h00AB_CDEF, 'h1, 0), 0);
     void'(hly_model_apb_read('h13C, data));
     expect_eq("strobed remap", data, 'h4EF);
-    expect_eq("restore remap", hly_model_apb_write('h13C, 'h400, 'hF), 0);
+    expect_eq("restore remap", hly_model_apb_write('h13C, 'h400, 'hF, 0), 0);
 
     // Decode and translation
     expect_eq("translate w0", hly_model_translate('h00_0012_3456), 'h00_1002_3456);
@@ -235,7 +235,7 @@ module hly_model_tb;
 
     // Commit held transactions decode under the new table
     set_window(1, 'h003, 'h002, 'h003, 'h280);
-    expect_eq("commit", hly_model_apb_write('h00C, 1, 'hF), 0);
+    expect_eq("commit", hly_model_apb_write('h00C, 1, 'hF, 0), 0);
     expect_eq("changed window", hly_model_translate('h00_0032_0000), 'h00_2812_0000);
     expect_eq("unchanged window", hly_model_translate('h00_0012_0000), 'h00_1002_0000);
     hly_model_commit_done();

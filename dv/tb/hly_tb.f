@@ -1,0 +1,10 @@
+-f rtl/hly_llc.f
+dv/bfm/hly_mem_img_pkg.sv
+dv/bfm/hly_mem_bfm.sv
+dv/bfm/hly_apb_bfm.sv
+dv/model/hly_model_pkg.sv
+dv/model/hly_model.c
+dv/bfm/hly_axi_host_pkg.sv
+dv/bfm/hly_axi_host_bfm.sv
++incdir+dv/tb
+dv/tb/hly_tb.sv

@@ -1,0 +1,568 @@
+// ============================================================================
+// hly_tb.sv : top-level testbench of hly_llc
+// ============================================================================
+
+`timescale 1ns / 1ps
+
+`ifndef HLY_TB_SLICES
+`define HLY_TB_SLICES 8
+`endif
+`ifndef HLY_TB_SETS
+`define HLY_TB_SETS 64
+`endif
+
+module hly_tb;
+  import hly_pkg::*;
+  import hly_model_pkg::*;
+  import hly_axi_host_pkg::*;
+
+  parameter int unsigned SLICES = `HLY_TB_SLICES;
+  parameter int unsigned SETS = `HLY_TB_SETS;
+
+  localparam int unsigned MEM_LATENCY = 54;
+
+  // ==========================================================================
+  // Clock, reset and watchdog
+  // ==========================================================================
+
+  logic   clk = 1'b0;
+  logic   rst_n = 1'b0;
+  longint cycle = 0;
+  longint watchdog_limit = 2_000_000;
+  int     tb_errors = 0;
+
+  always #1 clk = ~clk;
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle >= watchdog_limit) begin
+      $fatal(1, "watchdog: no end of test after %0d cycles", cycle);
+    end
+  end
+
+  // ==========================================================================
+  // Device under test
+  // ==========================================================================
+
+  logic [       HOSTS-1:0]                  host_awvalid;
+  logic [       HOSTS-1:0]                  host_awready;
+  logic [       HOSTS-1:0][  HOST_ID_W-1:0] host_awid;
+  logic [       HOSTS-1:0][       PA_W-1:0] host_awaddr;
+  logic [       HOSTS-1:0][            7:0] host_awlen;
+  logic [       HOSTS-1:0][            2:0] host_awsize;
+  logic [       HOSTS-1:0][            1:0] host_awburst;
+  logic [       HOSTS-1:0]                  host_awlock;
+  logic [       HOSTS-1:0][            3:0] host_awcache;
+  logic [       HOSTS-1:0][            2:0] host_awprot;
+  logic [       HOSTS-1:0][            3:0] host_awqos;
+  logic [       HOSTS-1:0][HOST_USER_W-1:0] host_awuser;
+  logic [       HOSTS-1:0]                  host_wvalid;
+  logic [       HOSTS-1:0]                  host_wready;
+  logic [       HOSTS-1:0][HOST_DATA_W-1:0] host_wdata;
+  logic [       HOSTS-1:0][HOST_STRB_W-1:0] host_wstrb;
+  logic [       HOSTS-1:0]                  host_wlast;
+  logic [       HOSTS-1:0]                  host_bvalid;
+  logic [       HOSTS-1:0]                  host_bready;
+  logic [       HOSTS-1:0][  HOST_ID_W-1:0] host_bid;
+  logic [       HOSTS-1:0][            1:0] host_bresp;
+  logic [       HOSTS-1:0]                  host_arvalid;
+  logic [       HOSTS-1:0]                  host_arready;
+  logic [       HOSTS-1:0][  HOST_ID_W-1:0] host_arid;
+  logic [       HOSTS-1:0][       PA_W-1:0] host_araddr;
+  logic [       HOSTS-1:0][            7:0] host_arlen;
+  logic [       HOSTS-1:0][            2:0] host_arsize;
+  logic [       HOSTS-1:0][            1:0] host_arburst;
+  logic [       HOSTS-1:0]                  host_arlock;
+  logic [       HOSTS-1:0][            3:0] host_arcache;
+  logic [       HOSTS-1:0][            2:0] host_arprot;
+  logic [       HOSTS-1:0][            3:0] host_arqos;
+  logic [       HOSTS-1:0][HOST_USER_W-1:0] host_aruser;
+  logic [       HOSTS-1:0]                  host_rvalid;
+  logic [       HOSTS-1:0]                  host_rready;
+  logic [       HOSTS-1:0][  HOST_ID_W-1:0] host_rid;
+  logic [       HOSTS-1:0][HOST_DATA_W-1:0] host_rdata;
+  logic [       HOSTS-1:0][            1:0] host_rresp;
+  logic [       HOSTS-1:0]                  host_rlast;
+
+  logic [   MEM_PORTS-1:0]                  mem_awvalid;
+  logic [   MEM_PORTS-1:0]                  mem_awready;
+  logic [   MEM_PORTS-1:0][   MEM_ID_W-1:0] mem_awid;
+  logic [   MEM_PORTS-1:0][       PA_W-1:0] mem_awaddr;
+  logic [   MEM_PORTS-1:0][            7:0] mem_awlen;
+  logic [   MEM_PORTS-1:0][            2:0] mem_awsize;
+  logic [   MEM_PORTS-1:0][            1:0] mem_awburst;
+  logic [   MEM_PORTS-1:0]                  mem_wvalid;
+  logic [   MEM_PORTS-1:0]                  mem_wready;
+  logic [   MEM_PORTS-1:0][ MEM_DATA_W-1:0] mem_wdata;
+  logic [   MEM_PORTS-1:0][ MEM_STRB_W-1:0] mem_wstrb;
+  logic [   MEM_PORTS-1:0]                  mem_wlast;
+  logic [   MEM_PORTS-1:0]                  mem_bvalid;
+  logic [   MEM_PORTS-1:0]                  mem_bready;
+  logic [   MEM_PORTS-1:0][   MEM_ID_W-1:0] mem_bid;
+  logic [   MEM_PORTS-1:0][            1:0] mem_bresp;
+  logic [   MEM_PORTS-1:0]                  mem_arvalid;
+  logic [   MEM_PORTS-1:0]                  mem_arready;
+  logic [   MEM_PORTS-1:0][   MEM_ID_W-1:0] mem_arid;
+  logic [   MEM_PORTS-1:0][       PA_W-1:0] mem_araddr;
+  logic [   MEM_PORTS-1:0][            7:0] mem_arlen;
+  logic [   MEM_PORTS-1:0][            2:0] mem_arsize;
+  logic [   MEM_PORTS-1:0][            1:0] mem_arburst;
+  logic [   MEM_PORTS-1:0]                  mem_rvalid;
+  logic [   MEM_PORTS-1:0]                  mem_rready;
+  logic [   MEM_PORTS-1:0][   MEM_ID_W-1:0] mem_rid;
+  logic [   MEM_PORTS-1:0][ MEM_DATA_W-1:0] mem_rdata;
+  logic [   MEM_PORTS-1:0][            1:0] mem_rresp;
+  logic [   MEM_PORTS-1:0]                  mem_rlast;
+
+  logic                                     apb_psel;
+  logic                                     apb_penable;
+  logic                                     apb_pwrite;
+  logic [  APB_ADDR_W-1:0]                  apb_paddr;
+  logic [  APB_DATA_W-1:0]                  apb_pwdata;
+  logic [APB_DATA_W/8-1:0]                  apb_pstrb;
+  logic [             2:0]                  apb_pprot;
+  logic                                     apb_pready;
+  logic [  APB_DATA_W-1:0]                  apb_prdata;
+  logic                                     apb_pslverr;
+
+  logic                                     stash_tready;
+  logic                                     irq;
+
+  hly_llc #(
+      .SLICES(SLICES),
+      .SETS  (SETS)
+  ) u_dut (
+      .i_clk         (clk),
+      .i_rst_n       (rst_n),
+      .i_host_awvalid(host_awvalid),
+      .o_host_awready(host_awready),
+      .i_host_awid   (host_awid),
+      .i_host_awaddr (host_awaddr),
+      .i_host_awlen  (host_awlen),
+      .i_host_awsize (host_awsize),
+      .i_host_awburst(host_awburst),
+      .i_host_awlock (host_awlock),
+      .i_host_awcache(host_awcache),
+      .i_host_awprot (host_awprot),
+      .i_host_awqos  (host_awqos),
+      .i_host_awuser (host_awuser),
+      .i_host_wvalid (host_wvalid),
+      .o_host_wready (host_wready),
+      .i_host_wdata  (host_wdata),
+      .i_host_wstrb  (host_wstrb),
+      .i_host_wlast  (host_wlast),
+      .o_host_bvalid (host_bvalid),
+      .i_host_bready (host_bready),
+      .o_host_bid    (host_bid),
+      .o_host_bresp  (host_bresp),
+      .i_host_arvalid(host_arvalid),
+      .o_host_arready(host_arready),
+      .i_host_arid   (host_arid),
+      .i_host_araddr (host_araddr),
+      .i_host_arlen  (host_arlen),
+      .i_host_arsize (host_arsize),
+      .i_host_arburst(host_arburst),
+      .i_host_arlock (host_arlock),
+      .i_host_arcache(host_arcache),
+      .i_host_arprot (host_arprot),
+      .i_host_arqos  (host_arqos),
+      .i_host_aruser (host_aruser),
+      .o_host_rvalid (host_rvalid),
+      .i_host_rready (host_rready),
+      .o_host_rid    (host_rid),
+      .o_host_rdata  (host_rdata),
+      .o_host_rresp  (host_rresp),
+      .o_host_rlast  (host_rlast),
+      .i_stash_tvalid(1'b0),
+      .o_stash_tready(stash_tready),
+      .i_stash_tdata ('0),
+      .i_stash_tkeep ('0),
+      .i_stash_tlast (1'b0),
+      .i_stash_tuser ('0),
+      .o_mem_awvalid (mem_awvalid),
+      .i_mem_awready (mem_awready),
+      .o_mem_awid    (mem_awid),
+      .o_mem_awaddr  (mem_awaddr),
+      .o_mem_awlen   (mem_awlen),
+      .o_mem_awsize  (mem_awsize),
+      .o_mem_awburst (mem_awburst),
+      .o_mem_wvalid  (mem_wvalid),
+      .i_mem_wready  (mem_wready),
+      .o_mem_wdata   (mem_wdata),
+      .o_mem_wstrb   (mem_wstrb),
+      .o_mem_wlast   (mem_wlast),
+      .i_mem_bvalid  (mem_bvalid),
+      .o_mem_bready  (mem_bready),
+      .i_mem_bid     (mem_bid),
+      .i_mem_bresp   (mem_bresp),
+      .o_mem_arvalid (mem_arvalid),
+      .i_mem_arready (mem_arready),
+      .o_mem_arid    (mem_arid),
+      .o_mem_araddr  (mem_araddr),
+      .o_mem_arlen   (mem_arlen),
+      .o_mem_arsize  (mem_arsize),
+      .o_mem_arburst (mem_arburst),
+      .i_mem_rvalid  (mem_rvalid),
+      .o_mem_rready  (mem_rready),
+      .i_mem_rid     (mem_rid),
+      .i_mem_rdata   (mem_rdata),
+      .i_mem_rresp   (mem_rresp),
+      .i_mem_rlast   (mem_rlast),
+      .i_apb_psel    (apb_psel),
+      .i_apb_penable (apb_penable),
+      .i_apb_pwrite  (apb_pwrite),
+      .i_apb_paddr   (apb_paddr),
+      .i_apb_pwdata  (apb_pwdata),
+      .i_apb_pstrb   (apb_pstrb),
+      .i_apb_pprot   (apb_pprot),
+      .o_apb_pready  (apb_pready),
+      .o_apb_prdata  (apb_prdata),
+      .o_apb_pslverr (apb_pslverr),
+      .o_irq         (irq)
+  );
+
+  // ==========================================================================
+  // Host BFMs
+  // ==========================================================================
+
+  for (genvar h = 0; h < HOSTS; h++) begin : g_host
+    hly_axi_host_bfm #(
+        .PORT(h),
+        .ID_W(HOST_ID_W)
+    ) u_host (
+        .i_clk    (clk),
+        .i_rst_n  (rst_n),
+        .o_awvalid(host_awvalid[h]),
+        .i_awready(host_awready[h]),
+        .o_awid   (host_awid[h]),
+        .o_awaddr (host_awaddr[h]),
+        .o_awlen  (host_awlen[h]),
+        .o_awsize (host_awsize[h]),
+        .o_awburst(host_awburst[h]),
+        .o_awlock (host_awlock[h]),
+        .o_awcache(host_awcache[h]),
+        .o_awprot (host_awprot[h]),
+        .o_awqos  (host_awqos[h]),
+        .o_awuser (host_awuser[h]),
+        .o_wvalid (host_wvalid[h]),
+        .i_wready (host_wready[h]),
+        .o_wdata  (host_wdata[h]),
+        .o_wstrb  (host_wstrb[h]),
+        .o_wlast  (host_wlast[h]),
+        .i_bvalid (host_bvalid[h]),
+        .o_bready (host_bready[h]),
+        .i_bid    (host_bid[h]),
+        .i_bresp  (host_bresp[h]),
+        .o_arvalid(host_arvalid[h]),
+        .i_arready(host_arready[h]),
+        .o_arid   (host_arid[h]),
+        .o_araddr (host_araddr[h]),
+        .o_arlen  (host_arlen[h]),
+        .o_arsize (host_arsize[h]),
+        .o_arburst(host_arburst[h]),
+        .o_arlock (host_arlock[h]),
+        .o_arcache(host_arcache[h]),
+        .o_arprot (host_arprot[h]),
+        .o_arqos  (host_arqos[h]),
+        .o_aruser (host_aruser[h]),
+        .i_rvalid (host_rvalid[h]),
+        .o_rready (host_rready[h]),
+        .i_rid    (host_rid[h]),
+        .i_rdata  (host_rdata[h]),
+        .i_rresp  (host_rresp[h]),
+        .i_rlast  (host_rlast[h])
+    );
+  end
+
+  // ==========================================================================
+  // Memory BFMs
+  // ==========================================================================
+
+  for (genvar p = 0; p < MEM_PORTS; p++) begin : g_mem
+    hly_mem_bfm #(
+        .ID_W   (MEM_ID_W),
+        .DATA_W (MEM_DATA_W),
+        .LATENCY(MEM_LATENCY),
+        .PORT   (p)
+    ) u_mem (
+        .i_clk    (clk),
+        .i_rst_n  (rst_n),
+        .i_awvalid(mem_awvalid[p]),
+        .o_awready(mem_awready[p]),
+        .i_awid   (mem_awid[p]),
+        .i_awaddr (mem_awaddr[p]),
+        .i_awlen  (mem_awlen[p]),
+        .i_awsize (mem_awsize[p]),
+        .i_awburst(mem_awburst[p]),
+        .i_wvalid (mem_wvalid[p]),
+        .o_wready (mem_wready[p]),
+        .i_wdata  (mem_wdata[p]),
+        .i_wstrb  (mem_wstrb[p]),
+        .i_wlast  (mem_wlast[p]),
+        .o_bvalid (mem_bvalid[p]),
+        .i_bready (mem_bready[p]),
+        .o_bid    (mem_bid[p]),
+        .o_bresp  (mem_bresp[p]),
+        .i_arvalid(mem_arvalid[p]),
+        .o_arready(mem_arready[p]),
+        .i_arid   (mem_arid[p]),
+        .i_araddr (mem_araddr[p]),
+        .i_arlen  (mem_arlen[p]),
+        .i_arsize (mem_arsize[p]),
+        .i_arburst(mem_arburst[p]),
+        .o_rvalid (mem_rvalid[p]),
+        .i_rready (mem_rready[p]),
+        .o_rid    (mem_rid[p]),
+        .o_rdata  (mem_rdata[p]),
+        .o_rresp  (mem_rresp[p]),
+        .o_rlast  (mem_rlast[p])
+    );
+  end
+
+  // ==========================================================================
+  // APB BFM
+  // ==========================================================================
+
+  hly_apb_bfm u_apb (
+      .i_clk    (clk),
+      .i_rst_n  (rst_n),
+      .o_psel   (apb_psel),
+      .o_penable(apb_penable),
+      .o_pwrite (apb_pwrite),
+      .o_paddr  (apb_paddr),
+      .o_pwdata (apb_pwdata),
+      .o_pstrb  (apb_pstrb),
+      .o_pprot  (apb_pprot),
+      .i_pready (apb_pready),
+      .i_prdata (apb_prdata),
+      .i_pslverr(apb_pslverr)
+  );
+
+  // ==========================================================================
+  // Test services
+  // ==========================================================================
+
+  string test_name = "";
+  int    tests_claimed = 0;
+  bit    tb_ready = 1'b0;
+
+  function automatic void tb_fail(string msg);
+    tb_errors++;
+    $error("tb @%0d: %s", cycle, msg);
+  endfunction
+
+  // Each test file claims its name at time zero
+  function automatic bit test_selected(string name);
+    string wanted;
+    if (!$value$plusargs("TEST=%s", wanted)) wanted = "";
+    if (wanted != name) return 1'b0;
+    test_name = name;
+    tests_claimed++;
+    return 1'b1;
+  endfunction
+
+  task automatic wait_ready();
+    while (!tb_ready) @(posedge clk);
+  endtask
+
+  task automatic wait_cycles(int unsigned count);
+    repeat (count) @(posedge clk);
+  endtask
+
+  // Host access by index
+  function automatic void host_push(int h, hly_axi_txn txn);
+    case (h)
+      0: g_host[0].u_host.push(txn);
+      1: g_host[1].u_host.push(txn);
+      2: g_host[2].u_host.push(txn);
+      default: g_host[3].u_host.push(txn);
+    endcase
+  endfunction
+
+  function automatic int unsigned host_queued(int h);
+    case (h)
+      0: return g_host[0].u_host.aw_queue.size() + g_host[0].u_host.ar_queue.size();
+      1: return g_host[1].u_host.aw_queue.size() + g_host[1].u_host.ar_queue.size();
+      2: return g_host[2].u_host.aw_queue.size() + g_host[2].u_host.ar_queue.size();
+      default: return g_host[3].u_host.aw_queue.size() + g_host[3].u_host.ar_queue.size();
+    endcase
+  endfunction
+
+  function automatic int unsigned hosts_pending();
+    return g_host[0].u_host.pending() + g_host[1].u_host.pending() + g_host[2].u_host.pending() +
+        g_host[3].u_host.pending();
+  endfunction
+
+  function automatic int host_errors();
+    return g_host[0].u_host.errors + g_host[1].u_host.errors + g_host[2].u_host.errors +
+        g_host[3].u_host.errors;
+  endfunction
+
+  function automatic void hosts_backpressure(int unsigned rready, int unsigned bready);
+    g_host[0].u_host.set_backpressure(rready, bready);
+    g_host[1].u_host.set_backpressure(rready, bready);
+    g_host[2].u_host.set_backpressure(rready, bready);
+    g_host[3].u_host.set_backpressure(rready, bready);
+  endfunction
+
+  function automatic void hosts_gaps(int unsigned addr, int unsigned w);
+    g_host[0].u_host.set_gaps(addr, w);
+    g_host[1].u_host.set_gaps(addr, w);
+    g_host[2].u_host.set_gaps(addr, w);
+    g_host[3].u_host.set_gaps(addr, w);
+  endfunction
+
+  function automatic void hosts_late_w(int unsigned percent, int unsigned cycles);
+    g_host[0].u_host.set_late_w(percent, cycles);
+    g_host[1].u_host.set_late_w(percent, cycles);
+    g_host[2].u_host.set_late_w(percent, cycles);
+    g_host[3].u_host.set_late_w(percent, cycles);
+  endfunction
+
+  function automatic void hosts_outstanding(int unsigned reads, int unsigned writes);
+    g_host[0].u_host.set_outstanding(reads, writes);
+    g_host[1].u_host.set_outstanding(reads, writes);
+    g_host[2].u_host.set_outstanding(reads, writes);
+    g_host[3].u_host.set_outstanding(reads, writes);
+  endfunction
+
+  task automatic hosts_wait_idle(longint limit);
+    longint start;
+    start = cycle;
+    while (hosts_pending() != 0) begin
+      if (cycle - start > limit) begin
+        tb_fail($sformatf(
+                "hosts not idle after %0d cycles, %0d transactions open", limit, hosts_pending()));
+        return;
+      end
+      @(posedge clk);
+    end
+  endtask
+
+  // Memory error ranges go to both memory BFMs and the model
+  function automatic void mem_rd_err(addr_t lo, addr_t hi, logic [1:0] resp);
+    g_mem[0].u_mem.set_rd_err_range(lo, hi, resp);
+    g_mem[1].u_mem.set_rd_err_range(lo, hi, resp);
+    hly_model_mem_rd_err(longint'(lo), longint'(hi), int'(resp));
+  endfunction
+
+  function automatic void mem_wr_err(addr_t lo, addr_t hi, logic [1:0] resp);
+    g_mem[0].u_mem.set_wr_err_range(lo, hi, resp);
+    g_mem[1].u_mem.set_wr_err_range(lo, hi, resp);
+    hly_model_mem_wr_err(longint'(lo), longint'(hi), int'(resp));
+  endfunction
+
+  // ==========================================================================
+  // Registers
+  // ==========================================================================
+
+  // A write whose PSLVERR the model predicts is checked against it
+  task automatic reg_write(input logic [15:0] addr, input logic [31:0] data);
+    logic err;
+    int   predicted;
+    u_apb.write(addr, data, err);
+    predicted = hly_model_apb_write(int'(addr), int'(data), 'hF, cycle);
+    if (predicted >= 0 && err !== 1'(predicted)) begin
+      tb_fail($sformatf(
+              "APB write 0x%04h = 0x%08h: PSLVERR %b, expected %0d", addr, data, err, predicted));
+    end
+  endtask
+
+  task automatic reg_read(input logic [15:0] addr, output logic [31:0] data);
+    logic err;
+    int   predicted;
+    u_apb.read(addr, data, err);
+    if (hly_model_apb_read(int'(addr), predicted) != 0 && data !== 32'(predicted)) begin
+      tb_fail($sformatf("APB read 0x%04h = 0x%08h, expected 0x%08h", addr, data, predicted));
+    end
+    if (err !== 1'b0) tb_fail($sformatf("APB read 0x%04h answered PSLVERR", addr));
+  endtask
+
+  task automatic set_window(int w, logic [31:0] ctrl, logic [19:0] base, logic [19:0] limit,
+                            logic [19:0] remap);
+    reg_write(16'h100 + 16'(16 * w), ctrl);
+    reg_write(16'h104 + 16'(16 * w), 32'(base));
+    reg_write(16'h108 + 16'(16 * w), 32'(limit));
+    reg_write(16'h10C + 16'(16 * w), 32'(remap));
+  endtask
+
+  // Commit the shadow windows and wait for the swap
+  task automatic commit_windows(longint limit);
+    logic [31:0] status;
+    longint start;
+    reg_write(16'h00C, 32'h1);
+    start = cycle;
+    do begin
+      reg_read(16'h008, status);
+      if (cycle - start > limit) begin
+        tb_fail($sformatf("commit still pending after %0d cycles", limit));
+        break;
+      end
+    end while (status[1]);
+    hly_model_commit_done();
+  endtask
+
+  // Window control words
+  function automatic logic [31:0] win_ctrl(bit cacheable, int mode, bit iso, int part, bit nt,
+                                           bit discard);
+    return 32'(1) | (32'(cacheable) << 1) | (32'(mode) << 2) | (32'(iso) << 4) | (32'(part) << 5) |
+        (32'(nt) << 11) | (32'(discard) << 12);
+  endfunction
+
+  // ==========================================================================
+  // Start and end of a test
+  // ==========================================================================
+
+  task automatic finish_test();
+    int errors;
+    hosts_wait_idle(200_000);
+    for (int h = 0; h < HOSTS; h++) begin
+      case (h)
+        0: g_host[0].u_host.report();
+        1: g_host[1].u_host.report();
+        2: g_host[2].u_host.report();
+        default: g_host[3].u_host.report();
+      endcase
+    end
+    g_mem[0].u_mem.print_stats();
+    g_mem[1].u_mem.print_stats();
+    errors = tb_errors + host_errors();
+    $display("%s: %0d errors after %0d cycles", test_name, errors, cycle);
+    if (errors == 0) $display("TEST PASSED");
+    $finish;
+  endtask
+
+  initial begin
+    logic   [31:0] value;
+    longint        start;
+    void'($value$plusargs("WATCHDOG=%d", watchdog_limit));
+    hly_model_reset();
+    hly_model_config(int'(SLICES), int'(SETS));
+
+    repeat (10) @(posedge clk);
+    if (tests_claimed != 1) begin
+      $fatal(1, "plusarg +TEST=<name> names no test of this testbench");
+    end
+    rst_n <= 1'b1;
+
+    // Initialization walk of every slice
+    reg_read(16'h000, value);
+    if (value !== 32'h484C_5901) tb_fail($sformatf("ID register 0x%08h", value));
+    start = cycle;
+    do begin
+      reg_read(16'h008, value);
+      if (cycle - start > 20 * longint'(SETS) + 1000) begin
+        $fatal(1, "STATUS.INIT_DONE not set %0d cycles after reset", cycle - start);
+      end
+    end while (!value[0]);
+    tb_ready = 1'b1;
+  end
+
+  // ==========================================================================
+  // Tests
+  // ==========================================================================
+
+  `include "tests/random.svh"
+  `include "tests/target2.svh"
+
+endmodule

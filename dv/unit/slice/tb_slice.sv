@@ -127,17 +127,17 @@ module tb_slice;
   // Reference image and request bookkeeping
   // ==========================================================================
 
-  line_t       image             [   la_t];
-  mask_t       image_known       [   la_t];
-  part_t       line_part         [   la_t];
-  src_t        line_src          [   la_t];
-  logic        line_iso          [   la_t];
-  logic        maybe_bad         [   la_t];
-  pending_t    pending           [int];
-  logic        tag_busy          [SOURCES] [   256];
-  send_t       host_q            [      $];
-  send_t       stash_q           [      $];
-  hly_err_t    err_log           [      $];
+  line_t       image                [   la_t];
+  mask_t       image_known          [   la_t];
+  part_t       line_part            [   la_t];
+  src_t        line_src             [   la_t];
+  logic        line_iso             [   la_t];
+  logic        maybe_bad            [   la_t];
+  pending_t    pending              [int];
+  logic        tag_busy             [SOURCES] [   256];
+  send_t       host_q               [      $];
+  send_t       stash_q              [      $];
+  hly_err_t    err_log              [      $];
 
   int          errors;
   int unsigned sent_count;
@@ -148,13 +148,16 @@ module tb_slice;
   int unsigned host_valid_pct;
   int unsigned stash_valid_pct;
   int unsigned rsp_ready_pct;
+  logic        verbose;
   logic        allow_ecc_corr;
   logic        allow_any_err_log;
   int unsigned log_seen;
+  int unsigned evt_corr_count = 0;
+  int unsigned evt_uncorr_count = 0;
 
-  longint      last_write        [   la_t] [MASK_W];
-  la_t         host_lines        [      $];
-  la_t         stash_lines       [      $];
+  longint      last_write           [   la_t] [MASK_W];
+  la_t         host_lines           [      $];
+  la_t         stash_lines          [      $];
 
   task automatic fail(input string what);
     errors++;
@@ -240,8 +243,12 @@ module tb_slice;
     pending_t entry;
     la_t      la;
     int       key;
-    la               = item.req.la;
-    key              = item.req.src * 256 + item.req.tag;
+    la  = item.req.la;
+    key = item.req.src * 256 + item.req.tag;
+    if (verbose) begin
+      $display("%0d: take %s %h src %0d tag %0d mask %h", cycle, item.req.op.name(), la,
+               item.req.src, item.req.tag, item.req.mask);
+    end
     entry.la         = la;
     entry.op         = item.req.op;
     entry.data       = image[la];
@@ -329,6 +336,8 @@ module tb_slice;
 
       if (rsp_valid && rsp_ready) begin
         key = rsp.src * 256 + rsp.tag;
+        if (verbose)
+          $display("%0d: answer src %0d tag %0d err %b", cycle, rsp.src, rsp.tag, rsp.err);
         if ($isunknown({rsp.src, rsp.tag, rsp.err})) begin
           fail("unknown response");
         end else if (!pending.exists(key)) begin
@@ -368,6 +377,8 @@ module tb_slice;
       rsp_ready <= $urandom_range(99) < rsp_ready_pct;
 
       // Errors reported by the slice
+      if (evt.ecc_corr) evt_corr_count++;
+      if (evt.ecc_uncorr) evt_uncorr_count++;
       if (err_valid) begin
         log_seen++;
         if (err.src !== ERR_SRC_W'(ERR_SRC_SLICE + SLICE_ID))
@@ -409,13 +420,20 @@ module tb_slice;
     repeat (count) @(posedge clk);
   endtask
 
-  // Every request answered and the memory stand-in idle
+  // Every request answered and the memory stand-in idle for a while, so
+  // that buffered write-backs have gone out
   task automatic drain();
-    while (host_q.size() != 0 || stash_q.size() != 0 || host_valid || stash_valid || pending.size() != 0
-           || u_mem.outstanding() != 0) begin
+    int unsigned quiet;
+    quiet = 0;
+    while (quiet < 200) begin
       @(posedge clk);
+      if (host_q.size() != 0 || stash_q.size() != 0 || host_valid || stash_valid || pending.size() != 0
+          || u_mem.outstanding() != 0 || mem_rd_valid || mem_wr_valid) begin
+        quiet = 0;
+      end else begin
+        quiet++;
+      end
     end
-    wait_cycles(20);
   endtask
 
   task automatic wait_answered(input la_t la);
@@ -527,6 +545,8 @@ module tb_slice;
     cycle             = 0;
     foreach (tag_busy[src, tag]) tag_busy[src][tag] = 1'b0;
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "random";
+    verbose = $test$plusargs("VERBOSE");
+    u_mem.verbose = verbose;
     if (!$value$plusargs("MAX_CYCLES=%d", max_cycles)) max_cycles = 400000;
 
     // Partition masks: all ways, a quarter, the rest, one way, none

@@ -36,6 +36,7 @@ module tb_slice_mem
   int unsigned wr_delay_max = 80;
   logic        hold_fills = 1'b0;
   logic        hold_acks = 1'b0;
+  logic        verbose = 1'b0;
   logic        rd_err                   [       la_t];
   logic        wr_err                   [       la_t];
   logic        stash_line               [       la_t];
@@ -155,7 +156,8 @@ module tb_slice_mem
           rd_la[i_rd.id]   = la;
           rd_due[i_rd.id]  = cycle + delay(rd_delay_min, rd_delay_max);
           rd_cls[i_rd.id]  = stash_line.exists(la);
-          reads_of[la]     = reads_of.exists(la) ? reads_of[la] + 1 : 1;
+          if (verbose) $display("%0d: memory read %h id %0d", $time / 2, la, i_rd.id);
+          reads_of[la] = reads_of.exists(la) ? reads_of[la] + 1 : 1;
           reads_total++;
           if (rd_cls[i_rd.id]) out_stash++;
           else out_host++;
@@ -187,8 +189,12 @@ module tb_slice_mem
           wr_req[i_wr.id]  = i_wr;
           wr_due[i_wr.id]  = cycle + delay(wr_delay_min, wr_delay_max);
           wr_sent[i_wr.id] = $time;
-          writes_of[la]    = writes_of.exists(la) ? writes_of[la] + 1 : 1;
+          if (verbose)
+            $display("%0d: memory write %h id %0d mask %h", $time / 2, la, i_wr.id, i_wr.mask);
+          writes_of[la] = writes_of.exists(la) ? writes_of[la] + 1 : 1;
           writes_total++;
+          all_writes.push_back('{la: la, data: i_wr.data, mask: i_wr.mask,
+                               err: wr_err.exists(la), sent: $time});
         end
       end
 
@@ -200,6 +206,7 @@ module tb_slice_mem
       if (ready_ids.size() != 0) begin
         pick = ready_ids[$urandom_range(ready_ids.size()-1)];
         la   = rd_la[pick];
+        if (verbose) $display("%0d: fill %h id %0d", $time / 2, la, pick);
         o_fill_valid <= 1'b1;
         o_fill.id    <= MSHR_W'(pick);
         o_fill.data  <= peek(la);
@@ -227,7 +234,7 @@ module tb_slice_mem
         end
         write_log.push_back('{la: la, data: wr_req[pick].data, mask: wr_req[pick].mask,
                             err: wr_err.exists(la), sent: wr_sent[pick]});
-        all_writes.push_back(write_log[$]);
+        if (verbose) $display("%0d: ack %h id %0d", $time / 2, la, pick);
         o_ack_valid <= 1'b1;
         o_ack.id    <= WBB_W'(pick);
         o_ack.err   <= wr_err.exists(la);

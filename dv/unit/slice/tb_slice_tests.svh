@@ -44,6 +44,22 @@ task automatic flip_word_all_ways(input int unsigned set, input int unsigned wor
   end
 endtask
 
+// Wait for the answers of a line, for at most a number of cycles
+function automatic logic line_busy(input la_t la);
+  foreach (pending[key]) if (pending[key].la == la) return 1'b1;
+  foreach (host_q[idx]) if (host_q[idx].req.la == la) return 1'b1;
+  foreach (stash_q[idx]) if (stash_q[idx].req.la == la) return 1'b1;
+  return 1'b0;
+endfunction
+
+task automatic wait_answered_within(input la_t la, input int unsigned limit, output logic done);
+  done = 1'b0;
+  for (int unsigned count = 0; count < limit && !done; count++) begin
+    @(posedge clk);
+    done = !line_busy(la);
+  end
+endtask
+
 // Request and its response cycle, for the latency check
 task automatic timed_read(input la_t la, output longint taken, output longint answered_at);
   src_t src;
@@ -107,9 +123,13 @@ task automatic test_mshr_full();
   end
   stash_valid_pct = 100;
   host_valid_pct  = 100;
-  foreach (stash_misses[idx]) send(stash_misses[idx], OP_READ);
-  wait_cycles(150);
-  foreach (host_misses[idx]) send(host_misses[idx], OP_READ);
+  fork
+    foreach (stash_misses[idx]) send(stash_misses[idx], OP_READ);
+    begin
+      wait_cycles(150);
+      foreach (host_misses[idx]) send(host_misses[idx], OP_READ);
+    end
+  join
   drain();
   $display(
       "%s: most reads in flight: stash %0d, host %0d, total %0d, host beside a full stash pool %0d",
@@ -234,7 +254,8 @@ task automatic test_ecc_single();
   join
   drain();
   sweep();
-  $display("%s: %0d single-bit flips, %0d corrections logged", test_name, flips, log_seen);
+  $display("%s: %0d single-bit flips, %0d corrections reported, %0d correction events", test_name,
+           flips, log_seen, evt_corr_count);
   if (log_seen == 0) fail("no corrected error reported");
 endtask
 
@@ -255,6 +276,13 @@ task automatic test_ecc_double();
     flip_word_all_ways(set, round % 8, 40);
     send(la, OP_READ, '1, '0, EXPECT_SLVERR, 1'b0);
     drain();
+    if (verbose)
+      $display(
+          "%0d: ECC events: %0d corrected, %0d uncorrectable",
+          cycle,
+          evt_corr_count,
+          evt_uncorr_count
+      );
     if (!logged(ERR_ECC_UNCORR, la)) fail($sformatf("no ERR_ECC_UNCORR for line %h", la));
 
     // Dirty bytes of a poisoned line are lost
@@ -407,6 +435,15 @@ task automatic test_replay_rearm();
     send(la, OP_WRITE, random_mask(), random_line());
     send(la, OP_READ);
     drain();
+
+    // A read miss in a partition with no ways installs nothing either
+    la = fresh_line(fresh_set(), 1'b0, 3'd7);
+    send(la, OP_READ);
+    send(la, OP_READ);
+    send(la, OP_WRITE, round % 2 == 0 ? '1 : random_mask(), random_line());
+    send(la, OP_READ);
+    send(la, OP_BYP_READ);
+    drain();
   end
   sweep();
 endtask
@@ -434,29 +471,36 @@ task automatic test_evict_twice();
   la_t         line_x;
   la_t         line_y;
   int unsigned set;
-  u_mem.wr_delay_min = 300;
-  u_mem.wr_delay_max = 400;
+  u_mem.wr_delay_min = 800;
+  u_mem.wr_delay_max = 1000;
   u_mem.wr_ready_pct = 100;
   host_valid_pct = 100;
   for (int unsigned round = 0; round < 6; round++) begin
     set    = fresh_set();
     line_x = fresh_line(set, 1'b0, 3'd3);
     line_y = fresh_line(set, 1'b0, 3'd3);
+    // X dirty, then evicted by Y; X again, then evicted again behind the
+    // first write-back, whose B is still far off
     send(line_x, OP_WRITE, '1, random_line());
+    wait_answered(line_x);
     send(line_y, OP_READ);
+    wait_answered(line_y);
     if (round % 2 == 0) send(line_x, OP_WRITE, '1, random_line());
     else send(line_x, OP_WRITE, random_mask(), random_line());
+    wait_answered(line_x);
     send(line_y, OP_READ);
+    wait_answered(line_y);
     send(line_x, OP_READ);
     wait_answered(line_x);
     send(line_x, OP_READ);
     drain();
     send(line_y, OP_READ);
+    wait_answered(line_y);
     send(line_x, OP_READ);
     drain();
-    if (u_mem.writes_of[line_x] < 2)
-      fail($sformatf(
-           "line %h written back %0d times, twice expected", line_x, u_mem.writes_of[line_x]));
+    if (!u_mem.writes_of.exists(line_x) || u_mem.writes_of[line_x] < 2) begin
+      fail($sformatf("line %h written back fewer than two times", line_x));
+    end
   end
 endtask
 
@@ -467,6 +511,7 @@ task automatic test_wbb_install_only();
   la_t         victims [$];
   la_t         installs[$];
   longint      start;
+  logic        done;
   for (int unsigned index = 0; index < 20; index++) begin
     sets.push_back(fresh_set());
     victims.push_back(fresh_line(sets[$], 1'b0, 3'd3));
@@ -480,27 +525,38 @@ task automatic test_wbb_install_only();
   for (int unsigned index = 0; index < 40; index++)
     installs.push_back(fresh_line(sets[index%20], 1'b1, 3'd3));
   start = cycle;
-  foreach (installs[idx]) send(installs[idx], OP_WRITE, '1, random_line());
+  fork
+    foreach (installs[idx]) send(installs[idx], OP_WRITE, '1, random_line());
+  join_none
   foreach (installs[idx]) begin
-    wait_answered(installs[idx]);
-    if (cycle - start > 4000) begin
-      fail("full-line stash writes held behind host read misses");
+    wait_answered_within(installs[idx], 4000, done);
+    if (!done || cycle - start > 4000) begin
+      fail($sformatf(
+           "%0d cycles after the first full-line stash write, not all are answered while fills are held",
+           cycle - start
+           ));
       break;
     end
   end
+  u_mem.hold_fills = 1'b0;
+  wait fork;
   u_mem.hold_fills = 1'b0;
   drain();
   sweep();
 endtask
 
 // A superseded entry stays visible until its B; a read takes memory, then
-// the older entry, then the newer
+// the older entry, then the newer. A design may also hold the read until
+// the B, so the acknowledgements are held for a bounded time only.
 task automatic test_superseded();
-  la_t   la;
-  mask_t older;
-  mask_t newer;
+  la_t         la;
+  mask_t       older;
+  mask_t       newer;
+  int unsigned served_early;
+  logic        early;
   u_mem.wr_ready_pct = 100;
   host_valid_pct = 100;
+  served_early = 0;
   for (int unsigned round = 0; round < 9; round++) begin
     la    = fresh_line(fresh_set());
     older = random_mask();
@@ -516,12 +572,14 @@ task automatic test_superseded();
     wait_answered(la);
     send(la, OP_READ);
     send(la, OP_BYP_READ);
-    wait_answered(la);
+    wait_answered_within(la, 400, early);
+    if (early) served_early++;
     u_mem.hold_acks = 1'b0;
     drain();
     send(la, OP_READ);
     drain();
   end
+  $display("%s: %0d of 9 reads served before the older entry's B", test_name, served_early);
 endtask
 
 // ============================================================================

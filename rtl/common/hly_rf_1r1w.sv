@@ -258,6 +258,8 @@ module hly_rf_1r1w #(
   // Read latency
   // ==========================================================================
 
+  // No reset reaches the read pipe: its valid bit follows i_re after one
+  // cycle, and o_rdata is undefined until the first read completes anyway
   if (READ_LAT == 2) begin : g_lat2
     logic             read_valid_r;
     logic [WIDTH-1:0] rdata_r;

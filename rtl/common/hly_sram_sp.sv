@@ -101,6 +101,8 @@ module hly_sram_sp #(
   localparam int unsigned COLS = (WIDTH + MACRO_W - 1) / MACRO_W;
   localparam int unsigned ROW_W = (ROWS > 1) ? $clog2(ROWS) : 1;
 
+  // No reset reaches the read pipe: its valid bit follows i_en after one
+  // cycle, and o_rdata is undefined until the first read completes anyway
   logic [WIDTH-1:0] rdata_r;
 
   assign o_rdata = rdata_r;

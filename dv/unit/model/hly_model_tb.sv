@@ -241,6 +241,32 @@ module hly_model_tb;
     hly_model_commit_done();
     expect_eq("after swap", hly_model_translate('h00_0032_0000), 'h00_2812_0000);
 
+    // A transaction on the edge of the COMMIT access is still under the old table
+    set_window(1, 'h003, 'h002, 'h003, 'h290);
+    expect_eq("commit at 900", hly_model_apb_write('h00C, 1, 'hF, 900), 0);
+    handle = write_line('h0032_0000, 0, 1000, 900);
+    expect_verdict("same edge B", hly_model_b(handle, RESP_OKAY, 905), 0);
+    expect_verdict("same edge old table", read_beat('h0032_0000, pattern(1000), RESP_OKAY, 906), 1);
+    hly_model_commit_done();
+    set_window(5, 'h003, 'h081, 'h081, 'h281);
+    commit();
+    expect_verdict("same edge wrote old table", read_beat('h0812_0000, pattern(1000), RESP_OKAY, 910
+                   ), 0);
+
+    // Write-back errors leave the written bytes undefined
+    hly_model_mem_wr_err('h1000_9000, 'h1000_90FF, RESP_SLVERR);
+    handle = write_line('h0010_9040, 0, 1100, 950);
+    expect_verdict("write-back error B", hly_model_b(handle, RESP_OKAY, 960), 0);
+    expect_verdict("lost bytes", read_beat('h0010_9040, pattern(3), RESP_OKAY, 970), 0);
+    expect_verdict("untouched line", read_beat('h0010_9100, pattern(3), RESP_OKAY, 971), 1);
+
+    // A partial write to a poisoned line may report the failed fill
+    handle = hly_model_aw(3, 9, 'h0010_8010, 0, 2, 1, 0, 0, 980);
+    hly_model_w_beat(handle, pattern(1200), 32'h0001_0000, 1);
+    hly_model_w_end(handle);
+    expect_verdict("partial poisoned write", hly_model_b(handle, RESP_SLVERR, 990), 0);
+    expect_verdict("still poisoned", read_beat('h0010_8000, '0, RESP_OKAY, 995), 1);
+
     $display("model checks: %0d, errors: %0d", checks, errors);
     if (errors == 0) $display("TEST PASSED");
     $finish;

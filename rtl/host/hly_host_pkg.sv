@@ -50,7 +50,8 @@ package hly_host_pkg;
   // ==========================================================================
 
   // Decoded once at acceptance, with the line visits of the burst worked out.
-  // unc_mark is the count of uncached write pieces ahead in the stream.
+  // unc_mark is the count of uncached write pieces ahead in the stream, and
+  // rtxn the reorder buffer entry of a read.
   typedef struct packed {
     axi_id_t            id;
     pa_t                addr;
@@ -77,19 +78,8 @@ package hly_host_pkg;
     logic [BEATS_W-1:0] mid_beats;
     logic [BEATS_W-1:0] last_beats;
     unc_seq_t           unc_mark;
+    txn_idx_t           rtxn;
   } hly_host_txn_t;
-
-  // Read transaction as seen by the R beat walker
-  typedef struct packed {
-    axi_id_t    id;
-    page_off_t  addr;
-    logic [7:0] len;
-    logic [2:0] size;
-    logic [1:0] burst;
-    logic [1:0] err;
-    logic       hit;
-    win_idx_t   win;
-  } hly_host_rtxn_t;
 
   // Write transaction attributes, kept in a register file by index
   typedef struct packed {
@@ -111,6 +101,8 @@ package hly_host_pkg;
   typedef struct packed {
     line_t      data;
     logic [1:0] resp;
+    txn_idx_t   txn;
+    logic       refused;
   } hly_host_line_t;
 
   // ==========================================================================

@@ -177,22 +177,24 @@ module hly_host_port
   // Read path
   // ==========================================================================
 
-  logic           rtxn_valid;
-  hly_host_rtxn_t rtxn;
-  logic           rtxn_pop;
-  logic           rd_req_valid;
-  hly_req_t       rd_req;
-  logic           rd_req_ready;
-  logic           rd_unc_valid;
-  hly_unc_req_t   rd_unc;
-  logic           rd_unc_ready;
-  logic           rd_unc_done;
-  logic           alloc_valid;
-  slot_t          alloc_slot;
-  logic           alloc_uncached;
-  logic           slot_free;
-  logic           rd_done_valid;
-  win_idx_t       rd_done_win;
+  logic         rtxn_ok;
+  txn_idx_t     rtxn_idx;
+  logic         rd_req_valid;
+  hly_req_t     rd_req;
+  logic         rd_req_ready;
+  logic         rd_unc_valid;
+  hly_unc_req_t rd_unc;
+  logic         rd_unc_ready;
+  logic         rd_unc_done;
+  logic         slot_ok;
+  slot_t        slot;
+  logic         alloc_valid;
+  txn_idx_t     alloc_txn;
+  logic         alloc_uncached;
+  logic         alloc_first;
+  logic         alloc_last;
+  logic         rd_done_valid;
+  win_idx_t     rd_done_win;
 
   hly_host_rd #(
       .HOST_ID(HOST_ID)
@@ -202,9 +204,8 @@ module hly_host_port
       .i_txn_valid     (ar_valid),
       .i_txn           (ar_txn),
       .o_txn_ready     (ar_ready),
-      .o_rtxn_valid    (rtxn_valid),
-      .o_rtxn          (rtxn),
-      .i_rtxn_pop      (rtxn_pop),
+      .i_rtxn_ok       (rtxn_ok),
+      .i_rtxn_idx      (rtxn_idx),
       .o_req_valid     (rd_req_valid),
       .o_req           (rd_req),
       .i_req_ready     (rd_req_ready),
@@ -214,26 +215,33 @@ module hly_host_port
       .o_unc_done      (rd_unc_done),
       .i_unc_wr_count  (unc_wr_count_r),
       .i_unc_wr_sent   (unc_wr_sent_r),
+      .i_slot_ok       (slot_ok),
+      .i_slot          (slot),
       .o_alloc_valid   (alloc_valid),
-      .o_alloc_slot    (alloc_slot),
+      .o_alloc_txn     (alloc_txn),
       .o_alloc_uncached(alloc_uncached),
-      .i_slot_free     (slot_free)
+      .o_alloc_first   (alloc_first),
+      .o_alloc_last    (alloc_last)
   );
 
   hly_host_rob u_rob (
       .i_clk           (i_clk),
       .i_rst_n         (i_rst_n),
+      .o_txn_ok        (rtxn_ok),
+      .o_txn_idx       (rtxn_idx),
+      .i_accept        (ar_valid && ar_ready),
+      .i_txn           (ar_txn),
+      .o_slot_ok       (slot_ok),
+      .o_slot          (slot),
       .i_alloc_valid   (alloc_valid),
-      .i_alloc_slot    (alloc_slot),
+      .i_alloc_txn     (alloc_txn),
       .i_alloc_uncached(alloc_uncached),
-      .o_slot_free     (slot_free),
+      .i_alloc_first   (alloc_first),
+      .i_alloc_last    (alloc_last),
       .i_rsp_valid     (i_rsp_valid),
       .i_rsp           (i_rsp),
       .i_unc_rsp_valid (i_unc_rsp_valid),
       .i_unc_rsp       (i_unc_rsp),
-      .i_rtxn_valid    (rtxn_valid),
-      .i_rtxn          (rtxn),
-      .o_rtxn_pop      (rtxn_pop),
       .o_rvalid        (o_rvalid),
       .i_rready        (i_rready),
       .o_rid           (o_rid),

@@ -16,10 +16,9 @@ module hly_host_rd
     input  hly_host_txn_t i_txn,
     output logic          o_txn_ready,
 
-    // Reads in AR order, to the R beat walker
-    output logic           o_rtxn_valid,
-    output hly_host_rtxn_t o_rtxn,
-    input  logic           i_rtxn_pop,
+    // Read transaction entry of the reorder buffer
+    input logic     i_rtxn_ok,
+    input txn_idx_t i_rtxn_idx,
 
     // Line requests
     output logic     o_req_valid,
@@ -35,55 +34,39 @@ module hly_host_rd
     input  unc_seq_t     i_unc_wr_sent,
 
     // Reorder slots
-    output logic  o_alloc_valid,
-    output slot_t o_alloc_slot,
-    output logic  o_alloc_uncached,
-    input  logic  i_slot_free
+    input  logic     i_slot_ok,
+    input  slot_t    i_slot,
+    output logic     o_alloc_valid,
+    output txn_idx_t o_alloc_txn,
+    output logic     o_alloc_uncached,
+    output logic     o_alloc_first,
+    output logic     o_alloc_last
 );
-
-  localparam int unsigned FREE_W = SLOT_W + 1;
-
-  typedef logic [FREE_W-1:0] free_cnt_t;
 
   // ==========================================================================
   // Acceptance
   // ==========================================================================
 
-  logic                     split_push_ready;
-  logic                     split_valid;
-  hly_host_txn_t            split_head;
-  hly_host_txn_t            split_in;
-  logic                     split_pop;
-  logic                     order_push_ready;
-  logic                     accept;
-  hly_host_rtxn_t           rtxn;
-  logic           [    1:0] split_count;
-  logic           [TXN_W:0] order_count;
-  logic                     unused_count;
+  logic                split_push_ready;
+  logic                split_valid;
+  hly_host_txn_t       split_head;
+  hly_host_txn_t       split_in;
+  logic                split_pop;
+  logic                accept;
+  logic          [1:0] split_count;
+  logic                unused_count;
 
-  assign unused_count = ^{split_count, order_count};
-
-  assign o_txn_ready  = split_push_ready && order_push_ready;
+  assign unused_count = ^split_count;
+  assign o_txn_ready  = i_rtxn_ok && split_push_ready;
+  assign accept       = i_txn_valid && o_txn_ready;
 
   always_comb begin
     split_in          = i_txn;
     split_in.unc_mark = i_unc_wr_count;
-  end
-  assign accept = i_txn_valid && o_txn_ready;
-
-  always_comb begin
-    rtxn       = '0;
-    rtxn.id    = i_txn.id;
-    rtxn.addr  = i_txn.addr[PAGE_OFF_W-1:0];
-    rtxn.len   = i_txn.len;
-    rtxn.size  = i_txn.size;
-    rtxn.burst = i_txn.burst;
-    rtxn.err   = i_txn.err;
-    rtxn.hit   = i_txn.hit;
-    rtxn.win   = i_txn.win;
+    split_in.rtxn     = i_rtxn_idx;
   end
 
-  // Refused reads skip the split and only produce beats
+  // Refused reads skip the split and go straight to the R walker
   hly_fifo #(
       .T     (hly_host_txn_t),
       .DEPTH (2),
@@ -100,21 +83,6 @@ module hly_host_rd
       .o_count     (split_count)
   );
 
-  hly_fifo #(
-      .T     (hly_host_rtxn_t),
-      .DEPTH (HOST_TXNS),
-      .BYPASS(1'b0)
-  ) u_order_fifo (
-      .i_clk       (i_clk),
-      .i_rst_n     (i_rst_n),
-      .i_push_valid(accept),
-      .i_push_data (rtxn),
-      .o_push_ready(order_push_ready),
-      .o_pop_valid (o_rtxn_valid),
-      .o_pop_data  (o_rtxn),
-      .i_pop_ready (i_rtxn_pop),
-      .o_count     (order_count)
-  );
 
   // ==========================================================================
   // Line visits
@@ -137,9 +105,6 @@ module hly_host_rd
   page_off_t                   offset;
   logic                        fire;
 
-  free_cnt_t                   free_cnt_r;
-  free_cnt_t                   free_cnt_nxt;
-  slot_t                       alloc_ptr_r;
   logic                        slot_ok;
 
   logic                        unused_src;
@@ -150,7 +115,7 @@ module hly_host_rd
   assign visit      = cur_vld_r ? visit_r : '0;
   assign first      = (visit == '0);
   assign last       = (visit == src.visits - VISIT_W'(1));
-  assign slot_ok    = (free_cnt_r != '0);
+  assign slot_ok    = i_slot_ok;
 
   always_comb begin
     line_idx_t start;
@@ -178,7 +143,7 @@ module hly_host_rd
   always_comb begin
     o_req      = '0;
     o_req.src  = src_t'(HOST_ID);
-    o_req.tag  = tag_t'(alloc_ptr_r);
+    o_req.tag  = tag_t'(i_slot);
     o_req.la   = {src.page, line};
     o_req.mask = '1;
     o_req.part = src.part;
@@ -197,7 +162,7 @@ module hly_host_rd
     o_unc.addr  = {src.page, offset};
     o_unc.size  = src.size;
     o_unc.len   = 6'(beats - BEATS_W'(1));
-    o_unc.tag   = tag_t'(alloc_ptr_r);
+    o_unc.tag   = tag_t'(i_slot);
   end
 
   always_comb begin
@@ -228,41 +193,17 @@ module hly_host_rd
   // Reorder slots
   // ==========================================================================
 
-  always_comb begin
-    free_cnt_nxt = free_cnt_r;
-    if (fire && !i_slot_free) begin
-      free_cnt_nxt = free_cnt_r - free_cnt_t'(1);
-    end else if (!fire && i_slot_free) begin
-      free_cnt_nxt = free_cnt_r + free_cnt_t'(1);
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      free_cnt_r  <= free_cnt_t'(ROB_LINES);
-      alloc_ptr_r <= '0;
-    end else begin
-      free_cnt_r  <= free_cnt_nxt;
-      alloc_ptr_r <= fire ? alloc_ptr_r + slot_t'(1) : alloc_ptr_r;
-    end
-  end
-
   assign o_alloc_valid    = fire;
-  assign o_alloc_slot     = alloc_ptr_r;
+  assign o_alloc_txn      = src.rtxn;
   assign o_alloc_uncached = src.uncached;
+  assign o_alloc_first    = first;
+  assign o_alloc_last     = last;
 
   // ==========================================================================
   // Assertions
   // ==========================================================================
 
 `ifndef SYNTHESIS
-  a_free_bound :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) free_cnt_r <= free_cnt_t'(ROB_LINES));
-
-  a_no_free_when_all_free :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (free_cnt_r == free_cnt_t'(ROB_LINES)) |-> !i_slot_free);
-
   a_req_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_req_valid && !i_req_ready |=> o_req_valid && $stable(

@@ -76,7 +76,7 @@ module hly_host_wr
 
   assign unused_inputs = ^{i_txn.consume, i_txn.visits, i_txn.line_mask, i_txn.first_full,
                            i_txn.last_full, i_txn.mid_full, i_txn.first_beats, i_txn.mid_beats,
-                           i_txn.last_beats, i_txn.unc_mark, i_rsp.src, i_rsp.data, i_unc_rsp.data,
+                           i_txn.last_beats, i_txn.unc_mark, i_txn.rtxn, i_rsp.src, i_rsp.data, i_unc_rsp.data,
                            order_count, line_count, piece_count};
 
   // ==========================================================================

@@ -258,6 +258,7 @@ module host_smoke_tb;
     logic [HOST_STRB_W-1:0] lanes;
     logic [1:0]             resp;
     logic                   last;
+    logic                   line_end;
   } beat_t;
 
   typedef struct {
@@ -287,6 +288,10 @@ module host_smoke_tb;
   ax_t aw_q[$];
   w_t w_q[$];
   int unsigned failures;
+  int unsigned interleaved;
+  logic [63:0] in_read;
+  logic line_open;
+  logic [HOST_ID_W-1:0] line_id;
   int unsigned r_open;
   int unsigned b_open;
   int unsigned errors_seen;
@@ -331,10 +336,12 @@ module host_smoke_tb;
     pa_t addr;
     refused = burst_err(ax);
     for (int n = 0; n <= int'(ax.len); n++) begin
-      addr       = beat_addr(ax.addr, ax.size, ax.len, ax.burst, n);
-      beat.data  = '0;
+      addr = beat_addr(ax.addr, ax.size, ax.len, ax.burst, n);
+      beat.data = '0;
       beat.lanes = '0;
-      beat.last  = (n == int'(ax.len));
+      beat.last = (n == int'(ax.len));
+      beat.line_end = beat.last || (ax.burst == FIXED) ||
+          ((beat_addr(ax.addr, ax.size, ax.len, ax.burst, n + 1) >> 6) != (addr >> 6));
       if (refused != OKAY) begin
         beat.resp = refused;
       end else if (poisoned(addr)) begin
@@ -506,6 +513,18 @@ module host_smoke_tb;
         if (rlast) begin
           r_open--;
         end
+        if (line_open && (rid != line_id)) begin
+          fail($sformatf("R ID %0d cut into the line of ID %0d", rid, line_id));
+        end
+        for (int other = 0; other < 64; other++) begin
+          if ((other != int'(rid)) && in_read[other]) begin
+            interleaved++;
+            break;
+          end
+        end
+        in_read[rid] = !beat.last;
+        line_open = !beat.line_end;
+        line_id = rid;
       end
     end
     if (rst_n && bvalid && bready) begin
@@ -1163,6 +1182,10 @@ module host_smoke_tb;
     mb_t mbs[5];
     rst_n              = 1'b0;
     failures           = 0;
+    interleaved        = 0;
+    in_read            = '0;
+    line_open          = 1'b0;
+    line_id            = '0;
     enable             = 1'b0;
     cycle              = 0;
     commit_pending     = 1'b0;
@@ -1221,6 +1244,7 @@ module host_smoke_tb;
     end
     $display("host port smoke: %0d R beats, %0d uncached pieces, %0d error reports, %0d cycles",
              beats_seen, pieces, errors_seen, cycle);
+    $display("%0d R beats came while a read of another ID was part sent", interleaved);
     if (failures == 0) begin
       $display("TEST PASSED");
     end else begin

@@ -144,7 +144,8 @@ module hly_regs
   hly_ring_ptr_t                    rec_value;
   logic                             ring_cons_ok;
   logic                             rec_cons_ok;
-  logic                             only_clears_en;
+  logic                             ring_clears_en;
+  logic                             rec_clears_en;
 
   // ==========================================================================
   // Setup phase: decode and read data
@@ -273,8 +274,11 @@ module hly_regs
   assign ring_cons_ok = cons_in_order(ring_cons, i_ring_prod[unit], cons_value, ring_r[unit].size);
   assign rec_cons_ok = cons_in_order(rec_r.cons, i_rec_prod, rec_value, rec_r.size);
 
-  // Only a write that clears EN alone reaches an enabled ring
-  assign only_clears_en = (value == (rdata_r & ~reg_word_t'(1)));
+  // Only a write that clears EN alone, fields compared, reaches an enabled ring
+  assign ring_clears_en = (ring_ctrl_word(
+      value[0], value[2:1], value[15:8]
+  ) == (rdata_r & ~reg_word_t'(1)));
+  assign rec_clears_en = (rec_ctrl_word(value[0], value[7:5]) == (rdata_r & ~reg_word_t'(1)));
 
   always_comb begin
     read_only    = 1'b0;
@@ -292,7 +296,7 @@ module hly_regs
           RING_PROD, RING_LOSS_LO, RING_LOSS_HI: read_only = 1'b1;
           RING_CONS:  cons_refused = !ring_cons_ok;
           RING_WMARK: refused = 1'b0;
-          RING_CTRL:  refused = ring_r[unit].en && !only_clears_en;
+          RING_CTRL:  refused = ring_r[unit].en && !ring_clears_en;
           default:    refused = ring_r[unit].en;
         endcase
       end
@@ -301,7 +305,7 @@ module hly_regs
           REC_PROD:  read_only = 1'b1;
           REC_CONS:  cons_refused = !rec_cons_ok;
           REC_WMARK: refused = 1'b0;
-          REC_CTRL:  refused = rec_r.en && !only_clears_en;
+          REC_CTRL:  refused = rec_r.en && !rec_clears_en;
           default:   refused = rec_r.en;
         endcase
       end

@@ -705,6 +705,114 @@ module tb_regs;
     end
   endtask
 
+  // Random writes with random strobes against a model of the plain registers
+  task automatic test_random_access();
+    logic [31:0] model       [logic [15:0]];
+    logic [31:0] mask        [logic [15:0]];
+    logic [15:0] addrs       [$];
+    logic [15:0] addr;
+    logic [31:0] data;
+    logic [31:0] merged;
+    logic [31:0] strobe_bits;
+    logic [ 3:0] strb;
+    logic        expect_err;
+    int          writes;
+    int          refusals;
+
+    mask[16'h010] = 32'h0000_00FF;
+    mask[16'h014] = 32'h0000_00FF;
+    mask[16'h018] = 32'h00FF_FFFF;
+    mask[16'h024] = EXP_INT_BITS;
+    for (int p = 0; p < PARTS; p++) begin
+      mask[16'h040+16'(4*p)] = 32'h0000_FFFF;
+    end
+    for (int w = 0; w < WINDOWS; w++) begin
+      mask[16'h100+16'(16*w)] = EXP_WIN_CTRL_BITS;
+      mask[16'h104+16'(16*w)] = 32'h000F_FFFF;
+      mask[16'h108+16'(16*w)] = 32'h000F_FFFF;
+      mask[16'h10C+16'(16*w)] = 32'h000F_FFFF;
+    end
+    for (int r = 0; r < RINGS; r++) begin
+      mask[16'h400+16'(32*r)] = 32'h0000_FF07;
+      mask[16'h404+16'(32*r)] = 32'h000F_FFFF;
+      mask[16'h408+16'(32*r)] = 32'h0000_00FF;
+      mask[16'h414+16'(32*r)] = 32'h00FF_FFFF;
+    end
+    mask[16'h500] = 32'h0000_00E1;
+    mask[16'h504] = 32'h000F_FFFF;
+    mask[16'h508] = 32'h0000_00FF;
+    mask[16'h514] = 32'h00FF_FFFF;
+    for (int ch = 0; ch < CHANNELS; ch++) begin
+      mask[16'h600+16'(16*ch)] = 32'h0000_0001;
+      mask[16'h604+16'(16*ch)] = 32'hFFFF_FFFF;
+    end
+    mask[16'h704] = 32'hFFFF_FFC0;
+    mask[16'h708] = 32'h0000_00FF;
+    mask[16'h70C] = 32'hFFFF_FFC0;
+    mask[16'h710] = 32'h0000_00FF;
+
+    // Start from what the registers hold now
+    foreach (mask[key]) begin
+      logic [31:0] rdata;
+      logic        slverr;
+      apb(1'b0, key, '0, '0, rdata, slverr);
+      model[key] = rdata;
+      addrs.push_back(key);
+    end
+
+    writes   = 0;
+    refusals = 0;
+    repeat (3000) begin
+      addr = addrs[$urandom_range(addrs.size()-1)];
+      if ($urandom_range(2) == 0) begin
+        rd(addr, model[addr]);
+        continue;
+      end
+      data = rand32();
+      strb = 4'($urandom);
+      for (int lane = 0; lane < 4; lane++) begin
+        strobe_bits[lane*8+:8] = {8{strb[lane]}};
+      end
+      merged = ((model[addr] & ~strobe_bits) | (data & strobe_bits)) & mask[addr];
+
+      // Refusal rules of the plain registers
+      expect_err = 1'b0;
+      if (addr[15:8] == 8'h01 && addr[3:0] == 4'h0 && merged[3:2] == 2'd3) begin
+        expect_err = 1'b1;
+      end
+      if (addr[15:8] == 8'h04 && model[{addr[15:5], 5'h00}][0]
+          && (addr[4:0] == 5'h04 || addr[4:0] == 5'h08
+              || (addr[4:0] == 5'h00 && merged != (model[addr] & ~32'd1)))) begin
+        expect_err = 1'b1;
+      end
+      if (addr[15:8] == 8'h05 && model[16'h500][0] && addr[4:0] != 5'h14
+          && !(addr[4:0] == 5'h00 && merged == (model[addr] & ~32'd1))) begin
+        expect_err = 1'b1;
+      end
+      wr(addr, data, expect_err, strb);
+      if (expect_err) begin
+        refusals++;
+      end else begin
+        model[addr] = merged;
+        writes++;
+      end
+    end
+    foreach (model[key]) begin
+      rd(key, model[key]);
+    end
+    check(writes > 500 && refusals > 20, $sformatf(
+          "random access: %0d writes, %0d refusals", writes, refusals));
+    $display("random access: %0d writes, %0d refusals", writes, refusals);
+
+    // Leave rings and the record ring disabled, interrupts masked
+    for (int r = 0; r < RINGS; r++) begin
+      wr(16'h400 + 16'(32 * r), model[16'h400+16'(32*r)] & ~32'd1);
+    end
+    wr(16'h500, model[16'h500] & ~32'd1);
+    wr(16'h024, 32'd0);
+    wr(16'h020, 32'hFFFF_FFFF);
+  endtask
+
   // ==========================================================================
   // Sequence
   // ==========================================================================
@@ -751,6 +859,7 @@ module tb_regs;
     test_rings();
     test_channels_and_maint();
     test_counters();
+    test_random_access();
 
     if (errors == 0) begin
       $display("TEST PASSED");

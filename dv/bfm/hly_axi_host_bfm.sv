@@ -5,6 +5,7 @@
 module hly_axi_host_bfm
   import hly_axi_host_pkg::*;
   import hly_model_pkg::*;
+  import hly_mem_img_pkg::mem_read_line;
 #(
     parameter int unsigned PORT = 0,
     parameter int unsigned ID_W = 6
@@ -131,6 +132,16 @@ module hly_axi_host_bfm
     $error("host%0d @%0d: %s", PORT, cycle, msg);
   endfunction
 
+  // Lines new to the model take their first value from the memory image
+  function automatic void seed_lines();
+    longint la;
+    la = hly_model_next_unseeded();
+    while (la >= 0) begin
+      hly_model_line_seed(la, mem_read_line(addr_t'(la) << 6));
+      la = hly_model_next_unseeded();
+    end
+  endfunction
+
   // ==========================================================================
   // Test interface
   // ==========================================================================
@@ -210,6 +221,7 @@ module hly_axi_host_bfm
                          int'(beat == txn.wlast_beat));
       end
       hly_model_w_end(txn.handle);
+      seed_lines();
     end
     b_pending[txn.id].push_back(txn);
   endfunction
@@ -367,6 +379,7 @@ module hly_axi_host_bfm
           int'(txn.user),
           cycle
       );
+      seed_lines();
     end
     r_pending[txn.id].push_back(txn);
   endfunction
@@ -477,5 +490,33 @@ module hly_axi_host_bfm
       end
     end
   end
+
+  // ==========================================================================
+  // Reset
+  // ==========================================================================
+
+  // Drop every queued and open transaction, for a reset of the block. The
+  // dropped ones are marked done with no response.
+  function automatic void flush();
+    foreach (aw_queue[i]) aw_queue[i].done = 1'b1;
+    foreach (ar_queue[i]) ar_queue[i].done = 1'b1;
+    foreach (w_queue[i]) w_queue[i].done = 1'b1;
+    for (int id = 0; id < IDS; id++) begin
+      foreach (b_pending[id][i]) b_pending[id][i].done = 1'b1;
+      foreach (r_pending[id][i]) r_pending[id][i].done = 1'b1;
+      b_pending[id].delete();
+      r_pending[id].delete();
+    end
+    if (ar_current != null) ar_current.done = 1'b1;
+    aw_queue.delete();
+    ar_queue.delete();
+    w_queue.delete();
+    aw_current    = null;
+    ar_current    = null;
+    w_current     = null;
+    open_line_txn = null;
+    reads_open    = 0;
+    writes_open   = 0;
+  endfunction
 
 endmodule

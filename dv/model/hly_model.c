@@ -25,6 +25,7 @@
 #define MAX_BEATS     512
 #define PRUNE_RECORDS 12
 #define MAX_RANGES    16
+#define MAX_UNSEEDED  4096
 
 #define BURST_FIXED 0
 #define BURST_INCR  1
@@ -158,6 +159,8 @@ static struct {
   txn_t *txns[TXN_BUCKETS];
   txn_t *rd_head;
   txn_t *rd_tail;
+  uint64_t unseeded[MAX_UNSEEDED];
+  int unseeded_count;
   int64_t next_handle;
   int64_t now;
   unsigned slices_seen;
@@ -337,6 +340,7 @@ static line_t *line_get(uint64_t la) {
   l->seed_live = ~0ull;
   l->next = m.lines[bucket];
   m.lines[bucket] = l;
+  if (m.unseeded_count < MAX_UNSEEDED) m.unseeded[m.unseeded_count++] = la;
   return l;
 }
 
@@ -528,6 +532,41 @@ void hly_model_reset(void) {
   memset(&m, 0, sizeof(m));
   m.sb = 3;
   m.xb = 6;
+}
+
+/* A reset of the block: windows return to their reset values and every line
+ * and transaction is dropped. The memory image holds the only surviving
+ * data, so lines are seeded from it again as they are touched. */
+void hly_model_forget(void) {
+  for (unsigned b = 0; b < LINE_BUCKETS; b++) {
+    line_t *l = m.lines[b];
+    while (l) {
+      line_t *next = l->next;
+      rec_t *r = l->recs;
+      while (r) {
+        rec_t *rn = r->next;
+        free(r);
+        r = rn;
+      }
+      free(l);
+      l = next;
+    }
+    m.lines[b] = NULL;
+  }
+  for (unsigned b = 0; b < TXN_BUCKETS; b++) m.txns[b] = NULL;
+  m.rd_head = NULL;
+  m.rd_tail = NULL;
+  m.unseeded_count = 0;
+  memset(m.shadow, 0, sizeof(m.shadow));
+  memset(m.active, 0, sizeof(m.active));
+  memset(m.ring_overwrite, 0, sizeof(m.ring_overwrite));
+  m.commit_pending = 0;
+  m.changed = 0;
+}
+
+int64_t hly_model_next_unseeded(void) {
+  if (m.unseeded_count == 0) return -1;
+  return (int64_t)m.unseeded[--m.unseeded_count];
 }
 
 void hly_model_config(int slices, int sets) {

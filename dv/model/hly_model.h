@@ -21,6 +21,8 @@ extern "C" {
 void hly_model_reset(void);
 void hly_model_config(int slices, int sets);
 void hly_model_line_seed(int64_t la, const uint32_t *data);
+int64_t hly_model_next_unseeded(void);
+void hly_model_forget(void);
 
 /* Registers: predicted PSLVERR, or -1 where the register is not modelled */
 int hly_model_apb_write(int addr, int data, int strb, int64_t cycle);

@@ -33,6 +33,8 @@ package hly_model_pkg;
     longint la,
     input bit [511:0] data
   );
+  import "DPI-C" function longint hly_model_next_unseeded();
+  import "DPI-C" function void hly_model_forget();
 
   // Registers
   import "DPI-C" function int hly_model_apb_write(

@@ -509,6 +509,30 @@ module hly_tb;
         (32'(nt) << 11) | (32'(discard) << 12);
   endfunction
 
+  // Reset the block in the middle of whatever runs. Every open transaction is
+  // dropped, and the model keeps only what memory holds.
+  task automatic reset_block(int unsigned cycles);
+    logic [31:0] value;
+    longint start;
+    rst_n <= 1'b0;
+    @(posedge clk);
+    g_host[0].u_host.flush();
+    g_host[1].u_host.flush();
+    g_host[2].u_host.flush();
+    g_host[3].u_host.flush();
+    hly_model_forget();
+    repeat (cycles) @(posedge clk);
+    rst_n <= 1'b1;
+    start = cycle;
+    do begin
+      reg_read(16'h008, value);
+      if (cycle - start > 20 * longint'(SETS) + 1000) begin
+        tb_fail("STATUS.INIT_DONE not set after reset");
+        break;
+      end
+    end while (!value[0]);
+  endtask
+
   // ==========================================================================
   // Start and end of a test
   // ==========================================================================

@@ -10,6 +10,9 @@ module mem_smoke_tb;
   localparam int unsigned PORT_ID = 0;
   localparam int unsigned READS = 250;
   localparam int unsigned WRITES = 250;
+  localparam int unsigned FULL_LINES = 256;
+  // One line a cycle, an eighth for arbitration, and two memory latencies
+  localparam int unsigned FULL_LIMIT = NS * FULL_LINES * 9 / 8 + 2 * 54;
   localparam int unsigned PIECES = 150;
   localparam int unsigned WR_BLOCKS = 48;
   localparam int unsigned ERR_BLOCKS = 8;
@@ -21,6 +24,7 @@ module mem_smoke_tb;
   localparam la_t RD_ERR_LO = RD_BASE + 34'd3000;
   localparam la_t RD_ERR_HI = RD_BASE + 34'd3099;
   localparam la_t WR_BASE = 34'h0_0200_0000;
+  localparam la_t FULL_WR_BASE = 34'h0_0300_0000;
   localparam la_t WR_ERR_LO = WR_BASE + 34'((WR_BLOCKS - ERR_BLOCKS) * 4);
   localparam pa_t UNC_BASE = 40'h30_0000_0000;
 
@@ -208,6 +212,9 @@ module mem_smoke_tb;
 
   longint unsigned cycle;
   bit              readback;
+  bit              full_mode;
+  int unsigned     rd_quota;
+  int unsigned     wr_quota;
   la_t             readback_q    [   $];
   la_t             mshr_la       [  NS] [      MSHRS];
   bit              mshr_busy     [  NS] [      MSHRS];
@@ -241,15 +248,16 @@ module mem_smoke_tb;
     if (rst_n) begin
       for (int unsigned slc = 0; slc < NS; slc++) begin
         // Reads
-        if (!rd_valid[slc] && $urandom_range(3, 0) != 0) begin
+        if (!rd_valid[slc] && (full_mode || $urandom_range(3, 0) != 0)) begin
           int  id;
           la_t la;
           bit  busy[];
           busy = new[MSHRS];
           foreach (busy[idx]) busy[idx] = mshr_busy[slc][idx];
           id = free_index(busy, MSHRS);
-          if (id >= 0 && !readback && reads_sent[slc] < READS) begin
-            la = RD_BASE + 34'($urandom_range(4095, 0));
+          if (id >= 0 && !readback && reads_sent[slc] < rd_quota) begin
+            la = full_mode ? RD_BASE + 34'(reads_sent[slc] * NS + slc) :
+                RD_BASE + 34'($urandom_range(4095, 0));
             reads_sent[slc]++;
           end else if (id >= 0 && readback && readback_q.size() != 0) begin
             la = readback_q.pop_front();
@@ -266,9 +274,10 @@ module mem_smoke_tb;
         end
 
         // Write-backs: slice slc owns position slc of every block
-        if (!wr_valid[slc] && !readback && writes_sent[slc] < WRITES && $urandom_range(
+        if (!wr_valid[slc] && !readback && writes_sent[slc] < wr_quota &&
+            (full_mode || $urandom_range(
                 3, 0
-            ) != 0) begin
+            ) != 0)) begin
           int  id;
           la_t la;
           bit  busy[];
@@ -277,10 +286,13 @@ module mem_smoke_tb;
           id = free_index(busy, WBB_ENTRIES);
           la = WR_BASE + 34'(
               ($urandom_range(1, 0) == 0 ? hot_block : $urandom_range(WR_BLOCKS - 1, 0)) * 4 + slc);
+          if (full_mode) begin
+            la = FULL_WR_BASE + 34'(writes_sent[slc] * 4 + slc);
+          end
           if (id >= 0 && !line_busy.exists(la)) begin
             wr[slc].la   = la;
             wr[slc].id   = WBB_W'(id);
-            wr[slc].mask = ($urandom_range(1, 0) == 0) ? '1 : {$urandom, $urandom};
+            wr[slc].mask = (full_mode || $urandom_range(1, 0) == 0) ? '1 : {$urandom, $urandom};
             for (int word = 0; word < 16; word++) begin
               wr[slc].data[word*32+:32] = $urandom;
             end
@@ -483,7 +495,8 @@ module mem_smoke_tb;
 
   function automatic bit traffic_done();
     for (int unsigned slc = 0; slc < NS; slc++) begin
-      if (reads_sent[slc] < READS || writes_sent[slc] < WRITES || rd_valid[slc] || wr_valid[slc]) begin
+      if (reads_sent[slc] < rd_quota || writes_sent[slc] < wr_quota || rd_valid[slc] ||
+          wr_valid[slc]) begin
         return 1'b0;
       end
       for (int idx = 0; idx < int'(MSHRS); idx++) begin
@@ -512,6 +525,9 @@ module mem_smoke_tb;
     unc               = '0;
     cycle             = 0;
     readback          = 1'b0;
+    full_mode         = 1'b0;
+    rd_quota          = READS;
+    wr_quota          = WRITES;
     fills_seen        = 0;
     fill_errors       = 0;
     acks_seen         = 0;
@@ -539,8 +555,34 @@ module mem_smoke_tb;
     @(negedge clk);
     rst_n = 1'b1;
 
-    wait (traffic_done());
+    while (!traffic_done()) @(posedge clk);
     repeat (20) @(posedge clk);
+
+    // Full rate with a memory that never stalls
+    u_mem.set_ready_rate(100);
+    u_mem.set_latency_jitter(0);
+    for (int unsigned phase = 0; phase < 2; phase++) begin
+      longint unsigned start;
+      for (int unsigned slc = 0; slc < NS; slc++) begin
+        reads_sent[slc]  = 0;
+        writes_sent[slc] = 0;
+      end
+      rd_quota = (phase == 0) ? FULL_LINES : 0;
+      wr_quota = (phase == 1) ? FULL_LINES : 0;
+      @(negedge clk);
+      full_mode = 1'b1;
+      start     = cycle;
+      while (!traffic_done()) @(posedge clk);
+      full_mode = 1'b0;
+      $display("full rate: %0d %s in %0d cycles", NS * FULL_LINES,
+               (phase == 0) ? "fills" : "write-backs", cycle - start);
+      // The slices' own entries bound the lines in flight below the port's limit
+      if ((phase == 0 ? NS * MSHRS : NS * WBB_ENTRIES) >= MEM_FILL_IDS &&
+          cycle - start > FULL_LIMIT) begin
+        $error("full rate: %0d lines took %0d cycles", NS * FULL_LINES, cycle - start);
+      end
+      repeat (20) @(posedge clk);
+    end
 
     // Read back every line that was written, through the fills
     foreach (line_written[la]) begin

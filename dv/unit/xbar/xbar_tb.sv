@@ -11,6 +11,7 @@ module xbar_tb;
   localparam int unsigned XB = $clog2(SETS);
   localparam int unsigned LAT_PROBES = 12;
   localparam int unsigned PER_SOURCE = 600;
+  localparam int unsigned STREAM_REQS = 300;
   localparam int unsigned WATCHDOG = 100000;
   localparam int unsigned HOT_LINES = 8;
 
@@ -98,6 +99,8 @@ module xbar_tb;
   longint unsigned               req_time     [int unsigned];
   longint unsigned               rsp_time     [int unsigned];
   bit                            probe_mode;
+  bit                            full_mode;
+  int unsigned                   quota;
   int unsigned                   probe_src;
   int unsigned                   lat_checks;
   int unsigned                   ready_pct;
@@ -120,6 +123,10 @@ module xbar_tb;
       line_req.la = hot_la[$urandom_range(HOT_LINES-1, 0)];
     end else begin
       line_req.la = {$urandom, $urandom} & {LA_W{1'b1}};
+    end
+    // Every source on a slice of its own, to measure the full rate
+    if (full_mode) begin
+      line_req.la ^= la_t'(ref_slice(line_req.la) ^ (src % SLICES));
     end
     line_req.mask = {$urandom, $urandom};
     for (int word = 0; word < LINE_W / 32; word++) begin
@@ -240,9 +247,9 @@ module xbar_tb;
     if (rst_n) begin
       for (int unsigned src = 0; src < SOURCES; src++) begin
         if (!src_busy[src]) begin
-          if (probe_mode ? (src == probe_src) : (sent[src] < PER_SOURCE && $urandom_range(
+          if (probe_mode ? (src == probe_src) : (sent[src] < quota && (full_mode || $urandom_range(
                   3, 0
-              ) != 0)) begin
+              ) != 0))) begin
             req[src]      = make_req(src);
             src_busy[src] = 1'b1;
             probe_src     = SOURCES;
@@ -250,9 +257,10 @@ module xbar_tb;
         end
       end
       for (int unsigned slc = 0; slc < SLICES; slc++) begin
-        host_ready[slc]  = probe_mode || ($urandom_range(99, 0) < ready_pct);
-        stash_ready[slc] = probe_mode || ($urandom_range(99, 0) < ready_pct);
-        if (!slc_rsp_busy[slc] && slice_rsp_q[slc].size() != 0 && (probe_mode || $urandom_range(
+        host_ready[slc]  = probe_mode || full_mode || ($urandom_range(99, 0) < ready_pct);
+        stash_ready[slc] = probe_mode || full_mode || ($urandom_range(99, 0) < ready_pct);
+        if (!slc_rsp_busy[slc] && slice_rsp_q[slc].size() != 0 &&
+            (probe_mode || full_mode || $urandom_range(
                 3, 0
             ) != 0)) begin
           slc_rsp[slc]      = slice_rsp_q[slc][0];
@@ -270,7 +278,7 @@ module xbar_tb;
 
   function automatic bit all_done();
     for (int unsigned src = 0; src < SOURCES; src++) begin
-      if (sent[src] < PER_SOURCE || answered[src] != sent[src]) begin
+      if (sent[src] < quota || answered[src] != sent[src]) begin
         return 1'b0;
       end
     end
@@ -294,6 +302,8 @@ module xbar_tb;
     lat_checks    = 0;
     ready_pct     = 70;
     probe_mode    = 1'b1;
+    full_mode     = 1'b0;
+    quota         = PER_SOURCE;
     probe_src     = SOURCES;
     for (int unsigned src = 0; src < SOURCES; src++) begin
       sent[src]     = 0;
@@ -337,8 +347,28 @@ module xbar_tb;
         end
       end
     join_none
-    wait (all_done());
+    while (!all_done()) @(posedge clk);
     repeat (10) @(posedge clk);
+
+    // Full rate, one slice per source, no backpressure
+    if (SLICES >= SOURCES) begin
+      longint unsigned start;
+      for (int unsigned src = 0; src < SOURCES; src++) begin
+        sent[src]     = 0;
+        answered[src] = 0;
+      end
+      quota = STREAM_REQS;
+      @(negedge clk);
+      full_mode = 1'b1;
+      start     = cycle;
+      while (!all_done()) @(posedge clk);
+      if (cycle - start > STREAM_REQS + 8) begin
+        $error("%0d requests a source took %0d cycles at full rate", STREAM_REQS, cycle - start);
+      end
+      $display("full rate: %0d requests a source in %0d cycles", STREAM_REQS, cycle - start);
+      full_mode = 1'b0;
+      repeat (10) @(posedge clk);
+    end
 
     for (int unsigned src = 0; src < SOURCES; src++) begin
       for (int unsigned slc = 0; slc < SLICES; slc++) begin

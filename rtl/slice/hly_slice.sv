@@ -158,10 +158,19 @@ module hly_slice
 
   logic                                     park;
   req_hdr_t                                 park_hdr;
-  payload_t                                 park_payload;
+  logic                                     pend_wr;
+  pend_id_t                                 pend_wr_id;
+  payload_t                                 pend_wr_payload;
   pend_id_t                                 park_id;
-  logic                                     pend_free;
-  pend_id_t                                 pend_free_id;
+  pend_vec_t                                pend_free;
+  pend_vec_t                                pend_free_all;
+  logic                                     pend_rd;
+  pend_id_t                                 pend_rd_id;
+  mshr_vec_t                                mshr_ovl;
+  pend_id_t                                 mshr_ovl_id     [      MSHRS];
+  logic                                     ovl_free;
+  pend_id_t                                 ovl_free_id;
+  mask_t                                    wbb_mask        [WBB_ENTRIES];
   logic           [               PEND_W:0] pend_free_count;
 
   wbb_vec_t                                 wbb_valid;
@@ -243,6 +252,10 @@ module hly_slice
       .i_mshr_install   (mshr_install),
       .i_mshr_prim_valid(mshr_prim_valid),
       .i_mshr_prim      (mshr_prim),
+      .i_mshr_ovl       (mshr_ovl),
+      .i_mshr_ovl_id    (mshr_ovl_id),
+      .o_pend_rd        (pend_rd),
+      .o_pend_rd_id     (pend_rd_id),
       .i_free_gen       (free_gen_count),
       .i_free_host      (free_host_count),
       .i_free_pend      (pend_free_count),
@@ -306,10 +319,11 @@ module hly_slice
       .i_fb_data        (fb_data),
       .o_park           (park),
       .o_park_hdr       (park_hdr),
-      .o_park_payload   (park_payload),
+      .o_pend_wr        (pend_wr),
+      .o_pend_wr_id     (pend_wr_id),
+      .o_pend_wr_payload(pend_wr_payload),
       .i_park_id        (park_id),
       .o_pend_free      (pend_free),
-      .o_pend_free_id   (pend_free_id),
       .i_wbb_valid      (wbb_valid),
       .i_wbb_flight     (wbb_flight),
       .i_wbb_full       (wbb_full),
@@ -321,6 +335,7 @@ module hly_slice
       .o_wbb_rd         (wbb_rd),
       .o_wbb_rd_id      (wbb_rd_id),
       .i_wbb_rd_data    (wbb_rd_data),
+      .i_wbb_mask       (wbb_mask),
       .o_fix_push       (fix_push),
       .o_fix            (fix_in),
       .o_fix_tag_row    (fix_tag_row_in),
@@ -406,6 +421,10 @@ module hly_slice
       .o_install        (mshr_install),
       .o_prim_valid     (mshr_prim_valid),
       .o_prim           (mshr_prim),
+      .o_ovl            (mshr_ovl),
+      .o_ovl_id         (mshr_ovl_id),
+      .o_ovl_free       (ovl_free),
+      .o_ovl_free_id    (ovl_free_id),
       .o_free_gen_id    (free_gen_id),
       .o_free_host_id   (free_host_id),
       .o_free_gen_count (free_gen_count),
@@ -428,19 +447,21 @@ module hly_slice
   );
 
   hly_slice_pend u_pend (
-      .i_clk         (i_clk),
-      .i_rst_n       (i_rst_n),
-      .i_park        (park),
-      .i_park_hdr    (park_hdr),
-      .i_park_payload(park_payload),
-      .o_park_id     (park_id),
-      .i_free        (pend_free),
-      .i_free_id     (pend_free_id),
-      .i_rd          (replay_take),
-      .i_rd_id       (replay_pend),
-      .o_rd_hdr      (replay_hdr),
-      .o_rd_payload  (pend_payload),
-      .o_free_count  (pend_free_count)
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_park      (park),
+      .i_park_hdr  (park_hdr),
+      .o_park_id   (park_id),
+      .i_wr        (pend_wr),
+      .i_wr_id     (pend_wr_id),
+      .i_wr_payload(pend_wr_payload),
+      .i_free      (pend_free_all),
+      .i_hdr_id    (replay_pend),
+      .i_rd        (pend_rd),
+      .i_rd_id     (pend_rd_id),
+      .o_rd_hdr    (replay_hdr),
+      .o_rd_payload(pend_payload),
+      .o_free_count(pend_free_count)
   );
 
   hly_slice_wbb u_wbb (
@@ -457,6 +478,7 @@ module hly_slice
       .o_valid       (wbb_valid),
       .o_flight      (wbb_flight),
       .o_full        (wbb_full),
+      .o_mask        (wbb_mask),
       .o_la          (wbb_la),
       .o_freed       (wbb_freed),
       .o_free_count  (wbb_free_count),
@@ -486,6 +508,14 @@ module hly_slice
       .o_hold_la     (hold_la),
       .o_dropped     (fix_dropped)
   );
+
+  // Entries leave after their replay, or with the overlay of their MSHR
+  always_comb begin
+    pend_free_all = pend_free;
+    if (ovl_free) begin
+      pend_free_all[ovl_free_id] = 1'b1;
+    end
+  end
 
   // ==========================================================================
   // Response queue

@@ -39,6 +39,10 @@ module hly_slice_issue
     input  mshr_vec_t                           i_mshr_install,
     input  mshr_vec_t                           i_mshr_prim_valid,
     input  req_hdr_t                            i_mshr_prim      [    MSHRS],
+    input  mshr_vec_t                           i_mshr_ovl,
+    input  pend_id_t                            i_mshr_ovl_id    [    MSHRS],
+    output logic                                o_pend_rd,
+    output pend_id_t                            o_pend_rd_id,
     input  logic      [               MSHR_W:0] i_free_gen,
     input  logic      [               MSHR_W:0] i_free_host,
     input  logic      [               PEND_W:0] i_free_pend,
@@ -159,7 +163,8 @@ module hly_slice_issue
     host_op.tag_wr = (i_host_req.op == OP_WRITE) && host_op.hdr.full;
     host_op.rsv_rsp = 1'b1;
     host_op.rsv_pend = 1'b1;
-    host_op.rsv_mshr = 1'b1;
+    host_op.rsv_mshr = is_read_op(i_host_req.op) ||
+        (i_host_req.op == OP_WRITE && !host_op.hdr.full);
     host_op.host_pool = is_read_op(i_host_req.op);
     host_op.rsv_wbb = is_write_op(i_host_req.op);
 
@@ -183,7 +188,8 @@ module hly_slice_issue
     stash_op.tag_wr = (i_stash_req.op == OP_WRITE) && stash_op.hdr.full;
     stash_op.rsv_rsp = 1'b1;
     stash_op.rsv_pend = 1'b1;
-    stash_op.rsv_mshr = 1'b1;
+    stash_op.rsv_mshr = is_read_op(i_stash_req.op) ||
+        (i_stash_req.op == OP_WRITE && !stash_op.hdr.full);
     stash_op.rsv_wbb = is_write_op(i_stash_req.op);
 
     replay_op = '0;
@@ -200,6 +206,7 @@ module hly_slice_issue
     replay_op.tag_wr = (i_replay_hdr.op == OP_WRITE) && i_replay_hdr.full;
     replay_op.rsv_rsp = 1'b1;
     replay_op.rsv_wbb = is_write_op(i_replay_hdr.op);
+    replay_op.ovl = is_read_op(i_replay_hdr.op) && i_mshr_ovl[i_replay_id];
 
     fill_op = '0;
     fill_op.valid = 1'b1;
@@ -213,6 +220,7 @@ module hly_slice_issue
     fill_op.data_late = i_mshr_install[i_fill_id];
     fill_op.rsv_wbb = i_mshr_install[i_fill_id];
     fill_op.rsv_rsp = i_mshr_prim_valid[i_fill_id];
+    fill_op.ovl = i_mshr_ovl[i_fill_id];
 
     fix_op = '0;
     fix_op.valid = 1'b1;
@@ -323,9 +331,23 @@ module hly_slice_issue
         o_host_take = 1'b1;
         o_payload   = '{mask: i_host_req.mask, data: i_host_req.data};
       end
-      use_gen = gen_ok;
-      use_host = !gen_ok;
-      issue_op.host_pool = !gen_ok;
+      // Host reads take the reserved pool first and leave the rest to others
+      use_host           = issue_op.rsv_mshr && issue_op.host_pool && host_pool_ok;
+      use_gen            = issue_op.rsv_mshr && !use_host;
+      issue_op.host_pool = use_host;
+    end
+  end
+
+  // Pending buffer read: a replay's own payload, or the overlay of its line
+  always_comb begin
+    o_pend_rd    = 1'b0;
+    o_pend_rd_id = i_replay_pend;
+    if (o_replay_take) begin
+      o_pend_rd    = 1'b1;
+      o_pend_rd_id = replay_op.ovl ? i_mshr_ovl_id[i_replay_id] : i_replay_pend;
+    end else if (o_fill_take) begin
+      o_pend_rd    = fill_op.ovl;
+      o_pend_rd_id = i_mshr_ovl_id[i_fill_id];
     end
   end
 

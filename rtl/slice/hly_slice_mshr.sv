@@ -20,6 +20,10 @@ module hly_slice_mshr
     output mshr_vec_t              o_fill_err,
     output mshr_vec_t              o_install,
     output mshr_vec_t              o_prim_valid,
+    output mshr_vec_t              o_ovl,
+    output pend_id_t               o_ovl_id         [MSHRS],
+    output logic                   o_ovl_free,
+    output pend_id_t               o_ovl_free_id,
     output req_hdr_t               o_prim           [MSHRS],
     output mshr_id_t               o_free_gen_id,
     output mshr_id_t               o_free_host_id,
@@ -68,6 +72,9 @@ module hly_slice_mshr
   mshr_vec_t   locked_r;
   mshr_vec_t   locked_nxt;
   way_t        lock_way_r     [       MSHRS];
+  mshr_vec_t   ovl_r;
+  mshr_vec_t   ovl_nxt;
+  pend_id_t    ovl_id_r       [       MSHRS];
   mshr_vec_t   listed_r;
   mshr_vec_t   listed_nxt;
   pend_id_t    head_r         [       MSHRS];
@@ -209,6 +216,9 @@ module hly_slice_mshr
     serve_fill_nxt = serve_fill_r;
     locked_nxt     = locked_r;
     listed_nxt     = listed_r;
+    ovl_nxt        = ovl_r;
+    o_ovl_free     = 1'b0;
+    o_ovl_free_id  = ovl_id_r[i_cmd.id];
     for (int unsigned idx = 0; idx < MSHRS; idx++) begin
       state_nxt[idx] = state_r[idx];
       wait_nxt[idx]  = wait_r[idx] & ~i_wbb_free;
@@ -231,6 +241,8 @@ module hly_slice_mshr
       listed_nxt[i_cmd.id] = 1'b0;
     end
     if (i_cmd.arm) begin
+      o_ovl_free               = ovl_r[i_cmd.id] && !i_cmd.alloc;
+      ovl_nxt[i_cmd.id]        = i_cmd.ovl;
       state_nxt[i_cmd.id]      = MS_SEND;
       wait_nxt[i_cmd.id]       = i_cmd.wait_mask & ~i_wbb_free;
       prim_valid_nxt[i_cmd.id] = i_cmd.prim_valid;
@@ -247,7 +259,14 @@ module hly_slice_mshr
       prim_valid_nxt[i_cmd.id] = 1'b0;
       if (!listed_r[i_cmd.id]) begin
         valid_nxt[i_cmd.id] = 1'b0;
+        ovl_nxt[i_cmd.id]   = 1'b0;
+        o_ovl_free          = ovl_r[i_cmd.id];
       end
+    end
+
+    // The first replay not answered from the fill data ends that service
+    if (i_cmd.stop_fill) begin
+      serve_fill_nxt[i_cmd.id] = 1'b0;
     end
 
     // Head leaves after its replay
@@ -256,6 +275,8 @@ module hly_slice_mshr
         listed_nxt[i_cmd.id] = 1'b0;
         if (!i_cmd.arm) begin
           valid_nxt[i_cmd.id] = 1'b0;
+          ovl_nxt[i_cmd.id]   = 1'b0;
+          o_ovl_free          = ovl_r[i_cmd.id];
         end
       end else begin
         head_nxt[i_cmd.id] = next_r[head_r[i_cmd.id]];
@@ -281,6 +302,7 @@ module hly_slice_mshr
       serve_fill_r <= '0;
       locked_r     <= '0;
       listed_r     <= '0;
+      ovl_r        <= '0;
       for (int unsigned idx = 0; idx < MSHRS; idx++) begin
         state_r[idx] <= MS_SEND;
         wait_r[idx]  <= '0;
@@ -295,6 +317,7 @@ module hly_slice_mshr
       serve_fill_r <= serve_fill_nxt;
       locked_r     <= locked_nxt;
       listed_r     <= listed_nxt;
+      ovl_r        <= ovl_nxt;
       for (int unsigned idx = 0; idx < MSHRS; idx++) begin
         state_r[idx] <= state_nxt[idx];
         wait_r[idx]  <= wait_nxt[idx];
@@ -310,7 +333,8 @@ module hly_slice_mshr
       la_r[i_cmd.id] <= i_cmd.la;
     end
     if (i_cmd.arm) begin
-      prim_r[i_cmd.id] <= i_cmd.prim;
+      prim_r[i_cmd.id]   <= i_cmd.prim;
+      ovl_id_r[i_cmd.id] <= i_cmd.ovl_id;
     end
     if (i_cmd.fill_done) begin
       lock_way_r[i_cmd.id] <= i_cmd.way;
@@ -349,12 +373,14 @@ module hly_slice_mshr
   assign o_fill_err   = fill_err_r;
   assign o_install    = install_r;
   assign o_prim_valid = prim_valid_r;
+  assign o_ovl        = ovl_r;
 
   always_comb begin
     for (int unsigned idx = 0; idx < MSHRS; idx++) begin
       o_la[idx]       = la_r[idx];
       o_lock_way[idx] = lock_way_r[idx];
       o_prim[idx]     = prim_r[idx];
+      o_ovl_id[idx]   = ovl_id_r[idx];
     end
   end
 
@@ -380,6 +406,11 @@ module hly_slice_mshr
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (i_cmd.arm || i_cmd.park || i_cmd.pop || i_cmd.fill_done) && !i_cmd.alloc |->
       valid_r[i_cmd.id]);
+
+  // An overlay kept from a popped head is the entry's new overlay
+  a_keep_rearms :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_cmd.keep |-> i_cmd.pop && i_cmd.arm && i_cmd.ovl && (i_cmd.ovl_id == head_r[i_cmd.id]));
 
   a_pop_listed :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_cmd.pop |-> listed_r[i_cmd.id]);

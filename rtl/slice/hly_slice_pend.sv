@@ -6,19 +6,21 @@ module hly_slice_pend
   import hly_pkg::*;
   import hly_slice_pipe_pkg::*;
 (
-    input  logic                i_clk,
-    input  logic                i_rst_n,
-    input  logic                i_park,
-    input  req_hdr_t            i_park_hdr,
-    input  payload_t            i_park_payload,
-    output pend_id_t            o_park_id,
-    input  logic                i_free,
-    input  pend_id_t            i_free_id,
-    input  logic                i_rd,
-    input  pend_id_t            i_rd_id,
-    output req_hdr_t            o_rd_hdr,
-    output payload_t            o_rd_payload,
-    output logic     [PEND_W:0] o_free_count
+    input  logic                 i_clk,
+    input  logic                 i_rst_n,
+    input  logic                 i_park,
+    input  req_hdr_t             i_park_hdr,
+    output pend_id_t             o_park_id,
+    input  logic                 i_wr,
+    input  pend_id_t             i_wr_id,
+    input  payload_t             i_wr_payload,
+    input  pend_vec_t            i_free,
+    input  pend_id_t             i_hdr_id,
+    input  logic                 i_rd,
+    input  pend_id_t             i_rd_id,
+    output req_hdr_t             o_rd_hdr,
+    output payload_t             o_rd_payload,
+    output logic      [PEND_W:0] o_free_count
 );
 
   pend_vec_t valid_r;
@@ -47,10 +49,7 @@ module hly_slice_pend
   // ==========================================================================
 
   always_comb begin
-    valid_nxt = valid_r;
-    if (i_free) begin
-      valid_nxt[i_free_id] = 1'b0;
-    end
+    valid_nxt = valid_r & ~i_free;
     if (i_park) begin
       valid_nxt[o_park_id] = 1'b1;
     end
@@ -70,8 +69,9 @@ module hly_slice_pend
     end
   end
 
-  assign o_rd_hdr = hdr_r[i_rd_id];
+  assign o_rd_hdr = hdr_r[i_hdr_id];
 
+  // The payload is written one cycle after its entry is taken
   hly_rf_1r1w #(
       .WIDTH   ($bits(payload_t)),
       .DEPTH   (PEND_ENTRIES),
@@ -81,9 +81,9 @@ module hly_slice_pend
       .i_re   (i_rd),
       .i_raddr(i_rd_id),
       .o_rdata(o_rd_payload),
-      .i_we   (i_park),
-      .i_waddr(o_park_id),
-      .i_wdata(i_park_payload),
+      .i_we   (i_wr),
+      .i_waddr(i_wr_id),
+      .i_wdata(i_wr_payload),
       .i_wmask('1)
   );
 
@@ -96,10 +96,16 @@ module hly_slice_pend
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_park |-> !valid_r[o_park_id]);
 
   a_free_live_entry :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_free |-> valid_r[i_free_id]);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (i_free & ~valid_r) == '0);
+
+  a_write_live_entry :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_wr |-> valid_r[i_wr_id]);
 
   a_read_live_entry :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rd |-> valid_r[i_rd_id]);
+
+  a_no_read_during_write :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rd && i_wr |-> i_rd_id != i_wr_id);
 `endif
 
 endmodule

@@ -65,10 +65,11 @@ module hly_slice_pipe
     // Pending buffer
     output logic                                       o_park,
     output req_hdr_t                                   o_park_hdr,
-    output payload_t                                   o_park_payload,
+    output logic                                       o_pend_wr,
+    output pend_id_t                                   o_pend_wr_id,
+    output payload_t                                   o_pend_wr_payload,
     input  pend_id_t                                   i_park_id,
-    output logic                                       o_pend_free,
-    output pend_id_t                                   o_pend_free_id,
+    output pend_vec_t                                  o_pend_free,
     // Write-back buffer
     input  wbb_vec_t                                   i_wbb_valid,
     input  wbb_vec_t                                   i_wbb_flight,
@@ -81,6 +82,7 @@ module hly_slice_pipe
     output logic                                       o_wbb_rd,
     output wbb_id_t                                    o_wbb_rd_id,
     input  line_t                                      i_wbb_rd_data,
+    input  mask_t                                      i_wbb_mask       [WBB_ENTRIES],
     // Corrections
     output logic                                       o_fix_push,
     output fix_t                                       o_fix,
@@ -129,8 +131,10 @@ module hly_slice_pipe
     la_t            victim_la;
     logic           put_req;
     logic           fb_rd;
-    logic           wbb_rd;
+    logic           wbb_load;
+    logic           wbb_older;
     wbb_id_t        wbb_id;
+    logic           ovl_park;
     logic           rsp;
     rsp_src_e       rsp_src;
     logic           rsp_err;
@@ -170,6 +174,7 @@ module hly_slice_pipe
   payload_t  pay_r          [       2:ST_LAST];
   payload_t  pay_new_r;
   payload_t  pay_s1;
+  payload_t  pay5x;
   dec_t      dec_r          [ST_WRITE:ST_LAST];
   dec_t      dec_s3;
 
@@ -183,28 +188,24 @@ module hly_slice_pipe
   logic      ecc_bad;
   logic      ecc_fixed;
 
+  // Stage records move every cycle, and reset clears their valid bits
   always_ff @(posedge i_clk) begin
+    op_r[1] <= i_op;
+    for (int unsigned stage = 2; stage <= ST_LAST; stage++) begin
+      op_r[stage] <= op_r[stage-1];
+    end
     if (!i_rst_n) begin
       for (int unsigned stage = 1; stage <= ST_LAST; stage++) begin
         op_r[stage].valid <= 1'b0;
-      end
-    end else begin
-      op_r[1].valid <= i_op.valid;
-      for (int unsigned stage = 2; stage <= ST_LAST; stage++) begin
-        op_r[stage].valid <= op_r[stage-1].valid;
       end
     end
   end
 
   always_ff @(posedge i_clk) begin
-    op_r[1][$bits(op_t)-2:0] <= i_op[$bits(op_t)-2:0];
-    for (int unsigned stage = 2; stage <= ST_LAST; stage++) begin
-      op_r[stage][$bits(op_t)-2:0] <= op_r[stage-1][$bits(op_t)-2:0];
-    end
     pay_new_r <= i_payload;
     pay_r[2]  <= pay_s1;
     for (int unsigned stage = 3; stage <= ST_LAST; stage++) begin
-      pay_r[stage] <= pay_r[stage-1];
+      pay_r[stage] <= (stage == ST_BUF_RD + 1) ? pay5x : pay_r[stage-1];
     end
     dec_r[ST_WRITE] <= dec_s3;
     for (int unsigned stage = ST_WRITE + 1; stage <= ST_LAST; stage++) begin
@@ -212,7 +213,7 @@ module hly_slice_pipe
     end
   end
 
-  assign pay_s1 = op_r[1].replay ? i_pend_payload : pay_new_r;
+  assign pay_s1 = (op_r[1].replay || op_r[1].ovl) ? i_pend_payload : pay_new_r;
 
   // ==========================================================================
   // Stage 1: array reads and MSHR search
@@ -244,6 +245,9 @@ module hly_slice_pipe
   // ==========================================================================
 
   wbb_vec_t  wmatch_s2;
+  wbb_vec_t  wwait_s2;
+  wbb_id_t   newest_s2;
+  wbb_id_t   newest3_r;
   way_mask_t locked_s2;
 
   always_comb begin
@@ -258,8 +262,20 @@ module hly_slice_pipe
     end
   end
 
+  // Newest entry of the line: the waiting one, else the one in flight
+  always_comb begin
+    wwait_s2  = wmatch_s2 & ~i_wbb_flight;
+    newest_s2 = '0;
+    for (int idx = WBB_ENTRIES - 1; idx >= 0; idx--) begin
+      if (wwait_s2 != '0 ? wwait_s2[idx] : wmatch_s2[idx]) begin
+        newest_s2 = WBB_W'(idx);
+      end
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     wmatch3_r <= wmatch_s2;
+    newest3_r <= newest_s2;
     locked3_r <= locked_s2;
   end
 
@@ -285,10 +301,9 @@ module hly_slice_pipe
   logic           victim_dirty;
   logic           sec_miss;
   wbb_vec_t       wlive;
-  wbb_vec_t       wwait;
-  logic           wbb_any;
-  wbb_id_t        newest;
+  logic           newest_ok;
   logic           newest_full;
+  logic           newest_flight;
   mshr_cmd_t      cmd_s3;
   logic           park_s3;
   logic           alloc_host_s3;
@@ -341,18 +356,13 @@ module hly_slice_pipe
   assign victim_dirty = st_base[victim_way].valid && st_base[victim_way].dirty &&
       !st_base[victim_way].poison;
 
-  // Write-back buffer state of the line
+  // Write-back buffer state of the line. The newest entry holds every byte
+  // of the line that the buffer still owes memory.
   always_comb begin
-    wlive   = wmatch3_r & i_wbb_valid;
-    wwait   = wlive & ~i_wbb_flight;
-    wbb_any = (wlive != '0);
-    newest  = '0;
-    for (int idx = WBB_ENTRIES - 1; idx >= 0; idx--) begin
-      if (wwait != '0 ? wwait[idx] : wlive[idx]) begin
-        newest = WBB_W'(idx);
-      end
-    end
-    newest_full = wbb_any && i_wbb_full[newest];
+    wlive         = wmatch3_r & i_wbb_valid;
+    newest_ok     = wlive[newest3_r];
+    newest_full   = newest_ok && i_wbb_full[newest3_r];
+    newest_flight = newest_ok && i_wbb_flight[newest3_r];
   end
 
   // Decision
@@ -368,6 +378,7 @@ module hly_slice_pipe
     cmd_s3.la        = op_r[ST_DECIDE].la;
     cmd_s3.prim      = op_r[ST_DECIDE].hdr;
     cmd_s3.wait_mask = wlive;
+    dec_s3.wbb_id    = newest3_r;
     park_s3          = 1'b0;
     alloc_host_s3    = op_r[ST_DECIDE].host_pool;
 
@@ -422,6 +433,8 @@ module hly_slice_pipe
             end else if (st_base[hit_way].poison) begin
               // Partial write over poison: drop the line, keep only the new bytes
               dec_s3.put_req        = 1'b1;
+              dec_s3.wbb_load       = newest_flight;
+              dec_s3.wbb_older      = newest_flight;
               dec_s3.evt.inval      = 1'b1;
               st_new[hit_way].valid = 1'b0;
               st_new[hit_way].dirty = 1'b0;
@@ -446,17 +459,25 @@ module hly_slice_pipe
           dec_s3.fb_rd   = 1'b1;
           cmd_s3.pop     = 1'b1;
         end else if (newest_full) begin
-          dec_s3.rsp     = 1'b1;
-          dec_s3.rsp_src = RSP_WBB;
-          dec_s3.wbb_rd  = 1'b1;
-          dec_s3.wbb_id  = newest;
-          cmd_s3.pop     = op_r[ST_DECIDE].replay;
+          dec_s3.rsp      = 1'b1;
+          dec_s3.rsp_src  = RSP_WBB;
+          dec_s3.wbb_load = 1'b1;
+          cmd_s3.pop      = op_r[ST_DECIDE].replay;
         end else begin
           cmd_s3.alloc      = !op_r[ST_DECIDE].replay;
           cmd_s3.arm        = 1'b1;
           cmd_s3.pop        = op_r[ST_DECIDE].replay;
           cmd_s3.prim_valid = 1'b1;
           cmd_s3.install    = (op_r[ST_DECIDE].hdr.op == OP_READ) && (part_mask != '0);
+          cmd_s3.wait_mask  = '0;
+          // Partial entries of the line overlay their bytes on the fill
+          if (newest_ok) begin
+            dec_s3.wbb_load = 1'b1;
+            dec_s3.ovl_park = 1'b1;
+            cmd_s3.ovl      = 1'b1;
+            cmd_s3.keep     = op_r[ST_DECIDE].replay;
+            cmd_s3.ovl_id   = op_r[ST_DECIDE].pend;
+          end
         end
       end else if (op_r[ST_DECIDE].hdr.op == OP_WRITE && op_r[ST_DECIDE].hdr.full && victim_found) begin
         // Full-line write miss installs at once
@@ -490,9 +511,11 @@ module hly_slice_pipe
         park_s3        = !op_r[ST_DECIDE].replay;
       end else begin
         // Bypass write, or a write with no way to allocate
-        dec_s3.rsp     = 1'b1;
-        dec_s3.put_req = 1'b1;
-        cmd_s3.pop     = op_r[ST_DECIDE].replay;
+        dec_s3.rsp       = 1'b1;
+        dec_s3.put_req   = 1'b1;
+        dec_s3.wbb_load  = newest_flight;
+        dec_s3.wbb_older = newest_flight;
+        cmd_s3.pop       = op_r[ST_DECIDE].replay;
       end
     end
 
@@ -535,6 +558,9 @@ module hly_slice_pipe
       st_new[i_fix_way].dirty = 1'b0;
     end
 
+    cmd_s3.stop_fill = op_r[ST_DECIDE].valid && op_r[ST_DECIDE].kind == KIND_LOOKUP &&
+        op_r[ST_DECIDE].replay && !sec_miss && dec_s3.rsp_src != RSP_FB;
+
     // Tag corrections ride on installs, others queue a rewrite
     dec_s3.fix_tag = op_r[ST_DECIDE].valid && op_r[ST_DECIDE].kind != KIND_FIX && !dec_s3.tag_wr &&
         ((i_tag_single & read_valid) != '0);
@@ -553,6 +579,8 @@ module hly_slice_pipe
   tag_row_t       tag_new4_r;
   mshr_cmd_t      cmd4_r;
   logic           park4_r;
+  logic           pend_wr5_r;
+  pend_id_t       pend_wr_id5_r;
   logic           alloc_host4_r;
 
   always_ff @(posedge i_clk) begin
@@ -567,19 +595,42 @@ module hly_slice_pipe
   always_comb begin
     o_mshr_cmd = '0;
     if (op_r[ST_WRITE].valid) begin
-      o_mshr_cmd = cmd4_r;
+      o_mshr_cmd           = cmd4_r;
+      o_mshr_cmd.wait_mask = cmd4_r.wait_mask & i_wbb_valid;
       if (cmd4_r.alloc) begin
         o_mshr_cmd.id = alloc_host4_r ? i_free_host_id : i_free_gen_id;
       end
       o_mshr_cmd.pend = i_park_id;
+      if (!op_r[ST_WRITE].replay) begin
+        o_mshr_cmd.ovl_id = i_park_id;
+      end
     end
   end
 
-  assign o_park         = op_r[ST_WRITE].valid && park4_r;
-  assign o_park_hdr     = op_r[ST_WRITE].hdr;
-  assign o_park_payload = pay_r[ST_WRITE];
-  assign o_pend_free    = op_r[ST_WRITE].valid && cmd4_r.pop;
-  assign o_pend_free_id = op_r[ST_WRITE].pend;
+  // A new overlay takes the op's reserved entry, a replay keeps its own
+  assign o_park     = op_r[ST_WRITE].valid &&
+      (park4_r || (dec_r[ST_WRITE].ovl_park && !op_r[ST_WRITE].replay));
+  assign o_park_hdr = op_r[ST_WRITE].hdr;
+
+  always_comb begin
+    o_pend_free = '0;
+    if (op_r[ST_WRITE].valid && cmd4_r.pop && !cmd4_r.keep) begin
+      o_pend_free[op_r[ST_WRITE].pend] = 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      pend_wr5_r <= 1'b0;
+    end else begin
+      pend_wr5_r <= o_park || (op_r[ST_WRITE].valid && dec_r[ST_WRITE].ovl_park);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    pend_wr_id5_r <= (op_r[ST_WRITE].replay && dec_r[ST_WRITE].ovl_park) ? op_r[ST_WRITE].pend :
+        i_park_id;
+  end
 
   // Tag RAM: reads in stage 1, writes in stage 4
   always_comb begin
@@ -633,8 +684,26 @@ module hly_slice_pipe
 
   assign o_fb_rd = op_r[ST_BUF_RD].valid && dec_r[ST_BUF_RD].fb_rd;
   assign o_fb_rd_id = op_r[ST_BUF_RD].mshr;
-  assign o_wbb_rd = op_r[ST_BUF_RD].valid && dec_r[ST_BUF_RD].wbb_rd;
-  assign o_wbb_rd_id = dec_r[ST_BUF_RD].wbb_id;
+  // Newest entry of the line, read in stage 3 and used in stage 5
+  assign o_wbb_rd    = op_r[ST_DECIDE].valid && op_r[ST_DECIDE].kind == KIND_LOOKUP &&
+      (wmatch3_r != '0);
+  assign o_wbb_rd_id = newest3_r;
+
+  always_comb begin
+    pay5x = pay_r[ST_BUF_RD];
+    if (dec_r[ST_BUF_RD].wbb_older) begin
+      pay5x.data = (i_wbb_rd_data & ~bit_mask(pay_r[ST_BUF_RD].mask)) |
+          (pay_r[ST_BUF_RD].data & bit_mask(pay_r[ST_BUF_RD].mask));
+      pay5x.mask = pay_r[ST_BUF_RD].mask | i_wbb_mask[dec_r[ST_BUF_RD].wbb_id];
+    end else if (dec_r[ST_BUF_RD].wbb_load) begin
+      pay5x.data = i_wbb_rd_data;
+      pay5x.mask = i_wbb_mask[dec_r[ST_BUF_RD].wbb_id];
+    end
+  end
+
+  assign o_pend_wr = pend_wr5_r;
+  assign o_pend_wr_id = pend_wr_id5_r;
+  assign o_pend_wr_payload = pay5x;
 
   assign o_wbb_pin_reuse = (op_r[ST_DECIDE].valid ? wmatch3_r : '0) |
       (op_r[ST_WRITE].valid ? dec_r[ST_WRITE].wmatch : '0) |
@@ -646,6 +715,7 @@ module hly_slice_pipe
 
   payload_t pay7;
   line_t    merged;
+  line_t    fb_merged;
   line_t    wr_data_r;
   logic     wr_cancel_r;
   wbb_vec_t put_match;
@@ -654,14 +724,19 @@ module hly_slice_pipe
 
   assign pay7 = pay_r[ST_RSP];
 
-  assign ecc_bad   = op_r[ST_RSP].valid && dec_r[ST_RSP].ecc_chk && (i_data_double != '0);
+  assign ecc_bad = op_r[ST_RSP].valid && dec_r[ST_RSP].ecc_chk && (i_data_double != '0);
   assign ecc_fixed = op_r[ST_RSP].valid && dec_r[ST_RSP].ecc_chk && (i_data_single != '0);
-  assign merged    = (i_data_rdata & ~bit_mask(pay7.mask)) | (pay7.data & bit_mask(pay7.mask));
+  assign merged = (i_data_rdata & ~bit_mask(pay7.mask)) | (pay7.data & bit_mask(pay7.mask));
+  assign fb_merged = op_r[ST_RSP].ovl ? ((i_fb_data & ~bit_mask(
+      pay7.mask
+  )) | (pay7.data & bit_mask(
+      pay7.mask
+  ))) : i_fb_data;
 
   always_ff @(posedge i_clk) begin
     unique case (dec_r[ST_RSP].wr_src)
       WR_MERGE: wr_data_r <= merged;
-      WR_FB:    wr_data_r <= i_fb_data;
+      WR_FB:    wr_data_r <= fb_merged;
       default:  wr_data_r <= pay7.data;
     endcase
     wr_cancel_r <= ecc_bad && dec_r[ST_RSP].wr_src == WR_MERGE;
@@ -678,8 +753,8 @@ module hly_slice_pipe
         o_rsp.data = i_data_rdata;
         o_rsp.err  = dec_r[ST_RSP].rsp_err || (i_data_double != '0);
       end
-      RSP_FB:  o_rsp.data = i_fb_data;
-      RSP_WBB: o_rsp.data = i_wbb_rd_data;
+      RSP_FB:  o_rsp.data = fb_merged;
+      RSP_WBB: o_rsp.data = pay7.data;
       default: o_rsp.data = '0;
     endcase
   end
@@ -828,6 +903,10 @@ module hly_slice_pipe
 
   a_park_reserved :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_park |-> op_r[ST_WRITE].rsv_pend);
+
+  a_overlay_read :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      op_r[ST_DECIDE].valid && dec_s3.wbb_load |-> o_wbb_rd);
 
   a_alloc_reserved :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_mshr_cmd.alloc |-> op_r[ST_WRITE].rsv_mshr);

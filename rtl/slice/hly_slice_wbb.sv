@@ -19,6 +19,7 @@ module hly_slice_wbb
     output wbb_vec_t              o_valid,
     output wbb_vec_t              o_flight,
     output wbb_vec_t              o_full,
+    output mask_t                 o_mask        [WBB_ENTRIES],
     output la_t                   o_la          [WBB_ENTRIES],
     output wbb_vec_t              o_freed,
     output logic        [WBB_W:0] o_free_count,
@@ -230,6 +231,7 @@ module hly_slice_wbb
   always_comb begin
     for (int unsigned idx = 0; idx < WBB_ENTRIES; idx++) begin
       o_full[idx] = (mask_r[idx] == '1);
+      o_mask[idx] = mask_r[idx];
       o_la[idx]   = la_r[idx];
     end
   end

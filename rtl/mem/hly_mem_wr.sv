@@ -508,20 +508,21 @@ module hly_mem_wr
   // B capture and acknowledgement
   // ==========================================================================
 
-  logic                        b_valid_r;
-  logic      [   MEM_ID_W-1:0] b_id_r;
-  logic      [            1:0] b_resp_r;
-  logic                        b_wb;
-  logic                        b_unc;
-  logic      [    WR_ID_W-1:0] b_wr_id;
-  logic      [     STRM_W-1:0] b_stream;
-  wctx_t                       b_ctx;
-  unc_wait_t [UNC_STREAMS-1:0] wait_head;
-  logic      [UNC_STREAMS-1:0] wait_valid;
-  logic      [UNC_STREAMS-1:0] wait_pop;
+  logic                                                 b_valid_r;
+  logic      [   MEM_ID_W-1:0]                          b_id_r;
+  logic      [            1:0]                          b_resp_r;
+  logic                                                 b_wb;
+  logic                                                 b_unc;
+  logic      [    WR_ID_W-1:0]                          b_wr_id;
+  logic      [     STRM_W-1:0]                          b_stream;
+  wctx_t                                                b_ctx;
+  unc_wait_t [UNC_STREAMS-1:0]                          wait_head;
+  logic      [UNC_STREAMS-1:0]                          wait_valid;
+  logic      [UNC_STREAMS-1:0]                          wait_pop;
+  logic      [UNC_STREAMS-1:0][$clog2(UNC_DEPTH+1)-1:0] wait_count;
 
   // Every fill and ack has room reserved, so R and B are always taken once out of reset
-  logic                        bready_r;
+  logic                                                 bready_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -675,8 +676,7 @@ module hly_mem_wr
   logic [UNC_STREAMS-1:0][1:0] done_resp_r;
 
   for (genvar stream = 0; stream < UNC_STREAMS; stream++) begin : g_unc
-    unc_wait_t                           wait_in;
-    logic      [$clog2(UNC_DEPTH+1)-1:0] wait_count;
+    unc_wait_t wait_in;
 
     assign wait_in.tag  = i_unc[stream].tag;
     assign wait_in.addr = i_unc[stream].addr;
@@ -694,10 +694,10 @@ module hly_mem_wr
         .o_pop_valid (wait_valid[stream]),
         .o_pop_data  (wait_head[stream]),
         .i_pop_ready (wait_pop[stream]),
-        .o_count     (wait_count)
+        .o_count     (wait_count[stream])
     );
 
-    assign o_unc_busy[stream] = (wait_count != '0);
+    assign o_unc_busy[stream] = (wait_count[stream] != '0);
     assign wait_pop[stream]   = b_unc && (b_stream == STRM_W'(stream));
 
     always_ff @(posedge i_clk) begin
@@ -859,6 +859,28 @@ module hly_mem_wr
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         slot_state_r[slot] == SLOT_FREE |-> slot_valid_r[slot] == '0);
   end
+
+  // Every busy write ID is a write-back burst before its B or a failed one being logged
+  logic [INFLIGHT_W:0] busy_ids;
+  logic [INFLIGHT_W:0] logging_ids;
+  logic [INFLIGHT_W:0] unc_writes;
+
+  always_comb begin
+    busy_ids    = '0;
+    logging_ids = '0;
+    unc_writes  = '0;
+    for (int unsigned idx = 0; idx < MEM_WR_IDS; idx++) begin
+      busy_ids += (INFLIGHT_W + 1)'(!free_r[idx]);
+      logging_ids += (INFLIGHT_W + 1)'(log_pend_r[idx] != '0);
+    end
+    for (int unsigned stream = 0; stream < UNC_STREAMS; stream++) begin
+      unc_writes += (INFLIGHT_W + 1)'(wait_count[stream]);
+    end
+  end
+
+  a_free_list_count :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      busy_ids == (INFLIGHT_W + 1)'(inflight_r) - unc_writes + logging_ids);
 
   a_log_id_busy :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) log_any |-> !free_r[log_id]);

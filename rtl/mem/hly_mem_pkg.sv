@@ -10,12 +10,15 @@ package hly_mem_pkg;
   localparam int unsigned INFLIGHT_W = $clog2(MEM_FILL_IDS + 1);
   localparam int unsigned BEAT_W = 6;
   localparam int unsigned BLOCK_W = LA_W - 2;
+  localparam int unsigned BLOCK_LINES = 4;
 
   localparam logic [1:0] BURST_INCR = 2'b01;
   localparam logic [2:0] SIZE_LINE = 3'd6;
 
   typedef logic [MEM_ID_W-1:0] mem_id_t;
   typedef logic [BEAT_W-1:0] beat_t;
+  typedef logic [BLOCK_LINES-1:0] pos_vec_t;
+  typedef logic [BLOCK_W-1:0] block_t;
 
   // One address request, AR or AW
   typedef struct packed {
@@ -47,6 +50,43 @@ package hly_mem_pkg;
       lanes[byte_idx] = ((lane >> size) == (start >> size));
     end
     return lanes;
+  endfunction
+
+  function automatic logic [1:0] first_pos(pos_vec_t lines);
+    for (int pos = 0; pos < int'(BLOCK_LINES); pos++) begin
+      if (lines[pos]) begin
+        return 2'(pos);
+      end
+    end
+    return '0;
+  endfunction
+
+  function automatic logic [1:0] last_pos(pos_vec_t lines);
+    for (int pos = int'(BLOCK_LINES) - 1; pos >= 0; pos--) begin
+      if (lines[pos]) begin
+        return 2'(pos);
+      end
+    end
+    return '0;
+  endfunction
+
+  // Lowest run of consecutive set positions
+  function automatic pos_vec_t first_run(pos_vec_t lines);
+    pos_vec_t run;
+    logic     started;
+    logic     ended;
+    run     = '0;
+    started = 1'b0;
+    ended   = 1'b0;
+    for (int pos = 0; pos < int'(BLOCK_LINES); pos++) begin
+      if (lines[pos] && !ended) begin
+        run[pos] = 1'b1;
+        started  = 1'b1;
+      end else if (started) begin
+        ended = 1'b1;
+      end
+    end
+    return run;
   endfunction
 
   // DECERR above SLVERR above OKAY

@@ -22,7 +22,7 @@ module hly_mem_wr
     output logic        [NS-1:0] o_wr_ack_valid,
     output hly_wr_ack_t [NS-1:0] o_wr_ack,
 
-    // Uncached write pieces, already cleared for issue; taken after their last W beat
+    // Uncached write pieces, taken after their last W beat
     input  logic         [UNC_STREAMS-1:0] i_unc_valid,
     input  hly_unc_req_t [UNC_STREAMS-1:0] i_unc,
     output logic         [UNC_STREAMS-1:0] o_unc_take,
@@ -54,24 +54,14 @@ module hly_mem_wr
 );
 
   localparam int unsigned SL_W = (NS > 1) ? $clog2(NS) : 1;
-  localparam int unsigned NS_W = $clog2((NS > 1) ? NS : 2);
   localparam int unsigned SLOT_W = $clog2(SLOTS);
   localparam int unsigned AW_SRCS = SLOTS + UNC_STREAMS;
   localparam int unsigned JOBS = 1 << $clog2(SLOTS + UNC_STREAMS);
   localparam int unsigned STRM_W = $clog2(UNC_STREAMS);
-  localparam int unsigned LINES = 4;
+  localparam int unsigned LINES = BLOCK_LINES;
 
   typedef logic [SL_W-1:0] slice_idx_t;
   typedef logic [MEM_WR_IDS-1:0] id_vec_t;
-  typedef logic [LINES-1:0] pos_vec_t;
-  typedef logic [BLOCK_W-1:0] block_t;
-
-  // A closed slot sends its lines as runs of consecutive lines
-  typedef enum logic [1:0] {
-    SLOT_FREE   = 2'd0,
-    SLOT_OPEN   = 2'd1,
-    SLOT_CLOSED = 2'd2
-  } slot_state_e;
 
   // Work for the W channel, in AW order
   typedef struct packed {
@@ -95,149 +85,49 @@ module hly_mem_wr
     pa_t  addr;
   } unc_wait_t;
 
-  function automatic logic [1:0] first_pos(pos_vec_t valid);
-    for (int pos = 0; pos < int'(LINES); pos++) begin
-      if (valid[pos]) begin
-        return 2'(pos);
-      end
-    end
-    return '0;
-  endfunction
-
-  // Lowest run of consecutive set positions
-  function automatic pos_vec_t first_run(pos_vec_t pend);
-    pos_vec_t run;
-    logic     started;
-    logic     ended;
-    run     = '0;
-    started = 1'b0;
-    ended   = 1'b0;
-    for (int pos = 0; pos < int'(LINES); pos++) begin
-      if (pend[pos] && !ended) begin
-        run[pos] = 1'b1;
-        started  = 1'b1;
-      end else if (started) begin
-        ended = 1'b1;
-      end
-    end
-    return run;
-  endfunction
-
-  function automatic logic [1:0] last_pos(pos_vec_t valid);
-    for (int pos = int'(LINES) - 1; pos >= 0; pos--) begin
-      if (valid[pos]) begin
-        return 2'(pos);
-      end
-    end
-    return '0;
-  endfunction
-
   // ==========================================================================
-  // Write-back intake
+  // Write-back slots
   // ==========================================================================
 
-  slot_state_e                         slot_state_r  [SLOTS];
-  slot_state_e                         slot_state_nxt[SLOTS];
-  block_t                              slot_block_r  [SLOTS];
-  pos_vec_t                            slot_valid_r  [SLOTS];
-  pos_vec_t                            slot_pend_r   [SLOTS];
-  pos_vec_t                            slot_valid_nxt[SLOTS];
-  pos_vec_t                            slot_pend_nxt [SLOTS];
-  logic        [       7:0]            slot_timer_r  [SLOTS];
-  line_t       [ LINES-1:0]            slot_data_r   [SLOTS];
-  mask_t       [ LINES-1:0]            slot_mask_r   [SLOTS];
-  slice_idx_t  [ LINES-1:0]            slot_slice_r  [SLOTS];
-  logic        [ LINES-1:0][WBB_W-1:0] slot_wbb_r    [SLOTS];
-
-  logic        [    NS-1:0]            in_gnt;
-  logic        [  NS_W-1:0]            in_idx;
-  slice_idx_t                          in_slice;
-  hly_mem_wr_t                         in_wr;
-  block_t                              in_block;
-  logic        [       1:0]            in_pos;
-  logic        [ SLOTS-1:0]            merge_hit;
-  logic        [ SLOTS-1:0]            slot_free;
-  logic        [SLOT_W-1:0]            merge_slot;
-  logic        [SLOT_W-1:0]            new_slot;
-  logic                                accept;
-  logic                                merge;
-  logic                                alloc;
-  logic        [SLOT_W-1:0]            fill_slot;
-
-  hly_arb #(
-      .N(NS)
-  ) u_in_arb (
-      .i_clk      (i_clk),
-      .i_rst_n    (i_rst_n),
-      .i_req      (i_wr_valid),
-      .i_iso      ('0),
-      .i_age_limit(i_cfg.age_limit),
-      .i_take     (accept),
-      .o_gnt      (in_gnt),
-      .o_gnt_idx  (in_idx)
-  );
-
-  assign in_slice = slice_idx_t'(in_idx);
-  assign in_wr    = i_wr[in_slice];
-  assign in_block = in_wr.la[LA_W-1:2];
-  assign in_pos   = in_wr.la[1:0];
-
-  // A line joins the open slot of its block
-  always_comb begin
-    for (int unsigned slot = 0; slot < SLOTS; slot++) begin
-      merge_hit[slot] = (slot_state_r[slot] == SLOT_OPEN) && (slot_block_r[slot] == in_block) &&
-          !slot_valid_r[slot][in_pos];
-      slot_free[slot] = (slot_state_r[slot] == SLOT_FREE);
-    end
-    merge_slot = '0;
-    new_slot   = '0;
-    for (int slot = int'(SLOTS) - 1; slot >= 0; slot--) begin
-      if (merge_hit[slot]) begin
-        merge_slot = SLOT_W'(slot);
-      end
-      if (slot_free[slot]) begin
-        new_slot = SLOT_W'(slot);
-      end
-    end
-  end
-
-  assign merge      = (|i_wr_valid) && (|merge_hit);
-  assign alloc      = (|i_wr_valid) && !(|merge_hit) && (|slot_free);
-  assign accept     = merge || alloc;
-  assign fill_slot  = merge ? merge_slot : new_slot;
-  assign o_wr_ready = accept ? in_gnt : '0;
+  logic          [      SLOTS-1:0]            slot_ready;
+  pos_vec_t                                   issue_run;
+  block_t                                     issue_block;
+  slice_idx_t    [      LINES-1:0]            issue_slice;
+  logic          [      LINES-1:0][WBB_W-1:0] issue_wbb;
+  line_t                                      beat_data;
+  mask_t                                      beat_mask;
+  logic                                       slot_beat;
 
   // ==========================================================================
   // AW arbitration
   // ==========================================================================
 
-  logic          [    AW_SRCS-1:0] aw_req;
-  logic          [    AW_SRCS-1:0] aw_gnt;
-  logic                            aw_push_ready;
-  logic                            job_push_ready;
-  logic                            issue;
-  logic                            issue_slot;
-  logic          [     SLOT_W-1:0] issue_slot_idx;
-  hly_mem_addr_t                   aw_entry;
-  hly_mem_addr_t                   aw_head;
-  wjob_t                           job_entry;
-  logic          [UNC_STREAMS-1:0] aw_sent_r;
-  logic          [UNC_STREAMS-1:0] aw_sent_nxt;
-  logic          [UNC_STREAMS-1:0] wait_push;
-  logic          [UNC_STREAMS-1:0] wait_push_ready;
-  id_vec_t                         free_r;
-  id_vec_t                         free_nxt;
-  logic          [    WR_ID_W-1:0] alloc_id;
-  logic          [ INFLIGHT_W-1:0] inflight_r;
-  logic          [ INFLIGHT_W-1:0] inflight_nxt;
-  logic          [            1:0] issue_first;
-  logic          [            1:0] issue_last;
-  pos_vec_t                        issue_run;
-  logic                            id_avail;
+  logic          [    AW_SRCS-1:0]            aw_req;
+  logic          [    AW_SRCS-1:0]            aw_gnt;
+  logic                                       aw_push_ready;
+  logic                                       job_push_ready;
+  logic                                       issue;
+  logic                                       issue_slot;
+  logic          [     SLOT_W-1:0]            issue_slot_idx;
+  hly_mem_addr_t                              aw_entry;
+  hly_mem_addr_t                              aw_head;
+  wjob_t                                      job_entry;
+  logic          [UNC_STREAMS-1:0]            aw_sent_r;
+  logic          [UNC_STREAMS-1:0]            aw_sent_nxt;
+  logic          [UNC_STREAMS-1:0]            wait_push;
+  logic          [UNC_STREAMS-1:0]            wait_push_ready;
+  id_vec_t                                    free_r;
+  id_vec_t                                    free_nxt;
+  logic          [    WR_ID_W-1:0]            alloc_id;
+  logic          [ INFLIGHT_W-1:0]            inflight_r;
+  logic          [ INFLIGHT_W-1:0]            inflight_nxt;
+  logic          [            1:0]            issue_first;
+  logic          [            1:0]            issue_last;
+  logic                                       id_avail;
 
   always_comb begin
     for (int unsigned slot = 0; slot < SLOTS; slot++) begin
-      aw_req[slot] = (slot_state_r[slot] == SLOT_CLOSED) && (slot_pend_r[slot] != '0) && id_avail;
+      aw_req[slot] = slot_ready[slot] && id_avail;
     end
     for (int unsigned stream = 0; stream < UNC_STREAMS; stream++) begin
       aw_req[SLOTS+stream] = i_unc_valid[stream] && !aw_sent_r[stream] && wait_push_ready[stream];
@@ -279,7 +169,6 @@ module hly_mem_wr
     end
   end
 
-  assign issue_run   = first_run(slot_pend_r[issue_slot_idx]);
   assign issue_first = first_pos(issue_run);
   assign issue_last  = last_pos(issue_run);
   assign wait_push   = issue ? aw_gnt[AW_SRCS-1:SLOTS] : '0;
@@ -287,7 +176,7 @@ module hly_mem_wr
   always_comb begin
     aw_entry        = '0;
     aw_entry.id     = mem_id_t'(alloc_id);
-    aw_entry.addr   = {slot_block_r[issue_slot_idx], issue_first, {LINE_OFF_W{1'b0}}};
+    aw_entry.addr   = {issue_block, issue_first, {LINE_OFF_W{1'b0}}};
     aw_entry.len    = 8'(issue_last - issue_first);
     aw_entry.size   = SIZE_LINE;
     job_entry       = '0;
@@ -336,9 +225,9 @@ module hly_mem_wr
   always_ff @(posedge i_clk) begin
     if (issue_slot) begin
       ctx_r[alloc_id].valid <= issue_run;
-      ctx_r[alloc_id].slice <= slot_slice_r[issue_slot_idx];
-      ctx_r[alloc_id].wbb   <= slot_wbb_r[issue_slot_idx];
-      ctx_r[alloc_id].la    <= {slot_block_r[issue_slot_idx], issue_first};
+      ctx_r[alloc_id].slice <= issue_slice;
+      ctx_r[alloc_id].wbb   <= issue_wbb;
+      ctx_r[alloc_id].la    <= {issue_block, issue_first};
     end
   end
 
@@ -381,6 +270,7 @@ module hly_mem_wr
   assign job_beat   = job_head.first + wbeat_r;
   assign job_pos    = 2'(job_beat);
   assign w_push     = job_valid && w_push_ready;
+  assign slot_beat  = w_push && !job_head.stream;
   assign job_pop    = w_push && (job_beat == job_head.last);
   assign wbeat_nxt  = job_pop ? '0 : (w_push ? wbeat_r + beat_t'(1) : wbeat_r);
 
@@ -391,8 +281,8 @@ module hly_mem_wr
       w_entry.strb = i_unc[job_stream].strb &
           beat_lanes(i_unc[job_stream].addr[5:0], i_unc[job_stream].size, wbeat_r);
     end else begin
-      w_entry.data = slot_data_r[job_slot][job_pos];
-      w_entry.strb = slot_mask_r[job_slot][job_pos];
+      w_entry.data = beat_data;
+      w_entry.strb = beat_mask;
     end
   end
 
@@ -428,81 +318,29 @@ module hly_mem_wr
     end
   end
 
-  // ==========================================================================
-  // Slot state
-  // ==========================================================================
-
-  always_comb begin
-    for (int unsigned slot = 0; slot < SLOTS; slot++) begin
-      slot_state_nxt[slot] = slot_state_r[slot];
-      slot_valid_nxt[slot] = slot_valid_r[slot];
-      slot_pend_nxt[slot]  = slot_pend_r[slot];
-      case (slot_state_r[slot])
-        SLOT_FREE: begin
-          if (alloc && (new_slot == SLOT_W'(slot))) begin
-            slot_state_nxt[slot] = (i_cfg.coalesce_wait == '0) ? SLOT_CLOSED : SLOT_OPEN;
-            slot_valid_nxt[slot] = pos_vec_t'(1) << in_pos;
-            slot_pend_nxt[slot]  = pos_vec_t'(1) << in_pos;
-          end
-        end
-        SLOT_OPEN: begin
-          if ((&slot_valid_r[slot]) || (slot_timer_r[slot] >= i_cfg.coalesce_wait)) begin
-            slot_state_nxt[slot] = SLOT_CLOSED;
-          end
-          if (merge && (merge_slot == SLOT_W'(slot))) begin
-            slot_valid_nxt[slot][in_pos] = 1'b1;
-            slot_pend_nxt[slot][in_pos]  = 1'b1;
-          end
-        end
-        default: begin
-          if (issue_slot && (issue_slot_idx == SLOT_W'(slot))) begin
-            slot_pend_nxt[slot] = slot_pend_r[slot] & ~issue_run;
-          end
-          if (w_push && !job_head.stream && (job_slot == SLOT_W'(slot))) begin
-            slot_valid_nxt[slot][job_pos] = 1'b0;
-          end
-          if (slot_valid_r[slot] == '0) begin
-            slot_state_nxt[slot] = SLOT_FREE;
-          end
-        end
-      endcase
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      for (int unsigned slot = 0; slot < SLOTS; slot++) begin
-        slot_state_r[slot] <= SLOT_FREE;
-        slot_valid_r[slot] <= '0;
-        slot_pend_r[slot]  <= '0;
-      end
-    end else begin
-      for (int unsigned slot = 0; slot < SLOTS; slot++) begin
-        slot_state_r[slot] <= slot_state_nxt[slot];
-        slot_valid_r[slot] <= slot_valid_nxt[slot];
-        slot_pend_r[slot]  <= slot_pend_nxt[slot];
-      end
-    end
-  end
-
-  // Slot contents are qualified by the valid positions
-  always_ff @(posedge i_clk) begin
-    for (int unsigned slot = 0; slot < SLOTS; slot++) begin
-      if (slot_state_r[slot] == SLOT_OPEN && slot_timer_r[slot] != '1) begin
-        slot_timer_r[slot] <= slot_timer_r[slot] + 8'd1;
-      end
-      if (accept && (fill_slot == SLOT_W'(slot))) begin
-        if (alloc) begin
-          slot_block_r[slot] <= in_block;
-          slot_timer_r[slot] <= 8'd1;
-        end
-        slot_data_r[slot][in_pos]  <= in_wr.data;
-        slot_mask_r[slot][in_pos]  <= in_wr.mask;
-        slot_slice_r[slot][in_pos] <= in_slice;
-        slot_wbb_r[slot][in_pos]   <= in_wr.id;
-      end
-    end
-  end
+  hly_mem_coal #(
+      .NS   (NS),
+      .SLOTS(SLOTS)
+  ) u_coal (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_cfg        (i_cfg),
+      .i_wr_valid   (i_wr_valid),
+      .i_wr         (i_wr),
+      .o_wr_ready   (o_wr_ready),
+      .o_ready      (slot_ready),
+      .i_issue      (issue_slot),
+      .i_issue_slot (issue_slot_idx),
+      .o_issue_run  (issue_run),
+      .o_issue_block(issue_block),
+      .o_issue_slice(issue_slice),
+      .o_issue_wbb  (issue_wbb),
+      .i_beat       (slot_beat),
+      .i_beat_slot  (job_slot),
+      .i_beat_pos   (job_pos),
+      .o_beat_data  (beat_data),
+      .o_beat_mask  (beat_mask)
+  );
 
   // ==========================================================================
   // B capture and acknowledgement
@@ -840,25 +678,11 @@ module hly_mem_wr
   a_ack_not_pending :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (ack_set & ack_pend_r) == '0);
 
-  a_issue_pending :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      issue_slot |-> issue_run != '0 && (issue_run & ~slot_pend_r[issue_slot_idx]) == '0);
-
   a_err_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_err_valid && !i_err_ready |=> o_err_valid && $stable(
       o_err
   ));
-
-  for (genvar slot = 0; slot < SLOTS; slot++) begin : g_slot_check
-    a_pend_held :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        (slot_pend_r[slot] & ~slot_valid_r[slot]) == '0);
-
-    a_free_empty :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        slot_state_r[slot] == SLOT_FREE |-> slot_valid_r[slot] == '0);
-  end
 
   // Every busy write ID is a write-back burst before its B or a failed one being logged
   logic [INFLIGHT_W:0] busy_ids;
@@ -885,13 +709,6 @@ module hly_mem_wr
   a_log_id_busy :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) log_any |-> !free_r[log_id]);
 
-  for (genvar slc = 0; slc < NS; slc++) begin : g_wr_check
-    a_wr_held :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        i_wr_valid[slc] && !o_wr_ready[slc] |=> i_wr_valid[slc] && $stable(
-        i_wr[slc]
-    ));
-  end
 
   // Lines between intake and B, to catch two writes of one line in flight
   la_t lines_in_flight[$];
@@ -912,13 +729,15 @@ module hly_mem_wr
           end
         end
       end
-      if (accept) begin
-        int found[$];
-        found = lines_in_flight.find_first_index(line) with (line == in_wr.la);
-        a_line_unique :
-        assert (found.size() == 0)
-        else $error("hly_mem_wr: line %h already has a write in flight", in_wr.la);
-        lines_in_flight.push_back(in_wr.la);
+      for (int unsigned slc = 0; slc < NS; slc++) begin
+        if (i_wr_valid[slc] && o_wr_ready[slc]) begin
+          int found[$];
+          found = lines_in_flight.find_first_index(line) with (line == i_wr[slc].la);
+          a_line_unique :
+          assert (found.size() == 0)
+          else $error("hly_mem_wr: line %h already has a write in flight", i_wr[slc].la);
+          lines_in_flight.push_back(i_wr[slc].la);
+        end
       end
     end
   end

@@ -1,4 +1,5 @@
 rtl/mem/hly_mem_pkg.sv
+rtl/mem/hly_mem_coal.sv
 rtl/mem/hly_mem_rd.sv
 rtl/mem/hly_mem_wr.sv
 rtl/mem/hly_mem_port.sv

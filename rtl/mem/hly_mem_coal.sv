@@ -1,0 +1,268 @@
+// ============================================================================
+// hly_mem_coal.sv : write-back coalescing slots of the memory port
+// ============================================================================
+
+module hly_mem_coal
+  import hly_pkg::*;
+  import hly_mem_pkg::*;
+#(
+    parameter  int unsigned NS     = 4,
+    parameter  int unsigned SLOTS  = 8,
+    localparam int unsigned SL_W   = (NS > 1) ? $clog2(NS) : 1,
+    localparam int unsigned SLOT_W = $clog2(SLOTS)
+) (
+    input logic     i_clk,
+    input logic     i_rst_n,
+    input hly_cfg_t i_cfg,
+
+    // Slice write-backs
+    input  logic        [NS-1:0] i_wr_valid,
+    input  hly_mem_wr_t [NS-1:0] i_wr,
+    output logic        [NS-1:0] o_wr_ready,
+
+    // Closed slots with lines still to send
+    output logic [SLOTS-1:0] o_ready,
+
+    // Next run of the issued slot
+    input  logic                                  i_issue,
+    input  logic     [     SLOT_W-1:0]            i_issue_slot,
+    output pos_vec_t                              o_issue_run,
+    output block_t                                o_issue_block,
+    output logic     [BLOCK_LINES-1:0][ SL_W-1:0] o_issue_slice,
+    output logic     [BLOCK_LINES-1:0][WBB_W-1:0] o_issue_wbb,
+
+    // W beat of a slot line, which leaves the slot
+    input  logic               i_beat,
+    input  logic  [SLOT_W-1:0] i_beat_slot,
+    input  logic  [       1:0] i_beat_pos,
+    output line_t              o_beat_data,
+    output mask_t              o_beat_mask
+);
+
+  localparam int unsigned NS_W = $clog2((NS > 1) ? NS : 2);
+  localparam int unsigned LINES = BLOCK_LINES;
+
+  typedef logic [SL_W-1:0] slice_idx_t;
+
+  // A closed slot sends its lines as runs of consecutive lines
+  typedef enum logic [1:0] {
+    SLOT_FREE   = 2'd0,
+    SLOT_OPEN   = 2'd1,
+    SLOT_CLOSED = 2'd2
+  } slot_state_e;
+
+  // ==========================================================================
+  // Write-back intake
+  // ==========================================================================
+
+  slot_state_e                         slot_state_r  [SLOTS];
+  slot_state_e                         slot_state_nxt[SLOTS];
+  block_t                              slot_block_r  [SLOTS];
+  pos_vec_t                            slot_valid_r  [SLOTS];
+  pos_vec_t                            slot_pend_r   [SLOTS];
+  pos_vec_t                            slot_valid_nxt[SLOTS];
+  pos_vec_t                            slot_pend_nxt [SLOTS];
+  logic        [       7:0]            slot_timer_r  [SLOTS];
+  line_t       [ LINES-1:0]            slot_data_r   [SLOTS];
+  mask_t       [ LINES-1:0]            slot_mask_r   [SLOTS];
+  slice_idx_t  [ LINES-1:0]            slot_slice_r  [SLOTS];
+  logic        [ LINES-1:0][WBB_W-1:0] slot_wbb_r    [SLOTS];
+
+  logic        [    NS-1:0]            in_gnt;
+  logic        [  NS_W-1:0]            in_idx;
+  slice_idx_t                          in_slice;
+  hly_mem_wr_t                         in_wr;
+  block_t                              in_block;
+  logic        [       1:0]            in_pos;
+  logic        [ SLOTS-1:0]            merge_hit;
+  logic        [ SLOTS-1:0]            slot_free;
+  logic        [SLOT_W-1:0]            merge_slot;
+  logic        [SLOT_W-1:0]            new_slot;
+  logic                                accept;
+  logic                                merge;
+  logic                                alloc;
+  logic        [SLOT_W-1:0]            fill_slot;
+
+  hly_arb #(
+      .N(NS)
+  ) u_in_arb (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_req      (i_wr_valid),
+      .i_iso      ('0),
+      .i_age_limit(i_cfg.age_limit),
+      .i_take     (accept),
+      .o_gnt      (in_gnt),
+      .o_gnt_idx  (in_idx)
+  );
+
+  assign in_slice = slice_idx_t'(in_idx);
+  assign in_wr    = i_wr[in_slice];
+  assign in_block = in_wr.la[LA_W-1:2];
+  assign in_pos   = in_wr.la[1:0];
+
+  // A line joins the open slot of its block
+  always_comb begin
+    for (int unsigned slot = 0; slot < SLOTS; slot++) begin
+      merge_hit[slot] = (slot_state_r[slot] == SLOT_OPEN) && (slot_block_r[slot] == in_block) &&
+          !slot_valid_r[slot][in_pos];
+      slot_free[slot] = (slot_state_r[slot] == SLOT_FREE);
+    end
+    merge_slot = '0;
+    new_slot   = '0;
+    for (int slot = int'(SLOTS) - 1; slot >= 0; slot--) begin
+      if (merge_hit[slot]) begin
+        merge_slot = SLOT_W'(slot);
+      end
+      if (slot_free[slot]) begin
+        new_slot = SLOT_W'(slot);
+      end
+    end
+  end
+
+  assign merge      = (|i_wr_valid) && (|merge_hit);
+  assign alloc      = (|i_wr_valid) && !(|merge_hit) && (|slot_free);
+  assign accept     = merge || alloc;
+  assign fill_slot  = merge ? merge_slot : new_slot;
+  assign o_wr_ready = accept ? in_gnt : '0;
+
+
+  // ==========================================================================
+  // Issue and W beats
+  // ==========================================================================
+
+  logic     [SLOT_W-1:0] issue_slot_idx;
+  pos_vec_t              issue_run;
+  logic                  issue_slot;
+  logic                  w_beat;
+
+  always_comb begin
+    for (int unsigned slot = 0; slot < SLOTS; slot++) begin
+      o_ready[slot] = (slot_state_r[slot] == SLOT_CLOSED) && (slot_pend_r[slot] != '0);
+    end
+  end
+
+  assign issue_slot     = i_issue;
+  assign issue_slot_idx = i_issue_slot;
+  assign issue_run      = first_run(slot_pend_r[i_issue_slot]);
+  assign o_issue_run    = issue_run;
+  assign o_issue_block  = slot_block_r[i_issue_slot];
+  assign o_issue_slice  = slot_slice_r[i_issue_slot];
+  assign o_issue_wbb    = slot_wbb_r[i_issue_slot];
+  assign w_beat         = i_beat;
+  assign o_beat_data    = slot_data_r[i_beat_slot][i_beat_pos];
+  assign o_beat_mask    = slot_mask_r[i_beat_slot][i_beat_pos];
+
+  // ==========================================================================
+  // Slot state
+  // ==========================================================================
+
+  always_comb begin
+    for (int unsigned slot = 0; slot < SLOTS; slot++) begin
+      slot_state_nxt[slot] = slot_state_r[slot];
+      slot_valid_nxt[slot] = slot_valid_r[slot];
+      slot_pend_nxt[slot]  = slot_pend_r[slot];
+      case (slot_state_r[slot])
+        SLOT_FREE: begin
+          if (alloc && (new_slot == SLOT_W'(slot))) begin
+            slot_state_nxt[slot] = (i_cfg.coalesce_wait == '0) ? SLOT_CLOSED : SLOT_OPEN;
+            slot_valid_nxt[slot] = pos_vec_t'(1) << in_pos;
+            slot_pend_nxt[slot]  = pos_vec_t'(1) << in_pos;
+          end
+        end
+        SLOT_OPEN: begin
+          if ((&slot_valid_r[slot]) || (slot_timer_r[slot] >= i_cfg.coalesce_wait)) begin
+            slot_state_nxt[slot] = SLOT_CLOSED;
+          end
+          if (merge && (merge_slot == SLOT_W'(slot))) begin
+            slot_valid_nxt[slot][in_pos] = 1'b1;
+            slot_pend_nxt[slot][in_pos]  = 1'b1;
+          end
+        end
+        default: begin
+          if (issue_slot && (issue_slot_idx == SLOT_W'(slot))) begin
+            slot_pend_nxt[slot] = slot_pend_r[slot] & ~issue_run;
+          end
+          if (w_beat && (i_beat_slot == SLOT_W'(slot))) begin
+            slot_valid_nxt[slot][i_beat_pos] = 1'b0;
+          end
+          if (slot_valid_r[slot] == '0) begin
+            slot_state_nxt[slot] = SLOT_FREE;
+          end
+        end
+      endcase
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int unsigned slot = 0; slot < SLOTS; slot++) begin
+        slot_state_r[slot] <= SLOT_FREE;
+        slot_valid_r[slot] <= '0;
+        slot_pend_r[slot]  <= '0;
+      end
+    end else begin
+      for (int unsigned slot = 0; slot < SLOTS; slot++) begin
+        slot_state_r[slot] <= slot_state_nxt[slot];
+        slot_valid_r[slot] <= slot_valid_nxt[slot];
+        slot_pend_r[slot]  <= slot_pend_nxt[slot];
+      end
+    end
+  end
+
+  // Slot contents are qualified by the valid positions
+  always_ff @(posedge i_clk) begin
+    for (int unsigned slot = 0; slot < SLOTS; slot++) begin
+      if (slot_state_r[slot] == SLOT_OPEN && slot_timer_r[slot] != '1) begin
+        slot_timer_r[slot] <= slot_timer_r[slot] + 8'd1;
+      end
+      if (accept && (fill_slot == SLOT_W'(slot))) begin
+        if (alloc) begin
+          slot_block_r[slot] <= in_block;
+          slot_timer_r[slot] <= 8'd1;
+        end
+        slot_data_r[slot][in_pos]  <= in_wr.data;
+        slot_mask_r[slot][in_pos]  <= in_wr.mask;
+        slot_slice_r[slot][in_pos] <= in_slice;
+        slot_wbb_r[slot][in_pos]   <= in_wr.id;
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+
+`ifndef SYNTHESIS
+  a_issue_pending :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_issue |-> o_ready[i_issue_slot] && issue_run != '0);
+
+  a_beat_valid :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_beat |-> slot_state_r[i_beat_slot] == SLOT_CLOSED && slot_valid_r[i_beat_slot][i_beat_pos]);
+
+  a_beat_issued :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_beat |-> !slot_pend_r[i_beat_slot][i_beat_pos]);
+
+  for (genvar slot = 0; slot < SLOTS; slot++) begin : g_slot_check
+    a_pend_held :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        (slot_pend_r[slot] & ~slot_valid_r[slot]) == '0);
+
+    a_free_empty :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        slot_state_r[slot] == SLOT_FREE |-> slot_valid_r[slot] == '0);
+  end
+
+  for (genvar slc = 0; slc < NS; slc++) begin : g_wr_check
+    a_wr_held :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        i_wr_valid[slc] && !o_wr_ready[slc] |=> i_wr_valid[slc] && $stable(
+        i_wr[slc]
+    ));
+  end
+`endif
+
+endmodule

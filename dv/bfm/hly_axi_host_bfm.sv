@@ -84,6 +84,7 @@ module hly_axi_host_bfm
 
   longint cycle = 0;
   int errors = 0;
+  bit trace = $test$plusargs("TRACE_HOST");
 
   hly_axi_txn aw_queue[$];
   hly_axi_txn ar_queue[$];
@@ -204,6 +205,7 @@ module hly_axi_host_bfm
 
   function automatic void aw_accepted(hly_axi_txn txn);
     txn.t_addr = cycle;
+    if (trace) $display("host%0d @%0d: AW %s", PORT, cycle, txn.describe());
     if (txn.model_on) begin
       txn.handle = hly_model_aw(
           PORT,
@@ -338,6 +340,7 @@ module hly_axi_host_bfm
         fail($sformatf("B for ID %0d with no write outstanding", i_bid));
       end else begin
         txn = b_pending[i_bid].pop_front();
+        if (trace) $display("host%0d @%0d: B %0d for %s", PORT, cycle, i_bresp, txn.describe());
         txn.t_done = cycle;
         txn.resp.push_back(i_bresp);
         resp_count[i_bresp]++;
@@ -367,6 +370,7 @@ module hly_axi_host_bfm
 
   function automatic void ar_accepted(hly_axi_txn txn);
     txn.t_addr = cycle;
+    if (trace) $display("host%0d @%0d: AR %s", PORT, cycle, txn.describe());
     if (txn.model_on) begin
       txn.handle = hly_model_ar(
           PORT,
@@ -464,6 +468,16 @@ module hly_axi_host_bfm
                ));
         end
         if (beat == 0) txn.t_first = cycle;
+        if (trace)
+          $display(
+              "host%0d @%0d: R beat %0d resp %0d data %h for %s",
+              PORT,
+              cycle,
+              beat,
+              i_rresp,
+              i_rdata,
+              txn.describe()
+          );
         if (i_rlast !== (beat == int'(txn.len))) begin
           fail($sformatf("RLAST %b on beat %0d of %s", i_rlast, beat, txn.describe()));
         end

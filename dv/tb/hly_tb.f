@@ -1,4 +1,5 @@
 -f rtl/hly_llc.f
+-f rtl/common/macros/macros.f
 dv/bfm/hly_mem_img_pkg.sv
 dv/bfm/hly_mem_bfm.sv
 dv/bfm/hly_apb_bfm.sv

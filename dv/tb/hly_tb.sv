@@ -500,6 +500,7 @@ module hly_tb;
       end
     end while (status[1]);
     hly_model_commit_done();
+    $display("commit written at cycle %0d, swap seen by cycle %0d", start, cycle);
   endtask
 
   // Window control words
@@ -588,5 +589,8 @@ module hly_tb;
 
   `include "tests/random.svh"
   `include "tests/target2.svh"
+  `include "tests/regs.svh"
+  `include "tests/commit_wait.svh"
+  `include "tests/recommit_misses.svh"
 
 endmodule

@@ -22,10 +22,9 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/slice/hly_slice_wbb.sv" -match "*'i_wr_a
 // Package: constants of the named configurations and of units not yet built serve the testbench and later units
 lint_off -rule UNUSEDPARAM -file "*rtl/pkg/hly_pkg.sv"
 
-// Top: the stash ingress and the event unit are not built, so the stash inputs, the stash source's crossbar
-// handshake, the slices' event vectors and the register outputs for rings, channels, maintenance and events
+// Top: the stash ingress is not built, so the stash inputs, the stash source's crossbar
+// handshake and the register outputs for rings, channels and maintenance
 // have no reader yet
 lint_off -rule UNUSEDSIGNAL -file "*rtl/top/hly_llc.sv" -match "*'i_stash_t*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/top/hly_llc.sv" -match "*'slice_evt'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/top/hly_llc.sv" -match "*'src_r*'*"
 lint_off -rule PINCONNECTEMPTY -file "*rtl/top/hly_llc.sv"

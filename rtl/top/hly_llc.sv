@@ -136,8 +136,22 @@ module hly_llc
   assign init_done = &slice_init_done;
 
   // ==========================================================================
-  // Registers
+  // Registers and events
   // ==========================================================================
+
+  logic                                       evt_snapshot;
+  hly_regs_pkg::hly_part_count_t [ PARTS-1:0] part_count;
+  hly_slice_evt_t                [SLICES-1:0] slice_evt;
+
+  hly_events #(
+      .SLICES(SLICES)
+  ) u_events (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_evt       (slice_evt),
+      .i_snapshot  (evt_snapshot),
+      .o_part_count(part_count)
+  );
 
   hly_regs #(
       .SLICES(SLICES),
@@ -179,8 +193,8 @@ module hly_llc
       .i_maint_busy    (1'b0),
       .i_maint_done    (1'b0),
       .i_maint_kept    ('0),
-      .o_evt_snapshot  (),
-      .i_part_count    ('0),
+      .o_evt_snapshot  (evt_snapshot),
+      .i_part_count    (part_count),
       .o_irq           (o_irq)
   );
 
@@ -318,17 +332,16 @@ module hly_llc
   // Slices
   // ==========================================================================
 
-  logic           [SLICES-1:0] mem_rd_valid;
-  hly_mem_rd_t    [SLICES-1:0] mem_rd;
-  logic           [SLICES-1:0] mem_rd_ready;
-  logic           [SLICES-1:0] fill_valid;
-  hly_fill_t      [SLICES-1:0] fill;
-  logic           [SLICES-1:0] mem_wr_valid;
-  hly_mem_wr_t    [SLICES-1:0] mem_wr;
-  logic           [SLICES-1:0] mem_wr_ready;
-  logic           [SLICES-1:0] wr_ack_valid;
-  hly_wr_ack_t    [SLICES-1:0] wr_ack;
-  hly_slice_evt_t [SLICES-1:0] slice_evt;
+  logic        [SLICES-1:0] mem_rd_valid;
+  hly_mem_rd_t [SLICES-1:0] mem_rd;
+  logic        [SLICES-1:0] mem_rd_ready;
+  logic        [SLICES-1:0] fill_valid;
+  hly_fill_t   [SLICES-1:0] fill;
+  logic        [SLICES-1:0] mem_wr_valid;
+  hly_mem_wr_t [SLICES-1:0] mem_wr;
+  logic        [SLICES-1:0] mem_wr_ready;
+  logic        [SLICES-1:0] wr_ack_valid;
+  hly_wr_ack_t [SLICES-1:0] wr_ack;
 
   for (genvar s = 0; s < SLICES; s++) begin : g_slice
     hly_slice #(

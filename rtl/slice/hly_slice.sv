@@ -200,6 +200,11 @@ module hly_slice
   logic           [          FIX_DEPTH-1:0] hold_valid;
   la_t                                      hold_la         [  FIX_DEPTH];
   logic                                     fix_dropped;
+  logic                                     scrub_valid;
+  logic                                     scrub_aged;
+  logic           [                 XB-1:0] scrub_set;
+  way_t                                     scrub_way;
+  logic                                     scrub_take;
 
   logic                                     rsp_push;
   hly_rsp_t                                 rsp_in;
@@ -248,6 +253,11 @@ module hly_slice
       .i_replay_pend    (replay_pend),
       .i_replay_hdr     (replay_hdr),
       .o_replay_take    (replay_take),
+      .i_scrub_valid    (scrub_valid),
+      .i_scrub_aged     (scrub_aged),
+      .i_scrub_set      (scrub_set),
+      .i_scrub_way      (scrub_way),
+      .o_scrub_take     (scrub_take),
       .i_mshr_la        (mshr_la),
       .i_mshr_install   (mshr_install),
       .i_mshr_prim_valid(mshr_prim_valid),
@@ -516,6 +526,21 @@ module hly_slice
       pend_free_all[ovl_free_id] = 1'b1;
     end
   end
+
+  hly_slice_scrub #(
+      .SETS(SETS)
+  ) u_scrub (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_enable   (o_init_done),
+      .i_interval (i_cfg.scrub_interval),
+      .i_age_limit(i_cfg.age_limit),
+      .o_valid    (scrub_valid),
+      .o_aged     (scrub_aged),
+      .o_set      (scrub_set),
+      .o_way      (scrub_way),
+      .i_take     (scrub_take)
+  );
 
   // ==========================================================================
   // Response queue

@@ -35,6 +35,11 @@ module hly_slice_issue
     input  pend_id_t                            i_replay_pend,
     input  req_hdr_t                            i_replay_hdr,
     output logic                                o_replay_take,
+    input  logic                                i_scrub_valid,
+    input  logic                                i_scrub_aged,
+    input  logic      [       $clog2(SETS)-1:0] i_scrub_set,
+    input  way_t                                i_scrub_way,
+    output logic                                o_scrub_take,
     input  la_t                                 i_mshr_la        [    MSHRS],
     input  mshr_vec_t                           i_mshr_install,
     input  mshr_vec_t                           i_mshr_prim_valid,
@@ -99,6 +104,8 @@ module hly_slice_issue
   op_t                    host_op;
   op_t                    stash_op;
   logic                   fix_ok;
+  logic                   scrub_ok;
+  op_t                    scrub_op;
   logic                   fill_ok;
   logic                   replay_ok;
   logic                   host_ok;
@@ -229,6 +236,14 @@ module hly_slice_issue
     fix_op.way = i_fix_way;
     fix_op.tag_wr = i_fix_tag;
     fix_op.data_early = i_fix_data;
+
+    scrub_op = '0;
+    scrub_op.valid = 1'b1;
+    scrub_op.kind = KIND_SCRUB;
+    scrub_op.la = la_t'(i_scrub_set) << SB;
+    scrub_op.way = i_scrub_way;
+    scrub_op.tag_rd = 1'b1;
+    scrub_op.data_early = 1'b1;
   end
 
   // ==========================================================================
@@ -277,14 +292,18 @@ module hly_slice_issue
   assign host_ok   = i_host_valid && `HLY_ISSUE_OK(host_op, 1'b0);
   assign stash_ok  = i_stash_valid && `HLY_ISSUE_OK(stash_op, 1'b0);
 
+  assign scrub_ok  = i_scrub_valid && `HLY_ISSUE_OK(scrub_op, 1'b0);
+
   `undef HLY_ISSUE_OK
 
   // ==========================================================================
   // Priority and the host/stash arbiter
   // ==========================================================================
 
-  assign new_req  = (i_enable && !fix_ok && !fill_ok && !replay_ok) ? {stash_ok, host_ok} : 2'b00;
-  assign new_iso  = {i_stash_req.iso, i_host_req.iso};
+  // Scrub yields to traffic until it has waited the age limit
+  assign new_req  = (i_enable && !fix_ok && !fill_ok && !replay_ok && !(scrub_ok && i_scrub_aged)) ?
+      {stash_ok, host_ok} : 2'b00;
+  assign new_iso = {i_stash_req.iso, i_host_req.iso};
   assign new_take = (new_gnt != '0);
 
   hly_arb #(
@@ -307,6 +326,7 @@ module hly_slice_issue
     o_replay_take = 1'b0;
     o_host_take   = 1'b0;
     o_stash_take  = 1'b0;
+    o_scrub_take  = 1'b0;
     o_payload     = '0;
     use_gen       = 1'b0;
     use_host      = 1'b0;
@@ -321,6 +341,9 @@ module hly_slice_issue
     end else if (replay_ok) begin
       issue_op      = replay_op;
       o_replay_take = 1'b1;
+    end else if (scrub_ok && i_scrub_aged) begin
+      issue_op     = scrub_op;
+      o_scrub_take = 1'b1;
     end else if (new_take) begin
       if (new_idx) begin
         issue_op     = stash_op;
@@ -335,6 +358,9 @@ module hly_slice_issue
       use_host           = issue_op.rsv_mshr && issue_op.host_pool && host_pool_ok;
       use_gen            = issue_op.rsv_mshr && !use_host;
       issue_op.host_pool = use_host;
+    end else if (scrub_ok) begin
+      issue_op     = scrub_op;
+      o_scrub_take = 1'b1;
     end
   end
 

@@ -142,6 +142,9 @@ module hly_slice_pipe
     logic           ecc_chk;
     logic           err_tag;
     logic           fix_tag;
+    logic           fixable;
+    logic           ecc_corr;
+    logic           err_victim;
     wbb_vec_t       wmatch;
     hly_slice_evt_t evt;
   } dec_t;
@@ -298,6 +301,7 @@ module hly_slice_pipe
   way_mask_t      allowed;
   logic           victim_found;
   way_t           victim_way;
+  way_t           la_way;
   logic           victim_dirty;
   logic           sec_miss;
   wbb_vec_t       wlive;
@@ -311,6 +315,7 @@ module hly_slice_pipe
   logic           lost_dirty;
 
   assign set3 = op_r[ST_DECIDE].la[SB+XB-1:SB];
+  assign la_way = (op_r[ST_DECIDE].kind == KIND_SCRUB) ? op_r[ST_DECIDE].way : victim_way;
   assign part_mask = i_part_mask[op_r[ST_DECIDE].hdr.part];
   assign allowed = part_mask & ~locked3_r;
   assign sec_miss  = mshr_hit3_r && !(op_r[ST_DECIDE].replay && mshr_hit_id3_r == op_r[ST_DECIDE].mshr);
@@ -370,7 +375,7 @@ module hly_slice_pipe
     dec_s3           = '0;
     dec_s3.wmatch    = wlive;
     dec_s3.err_tag   = lost_dirty && (op_r[ST_DECIDE].kind != KIND_FIX);
-    dec_s3.victim_la = line_of(i_tag_rdata[victim_way][TAG_BITS-1:0], set3);
+    dec_s3.victim_la = line_of(i_tag_rdata[la_way][TAG_BITS-1:0], set3);
     st_new           = st_base;
     tag_new          = i_tag_rdata;
     cmd_s3           = '0;
@@ -550,6 +555,17 @@ module hly_slice_pipe
       end
     end
 
+    // Scrub visit: read a valid way so that its check bits are examined
+    if (op_r[ST_DECIDE].valid && op_r[ST_DECIDE].kind == KIND_SCRUB &&
+        st_base[op_r[ST_DECIDE].way].valid) begin
+      dec_s3.way        = op_r[ST_DECIDE].way;
+      dec_s3.data_rd    = 1'b1;
+      dec_s3.ecc_chk    = 1'b1;
+      dec_s3.fixable    = 1'b1;
+      dec_s3.err_victim = 1'b1;
+      dec_s3.poisoned   = st_base[op_r[ST_DECIDE].way].poison;
+    end
+
     if (op_r[ST_DECIDE].valid && op_r[ST_DECIDE].kind == KIND_FIX && i_fix_poison) begin
       st_new[i_fix_way].poison = st_new[i_fix_way].valid;
     end
@@ -568,6 +584,12 @@ module hly_slice_pipe
                                  tag_lost != '0);
     dec_s3.evt.inval = dec_s3.evt.inval || (op_r[ST_DECIDE].valid && tag_lost != '0);
     dec_s3.evt.ecc_corr = op_r[ST_DECIDE].valid && (((i_tag_single & read_valid) != '0) || i_st_single);
+    dec_s3.ecc_corr = dec_s3.evt.ecc_corr;
+    dec_s3.err_victim = dec_s3.err_victim || dec_s3.evict;
+    if (dec_s3.rsp_src == RSP_RAM && op_r[ST_DECIDE].hdr.op != OP_CONSUME &&
+        op_r[ST_DECIDE].kind == KIND_LOOKUP) begin
+      dec_s3.fixable = 1'b1;
+    end
     dec_s3.evt.ecc_uncorr = op_r[ST_DECIDE].valid && (tag_lost != '0 || i_st_double);
   end
 
@@ -814,9 +836,9 @@ module hly_slice_pipe
     o_fix.la = op_r[ST_RSP].la;
     o_fix.way = dec_r[ST_RSP].way;
     o_fix.tag_fix = op_r[ST_RSP].valid && dec_r[ST_RSP].fix_tag;
-    o_fix.data_fix = ecc_fixed && !ecc_bad && dec_r[ST_RSP].rsp_src == RSP_RAM &&
+    o_fix.data_fix = ecc_fixed && !ecc_bad && dec_r[ST_RSP].fixable &&
         op_r[ST_RSP].hdr.op != OP_CONSUME;
-    o_fix.poison = ecc_bad && dec_r[ST_RSP].rsp_src == RSP_RAM && op_r[ST_RSP].hdr.op != OP_CONSUME;
+    o_fix.poison = ecc_bad && dec_r[ST_RSP].fixable && !dec_r[ST_RSP].poisoned;
     o_fix.inval = ecc_bad && dec_r[ST_RSP].wr_src == WR_MERGE;
     o_fix_push = o_fix.tag_fix || o_fix.data_fix || o_fix.poison || o_fix.inval;
     o_fix_tag_row = tag_fix7_r;
@@ -829,6 +851,9 @@ module hly_slice_pipe
     o_err       = '0;
     o_err.src   = ERR_SRC_W'(ERR_SRC_SLICE + SLICE_ID);
     o_err.addr  = {op_r[ST_RSP].la, LINE_OFF_W'(0)};
+    if (op_r[ST_RSP].kind == KIND_SCRUB || (dec_r[ST_RSP].err_victim && (ecc_bad || ecc_fixed))) begin
+      o_err.addr = {dec_r[ST_RSP].victim_la, LINE_OFF_W'(0)};
+    end
     if (op_r[ST_RSP].valid) begin
       if (ecc_bad && !dec_r[ST_RSP].poisoned) begin
         o_err_valid = 1'b1;
@@ -839,6 +864,9 @@ module hly_slice_pipe
       end else if (dec_r[ST_RSP].err_tag) begin
         o_err_valid = 1'b1;
         o_err.cause = ERR_TAG_UNCORR;
+      end else if (ecc_fixed || dec_r[ST_RSP].ecc_corr) begin
+        o_err_valid = 1'b1;
+        o_err.cause = ERR_ECC_CORR;
       end
     end
   end

@@ -10,6 +10,7 @@ rtl/slice/hly_slice_pend.sv
 rtl/slice/hly_slice_mshr.sv
 rtl/slice/hly_slice_wbb.sv
 rtl/slice/hly_slice_fix.sv
+rtl/slice/hly_slice_scrub.sv
 rtl/slice/hly_slice_issue.sv
 rtl/slice/hly_slice_pipe.sv
 rtl/slice/hly_slice.sv

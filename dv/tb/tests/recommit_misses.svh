@@ -14,21 +14,20 @@ function automatic addr_t rc_translate(addr_t pa, logic [19:0] base, logic [19:0
   return {pa[39:20] - base + remap, pa[19:0]};
 endfunction
 
-// Expected bytes of a read, from memory at the translated address
-function automatic void rc_check_read(hly_axi_txn txn, logic [19:0] base, logic [19:0] remap,
-                                      string what);
+// Whether a read returned memory's bytes at its translated address, with a
+// message on the first difference when report is set
+function automatic bit rc_read_ok(hly_axi_txn txn, logic [19:0] base, logic [19:0] remap,
+                                  bit report, string what);
   addr_t beat_pa;
-  int unsigned lanes;
+  logic [31:0] lanes;
   logic [7:0] expected;
-  if (!txn.done) begin
-    tb_fail($sformatf("%s: %s not complete", what, txn.describe()));
-    return;
-  end
   for (int beat = 0; beat <= int'(txn.len); beat++) begin
     if (txn.resp[beat] != 2'b00) begin
-      tb_fail($sformatf("%s: %s beat %0d answered %0d", what, txn.describe(), beat, txn.resp[beat]
-              ));
-      return;
+      if (report) begin
+        tb_fail($sformatf("%s: %s beat %0d answered %0d", what, txn.describe(), beat, txn.resp[beat]
+                ));
+      end
+      return 1'b0;
     end
     beat_pa = beat_addr(txn.addr, txn.len, txn.size, txn.burst, beat);
     lanes   = beat_lanes(beat_pa, txn.size);
@@ -37,19 +36,22 @@ function automatic void rc_check_read(hly_axi_txn txn, logic [19:0] base, logic 
       expected =
           hly_mem_img_pkg::mem_read_byte(rc_translate({beat_pa[39:5], 5'(lane)}, base, remap));
       if (txn.rdata[beat][8*lane+:8] !== expected) begin
-        tb_fail($sformatf(
-                "%s: %s beat %0d lane %0d is 0x%02h, expected 0x%02h",
-                what,
-                txn.describe(),
-                beat,
-                lane,
-                txn.rdata[beat][8*lane+:8],
-                expected
-                ));
-        return;
+        if (report) begin
+          tb_fail($sformatf(
+                  "%s: %s beat %0d lane %0d is 0x%02h, expected 0x%02h",
+                  what,
+                  txn.describe(),
+                  beat,
+                  lane,
+                  txn.rdata[beat][8*lane+:8],
+                  expected
+                  ));
+        end
+        return 1'b0;
       end
     end
   end
+  return 1'b1;
 endfunction
 
 task automatic rc_round(int round, logic [19:0] old_remap, logic [19:0] new_remap, int before_count,
@@ -64,6 +66,8 @@ task automatic rc_round(int round, logic [19:0] old_remap, logic [19:0] new_rema
   logic [31:0] status;
   int old_count = 0;
   int new_count = 0;
+  bit old_ok;
+  bit new_ok;
 
   // Reads of random lines of window 0, some of them cached from earlier rounds
   for (int i = 0; i < before_count; i++) begin
@@ -115,20 +119,35 @@ task automatic rc_round(int round, logic [19:0] old_remap, logic [19:0] new_rema
     rc_irq_rise = cycle;
   end
 
-  // Each read decoded with the table of its acceptance: before the COMMIT
-  // write the old one, and the new one only after the swap.
+  // Each read decodes with the table of its acceptance. A read taken up to
+  // the COMMIT write uses the old table and completes before the swap, and
+  // a read taken after the swap uses the new one. A read taken one cycle
+  // after the COMMIT write may go either way, because the port's ready can
+  // be registered. Reads taken later while the commit is pending are errors.
   for (int i = 0; i < early.size() + late.size(); i++) begin
     txn = (i < early.size()) ? early[i] : late[i-early.size()];
     if (!txn.done) begin
       tb_fail($sformatf("round %0d: %s never completed", round, txn.describe()));
       continue;
     end
-    if (txn.t_addr <= commit_cycle + 1) begin
+    old_ok = rc_read_ok(txn, BASE, old_remap, 1'b0, "");
+    new_ok = rc_read_ok(txn, BASE, new_remap, 1'b0, "");
+    if (txn.t_addr > commit_cycle + 1 && txn.t_addr < rc_irq_rise - 3) begin
+      tb_fail($sformatf(
+              "round %0d: %s accepted at %0d while the commit was pending (%0d to %0d)",
+              round,
+              txn.describe(),
+              txn.t_addr,
+              commit_cycle,
+              rc_irq_rise
+              ));
+    end
+    if (txn.t_addr <= commit_cycle || (txn.t_addr == commit_cycle + 1 && old_ok)) begin
       old_count++;
-      rc_check_read(txn, BASE, old_remap, "accepted before the commit");
+      void'(rc_read_ok(txn, BASE, old_remap, 1'b1, "accepted before the commit"));
       if (txn.t_done >= rc_irq_rise) begin
         tb_fail($sformatf(
-                "round %0d: %s accepted at %0d completed at %0d, after the swap (irq %0d)",
+                "round %0d: %s accepted at %0d with the old table, done at %0d after the swap at %0d",
                 round,
                 txn.describe(),
                 txn.t_addr,
@@ -136,19 +155,11 @@ task automatic rc_round(int round, logic [19:0] old_remap, logic [19:0] new_rema
                 rc_irq_rise
                 ));
       end
+    end else if (txn.t_addr < rc_irq_rise - 3 && old_ok && txn.t_done < rc_irq_rise) begin
+      old_count++;
     end else begin
       new_count++;
-      if (txn.t_addr < rc_irq_rise - 3) begin
-        tb_fail($sformatf(
-                "round %0d: %s accepted at %0d while the commit was pending (%0d to %0d)",
-                round,
-                txn.describe(),
-                txn.t_addr,
-                commit_cycle,
-                rc_irq_rise
-                ));
-      end
-      rc_check_read(txn, BASE, new_remap, "accepted after the swap");
+      void'(rc_read_ok(txn, BASE, new_remap, 1'b1, "accepted after the commit"));
     end
   end
   $display(

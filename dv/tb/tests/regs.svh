@@ -373,20 +373,6 @@ task automatic test_regs();
   regs_expect_write(16'h020, 32'hFFFF_FFFF, 1'b0, "INT_CAUSE clear all");
   regs_expect(16'h020, REGS_CAUSE_MASK, 32'h0, "INT_CAUSE after clear all");
 
-  // Channel enable and resync load E from the start sequence; RESYNC reads 0
-  base = 16'h650;
-  regs_expect_write(base + 16'h4, 32'hDEAD_BEEF, 1'b0, "CH_START_SEQ[5]");
-  regs_expect_write(base + 16'h0, 32'h0000_0001, 1'b0, "CH_CTRL[5] enable");
-  regs_expect(base + 16'h0, 32'h0000_0003, 32'h0000_0001, "CH_CTRL[5] enabled");
-  regs_expect(base + 16'h8, 32'hFFFF_FFFF, 32'hDEAD_BEEF, "CH_EXPECT[5] after enable");
-  regs_expect_write(base + 16'h4, 32'h0000_0100, 1'b0, "CH_START_SEQ[5] new");
-  regs_expect(base + 16'h8, 32'hFFFF_FFFF, 32'hDEAD_BEEF, "CH_EXPECT[5] before resync");
-  regs_expect_write(base + 16'h0, 32'h0000_0003, 1'b0, "CH_CTRL[5] resync");
-  regs_expect(base + 16'h0, 32'h0000_0003, 32'h0000_0001, "CH_CTRL[5] RESYNC reads 0");
-  regs_expect(base + 16'h8, 32'hFFFF_FFFF, 32'h0000_0100, "CH_EXPECT[5] after resync");
-  regs_expect_write(base + 16'h0, 32'h0, 1'b0, "CH_CTRL[5] restore");
-  regs_expect_write(base + 16'h4, 32'h0, 1'b0, "CH_START_SEQ[5] restore");
-
   // MAINT_CMD holds its fields; START is not set because the engine is not built
   regs_expect_write(16'h700, 32'h0000_0025, 1'b0, "MAINT_CMD fields");
   regs_expect(16'h700, 32'h8000_007F, 32'h0000_0025, "MAINT_CMD readback");
@@ -410,6 +396,32 @@ task automatic test_regs();
 
   $display("regs: %0d registers in the map, %0d checks failed", regs_map.size(), regs_errors);
 endtask
+
+// The sequence tracker loads E from the start sequence on enable and resync
+task automatic test_regs_channels();
+  logic [15:0] base;
+  base = 16'h650;
+  regs_expect_write(base + 16'h4, 32'hDEAD_BEEF, 1'b0, "CH_START_SEQ[5]");
+  regs_expect_write(base + 16'h0, 32'h0000_0001, 1'b0, "CH_CTRL[5] enable");
+  regs_expect(base + 16'h0, 32'h0000_0003, 32'h0000_0001, "CH_CTRL[5] enabled");
+  regs_expect(base + 16'h8, 32'hFFFF_FFFF, 32'hDEAD_BEEF, "CH_EXPECT[5] after enable");
+  regs_expect_write(base + 16'h4, 32'h0000_0100, 1'b0, "CH_START_SEQ[5] new");
+  regs_expect(base + 16'h8, 32'hFFFF_FFFF, 32'hDEAD_BEEF, "CH_EXPECT[5] before resync");
+  regs_expect_write(base + 16'h0, 32'h0000_0003, 1'b0, "CH_CTRL[5] resync");
+  regs_expect(base + 16'h0, 32'h0000_0003, 32'h0000_0001, "CH_CTRL[5] RESYNC reads 0");
+  regs_expect(base + 16'h8, 32'hFFFF_FFFF, 32'h0000_0100, "CH_EXPECT[5] after resync");
+  regs_expect_write(base + 16'h0, 32'h0, 1'b0, "CH_CTRL[5] restore");
+  regs_expect_write(base + 16'h4, 32'h0, 1'b0, "CH_START_SEQ[5] restore");
+
+endtask
+
+initial begin
+  if (test_selected("regs_channels")) begin
+    wait_ready();
+    test_regs_channels();
+    finish_test();
+  end
+end
 
 initial begin
   if (test_selected("regs")) begin

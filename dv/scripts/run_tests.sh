@@ -6,8 +6,9 @@
 # SIM_CMD holds the simulator command, and SIM_RANDOM the option that starts the
 # registers of one module from random values (RANDOM_SEED and RANDOM_MODULE are
 # replaced), which a list entry asks for with @random=MODULE. A test passes when the simulator exits
-# 0 and its log holds the line "TEST PASSED". Tests named in
-# dv/known_issues.list are run and reported, and do not fail the run.
+# 0 and its log holds the line "TEST PASSED". Tests named in the first column of
+# dv/known_issues.list (name, then the reason) are run and reported, and do not
+# fail the run.
 set -u
 list=$1
 build=$2
@@ -41,7 +42,7 @@ while read -r name flist top seed limit args; do
   if [[ $rc -eq 0 ]] && grep -q "^TEST PASSED" "$log"; then
     printf '%-40s pass  %4ds\n' "$name" "$took"
     passed=$((passed + 1))
-  elif grep -qx "$name" "$known" 2>/dev/null; then
+  elif awk '!/^#/ {print $1}' "$known" 2>/dev/null | grep -qx "$name"; then
     printf '%-40s FAIL  %4ds (known issue, rc %d)\n' "$name" "$took" "$rc"
     known_failed=$((known_failed + 1))
   else

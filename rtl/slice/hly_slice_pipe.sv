@@ -330,7 +330,7 @@ module hly_slice_pipe
     match      = '0;
     for (int unsigned way = 0; way < WAYS; way++) begin
       read_valid[way] = st_read[way].valid;
-      if (st_read[way].valid && i_tag_double[way]) begin
+      if (op_r[ST_DECIDE].tag_rd && st_read[way].valid && i_tag_double[way]) begin
         tag_lost[way]      = 1'b1;
         lost_dirty         = lost_dirty || st_read[way].dirty;
         st_base[way].valid = 1'b0;
@@ -578,12 +578,13 @@ module hly_slice_pipe
         op_r[ST_DECIDE].replay && !sec_miss && dec_s3.rsp_src != RSP_FB;
 
     // Tag corrections ride on installs, others queue a rewrite
-    dec_s3.fix_tag = op_r[ST_DECIDE].valid && op_r[ST_DECIDE].kind != KIND_FIX && !dec_s3.tag_wr &&
+    dec_s3.fix_tag = op_r[ST_DECIDE].valid && op_r[ST_DECIDE].tag_rd && !dec_s3.tag_wr &&
         ((i_tag_single & read_valid) != '0);
     dec_s3.st_wr = op_r[ST_DECIDE].valid && (st_new != st_read || i_st_single || i_st_double ||
                                  tag_lost != '0);
     dec_s3.evt.inval = dec_s3.evt.inval || (op_r[ST_DECIDE].valid && tag_lost != '0);
-    dec_s3.evt.ecc_corr = op_r[ST_DECIDE].valid && (((i_tag_single & read_valid) != '0) || i_st_single);
+    dec_s3.evt.ecc_corr = op_r[ST_DECIDE].valid &&
+        ((op_r[ST_DECIDE].tag_rd && (i_tag_single & read_valid) != '0) || i_st_single);
     dec_s3.ecc_corr = dec_s3.evt.ecc_corr;
     dec_s3.err_victim = dec_s3.err_victim || dec_s3.evict;
     if (dec_s3.rsp_src == RSP_RAM && op_r[ST_DECIDE].hdr.op != OP_CONSUME &&

@@ -31,6 +31,8 @@ module hly_host_ax
 
     // Accepted transaction
     output logic          o_valid,
+    output logic          o_busy_valid,
+    output win_idx_t      o_busy_win,
     output hly_host_txn_t o_txn,
     input  logic          i_ready,
 
@@ -69,10 +71,11 @@ module hly_host_ax
   logic        [    BEATS_W-1:0] mid_beats_r;
   logic        [    BEATS_W-1:0] last_beats_r;
 
-  // Decode, refreshed every cycle
+  // Decode of the handshake cycle, and the commit check of the presented address
   hly_decode_t                   dec_r;
-  logic                          hold_r;
   logic                          ring_overwrite_r;
+  logic                          seen_r;
+  logic                          clear_r;
 
   logic                          capture;
   logic                          accept;
@@ -83,9 +86,9 @@ module hly_host_ax
   hly_err_t                      err_r;
 
   assign txn_err = !dec_r.hit || burst_err_r;
-  assign o_valid = vld_r && !hold_r && !(txn_err && err_vld_r);
+  assign o_valid = vld_r && !(txn_err && err_vld_r);
   assign accept  = o_valid && i_ready;
-  assign o_ready = i_enable && (!vld_r || accept);
+  assign o_ready = i_enable && (!vld_r || accept) && (!i_commit_pending || (seen_r && clear_r));
   assign capture = i_valid && o_ready;
   assign vld_nxt = capture || (vld_r && !accept);
 
@@ -229,24 +232,25 @@ module hly_host_ax
   // Window decode and commit hold
   // ==========================================================================
 
-  // The decode is redone from the held address every cycle, so a transaction
-  // that waited through a commit leaves with the swapped table.
-  pa_t         dec_addr;
+  // The presented address is decoded every cycle. While a commit is pending,
+  // an address that hits a changed window under either table gets no ready.
+  // The check uses the previous cycle's decode, which AXI keeps valid because
+  // the address cannot change before its handshake, so only the cycle after a
+  // COMMIT write can take such an address. A taken transaction keeps the
+  // decode of its handshake cycle and counts as in flight from the next cycle.
   hly_decode_t dec_active;
   hly_decode_t dec_shadow;
   logic        hold;
 
-  assign dec_addr = capture ? i_addr : addr_r;
-
   hly_win_decode u_dec_active (
       .i_table(i_win_active),
-      .i_pa   (dec_addr),
+      .i_pa   (i_addr),
       .o_dec  (dec_active)
   );
 
   hly_win_decode u_dec_shadow (
       .i_table(i_win_shadow),
-      .i_pa   (dec_addr),
+      .i_pa   (i_addr),
       .o_dec  (dec_shadow)
   );
 
@@ -259,16 +263,23 @@ module hly_host_ax
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      hold_r <= 1'b0;
+      seen_r  <= 1'b0;
+      clear_r <= 1'b0;
     end else begin
-      hold_r <= hold;
+      seen_r  <= i_valid && !capture;
+      clear_r <= !hold;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    dec_r            <= dec_active;
-    ring_overwrite_r <= i_ring_overwrite[dec_active.win.ring];
+    if (capture) begin
+      dec_r            <= dec_active;
+      ring_overwrite_r <= i_ring_overwrite[dec_active.win.ring];
+    end
   end
+
+  assign o_busy_valid = vld_r && dec_r.hit;
+  assign o_busy_win   = dec_r.idx;
 
   // ==========================================================================
   // Accepted transaction
@@ -343,8 +354,20 @@ module hly_host_ax
   a_accept_has_entry :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) accept |-> vld_r);
 
-  a_no_accept_on_hold :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) hold_r |-> !accept);
+  // Past the first pending cycle, nothing that hits a changed window is taken
+  a_no_capture_on_hold :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_commit_pending && $past(
+      i_commit_pending
+  ) && $past(
+      i_valid
+  ) && $past(
+      hold
+  ) && !$past(
+      capture
+  ) |-> !capture);
+
+  a_decode_kept :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) vld_r && !capture |=> $stable(dec_r));
 
   a_err_not_lost :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) accept && txn_err |-> !err_vld_r);

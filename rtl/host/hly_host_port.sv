@@ -106,6 +106,8 @@ module hly_host_port
   // ==========================================================================
 
   logic          ar_valid;
+  logic          ar_busy_valid;
+  win_idx_t      ar_busy_win;
   hly_host_txn_t ar_txn;
   logic          ar_ready;
   logic          ar_err_valid;
@@ -113,6 +115,8 @@ module hly_host_port
   logic          ar_err_taken;
 
   logic          aw_valid;
+  logic          aw_busy_valid;
+  win_idx_t      aw_busy_win;
   hly_host_txn_t aw_txn;
   logic          aw_ready;
   logic          aw_err_valid;
@@ -139,6 +143,8 @@ module hly_host_port
       .i_commit_pending(i_commit_pending),
       .i_ring_overwrite(i_cfg.ring_overwrite),
       .o_valid         (ar_valid),
+      .o_busy_valid    (ar_busy_valid),
+      .o_busy_win      (ar_busy_win),
       .o_txn           (ar_txn),
       .i_ready         (ar_ready),
       .o_err_valid     (ar_err_valid),
@@ -166,6 +172,8 @@ module hly_host_port
       .i_commit_pending(i_commit_pending),
       .i_ring_overwrite(i_cfg.ring_overwrite),
       .o_valid         (aw_valid),
+      .o_busy_valid    (aw_busy_valid),
+      .o_busy_win      (aw_busy_win),
       .o_txn           (aw_txn),
       .i_ready         (aw_ready),
       .o_err_valid     (aw_err_valid),
@@ -423,7 +431,9 @@ module hly_host_port
                        + (WIN_CNT_W + 1)'(wr_accept && (aw_txn.win == win_idx_t'(win)))
                        - (WIN_CNT_W + 1)'(rd_done_valid && (rd_done_win == win_idx_t'(win)))
                        - (WIN_CNT_W + 1)'(wr_done_valid && (wr_done_win == win_idx_t'(win)));
-      o_win_busy[win] = (win_cnt_r[win] != '0);
+      o_win_busy[win] = (win_cnt_r[win] != '0) ||
+                        (ar_busy_valid && (ar_busy_win == win_idx_t'(win))) ||
+                        (aw_busy_valid && (aw_busy_win == win_idx_t'(win)));
     end
   end
 

@@ -246,8 +246,8 @@ module tb_slice;
     la  = item.req.la;
     key = item.req.src * 256 + item.req.tag;
     if (verbose) begin
-      $display("%0d: take %s %h src %0d tag %0d mask %h", cycle, item.req.op.name(), la,
-               item.req.src, item.req.tag, item.req.mask);
+      $display("%0d: take %s %h part %0d src %0d tag %0d mask %h", cycle, item.req.op.name(), la,
+               item.req.part, item.req.src, item.req.tag, item.req.mask);
     end
     entry.la         = la;
     entry.op         = item.req.op;

@@ -436,6 +436,14 @@ task automatic test_replay_rearm();
     send(la, OP_READ);
     drain();
 
+    // A bypass write parked behind a bypass read miss
+    la = fresh_line(fresh_set());
+    send(la, OP_BYP_READ);
+    send(la, OP_BYP_WRITE, random_mask(), random_line());
+    send(la, OP_BYP_READ);
+    send(la, OP_READ);
+    drain();
+
     // A read miss in a partition with no ways installs nothing either
     la = fresh_line(fresh_set(), 1'b0, 3'd7);
     send(la, OP_READ);
@@ -505,7 +513,9 @@ task automatic test_evict_twice();
 endtask
 
 // Write-back entries are taken by installing ops only: full-line stash
-// writes go on while host read misses wait on held fills
+// writes go on while 18 host read misses wait on held fills. Had each miss
+// reserved a write-back entry, all 16 would be held. The stash keeps at
+// least 6 MSHRs of its pool, so reserving one per lookup cannot block it.
 task automatic test_wbb_install_only();
   int unsigned sets    [$];
   la_t         victims [$];
@@ -520,7 +530,7 @@ task automatic test_wbb_install_only();
   drain();
 
   u_mem.hold_fills = 1'b1;
-  for (int unsigned index = 0; index < 24; index++) send(fresh_line(fresh_set()), OP_READ);
+  for (int unsigned index = 0; index < 18; index++) send(fresh_line(fresh_set()), OP_READ);
   wait_cycles(200);
   for (int unsigned index = 0; index < 40; index++)
     installs.push_back(fresh_line(sets[index%20], 1'b1, 3'd3));
@@ -555,6 +565,8 @@ task automatic test_superseded();
   int unsigned served_early;
   logic        early;
   u_mem.wr_ready_pct = 100;
+  u_mem.wr_delay_min = 300;
+  u_mem.wr_delay_max = 400;
   host_valid_pct = 100;
   served_early = 0;
   for (int unsigned round = 0; round < 9; round++) begin
@@ -580,6 +592,27 @@ task automatic test_superseded();
     drain();
   end
   $display("%s: %0d of 9 reads served before the older entry's B", test_name, served_early);
+
+  // Three entries: the first acknowledged, the second in flight, the third
+  // waiting when the read comes
+  for (int unsigned round = 0; round < 6; round++) begin
+    la = fresh_line(fresh_set());
+    u_mem.hold_acks = 1'b1;
+    send(la, OP_BYP_WRITE, random_mask(), random_line());
+    while (!u_mem.writes_of.exists(la)) @(posedge clk);
+    send(la, OP_BYP_WRITE, random_mask(), random_line());
+    wait_answered(la);
+    u_mem.hold_acks = 1'b0;
+    while (u_mem.writes_of[la] < 2) @(posedge clk);
+    send(la, OP_BYP_WRITE, round % 2 == 0 ? random_mask() : '1, random_line());
+    wait_answered(la);
+    send(la, OP_READ);
+    if (round % 3 == 0) send(la, OP_WRITE, random_mask(), random_line());
+    send(la, OP_BYP_READ);
+    drain();
+    send(la, OP_READ);
+    drain();
+  end
 endtask
 
 // ============================================================================

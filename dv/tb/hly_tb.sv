@@ -592,5 +592,11 @@ module hly_tb;
   `include "tests/regs.svh"
   `include "tests/commit_wait.svh"
   `include "tests/recommit_misses.svh"
+  `include "tests/directed_common.svh"
+  `include "tests/wlast.svh"
+  `include "tests/unc_order.svh"
+  `include "tests/unc_dma_copy.svh"
+  `include "tests/reset_traffic.svh"
+  `include "tests/first_cycle.svh"
 
 endmodule

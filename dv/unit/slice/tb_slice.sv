@@ -127,17 +127,17 @@ module tb_slice;
   // Reference image and request bookkeeping
   // ==========================================================================
 
-  line_t       image                [   la_t];
-  mask_t       image_known          [   la_t];
-  part_t       line_part            [   la_t];
-  src_t        line_src             [   la_t];
-  logic        line_iso             [   la_t];
-  logic        maybe_bad            [   la_t];
-  pending_t    pending              [int];
-  logic        tag_busy             [SOURCES] [   256];
-  send_t       host_q               [      $];
-  send_t       stash_q              [      $];
-  hly_err_t    err_log              [      $];
+  line_t       image                 [   la_t];
+  mask_t       image_known           [   la_t];
+  part_t       line_part             [   la_t];
+  src_t        line_src              [   la_t];
+  logic        line_iso              [   la_t];
+  logic        maybe_bad             [   la_t];
+  pending_t    pending               [int];
+  logic        tag_busy              [SOURCES] [   256];
+  send_t       host_q                [      $];
+  send_t       stash_q               [      $];
+  hly_err_t    err_log               [      $];
 
   int          errors;
   int unsigned sent_count;
@@ -153,11 +153,12 @@ module tb_slice;
   logic        allow_any_err_log;
   int unsigned log_seen;
   int unsigned evt_corr_count = 0;
+  int unsigned host_stall_cycles = 0;
   int unsigned evt_uncorr_count = 0;
 
-  longint      last_write           [   la_t] [MASK_W];
-  la_t         host_lines           [      $];
-  la_t         stash_lines          [      $];
+  longint      last_write            [   la_t] [MASK_W];
+  la_t         host_lines            [      $];
+  la_t         stash_lines           [      $];
 
   task automatic fail(input string what);
     errors++;
@@ -292,6 +293,7 @@ module tb_slice;
       if (host_valid && host_ready) begin
         accept(host_q.pop_front());
       end
+      if (host_valid && !host_ready) host_stall_cycles++;
       if (stash_valid && stash_ready) begin
         accept(stash_q.pop_front());
       end

@@ -57,6 +57,7 @@ module tb_slice_mem
   int unsigned max_total;
   int unsigned max_host_with_stash_full;
   int unsigned reads_total;
+  int unsigned max_writes;
   int unsigned writes_total;
   int          errors;
   longint      cycle;
@@ -84,6 +85,13 @@ module tb_slice_mem
     int unsigned count;
     count = 0;
     foreach (rd_busy[id]) count += rd_busy[id];
+    foreach (wr_busy[id]) count += wr_busy[id];
+    return count;
+  endfunction
+
+  function automatic int unsigned outstanding_writes();
+    int unsigned count;
+    count = 0;
     foreach (wr_busy[id]) count += wr_busy[id];
     return count;
   endfunction
@@ -128,6 +136,7 @@ module tb_slice_mem
       max_total                = 0;
       max_host_with_stash_full = 0;
       reads_total              = 0;
+      max_writes               = 0;
       writes_total             = 0;
       foreach (rd_busy[id]) rd_busy[id] = 1'b0;
       foreach (wr_busy[id]) wr_busy[id] = 1'b0;
@@ -193,6 +202,7 @@ module tb_slice_mem
             $display("%0d: memory write %h id %0d mask %h", $time / 2, la, i_wr.id, i_wr.mask);
           writes_of[la] = writes_of.exists(la) ? writes_of[la] + 1 : 1;
           writes_total++;
+          if (outstanding_writes() > max_writes) max_writes = outstanding_writes();
           all_writes.push_back('{la: la, data: i_wr.data, mask: i_wr.mask,
                                err: wr_err.exists(la), sent: $time});
         end

@@ -176,6 +176,11 @@ task automatic test_pend_full();
     end
     drain();
   end
+
+  // 48 requests on 4 lines during one fill time overflow the 16 pending
+  // entries, so the host input must have pushed back
+  $display("%s: host input held for %0d cycles", test_name, host_stall_cycles);
+  if (host_stall_cycles == 0) fail("host input never held with the pending buffer full");
   make_pools(4, 4, 4, 30);
   u_mem.rd_delay_min = 100;
   u_mem.rd_delay_max = 300;
@@ -197,6 +202,12 @@ task automatic test_wbb_full();
   host_valid_pct = 100;
   random_traffic(3000, 0, 0);
   drain();
+  $display("%s: most write-backs in flight %0d", test_name, u_mem.max_writes);
+  if (u_mem.max_writes != WBB_ENTRIES) begin
+    fail($sformatf(
+         "write-backs in flight peaked at %0d, the buffer holds %0d", u_mem.max_writes, WBB_ENTRIES
+         ));
+  end
   sweep();
 endtask
 

@@ -1,0 +1,590 @@
+// ============================================================================
+// tb_host_tests.svh : tests of the host port unit testbench
+// ============================================================================
+
+// ----------------------------------------------------------------------------
+// Jobs: transactions checked when they finish
+// ----------------------------------------------------------------------------
+
+class job_t;
+  hly_axi_txn       txn;
+  expect_t          expected;
+  logic       [1:0] resp;
+  bit               check_memory;
+  bit               applied;
+  bit               checked;
+  string            what;
+endclass
+
+job_t jobs[$];
+
+// Writes are checked at the edge their B arrives, so that their bytes must
+// already be in the stand-ins' memory
+always @(posedge clk) begin
+  foreach (jobs[i]) begin
+    job_t job;
+    job = jobs[i];
+    if (!job.checked && job.txn.done && rst_n) begin
+      job.checked = 1'b1;
+      if (job.txn.write) begin
+        check_b(job.txn, job.resp, job.what);
+        if (job.resp == 2'b00 || job.resp == 2'b10 && job.txn.wlast_beat != int'(job.txn.len)) begin
+          if (!job.applied) apply_write(job.txn);
+          if (job.check_memory) check_performed(job.txn, job.what);
+        end
+      end else begin
+        check_read(job.txn, job.expected, job.what);
+      end
+    end
+  end
+  while (jobs.size() != 0 && jobs[0].checked) void'(jobs.pop_front());
+end
+
+// Push a transaction; a read's expected data is taken from the reference now
+function automatic job_t issue(hly_axi_txn txn, logic [1:0] resp, string what);
+  job_t job;
+  job = new();
+  txn.model_on = 1'b0;
+  job.txn = txn;
+  job.resp = resp;
+  job.what = what;
+  job.check_memory = 1'b1;
+  if (!txn.write) job.expected = snapshot(txn, resp);
+  jobs.push_back(job);
+  u_host.push(txn);
+  return job;
+endfunction
+
+task automatic wait_room(int depth);
+  while (u_host.aw_queue.size() + u_host.ar_queue.size() >= depth) @(posedge clk);
+endtask
+
+task automatic drain(longint limit, string what);
+  longint start;
+  start = cycle;
+  while (jobs.size() != 0) begin
+    if (cycle - start > limit) begin
+      fail($sformatf("%s: %0d transactions not finished after %0d cycles", what, jobs.size(), limit
+           ));
+      jobs.delete();
+      return;
+    end
+    @(posedge clk);
+  end
+endtask
+
+// Page p of window w
+function automatic addr_t page(int w, int p);
+  if (p < 0 || p > 255) fail($sformatf("page %0d outside the window's MiB", p));
+  return host_addr(w, addr_t'(p) * 4096);
+endfunction
+
+// Random legal burst inside one page
+function automatic hly_axi_txn page_burst(bit write, int w, int p);
+  hly_axi_txn txn;
+  txn = random_burst(write, page(w, p), page(w, p) + 4095, FAULT_NONE);
+  txn.id = 6'(pick(0, 15));
+  return txn;
+endfunction
+
+// ----------------------------------------------------------------------------
+// bursts: every burst type and size, written once per page and read back
+// ----------------------------------------------------------------------------
+
+task automatic test_bursts();
+  int windows[4] = '{W_NORMAL, W_BYPASS, W_ISO, W_UNCACHED};
+  int count = 160;
+  void'($value$plusargs("COUNT=%d", count));
+  if (count > 160) count = 160;
+  u_host.set_backpressure(60, 60);
+  u_host.set_late_w(20, 30);
+  u_host.set_gaps(10, 10);
+  u_host.set_outstanding(32, 32);
+
+  // Writes each in a page of its own, reads of untouched pages beside them
+  for (int i = 0; i < count; i++) begin
+    int w = windows[i%4];
+    wait_room(6);
+    void'(issue(page_burst(1'b1, w, i), 2'b00, $sformatf("write %0d", i)));
+    if (i % 2 == 0) begin
+      void'(issue(page_burst(1'b0, windows[(i/2)%4], 160 + i / 2), 2'b00,
+                  $sformatf("cold read %0d", i)));
+    end
+  end
+  drain(100_000, "write phase");
+
+  // Every written page read back twice, with R and B held back harder
+  u_host.set_backpressure(25, 25);
+  for (int i = 0; i < count; i++) begin
+    wait_room(6);
+    void'(issue(page_burst(1'b0, windows[i%4], i), 2'b00, $sformatf("read back %0d", i)));
+    void'(issue(page_burst(1'b0, windows[i%4], i), 2'b00, $sformatf("read back %0d", i)));
+  end
+  drain(100_000, "read phase");
+endtask
+
+// ----------------------------------------------------------------------------
+// errors: DECERR, burst errors, WLAST errors and SLVERR lines among good traffic
+// ----------------------------------------------------------------------------
+
+task automatic test_errors();
+  int decerr = 0;
+  int burst = 0;
+  int wlast = 0;
+  int count = 200;
+  void'($value$plusargs("COUNT=%d", count));
+  if (count > 200) count = 200;
+  u_host.set_backpressure(70, 70);
+  u_host.set_outstanding(16, 16);
+
+  // Error lines of the crossbar in pages 200 to 203
+  for (int line = 0; line < 256; line += 5) begin
+    xbar_err_line[(xlate(page(W_NORMAL, 200))>>6)+line] = 1'b1;
+  end
+
+  for (int i = 0; i < count; i++) begin
+    hly_axi_txn txn;
+    int roll = pick(0, 99);
+    bit write = pick(0, 1);
+    wait_room(4);
+    if (roll < 15) begin
+      addr_t low = {MB_NONE, 20'h0} + addr_t'(pick(0, 15)) * 4096;
+      txn = random_burst(write, low, low + 4095, FAULT_NONE);
+      txn.id = 6'(pick(0, 3));
+      void'(issue(txn, 2'b11, $sformatf("DECERR %0d", i)));
+      decerr++;
+    end else if (roll < 35) begin
+      txn = random_burst(
+          write,
+          page(
+              W_NORMAL, 210 + i % 40
+          ),
+          page(
+              W_NORMAL, 210 + i % 40
+          ) + 4095,
+          fault_e'(pick(
+              FAULT_WRAP_LEN, FAULT_SIZE))
+      );
+      txn.id = 6'(pick(0, 3));
+      void'(issue(txn, 2'b10, $sformatf("burst error %0d", i)));
+      burst++;
+    end else if (roll < 50) begin
+      txn = random_burst(
+          1'b1,
+          page(
+              W_NORMAL, i
+          ),
+          page(
+              W_NORMAL, i
+          ) + 4095,
+          fault_e'(pick(
+              FAULT_WLAST_EARLY, FAULT_WLAST_LATE))
+      );
+      txn.id = 6'(pick(0, 3));
+      void'(issue(
+          txn, (txn.wlast_beat != int'(txn.len)) ? 2'b10 : 2'b00, $sformatf("WLAST %0d", i)
+      ));
+      if (txn.wlast_beat != int'(txn.len)) wlast++;
+    end else if (roll < 70) begin
+      txn = random_burst(1'b0, page(W_NORMAL, 200), page(W_NORMAL, 200) + 4 * 4096 - 1, FAULT_NONE);
+      txn.id = 6'(pick(0, 3));
+      void'(issue(txn, 2'b00, $sformatf("read of error lines %0d", i)));
+    end else begin
+      txn = page_burst(write, W_NORMAL, i);
+      txn.id = 6'(pick(0, 3));
+      void'(issue(txn, 2'b00, $sformatf("good %0d", i)));
+    end
+  end
+  drain(100_000, "error phase");
+
+  // WLAST writes and good writes read back
+  for (int i = 0; i < count; i++) begin
+    wait_room(4);
+    void'(issue(page_burst(1'b0, W_NORMAL, i), 2'b00, $sformatf("read back %0d", i)));
+  end
+  drain(100_000, "read back");
+
+  // Nothing of a failed burst reached the crossbar
+  for (int p = 210; p < 251; p++) begin
+    for (int line = 0; line < 64; line++) begin
+      if (xbar_lines.exists((xlate(page(W_NORMAL, p)) >> 6) + line)) begin
+        fail($sformatf("line %0d of burst-error page %0d was requested", line, p));
+        break;
+      end
+    end
+  end
+  $display("errors: %0d DECERR, %0d burst errors, %0d WLAST errors issued", decerr, burst, wlast);
+  $display("errors: logged %0d DECERR, %0d burst, %0d WLAST", count_errors(ERR_DECERR),
+           count_errors(ERR_BURST), count_errors(ERR_WLAST));
+  if (count_errors(ERR_DECERR) != decerr) fail("ERR_DECERR not logged once per transaction");
+  if (count_errors(ERR_BURST) != burst) fail("ERR_BURST not logged once per transaction");
+  if (count_errors(ERR_WLAST) != wlast) fail("ERR_WLAST not logged once per transaction");
+endtask
+
+// ----------------------------------------------------------------------------
+// ops: line operations, masks and attributes of single transactions
+// ----------------------------------------------------------------------------
+
+// Issue one transaction alone and compare the ops of its line requests
+task automatic op_case(hly_axi_txn txn, hly_op_e op, int lines, string what);
+  job_t job;
+  xbar_seen.delete();
+  job = issue(txn, 2'b00, what);
+  wait_txn(txn, what);
+  @(posedge clk);
+  if (xbar_seen.size() != lines) begin
+    fail($sformatf("%s: %0d line requests, expected %0d", what, xbar_seen.size(), lines));
+  end
+  foreach (xbar_seen[i]) begin
+    if (xbar_seen[i].op != op) begin
+      fail($sformatf(
+           "%s: request %0d op %s, expected %s", what, i, xbar_seen[i].op.name(), op.name()));
+    end
+  end
+endtask
+
+function automatic hly_axi_txn one(bit write, addr_t addr, int len, int size, logic [1:0] burst);
+  return make_burst(write, addr, 8'(len), 3'(size), burst, 6'(pick(0, 7)));
+endfunction
+
+task automatic test_ops();
+  hly_axi_txn txn;
+  addr_t base;
+  u_host.set_backpressure(80, 80);
+
+  // Whole-line reads consume in discard windows, other reads are plain
+  base = page(W_DISCARD, 1);
+  op_case(one(0, base + 'h000, 1, 5, BURST_INCR), OP_CONSUME, 1, "discard line");
+  op_case(one(0, base + 'h040, 3, 5, BURST_INCR), OP_CONSUME, 2, "discard two lines");
+  op_case(one(0, base + 'h0C0, 7, 3, BURST_INCR), OP_CONSUME, 1, "discard narrow line");
+  op_case(one(0, base + 'h120, 1, 5, BURST_WRAP), OP_CONSUME, 1, "discard wrapping line");
+  op_case(one(0, base + 'h180, 0, 5, BURST_INCR), OP_READ, 1, "discard half line");
+  op_case(one(0, base + 'h1E0, 1, 5, BURST_INCR), OP_READ, 2, "discard straddling read");
+  op_case(one(0, base + 'h240, 1, 5, BURST_FIXED), OP_READ, 2, "discard fixed read");
+  op_case(one(0, page(W_RING, 1), 1, 5, BURST_INCR), OP_CONSUME, 1, "ring line");
+  op_case(one(0, page(W_OVERWRITE, 1), 1, 5, BURST_INCR), OP_READ, 1, "overwrite ring line");
+  op_case(one(0, page(W_NORMAL, 1), 1, 5, BURST_INCR), OP_READ, 1, "normal line");
+
+  // Bypass reads and writes
+  op_case(one(1, page(W_BYPASS, 1), 3, 5, BURST_INCR), OP_BYP_WRITE, 2, "bypass write");
+  op_case(one(0, page(W_BYPASS, 1), 3, 5, BURST_INCR), OP_BYP_READ, 2, "bypass read");
+
+  // Write masks: a full line is one whole-mask request, FIXED beats are
+  // one request each, and strobes shape the mask
+  op_case(one(1, page(W_NORMAL, 2), 1, 5, BURST_INCR), OP_WRITE, 1, "full-line write");
+  if (xbar_seen.size() == 1 && xbar_seen[0].mask != '1) fail("full-line write mask not whole");
+  op_case(one(1, page(W_NORMAL, 2) + 'h40, 2, 5, BURST_FIXED), OP_WRITE, 3, "fixed write");
+  txn = one(1, page(W_NORMAL, 2) + 'h80, 1, 5, BURST_INCR);
+  txn.wstrb[0] = 32'h0000_FF0F;
+  txn.wstrb[1] = 32'h8000_0001;
+  op_case(txn, OP_WRITE, 1, "strobed write");
+  if (xbar_seen.size() == 1 && xbar_seen[0].mask != 64'h8000_0001_0000_FF0F) begin
+    fail($sformatf("strobed write mask 0x%016h", xbar_seen[0].mask));
+  end
+  txn = one(1, page(W_NORMAL, 2) + 'hC3, 4, 0, BURST_INCR);
+  op_case(txn, OP_WRITE, 1, "byte write");
+  if (xbar_seen.size() == 1 && xbar_seen[0].mask != 64'h0000_0000_0000_00F8) begin
+    fail($sformatf("byte write mask 0x%016h", xbar_seen[0].mask));
+  end
+  drain(10_000, "op cases");
+
+  // AxUSER against each window's default hint, part and ISO bit
+  for (int user = 0; user < 4; user++) begin
+    int windows[3] = '{W_NORMAL, W_ISO, W_BYPASS};
+    expect_user = user;
+    foreach (windows[i]) begin
+      txn = one(1, page(windows[i], 3 + user), 1, 5, BURST_INCR);
+      txn.user = 2'(user);
+      op_case(txn, windows[i] == W_BYPASS ? OP_BYP_WRITE : OP_WRITE, 1, $sformatf(
+              "write with AxUSER %0d", user));
+      txn = one(0, page(windows[i], 3 + user), 0, 5, BURST_INCR);
+      txn.user = 2'(user);
+      op_case(txn, windows[i] == W_BYPASS ? OP_BYP_READ : OP_READ, 1, $sformatf(
+              "read with AxUSER %0d", user));
+    end
+  end
+  expect_user = -1;
+  drain(10_000, "hint cases");
+endtask
+
+// ----------------------------------------------------------------------------
+// uncached: pieces, stream order, held write data and errors
+// ----------------------------------------------------------------------------
+
+// Pieces of an INCR or FIXED transaction: beats grouped by 64-byte block
+function automatic void expected_pieces(hly_axi_txn txn, ref hly_unc_req_t pieces[$]);
+  hly_unc_req_t piece;
+  addr_t address;
+  pieces.delete();
+  for (int beat = 0; beat <= int'(txn.len); beat++) begin
+    address = beat_addr(txn.addr, txn.len, txn.size, txn.burst, beat);
+    if (pieces.size() == 0 || txn.burst == BURST_FIXED || pieces[$].addr[PA_W-1:6] != xlate(
+            address
+        ) >> 6) begin
+      piece = '0;
+      piece.write = txn.write;
+      piece.addr = xlate(address);
+      piece.size = txn.size;
+      piece.len = '1;
+      pieces.push_back(piece);
+    end
+    pieces[$].len++;
+    if (txn.write) begin
+      for (int lane = 0; lane < STRB_W; lane++) begin
+        addr_t byte_addr = lane_addr(txn, beat, lane);
+        if (byte_addr != '1 && txn.wstrb[beat][lane]) begin
+          pieces[$].strb[byte_addr[5:0]] = 1'b1;
+          pieces[$].data[8*byte_addr[5:0]+:8] = txn.wdata[beat][8*lane+:8];
+        end
+      end
+    end
+  end
+endfunction
+
+task automatic piece_case(hly_axi_txn txn, string what);
+  hly_unc_req_t pieces[$];
+  expected_pieces(txn, pieces);
+  unc_seen.delete();
+  void'(issue(txn, 2'b00, what));
+  wait_txn(txn, what);
+  @(posedge clk);
+  if (unc_seen.size() != pieces.size()) begin
+    fail($sformatf("%s: %0d pieces, expected %0d", what, unc_seen.size(), pieces.size()));
+    return;
+  end
+  foreach (pieces[i]) begin
+    if (unc_seen[i].write !== pieces[i].write || unc_seen[i].addr !== pieces[i].addr ||
+        unc_seen[i].size !== pieces[i].size || unc_seen[i].len !== pieces[i].len ||
+        txn.write && unc_seen[i].strb !== pieces[i].strb) begin
+      fail($sformatf(
+           "%s: piece %0d is addr 0x%010h size %0d len %0d strb 0x%016h, expected 0x%010h %0d %0d 0x%016h",
+           what,
+           i,
+           unc_seen[i].addr,
+           unc_seen[i].size,
+           unc_seen[i].len,
+           unc_seen[i].strb,
+           pieces[i].addr,
+           pieces[i].size,
+           pieces[i].len,
+           pieces[i].strb
+           ));
+    end
+    if (txn.write) begin
+      for (int lane = 0; lane < 64; lane++) begin
+        if (pieces[i].strb[lane] && unc_seen[i].data[8*lane+:8] !== pieces[i].data[8*lane+:8]) begin
+          fail($sformatf(
+               "%s: piece %0d byte %0d data 0x%02h, expected 0x%02h",
+               what,
+               i,
+               lane,
+               unc_seen[i].data[8*lane+:8],
+               pieces[i].data[8*lane+:8]
+               ));
+          break;
+        end
+      end
+    end
+  end
+endtask
+
+// Accesses issued one after another, each once the previous has its place in
+// the stream, so that every read's data is known when it is issued
+task automatic stream_chain(int count, int first_page);
+  for (int i = 0; i < count; i++) begin
+    hly_axi_txn txn;
+    bit write = pick(0, 1);
+    txn = page_burst(write, W_UNCACHED, first_page + pick(0, 1));
+    if (txn.burst == BURST_INCR && txn.len > 11) txn.len = 8'(pick(0, 11));
+    if (write) begin
+      txn = dt_resize(txn);
+      void'(issue(txn, 2'b00, $sformatf("stream write %0d", i)));
+      while (txn.w_sent < txn.wdata.size()) @(posedge clk);
+      apply_write(txn);
+      jobs[$].applied = 1'b1;
+      jobs[$].check_memory = 1'b0;
+    end else begin
+      void'(issue(txn, 2'b00, $sformatf("stream read %0d", i)));
+      while (txn.t_addr == 0) @(posedge clk);
+    end
+    repeat (pick(0, 3)) @(posedge clk);
+  end
+  drain(100_000, "stream chain");
+endtask
+
+// Rebuild the W beats of a burst whose length was cut
+function automatic hly_axi_txn dt_resize(hly_axi_txn txn);
+  hly_axi_txn sized;
+  sized = make_burst(1'b1, txn.addr, txn.len, txn.size, txn.burst, txn.id);
+  foreach (sized.wstrb[beat]) if (pick(0, 99) < 30) sized.wstrb[beat] &= STRB_W'($urandom);
+  return sized;
+endfunction
+
+// AW, then AR, and the W data only after the read data is back
+task automatic dma_copy(addr_t source, addr_t destination, int len, int size, string what);
+  hly_axi_txn writer;
+  hly_axi_txn reader;
+  job_t read_job;
+  writer = make_burst(1'b1, destination, 8'(len), 3'(size), BURST_INCR, 6'd9);
+  writer.w_delay = 1_000_000;
+  reader = make_burst(1'b0, source, 8'(len), 3'(size), BURST_INCR, 6'd9);
+  void'(issue(writer, 2'b00, {what, " write"}));
+  while (writer.t_addr == 0) @(posedge clk);
+  read_job = issue(reader, 2'b00, {what, " read"});
+  wait_txn(reader, {what, " read with the write's data held"}, 5000);
+  if (writer.w_sent != 0) fail($sformatf("%s: W data left before the read finished", what));
+  foreach (reader.rdata[beat]) writer.wdata[beat] = reader.rdata[beat];
+  u_host.w_hold = 0;
+  wait_txn(writer, {what, " write"});
+endtask
+
+task automatic test_uncached();
+  hly_axi_txn txn;
+  u_host.set_backpressure(70, 70);
+
+  // Pieces of single transactions
+  piece_case(one(1, page(W_UNCACHED, 0) + 'h020, 3, 5, BURST_INCR), "write over three blocks");
+  piece_case(one(0, page(W_UNCACHED, 0) + 'h020, 3, 5, BURST_INCR), "read over three blocks");
+  piece_case(one(1, page(W_UNCACHED, 0) + 'h13C, 20, 2, BURST_INCR), "narrow write");
+  piece_case(one(0, page(W_UNCACHED, 0) + 'h13C, 20, 2, BURST_INCR), "narrow read");
+  piece_case(one(1, page(W_UNCACHED, 0) + 'h20B, 2, 5, BURST_INCR), "unaligned write");
+  piece_case(one(0, page(W_UNCACHED, 0) + 'h20B, 2, 5, BURST_INCR), "unaligned read");
+  piece_case(one(1, page(W_UNCACHED, 0) + 'h308, 3, 3, BURST_FIXED), "fixed write");
+  piece_case(one(0, page(W_UNCACHED, 0) + 'h308, 3, 3, BURST_FIXED), "fixed read");
+  txn = one(1, page(W_UNCACHED, 0) + 'h400, 63, 0, BURST_INCR);
+  foreach (txn.wstrb[beat]) if (beat % 3 == 0) txn.wstrb[beat] = '0;
+  piece_case(txn, "byte write with gaps");
+  piece_case(one(0, page(W_UNCACHED, 0) + 'h400, 63, 0, BURST_INCR), "byte read");
+  drain(10_000, "piece cases");
+
+  // Stream order under backpressure on both stand-ins
+  unc_ready_pct = 30;
+  stream_chain(150, 10);
+
+  // Copies whose write data waits on their read
+  unc_ready_pct = 70;
+  dma_copy(page(W_UNCACHED, 20), page(W_UNCACHED, 21), 1, 5, "line copy");
+  dma_copy(page(W_UNCACHED, 20) + 'h30, page(W_UNCACHED, 21) + 'h30, 9, 3, "narrow copy");
+  dma_copy(page(W_UNCACHED, 20) + 'h100, page(W_UNCACHED, 21) + 'h100, 7, 5, "four-line copy");
+  drain(10_000, "copies");
+
+  // Piece errors: each read beat carries its piece's response, and BRESP is
+  // the worst of the write's pieces
+  unc_err_line[xlate(page(W_UNCACHED, 30)+'h040)>>6] = 2'b10;
+  unc_err_line[xlate(page(W_UNCACHED, 30)+'h080)>>6] = 2'b11;
+  void'(issue(one(0, page(W_UNCACHED, 30), 5, 5, BURST_INCR), 2'b00, "read over error pieces"));
+  drain(10_000, "read over error pieces");
+  txn = one(1, page(W_UNCACHED, 30) + 'h020, 1, 5, BURST_INCR);
+  void'(issue(txn, 2'b10, "write over an SLVERR piece"));
+  jobs[$].check_memory = 1'b0;
+  txn = one(1, page(W_UNCACHED, 30) + 'h060, 1, 5, BURST_INCR);
+  void'(issue(txn, 2'b11, "write over SLVERR and DECERR pieces"));
+  jobs[$].check_memory = 1'b0;
+  drain(10_000, "piece errors");
+  $display("uncached: logged %0d ERR_MEM_RD, %0d ERR_MEM_WR", count_errors(ERR_MEM_RD),
+           count_errors(ERR_MEM_WR));
+endtask
+
+// ----------------------------------------------------------------------------
+// rob: the reorder buffer held full by slow line responses
+// ----------------------------------------------------------------------------
+
+task automatic test_rob();
+  xbar_delay_min = 150;
+  xbar_delay_max = 400;
+  u_host.set_outstanding(64, 16);
+  u_host.set_backpressure(100, 100);
+  for (int i = 0; i < 80; i++) begin
+    hly_axi_txn txn;
+    txn = one(0, page(W_NORMAL, 200 + i % 8) + addr_t'(i / 8) * 128, 3, 5, BURST_INCR);
+    void'(issue(txn, 2'b00, $sformatf("two-line read %0d", i)));
+  end
+  for (int i = 0; i < 16; i++) void'(issue(page_burst(1'b1, W_NORMAL, 220 + i), 2'b00, "write"));
+  drain(100_000, "full reorder buffer");
+  if (reads_open_max != int'(ROB_LINES)) begin
+    fail($sformatf(
+         "at most %0d read lines open, expected the reorder buffer's %0d", reads_open_max, ROB_LINES
+         ));
+  end
+
+  // Again with R held back, so that the buffer fills behind the host
+  xbar_delay_min = 2;
+  xbar_delay_max = 60;
+  u_host.set_backpressure(10, 50);
+  for (int i = 0; i < 60; i++) begin
+    wait_room(16);
+    void'(issue(page_burst(1'b0, W_NORMAL, 200 + i % 8), 2'b00, $sformatf("read %0d", i)));
+  end
+  drain(100_000, "slow R");
+endtask
+
+// ----------------------------------------------------------------------------
+// reset: reset in mid-traffic, then an access in the first cycle after it
+// ----------------------------------------------------------------------------
+
+task automatic test_reset();
+  hly_axi_txn first_read;
+  hly_axi_txn first_write;
+  job_t read_job;
+  job_t write_job;
+  u_host.set_backpressure(60, 60);
+  u_host.set_outstanding(32, 32);
+  u_host.set_late_w(20, 20);
+  for (int round = 0; round < 3; round++) begin
+    int windows[4] = '{W_NORMAL, W_BYPASS, W_ISO, W_UNCACHED};
+    longint done_before;
+
+    // Traffic in pages of this round only, cut by the reset
+    done_before = u_host.reads_done + u_host.writes_done;
+    for (int i = 0; i < 60; i++) begin
+      int w = windows[i%4];
+      void'(issue(page_burst(pick(0, 1), w, 80 * round + i), 2'b00, "traffic"));
+    end
+    while (u_host.reads_done + u_host.writes_done < done_before + 5 + 10 * round) @(posedge clk);
+    $display("reset round %0d at cycle %0d, %0d transactions open", round, cycle, u_host.pending());
+    if (u_host.reads_open + u_host.writes_open == 0) fail("no transaction open at the reset");
+    rst_n  <= 1'b0;
+    enable <= 1'b0;
+    @(posedge clk);
+    u_host.flush();
+    jobs.delete();
+    xbar_seen.delete();
+    unc_seen.delete();
+    repeat (2 + round) @(posedge clk);
+
+    // Pages 250 and up were never touched, so their reads are known
+    first_read  = one(0, page(W_NORMAL, 250 + round), 3, 5, BURST_INCR);
+    first_write = one(1, page(W_UNCACHED, 250 + round), 1, 5, BURST_INCR);
+    u_host.set_late_w(0, 0);
+    read_job  = issue(first_read, 2'b00, "first-cycle read");
+    write_job = issue(first_write, 2'b00, "first-cycle write");
+    @(negedge clk);
+    force u_host.i_rst_n = 1'b1;
+    @(posedge clk);
+    rst_n <= 1'b1;
+    @(posedge clk);
+    release u_host.i_rst_n;
+    if (!arvalid || !awvalid) fail("first-cycle AR and AW not presented");
+
+    // Held while the unit is not enabled
+    repeat (20 + 10 * round) @(posedge clk);
+    if (first_read.t_addr != 0 || first_write.t_addr != 0) begin
+      fail("first-cycle access accepted while the unit was not enabled");
+    end
+    enable <= 1'b1;
+    wait_txn(first_read, "first-cycle read");
+    wait_txn(first_write, "first-cycle write");
+    drain(20_000, "after reset");
+    u_host.set_late_w(20, 20);
+
+    // Read back of the first write
+    void'(issue(
+        one(
+            0, page(W_UNCACHED, 250 + round), 1, 5, BURST_INCR
+        ),
+        2'b00,
+        "read of the first-cycle write"
+    ));
+    drain(20_000, "read back after reset");
+  end
+endtask

@@ -84,7 +84,7 @@ task automatic rc_round(int round, logic [19:0] old_remap, logic [19:0] new_rema
 
   // Commit once misses are in flight at memory
   start = cycle;
-  while (cw_mem_reads_open() < 4 && cycle - start < 5000) @(posedge clk);
+  while (cw_mem_reads_open() < 16 && cycle - start < 5000) @(posedge clk);
   if (cw_mem_reads_open() == 0)
     tb_fail($sformatf("round %0d: no miss in flight at the commit", round));
   $display("recommit round %0d: %0d memory reads in flight at the commit", round,

@@ -155,6 +155,7 @@ task automatic test_random();
   int unsigned bready_pct = 70;
   int unsigned late_w_pct = 10;
   int unsigned mem_errors = 1;
+  int unsigned outstanding = 24;
   int unsigned seen;
   int unsigned count;
 
@@ -165,6 +166,7 @@ task automatic test_random();
   void'($value$plusargs("BREADY_PCT=%d", bready_pct));
   void'($value$plusargs("LATE_W_PCT=%d", late_w_pct));
   void'($value$plusargs("MEM_ERR=%d", mem_errors));
+  void'($value$plusargs("OUTSTANDING=%d", outstanding));
 
   random_regions();
   random_windows();
@@ -185,7 +187,7 @@ task automatic test_random();
   hosts_backpressure(rready_pct, bready_pct);
   hosts_late_w(late_w_pct, 100);
   hosts_gaps(10, 10);
-  hosts_outstanding(24, 24);
+  hosts_outstanding(outstanding, outstanding);
 
   fork
     random_host(0, txns, fault_pct, wlast_pct);

@@ -19,7 +19,8 @@ module tb_host;
   localparam int W_UNCACHED = 4;
   localparam int W_ISO = 5;
   localparam int W_RING = 6;
-  localparam int W_USED = 7;
+  localparam int W_LATE = 7;
+  localparam int W_USED = 8;
   localparam logic [19:0] MB_NONE = 20'h00F;
   localparam int OVERWRITE_RING = 5;
 
@@ -792,6 +793,7 @@ module tb_host;
       "uncached": test_uncached();
       "rob": test_rob();
       "reset": test_reset();
+      "commit": test_commit();
       default: fail($sformatf("no test named %s", test));
     endcase
     wait_idle(100_000);

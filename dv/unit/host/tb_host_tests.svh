@@ -459,6 +459,9 @@ task automatic test_uncached();
 
   // Stream order under backpressure on both stand-ins
   unc_ready_pct = 30;
+  void'($value$plusargs("UNC_DELAY_MIN=%d", unc_delay_min));
+  void'($value$plusargs("UNC_DELAY_MAX=%d", unc_delay_max));
+  if ($test$plusargs("SLOW_R")) u_host.set_backpressure(15, 50);
   stream_chain(150, 10);
 
   // Copies whose write data waits on their read
@@ -587,4 +590,89 @@ task automatic test_reset();
     ));
     drain(20_000, "read back after reset");
   end
+endtask
+
+// ----------------------------------------------------------------------------
+// commit: transactions of changed windows wait, those in flight hold the swap
+// ----------------------------------------------------------------------------
+
+longint swap_cycle = -1;
+hly_axi_txn in_flight[$];
+
+// The swap of the registers: when no source is busy in a changed window
+always @(posedge clk) begin
+  if (rst_n && commit_pending && (win_busy & win_changed) == '0) begin
+    foreach (in_flight[i]) begin
+      if (!in_flight[i].done) begin
+        fail($sformatf("window busy mask clear with %s in flight", in_flight[i].describe()));
+      end
+    end
+    win_active <= win_shadow;
+    win_changed <= '0;
+    commit_pending <= 1'b0;
+    swap_cycle = cycle;
+  end
+end
+
+task automatic test_commit();
+  hly_axi_txn waiting[$];
+  hly_axi_txn passing[$];
+  hly_axi_txn txn;
+  longint start;
+  u_host.set_backpressure(80, 80);
+  u_host.set_outstanding(16, 16);
+  xbar_delay_min = 200;
+  xbar_delay_max = 300;
+
+  // Accepted before the commit, slow to finish
+  for (int i = 0; i < 4; i++) begin
+    txn = page_burst(i % 2, W_NORMAL, i);
+    void'(issue(txn, 2'b00, $sformatf("in flight %0d", i)));
+    in_flight.push_back(txn);
+  end
+  foreach (in_flight[i]) while (in_flight[i].t_addr == 0) @(posedge clk);
+  @(posedge clk);
+  if (!win_busy[W_NORMAL]) fail("window busy mask clear with transactions in flight");
+
+  // Window 0 changes its partition and window 7 appears
+  win_shadow[W_NORMAL].part = 3'd5;
+  win_shadow[W_LATE] = make_window(W_LATE, 1, MODE_NORMAL, 0, 2, 0, 0, 0);
+  win_changed = (WINDOWS'(1) << W_NORMAL) | (WINDOWS'(1) << W_LATE);
+  commit_pending = 1'b1;
+  swap_cycle = -1;
+
+  // Both changed windows wait. An AXI channel is in order, so only what is
+  // ahead of a waiting transaction or on the other channel can pass it.
+  passing.push_back(page_burst(1'b0, W_BYPASS, 10));
+  passing.push_back(page_burst(1'b1, W_UNCACHED, 11));
+  waiting.push_back(page_burst(1'b0, W_NORMAL, 12));
+  waiting.push_back(page_burst(1'b0, W_LATE, 13));
+  passing.push_back(page_burst(1'b1, W_BYPASS, 14));
+  waiting.push_back(page_burst(1'b1, W_LATE, 15));
+  foreach (passing[i]) void'(issue(passing[i], 2'b00, $sformatf("passing %0d", i)));
+  foreach (waiting[i]) void'(issue(waiting[i], 2'b00, $sformatf("waiting %0d", i)));
+  start = cycle;
+  while (swap_cycle < 0 && cycle - start < 20_000) @(posedge clk);
+  if (swap_cycle < 0) fail("no swap: the window busy mask never cleared");
+  foreach (in_flight[i]) begin
+    if (!in_flight[i].done) fail($sformatf("swap before %s finished", in_flight[i].describe()));
+  end
+  foreach (waiting[i]) begin
+    if (waiting[i].t_addr != 0 && waiting[i].t_addr <= swap_cycle) begin
+      fail($sformatf(
+           "%s accepted at %0d, before the swap at %0d",
+           waiting[i].describe(),
+           waiting[i].t_addr,
+           swap_cycle
+           ));
+    end
+  end
+  drain(50_000, "commit");
+  foreach (passing[i]) begin
+    if (passing[i].t_addr > swap_cycle) begin
+      fail($sformatf("%s of an unchanged window waited for the swap", passing[i].describe()));
+    end
+  end
+  if (win_busy != '0) fail($sformatf("window busy mask 0x%04h with nothing in flight", win_busy));
+  $display("commit: swap at %0d", swap_cycle);
 endtask

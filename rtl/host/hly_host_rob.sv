@@ -111,8 +111,11 @@ module hly_host_rob
   logic     [ROB_LINES-1:0]      uncached_r;
   logic     [ROB_LINES-1:0][1:0] resp_r;
 
-  // Head lines whose read may go out, one cycle late, for the response bypass
+  // Head lines whose response may skip the register file. A line that takes
+  // the head from the one leaving now is ready at once, so a read's second
+  // line can go straight to R. A newly released read waits one cycle.
   logic     [ROB_LINES-1:0]      ready_r;
+  logic     [ROB_LINES-1:0]      ready_nxt;
 
   // The split gets a spare slot picked ahead, so its request never changes tag
   logic                          spare_vld_r;
@@ -410,6 +413,14 @@ module hly_host_rob
   end
 
   always_comb begin
+    for (int unsigned slot = 0; slot < ROB_LINES; slot++) begin
+      ready_nxt[slot] = ((head_r[slot] && !(leave && (leave_slot == slot_t'(slot)))) ||
+                         (leave && next_vld_r[leave_slot] && (next_r[leave_slot] == slot_t'(slot)))) &&
+                        !dep_vld_r[owner_r[slot]] && !(i_alloc_valid && (o_slot == slot_t'(slot)));
+    end
+  end
+
+  always_comb begin
     spare_vld_nxt = spare_vld_r && !i_alloc_valid;
     spare_nxt     = spare_r;
     if (!spare_vld_nxt) begin
@@ -448,9 +459,7 @@ module hly_host_rob
       tail_vld_r  <= tail_vld_nxt;
       refused_r   <= refused_nxt;
       last_open_r <= last_open_nxt;
-      for (int unsigned slot = 0; slot < ROB_LINES; slot++) begin
-        ready_r[slot] <= head_r[slot] && !dep_vld_r[owner_r[slot]];
-      end
+      ready_r     <= ready_nxt;
     end
   end
 

@@ -404,6 +404,7 @@ module host_smoke_tb;
   // ==========================================================================
 
   int unsigned ready_pct;
+  int unsigned drive_pct;
   logic ar_fire;
   logic aw_fire;
   logic w_fire;
@@ -436,7 +437,7 @@ module host_smoke_tb;
     end else if (!arvalid || !rst_n) begin
       arvalid <= 1'b0;
     end
-    if ((!arvalid || ar_fire) && (ar_q.size() != 0) && ($urandom_range(0, 99) < 90)) begin
+    if ((!arvalid || ar_fire) && (ar_q.size() != 0) && ($urandom_range(0, 99) < drive_pct)) begin
       ax_t ax;
       ax = ar_q.pop_front();
       arvalid <= 1'b1;
@@ -453,7 +454,7 @@ module host_smoke_tb;
     if (aw_fire) begin
       awvalid <= 1'b0;
     end
-    if ((!awvalid || aw_fire) && (aw_q.size() != 0) && ($urandom_range(0, 99) < 80)) begin
+    if ((!awvalid || aw_fire) && (aw_q.size() != 0) && ($urandom_range(0, 99) < drive_pct)) begin
       ax_t ax;
       ax = aw_q.pop_front();
       awvalid <= 1'b1;
@@ -472,7 +473,7 @@ module host_smoke_tb;
     if (w_fire) begin
       wvalid <= 1'b0;
     end
-    if ((!wvalid || w_fire) && (w_q.size() != 0) && ($urandom_range(0, 99) < 85)) begin
+    if ((!wvalid || w_fire) && (w_q.size() != 0) && ($urandom_range(0, 99) < drive_pct)) begin
       w_t w;
       w = w_q.pop_front();
       wvalid <= 1'b1;
@@ -914,6 +915,60 @@ module host_smoke_tb;
              t_r - t_rsp);
   endtask
 
+  // One R beat and one W beat per cycle once a long burst is under way
+  longint unsigned beat_cycles[$];
+
+  always @(posedge clk) begin
+    if (rst_n && ((rvalid && rready) || (wvalid && wready))) begin
+      beat_cycles.push_back(cycle);
+    end
+  end
+
+  task automatic throughput_probe();
+    ax_t ax;
+    drive_pct = 100;
+    slice_min = 3;
+    slice_max = 3;
+    ax = '{
+        id: 6'd9,
+        addr: {MB_CACHED, 20'h06000},
+        len: 8'd63,
+        size: 3'd5,
+        burst: INCR,
+        user: 2'd0
+    };
+    issue_write(ax, 64);
+    wait_idle();
+    beat_cycles.delete();
+    issue_write(ax, 64);
+    wait_idle();
+    if (beat_cycles[$] - beat_cycles[0] != 63) begin
+      fail($sformatf("64 W beats took %0d cycles", beat_cycles[$] - beat_cycles[0] + 1));
+    end
+    beat_cycles.delete();
+    issue_read(ax);
+    wait_idle();
+    if (beat_cycles[$] - beat_cycles[0] != 63) begin
+      fail($sformatf("64 R beats took %0d cycles", beat_cycles[$] - beat_cycles[0] + 1));
+    end
+    beat_cycles.delete();
+    ax = '{
+        id: 6'd9,
+        addr: {MB_CACHED, 20'h06100},
+        len: 8'd31,
+        size: 3'd3,
+        burst: FIXED,
+        user: 2'd0
+    };
+    issue_read(ax);
+    wait_idle();
+    if (beat_cycles[$] - beat_cycles[0] != 31) begin
+      fail($sformatf("32 FIXED R beats took %0d cycles", beat_cycles[$] - beat_cycles[0] + 1));
+    end
+    $display("throughput: 64 W beats, 64 R beats and 32 FIXED R beats, each in consecutive cycles");
+    drive_pct = 85;
+  endtask
+
   task automatic directed();
     ax_t ax;
 
@@ -1193,6 +1248,7 @@ module host_smoke_tb;
     win_active         = '0;
     cfg                = '0;
     ready_pct          = 100;
+    drive_pct          = 85;
     slice_min          = 1;
     slice_max          = 8;
     arvalid            = 1'b0;
@@ -1229,6 +1285,7 @@ module host_smoke_tb;
     repeat (2) @(posedge clk);
 
     latency_probe();
+    throughput_probe();
     directed();
     commit_hold();
     random_rounds();

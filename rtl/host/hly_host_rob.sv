@@ -235,7 +235,9 @@ module hly_host_rob
   // for a ready head line, which skips the register file
   assign take_refused = space && !inflight_r && (refused_cand != '0) &&
                         ((slot_cand == '0) || prefer_refused_r);
-  assign read = space && (slot_cand != '0) && !take_refused;
+  // When it is the refused reads' turn, stored lines pause so the read pipe empties
+  assign read = space && (slot_cand != '0) && !take_refused &&
+                !(prefer_refused_r && (refused_cand != '0));
   assign bypass_line = line_rsp && ready_r[line_slot];
   assign bypass = space && !inflight_r && !read && !take_refused &&
                   (bypass_line || (piece_rsp && ready_r[piece_slot]));
@@ -593,6 +595,10 @@ module hly_host_rob
   a_line_fifo_no_overflow :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       line_push |-> line_count < LINE_CNT_W'(LINE_DEPTH));
+
+  a_refused_served :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (refused_cand != '0) && prefer_refused_r && space |-> ##[0:1] take_refused);
 
   a_line_owner_open :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) line_valid |-> txn_vld_r[txn]);

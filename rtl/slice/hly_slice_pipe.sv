@@ -817,7 +817,25 @@ module hly_slice_pipe
     o_wbb_put.older_valid = (put_flight != '0);
   end
 
-  assign o_wbb_pin_send = op_r[ST_RSP].valid ? (dec_r[ST_RSP].wmatch | vmatch_r[ST_RSP]) : '0;
+  // An op that may put bytes holds its line's entries from the decision to
+  // the put, so an entry seen waiting is still waiting when it merges or is
+  // copied into a newer one.
+  always_comb begin
+    o_wbb_pin_send = '0;
+    if (op_r[ST_DECIDE].valid && op_r[ST_DECIDE].rsv_wbb) begin
+      o_wbb_pin_send = wmatch3_r;
+    end
+    for (int unsigned stage = ST_WRITE; stage <= ST_RSP; stage++) begin
+      if (op_r[stage].valid && op_r[stage].rsv_wbb) begin
+        o_wbb_pin_send |= dec_r[stage].wmatch;
+      end
+    end
+    for (int unsigned stage = ST_BUF_RD; stage <= ST_RSP; stage++) begin
+      if (op_r[stage].valid) begin
+        o_wbb_pin_send |= vmatch_r[stage];
+      end
+    end
+  end
 
   // Corrections: rewrite a corrected tag row or line, poison an unreadable line
   tag_row_t tag_fix4_r;

@@ -742,6 +742,7 @@ module hly_slice_pipe
   line_t    wr_data_r;
   logic     wr_cancel_r;
   wbb_vec_t put_match;
+  wbb_vec_t put_same;
   wbb_vec_t put_wait;
   wbb_vec_t put_flight;
 
@@ -803,8 +804,12 @@ module hly_slice_pipe
       o_wbb_put.la   = op_r[ST_RSP].la;
       o_wbb_put_data = pay7.data;
     end
-    put_wait = put_match & i_wbb_valid & ~i_wbb_flight;
-    put_flight = put_match & i_wbb_valid & i_wbb_flight;
+    // An entry matched earlier may have been freed and taken by another line
+    for (int unsigned idx = 0; idx < WBB_ENTRIES; idx++) begin
+      put_same[idx] = i_wbb_valid[idx] && (i_wbb_la[idx] == o_wbb_put.la);
+    end
+    put_wait = put_match & put_same & ~i_wbb_flight;
+    put_flight = put_match & put_same & i_wbb_flight;
     o_wbb_put.merge = (put_wait != '0);
     for (int idx = WBB_ENTRIES - 1; idx >= 0; idx--) begin
       if (put_wait[idx]) begin

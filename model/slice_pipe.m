@@ -1,0 +1,1239 @@
+-- ============================================================================
+-- slice_pipe.m : slice tag pipeline, cycle by cycle
+-- ============================================================================
+
+-- ============================================================================
+-- Sizes
+-- ============================================================================
+
+const
+  REQS     : 2;
+  SLOTS    : 2;
+  LINES    : 2;
+  WAYS     : 2;
+  MSHRS    : 2;
+  PENDS    : 2;
+  WBBS     : 2;
+  BYTES    : 2;
+  OPS      : 3;
+  EVENTS   : OPS+1;
+  UNDEF    : EVENTS+1;
+  MEM_ERRS : 1;
+  FLIPS    : 1;
+  RSPQ     : 2;
+
+  -- Pipeline stages: tag read 1-2, compare 3, data 4-5, check 6
+  STAGE_CMP  : 3;
+  STAGE_LAST : 6;
+
+  -- Write-back buffer and way lock rules as settled in the message model
+  HIDE_SUPERSEDED : false;
+  OWN_LOCK_BLOCKS : false;
+
+  -- Set to false to issue correction writes last, without the set hold
+  ECC_HOLD        : true;
+
+type
+  ReqId   : 0..REQS-1;
+  SlotId  : 0..SLOTS-1;
+  LineId  : scalarset(LINES);
+  WayId   : 0..WAYS-1;
+  MshrId  : 0..MSHRS-1;
+  PendId  : 0..PENDS-1;
+  WbbId   : scalarset(WBBS);
+  ByteId  : 0..BYTES-1;
+  Val     : 0..EVENTS;
+  Count   : 0..EVENTS;
+  Mark    : 0..UNDEF;
+
+  Mask    : array [ByteId] of boolean;
+
+  -- The MSHR a replay belongs to (none for a new request)
+  Owner   : record
+    replay : boolean;
+    mshr   : MshrId;
+  end;
+  Data    : array [ByteId] of Val;
+
+  Op      : enum { RD, WR, CONS, BRD, BWR };
+
+  -- Outcome of one lookup
+  Plan    : enum { P_STALL, P_PARK, P_HIT_READ, P_HIT_CONS, P_HIT_WRITE,
+                   P_HIT_DROP, P_BUF_READ, P_BUF_INSTALL, P_MISS, P_INSTALL,
+                   P_BYP_WRITE };
+
+  Request : record
+    valid : boolean;
+    taken : boolean;
+    op    : Op;
+    line  : LineId;
+    mask  : Mask;
+    value : Val;
+    first : Count;
+    errok : boolean;
+  end;
+
+  Way : record
+    valid  : boolean;
+    line   : LineId;
+    dirty  : boolean;
+    poison : boolean;
+    flip   : boolean;
+    data   : Data;
+  end;
+
+  MshrState : enum { M_FREE, M_WAIT, M_REPLAY };
+
+  Mshr : record
+    state    : MshrState;
+    line     : LineId;
+    req      : ReqId;
+    slot     : SlotId;
+    ovl_mask : Mask;
+    ovl_data : Data;
+    locked   : boolean;
+    way      : WayId;
+    serve    : boolean;
+    fdata    : Data;
+    ferr     : boolean;
+  end;
+
+  Pend : record
+    valid : boolean;
+    mshr  : MshrId;
+    req   : ReqId;
+    slot  : SlotId;
+  end;
+
+  WbbState : enum { E_FREE, E_WAIT, E_FLIGHT };
+
+  Wbb : record
+    state : WbbState;
+    line  : LineId;
+    mask  : Mask;
+    data  : Data;
+  end;
+
+  -- Memory read channel, one per MSHR (the MSHR number is the read ID)
+  RdState : enum { R_NONE, R_REQ, R_RESP };
+
+  MemRd : record
+    state : RdState;
+    line  : LineId;
+    data  : Data;
+    err   : boolean;
+  end;
+
+  -- Memory write channel, one per write-back entry (the entry is the ID)
+  WrState : enum { W_NONE, W_REQ, W_RESP };
+
+  MemWr : record
+    state : WrState;
+    line  : LineId;
+    mask  : Mask;
+    data  : Data;
+  end;
+
+  -- Op in the pipeline (the set interlock admits one at a time)
+  Kind : enum { K_REQ, K_REPLAY, K_FILL, K_FIX };
+
+  PipeOp : record
+    valid : boolean;
+    kind  : Kind;
+    stage : 1..STAGE_LAST;
+    req   : ReqId;
+    slot  : SlotId;
+    mshr  : MshrId;
+  end;
+
+  Fix : record
+    pending : boolean;
+    way     : WayId;
+    data    : Data;
+  end;
+
+var
+  -- Pipeline
+  pipe      : PipeOp;
+  fix       : Fix;
+  rspq      : 0..RSPQ;
+  flips     : 0..FLIPS;
+  turn      : ReqId;
+
+  -- Requesters
+  req       : array [ReqId] of array [SlotId] of Request;
+  older     : array [ReqId] of SlotId;
+  issued    : Count;
+  writes    : Count;
+  mem_errs  : 0..MEM_ERRS;
+
+  -- Slice
+  way       : array [WayId] of Way;
+  mshr      : array [MshrId] of Mshr;
+  pend      : array [PendId] of Pend;
+  wbb       : array [WbbId] of Wbb;
+
+  -- Memory and its channels
+  mem       : array [LineId] of Data;
+  rd        : array [MshrId] of MemRd;
+  wr        : array [WbbId] of MemWr;
+
+  -- Reference: per line, the writes and consumes in the order performed
+  performed : array [LineId] of Count;
+  history   : array [LineId] of array [1..EVENTS] of Mark;
+  wmask     : array [1..EVENTS] of Mask;
+  poisoned  : array [LineId] of boolean;
+
+-- ============================================================================
+-- Reference model
+-- ============================================================================
+
+-- Value of one byte after the first k performed events of a line
+-- (UNDEF after a consume)
+function Golden(l : LineId; k : Count; b : ByteId) : Mark;
+var i : Count;
+begin
+  i := k;
+  while i > 0 do
+    if history[l][i] = UNDEF then
+      return UNDEF;
+    endif;
+    if wmask[history[l][i]][b] then
+      return history[l][i];
+    endif;
+    i := i - 1;
+  end;
+  return 0;
+end;
+
+function Matches(l : LineId; k : Count; d : Data) : boolean;
+var g : Mark;
+begin
+  for b : ByteId do
+    g := Golden(l, k, b);
+    if g != UNDEF & g != d[b] then
+      return false;
+    endif;
+  end;
+  return true;
+end;
+
+procedure Perform(l : LineId; mark : Mark);
+begin
+  assert performed[l] < EVENTS "more events than requests";
+  performed[l] := performed[l] + 1;
+  history[l][performed[l]] := mark;
+  poisoned[l] := false;
+end;
+
+-- ============================================================================
+-- Helpers
+-- ============================================================================
+
+function Full(m : Mask) : boolean;
+begin
+  return forall b : ByteId do m[b] end;
+end;
+
+-- Ways a requester may allocate in: requester 1 has a one-way partition
+function InPart(r : ReqId; w : WayId) : boolean;
+begin
+  return r = 0 | w = 0;
+end;
+
+function HitWay(l : LineId) : WayId;
+begin
+  for w : WayId do
+    if way[w].valid & way[w].line = l then
+      return w;
+    endif;
+  end;
+  error "no hit way";
+end;
+
+function IsHit(l : LineId) : boolean;
+begin
+  return exists w : WayId do way[w].valid & way[w].line = l end;
+end;
+
+function LiveMshr(l : LineId) : boolean;
+begin
+  return exists m : MshrId do mshr[m].state != M_FREE & mshr[m].line = l end;
+end;
+
+function MshrOf(l : LineId) : MshrId;
+begin
+  for m : MshrId do
+    if mshr[m].state != M_FREE & mshr[m].line = l then
+      return m;
+    endif;
+  end;
+  error "no MSHR of line";
+end;
+
+function FreeMshr() : boolean;
+begin
+  return exists m : MshrId do mshr[m].state = M_FREE end;
+end;
+
+function FreePend() : boolean;
+begin
+  return exists p : PendId do !pend[p].valid end;
+end;
+
+-- Entry of line l in the given state, if any
+function HasEntry(l : LineId; s : WbbState) : boolean;
+begin
+  return exists e : WbbId do wbb[e].state = s & wbb[e].line = l end;
+end;
+
+function EntryOf(l : LineId; s : WbbState) : WbbId;
+begin
+  for e : WbbId do
+    if wbb[e].state = s & wbb[e].line = l then
+      return e;
+    endif;
+  end;
+  error "no entry";
+end;
+
+-- A write of line l can enter the buffer (merge or a free entry)
+function WbbRoom(l : LineId) : boolean;
+begin
+  return HasEntry(l, E_WAIT) | exists e : WbbId do wbb[e].state = E_FREE end;
+end;
+
+-- The in-flight entry of l is hidden when a newer waiting entry supersedes it
+function Visible(e : WbbId) : boolean;
+var l : LineId;
+begin
+  if wbb[e].state != E_FLIGHT then
+    return wbb[e].state = E_WAIT;
+  endif;
+  l := wbb[e].line;
+  if !HasEntry(l, E_WAIT) then
+    return true;
+  endif;
+  if HIDE_SUPERSEDED then
+    return false;
+  endif;
+  return !Full(wbb[EntryOf(l, E_WAIT)].mask);
+end;
+
+function IsOwn(m : MshrId; own : Owner) : boolean;
+begin
+  return own.replay & own.mshr = m;
+end;
+
+function OwnerOf(m : MshrId) : Owner;
+var own : Owner;
+begin
+  own.replay := true;
+  own.mshr := m;
+  return own;
+end;
+
+function NoOwner() : Owner;
+var own : Owner;
+begin
+  undefine own;
+  own.replay := false;
+  return own;
+end;
+
+-- Way w is locked by an MSHR other than the owner
+function LockedFor(w : WayId; own : Owner) : boolean;
+begin
+  return exists m : MshrId do
+    mshr[m].state != M_FREE & mshr[m].locked & mshr[m].way = w &
+    (OWN_LOCK_BLOCKS | !IsOwn(m, own))
+  end;
+end;
+
+-- Legal victim: in the partition, not locked, an invalid way first
+function VictimOk(r : ReqId; w : WayId; own : Owner) : boolean;
+var l : LineId;
+begin
+  if !InPart(r, w) | LockedFor(w, own) then
+    return false;
+  endif;
+  if way[w].valid & exists v : WayId do
+       InPart(r, v) & !way[v].valid & !LockedFor(v, own) end then
+    return false;
+  endif;
+  if way[w].valid & way[w].dirty & !way[w].poison then
+    return WbbRoom(way[w].line);
+  endif;
+  return true;
+end;
+
+-- ============================================================================
+-- Write-back buffer actions
+-- ============================================================================
+
+procedure WbbWrite(l : LineId; m : Mask; d : Data);
+var e : WbbId;
+begin
+  if HasEntry(l, E_WAIT) then
+    e := EntryOf(l, E_WAIT);
+  else
+    for f : WbbId do
+      if wbb[f].state = E_FREE then
+        e := f;
+      endif;
+    end;
+    wbb[e].state := E_WAIT;
+    wbb[e].line := l;
+    for b : ByteId do
+      wbb[e].mask[b] := false;
+      wbb[e].data[b] := 0;
+    end;
+  endif;
+  for b : ByteId do
+    if m[b] then
+      wbb[e].mask[b] := true;
+      wbb[e].data[b] := d[b];
+    endif;
+  end;
+end;
+
+procedure Evict(w : WayId);
+var full : Mask;
+begin
+  if way[w].valid & way[w].dirty then
+    assert !way[w].poison "dirty poisoned line";
+    for b : ByteId do full[b] := true; end;
+    WbbWrite(way[w].line, full, way[w].data);
+  endif;
+  undefine way[w];
+  way[w].valid := false;
+end;
+
+-- Visible buffer bytes of line l, oldest entry first
+procedure Overlay(l : LineId; var m : Mask; var d : Data);
+begin
+  for b : ByteId do m[b] := false; d[b] := 0; end;
+  for pass : 0..1 do
+    for e : WbbId do
+      if wbb[e].state != E_FREE & wbb[e].line = l & Visible(e) &
+         ((pass = 0 & wbb[e].state = E_FLIGHT) |
+          (pass = 1 & wbb[e].state = E_WAIT)) then
+        for b : ByteId do
+          if wbb[e].mask[b] then
+            m[b] := true;
+            d[b] := wbb[e].data[b];
+          endif;
+        end;
+      endif;
+    end;
+  end;
+end;
+
+function OverlayMask(l : LineId) : Mask;
+var m : Mask; d : Data;
+begin
+  Overlay(l, m, d);
+  return m;
+end;
+
+-- ============================================================================
+-- Answers
+-- ============================================================================
+
+procedure Answer(r : ReqId; s : SlotId; d : Data; err : boolean);
+var q : Request;
+begin
+  q := req[r][s];
+  assert q.valid & q.taken "answer to no request";
+  assert rspq < RSPQ "response queue overflow";
+  rspq := rspq + 1;
+
+  switch q.op
+  case RD, BRD, CONS:
+    if err then
+      assert q.errok | poisoned[q.line] "error answer without a failed fill";
+    else
+      assert exists k : Count do
+               k >= q.first & k <= performed[q.line] & Matches(q.line, k, d)
+             end "read returned a value that was never the latest";
+    endif;
+    if q.op = CONS then
+      Perform(q.line, UNDEF);
+    endif;
+  case WR, BWR:
+    assert !err "error answer to a write";
+    Perform(q.line, q.value);
+  endswitch;
+
+  undefine req[r][s];
+  req[r][s].valid := false;
+end;
+
+procedure AnswerWrite(r : ReqId; s : SlotId);
+var d : Data;
+begin
+  for b : ByteId do d[b] := 0; end;
+  Answer(r, s, d, false);
+end;
+
+-- ============================================================================
+-- Lookup: new requests and replays
+-- ============================================================================
+
+function Decide(r : ReqId; s : SlotId; own : Owner; v : WayId) : Plan;
+var q : Request; w : WayId;
+begin
+  q := req[r][s];
+
+  if LiveMshr(q.line) & !IsOwn(MshrOf(q.line), own) then
+    return FreePend() ? P_PARK : P_STALL;
+  endif;
+
+  if IsHit(q.line) then
+    w := HitWay(q.line);
+    switch q.op
+    case RD, BRD:
+      return P_HIT_READ;
+    case CONS:
+      return P_HIT_CONS;
+    else
+      if way[w].poison & !Full(q.mask) then
+        return WbbRoom(q.line) ? P_HIT_DROP : P_STALL;
+      endif;
+      return P_HIT_WRITE;
+    endswitch;
+  endif;
+
+  switch q.op
+  case RD, BRD, CONS:
+    if Full(OverlayMask(q.line)) then
+      return P_BUF_READ;
+    endif;
+  case WR:
+    if Full(q.mask) then
+      return VictimOk(r, v, own) ? P_INSTALL : P_STALL;
+    endif;
+    if Full(OverlayMask(q.line)) then
+      return VictimOk(r, v, own) ? P_BUF_INSTALL : P_STALL;
+    endif;
+  case BWR:
+    return WbbRoom(q.line) ? P_BYP_WRITE : P_STALL;
+  endswitch;
+
+  return (own.replay | FreeMshr()) ? P_MISS : P_STALL;
+end;
+
+procedure Install(w : WayId; l : LineId; d : Data; poison : boolean;
+                  dirty : boolean);
+begin
+  Evict(w);
+  way[w].valid := true;
+  way[w].line := l;
+  way[w].data := d;
+  way[w].poison := poison;
+  way[w].flip := false;
+  way[w].dirty := dirty;
+end;
+
+procedure Arm(m : MshrId; r : ReqId; s : SlotId);
+var l : LineId;
+begin
+  l := req[r][s].line;
+  assert rd[m].state = R_NONE "memory read already in flight";
+  mshr[m].state := M_WAIT;
+  mshr[m].line := l;
+  mshr[m].req := r;
+  mshr[m].slot := s;
+  mshr[m].locked := false;
+  undefine mshr[m].way;
+  mshr[m].serve := false;
+  undefine mshr[m].fdata;
+  undefine mshr[m].ferr;
+  Overlay(l, mshr[m].ovl_mask, mshr[m].ovl_data);
+  rd[m].state := R_REQ;
+  rd[m].line := l;
+end;
+
+procedure Lookup(r : ReqId; s : SlotId; own : Owner; v : WayId);
+var q : Request; w : WayId; d : Data; m : Mask; p : PendId; n : MshrId;
+begin
+  q := req[r][s];
+  switch Decide(r, s, own, v)
+  case P_STALL:
+    error "lookup issued while stalled";
+
+  case P_PARK:
+    p := 0;
+    while pend[p].valid do p := p + 1; end;
+    pend[p].valid := true;
+    pend[p].mshr := MshrOf(q.line);
+    pend[p].req := r;
+    pend[p].slot := s;
+
+  case P_HIT_READ:
+    w := HitWay(q.line);
+    Answer(r, s, way[w].data, way[w].poison);
+    if way[w].flip then
+      -- Corrected data was returned; the line is rewritten in place
+      fix.pending := true;
+      fix.way := w;
+      fix.data := way[w].data;
+    endif;
+
+  case P_HIT_CONS:
+    w := HitWay(q.line);
+    d := way[w].data;
+    Answer(r, s, d, way[w].poison);
+    undefine way[w];
+    way[w].valid := false;
+
+  case P_HIT_WRITE:
+    w := HitWay(q.line);
+    for b : ByteId do
+      if q.mask[b] then way[w].data[b] := q.value; endif;
+    end;
+    way[w].dirty := true;
+    way[w].poison := false;
+    way[w].flip := false;
+    AnswerWrite(r, s);
+
+  case P_HIT_DROP:
+    w := HitWay(q.line);
+    undefine way[w];
+    way[w].valid := false;
+    for b : ByteId do d[b] := q.value; end;
+    WbbWrite(q.line, q.mask, d);
+    AnswerWrite(r, s);
+
+  case P_BUF_READ:
+    Overlay(q.line, m, d);
+    Answer(r, s, d, false);
+
+  case P_INSTALL, P_BUF_INSTALL:
+    Overlay(q.line, m, d);
+    for b : ByteId do
+      if q.mask[b] then d[b] := q.value; endif;
+    end;
+    Install(v, q.line, d, false, true);
+    AnswerWrite(r, s);
+
+  case P_BYP_WRITE:
+    for b : ByteId do d[b] := q.value; end;
+    WbbWrite(q.line, q.mask, d);
+    AnswerWrite(r, s);
+
+  case P_MISS:
+    if !own.replay then
+      for f : MshrId do
+        if mshr[f].state = M_FREE then
+          n := f;
+        endif;
+      end;
+      Arm(n, r, s);
+    else
+      Arm(own.mshr, r, s);
+    endif;
+  endswitch;
+end;
+
+-- ============================================================================
+-- Pending list
+-- ============================================================================
+
+function HasPend(m : MshrId) : boolean;
+begin
+  return exists p : PendId do pend[p].valid & pend[p].mshr = m end;
+end;
+
+function HeadPend(m : MshrId) : PendId;
+begin
+  for p : PendId do
+    if pend[p].valid & pend[p].mshr = m then
+      return p;
+    endif;
+  end;
+  error "empty pending list";
+end;
+
+-- Remove entry p, keeping the others in arrival order
+procedure Unpark(p : PendId);
+begin
+  for i : PendId do
+    if i >= p & i < PENDS-1 then
+      pend[i] := pend[i+1];
+    endif;
+  end;
+  undefine pend[PENDS-1];
+  pend[PENDS-1].valid := false;
+end;
+
+procedure Release(m : MshrId);
+begin
+  if HasPend(m) then
+    mshr[m].state := M_REPLAY;
+  else
+    undefine mshr[m];
+    mshr[m].state := M_FREE;
+  endif;
+end;
+
+-- ============================================================================
+-- Start state
+-- ============================================================================
+
+procedure Reset();
+begin
+  for r : ReqId do
+    for s : SlotId do
+      undefine req[r][s];
+      req[r][s].valid := false;
+    end;
+    older[r] := 0;
+  end;
+  issued := 0;
+  writes := 0;
+  mem_errs := 0;
+  undefine pipe;
+  pipe.valid := false;
+  undefine fix;
+  fix.pending := false;
+  rspq := 0;
+  flips := 0;
+  turn := 0;
+  for w : WayId do
+    undefine way[w];
+    way[w].valid := false;
+  end;
+  for m : MshrId do
+    undefine mshr[m];
+    mshr[m].state := M_FREE;
+    undefine rd[m];
+    rd[m].state := R_NONE;
+  end;
+  for p : PendId do
+    undefine pend[p];
+    pend[p].valid := false;
+  end;
+  for e : WbbId do
+    undefine wbb[e];
+    wbb[e].state := E_FREE;
+    undefine wr[e];
+    wr[e].state := W_NONE;
+  end;
+  for l : LineId do
+    for b : ByteId do mem[l][b] := 0; end;
+    performed[l] := 0;
+    undefine history[l];
+    poisoned[l] := false;
+  end;
+  undefine wmask;
+end;
+
+startstate "empty"
+  Reset();
+end;
+
+-- ============================================================================
+-- Requesters: 0 is the host class, 1 the stash class (full-line writes)
+-- ============================================================================
+
+ruleset r : ReqId; s : SlotId; o : Op; l : LineId; k : 1..3 do
+  rule "issue"
+    issued < OPS & !req[r][s].valid & (s = 0 | req[r][0].valid) &
+    ((r = 0 & o != BWR & (k = 3 | (o = WR & k = 1))) |
+     (r = 1 & o = WR & k = 3))
+  ==>
+  begin
+    if req[r][1-s].valid then
+      older[r] := 1-s;
+    else
+      older[r] := s;
+    endif;
+    issued := issued + 1;
+    req[r][s].valid := true;
+    req[r][s].taken := false;
+    req[r][s].op := o;
+    req[r][s].line := l;
+    req[r][s].first := performed[l];
+    req[r][s].errok := false;
+    for b : ByteId do
+      req[r][s].mask[b] := o = WR & (k = 3 | k = b+1);
+    end;
+    if o = WR then
+      writes := writes + 1;
+      req[r][s].value := writes;
+      wmask[writes] := req[r][s].mask;
+    else
+      req[r][s].value := 0;
+    endif;
+  end;
+end;
+
+function IsHead(r : ReqId; s : SlotId) : boolean;
+begin
+  return req[r][s].valid & !req[r][s].taken &
+         !(req[r][1-s].valid & !req[r][1-s].taken & older[r] = 1-s);
+end;
+
+-- ============================================================================
+-- Memory, write-back buffer, responses and bit flips
+-- ============================================================================
+
+ruleset m : MshrId; e : boolean do
+  rule "memory read"
+    rd[m].state = R_REQ & (!e | mem_errs < MEM_ERRS)
+  ==>
+  begin
+    rd[m].state := R_RESP;
+    rd[m].data := mem[rd[m].line];
+    rd[m].err := e;
+    if e then
+      mem_errs := mem_errs + 1;
+    endif;
+  end;
+end;
+
+ruleset e : WbbId do
+  rule "memory write"
+    wr[e].state = W_REQ
+  ==>
+  begin
+    for b : ByteId do
+      if wr[e].mask[b] then
+        mem[wr[e].line][b] := wr[e].data[b];
+      endif;
+    end;
+    wr[e].state := W_RESP;
+  end;
+
+  rule "write-back send"
+    wbb[e].state = E_WAIT & !HasEntry(wbb[e].line, E_FLIGHT)
+  ==>
+  begin
+    assert wr[e].state = W_NONE "write ID in use";
+    wbb[e].state := E_FLIGHT;
+    wr[e].state := W_REQ;
+    wr[e].line := wbb[e].line;
+    wr[e].mask := wbb[e].mask;
+    wr[e].data := wbb[e].data;
+  end;
+
+  rule "write-back response"
+    wr[e].state = W_RESP
+  ==>
+  begin
+    assert wbb[e].state = E_FLIGHT & wbb[e].line = wr[e].line
+      "B response to an entry not in flight";
+    undefine wbb[e];
+    wbb[e].state := E_FREE;
+    undefine wr[e];
+    wr[e].state := W_NONE;
+  end;
+end;
+
+rule "response taken"
+  rspq > 0
+==>
+begin
+  rspq := rspq - 1;
+end;
+
+ruleset w : WayId do
+  rule "data bit flip"
+    way[w].valid & !way[w].flip & flips < FLIPS
+  ==>
+  begin
+    way[w].flip := true;
+    flips := flips + 1;
+  end;
+end;
+
+-- Fill can install with victim v, or needs no victim
+function FillOk(m : MshrId; v : WayId) : boolean;
+var r : ReqId; s : SlotId;
+begin
+  if mshr[m].state != M_WAIT then
+    return true;
+  endif;
+  r := mshr[m].req;
+  s := mshr[m].slot;
+  switch req[r][s].op
+  case RD:
+    return VictimOk(r, v, OwnerOf(m));
+  case WR:
+    return rd[m].err ? WbbRoom(mshr[m].line) : VictimOk(r, v, OwnerOf(m));
+  else
+    return true;
+  endswitch;
+end;
+
+-- ============================================================================
+-- Issue stage: eligibility and reservations
+-- ============================================================================
+
+function FreeWbb() : boolean;
+begin
+  return exists e : WbbId do wbb[e].state = E_FREE end;
+end;
+
+function FreeMshrs() : 0..MSHRS;
+var n : 0..MSHRS;
+begin
+  n := 0;
+  for m : MshrId do
+    if mshr[m].state = M_FREE then n := n + 1; endif;
+  end;
+  return n;
+end;
+
+-- Write-back entry needed at issue by a request of this kind
+function NeedsWbb(r : ReqId; s : SlotId) : boolean;
+begin
+  return req[r][s].op = WR;
+end;
+
+function Installs(m : MshrId) : boolean;
+begin
+  return req[mshr[m].req][mshr[m].slot].op = WR |
+         req[mshr[m].req][mshr[m].slot].op = RD;
+end;
+
+function FillReady(m : MshrId) : boolean;
+begin
+  if rd[m].state != R_RESP then
+    return false;
+  endif;
+  if mshr[m].state != M_WAIT then
+    -- Unexpected fill: let it issue so that the compare stage reports it
+    return true;
+  endif;
+  if rspq = RSPQ | (Installs(m) & !FreeWbb()) then
+    return false;
+  endif;
+  if Installs(m) then
+    return exists v : WayId do
+      VictimOk(mshr[m].req, v, OwnerOf(m)) end;
+  endif;
+  return true;
+end;
+
+function ReplayReady(m : MshrId) : boolean;
+var p : PendId;
+begin
+  if mshr[m].state != M_REPLAY | rspq = RSPQ then
+    return false;
+  endif;
+  p := HeadPend(m);
+  return !NeedsWbb(pend[p].req, pend[p].slot) | FreeWbb();
+end;
+
+function RequestReady(r : ReqId; s : SlotId) : boolean;
+begin
+  return IsHead(r, s) & rspq < RSPQ & FreePend() &
+         (r = 0 ? FreeMshrs() >= 1 : FreeMshrs() >= 2) &
+         (!NeedsWbb(r, s) | FreeWbb());
+end;
+
+function ClassReady(r : ReqId) : boolean;
+begin
+  return exists s : SlotId do RequestReady(r, s) end;
+end;
+
+procedure Start(k : Kind);
+begin
+  undefine pipe;
+  pipe.valid := true;
+  pipe.kind := k;
+  pipe.stage := 1;
+end;
+
+procedure StartRequest(r : ReqId);
+begin
+  for s : SlotId do
+    if RequestReady(r, s) then
+      Start(K_REQ);
+      pipe.req := r;
+      pipe.slot := s;
+      req[r][s].taken := true;
+      turn := 1-r;
+      return;
+    endif;
+  end;
+end;
+
+-- Priority: correction write, fills, replays, then the two classes in turn
+procedure IssueOne();
+begin
+  if fix.pending & ECC_HOLD then
+    Start(K_FIX);
+    return;
+  endif;
+  for m : MshrId do
+    if FillReady(m) then
+      Start(K_FILL);
+      pipe.mshr := m;
+      return;
+    endif;
+  end;
+  for m : MshrId do
+    if ReplayReady(m) then
+      Start(K_REPLAY);
+      pipe.mshr := m;
+      return;
+    endif;
+  end;
+  if ClassReady(turn) then
+    StartRequest(turn);
+  elsif ClassReady(1-turn) then
+    StartRequest(1-turn);
+  elsif fix.pending then
+    Start(K_FIX);
+  endif;
+end;
+
+-- ============================================================================
+-- Compare stage
+-- ============================================================================
+
+function ReplayServed(m : MshrId) : boolean;
+var p : PendId;
+begin
+  p := HeadPend(m);
+  return mshr[m].serve &
+         (req[pend[p].req][pend[p].slot].op = RD |
+          req[pend[p].req][pend[p].slot].op = BRD);
+end;
+
+-- The victim v is usable, or no victim would be, which the stage reports
+function CompareOk(v : WayId) : boolean;
+var p : PendId;
+begin
+  if !pipe.valid | pipe.stage != STAGE_CMP then
+    return true;
+  endif;
+  switch pipe.kind
+  case K_REQ:
+    return Decide(pipe.req, pipe.slot, NoOwner(), v) != P_STALL |
+           forall u : WayId do
+             Decide(pipe.req, pipe.slot, NoOwner(), u) = P_STALL end;
+  case K_REPLAY:
+    if ReplayServed(pipe.mshr) then
+      return true;
+    endif;
+    p := HeadPend(pipe.mshr);
+    return Decide(pend[p].req, pend[p].slot, OwnerOf(pipe.mshr), v) != P_STALL |
+           forall u : WayId do
+             Decide(pend[p].req, pend[p].slot, OwnerOf(pipe.mshr), u) = P_STALL
+           end;
+  case K_FILL:
+    return FillOk(pipe.mshr, v) |
+           forall u : WayId do !FillOk(pipe.mshr, u) end;
+  else
+    return true;
+  endswitch;
+end;
+
+procedure DoFill(m : MshrId; v : WayId);
+var r : ReqId; s : SlotId; l : LineId; q : Request; fill : Data;
+    err : boolean; d : Data;
+begin
+  assert mshr[m].state = M_WAIT & mshr[m].line = rd[m].line
+    "fill to an MSHR that is not waiting";
+  assert FillOk(m, v) "fill found no victim after issue";
+  r := mshr[m].req;
+  s := mshr[m].slot;
+  q := req[r][s];
+  l := mshr[m].line;
+  err := rd[m].err;
+
+  for b : ByteId do
+    fill[b] := mshr[m].ovl_mask[b] ? mshr[m].ovl_data[b] : rd[m].data[b];
+  end;
+  undefine rd[m];
+  rd[m].state := R_NONE;
+
+  if err then
+    poisoned[l] := true;
+    for i : ReqId do
+      for j : SlotId do
+        if req[i][j].valid & req[i][j].line = l then
+          req[i][j].errok := true;
+        endif;
+      end;
+    end;
+  endif;
+
+  switch q.op
+  case RD:
+    Install(v, l, fill, err, false);
+    mshr[m].locked := true;
+    mshr[m].way := v;
+    Answer(r, s, fill, err);
+
+  case WR:
+    if err then
+      for b : ByteId do d[b] := q.value; end;
+      WbbWrite(l, q.mask, d);
+    else
+      for b : ByteId do
+        if q.mask[b] then fill[b] := q.value; endif;
+      end;
+      Install(v, l, fill, false, true);
+      mshr[m].locked := true;
+      mshr[m].way := v;
+    endif;
+    AnswerWrite(r, s);
+
+  case BRD, CONS:
+    -- No install: the MSHR keeps the data for the parked reads, which
+    -- are answered one per replay up to the first write or consume
+    Answer(r, s, fill, err);
+    mshr[m].serve := true;
+    mshr[m].fdata := fill;
+    mshr[m].ferr := err;
+
+  else
+    error "fill for a request that never misses";
+  endswitch;
+
+  Release(m);
+end;
+
+procedure DoReplay(m : MshrId; v : WayId);
+var p : PendId; r : ReqId; s : SlotId; served : boolean;
+begin
+  p := HeadPend(m);
+  r := pend[p].req;
+  s := pend[p].slot;
+  served := ReplayServed(m);
+  Unpark(p);
+  if served then
+    Answer(r, s, mshr[m].fdata, mshr[m].ferr);
+  else
+    mshr[m].serve := false;
+    assert Decide(r, s, OwnerOf(m), v) != P_STALL "replay stalled after issue";
+    Lookup(r, s, OwnerOf(m), v);
+  endif;
+  if mshr[m].state = M_REPLAY & !HasPend(m) then
+    undefine mshr[m];
+    mshr[m].state := M_FREE;
+  endif;
+end;
+
+procedure Compare(v : WayId);
+begin
+  switch pipe.kind
+  case K_REQ:
+    assert Decide(pipe.req, pipe.slot, NoOwner(), v) != P_STALL
+      "request stalled after issue";
+    Lookup(pipe.req, pipe.slot, NoOwner(), v);
+  case K_REPLAY:
+    DoReplay(pipe.mshr, v);
+  case K_FILL:
+    DoFill(pipe.mshr, v);
+  case K_FIX:
+    if way[fix.way].valid then
+      way[fix.way].data := fix.data;
+      way[fix.way].flip := false;
+    endif;
+    undefine fix;
+    fix.pending := false;
+  endswitch;
+end;
+
+-- ============================================================================
+-- Clock: advance the pipeline, then issue into the empty stage
+-- ============================================================================
+
+ruleset v : WayId do
+  rule "clock"
+    CompareOk(v)
+  ==>
+  begin
+    if pipe.valid then
+      if pipe.stage = STAGE_CMP then
+        Compare(v);
+      endif;
+      if pipe.stage = STAGE_LAST then
+        undefine pipe;
+        pipe.valid := false;
+      else
+        pipe.stage := pipe.stage + 1;
+      endif;
+    endif;
+    if !pipe.valid then
+      IssueOne();
+    endif;
+  end;
+end;
+
+-- ============================================================================
+-- End of a run
+-- ============================================================================
+
+function Idle() : boolean;
+begin
+  return (forall r : ReqId do forall s : SlotId do !req[r][s].valid end end) &
+         (forall m : MshrId do mshr[m].state = M_FREE & rd[m].state = R_NONE end) &
+         (forall p : PendId do !pend[p].valid end) &
+         (forall e : WbbId do wbb[e].state = E_FREE & wr[e].state = W_NONE end) &
+         !pipe.valid & !fix.pending & rspq = 0;
+end;
+
+rule "finish"
+  issued = OPS & Idle()
+==>
+var g : Mark; have : Val;
+begin
+  for l : LineId do
+    for b : ByteId do
+      g := Golden(l, performed[l], b);
+      if IsHit(l) & !way[HitWay(l)].poison then
+        have := way[HitWay(l)].data[b];
+      else
+        have := mem[l][b];
+      endif;
+      assert g = UNDEF | g = have "final contents differ from the reference";
+    end;
+  end;
+  Reset();
+end;
+
+-- ============================================================================
+-- Properties
+-- ============================================================================
+
+invariant "one MSHR per line"
+  forall m : MshrId do forall n : MshrId do
+    (m != n & mshr[m].state != M_FREE & mshr[n].state != M_FREE)
+      -> mshr[m].line != mshr[n].line
+  end end;
+
+invariant "one way per line"
+  forall v : WayId do forall w : WayId do
+    (v != w & way[v].valid & way[w].valid) -> way[v].line != way[w].line
+  end end;
+
+invariant "poisoned lines are clean"
+  forall w : WayId do (way[w].valid & way[w].poison) -> !way[w].dirty end;
+
+invariant "pending entries belong to live MSHRs"
+  forall p : PendId do
+    pend[p].valid -> (mshr[pend[p].mshr].state != M_FREE &
+                      mshr[pend[p].mshr].line =
+                        req[pend[p].req][pend[p].slot].line)
+  end;
+
+invariant "replaying MSHRs have a pending list"
+  forall m : MshrId do mshr[m].state = M_REPLAY -> HasPend(m) end;
+
+invariant "every request held exactly once"
+  forall r : ReqId do forall s : SlotId do
+    (req[r][s].valid & req[r][s].taken &
+     !(pipe.valid & pipe.kind = K_REQ & pipe.req = r & pipe.slot = s &
+       pipe.stage <= STAGE_CMP)) ->
+      ((exists m : MshrId do mshr[m].state = M_WAIT & mshr[m].req = r &
+                             mshr[m].slot = s end) !=
+       (exists p : PendId do pend[p].valid & pend[p].req = r &
+                             pend[p].slot = s end))
+  end end;

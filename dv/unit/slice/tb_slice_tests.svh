@@ -624,6 +624,26 @@ task automatic test_superseded();
     send(la, OP_READ);
     drain();
   end
+
+  // The third write arrives around the time the second entry leaves, swept
+  // over a few cycles of offset from the first entry's B, with the memory
+  // write port mostly not ready
+  u_mem.wr_ready_pct = 25;
+  for (int unsigned offset = 0; offset < 12; offset++) begin
+    la = fresh_line(fresh_set(), 1'b0, offset % 3 == 0 ? 3'd7 : 3'd0);
+    u_mem.hold_acks = 1'b1;
+    send(la, OP_BYP_WRITE, random_mask(), random_line());
+    while (!u_mem.writes_of.exists(la)) @(posedge clk);
+    send(la, OP_BYP_WRITE, random_mask(), random_line());
+    wait_answered(la);
+    wait_cycles(u_mem.wr_delay_max);
+    u_mem.hold_acks = 1'b0;
+    wait_cycles(offset);
+    send(la, OP_BYP_WRITE, random_mask(), random_line());
+    send(la, OP_BYP_READ);
+    send(la, OP_READ);
+    drain();
+  end
 endtask
 
 // ============================================================================

@@ -300,8 +300,13 @@ module hly_rf_1r1w #(
   a_write_address_range :
   assert property (@(posedge i_clk) i_we |-> int'(i_waddr) < int'(DEPTH));
 
+  // The wrapper has no reset, and its controls come from registers that are
+  // unknown until the first clock edge of the owner's reset.
+  bit clocked;
+  always @(posedge i_clk) clocked <= 1'b1;
+
   a_controls_known :
-  assert property (@(posedge i_clk) !$isunknown({i_re, i_we}));
+  assert property (@(posedge i_clk) disable iff (!clocked) !$isunknown({i_re, i_we}));
 `endif
 
 endmodule

@@ -315,8 +315,17 @@ module hly_sram_sp #(
   a_address_range :
   assert property (@(posedge i_clk) i_en |-> int'(i_addr) < int'(DEPTH));
 
+  // The wrapper has no reset, and its controls come from registers that are
+  // unknown until the first clock edge of the owner's reset.
+  bit clocked;
+  always @(posedge i_clk) clocked <= 1'b1;
+
   a_controls_known :
-  assert property (@(posedge i_clk) !$isunknown(i_en) && (!i_en || !$isunknown({i_we, i_addr})));
+  assert property (@(posedge i_clk) disable iff (!clocked) !$isunknown(
+      i_en
+  ) && (!i_en || !$isunknown(
+      {i_we, i_addr}
+  )));
 `endif
 
 endmodule

@@ -1,5 +1,5 @@
 // ============================================================================
-// hly_slice_pkg.sv : slice-private types and SECDED helpers
+// hly_slice_pkg.sv : slice-private types and SECDED sizing
 // ============================================================================
 
 package hly_slice_pkg;

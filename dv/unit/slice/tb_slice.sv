@@ -298,7 +298,7 @@ module tb_slice;
         accept(stash_q.pop_front());
       end
 
-      // Present the queue heads; a presented request stays until taken
+      // Queue heads, each held until taken
       if (host_valid && !host_ready) begin
         host_valid <= 1'b1;
       end else if (host_q.size() != 0 && $urandom_range(99) < host_valid_pct) begin
@@ -415,7 +415,7 @@ module tb_slice;
   endfunction
 
   // ==========================================================================
-  // Test helpers
+  // Test tasks
   // ==========================================================================
 
   task automatic wait_cycles(input int unsigned count);

@@ -226,7 +226,7 @@ module tb_slice_mem
         else out_host--;
       end
 
-      // One B a cycle, any due write; the bytes land now
+      // One B a cycle, the bytes land with it
       o_ack_valid <= 1'b0;
       ready_ids.delete();
       if (!hold_acks)

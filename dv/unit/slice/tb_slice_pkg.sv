@@ -1,5 +1,5 @@
 // ============================================================================
-// tb_slice_pkg.sv : slice testbench settings and address helpers
+// tb_slice_pkg.sv : slice testbench settings and address functions
 // ============================================================================
 
 package tb_slice_pkg;
@@ -37,7 +37,7 @@ package tb_slice_pkg;
   } write_log_t;
 
   // ==========================================================================
-  // Address map of section 1
+  // Address map
   // ==========================================================================
 
   function automatic logic [SB-1:0] tag_fold(input logic [LTAG_W-1:0] line_tag);

@@ -3,7 +3,7 @@
 // ============================================================================
 
 // ============================================================================
-// Helpers of the directed tests
+// Tasks of the directed tests
 // ============================================================================
 
 int unsigned next_set = 0;
@@ -409,7 +409,7 @@ task automatic test_tagstate_dirty();
 endtask
 
 // ============================================================================
-// Miss handling (section 16.3)
+// Miss handling
 // ============================================================================
 
 // A bypass read miss with parked reads, then with a parked write that must
@@ -498,7 +498,7 @@ task automatic test_evict_twice();
     set    = fresh_set();
     line_x = fresh_line(set, 1'b0, 3'd3);
     line_y = fresh_line(set, 1'b0, 3'd3);
-    // X dirty, then evicted by Y; X again, then evicted again behind the
+    // X dirty and evicted by Y, then X again and evicted again behind the
     // first write-back, whose B is still far off
     send(line_x, OP_WRITE, '1, random_line());
     wait_answered(line_x);
@@ -566,7 +566,7 @@ task automatic test_wbb_install_only();
   sweep();
 endtask
 
-// A superseded entry stays visible until its B; a read takes memory, then
+// A superseded entry stays visible until its B. A read takes memory, then
 // the older entry, then the newer. A design may also hold the read until
 // the B, so the acknowledgements are held for a bounded time only.
 task automatic test_superseded();
@@ -725,7 +725,7 @@ task automatic test_mem_err();
 endtask
 
 // ============================================================================
-// Idle read hit latency (section 16.2)
+// Idle read hit latency
 // ============================================================================
 
 task automatic test_latency();

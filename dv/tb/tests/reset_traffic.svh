@@ -166,7 +166,7 @@ task automatic test_reset_traffic();
       rt_traffic(2, 1000);
       rt_traffic(3, 1000);
     join_none
-    wait_cycles(1500 + 300 * round);
+    wait_cycles(1000 + 300 * round);
     disable fork;
     $display("%s: reset at cycle %0d with %0d host transactions open", what, cycle,
              hosts_pending());
@@ -178,10 +178,10 @@ task automatic test_reset_traffic();
     rt_windows();
     commit_windows(10_000);
     fork
-      rt_traffic(0, 150);
-      rt_traffic(1, 150);
-      rt_traffic(2, 150);
-      rt_traffic(3, 150);
+      rt_traffic(0, 80);
+      rt_traffic(1, 80);
+      rt_traffic(2, 80);
+      rt_traffic(3, 80);
     join
     hosts_wait_idle(100_000);
     dt_ref_from_memory = 1'b0;

@@ -114,15 +114,17 @@ task automatic unc_pair(int h, addr_t addr, int size, int len, bit read_first);
   end
 endtask
 
-task automatic test_unc_order();
-  int count = 60;
-  void'($value$plusargs("UNC_COUNT=%d", count));
+task automatic unc_window();
   dt_set_window(1, win_ctrl(1'b0, 0, 1'b0, 0, 1'b0, 1'b0), 20'h005, 20'h005, 20'h180);
   commit_windows(10_000);
+endtask
 
-  // Pairs on every host, memory without and with backpressure
-  for (int pass = 0; pass < 2; pass++) begin
+// Write then read and read then write of the same bytes, one pair at a time
+task automatic test_unc_order();
+  unc_window();
+  for (int pass = 0; pass < 3; pass++) begin
     if (pass == 1) dt_mem_ready(30, 40);
+    if (pass == 2) hosts_backpressure(40, 40);
     for (int h = 0; h < HOSTS; h++) begin
       addr_t line = UNC_HOST_BASE + addr_t'(h) * 'h1_0000 + addr_t'(pass) * 'h1000;
       unc_pair(h, line, 5, 1, 1'b0);
@@ -131,10 +133,20 @@ task automatic test_unc_order();
       unc_pair(h, line + 'h44, 2, 5, 1'b1);
       unc_pair(h, line + 'h7E, 0, 3, 1'b0);
       unc_pair(h, line + 'h7E, 0, 3, 1'b1);
+      unc_pair(h, line + 'hA0, 5, 7, 1'b0);
+      unc_pair(h, line + 'hA0, 5, 7, 1'b1);
     end
   end
+  dt_mem_ready(100, 0);
+endtask
 
-  // Chains on all hosts at once, each host in a page of its own
+// Chains of uncached accesses on all hosts at once, each host in a page of
+// its own, with many pieces of one stream in flight
+task automatic test_unc_stream();
+  int count = 60;
+  void'($value$plusargs("UNC_COUNT=%d", count));
+  unc_window();
+  dt_mem_ready(30, 40);
   hosts_backpressure(50, 50);
   fork
     unc_chain(0, UNC_HOST_BASE + 40'h0_8000, count, 3);
@@ -149,6 +161,14 @@ initial begin
   if (test_selected("unc_order")) begin
     wait_ready();
     test_unc_order();
+    finish_test();
+  end
+end
+
+initial begin
+  if (test_selected("unc_stream")) begin
+    wait_ready();
+    test_unc_stream();
     finish_test();
   end
 end

@@ -459,6 +459,7 @@ task automatic test_uncached();
 
   // Stream order under backpressure on both stand-ins
   unc_ready_pct = 30;
+  void'($value$plusargs("UNC_READY=%d", unc_ready_pct));
   void'($value$plusargs("UNC_DELAY_MIN=%d", unc_delay_min));
   void'($value$plusargs("UNC_DELAY_MAX=%d", unc_delay_max));
   if ($test$plusargs("SLOW_R")) u_host.set_backpressure(15, 50);

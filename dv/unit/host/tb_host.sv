@@ -284,7 +284,7 @@ module tb_host;
   // Reference image and the stand-ins' memory
   // ==========================================================================
 
-  // What the manager wrote, by the specification's rules
+  // What the manager wrote
   logic [7:0] ref_image[addr_t];
 
   // What the unit's requests left behind in the stand-ins

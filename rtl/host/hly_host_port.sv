@@ -221,7 +221,7 @@ module hly_host_port
       .o_unc           (rd_unc),
       .i_unc_ready     (rd_unc_ready),
       .o_unc_done      (rd_unc_done),
-      .i_unc_wr_count  (unc_wr_count_r),
+      .i_unc_wr_count  (ar_wr_mark_r),
       .i_unc_wr_sent   (unc_wr_sent_r),
       .i_slot_ok       (slot_ok),
       .i_slot          (slot),
@@ -302,7 +302,7 @@ module hly_host_port
       .o_unc          (wr_unc),
       .i_unc_ready    (wr_unc_ready),
       .o_unc_emit     (wr_unc_emit),
-      .i_unc_rd_count (unc_rd_count_nxt),
+      .i_unc_rd_count (unc_rd_order),
       .i_unc_rd_sent  (unc_rd_sent_r),
       .i_rsp_valid    (i_rsp_valid),
       .i_rsp          (i_rsp),
@@ -319,13 +319,29 @@ module hly_host_port
   // Uncached stream order
   // ==========================================================================
 
-  // A read takes its stream place at AR acceptance and a write piece when its
-  // data is in. Each side counts the other's entries ahead of it, and a read
-  // accepted in the same cycle as a write piece goes first.
-  logic rd_unc_accept;
+  // A read takes its stream place at the AR handshake and a write piece when
+  // its data is in. Each side counts the other's entries ahead of it, and a
+  // write piece whose data completes in the cycle of an AR handshake goes
+  // first. A read can wait in the address stage after its handshake, so the
+  // write count is marked at the handshake and the waiting read is counted by
+  // the write side.
+  logic     rd_unc_accept;
+  logic     ar_unc_waiting;
+  unc_seq_t unc_rd_order;
+  unc_seq_t ar_wr_mark_r;
 
   assign rd_unc_accept = ar_valid && ar_ready && ar_txn.uncached && (ar_txn.err == RESP_OKAY);
+  assign ar_unc_waiting = ar_valid && !ar_ready && ar_txn.uncached && (ar_txn.err == RESP_OKAY);
   assign unc_rd_count_nxt = unc_rd_count_r + unc_seq_t'(rd_unc_accept);
+  assign unc_rd_order = unc_rd_count_nxt + unc_seq_t'(ar_unc_waiting);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ar_wr_mark_r <= '0;
+    end else if (i_arvalid && o_arready) begin
+      ar_wr_mark_r <= unc_wr_count_r + unc_seq_t'(wr_unc_emit);
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin

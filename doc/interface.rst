@@ -153,7 +153,8 @@ IDs. The signals are packed arrays indexed by port, named ``o_mem_awvalid``,
 ``o_mem_wdata``, ``o_mem_wstrb``, ``o_mem_wlast``, ``i_mem_bvalid``,
 ``o_mem_bready``, ``i_mem_bid``, ``i_mem_bresp``, and likewise for AR and R.
 AxLOCK, AxCACHE, AxPROT, AxQOS and AxUSER are not driven by the memory
-ports. Memory port 0 serves slices 0 to SLICES/2-1 and the uncached pieces of
+ports. W beats can be presented before their AW is accepted, as AXI allows,
+so the memory controller must accept them in that order. Memory port 0 serves slices 0 to SLICES/2-1 and the uncached pieces of
 hosts 0 and 1. Memory port 1 serves the other slices and hosts 2 and 3.
 
 2.5 APB
@@ -253,7 +254,9 @@ flight per window, from acceptance to the last R beat or the B response (for
 the stash, from the ring decision to the burst record). When the counts of
 every changed window are zero in every source, the active table takes the
 shadow in one cycle, the pending bit clears and the COMMIT_DONE interrupt
-cause is set. A commit with no changed window completes in a few cycles.
+cause is set. A transaction accepted in the cycle after the COMMIT write may still decode
+under the active table. It is counted, so the swap waits for it. A commit with
+no changed window completes in a few cycles.
 
 A write to a shadow window register or to COMMIT while a commit is pending
 is refused with PSLVERR. A commit that makes a window non-cacheable does not
@@ -320,8 +323,10 @@ read of a stream while an earlier write of that stream waits for its B, and
 no write while an earlier read waits for its data. Uncached accesses of one
 host are therefore performed in stream order.
 
-Each read beat carries the RRESP of its piece. BRESP is the worst response of
-the write's pieces, DECERR above SLVERR above OKAY.
+A write piece whose data completes in the cycle of an AR handshake is placed
+ahead of that read. Each read beat carries the RRESP of its piece. BRESP is
+the worst response of the write's pieces, DECERR above SLVERR above OKAY. A
+write line whose strobes are all low is not sent.
 
 6 Data and ordering
 ===================
@@ -449,6 +454,9 @@ unmapped register, write to a read-only register          PSLVERR   none
 refused register write (section 13)                       PSLVERR   none
 ========================================================  ========  ==================
 
+A transaction that hits no window answers DECERR even when its burst is also
+illegal. Burst type 3 is an illegal burst. A write is answered OKAY when its
+bytes are placed, which includes a partial write that meets a poisoned line.
 A transaction answered with an error for its burst or decode is not
 performed. Its W beats are taken and discarded up to WLAST, and a read
 returns the error on every beat. RDATA of a beat answered with an error is
@@ -460,9 +468,13 @@ undefined.
 The error log keeps the first error after it was cleared (cause, source and
 address), a count of errors and an overflow bit that is set by any error
 after the first. Corrected ECC errors set their cause bit and are not
-logged. The source field is 0 to 3 for the host ports, 4 for the stash port
-and 8 plus the slice number for the slices. Writing ERRLOG_COUNT clears the
-log.
+logged. The source field is 0 to 3 for the host ports, 4 for the stash port,
+5 for the registers and 8 plus the slice number for the slices. The address is
+the one the source saw, which is the host address for host-port errors, the
+translated address for slice and memory errors, and the APB address of the
+pointer register for a refused consumer-pointer write. Every write-back line
+that memory answers with an error is logged on its own. Writing ERRLOG_COUNT
+clears the log.
 
 10 Stash, tracker, rings and records
 ====================================
@@ -588,7 +600,8 @@ lines written after that visit may stay dirty. Completion sets MAINT_DONE.
 Per-partition occupancy, hit and miss counters, per-channel class counters
 and per-ring loss counters are 64 bits wide and are read through a snapshot
 taken by writing EVT_SNAPSHOT. INT_CAUSE bits are set by events and cleared
-by writing 1. o_irq is the registered OR of INT_CAUSE and INT_ENABLE. The
+by writing 1. A cause whose condition still holds is set again in the next
+cycle. o_irq is the registered OR of the causes enabled by INT_ENABLE. The
 following table lists the cause bits.
 
 =====  ================  ==================================================
@@ -597,7 +610,7 @@ bit    name              set by
 0-11   error causes      the causes of section 9, by their number
 16     COMMIT_DONE       window commit swap
 17     MAINT_DONE        maintenance completion
-18     RING_WMARK        a ring's fill level at or above its watermark
+18     RING_WMARK        an enabled ring's fill level at or above its watermark
 19     REC_WMARK         the record ring's fill level at or above its watermark
 =====  ================  ==================================================
 
@@ -658,8 +671,9 @@ offset   name          reset   type  fields
 +0x1C    RING_LOSS_HI  0       RO    lines lost, bits 63:32
 =======  ============  ======  ====  =======================================================
 
-The record ring registers are at 0x500. REC_CTRL and REC_BASE and REC_SIZE
-are writable only while REC_CTRL.EN is 0. While it is 0, the stash port
+The record ring registers are at 0x500. REC_CTRL, REC_BASE and REC_SIZE are
+writable only while REC_CTRL.EN is 0, except that a write that only clears EN
+is accepted. While it is 0, the stash port
 holds TREADY low.
 
 =======  ============  ======  ====  =======================================================

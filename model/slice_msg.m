@@ -20,8 +20,7 @@ const
   UNDEF    : EVENTS+1;
   MEM_ERRS : 1;
 
-  -- Set to true to check the earlier write-back buffer rule, in which any
-  -- superseded entry is hidden from lookups (section 4 of the model document)
+  -- Set to true to hide every superseded write-back entry from lookups
   HIDE_SUPERSEDED : false;
 
   -- Set to true to let a way lock block the replays of its own MSHR
@@ -50,6 +49,10 @@ type
   Data    : array [ByteId] of Val;
 
   Op      : enum { RD, WR, CONS, BRD, BWR };
+
+  -- Request kinds a requester can issue (byte writes: byte 0, bypass byte 1)
+  Ask     : enum { A_RD, A_CONS, A_BRD, A_WR_LINE, A_WR_BYTE, A_BWR_LINE,
+                   A_BWR_BYTE };
 
   -- Outcome of one lookup
   Plan    : enum { P_STALL, P_PARK, P_HIT_READ, P_HIT_CONS, P_HIT_WRITE,
@@ -700,18 +703,21 @@ end;
 -- Requesters
 -- ============================================================================
 
-ruleset r : ReqId; s : SlotId; o : Op; l : LineId; k : 1..3 do
+ruleset r : ReqId; a : Ask; l : LineId do
   rule "issue"
-    issued < OPS & !req[r][s].valid &
-    (k = 3 | (o = WR & k = 1) | (o = BWR & k = 2)) &
-    (s = 0 | req[r][0].valid)
+    issued < OPS & (!req[r][0].valid | !req[r][1].valid)
   ==>
+  var s : SlotId; o : Op;
   begin
-    if req[r][1-s].valid then
-      older[r] := 1-s;
-    else
-      older[r] := s;
-    endif;
+    s := req[r][0].valid ? 1 : 0;
+    older[r] := req[r][1-s].valid ? 1-s : s;
+    switch a
+    case A_RD:                 o := RD;
+    case A_CONS:               o := CONS;
+    case A_BRD:                o := BRD;
+    case A_WR_LINE, A_WR_BYTE: o := WR;
+    else                       o := BWR;
+    endswitch;
     issued := issued + 1;
     req[r][s].valid := true;
     req[r][s].taken := false;
@@ -720,7 +726,8 @@ ruleset r : ReqId; s : SlotId; o : Op; l : LineId; k : 1..3 do
     req[r][s].first := performed[l];
     req[r][s].errok := false;
     for b : ByteId do
-      req[r][s].mask[b] := (o = WR | o = BWR) & (k = 3 | k = b+1);
+      req[r][s].mask[b] := a = A_WR_LINE | a = A_BWR_LINE |
+                           (a = A_WR_BYTE & b = 0) | (a = A_BWR_BYTE & b = 1);
     end;
     if o = WR | o = BWR then
       writes := writes + 1;
@@ -1010,10 +1017,8 @@ invariant "every request held exactly once"
                              pend[p].slot = s end))
   end end;
 
-invariant "no request held twice"
-  forall r : ReqId do forall s : SlotId do
-    forall p : PendId do forall q : PendId do
-      (p != q & pend[p].valid & pend[q].valid) ->
-        !(pend[p].req = pend[q].req & pend[p].slot = pend[q].slot)
-    end end
+invariant "no request parked twice"
+  forall p : PendId do forall q : PendId do
+    (p != q & pend[p].valid & pend[q].valid) ->
+      !(pend[p].req = pend[q].req & pend[p].slot = pend[q].slot)
   end end;

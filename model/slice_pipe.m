@@ -57,6 +57,10 @@ type
 
   Op      : enum { RD, WR, CONS, BRD, BWR };
 
+  -- Request kinds a requester can issue (byte writes: byte 0, bypass byte 1)
+  Ask     : enum { A_RD, A_CONS, A_BRD, A_WR_LINE, A_WR_BYTE, A_BWR_LINE,
+                   A_BWR_BYTE };
+
   -- Outcome of one lookup
   Plan    : enum { P_STALL, P_PARK, P_HIT_READ, P_HIT_CONS, P_HIT_WRITE,
                    P_HIT_DROP, P_BUF_READ, P_BUF_INSTALL, P_MISS, P_INSTALL,
@@ -574,7 +578,7 @@ begin
     w := HitWay(q.line);
     Answer(r, s, way[w].data, way[w].poison);
     if way[w].flip then
-      -- Corrected data was returned; the line is rewritten in place
+      -- Corrected data was returned, so the line is rewritten in place
       fix.pending := true;
       fix.way := w;
       fix.data := way[w].data;
@@ -737,18 +741,22 @@ end;
 -- Requesters: 0 is the host class, 1 the stash class (full-line writes)
 -- ============================================================================
 
-ruleset r : ReqId; s : SlotId; o : Op; l : LineId; k : 1..3 do
+ruleset r : ReqId; a : Ask; l : LineId do
   rule "issue"
-    issued < OPS & !req[r][s].valid & (s = 0 | req[r][0].valid) &
-    ((r = 0 & o != BWR & (k = 3 | (o = WR & k = 1))) |
-     (r = 1 & o = WR & k = 3))
+    issued < OPS & (!req[r][0].valid | !req[r][1].valid) &
+    (r = 0 ? (a != A_BWR_LINE & a != A_BWR_BYTE) : a = A_WR_LINE)
   ==>
+  var s : SlotId; o : Op;
   begin
-    if req[r][1-s].valid then
-      older[r] := 1-s;
-    else
-      older[r] := s;
-    endif;
+    s := req[r][0].valid ? 1 : 0;
+    older[r] := req[r][1-s].valid ? 1-s : s;
+    switch a
+    case A_RD:                 o := RD;
+    case A_CONS:               o := CONS;
+    case A_BRD:                o := BRD;
+    case A_WR_LINE, A_WR_BYTE: o := WR;
+    else                       o := BWR;
+    endswitch;
     issued := issued + 1;
     req[r][s].valid := true;
     req[r][s].taken := false;
@@ -757,9 +765,10 @@ ruleset r : ReqId; s : SlotId; o : Op; l : LineId; k : 1..3 do
     req[r][s].first := performed[l];
     req[r][s].errok := false;
     for b : ByteId do
-      req[r][s].mask[b] := o = WR & (k = 3 | k = b+1);
+      req[r][s].mask[b] := a = A_WR_LINE | a = A_BWR_LINE |
+                           (a = A_WR_BYTE & b = 0) | (a = A_BWR_BYTE & b = 1);
     end;
-    if o = WR then
+    if o = WR | o = BWR then
       writes := writes + 1;
       req[r][s].value := writes;
       wmask[writes] := req[r][s].mask;

@@ -1,0 +1,103 @@
+#!/usr/bin/env bash
+# =============================================================================
+# draw.sh : draw RTL lines and add their faults to mutants.tsv
+# =============================================================================
+# Usage: dv/mutants/draw.sh [COUNT]   (default 30, half in control logic)
+# Run from the repository root. Lines are drawn from the committed tree.
+# Lines already in the table are not drawn again, and existing rows are never
+# changed.
+set -euo pipefail
+
+count=${1:-30}
+here=$(pwd)/dv/mutants
+table=$here/mutants.tsv
+seed=$here/draw.seed
+units=(rtl/host rtl/xbar rtl/mem rtl/slice rtl/regs rtl/common)
+work=$(mktemp -d)
+trap 'rm -rf "$work"' EXIT
+
+# Table header
+if [[ ! -f $table ]]; then
+  cat >"$table" <<'EOF'
+# mutants.tsv : deliberate one-line RTL faults for testing the tests
+# Every row is a bug planted on purpose in a copy of the RTL by run.sh. The
+# product files never carry these changes.
+# id	file	line	old	new	test
+EOF
+fi
+
+# Module files of the units, in a fixed order
+mkdir "$work/tree"
+git archive HEAD rtl | tar -x -C "$work/tree"
+cd "$work/tree"
+find "${units[@]}" -maxdepth 1 -name '*.sv' ! -name '*_pkg.sv' | LC_ALL=C sort >"$work/files"
+
+# Candidate lines: "file<TAB>line<TAB>class", class control or other
+python3 - "$work/files" "$table" "$here" >"$work/candidates" <<'EOF'
+import re, sys
+sys.path.insert(0, sys.argv[3])
+from mutate import candidates
+
+files = open(sys.argv[1]).read().split()
+drawn = set()
+for row in open(sys.argv[2]):
+    if row.startswith("#") or not row.strip():
+        continue
+    cols = row.rstrip("\n").split("\t")
+    drawn.add((cols[1], cols[2]))
+for path in files:
+    for line, kind in candidates(path):
+        if (path, str(line)) not in drawn:
+            print(f"{path}\t{line}\t{kind}")
+EOF
+
+# Shares of the units, in proportion to their candidate lines and at least
+# two each, half of every share from control logic
+python3 - "$work/candidates" "$count" "${units[@]}" >"$work/shares" <<'EOF'
+import sys
+rows = [r.split("\t") for r in open(sys.argv[1]).read().splitlines()]
+count, units = int(sys.argv[2]), sys.argv[3:]
+sizes = {u: sum(r[0].startswith(u + "/") for r in rows) for u in units}
+total = sum(sizes.values())
+share = {u: max(2, round(count * sizes[u] / total)) for u in units}
+while sum(share.values()) != count:
+    step = 1 if sum(share.values()) < count else -1
+    pool = [u for u in units if step > 0 or share[u] > 2]
+    pick = max(pool, key=lambda u: (count * sizes[u] / total - share[u]) * step)
+    share[pick] += step
+for u in units:
+    print(u, share[u] // 2, share[u] - share[u] // 2)
+EOF
+
+# Draw each unit's share
+while read -r unit control other; do
+  for class in control other; do
+    n=$control
+    [[ $class == other ]] && n=$other
+    ((n > 0)) || continue
+    awk -F'\t' -v u="$unit/" -v c="$class" 'index($1, u) == 1 && $3 == c' "$work/candidates" |
+      shuf -n "$n" --random-source="$seed"
+  done
+done <"$work/shares" >"$work/drawn"
+
+# Fault and test for each drawn line, appended with the next ids
+python3 - "$work/drawn" "$table" "$here" <<'EOF'
+import sys
+sys.path.insert(0, sys.argv[3])
+from mutate import fault, test_for
+
+table = sys.argv[2]
+last = 0
+for row in open(table):
+    if row.startswith("M"):
+        last = max(last, int(row.split("\t")[0][1:]))
+with open(table, "a") as out:
+    for row in open(sys.argv[1]):
+        path, line, _ = row.rstrip("\n").split("\t")
+        text = open(path).read().split("\n")[int(line) - 1]
+        old, new = fault(path, int(line), text)
+        last += 1
+        out.write(f"M{last:03d}\t{path}\t{line}\t{old}\t{new}\t{test_for(path)}\n")
+EOF
+
+echo "$(grep -c '^M' "$table") rows in dv/mutants/mutants.tsv"

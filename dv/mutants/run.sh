@@ -1,0 +1,149 @@
+#!/usr/bin/env bash
+# =============================================================================
+# run.sh : run each mutant against its test in a copy of the repository
+# =============================================================================
+# Usage: dv/mutants/run.sh [ID...]   (default every row of mutants.tsv)
+# Run from the repository root. Each mutant is applied to its own copy of the
+# committed tree under BUILD (default build/mutants); the product files are
+# never changed. A mutant is killed when its test fails, including by the
+# testbench's cycle watchdog. A mutant that does not build, a wall-clock
+# time-out and a test that fails without the mutant are not kills.
+set -u
+
+root=$(pwd)
+table=dv/mutants/mutants.tsv
+build=$root/${BUILD:-build/mutants}
+jobs=${JOBS:-4}
+ids=("$@")
+mkdir -p "$build"
+
+# Start-state option of the test list, taken from the tool settings
+sim_random=$(printf 'show:\n\t@echo '"'"'$(SIM_RANDOM)'"'"'\n' |
+  make -s --no-print-directory -f tools/tools.mk -f - show)
+
+# Copy of the committed tree, with one file changed when a row is given
+make_copy() {
+  local dir=$1
+  rm -rf "$dir"
+  mkdir -p "$dir/repo"
+  git -C "$root" archive HEAD | tar -x -C "$dir/repo"
+}
+
+# New compile errors of the product RTL against the unchanged copy
+build_errors() {
+  (cd "$1" && slang --top hly_llc -f rtl/common/macros/macros.f -f rtl/hly_llc.f -q 2>&1) |
+    grep ' error: ' | sed 's/:[0-9]*:[0-9]*: / /' | LC_ALL=C sort
+}
+
+# One test of dv/tests.list in a copy: prints "rc seconds"
+run_test() {
+  local dir=$1 name=$2 log=$3
+  local flist top seed limit args opts=() arg rnd start rc
+  read -r _ flist top seed limit args < <(awk -v n="$name" '$1 == n' "$root/dv/tests.list")
+  if [[ -z ${flist:-} ]]; then
+    echo "255 0"
+    return
+  fi
+  for arg in $args; do
+    if [[ $arg == @random=* ]]; then
+      rnd=${sim_random//RANDOM_SEED/$seed}
+      opts+=(${rnd//RANDOM_MODULE/${arg#@random=}})
+    else
+      opts+=("$arg")
+    fi
+  done
+  start=$(date +%s)
+  # Twice the list's limit, because every copy compiles from scratch
+  timeout $((2 * limit)) make -C "$dir/repo" --no-print-directory sim \
+    BUILD="$dir/build" SIM_F="$flist" SIM_TOP="$top" SEED="$seed" \
+    ARGS="${opts[*]}" >"$log" 2>&1
+  rc=$?
+  echo "$rc $(($(date +%s) - start))"
+}
+
+passes() {
+  [[ $1 -eq 0 ]] && grep -q '^TEST PASSED' "$2"
+}
+
+# -----------------------------------------------------------------------------
+# Rows to run
+# -----------------------------------------------------------------------------
+
+rows=$(grep '^M' "$table")
+if ((${#ids[@]})); then
+  rows=$(printf '%s\n' "$rows" | awk -F'\t' -v list=" ${ids[*]} " 'index(list, " " $1 " ")')
+fi
+tests=$(printf '%s\n' "$rows" | cut -f6 | LC_ALL=C sort -u)
+
+# -----------------------------------------------------------------------------
+# Reference: the unchanged tree and each test without a mutant
+# -----------------------------------------------------------------------------
+
+make_copy "$build/base"
+build_errors "$build/base/repo" >"$build/base/errors"
+for test in $tests; do
+  (
+    read -r rc took < <(run_test "$build/base" "$test" "$build/base/$test.log")
+    passes "$rc" "$build/base/$test.log" && touch "$build/base/$test.pass"
+    echo "reference $test rc $rc ${took}s"
+  ) &
+  while (($(jobs -rp | wc -l) >= jobs)); do wait -n; done
+done
+wait
+
+# -----------------------------------------------------------------------------
+# Mutants
+# -----------------------------------------------------------------------------
+
+run_row() {
+  local id=$1 file=$2 line=$3 old=$4 new=$5 test=$6
+  local dir=$build/$id rc took status
+  make_copy "$dir"
+  used=$(cd "$dir/repo" && python3 -c '
+import sys
+sys.path.insert(0, "dv/mutants")
+from mutate import apply
+print(apply(sys.argv[1], int(sys.argv[2]), sys.argv[3], sys.argv[4]))
+' "$file" "$line" "$old" "$new")
+  if [[ $used == 0 ]]; then
+    status=gone
+  elif ! diff -q <(build_errors "$dir/repo") "$build/base/errors" >/dev/null; then
+    status=no-build
+  elif [[ ! -f $build/base/$test.pass ]]; then
+    status=no-reference
+  else
+    read -r rc took < <(run_test "$dir" "$test" "$dir/test.log")
+    if [[ $rc -eq 124 ]]; then
+      status=time-out
+    elif passes "$rc" "$dir/test.log"; then
+      status=survived
+    else
+      status=killed
+    fi
+  fi
+  echo "$status" >"$dir/status"
+  printf '%s  %-12s %-28s %s:%s\n' "$id" "$status" "$test" "$file" "$used"
+  [[ $status == gone || $status == no-build ]] || rm -rf "$dir/repo" "$dir/build"
+}
+
+while IFS=$'\t' read -r id file line old new test; do
+  run_row "$id" "$file" "$line" "$old" "$new" "$test" &
+  while (($(jobs -rp | wc -l) >= jobs)); do wait -n; done
+done <<<"$rows"
+wait
+
+# -----------------------------------------------------------------------------
+# Count
+# -----------------------------------------------------------------------------
+
+passed=0
+failed=0
+for id in $(printf '%s\n' "$rows" | cut -f1); do
+  if [[ $(cat "$build/$id/status" 2>/dev/null) == killed ]]; then
+    passed=$((passed + 1))
+  else
+    failed=$((failed + 1))
+  fi
+done
+echo "$passed passed, $failed failed"
+[[ $failed -eq 0 ]]

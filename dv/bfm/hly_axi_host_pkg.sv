@@ -23,6 +23,7 @@ package hly_axi_host_pkg;
     FAULT_WRAP_ALIGN,
     FAULT_CROSS_4K,
     FAULT_SIZE,
+    FAULT_BURST_TYPE,
     FAULT_WLAST_EARLY,
     FAULT_WLAST_LATE
   } fault_e;
@@ -184,6 +185,11 @@ package hly_axi_host_pkg;
         txn.size  = 3'(BUS_SIZE);
         txn.len   = 8'(pick(1, 7));
         txn.addr  = page + PAGE - 32;
+      end
+      FAULT_BURST_TYPE: begin
+        txn.burst = 2'd3;
+        txn.len   = 8'(pick(0, 3));
+        txn.addr  = page;
       end
       FAULT_SIZE: begin
         txn.size = 3'(pick(BUS_SIZE + 1, 7));

@@ -79,6 +79,14 @@ typedef struct {
   uint32_t remap;
 } win_regs_t;
 
+typedef struct {
+  int err;
+  int hit;
+  int win_idx;
+  win_t win;
+  int64_t offset;
+} dec_t;
+
 typedef struct txn {
   int64_t handle;
   int write;
@@ -102,6 +110,12 @@ typedef struct txn {
   int64_t offset; /* translated minus host address */
   int consume;
 
+  /* decodes the transaction may have taken, and those still consistent */
+  dec_t dec[2];
+  int ndec;
+  unsigned alive;
+  int weak;
+
   /* write beats as sent */
   int beats;
   int wlast_beat;
@@ -121,6 +135,7 @@ typedef struct rec {
   uint64_t live;
   uint64_t wild;
   int consume;
+  int weak;
   uint8_t val[LINE_BYTES];
   struct rec *next;
 } rec_t;
@@ -228,8 +243,8 @@ static const win_regs_t *decode_table(uint64_t addr, int64_t cycle) {
   return m.active;
 }
 
-static int decode(uint64_t addr, int64_t cycle, int *idx, win_t *win, int64_t *offset) {
-  const win_regs_t *table = decode_table(addr, cycle);
+static int decode_in(const win_regs_t *table, uint64_t addr, int *idx, win_t *win,
+                     int64_t *offset) {
   for (int w = 0; w < WINDOWS; w++) {
     if (win_hits(&table[w], addr)) {
       uint64_t mb = (addr >> 20) & MB_MASK;
@@ -242,6 +257,10 @@ static int decode(uint64_t addr, int64_t cycle, int *idx, win_t *win, int64_t *o
     }
   }
   return 0;
+}
+
+static int decode(uint64_t addr, int64_t cycle, int *idx, win_t *win, int64_t *offset) {
+  return decode_in(decode_table(addr, cycle), addr, idx, win, offset);
 }
 
 static int slice_of(uint64_t la) {
@@ -278,7 +297,7 @@ static void beat_bytes(const txn_t *t, int beat, uint64_t *first, int *count) {
 }
 
 static int burst_illegal(uint64_t addr, int len, int size, int burst) {
-  if (size > 5) return 1;
+  if (size > 5 || burst == 3) return 1;
   if (burst == BURST_WRAP) {
     if (len != 1 && len != 3 && len != 7 && len != 15) return 1;
     if (addr & ((1ull << size) - 1)) return 1;
@@ -350,6 +369,7 @@ static rec_t *rec_add(line_t *l, txn_t *t, int seq) {
   rec_t *r = (rec_t *)xcalloc(1, sizeof(rec_t));
   r->txn = t;
   r->seq = seq;
+  r->weak = t->weak;
   t->refs++;
   r->next = l->recs;
   l->recs = r;
@@ -357,8 +377,10 @@ static rec_t *rec_add(line_t *l, txn_t *t, int seq) {
   return r;
 }
 
+/* A weak record holds a value the line may or may not have taken, so it is
+ * a candidate but never hides an older one. */
 static int dominates(const rec_t *d, const rec_t *w) {
-  if (d == w) return 0;
+  if (d == w || d->weak) return 0;
   if (d->txn == w->txn) return w->seq < d->seq;
   return w->txn->t_end < d->txn->t_start;
 }
@@ -368,7 +390,7 @@ static int dominates(const rec_t *d, const rec_t *w) {
 static void line_prune(line_t *l, int64_t t_min) {
   rec_t **link;
   for (rec_t *d = l->recs; d; d = d->next) {
-    if (d->txn->t_end >= t_min) continue;
+    if (d->weak || d->txn->t_end >= t_min) continue;
     l->seed_live &= ~d->cover;
     for (rec_t *w = l->recs; w; w = w->next) {
       if (dominates(d, w)) w->live &= ~d->cover;
@@ -404,7 +426,9 @@ static int byte_allowed(const line_t *l, int k, uint8_t v, const txn_t *reader, 
   int64_t t_ar = reader->t_start;
   cands[0] = 0;
   for (const rec_t *d = l->recs; d; d = d->next) {
-    if ((d->live & bit) && d->txn->t_end < t_ar && !(d->consume && d->txn == reader)) any_dom = 1;
+    if ((d->live & bit) && !d->weak && d->txn->t_end < t_ar && !(d->consume && d->txn == reader)) {
+      any_dom = 1;
+    }
   }
   if (!any_dom && (l->seed_live & bit)) {
     if (l->seed[k] == v) ok = 1;
@@ -468,6 +492,21 @@ static void txn_finish(txn_t *t) {
   txn_release(t);
 }
 
+static void use_dec(txn_t *t, int d) {
+  t->err = t->dec[d].err;
+  t->hit = t->dec[d].hit;
+  t->win_idx = t->dec[d].win_idx;
+  t->win = t->dec[d].win;
+  t->offset = t->dec[d].offset;
+}
+
+static int first_alive(const txn_t *t) {
+  for (int d = 0; d < t->ndec; d++) {
+    if ((t->alive >> d) & 1) return d;
+  }
+  return 0;
+}
+
 static txn_t *txn_new(int write, int port, int id, int64_t addr, int len, int size, int burst,
                       int user, int64_t cycle) {
   txn_t *t = (txn_t *)xcalloc(1, sizeof(txn_t));
@@ -485,9 +524,27 @@ static txn_t *txn_new(int write, int port, int id, int64_t addr, int len, int si
   t->wlast_beat = -1;
   if (cycle > m.now) m.now = cycle;
 
-  t->hit = decode(t->addr, cycle, &t->win_idx, &t->win, &t->offset);
-  if (!t->hit) t->err |= ERR_DECODE;
-  if (burst_illegal(t->addr, t->len, t->size, t->burst)) t->err |= ERR_BURST;
+  {
+    dec_t *d = &t->dec[0];
+    int illegal = burst_illegal(t->addr, t->len, t->size, t->burst);
+    d->hit = decode(t->addr, cycle, &d->win_idx, &d->win, &d->offset);
+    d->err = (d->hit ? 0 : ERR_DECODE) | (illegal ? ERR_BURST : 0);
+    t->ndec = 1;
+
+    /* In the cycle after the COMMIT write a transaction held for a changed
+     * window may still have been taken under the active table. */
+    if (m.commit_pending && cycle == m.commit_cycle + 1 && decode_table(t->addr, cycle) == m.shadow) {
+      dec_t *alt = &t->dec[1];
+      alt->hit = decode_in(m.active, t->addr, &alt->win_idx, &alt->win, &alt->offset);
+      alt->err = (alt->hit ? 0 : ERR_DECODE) | (illegal ? ERR_BURST : 0);
+      if (alt->hit != d->hit || alt->offset != d->offset || alt->win_idx != d->win_idx ||
+          memcmp(&alt->win, &d->win, sizeof(win_t)) != 0) {
+        t->ndec = 2;
+      }
+    }
+    t->alive = (1u << t->ndec) - 1;
+    use_dec(t, 0);
+  }
 
   t->hash_next = m.txns[t->handle & (TXN_BUCKETS - 1)];
   m.txns[t->handle & (TXN_BUCKETS - 1)] = t;
@@ -496,7 +553,7 @@ static txn_t *txn_new(int write, int port, int id, int64_t addr, int len, int si
 
 static unsigned error_resps(int err) {
   unsigned set = 0;
-  if (err & ERR_DECODE) set |= RESP_BIT(HLY_RESP_DECERR);
+  if (err & ERR_DECODE) return RESP_BIT(HLY_RESP_DECERR);
   if (err & ERR_BURST) set |= RESP_BIT(HLY_RESP_SLVERR);
   return set;
 }
@@ -702,16 +759,14 @@ void hly_model_w_beat(int64_t handle, const uint32_t *data, unsigned strb, int l
   t->beats++;
 }
 
-void hly_model_w_end(int64_t handle) {
-  txn_t *t = txn_find(handle);
+/* Records and responses of a write under its current decode */
+static unsigned w_apply(txn_t *t) {
   int performed;
   int wlast_err;
   unsigned worst = HLY_RESP_OKAY;
-  int partial_poison = 0;
+  unsigned ok;
   uint64_t touched[MAX_BEATS];
   int lines = 0;
-
-  if (!t) return;
 
   /* the write ends at AWLEN or at an early WLAST */
   performed = t->len + 1;
@@ -720,9 +775,9 @@ void hly_model_w_end(int64_t handle) {
   wlast_err = t->wlast_beat != t->len;
 
   if (t->err) {
-    t->bresp_ok = error_resps(t->err);
-    if (wlast_err) t->bresp_ok |= RESP_BIT(HLY_RESP_SLVERR);
-    return;
+    ok = error_resps(t->err);
+    if (wlast_err && !(t->err & ERR_DECODE)) ok |= RESP_BIT(HLY_RESP_SLVERR);
+    return ok;
   }
   if (!t->win.cacheable) m.stat[STAT_UNCACHED]++;
   if (t->win.mode == MODE_BYPASS && t->win.cacheable) m.stat[STAT_BYPASS]++;
@@ -782,9 +837,8 @@ void hly_model_w_end(int64_t handle) {
       if (full) {
         l->full_seen = 1;
         m.stat[STAT_FULL_LINE]++;
-      } else if (rd_err_line(touched[s]) || l->poison_possible) {
+      } else if (rd_err_line(touched[s])) {
         l->poison_possible = 1;
-        partial_poison = 1;
       }
       if (wr_err_block(touched[s])) {
         for (rec_t *r = l->recs; r; r = r->next) {
@@ -794,24 +848,39 @@ void hly_model_w_end(int64_t handle) {
     }
   }
 
-  t->bresp_ok = RESP_BIT(worst);
-  if (wlast_err) t->bresp_ok = RESP_BIT(HLY_RESP_SLVERR) | (worst != HLY_RESP_OKAY ? RESP_BIT(worst) : 0);
-  /* Whether a partial write that meets poison reports the failed fill is
-   * left open by the rules, so both answers pass. */
-  if (partial_poison) t->bresp_ok |= RESP_BIT(HLY_RESP_SLVERR);
+  ok = RESP_BIT(worst);
+  if (wlast_err) ok = RESP_BIT(HLY_RESP_SLVERR) | (worst != HLY_RESP_OKAY ? RESP_BIT(worst) : 0);
+  return ok;
+}
+
+void hly_model_w_end(int64_t handle) {
+  txn_t *t = txn_find(handle);
+  if (!t) return;
+  t->bresp_ok = 0;
+  t->weak = t->ndec > 1;
+  for (int d = 0; d < t->ndec; d++) {
+    use_dec(t, d);
+    t->bresp_ok |= w_apply(t);
+  }
+  t->weak = 0;
+  use_dec(t, 0);
 }
 
 static void prune_txn_lines(txn_t *t) {
   int64_t t_min = oldest_read_start();
-  for (int beat = 0; beat <= t->len && beat < MAX_BEATS; beat++) {
-    uint64_t first;
-    int count;
-    line_t *l;
-    if (t->err) break;
-    beat_bytes(t, beat, &first, &count);
-    l = line_get(translate(t, first) >> 6);
-    if (l->records > 1) line_prune(l, t_min);
+  for (int d = 0; d < t->ndec; d++) {
+    use_dec(t, d);
+    for (int beat = 0; beat <= t->len && beat < MAX_BEATS; beat++) {
+      uint64_t first;
+      int count;
+      line_t *l;
+      if (t->err) break;
+      beat_bytes(t, beat, &first, &count);
+      l = line_get(translate(t, first) >> 6);
+      if (l->records > 1) line_prune(l, t_min);
+    }
   }
+  use_dec(t, 0);
 }
 
 int hly_model_b(int64_t handle, int resp, int64_t cycle) {
@@ -845,6 +914,8 @@ int hly_model_b(int64_t handle, int resp, int64_t cycle) {
  * Reads
  * ============================================================================ */
 
+static void ar_apply(txn_t *t);
+
 int64_t hly_model_ar(int port, int id, int64_t addr, int len, int size, int burst, int lock,
                      int user, int64_t cycle) {
   txn_t *t = txn_new(0, port, id, addr, len, size, burst, user, cycle);
@@ -857,7 +928,16 @@ int64_t hly_model_ar(int port, int id, int64_t addr, int len, int size, int burs
   else m.rd_head = t;
   m.rd_tail = t;
 
-  if (t->err) return t->handle;
+  for (int d = t->ndec - 1; d >= 0; d--) {
+    use_dec(t, d);
+    ar_apply(t);
+  }
+  return t->handle;
+}
+
+/* Poison and consume bookkeeping of a read under its current decode */
+static void ar_apply(txn_t *t) {
+  if (t->err) return;
   if (!t->win.cacheable) m.stat[STAT_UNCACHED]++;
   if (t->win.mode == MODE_BYPASS && t->win.cacheable) m.stat[STAT_BYPASS]++;
 
@@ -906,27 +986,14 @@ int64_t hly_model_ar(int port, int id, int64_t addr, int len, int size, int burs
       }
     }
   }
-  return t->handle;
 }
 
-int hly_model_r_beat(int64_t handle, int beat, const uint32_t *data, int resp, int64_t cycle) {
-  txn_t *t = txn_find(handle);
+/* One beat under the current decode: 0 when it is allowed */
+static int beat_check(txn_t *t, int beat, const uint32_t *data, int resp, int64_t cycle) {
   unsigned ok_set;
   uint64_t first;
   int count;
   char exp[32];
-
-  if (!t) {
-    snprintf(m.msg, sizeof(m.msg), "R beat for unknown model handle %lld", (long long)handle);
-    return 1;
-  }
-  if (cycle > m.now) m.now = cycle;
-  m.stat[STAT_BEATS]++;
-  if (beat > t->len) {
-    snprintf(m.msg, sizeof(m.msg), "host %d read id %d addr 0x%010llx: beat %d beyond ARLEN %d",
-             t->port, t->id, (unsigned long long)t->addr, beat, t->len);
-    return 1;
-  }
 
   beat_bytes(t, beat, &first, &count);
 
@@ -976,6 +1043,41 @@ int hly_model_r_beat(int64_t handle, int beat, const uint32_t *data, int resp, i
     }
   }
   return 0;
+}
+
+int hly_model_r_beat(int64_t handle, int beat, const uint32_t *data, int resp, int64_t cycle) {
+  txn_t *t = txn_find(handle);
+  unsigned passed = 0;
+  char first_msg[sizeof(m.msg)];
+
+  if (!t) {
+    snprintf(m.msg, sizeof(m.msg), "R beat for unknown model handle %lld", (long long)handle);
+    return 1;
+  }
+  if (cycle > m.now) m.now = cycle;
+  m.stat[STAT_BEATS]++;
+  if (beat > t->len) {
+    snprintf(m.msg, sizeof(m.msg), "host %d read id %d addr 0x%010llx: beat %d beyond ARLEN %d",
+             t->port, t->id, (unsigned long long)t->addr, beat, t->len);
+    return 1;
+  }
+
+  /* A read with two possible decodes keeps those its beats agree with */
+  first_msg[0] = 0;
+  for (int d = 0; d < t->ndec; d++) {
+    if (!((t->alive >> d) & 1)) continue;
+    use_dec(t, d);
+    if (beat_check(t, beat, data, resp, cycle) == 0) {
+      passed |= 1u << d;
+    } else if (!first_msg[0]) {
+      memcpy(first_msg, m.msg, sizeof(first_msg));
+    }
+  }
+  if (passed) t->alive = passed;
+  use_dec(t, first_alive(t));
+  if (passed) return 0;
+  memcpy(m.msg, first_msg, sizeof(m.msg));
+  return 1;
 }
 
 void hly_model_r_end(int64_t handle, int64_t cycle) {

@@ -119,7 +119,7 @@ task automatic random_host(int h, int unsigned txns, int unsigned fault_pct,
     region = random_region();
     write  = pick(0, 1);
     fault  = FAULT_NONE;
-    if (pick(0, 999) < fault_pct * 10) fault = fault_e'(pick(FAULT_WRAP_LEN, FAULT_SIZE));
+    if (pick(0, 999) < fault_pct * 10) fault = fault_e'(pick(FAULT_WRAP_LEN, FAULT_BURST_TYPE));
     else if (write && pick(0, 999) < wlast_pct * 10) begin
       fault = fault_e'(pick(FAULT_WLAST_EARLY, FAULT_WLAST_LATE));
     end

@@ -260,12 +260,48 @@ module hly_model_tb;
     expect_verdict("lost bytes", read_beat('h0010_9040, pattern(3), RESP_OKAY, 970), 0);
     expect_verdict("untouched line", read_beat('h0010_9100, pattern(3), RESP_OKAY, 971), 1);
 
-    // A partial write to a poisoned line may report the failed fill
+    // A partial write to a poisoned line is answered OKAY
     handle = hly_model_aw(3, 9, 'h0010_8010, 0, 2, 1, 0, 0, 980);
     hly_model_w_beat(handle, pattern(1200), 32'h0001_0000, 1);
     hly_model_w_end(handle);
-    expect_verdict("partial poisoned write", hly_model_b(handle, RESP_SLVERR, 990), 0);
+    expect_verdict("partial poisoned write", hly_model_b(handle, RESP_OKAY, 990), 0);
     expect_verdict("still poisoned", read_beat('h0010_8000, '0, RESP_OKAY, 995), 1);
+    handle = hly_model_aw(3, 9, 'h0010_8020, 0, 2, 1, 0, 0, 996);
+    hly_model_w_beat(handle, pattern(1201), 32'h0001_0000, 1);
+    hly_model_w_end(handle);
+    expect_verdict("partial poisoned write SLVERR", hly_model_b(handle, RESP_SLVERR, 997), 1);
+
+    // No window wins over an illegal burst, and burst type 3 is illegal
+    handle = hly_model_ar(0, 3, 'h0600_0FE0, 1, 5, 1, 0, 0, 1000);
+    expect_verdict("DECERR over crossing", hly_model_r_beat(handle, 0, '0, RESP_SLVERR, 1001), 1);
+    expect_verdict("DECERR over crossing", hly_model_r_beat(handle, 0, '0, RESP_DECERR, 1001), 0);
+    hly_model_r_end(handle, 1002);
+    handle = hly_model_ar(0, 3, 'h0010_0000, 0, 5, 3, 0, 0, 1003);
+    expect_verdict("burst type 3", hly_model_r_beat(handle, 0, '0, RESP_SLVERR, 1004), 0);
+    hly_model_r_end(handle, 1005);
+
+    // In the cycle after the COMMIT write either table may decode
+    handle = write_line('h0032_0040, 0, 1300, 1010);
+    expect_verdict("before recommit", hly_model_b(handle, RESP_OKAY, 1015), 0);
+    set_window(1, 'h003, 'h002, 'h003, 'h2A0);
+    expect_eq("commit at 1020", hly_model_apb_write('h00C, 1, 'hF, 1020), 0);
+    expect_verdict("next cycle old table", read_beat('h0032_0040, pattern(1300), RESP_OKAY, 1021),
+                   0);
+    expect_verdict("next cycle new table", read_beat(
+                   'h0032_0040, fill_beat('h2A12_0040), RESP_OKAY, 1021), 0);
+    expect_verdict("next cycle neither", read_beat('h0032_0040, pattern(9), RESP_OKAY, 1021), 1);
+    expect_verdict("two cycles on", read_beat('h0032_0040, pattern(1300), RESP_OKAY, 1022), 1);
+    handle = write_line('h0032_0080, 0, 1400, 1021);
+    expect_verdict("next cycle write", hly_model_b(handle, RESP_OKAY, 1030), 0);
+    hly_model_commit_done();
+    expect_verdict("weak new location", read_beat('h0032_0080, pattern(1400), RESP_OKAY, 1040), 0);
+    expect_verdict("weak new location old", read_beat(
+                   'h0032_0080, fill_beat('h2A12_0080), RESP_OKAY, 1041), 0);
+    set_window(5, 'h003, 'h081, 'h081, 'h291);
+    commit();
+    expect_verdict("weak old location", read_beat('h0812_0080, pattern(1400), RESP_OKAY, 1050), 0);
+    expect_verdict("weak old location old", read_beat(
+                   'h0812_0080, fill_beat('h2912_0080), RESP_OKAY, 1051), 0);
 
     $display("model checks: %0d, errors: %0d", checks, errors);
     if (errors == 0) $display("TEST PASSED");

@@ -23,12 +23,14 @@ module hly_arb
 
   age_t age_r          [N];
   age_t age_nxt        [N];
+  age_t age_step       [N];
   vec_t upper_mask_r;
   vec_t upper_mask_nxt;
   vec_t lower_mask_r;
   vec_t lower_mask_nxt;
+  vec_t aged_r;
+  vec_t aged_nxt;
 
-  vec_t aged;
   vec_t upper_req;
   vec_t lower_req;
   logic upper_any;
@@ -55,13 +57,7 @@ module hly_arb
   // Groups and grant
   // ==========================================================================
 
-  always_comb begin
-    for (int unsigned idx = 0; idx < N; idx++) begin
-      aged[idx] = (age_r[idx] >= i_age_limit);
-    end
-  end
-
-  assign upper_req = i_req & (i_iso | aged);
+  assign upper_req = i_req & (i_iso | aged_r);
   assign lower_req = i_req & ~upper_req;
   assign upper_any = (upper_req != '0);
   assign upper_gnt = rr_pick(upper_req, upper_mask_r);
@@ -92,15 +88,23 @@ module hly_arb
     end
   end
 
-  // An age restarts when its request is taken or withdrawn
+  // An age restarts when its request is taken or withdrawn. The aged flags
+  // are compared on the next age and registered, so the limit stays off the
+  // grant path and a new limit takes effect one cycle later.
+  always_comb begin
+    for (int unsigned idx = 0; idx < N; idx++) begin
+      age_step[idx] = (age_r[idx] == '1) ? age_r[idx] : age_r[idx] + age_t'(1);
+    end
+  end
+
   always_comb begin
     for (int unsigned idx = 0; idx < N; idx++) begin
       if (!i_req[idx] || (i_take && o_gnt[idx])) begin
-        age_nxt[idx] = '0;
-      end else if (age_r[idx] == '1) begin
-        age_nxt[idx] = age_r[idx];
+        age_nxt[idx]  = '0;
+        aged_nxt[idx] = (i_age_limit == '0);
       end else begin
-        age_nxt[idx] = age_r[idx] + age_t'(1);
+        age_nxt[idx]  = age_step[idx];
+        aged_nxt[idx] = (age_step[idx] >= i_age_limit);
       end
     end
   end
@@ -109,12 +113,14 @@ module hly_arb
     if (!i_rst_n) begin
       upper_mask_r <= '0;
       lower_mask_r <= '0;
+      aged_r       <= '0;
       for (int unsigned idx = 0; idx < N; idx++) begin
         age_r[idx] <= '0;
       end
     end else begin
       upper_mask_r <= upper_mask_nxt;
       lower_mask_r <= lower_mask_nxt;
+      aged_r       <= aged_nxt;
       for (int unsigned idx = 0; idx < N; idx++) begin
         age_r[idx] <= age_nxt[idx];
       end
@@ -140,6 +146,22 @@ module hly_arb
 
   a_take_needs_grant :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_take |-> (o_gnt != '0));
+
+  age_t limit_past_r;
+  vec_t aged_check;
+
+  always_ff @(posedge i_clk) begin
+    limit_past_r <= i_age_limit;
+  end
+
+  always_comb begin
+    for (int unsigned idx = 0; idx < N; idx++) begin
+      aged_check[idx] = (age_r[idx] >= limit_past_r);
+    end
+  end
+
+  a_aged_matches_age :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(i_rst_n) |-> aged_r == aged_check);
 
   a_index_matches :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_gnt != '0) |-> o_gnt[o_gnt_idx]);

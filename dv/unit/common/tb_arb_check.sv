@@ -29,6 +29,7 @@ module tb_arb_check
   int                      ptr_upper;
   int                      ptr_lower;
   int                      ages           [N];
+  logic        [    N-1:0] aged;
   int                      expected;
   logic                    expected_upper;
   int                      waits          [N];
@@ -65,7 +66,7 @@ module tb_arb_check
     logic [N-1:0] upper;
     logic [N-1:0] lower;
     for (int idx = 0; idx < N; idx++) begin
-      upper[idx] = req[idx] && (iso[idx] || ages[idx] >= int'(age_limit));
+      upper[idx] = req[idx] && (iso[idx] || aged[idx]);
     end
     lower          = req & ~upper;
     expected_upper = (upper != '0);
@@ -84,7 +85,8 @@ module tb_arb_check
     end
   endtask
 
-  // Reference update at the edge
+  // Reference update at the edge. The aged flags take the limit of the cycle
+  // before, as the arbiter registers them.
   task automatic update();
     for (int idx = 0; idx < N; idx++) begin
       if (!req[idx] || (take && expected == idx)) begin
@@ -92,6 +94,7 @@ module tb_arb_check
       end else if (ages[idx] < AGE_MAX) begin
         ages[idx]++;
       end
+      aged[idx] = (ages[idx] >= int'(age_limit));
     end
     if (take && expected >= 0) begin
       grants++;
@@ -150,6 +153,7 @@ module tb_arb_check
     ptr_upper    = 0;
     ptr_lower    = 0;
     expected     = -1;
+    aged         = '0;
     longest_wait = 0;
     grants       = 0;
     upper_grants = 0;

@@ -100,6 +100,8 @@ module hly_host_port
   unc_seq_t      unc_rd_sent_r;
   unc_seq_t      unc_wr_count_r;
   unc_seq_t      unc_wr_sent_r;
+  unc_seq_t      unc_rd_order;
+  unc_seq_t      ar_wr_mark_r;
 
   // ==========================================================================
   // Address channels
@@ -325,10 +327,8 @@ module hly_host_port
   // first. A read can wait in the address stage after its handshake, so the
   // write count is marked at the handshake and the waiting read is counted by
   // the write side.
-  logic     rd_unc_accept;
-  logic     ar_unc_waiting;
-  unc_seq_t unc_rd_order;
-  unc_seq_t ar_wr_mark_r;
+  logic rd_unc_accept;
+  logic ar_unc_waiting;
 
   assign rd_unc_accept = ar_valid && ar_ready && ar_txn.uncached && (ar_txn.err == RESP_OKAY);
   assign ar_unc_waiting = ar_valid && !ar_ready && ar_txn.uncached && (ar_txn.err == RESP_OKAY);

@@ -7,9 +7,9 @@ localparam logic [31:0] REGS_WIN_CTRL_MASK = 32'h0000_1FFF;
 localparam logic [31:0] REGS_MB_MASK = 32'h000F_FFFF;
 localparam logic [31:0] REGS_INT_MASK = 32'h000F_0FFF;
 
-// Cause bits checked for value. The watermark causes are left out, because a
+// Cause bits checked for value. REC_WMARK is left out, because the record
 // ring at its reset watermark of 0 may count as at or above it.
-localparam logic [31:0] REGS_CAUSE_MASK = 32'h0003_0FFF;
+localparam logic [31:0] REGS_CAUSE_MASK = 32'h0007_0FFF;
 localparam logic [31:0] REGS_PTR_MASK = 32'h80FF_FFFF;
 
 typedef enum {
@@ -341,6 +341,7 @@ task automatic test_regs();
   regs_expect(base + 16'h00, 32'h0000_FF07, 32'h0000_A503, "RING_CTRL[3] enabled");
   regs_expect(base + 16'h0C, REGS_PTR_MASK, 32'h0, "RING_PROD[3] after enable");
   regs_expect(base + 16'h10, REGS_PTR_MASK, 32'h0, "RING_CONS[3] after enable");
+  regs_expect(16'h020, 32'h0004_0000, 32'h0004_0000, "RING_WMARK with fill 0 at watermark 0");
   regs_expect_write(base + 16'h04, 32'h0000_0042, 1'b1, "RING_BASE[3] while enabled");
   regs_expect(base + 16'h04, REGS_MB_MASK, 32'h0, "RING_BASE[3] kept");
   regs_expect_write(base + 16'h08, 32'h0000_0004, 1'b1, "RING_SIZE[3] while enabled");
@@ -350,6 +351,8 @@ task automatic test_regs();
   regs_expect(base + 16'h00, 32'h0000_FF07, 32'h0000_A503, "RING_CTRL[3] kept");
   regs_expect_write(base + 16'h14, 32'h0000_0010, 1'b0, "RING_WMARK[3] while enabled");
   regs_expect(base + 16'h14, 32'h00FF_FFFF, 32'h10, "RING_WMARK[3] written while enabled");
+  regs_expect_write(16'h020, 32'h0004_0000, 1'b0, "INT_CAUSE clear RING_WMARK");
+  regs_expect(16'h020, 32'h0004_0000, 32'h0, "RING_WMARK with fill 0 under watermark 16");
   regs_expect_write(base + 16'h00, 32'h0000_A502, 1'b0, "RING_CTRL[3] clear EN only");
   regs_expect(base + 16'h00, 32'h0000_FF07, 32'h0000_A502, "RING_CTRL[3] disabled");
   regs_expect_write(base + 16'h00, 32'h0, 1'b0, "RING_CTRL[3] restore");
@@ -359,14 +362,17 @@ task automatic test_regs();
   regs_expect_write(16'h03C, 32'h0, 1'b0, "ERRLOG_COUNT clear");
   regs_expect_write(base + 16'h10, 32'h0000_0005, 1'b1, "RING_CONS[3] beyond the producer");
   regs_expect(base + 16'h10, REGS_PTR_MASK, 32'h0, "RING_CONS[3] kept");
-  regs_expect(16'h030, 32'h8000_001F, 32'h8000_000A, "ERRLOG_INFO after refused RING_CONS");
+  regs_expect(16'h030, 32'h8000_0F1F, 32'h8000_050A, "ERRLOG_INFO after refused RING_CONS");
+  regs_expect(16'h034, 32'hFFFF_FFFF, 32'(base + 16'h10), "ERRLOG_ADDR_LO of RING_CONS[3]");
+  regs_expect(16'h038, 32'h0000_00FF, 32'h0, "ERRLOG_ADDR_HI of RING_CONS[3]");
   regs_expect(16'h03C, 32'h7FFF_FFFF, 32'h1, "ERRLOG_COUNT after refused RING_CONS");
   regs_expect(16'h020, 32'h0000_0400, 32'h0000_0400, "INT_CAUSE ERR_CONS_REFUSED");
   regs_expect_write(base + 16'h10, 32'h0000_0000, 1'b0, "RING_CONS[3] equal to both pointers");
   regs_expect_write(16'h510, 32'h0000_0007, 1'b1, "REC_CONS beyond the producer");
   regs_expect(16'h510, REGS_PTR_MASK, 32'h0, "REC_CONS kept");
   regs_expect(16'h03C, 32'hFFFF_FFFF, 32'h8000_0002, "ERRLOG_COUNT overflow after second error");
-  regs_expect(16'h030, 32'h8000_001F, 32'h8000_000A, "ERRLOG_INFO keeps the first error");
+  regs_expect(16'h030, 32'h8000_0F1F, 32'h8000_050A, "ERRLOG_INFO keeps the first error");
+  regs_expect(16'h034, 32'hFFFF_FFFF, 32'(base + 16'h10), "ERRLOG_ADDR_LO keeps the first error");
   regs_expect_write(16'h03C, 32'h1234_5678, 1'b0, "ERRLOG_COUNT write clears");
   regs_expect(16'h03C, 32'hFFFF_FFFF, 32'h0, "ERRLOG_COUNT after clear");
   regs_expect(16'h030, 32'h8000_0000, 32'h0, "ERRLOG_INFO after clear");
@@ -383,8 +389,7 @@ task automatic test_regs();
   regs_expect(16'h800, 32'hFFFF_FFFF, 32'h0, "EVT_SNAPSHOT reads 0");
   regs_expect(16'h00C, 32'hFFFF_FFFF, 32'h0, "COMMIT reads 0");
 
-  // The record ring takes its configuration only while disabled. This runs
-  // last because the register table gives no way to disable it again.
+  // The record ring takes its configuration only while disabled, except a write that only clears EN
   regs_expect_write(16'h500, 32'h0000_0061, 1'b0, "REC_CTRL enable");
   regs_expect(16'h500, 32'h0000_00E1, 32'h0000_0061, "REC_CTRL enabled");
   regs_expect_write(16'h504, 32'h0000_0077, 1'b1, "REC_BASE while enabled");
@@ -393,6 +398,11 @@ task automatic test_regs();
   regs_expect(16'h508, 32'h0000_00FF, 32'h1, "REC_SIZE kept");
   regs_expect_write(16'h514, 32'h0000_0003, 1'b0, "REC_WMARK while enabled");
   regs_expect(16'h514, 32'h00FF_FFFF, 32'h3, "REC_WMARK written while enabled");
+  regs_expect_write(16'h500, 32'h0000_0000, 1'b1, "REC_CTRL clearing more than EN");
+  regs_expect_write(16'h500, 32'h0000_0060, 1'b0, "REC_CTRL clear EN only");
+  regs_expect(16'h500, 32'h0000_00E1, 32'h0000_0060, "REC_CTRL disabled");
+  regs_expect_write(16'h500, 32'h0, 1'b0, "REC_CTRL restore");
+  regs_expect_write(16'h514, 32'h0, 1'b0, "REC_WMARK restore");
 
   $display("regs: %0d registers in the map, %0d checks failed", regs_map.size(), regs_errors);
 endtask

@@ -494,7 +494,9 @@ module hly_mem_port_tb;
     beats  = $urandom_range(1, (64 - offset) / nbytes);
     addr   = block + PA_W'(offset);
     if (size > 0 && $urandom_range(3) == 0) addr += PA_W'($urandom_range(nbytes - 1));
-    send_unc(u, write, addr, size, beats, {$urandom, $urandom} | {$urandom, $urandom},
+    // The first byte always has its strobe, because a line with every strobe low is never sent
+    send_unc(u, write, addr, size, beats,
+             {$urandom, $urandom} | {$urandom, $urandom} | (mask_t'(1) << addr[5:0]),
              random_line());
   endtask
 

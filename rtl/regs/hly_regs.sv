@@ -70,6 +70,9 @@ module hly_regs
 
   localparam int unsigned SLICE_BITS = $clog2(SLICES);
   localparam int unsigned SET_BITS = $clog2(SETS);
+  localparam reg_word_t WIN_MODE_BITS = reg_word_t'(12);
+  localparam reg_word_t RING_CTRL_FIELDS = ring_ctrl_word(1'b1, '1, '1);
+  localparam reg_word_t REC_CTRL_FIELDS = rec_ctrl_word(1'b1, '1);
   localparam reg_word_t CONFIG_VALUE = {16'd0, 8'(WAYS), 4'(SET_BITS), 4'(SLICE_BITS)};
 
   // ==========================================================================
@@ -129,6 +132,33 @@ module hly_regs
   hly_err_t       [        N_ERR:0] errors;
   logic           [        N_ERR:0] error_valid;
 
+  // Write checks, set up a cycle ahead of the access
+  logic           [            2:0] setup_unit;
+  reg_word_t                        setup_ring_ctrl;
+  reg_word_t                        setup_rec_ctrl;
+  reg_word_t                        setup_win_ctrl;
+  reg_word_t                        setup_win_value;
+  reg_word_t                        setup_ring_word;
+  reg_word_t                        setup_rec_word;
+  hly_ring_ptr_t                    setup_ring_cons;
+  hly_ring_ptr_t                    setup_ring_value;
+  hly_ring_ptr_t                    setup_rec_value;
+  logic                             ring_cons_ok;
+  logic                             rec_cons_ok;
+  logic                             ring_clears_en;
+  logic                             rec_clears_en;
+  logic                             mode_three_write;
+  logic                             read_only_r;
+  logic                             read_only_nxt;
+  logic                             refused_r;
+  logic                             refused_nxt;
+  logic                             cons_bad_r;
+  logic                             cons_bad_nxt;
+  logic                             pend_check_r;
+  logic                             pend_check_nxt;
+  logic                             maint_check_r;
+  logic                             maint_check_nxt;
+
   // Access phase
   logic                             setup;
   logic                             access;
@@ -142,10 +172,6 @@ module hly_regs
   hly_ring_ptr_t                    ring_cons;
   hly_ring_ptr_t                    cons_value;
   hly_ring_ptr_t                    rec_value;
-  logic                             ring_cons_ok;
-  logic                             rec_cons_ok;
-  logic                             ring_clears_en;
-  logic                             rec_clears_en;
 
   // ==========================================================================
   // Setup phase: decode and read data
@@ -250,7 +276,7 @@ module hly_regs
   end
 
   // ==========================================================================
-  // Access phase: write checks
+  // Setup phase: write checks
   // ==========================================================================
 
   always_comb begin
@@ -258,6 +284,107 @@ module hly_regs
       byte_mask[lane*8+:8] = {8{i_apb_pstrb[lane]}};
     end
   end
+
+  // Address, data and strobes hold from setup to access, so the checks are
+  // made on the state the access will see and registered, which keeps the
+  // strobes off PSLVERR. A consumer pointer moved by hardware in the setup
+  // cycle is taken at its new value. A producer pointer only moves ahead, so
+  // a pointer that is in order at setup is still in order at access. Commit
+  // pending and maintenance busy stay live at access.
+  assign setup_unit = sel.unit[2:0];
+  assign setup_ring_ctrl = ring_ctrl_word(
+      ring_r[setup_unit].en, ring_r[setup_unit].policy, ring_r[setup_unit].channel_map
+  );
+  assign setup_rec_ctrl = rec_ctrl_word(rec_r.en, rec_r.part);
+  assign setup_win_ctrl = win_word(shadow_r[sel.unit], WIN_CTRL);
+  assign setup_ring_cons = i_ring_cons_set[setup_unit] ? i_ring_cons[setup_unit] :
+      ring_r[setup_unit].cons;
+  assign setup_ring_value = merge_ptr(
+      setup_ring_cons, i_apb_pwdata[31], i_apb_pwdata[PTR_OFF_W-1:0], i_apb_pstrb
+  );
+  assign setup_rec_value = merge_ptr(
+      rec_r.cons, i_apb_pwdata[31], i_apb_pwdata[PTR_OFF_W-1:0], i_apb_pstrb
+  );
+  assign ring_cons_ok = cons_in_order(
+      setup_ring_cons, i_ring_prod[setup_unit], setup_ring_value, ring_r[setup_unit].size
+  );
+  assign rec_cons_ok = cons_in_order(rec_r.cons, i_rec_prod, setup_rec_value, rec_r.size);
+  assign setup_win_value = merge(setup_win_ctrl, i_apb_pwdata, byte_mask);
+  assign mode_three_write = ((setup_win_value & WIN_MODE_BITS) == WIN_MODE_BITS);
+
+  // Only a write that clears EN alone, fields compared, reaches an enabled ring
+  assign setup_ring_word = merge(setup_ring_ctrl, i_apb_pwdata, byte_mask);
+  assign setup_rec_word = merge(setup_rec_ctrl, i_apb_pwdata, byte_mask);
+  assign ring_clears_en = ((setup_ring_word & RING_CTRL_FIELDS)
+                           == (setup_ring_ctrl & ~reg_word_t'(1)));
+  assign rec_clears_en = ((setup_rec_word & REC_CTRL_FIELDS) == (setup_rec_ctrl & ~reg_word_t'(1)));
+
+  always_comb begin
+    read_only_nxt   = 1'b0;
+    refused_nxt     = 1'b0;
+    cons_bad_nxt    = 1'b0;
+    pend_check_nxt  = 1'b0;
+    maint_check_nxt = 1'b0;
+    case (sel.kind)
+      K_ID, K_CONFIG, K_STATUS, K_ERR_INFO, K_ERR_ADDR_LO, K_ERR_ADDR_HI, K_WIN_ACTIVE,
+      K_PART_COUNT, K_CH_CLASS: begin
+        read_only_nxt = 1'b1;
+      end
+      K_COMMIT: pend_check_nxt = 1'b1;
+      K_WIN_SHADOW: begin
+        pend_check_nxt = 1'b1;
+        refused_nxt    = (sel.word[1:0] == WIN_CTRL) && mode_three_write;
+      end
+      K_RING: begin
+        case (sel.word[2:0])
+          RING_PROD, RING_LOSS_LO, RING_LOSS_HI: read_only_nxt = 1'b1;
+          RING_CONS: cons_bad_nxt = !ring_cons_ok;
+          RING_WMARK: refused_nxt = 1'b0;
+          RING_CTRL: refused_nxt = ring_r[setup_unit].en && !ring_clears_en;
+          default: refused_nxt = ring_r[setup_unit].en;
+        endcase
+      end
+      K_REC: begin
+        case (sel.word[2:0])
+          REC_PROD:  read_only_nxt = 1'b1;
+          REC_CONS:  cons_bad_nxt = !rec_cons_ok;
+          REC_WMARK: refused_nxt = 1'b0;
+          REC_CTRL:  refused_nxt = rec_r.en && !rec_clears_en;
+          default:   refused_nxt = rec_r.en;
+        endcase
+      end
+      K_CHAN:   read_only_nxt = (sel.word[1:0] == CH_EXPECT);
+      K_MAINT: begin
+        case (sel.word[2:0])
+          MAINT_STATUS, MAINT_KEPT: read_only_nxt = 1'b1;
+          // The command word reads bit 31 as zero
+          MAINT_CMD: maint_check_nxt = i_apb_pstrb[3] && i_apb_pwdata[31];
+          default: refused_nxt = 1'b0;
+        endcase
+      end
+      default:  refused_nxt = 1'b0;
+    endcase
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      read_only_r   <= 1'b0;
+      refused_r     <= 1'b0;
+      cons_bad_r    <= 1'b0;
+      pend_check_r  <= 1'b0;
+      maint_check_r <= 1'b0;
+    end else if (setup) begin
+      read_only_r   <= read_only_nxt;
+      refused_r     <= refused_nxt;
+      cons_bad_r    <= cons_bad_nxt;
+      pend_check_r  <= pend_check_nxt;
+      maint_check_r <= maint_check_nxt;
+    end
+  end
+
+  // ==========================================================================
+  // Access phase
+  // ==========================================================================
 
   // Every writable register reads back what it holds, so the word captured in
   // the setup phase is the base that the strobes merge into. Consumer pointers
@@ -271,55 +398,11 @@ module hly_regs
   assign rec_value = merge_ptr(
       rec_r.cons, i_apb_pwdata[31], i_apb_pwdata[PTR_OFF_W-1:0], i_apb_pstrb
   );
-  assign ring_cons_ok = cons_in_order(ring_cons, i_ring_prod[unit], cons_value, ring_r[unit].size);
-  assign rec_cons_ok = cons_in_order(rec_r.cons, i_rec_prod, rec_value, rec_r.size);
 
-  // Only a write that clears EN alone, fields compared, reaches an enabled ring
-  assign ring_clears_en = (ring_ctrl_word(
-      value[0], value[2:1], value[15:8]
-  ) == (rdata_r & ~reg_word_t'(1)));
-  assign rec_clears_en = (rec_ctrl_word(value[0], value[7:5]) == (rdata_r & ~reg_word_t'(1)));
-
-  always_comb begin
-    read_only    = 1'b0;
-    refused      = 1'b0;
-    cons_refused = 1'b0;
-    case (sel_r.kind)
-      K_ID, K_CONFIG, K_STATUS, K_ERR_INFO, K_ERR_ADDR_LO, K_ERR_ADDR_HI, K_WIN_ACTIVE,
-      K_PART_COUNT, K_CH_CLASS: begin
-        read_only = 1'b1;
-      end
-      K_COMMIT: refused = pending;
-      K_WIN_SHADOW: refused = pending || (sel_r.word[1:0] == WIN_CTRL && value[3:2] == 2'd3);
-      K_RING: begin
-        case (sel_r.word[2:0])
-          RING_PROD, RING_LOSS_LO, RING_LOSS_HI: read_only = 1'b1;
-          RING_CONS:  cons_refused = !ring_cons_ok;
-          RING_WMARK: refused = 1'b0;
-          RING_CTRL:  refused = ring_r[unit].en && !ring_clears_en;
-          default:    refused = ring_r[unit].en;
-        endcase
-      end
-      K_REC: begin
-        case (sel_r.word[2:0])
-          REC_PROD:  read_only = 1'b1;
-          REC_CONS:  cons_refused = !rec_cons_ok;
-          REC_WMARK: refused = 1'b0;
-          REC_CTRL:  refused = rec_r.en && !rec_clears_en;
-          default:   refused = rec_r.en;
-        endcase
-      end
-      K_CHAN: read_only = (sel_r.word[1:0] == CH_EXPECT);
-      K_MAINT: begin
-        case (sel_r.word[2:0])
-          MAINT_STATUS, MAINT_KEPT: read_only = 1'b1;
-          MAINT_CMD: refused = value[31] && (i_maint_busy || maint_r.start);
-          default: refused = 1'b0;
-        endcase
-      end
-      default: refused = 1'b0;
-    endcase
-  end
+  assign read_only = read_only_r;
+  assign cons_refused = cons_bad_r;
+  assign refused = refused_r || (pend_check_r && pending)
+                   || (maint_check_r && (i_maint_busy || maint_r.start));
 
   assign accept = write && (sel_r.kind != K_NONE) && !read_only && !refused && !cons_refused;
 
@@ -597,7 +680,7 @@ module hly_regs
 
   a_stable_in_access :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) access |-> $stable(
-      {i_apb_paddr, i_apb_pwrite, i_apb_pwdata}
+      {i_apb_paddr, i_apb_pwrite, i_apb_pwdata, i_apb_pstrb}
   ));
 
   a_no_shadow_write_while_pending :

@@ -44,6 +44,11 @@ module hly_regs_errlog
   logic     [    NUM_W-1:0] num;
   logic     [ERR_COUNT_W:0] sum;
 
+  // Count stage
+  logic                     any_r;
+  hly_err_t                 first_err_r;
+  logic     [    NUM_W-1:0] num_r;
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       valid_r <= '0;
@@ -81,6 +86,19 @@ module hly_regs_errlog
     end
   end
 
+  // The pop count is registered ahead of the saturating add, so the log and
+  // count follow the errors by one more cycle.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      any_r <= 1'b0;
+      num_r <= '0;
+    end else begin
+      any_r <= (logged != '0);
+      num_r <= num;
+    end
+    first_err_r <= first_err;
+  end
+
   // ==========================================================================
   // Log update
   // ==========================================================================
@@ -92,15 +110,15 @@ module hly_regs_errlog
     count_nxt     = i_clear ? '0 : count_r;
     overflow_nxt  = overflow_r && !i_clear;
 
-    if (logged != '0) begin
+    if (any_r) begin
       if (!log_valid_nxt) begin
-        log_nxt = first_err;
+        log_nxt = first_err_r;
       end
-      overflow_nxt  = overflow_nxt || log_valid_nxt || (num > NUM_W'(1));
+      overflow_nxt  = overflow_nxt || log_valid_nxt || (num_r > NUM_W'(1));
       log_valid_nxt = 1'b1;
     end
 
-    sum = {1'b0, count_nxt} + (ERR_COUNT_W + 1)'(num);
+    sum = {1'b0, count_nxt} + (ERR_COUNT_W + 1)'(num_r);
     if (sum[ERR_COUNT_W]) begin
       count_nxt = '1;
     end else begin
@@ -134,6 +152,9 @@ module hly_regs_errlog
 `ifndef SYNTHESIS
   a_first_onehot :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(first));
+
+  a_count_matches_logged :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) any_r == (num_r != '0));
 
   a_count_needs_log :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (count_r != '0) |-> log_valid_r);

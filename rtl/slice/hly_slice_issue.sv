@@ -96,8 +96,6 @@ module hly_slice_issue
   logic                   wbb_ok;
   logic                   rsp_ok;
 
-  logic   [FIX_DEPTH-1:0] hold_valid;
-  set_t                   hold_set      [FIX_DEPTH];
   op_t                    fix_op;
   op_t                    fill_op;
   op_t                    replay_op;
@@ -250,51 +248,69 @@ module hly_slice_issue
   // Admission checks
   // ==========================================================================
 
-  function automatic logic set_free(set_t set, logic hold_ok);
-    logic free;
-    free = 1'b1;
-    for (int unsigned stage = 1; stage < ST_LAST; stage++) begin
-      if (track_r[stage].valid && track_r[stage].set == set) begin
-        free = 1'b0;
-      end
-    end
-    for (int unsigned idx = 0; idx < FIX_DEPTH; idx++) begin
-      if (!hold_ok && hold_valid[idx] && hold_set[idx] == set) begin
-        free = 1'b0;
-      end
-    end
-    return free;
-  endfunction
+  // Candidates in priority order: correction, fill, replay, host, stash, scrub
+  localparam int unsigned CANDS = 6;
+  localparam int unsigned C_FIX = 0;
+  localparam int unsigned C_FILL = 1;
+  localparam int unsigned C_REPL = 2;
+  localparam int unsigned C_HOST = 3;
+  localparam int unsigned C_STASH = 4;
+  localparam int unsigned C_SCRUB = 5;
 
-  function automatic logic slots_free(logic tag_rd, logic data_early);
-    return !(tag_rd && tag_busy_r[1]) && !(data_early && data_busy_r[4]);
-  endfunction
-
-  function automatic logic res_free(logic rsp, logic wbb, logic pend, logic mshr, logic host_pool);
-    return (!rsp || rsp_ok) && (!wbb || wbb_ok) && (!pend || pend_ok) &&
-        (!mshr || gen_ok || (host_pool && host_pool_ok));
-  endfunction
+  op_t              cand       [CANDS];
+  logic [CANDS-1:0] cand_valid;
+  logic [CANDS-1:0] cand_ok;
+  set_t             cand_set;
+  logic             cand_busy;
+  logic             cand_slots;
+  logic             cand_res;
 
   always_comb begin
-    for (int unsigned idx = 0; idx < FIX_DEPTH; idx++) begin
-      hold_valid[idx] = i_hold_valid[idx];
-      hold_set[idx]   = i_hold_la[idx][SB+XB-1:SB];
+    cand[C_FIX] = fix_op;
+    cand[C_FILL] = fill_op;
+    cand[C_REPL] = replay_op;
+    cand[C_HOST] = host_op;
+    cand[C_STASH] = stash_op;
+    cand[C_SCRUB] = scrub_op;
+    cand_valid = {
+      i_scrub_valid, i_stash_valid, i_host_valid, i_replay_cand, i_fill_cand, i_fix_valid
+    };
+    cand_set = '0;
+    cand_busy = 1'b0;
+    cand_slots = 1'b0;
+    cand_res = 1'b0;
+    cand_ok = '0;
+    for (int unsigned idx = 0; idx < CANDS; idx++) begin
+      // Set interlock, and the sets held for their correction writes
+      cand_set  = cand[idx].la[SB+XB-1:SB];
+      cand_busy = 1'b0;
+      for (int unsigned stage = 1; stage < ST_LAST; stage++) begin
+        if (track_r[stage].valid && track_r[stage].set == cand_set) begin
+          cand_busy = 1'b1;
+        end
+      end
+      for (int unsigned hold = 0; hold < FIX_DEPTH; hold++) begin
+        if (idx != C_FIX && i_hold_valid[hold] && i_hold_la[hold][SB+XB-1:SB] == cand_set) begin
+          cand_busy = 1'b1;
+        end
+      end
+
+      // Port slots and reservations
+      cand_slots = !(cand[idx].tag_rd && tag_busy_r[1]) &&
+          !(cand[idx].data_early && data_busy_r[4]);
+      cand_res = (!cand[idx].rsv_rsp || rsp_ok) && (!cand[idx].rsv_wbb || wbb_ok) &&
+          (!cand[idx].rsv_pend || pend_ok) &&
+          (!cand[idx].rsv_mshr || gen_ok || (cand[idx].host_pool && host_pool_ok));
+      cand_ok[idx] = cand_valid[idx] && !cand_busy && cand_slots && cand_res;
     end
   end
 
-  `define HLY_ISSUE_OK(cand, hold_ok) \
-      set_free(cand.la[SB+XB-1:SB], hold_ok) && slots_free(cand.tag_rd, cand.data_early) && \
-      res_free(cand.rsv_rsp, cand.rsv_wbb, cand.rsv_pend, cand.rsv_mshr, cand.host_pool)
-
-  assign fix_ok    = i_fix_valid && `HLY_ISSUE_OK(fix_op, 1'b1);
-  assign fill_ok   = i_fill_cand && `HLY_ISSUE_OK(fill_op, 1'b0);
-  assign replay_ok = i_replay_cand && `HLY_ISSUE_OK(replay_op, 1'b0);
-  assign host_ok   = i_host_valid && `HLY_ISSUE_OK(host_op, 1'b0);
-  assign stash_ok  = i_stash_valid && `HLY_ISSUE_OK(stash_op, 1'b0);
-
-  assign scrub_ok  = i_scrub_valid && `HLY_ISSUE_OK(scrub_op, 1'b0);
-
-  `undef HLY_ISSUE_OK
+  assign fix_ok = cand_ok[C_FIX];
+  assign fill_ok = cand_ok[C_FILL];
+  assign replay_ok = cand_ok[C_REPL];
+  assign host_ok = cand_ok[C_HOST];
+  assign stash_ok = cand_ok[C_STASH];
+  assign scrub_ok = cand_ok[C_SCRUB];
 
   // ==========================================================================
   // Priority and the host/stash arbiter
@@ -445,7 +461,20 @@ module hly_slice_issue
   // No two ops of one set in the pipeline, except a correction behind its own lookup
   logic issue_set_free;
 
-  assign issue_set_free = set_free(issue_op.la[SB+XB-1:SB], issue_op.kind == KIND_FIX);
+  always_comb begin
+    issue_set_free = 1'b1;
+    for (int unsigned stage = 1; stage < ST_LAST; stage++) begin
+      if (track_r[stage].valid && track_r[stage].set == issue_op.la[SB+XB-1:SB]) begin
+        issue_set_free = 1'b0;
+      end
+    end
+    for (int unsigned hold = 0; hold < FIX_DEPTH; hold++) begin
+      if (issue_op.kind != KIND_FIX && i_hold_valid[hold] &&
+          i_hold_la[hold][SB+XB-1:SB] == issue_op.la[SB+XB-1:SB]) begin
+        issue_set_free = 1'b0;
+      end
+    end
+  end
 
   a_set_interlock :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) issue_op.valid |-> issue_set_free);

@@ -2,17 +2,21 @@
 # =============================================================================
 # draw.sh : draw RTL lines and add their faults to mutants.tsv
 # =============================================================================
-# Usage: dv/mutants/draw.sh [COUNT]   (default 30, half in control logic)
+# Usage: dv/mutants/draw.sh [COUNT [UNIT...]]
+# COUNT defaults to 30, half in control logic, and the units to all of them.
 # Run from the repository root. Lines are drawn from the committed tree.
 # Lines already in the table are not drawn again, and existing rows are never
 # changed.
 set -euo pipefail
+export PYTHONDONTWRITEBYTECODE=1
 
 count=${1:-30}
+shift || true
 here=$(pwd)/dv/mutants
 table=$here/mutants.tsv
 seed=$here/draw.seed
-units=(rtl/host rtl/xbar rtl/mem rtl/slice rtl/regs rtl/common)
+units=("$@")
+((${#units[@]})) || units=(rtl/host rtl/xbar rtl/mem rtl/slice rtl/regs rtl/common)
 work=$(mktemp -d)
 trap 'rm -rf "$work"' EXIT
 
@@ -52,17 +56,18 @@ for path in files:
 EOF
 
 # Shares of the units, in proportion to their candidate lines and at least
-# two each, half of every share from control logic
+# two each in a full draw, half of every share from control logic
 python3 - "$work/candidates" "$count" "${units[@]}" >"$work/shares" <<'EOF'
 import sys
 rows = [r.split("\t") for r in open(sys.argv[1]).read().splitlines()]
 count, units = int(sys.argv[2]), sys.argv[3:]
 sizes = {u: sum(r[0].startswith(u + "/") for r in rows) for u in units}
 total = sum(sizes.values())
-share = {u: max(2, round(count * sizes[u] / total)) for u in units}
+low = 2 if count >= 2 * len(units) else 0
+share = {u: max(low, round(count * sizes[u] / total)) for u in units}
 while sum(share.values()) != count:
     step = 1 if sum(share.values()) < count else -1
-    pool = [u for u in units if step > 0 or share[u] > 2]
+    pool = [u for u in units if step > 0 or share[u] > low]
     pick = max(pool, key=lambda u: (count * sizes[u] / total - share[u]) * step)
     share[pick] += step
 for u in units:

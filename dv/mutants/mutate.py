@@ -184,15 +184,16 @@ def candidates(path):
 
 
 def apply(path, line, old, new):
-    """Replace the row's line; returns the line used, or 0 when it is gone."""
+    """Replace the row's line, or the nearest line with its text when the file
+    has moved; returns the line used, or 0 when the text is gone."""
     lines = open(path).read().split("\n")
     used = 0
     if 0 < line <= len(lines) and lines[line - 1].strip() == old:
         used = line
     else:
         same = [n for n, t in enumerate(lines, 1) if t.strip() == old]
-        if len(same) == 1:
-            used = same[0]
+        if same:
+            used = min(same, key=lambda n: abs(n - line))
     if used:
         text = lines[used - 1]
         lines[used - 1] = text[: len(text) - len(text.lstrip())] + new

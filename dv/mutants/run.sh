@@ -9,9 +9,10 @@
 # testbench's cycle watchdog. A mutant that does not build, a wall-clock
 # time-out and a test that fails without the mutant are not kills.
 set -u
+export PYTHONDONTWRITEBYTECODE=1
 
 root=$(pwd)
-table=dv/mutants/mutants.tsv
+table=${TABLE:-dv/mutants/mutants.tsv}
 build=$root/${BUILD:-build/mutants}
 jobs=${JOBS:-4}
 ids=("$@")

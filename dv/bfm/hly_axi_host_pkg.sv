@@ -124,7 +124,8 @@ package hly_axi_host_pkg;
   // ==========================================================================
 
   // A legal burst with every byte in [lo, hi], or one with the given fault.
-  // The range must hold at least one aligned 4 KiB page.
+  // The range holds whole 4 KiB pages, or is a smaller power of two aligned to
+  // its size.
   function automatic hly_axi_txn random_burst(bit write, addr_t lo, addr_t hi, fault_e fault);
     hly_axi_txn txn;
     int unsigned roll;
@@ -132,6 +133,7 @@ package hly_axi_host_pkg;
     addr_t page;
     addr_t offset;
     addr_t pages;
+    int unsigned room;
 
     txn       = new();
     txn.write = write;
@@ -151,16 +153,30 @@ package hly_axi_host_pkg;
         txn.len = (roll < 70) ? 8'(pick(0, 3)) : (roll < 95) ? 8'(pick(4, 15)) : 8'(pick(16, 127));
       end
     endcase
-    span = (int'(txn.len) + 1) << txn.size;
-    if (txn.burst == BURST_INCR && span > PAGE) txn.len = 8'((PAGE >> txn.size) - 1);
-    span   = (int'(txn.len) + 1) << txn.size;
 
-    // Address inside one page of the range
-    pages  = ((hi - lo + 1) / PAGE);
-    page   = (lo & ~addr_t'(PAGE - 1)) + addr_t'(PAGE) * addr_t'(pick(0, int'(pages) - 1));
-    offset = addr_t'(pick(0, PAGE - span)) & ~((addr_t'(1) << txn.size) - 1);
+    // Page of the range, or the whole range when it is smaller
+    if (hi - lo + 1 < PAGE) begin
+      room = int'(hi - lo + 1);
+      page = lo;
+    end else begin
+      room  = PAGE;
+      pages = ((hi - lo + 1) / PAGE);
+      page  = (lo & ~addr_t'(PAGE - 1)) + addr_t'(PAGE) * addr_t'(pick(0, int'(pages) - 1));
+    end
+
+    // Length that fits the room
+    span = (int'(txn.len) + 1) << txn.size;
+    if (txn.burst == BURST_INCR && span > room) txn.len = 8'((room >> txn.size) - 1);
+    while (txn.burst == BURST_WRAP && ((int'(txn.len) + 1) << txn.size) > room) begin
+      if (txn.len > 1) txn.len = 8'((int'(txn.len) + 1) / 2 - 1);
+      else txn.size = txn.size - 1;
+    end
+    span   = (txn.burst == BURST_FIXED) ? (1 << txn.size) : (int'(txn.len) + 1) << txn.size;
+
+    // Address inside the room
+    offset = addr_t'(pick(0, room - span)) & ~((addr_t'(1) << txn.size) - 1);
     if (txn.burst == BURST_WRAP) begin
-      offset = addr_t'(pick(0, PAGE - 1)) & ~((addr_t'(1) << txn.size) - 1);
+      offset = addr_t'(pick(0, room - 1)) & ~((addr_t'(1) << txn.size) - 1);
     end else if (pick(0, 99) < 20) begin
       offset = offset + addr_t'(pick(0, (1 << txn.size) - 1));
     end

@@ -15,6 +15,9 @@ typedef enum int {
   REGION_COMMIT,
   REGION_ENABLE,
   REGION_DECERR,
+  REGION_HOT,
+  REGION_HOT_BYPASS,
+  REGION_HOT_ISO,
   REGIONS
 } region_e;
 
@@ -57,6 +60,17 @@ function automatic void random_regions();
   region_base[REGION_DECERR]        = 40'h00_00C0_0000;
   region_bytes[REGION_DECERR]       = 'h4000;
   region_weight[REGION_DECERR]      = 3;
+
+  // Eight lines that every host reaches through three aliasing windows
+  region_base[REGION_HOT]           = 40'h00_0010_F000;
+  region_bytes[REGION_HOT]          = 'h200;
+  region_weight[REGION_HOT]         = 6;
+  region_base[REGION_HOT_BYPASS]    = 40'h00_0020_F000;
+  region_bytes[REGION_HOT_BYPASS]   = 'h200;
+  region_weight[REGION_HOT_BYPASS]  = 3;
+  region_base[REGION_HOT_ISO]       = 40'h00_0030_F000;
+  region_bytes[REGION_HOT_ISO]      = 'h200;
+  region_weight[REGION_HOT_ISO]     = 3;
 endfunction
 
 function automatic region_e random_region();

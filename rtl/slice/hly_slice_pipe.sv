@@ -106,68 +106,6 @@ module hly_slice_pipe
   typedef logic [TAG_BITS-1:0] ltag_t;
   typedef logic [WAYS-1:0][ENTRY_W-1:0] tag_row_t;
 
-  typedef enum logic [1:0] {
-    RSP_NONE = 2'd0,
-    RSP_RAM  = 2'd1,
-    RSP_FB   = 2'd2,
-    RSP_WBB  = 2'd3
-  } rsp_src_e;
-
-  typedef enum logic [1:0] {
-    WR_PAY   = 2'd0,
-    WR_MERGE = 2'd1,
-    WR_FB    = 2'd2
-  } wr_src_e;
-
-  // Outcome of the decide stage
-  typedef struct packed {
-    way_t           way;
-    logic           tag_wr;
-    logic           st_wr;
-    logic           data_rd;
-    logic           data_wr;
-    wr_src_e        wr_src;
-    logic           evict;
-    la_t            victim_la;
-    logic           put_req;
-    logic           fb_rd;
-    logic           wbb_load;
-    logic           wbb_older;
-    wbb_id_t        wbb_id;
-    logic           ovl_park;
-    logic           rsp;
-    rsp_src_e       rsp_src;
-    logic           rsp_err;
-    logic           poisoned;
-    logic           ecc_chk;
-    logic           err_tag;
-    logic           fix_tag;
-    logic           fixable;
-    logic           ecc_corr;
-    logic           err_victim;
-    wbb_vec_t       wmatch;
-    hly_slice_evt_t evt;
-  } dec_t;
-
-  // ==========================================================================
-  // Helpers
-  // ==========================================================================
-
-  // Line address of a stored tag in this slice
-  function automatic la_t line_of(ltag_t tag, set_t set);
-    la_t        la;
-    logic [7:0] low;
-    la  = (la_t'(tag) << (SB + XB)) | (la_t'(set) << SB);
-    low = 8'(SLICE_ID) ^ slice_of(la, SB, XB);
-    for (int unsigned bit_idx = 0; bit_idx < SB; bit_idx++) begin
-      la[bit_idx] = low[bit_idx];
-    end
-    return la;
-  endfunction
-
-  function automatic logic [RRPV_W-1:0] insert_rrpv(logic nt);
-    return nt ? 2'd3 : 2'd2;
-  endfunction
 
   // ==========================================================================
   // Stage registers
@@ -286,313 +224,56 @@ module hly_slice_pipe
   // Stage 3: compare, victim choice and decision
   // ==========================================================================
 
-  set_t           set3;
-  hly_set_state_t st_read;
-  hly_set_state_t st_base;
-  hly_set_state_t st_new;
-  hly_set_state_t st_aged;
-  tag_row_t       tag_new;
-  way_mask_t      tag_lost;
-  way_mask_t      read_valid;
-  way_mask_t      match;
-  logic           hit;
-  way_t           hit_way;
-  way_mask_t      part_mask;
-  way_mask_t      allowed;
-  logic           victim_found;
-  way_t           victim_way;
-  way_t           la_way;
-  logic           victim_dirty;
-  logic           sec_miss;
-  wbb_vec_t       wlive;
-  logic           newest_ok;
-  logic           newest_full;
-  logic           newest_flight;
   mshr_cmd_t      cmd_s3;
   logic           park_s3;
   logic           alloc_host_s3;
-  logic           serve_fill;
-  logic           lost_dirty;
+  hly_set_state_t st_new;
+  tag_row_t       tag_new;
 
-  assign set3 = op_r[ST_DECIDE].la[SB+XB-1:SB];
-  assign la_way = (op_r[ST_DECIDE].kind == KIND_SCRUB) ? op_r[ST_DECIDE].way : victim_way;
-  assign part_mask = i_part_mask[op_r[ST_DECIDE].hdr.part];
-  assign allowed = part_mask & ~locked3_r;
-  assign sec_miss  = mshr_hit3_r && !(op_r[ST_DECIDE].replay && mshr_hit_id3_r == op_r[ST_DECIDE].mshr);
-  assign serve_fill = op_r[ST_DECIDE].replay && i_mshr_serve_fill[op_r[ST_DECIDE].mshr];
-
-  // Uncorrectable tags drop their ways, an uncorrectable state word the whole set
-  always_comb begin
-    st_read    = i_st_double ? '0 : i_st_rdata;
-    lost_dirty = i_st_double;
-    st_base    = st_read;
-    tag_lost   = '0;
-    match      = '0;
-    for (int unsigned way = 0; way < WAYS; way++) begin
-      read_valid[way] = st_read[way].valid;
-      if (op_r[ST_DECIDE].tag_rd && st_read[way].valid && i_tag_double[way]) begin
-        tag_lost[way]      = 1'b1;
-        lost_dirty         = lost_dirty || st_read[way].dirty;
-        st_base[way].valid = 1'b0;
-      end
-      match[way] = st_base[way].valid &&
-          (i_tag_rdata[way][TAG_BITS-1:0] == op_r[ST_DECIDE].la[LA_W-1:SB+XB]);
-    end
-  end
-
-  always_comb begin
-    hit     = (match != '0);
-    hit_way = '0;
-    for (int way = WAYS - 1; way >= 0; way--) begin
-      if (match[way]) begin
-        hit_way = WAY_W'(way);
-      end
-    end
-  end
-
-  hly_slice_rrip u_rrip (
-      .i_state  (st_base),
-      .i_allowed(allowed),
-      .o_found  (victim_found),
-      .o_way    (victim_way),
-      .o_aged   (st_aged)
+  hly_slice_decide #(
+      .SLICE_ID(SLICE_ID),
+      .SLICES  (SLICES),
+      .SETS    (SETS)
+  ) u_decide (
+      .i_op_valid       (op_r[ST_DECIDE].valid),
+      .i_op_kind        (op_r[ST_DECIDE].kind),
+      .i_op_replay      (op_r[ST_DECIDE].replay),
+      .i_op_host_pool   (op_r[ST_DECIDE].host_pool),
+      .i_op_tag_rd      (op_r[ST_DECIDE].tag_rd),
+      .i_op_mshr        (op_r[ST_DECIDE].mshr),
+      .i_op_pend        (op_r[ST_DECIDE].pend),
+      .i_op_way         (op_r[ST_DECIDE].way),
+      .i_op_la          (op_r[ST_DECIDE].la),
+      .i_op_hdr         (op_r[ST_DECIDE].hdr),
+      .i_part_mask      (i_part_mask),
+      .i_locked         (locked3_r),
+      .i_tag_rdata      (i_tag_rdata),
+      .i_tag_single     (i_tag_single),
+      .i_tag_double     (i_tag_double),
+      .i_st_rdata       (i_st_rdata),
+      .i_st_single      (i_st_single),
+      .i_st_double      (i_st_double),
+      .i_mshr_hit       (mshr_hit3_r),
+      .i_mshr_hit_id    (mshr_hit_id3_r),
+      .i_mshr_serve_fill(i_mshr_serve_fill),
+      .i_mshr_fill_err  (i_mshr_fill_err),
+      .i_mshr_install   (i_mshr_install),
+      .i_mshr_prim_valid(i_mshr_prim_valid),
+      .i_wmatch         (wmatch3_r),
+      .i_newest         (newest3_r),
+      .i_wbb_valid      (i_wbb_valid),
+      .i_wbb_flight     (i_wbb_flight),
+      .i_wbb_full       (i_wbb_full),
+      .i_fix_poison     (i_fix_poison),
+      .i_fix_inval      (i_fix_inval),
+      .i_fix_way        (i_fix_way),
+      .o_dec            (dec_s3),
+      .o_cmd            (cmd_s3),
+      .o_park           (park_s3),
+      .o_alloc_host     (alloc_host_s3),
+      .o_st_new         (st_new),
+      .o_tag_new        (tag_new)
   );
-
-  assign victim_dirty = st_base[victim_way].valid && st_base[victim_way].dirty &&
-      !st_base[victim_way].poison;
-
-  // Write-back buffer state of the line. The newest entry holds every byte
-  // of the line that the buffer still owes memory.
-  always_comb begin
-    wlive         = wmatch3_r & i_wbb_valid;
-    newest_ok     = wlive[newest3_r];
-    newest_full   = newest_ok && i_wbb_full[newest3_r];
-    newest_flight = newest_ok && i_wbb_flight[newest3_r];
-  end
-
-  // Decision
-  always_comb begin
-    dec_s3           = '0;
-    dec_s3.wmatch    = wlive;
-    dec_s3.err_tag   = lost_dirty && (op_r[ST_DECIDE].kind != KIND_FIX);
-    dec_s3.victim_la = line_of(i_tag_rdata[la_way][TAG_BITS-1:0], set3);
-    st_new           = st_base;
-    tag_new          = i_tag_rdata;
-    cmd_s3           = '0;
-    cmd_s3.id        = op_r[ST_DECIDE].mshr;
-    cmd_s3.la        = op_r[ST_DECIDE].la;
-    cmd_s3.prim      = op_r[ST_DECIDE].hdr;
-    cmd_s3.wait_mask = wlive;
-    dec_s3.wbb_id    = newest3_r;
-    park_s3          = 1'b0;
-    alloc_host_s3    = op_r[ST_DECIDE].host_pool;
-
-    if (op_r[ST_DECIDE].valid && op_r[ST_DECIDE].kind == KIND_LOOKUP) begin
-      dec_s3.evt.part = op_r[ST_DECIDE].hdr.part;
-      if (!op_r[ST_DECIDE].replay) begin
-        dec_s3.evt.hit  = hit && !sec_miss;
-        dec_s3.evt.miss = !hit || sec_miss;
-      end
-
-      if (sec_miss) begin
-        // Secondary miss parks behind the line's MSHR
-        park_s3     = 1'b1;
-        cmd_s3.park = 1'b1;
-        cmd_s3.id   = mshr_hit_id3_r;
-      end else if (hit) begin
-        dec_s3.way      = hit_way;
-        dec_s3.poisoned = st_base[hit_way].poison;
-        cmd_s3.pop      = op_r[ST_DECIDE].replay;
-        unique case (op_r[ST_DECIDE].hdr.op)
-          OP_READ, OP_BYP_READ: begin
-            dec_s3.data_rd = 1'b1;
-            dec_s3.ecc_chk = 1'b1;
-            dec_s3.rsp     = 1'b1;
-            dec_s3.rsp_src = RSP_RAM;
-            dec_s3.rsp_err = st_base[hit_way].poison;
-            if (!op_r[ST_DECIDE].hdr.nt) begin
-              st_new[hit_way].rrpv = '0;
-            end
-          end
-          OP_CONSUME: begin
-            dec_s3.data_rd         = 1'b1;
-            dec_s3.ecc_chk         = 1'b1;
-            dec_s3.rsp             = 1'b1;
-            dec_s3.rsp_src         = RSP_RAM;
-            dec_s3.rsp_err         = st_base[hit_way].poison;
-            dec_s3.evt.consume     = 1'b1;
-            st_new[hit_way].valid  = 1'b0;
-            st_new[hit_way].dirty  = 1'b0;
-            st_new[hit_way].poison = 1'b0;
-          end
-          default: begin
-            dec_s3.rsp = 1'b1;
-            if (op_r[ST_DECIDE].hdr.full) begin
-              dec_s3.data_wr         = 1'b1;
-              dec_s3.wr_src          = WR_PAY;
-              st_new[hit_way].dirty  = 1'b1;
-              st_new[hit_way].poison = 1'b0;
-              if (!op_r[ST_DECIDE].hdr.nt) begin
-                st_new[hit_way].rrpv = '0;
-              end
-            end else if (st_base[hit_way].poison) begin
-              // Partial write over poison: drop the line, keep only the new bytes
-              dec_s3.put_req        = 1'b1;
-              dec_s3.wbb_load       = newest_flight;
-              dec_s3.wbb_older      = newest_flight;
-              dec_s3.evt.inval      = 1'b1;
-              st_new[hit_way].valid = 1'b0;
-              st_new[hit_way].dirty = 1'b0;
-            end else begin
-              dec_s3.data_rd        = 1'b1;
-              dec_s3.ecc_chk        = 1'b1;
-              dec_s3.data_wr        = 1'b1;
-              dec_s3.wr_src         = WR_MERGE;
-              st_new[hit_way].dirty = 1'b1;
-              if (!op_r[ST_DECIDE].hdr.nt) begin
-                st_new[hit_way].rrpv = '0;
-              end
-            end
-          end
-        endcase
-      end else if (is_read_op(op_r[ST_DECIDE].hdr.op)) begin
-        if (serve_fill && op_r[ST_DECIDE].hdr.op != OP_CONSUME) begin
-          // Fill that installed nothing answers the parked reads
-          dec_s3.rsp     = 1'b1;
-          dec_s3.rsp_src = RSP_FB;
-          dec_s3.rsp_err = i_mshr_fill_err[op_r[ST_DECIDE].mshr];
-          dec_s3.fb_rd   = 1'b1;
-          cmd_s3.pop     = 1'b1;
-        end else if (newest_full) begin
-          dec_s3.rsp      = 1'b1;
-          dec_s3.rsp_src  = RSP_WBB;
-          dec_s3.wbb_load = 1'b1;
-          cmd_s3.pop      = op_r[ST_DECIDE].replay;
-        end else begin
-          cmd_s3.alloc      = !op_r[ST_DECIDE].replay;
-          cmd_s3.arm        = 1'b1;
-          cmd_s3.pop        = op_r[ST_DECIDE].replay;
-          cmd_s3.prim_valid = 1'b1;
-          cmd_s3.install    = (op_r[ST_DECIDE].hdr.op == OP_READ) && (part_mask != '0);
-          cmd_s3.wait_mask  = '0;
-          // Partial entries of the line overlay their bytes on the fill
-          if (newest_ok) begin
-            dec_s3.wbb_load = 1'b1;
-            dec_s3.ovl_park = 1'b1;
-            cmd_s3.ovl      = 1'b1;
-            cmd_s3.keep     = op_r[ST_DECIDE].replay;
-            cmd_s3.ovl_id   = op_r[ST_DECIDE].pend;
-          end
-        end
-      end else if (op_r[ST_DECIDE].hdr.op == OP_WRITE && op_r[ST_DECIDE].hdr.full && victim_found) begin
-        // Full-line write miss installs at once
-        dec_s3.rsp = 1'b1;
-        dec_s3.way = victim_way;
-        dec_s3.tag_wr = 1'b1;
-        dec_s3.data_rd = victim_dirty;
-        dec_s3.ecc_chk = victim_dirty;
-        dec_s3.evict = victim_dirty;
-        dec_s3.data_wr = 1'b1;
-        dec_s3.wr_src = WR_PAY;
-        dec_s3.evt.fill = 1'b1;
-        dec_s3.evt.fill_part = op_r[ST_DECIDE].hdr.part;
-        dec_s3.evt.evict = st_base[victim_way].valid;
-        dec_s3.evt.evict_part = part_t'(i_tag_rdata[victim_way][ENTRY_W-1:TAG_BITS]);
-        cmd_s3.pop = op_r[ST_DECIDE].replay;
-        st_new = st_aged;
-        st_new[victim_way] = '{
-            valid: 1'b1,
-            dirty: 1'b1,
-            poison: 1'b0,
-            rrpv: insert_rrpv(op_r[ST_DECIDE].hdr.nt)
-        };
-        tag_new[victim_way] = {op_r[ST_DECIDE].hdr.part, op_r[ST_DECIDE].la[LA_W-1:SB+XB]};
-      end else if (op_r[ST_DECIDE].hdr.op == OP_WRITE && !op_r[ST_DECIDE].hdr.full && part_mask != '0) begin
-        // Partial write miss fetches the line and waits at the head of its list
-        cmd_s3.alloc   = !op_r[ST_DECIDE].replay;
-        cmd_s3.arm     = 1'b1;
-        cmd_s3.install = 1'b1;
-        cmd_s3.park    = !op_r[ST_DECIDE].replay;
-        park_s3        = !op_r[ST_DECIDE].replay;
-      end else begin
-        // Bypass write, or a write with no way to allocate
-        dec_s3.rsp       = 1'b1;
-        dec_s3.put_req   = 1'b1;
-        dec_s3.wbb_load  = newest_flight;
-        dec_s3.wbb_older = newest_flight;
-        cmd_s3.pop       = op_r[ST_DECIDE].replay;
-      end
-    end
-
-    if (op_r[ST_DECIDE].valid && op_r[ST_DECIDE].kind == KIND_FILL) begin
-      cmd_s3.fill_done = 1'b1;
-      dec_s3.rsp       = i_mshr_prim_valid[op_r[ST_DECIDE].mshr];
-      dec_s3.rsp_src   = RSP_FB;
-      dec_s3.rsp_err   = i_mshr_fill_err[op_r[ST_DECIDE].mshr];
-      dec_s3.fb_rd     = 1'b1;
-      if (i_mshr_install[op_r[ST_DECIDE].mshr] && part_mask != '0 && victim_found) begin
-        cmd_s3.install = 1'b1;
-        cmd_s3.way = victim_way;
-        dec_s3.way = victim_way;
-        dec_s3.tag_wr = 1'b1;
-        dec_s3.data_rd = victim_dirty;
-        dec_s3.ecc_chk = victim_dirty;
-        dec_s3.evict = victim_dirty;
-        dec_s3.data_wr = 1'b1;
-        dec_s3.wr_src = WR_FB;
-        dec_s3.evt.fill = 1'b1;
-        dec_s3.evt.fill_part = op_r[ST_DECIDE].hdr.part;
-        dec_s3.evt.evict = st_base[victim_way].valid;
-        dec_s3.evt.evict_part = part_t'(i_tag_rdata[victim_way][ENTRY_W-1:TAG_BITS]);
-        st_new = st_aged;
-        st_new[victim_way] = '{
-            valid: 1'b1,
-            dirty: 1'b0,
-            poison: i_mshr_fill_err[op_r[ST_DECIDE].mshr],
-            rrpv: insert_rrpv(op_r[ST_DECIDE].hdr.nt)
-        };
-        tag_new[victim_way] = {op_r[ST_DECIDE].hdr.part, op_r[ST_DECIDE].la[LA_W-1:SB+XB]};
-      end
-    end
-
-    // Scrub visit: read a valid way so that its check bits are examined
-    if (op_r[ST_DECIDE].valid && op_r[ST_DECIDE].kind == KIND_SCRUB &&
-        st_base[op_r[ST_DECIDE].way].valid) begin
-      dec_s3.way        = op_r[ST_DECIDE].way;
-      dec_s3.data_rd    = 1'b1;
-      dec_s3.ecc_chk    = 1'b1;
-      dec_s3.fixable    = 1'b1;
-      dec_s3.err_victim = 1'b1;
-      dec_s3.poisoned   = st_base[op_r[ST_DECIDE].way].poison;
-    end
-
-    if (op_r[ST_DECIDE].valid && op_r[ST_DECIDE].kind == KIND_FIX && i_fix_poison) begin
-      st_new[i_fix_way].poison = st_new[i_fix_way].valid;
-    end
-    if (op_r[ST_DECIDE].valid && op_r[ST_DECIDE].kind == KIND_FIX && i_fix_inval) begin
-      st_new[i_fix_way].valid = 1'b0;
-      st_new[i_fix_way].dirty = 1'b0;
-    end
-
-    cmd_s3.stop_fill = op_r[ST_DECIDE].valid && op_r[ST_DECIDE].kind == KIND_LOOKUP &&
-        op_r[ST_DECIDE].replay && !sec_miss && dec_s3.rsp_src != RSP_FB;
-
-    // Tag corrections ride on installs, others queue a rewrite
-    dec_s3.fix_tag = op_r[ST_DECIDE].valid && op_r[ST_DECIDE].tag_rd && !dec_s3.tag_wr &&
-        ((i_tag_single & read_valid) != '0);
-    dec_s3.st_wr = op_r[ST_DECIDE].valid && (st_new != st_read || i_st_single || i_st_double ||
-                                 tag_lost != '0);
-    dec_s3.evt.inval = dec_s3.evt.inval || (op_r[ST_DECIDE].valid && tag_lost != '0);
-    dec_s3.evt.ecc_corr = op_r[ST_DECIDE].valid &&
-        ((op_r[ST_DECIDE].tag_rd && (i_tag_single & read_valid) != '0) || i_st_single);
-    dec_s3.ecc_corr = dec_s3.evt.ecc_corr;
-    dec_s3.err_victim = dec_s3.err_victim || dec_s3.evict;
-    if (dec_s3.rsp_src == RSP_RAM && op_r[ST_DECIDE].hdr.op != OP_CONSUME &&
-        op_r[ST_DECIDE].kind == KIND_LOOKUP) begin
-      dec_s3.fixable = 1'b1;
-    end
-    dec_s3.evt.ecc_uncorr = op_r[ST_DECIDE].valid && (tag_lost != '0 || i_st_double);
-  end
 
   // ==========================================================================
   // Stage 4: array writes and buffer updates
@@ -963,15 +644,6 @@ module hly_slice_pipe
   a_alloc_reserved :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_mshr_cmd.alloc |-> op_r[ST_WRITE].rsv_mshr);
 
-  // A line is valid in at most one way, and installs stay inside the mask
-  always_comb begin
-    if (op_r[ST_DECIDE].valid && !$isunknown(match)) begin
-      a_one_way_per_line : assert final ($onehot0(match));
-    end
-    if (op_r[ST_DECIDE].valid && dec_s3.tag_wr) begin
-      a_install_in_mask : assert final (part_mask[dec_s3.way]);
-    end
-  end
 `endif
 
 endmodule

@@ -127,6 +127,53 @@ package hly_slice_pipe_pkg;
   } fix_t;
 
   // ==========================================================================
+  // Decisions carried down the pipeline
+  // ==========================================================================
+
+  typedef enum logic [1:0] {
+    RSP_NONE = 2'd0,
+    RSP_RAM  = 2'd1,
+    RSP_FB   = 2'd2,
+    RSP_WBB  = 2'd3
+  } rsp_src_e;
+
+  typedef enum logic [1:0] {
+    WR_PAY   = 2'd0,
+    WR_MERGE = 2'd1,
+    WR_FB    = 2'd2
+  } wr_src_e;
+
+  // Outcome of the decide stage
+  typedef struct packed {
+    way_t           way;
+    logic           tag_wr;
+    logic           st_wr;
+    logic           data_rd;
+    logic           data_wr;
+    wr_src_e        wr_src;
+    logic           evict;
+    la_t            victim_la;
+    logic           put_req;
+    logic           fb_rd;
+    logic           wbb_load;
+    logic           wbb_older;
+    wbb_id_t        wbb_id;
+    logic           ovl_park;
+    logic           rsp;
+    rsp_src_e       rsp_src;
+    logic           rsp_err;
+    logic           poisoned;
+    logic           ecc_chk;
+    logic           err_tag;
+    logic           fix_tag;
+    logic           fixable;
+    logic           ecc_corr;
+    logic           err_victim;
+    wbb_vec_t       wmatch;
+    hly_slice_evt_t evt;
+  } dec_t;
+
+  // ==========================================================================
   // Helpers
   // ==========================================================================
 

@@ -12,5 +12,6 @@ rtl/slice/hly_slice_wbb.sv
 rtl/slice/hly_slice_fix.sv
 rtl/slice/hly_slice_scrub.sv
 rtl/slice/hly_slice_issue.sv
+rtl/slice/hly_slice_decide.sv
 rtl/slice/hly_slice_pipe.sv
 rtl/slice/hly_slice.sv

@@ -1,5 +1,6 @@
 rtl/pkg/hly_pkg.sv
 rtl/common/hly_fifo.sv
+rtl/common/hly_fifo_reg.sv
 rtl/common/hly_credit.sv
 rtl/common/hly_arb.sv
 rtl/common/hly_win_decode.sv

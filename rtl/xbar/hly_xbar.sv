@@ -157,10 +157,9 @@ module hly_xbar
         .o_count(host_credits)
     );
 
-    hly_fifo #(
-        .T     (hly_req_t),
-        .DEPTH (QUEUE_DEPTH),
-        .BYPASS(1'b0)
+    hly_fifo_reg #(
+        .T    (hly_req_t),
+        .DEPTH(QUEUE_DEPTH)
     ) u_host_queue (
         .i_clk       (i_clk),
         .i_rst_n     (i_rst_n),
@@ -170,6 +169,8 @@ module hly_xbar
         .o_pop_valid (o_host_valid[slc]),
         .o_pop_data  (o_host_req[slc]),
         .i_pop_ready (i_host_ready[slc]),
+        .o_next_valid(),
+        .o_next_data (),
         .o_count     (host_count)
     );
 
@@ -188,10 +189,9 @@ module hly_xbar
         .o_count(stash_credits)
     );
 
-    hly_fifo #(
-        .T     (hly_req_t),
-        .DEPTH (QUEUE_DEPTH),
-        .BYPASS(1'b0)
+    hly_fifo_reg #(
+        .T    (hly_req_t),
+        .DEPTH(QUEUE_DEPTH)
     ) u_stash_queue (
         .i_clk       (i_clk),
         .i_rst_n     (i_rst_n),
@@ -201,6 +201,8 @@ module hly_xbar
         .o_pop_valid (o_stash_valid[slc]),
         .o_pop_data  (o_stash_req[slc]),
         .i_pop_ready (i_stash_ready[slc]),
+        .o_next_valid(),
+        .o_next_data (),
         .o_count     (stash_count)
     );
 

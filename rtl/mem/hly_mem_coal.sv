@@ -68,6 +68,9 @@ module hly_mem_coal
   slice_idx_t  [ LINES-1:0]            slot_slice_r  [SLOTS];
   logic        [ LINES-1:0][WBB_W-1:0] slot_wbb_r    [SLOTS];
 
+  logic        [    NS-1:0]            in_valid;
+  hly_mem_wr_t [    NS-1:0]            in_head;
+  logic        [    NS-1:0]            in_pop;
   logic        [    NS-1:0]            in_gnt;
   logic        [  NS_W-1:0]            in_idx;
   slice_idx_t                          in_slice;
@@ -83,12 +86,31 @@ module hly_mem_coal
   logic                                alloc;
   logic        [SLOT_W-1:0]            fill_slot;
 
+  // Input registers, so the ready of each slice comes from a count alone
+  for (genvar slc = 0; slc < NS; slc++) begin : g_in
+    hly_fifo #(
+        .T     (hly_mem_wr_t),
+        .DEPTH (2),
+        .BYPASS(1'b0)
+    ) u_in_fifo (
+        .i_clk       (i_clk),
+        .i_rst_n     (i_rst_n),
+        .i_push_valid(i_wr_valid[slc]),
+        .i_push_data (i_wr[slc]),
+        .o_push_ready(o_wr_ready[slc]),
+        .o_pop_valid (in_valid[slc]),
+        .o_pop_data  (in_head[slc]),
+        .i_pop_ready (in_pop[slc]),
+        .o_count     ()
+    );
+  end
+
   hly_arb #(
       .N(NS)
   ) u_in_arb (
       .i_clk      (i_clk),
       .i_rst_n    (i_rst_n),
-      .i_req      (i_wr_valid),
+      .i_req      (in_valid),
       .i_iso      ('0),
       .i_age_limit(i_cfg.age_limit),
       .i_take     (accept),
@@ -97,7 +119,7 @@ module hly_mem_coal
   );
 
   assign in_slice = slice_idx_t'(in_idx);
-  assign in_wr    = i_wr[in_slice];
+  assign in_wr    = in_head[in_slice];
   assign in_block = in_wr.la[LA_W-1:2];
   assign in_pos   = in_wr.la[1:0];
 
@@ -120,11 +142,11 @@ module hly_mem_coal
     end
   end
 
-  assign merge      = (|i_wr_valid) && (|merge_hit);
-  assign alloc      = (|i_wr_valid) && !(|merge_hit) && (|slot_free);
-  assign accept     = merge || alloc;
-  assign fill_slot  = merge ? merge_slot : new_slot;
-  assign o_wr_ready = accept ? in_gnt : '0;
+  assign merge     = (|in_valid) && (|merge_hit);
+  assign alloc     = (|in_valid) && !(|merge_hit) && (|slot_free);
+  assign accept    = merge || alloc;
+  assign fill_slot = merge ? merge_slot : new_slot;
+  assign in_pop    = accept ? in_gnt : '0;
 
 
   // ==========================================================================

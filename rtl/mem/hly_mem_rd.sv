@@ -281,17 +281,23 @@ module hly_mem_rd
   for (genvar stream = 0; stream < UNC_STREAMS; stream++) begin : g_unc
     unc_desc_t desc_in;
     logic      beat_here;
-    mask_t     lanes;
+    logic      head_load;
+    logic      next_valid;
+    unc_desc_t next_head;
+    mask_t     lanes_r;
+    mask_t     lanes_nxt;
+    logic      unused_next;
 
     assign desc_in.addr = i_unc[stream].addr;
     assign desc_in.size = i_unc[stream].size;
     assign desc_in.len  = i_unc[stream].len;
     assign desc_in.tag  = i_unc[stream].tag;
 
-    hly_fifo #(
-        .T     (unc_desc_t),
-        .DEPTH (UNC_DEPTH),
-        .BYPASS(1'b0)
+    // The piece queue has a registered head, and the lanes of the head's next
+    // beat are registered beside it, so a beat gathers from flops alone.
+    hly_fifo_reg #(
+        .T    (unc_desc_t),
+        .DEPTH(UNC_DEPTH)
     ) u_desc_fifo (
         .i_clk       (i_clk),
         .i_rst_n     (i_rst_n),
@@ -301,13 +307,30 @@ module hly_mem_rd
         .o_pop_valid (desc_valid[stream]),
         .o_pop_data  (desc_head[stream]),
         .i_pop_ready (desc_pop[stream]),
+        .o_next_valid(next_valid),
+        .o_next_data (next_head),
         .o_count     (desc_count[stream])
     );
 
     assign o_unc_busy[stream] = (desc_count[stream] != '0);
     assign beat_here = r_unc && (r_stream == STRM_W'(stream));
     assign desc_pop[stream] = beat_here && r_last_r;
-    assign lanes = beat_lanes(desc_head[stream].addr[5:0], desc_head[stream].size, beat_r[stream]);
+    assign head_load = !desc_valid[stream] || desc_pop[stream];
+    assign unused_next = ^{next_head.addr[PA_W-1:6], next_head.len, next_head.tag};
+
+    always_comb begin
+      lanes_nxt = lanes_r;
+      if (head_load && next_valid) begin
+        lanes_nxt = beat_lanes(next_head.addr[5:0], next_head.size, '0);
+      end else if (beat_here) begin
+        lanes_nxt = beat_lanes(desc_head[stream].addr[5:0], desc_head[stream].size,
+                               beat_r[stream] + beat_t'(1));
+      end
+    end
+
+    always_ff @(posedge i_clk) begin
+      lanes_r <= lanes_nxt;
+    end
 
     always_comb begin
       beat_nxt[stream] = beat_r[stream];
@@ -322,7 +345,7 @@ module hly_mem_rd
     always_ff @(posedge i_clk) begin
       if (beat_here) begin
         for (int unsigned byte_idx = 0; byte_idx < MASK_W; byte_idx++) begin
-          if (lanes[byte_idx]) begin
+          if (lanes_r[byte_idx]) begin
             gather_r[stream][byte_idx*8+:8] <= r_data_r[byte_idx*8+:8];
           end
         end
@@ -354,6 +377,11 @@ module hly_mem_rd
 `ifndef SYNTHESIS
     a_beat_has_piece :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) beat_here |-> desc_valid[stream]);
+
+    a_lanes_match_beat :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) beat_here |-> lanes_r == beat_lanes(
+        desc_head[stream].addr[5:0], desc_head[stream].size, beat_r[stream]
+    ));
 
     a_last_matches_len :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -249,10 +249,10 @@ module hly_mem_wr
   beat_t                       job_beat;
   logic           [       1:0] job_pos;
 
-  hly_fifo #(
-      .T     (wjob_t),
-      .DEPTH (JOBS),
-      .BYPASS(1'b0)
+  // The job queue head is a register, so the W path starts at flops
+  hly_fifo_reg #(
+      .T    (wjob_t),
+      .DEPTH(JOBS)
   ) u_job_fifo (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
@@ -262,6 +262,8 @@ module hly_mem_wr
       .o_pop_valid (job_valid),
       .o_pop_data  (job_head),
       .i_pop_ready (job_pop),
+      .o_next_valid(),
+      .o_next_data (),
       .o_count     ()
   );
 
@@ -393,22 +395,12 @@ module hly_mem_wr
   assign b_stream = STRM_W'(b_id_r - mem_id_t'(MEM_WR_IDS));
   assign b_ctx    = ctx_r[b_wr_id];
 
-  // A failed burst keeps its write ID until each of its lines is logged
-  logic     [MEM_WR_IDS-1:0][LINES-1:0] log_pend_r;
-  logic     [MEM_WR_IDS-1:0][LINES-1:0] log_pend_nxt;
-  logic     [   WR_ID_W-1:0]            log_id;
-  logic     [           1:0]            log_pos;
-  logic                                 log_any;
-  logic                                 log_take;
-  logic                                 log_last;
-  logic                                 unc_err_push;
-  hly_err_t                             unc_err;
-  logic                                 unc_err_valid;
-  hly_err_t                             unc_err_head;
-  logic                                 unc_err_take;
-  logic                                 err_load;
-  logic                                 err_valid_r;
-  hly_err_t                             err_r;
+  logic     [   WR_ID_W-1:0] log_id;
+  logic     [           1:0] log_pos;
+  logic                      log_free;
+  logic     [MEM_WR_IDS-1:0] log_busy;
+  logic                      unc_err_push;
+  hly_err_t                  unc_err;
 
   // Write IDs and writes in flight
   always_comb begin
@@ -419,7 +411,7 @@ module hly_mem_wr
     if (b_wb && !b_resp_r[1]) begin
       free_nxt[b_wr_id] = 1'b1;
     end
-    if (log_take && log_last) begin
+    if (log_free) begin
       free_nxt[log_id] = 1'b1;
     end
     inflight_nxt = inflight_r;
@@ -444,66 +436,19 @@ module hly_mem_wr
     end
   end
 
-  // Acks wait as one bit per write-back entry, so a burst never overflows them
-  logic        [NS-1:0][WBB_ENTRIES-1:0] ack_pend_r;
-  logic        [NS-1:0][WBB_ENTRIES-1:0] ack_pend_nxt;
-  logic        [NS-1:0][WBB_ENTRIES-1:0] ack_err_r;
-  logic        [NS-1:0][WBB_ENTRIES-1:0] ack_err_nxt;
-  logic        [NS-1:0][WBB_ENTRIES-1:0] ack_set;
-  logic        [NS-1:0]                  ack_valid_r;
-  hly_wr_ack_t [NS-1:0]                  ack_r;
-  hly_wr_ack_t [NS-1:0]                  ack_nxt;
-
-  always_comb begin
-    ack_set = '0;
-    if (b_wb) begin
-      for (int unsigned pos = 0; pos < LINES; pos++) begin
-        if (b_ctx.valid[pos]) begin
-          ack_set[b_ctx.slice[pos]][b_ctx.wbb[pos]] = 1'b1;
-        end
-      end
-    end
-    for (int unsigned slc = 0; slc < NS; slc++) begin
-      ack_nxt[slc]      = '0;
-      ack_pend_nxt[slc] = ack_pend_r[slc];
-      ack_err_nxt[slc]  = ack_err_r[slc];
-      for (int idx = WBB_ENTRIES - 1; idx >= 0; idx--) begin
-        if (ack_pend_r[slc][idx]) begin
-          ack_nxt[slc].id  = WBB_W'(idx);
-          ack_nxt[slc].err = ack_err_r[slc][idx];
-        end
-      end
-      if (ack_pend_r[slc] != '0) begin
-        ack_pend_nxt[slc][ack_nxt[slc].id] = 1'b0;
-      end
-      ack_pend_nxt[slc] |= ack_set[slc];
-      for (int unsigned idx = 0; idx < WBB_ENTRIES; idx++) begin
-        if (ack_set[slc][idx]) begin
-          ack_err_nxt[slc][idx] = b_resp_r[1];
-        end
-      end
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      ack_pend_r  <= '0;
-      ack_valid_r <= '0;
-    end else begin
-      ack_pend_r <= ack_pend_nxt;
-      for (int unsigned slc = 0; slc < NS; slc++) begin
-        ack_valid_r[slc] <= (ack_pend_r[slc] != '0);
-      end
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    ack_err_r <= ack_err_nxt;
-    ack_r     <= ack_nxt;
-  end
-
-  assign o_wr_ack_valid = ack_valid_r;
-  assign o_wr_ack       = ack_r;
+  hly_mem_wr_ack #(
+      .NS(NS)
+  ) u_ack (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_b_valid     (b_wb),
+      .i_b_err       (b_resp_r[1]),
+      .i_b_lines     (b_ctx.valid),
+      .i_b_slice     (b_ctx.slice),
+      .i_b_wbb       (b_ctx.wbb),
+      .o_wr_ack_valid(o_wr_ack_valid),
+      .o_wr_ack      (o_wr_ack)
+  );
 
   // ==========================================================================
   // Uncached write pieces waiting for B
@@ -569,81 +514,32 @@ module hly_mem_wr
   // Errors
   // ==========================================================================
 
-  always_comb begin
-    log_id  = '0;
-    log_any = 1'b0;
-    for (int idx = MEM_WR_IDS - 1; idx >= 0; idx--) begin
-      if (log_pend_r[idx] != '0) begin
-        log_id  = WR_ID_W'(idx);
-        log_any = 1'b1;
-      end
-    end
-  end
-
-  assign log_pos  = first_pos(log_pend_r[log_id]);
-  assign log_last = (log_pend_r[log_id] & ~(pos_vec_t'(1) << log_pos)) == '0;
-
-  always_comb begin
-    log_pend_nxt = log_pend_r;
-    if (log_take) begin
-      log_pend_nxt[log_id][log_pos] = 1'b0;
-    end
-    if (b_wb && b_resp_r[1]) begin
-      log_pend_nxt[b_wr_id] = b_ctx.valid;
-    end
-  end
-
-  // Uncached write errors
   assign unc_err_push  = b_unc && b_resp_r[1];
   assign unc_err.cause = ERR_MEM_WR;
   assign unc_err.src   = ERR_SRC_W'(PORT_ID * UNC_STREAMS) + ERR_SRC_W'(b_stream);
   assign unc_err.addr  = wait_head[b_stream].addr;
 
-  hly_fifo #(
-      .T     (hly_err_t),
-      .DEPTH (4),
-      .BYPASS(1'b1)
-  ) u_unc_err_fifo (
-      .i_clk       (i_clk),
-      .i_rst_n     (i_rst_n),
-      .i_push_valid(unc_err_push),
-      .i_push_data (unc_err),
-      .o_push_ready(),
-      .o_pop_valid (unc_err_valid),
-      .o_pop_data  (unc_err_head),
-      .i_pop_ready (unc_err_take),
-      .o_count     ()
+  hly_mem_wr_err #(
+      .PORT_ID(PORT_ID),
+      .NS     (NS)
+  ) u_err (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_wb_fail  (b_wb && b_resp_r[1]),
+      .i_wb_id    (b_wr_id),
+      .i_wb_lines (b_ctx.valid),
+      .i_unc_fail (unc_err_push),
+      .i_unc_err  (unc_err),
+      .o_log_id   (log_id),
+      .o_log_pos  (log_pos),
+      .i_log_slice(ctx_r[log_id].slice[log_pos]),
+      .i_log_block(ctx_r[log_id].la[LA_W-1:2]),
+      .o_log_free (log_free),
+      .o_log_busy (log_busy),
+      .o_err_valid(o_err_valid),
+      .i_err_ready(i_err_ready),
+      .o_err      (o_err)
   );
-
-  // Output register, uncached errors first
-  assign err_load     = !err_valid_r || i_err_ready;
-  assign unc_err_take = err_load && unc_err_valid;
-  assign log_take     = err_load && !unc_err_valid && log_any;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      log_pend_r  <= '0;
-      err_valid_r <= 1'b0;
-    end else begin
-      log_pend_r <= log_pend_nxt;
-      if (err_load) begin
-        err_valid_r <= unc_err_valid || log_any;
-      end
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (unc_err_take) begin
-      err_r <= unc_err_head;
-    end else if (log_take) begin
-      err_r.cause <= ERR_MEM_WR;
-      err_r.src   <= ERR_SRC_W'(ERR_SRC_SLICE + PORT_ID * NS) + ERR_SRC_W'(ctx_r[log_id].slice[log_pos]);
-      err_r.addr <= {ctx_r[log_id].la[LA_W-1:2], log_pos, {LINE_OFF_W{1'b0}}};
-    end
-  end
-
-  assign o_err_valid = err_valid_r;
-  assign o_err       = err_r;
 
   // ==========================================================================
   // Assertions
@@ -675,15 +571,6 @@ module hly_mem_wr
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       b_unc |-> int'(b_id_r) < MEM_WR_IDS + UNC_STREAMS);
 
-  a_ack_not_pending :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (ack_set & ack_pend_r) == '0);
-
-  a_err_held :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_err_valid && !i_err_ready |=> o_err_valid && $stable(
-      o_err
-  ));
-
   // Every busy write ID is a write-back burst before its B or a failed one being logged
   logic [INFLIGHT_W:0] busy_ids;
   logic [INFLIGHT_W:0] logging_ids;
@@ -695,7 +582,7 @@ module hly_mem_wr
     unc_writes  = '0;
     for (int unsigned idx = 0; idx < MEM_WR_IDS; idx++) begin
       busy_ids += (INFLIGHT_W + 1)'(!free_r[idx]);
-      logging_ids += (INFLIGHT_W + 1)'(log_pend_r[idx] != '0);
+      logging_ids += (INFLIGHT_W + 1)'(log_busy[idx]);
     end
     for (int unsigned stream = 0; stream < UNC_STREAMS; stream++) begin
       unc_writes += (INFLIGHT_W + 1)'(wait_count[stream]);
@@ -707,7 +594,7 @@ module hly_mem_wr
       busy_ids == (INFLIGHT_W + 1)'(inflight_r) - unc_writes + logging_ids);
 
   a_log_id_busy :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) log_any |-> !free_r[log_id]);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (log_busy != '0) |-> !free_r[log_id]);
 
 
   // Lines between intake and B, to catch two writes of one line in flight

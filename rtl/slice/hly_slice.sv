@@ -99,119 +99,124 @@ module hly_slice
   // Interconnect
   // ==========================================================================
 
-  op_t                                      issue_op;
-  payload_t                                 issue_payload;
-  payload_t                                 pend_payload;
-  mshr_vec_t                                mshr_busy;
+  op_t                                        issue_op;
+  payload_t                                   issue_payload;
+  payload_t                                   pend_payload;
+  mshr_vec_t                                  mshr_busy;
 
-  logic                                     tag_en;
-  logic                                     tag_we;
-  logic           [                 XB-1:0] tag_set;
-  tag_row_t                                 tag_wdata;
-  tag_row_t                                 tag_rdata;
-  logic           [               WAYS-1:0] tag_single;
-  logic           [               WAYS-1:0] tag_double;
+  logic                                       tag_en;
+  logic                                       tag_we;
+  logic           [                   XB-1:0] tag_set;
+  tag_row_t                                   tag_wdata;
+  tag_row_t                                   tag_rdata;
+  logic           [                 WAYS-1:0] tag_single;
+  logic           [                 WAYS-1:0] tag_double;
 
-  logic                                     st_re;
-  logic           [                 XB-1:0] st_rset;
-  logic                                     st_we;
-  logic           [                 XB-1:0] st_wset;
-  hly_set_state_t                           st_wdata;
-  hly_set_state_t                           st_rdata;
-  logic                                     st_single;
-  logic                                     st_double;
+  logic                                       st_re;
+  logic           [                   XB-1:0] st_rset;
+  logic                                       st_we;
+  logic           [                   XB-1:0] st_wset;
+  hly_set_state_t                             st_wdata;
+  hly_set_state_t                             st_rdata;
+  logic                                       st_single;
+  logic                                       st_double;
 
-  logic                                     data_en;
-  logic                                     data_we;
-  logic           [           XB+WAY_W-1:0] data_addr;
-  line_t                                    data_wdata;
-  logic                                     data_rvalid;
-  line_t                                    data_rdata;
-  logic           [                    7:0] data_single;
-  logic           [                    7:0] data_double;
+  logic                                       data_en;
+  logic                                       data_we;
+  logic           [             XB+WAY_W-1:0] data_addr;
+  line_t                                      data_wdata;
+  logic                                       data_rvalid;
+  line_t                                      data_rdata;
+  logic           [                      7:0] data_single;
+  logic           [                      7:0] data_double;
 
-  mshr_vec_t                                mshr_valid;
-  la_t                                      mshr_la         [      MSHRS];
-  mshr_vec_t                                mshr_locked;
-  way_t                                     mshr_lock_way   [      MSHRS];
-  mshr_vec_t                                mshr_serve_fill;
-  mshr_vec_t                                mshr_fill_err;
-  mshr_vec_t                                mshr_install;
-  mshr_vec_t                                mshr_prim_valid;
-  req_hdr_t                                 mshr_prim       [      MSHRS];
-  mshr_id_t                                 free_gen_id;
-  mshr_id_t                                 free_host_id;
-  logic           [               MSHR_W:0] free_gen_count;
-  logic           [               MSHR_W:0] free_host_count;
-  mshr_cmd_t                                mshr_cmd;
-  logic                                     fill_cand;
-  mshr_id_t                                 fill_id;
-  logic                                     fill_take;
-  logic                                     replay_cand;
-  mshr_id_t                                 replay_id;
-  pend_id_t                                 replay_pend;
-  logic                                     replay_take;
-  req_hdr_t                                 replay_hdr;
-  logic                                     fb_rd;
-  mshr_id_t                                 fb_rd_id;
-  line_t                                    fb_data;
+  mshr_vec_t                                  mshr_valid;
+  la_t                                        mshr_la         [      MSHRS];
+  mshr_vec_t                                  mshr_locked;
+  way_t                                       mshr_lock_way   [      MSHRS];
+  mshr_vec_t                                  mshr_serve_fill;
+  mshr_vec_t                                  mshr_fill_err;
+  mshr_vec_t                                  mshr_install;
+  mshr_vec_t                                  mshr_prim_valid;
+  req_hdr_t                                   mshr_prim       [      MSHRS];
+  mshr_id_t                                   free_gen_id;
+  mshr_id_t                                   free_host_id;
+  logic           [                 MSHR_W:0] free_gen_count;
+  logic           [                 MSHR_W:0] free_host_count;
+  mshr_cmd_t                                  mshr_cmd;
+  logic                                       fill_cand;
+  mshr_id_t                                   fill_id;
+  logic                                       fill_take;
+  logic                                       replay_cand;
+  mshr_id_t                                   replay_id;
+  pend_id_t                                   replay_pend;
+  logic                                       replay_take;
+  req_hdr_t                                   replay_hdr;
+  logic                                       fb_rd;
+  mshr_id_t                                   fb_rd_id;
+  line_t                                      fb_data;
 
-  logic                                     park;
-  req_hdr_t                                 park_hdr;
-  logic                                     pend_wr;
-  pend_id_t                                 pend_wr_id;
-  payload_t                                 pend_wr_payload;
-  pend_id_t                                 park_id;
-  pend_vec_t                                pend_free;
-  pend_vec_t                                pend_free_all;
-  logic                                     pend_rd;
-  pend_id_t                                 pend_rd_id;
-  mshr_vec_t                                mshr_ovl;
-  pend_id_t                                 mshr_ovl_id     [      MSHRS];
-  logic                                     ovl_free;
-  pend_id_t                                 ovl_free_id;
-  mask_t                                    wbb_mask        [WBB_ENTRIES];
-  logic           [               PEND_W:0] pend_free_count;
+  logic                                       park;
+  req_hdr_t                                   park_hdr;
+  logic                                       pend_wr;
+  pend_id_t                                   pend_wr_id;
+  payload_t                                   pend_wr_payload;
+  pend_id_t                                   park_id;
+  pend_vec_t                                  pend_free;
+  pend_vec_t                                  pend_free_all;
+  logic                                       pend_rd;
+  pend_id_t                                   pend_rd_id;
+  mshr_vec_t                                  mshr_ovl;
+  pend_id_t                                   mshr_ovl_id     [      MSHRS];
+  logic                                       ovl_free;
+  pend_id_t                                   ovl_free_id;
+  mask_t                                      wbb_mask        [WBB_ENTRIES];
+  logic           [                 PEND_W:0] pend_free_count;
 
-  wbb_vec_t                                 wbb_valid;
-  wbb_vec_t                                 wbb_flight;
-  wbb_vec_t                                 wbb_full;
-  la_t                                      wbb_la          [WBB_ENTRIES];
-  wbb_vec_t                                 wbb_freed;
-  logic           [                WBB_W:0] wbb_free_count;
-  wbb_put_t                                 wbb_put;
-  line_t                                    wbb_put_data;
-  wbb_vec_t                                 wbb_pin_send;
-  wbb_vec_t                                 wbb_pin_reuse;
-  logic                                     wbb_rd;
-  wbb_id_t                                  wbb_rd_id;
-  line_t                                    wbb_rd_data;
+  wbb_vec_t                                   wbb_valid;
+  wbb_vec_t                                   wbb_flight;
+  wbb_vec_t                                   wbb_full;
+  la_t                                        wbb_la          [WBB_ENTRIES];
+  wbb_vec_t                                   wbb_freed;
+  logic           [                  WBB_W:0] wbb_free_count;
+  wbb_put_t                                   wbb_put;
+  line_t                                      wbb_put_data;
+  wbb_vec_t                                   wbb_pin_send;
+  wbb_vec_t                                   wbb_pin_reuse;
+  logic                                       wbb_rd;
+  wbb_id_t                                    wbb_rd_id;
+  line_t                                      wbb_rd_data;
 
-  logic                                     fix_push;
-  fix_t                                     fix_in;
-  tag_row_t                                 fix_tag_row_in;
-  line_t                                    fix_data_in;
-  logic                                     fix_valid;
-  fix_t                                     fix_head;
-  tag_row_t                                 fix_head_row;
-  line_t                                    fix_head_data;
-  logic                                     fix_take;
-  logic                                     fix_done;
-  logic           [          FIX_DEPTH-1:0] hold_valid;
-  la_t                                      hold_la         [  FIX_DEPTH];
-  logic                                     fix_dropped;
-  logic                                     scrub_valid;
-  logic                                     scrub_aged;
-  logic           [                 XB-1:0] scrub_set;
-  way_t                                     scrub_way;
-  logic                                     scrub_take;
+  logic                                       fix_push;
+  fix_t                                       fix_in;
+  tag_row_t                                   fix_tag_row_in;
+  line_t                                      fix_data_in;
+  logic                                       fix_valid;
+  fix_t                                       fix_head;
+  tag_row_t                                   fix_head_row;
+  line_t                                      fix_head_data;
+  logic                                       fix_take;
+  logic                                       fix_done;
+  logic           [            FIX_DEPTH-1:0] hold_valid;
+  la_t                                        hold_la         [  FIX_DEPTH];
+  logic                                       fix_dropped;
+  logic                                       scrub_valid;
+  logic                                       scrub_aged;
+  logic           [                   XB-1:0] scrub_set;
+  way_t                                       scrub_way;
+  logic                                       scrub_take;
 
-  logic                                     rsp_push;
-  hly_rsp_t                                 rsp_in;
-  logic                                     rsp_push_ready;
-  logic           [$clog2(RSP_DEPTH+1)-1:0] rsp_count;
+  logic                                       rsp_push;
+  hly_rsp_t                                   rsp_in;
+  logic                                       rsp_push_ready;
+  logic                                       rsp_mid_valid;
+  hly_rsp_t                                   rsp_mid;
+  logic                                       rsp_mid_ready;
+  logic           [$clog2(RSP_DEPTH/2+1)-1:0] rsp_count_in;
+  logic           [$clog2(RSP_DEPTH/2+1)-1:0] rsp_count_out;
+  logic           [  $clog2(RSP_DEPTH+1)-1:0] rsp_count;
 
-  way_mask_t                                part_mask       [      PARTS];
+  way_mask_t                                  part_mask       [      PARTS];
 
   always_comb begin
     for (int unsigned part = 0; part < PARTS; part++) begin
@@ -546,22 +551,41 @@ module hly_slice
   // Response queue
   // ==========================================================================
 
-  // Slots are reserved at issue, so a push always finds room
+  // Slots are reserved at issue, so a push always finds room. The queue is
+  // two halves in a row because synthesis takes no flop array over 4,096 bits.
   hly_fifo #(
       .T     (hly_rsp_t),
-      .DEPTH (RSP_DEPTH),
+      .DEPTH (RSP_DEPTH / 2),
       .BYPASS(1'b1)
-  ) u_rsp_q (
+  ) u_rsp_q_in (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
       .i_push_valid(rsp_push),
       .i_push_data (rsp_in),
       .o_push_ready(rsp_push_ready),
+      .o_pop_valid (rsp_mid_valid),
+      .o_pop_data  (rsp_mid),
+      .i_pop_ready (rsp_mid_ready),
+      .o_count     (rsp_count_in)
+  );
+
+  hly_fifo #(
+      .T     (hly_rsp_t),
+      .DEPTH (RSP_DEPTH / 2),
+      .BYPASS(1'b1)
+  ) u_rsp_q_out (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_push_valid(rsp_mid_valid),
+      .i_push_data (rsp_mid),
+      .o_push_ready(rsp_mid_ready),
       .o_pop_valid (o_rsp_valid),
       .o_pop_data  (o_rsp),
       .i_pop_ready (i_rsp_ready),
-      .o_count     (rsp_count)
+      .o_count     (rsp_count_out)
   );
+
+  assign rsp_count = rsp_count_in + rsp_count_out;
 
   // ==========================================================================
   // Test hooks

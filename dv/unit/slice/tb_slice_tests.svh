@@ -408,6 +408,91 @@ task automatic test_tagstate_dirty();
   end
 endtask
 
+// Flips at one time step can merge in the storage models, so each flip of
+// these helpers is given a clock edge of its own
+task automatic flip_data_each_way(input int unsigned set, input int unsigned word,
+                                  input int unsigned bit_idx);
+  for (int unsigned way = 0; way < WAYS; way++) begin
+    u_dut.inject_data_flip(set, way, 64 * word + bit_idx);
+    @(posedge clk);
+  end
+endtask
+
+task automatic flip_tag_each_way(input int unsigned set, input int unsigned first_bit);
+  for (int unsigned way = 0; way < WAYS; way++) begin
+    u_dut.inject_tag_flip(set, way, (first_bit + way) % (LTAG_W + PART_W));
+    @(posedge clk);
+  end
+endtask
+
+// A corrected entry is written back in place, so a second flip in the same
+// code word is again a single-bit error. Without the write-back it would be
+// a double-bit error: SLVERR for data, a lost dirty line for tag and state.
+task automatic test_ecc_fixback();
+  la_t         la;
+  int unsigned set;
+  int unsigned corr_before;
+  allow_ecc_corr = 1'b1;
+  host_valid_pct = 100;
+
+  // Data words
+  for (int unsigned round = 0; round < 8; round++) begin
+    set = fresh_set();
+    la  = fresh_line(set);
+    if (round % 2 == 0) send(la, OP_READ);
+    else send(la, OP_WRITE, random_mask(), random_line());
+    drain();
+    corr_before = log_seen;
+    flip_data_each_way(set, round, 3 + round);
+    send(la, OP_READ, '1, '0, EXPECT_OKAY, 1'b0);
+    drain();
+    if (log_seen == corr_before) fail($sformatf("line %h: first data flip not reported", la));
+    flip_data_each_way(set, round, 60 - 2 * round);
+    send(la, OP_READ, '1, '0, EXPECT_OKAY, 1'b0);
+    drain();
+  end
+
+  // Tag entries of a dirty line
+  for (int unsigned round = 0; round < 8; round++) begin
+    set = fresh_set();
+    la  = fresh_line(set);
+    send(la, OP_READ);
+    send(la, OP_WRITE, '1, random_line());
+    drain();
+    corr_before = log_seen;
+    flip_tag_each_way(set, round);
+    send(la, OP_READ);
+    drain();
+    if (log_seen == corr_before) fail($sformatf("line %h: first tag flip not reported", la));
+    flip_tag_each_way(set, round + 5);
+    send(la, OP_READ);
+    drain();
+  end
+
+  // State entries of a set with a dirty line
+  for (int unsigned round = 0; round < 8; round++) begin
+    set = fresh_set();
+    la  = fresh_line(set);
+    send(la, OP_READ);
+    send(la, OP_WRITE, '1, random_line());
+    drain();
+    corr_before = log_seen;
+    u_dut.inject_state_flip(set, (round * 9) % (WAYS * 5));
+    send(la, OP_READ);
+    drain();
+    if (log_seen == corr_before) fail($sformatf("line %h: first state flip not reported", la));
+    u_dut.inject_state_flip(set, (round * 9 + 37) % (WAYS * 5));
+    send(la, OP_READ);
+    drain();
+  end
+
+  // Nothing may have been lost or found uncorrectable
+  foreach (err_log[idx]) begin
+    if (err_log[idx].cause != ERR_ECC_CORR)
+      fail($sformatf("unexpected error %s at %h", err_log[idx].cause.name(), err_log[idx].addr));
+  end
+endtask
+
 // ============================================================================
 // Miss handling
 // ============================================================================
@@ -774,6 +859,7 @@ task automatic run_test(input string name);
     "ecc_double":       test_ecc_double();
     "corr_race":        test_corr_race();
     "tagstate_dirty":   test_tagstate_dirty();
+    "ecc_fixback":      test_ecc_fixback();
     "replay_rearm":     test_replay_rearm();
     "byp_one_fill":     test_byp_one_fill();
     "evict_twice":      test_evict_twice();

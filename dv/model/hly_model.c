@@ -51,6 +51,7 @@ enum {
   STAT_UNCACHED,
   STAT_BYPASS,
   STAT_FULL_LINE,
+  STAT_BYTES_UNDEFINED,
   STAT_COUNT
 };
 
@@ -422,6 +423,7 @@ static int byte_allowed(const line_t *l, int k, uint8_t v, const txn_t *reader, 
   uint64_t bit = 1ull << k;
   int any_dom = 0;
   int ok = 0;
+  int exact = 0;
   size_t used = 0;
   int64_t t_ar = reader->t_start;
   cands[0] = 0;
@@ -431,7 +433,7 @@ static int byte_allowed(const line_t *l, int k, uint8_t v, const txn_t *reader, 
     }
   }
   if (!any_dom && (l->seed_live & bit)) {
-    if (l->seed[k] == v) ok = 1;
+    if (l->seed[k] == v) exact = 1;
     used += (size_t)snprintf(cands + used, cands_size - used, " mem:%02x", l->seed[k]);
   }
   for (const rec_t *w = l->recs; w; w = w->next) {
@@ -449,14 +451,15 @@ static int byte_allowed(const line_t *l, int k, uint8_t v, const txn_t *reader, 
       ok = 1;
       if (used < cands_size) used += (size_t)snprintf(cands + used, cands_size - used, " any");
     } else {
-      if (w->val[k] == v) ok = 1;
+      if (w->val[k] == v) exact = 1;
       if (used < cands_size) {
         used += (size_t)snprintf(cands + used, cands_size - used, " h%d:%02x",
                                  (int)w->txn->handle, w->val[k]);
       }
     }
   }
-  return ok;
+  if (ok && !exact) m.stat[STAT_BYTES_UNDEFINED]++;
+  return ok || exact;
 }
 
 /* ============================================================================

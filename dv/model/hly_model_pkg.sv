@@ -22,6 +22,7 @@ package hly_model_pkg;
   localparam int STAT_UNCACHED = 8;
   localparam int STAT_BYPASS = 9;
   localparam int STAT_FULL_LINE = 10;
+  localparam int STAT_BYTES_UNDEFINED = 11;
 
   // Set-up
   import "DPI-C" function void hly_model_reset();

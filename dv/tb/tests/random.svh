@@ -218,9 +218,10 @@ task automatic test_random();
   $display("slices reached: %0d of %0d (mask 0x%02h)", count, SLICES, seen);
   if (count != SLICES) tb_fail($sformatf("traffic reached %0d of %0d slices", count, SLICES));
   $display(
-      "model: %0d reads, %0d writes, %0d bytes checked, %0d consumes, %0d uncached, %0d bypass",
+      "model: %0d reads, %0d writes, %0d bytes checked (%0d undefined), %0d consumes, %0d uncached, %0d bypass",
       hly_model_stat(STAT_READS), hly_model_stat(STAT_WRITES), hly_model_stat(STAT_BYTES_CHECKED),
-      hly_model_stat(STAT_CONSUMES), hly_model_stat(STAT_UNCACHED), hly_model_stat(STAT_BYPASS));
+      hly_model_stat(STAT_BYTES_UNDEFINED), hly_model_stat(STAT_CONSUMES), hly_model_stat(
+      STAT_UNCACHED), hly_model_stat(STAT_BYPASS));
 endtask
 
 initial begin

@@ -192,7 +192,11 @@ module hly_host_rob
   // Line selection
   // ==========================================================================
 
-  logic           [ ROB_LINES-1:0] slot_cand;
+  logic           [ ROB_LINES-1:0] cand_nxt;
+  logic                            pick_vld_r;
+  slot_t                           pick_r;
+  slot_t                           pick_nxt;
+  slot_t                           slot_ptr_nxt;
   logic           [ HOST_TXNS-1:0] refused_cand;
   logic                            space;
   logic           [LINE_CNT_W-1:0] line_count;
@@ -207,6 +211,8 @@ module hly_host_rob
   slot_t                           leave_slot;
   logic                            release_vld;
   txn_idx_t                        release_txn;
+  logic                            release_vld_r;
+  txn_idx_t                        release_txn_r;
 
   logic                            inflight_r;
   txn_idx_t                        inflight_txn_r;
@@ -219,25 +225,30 @@ module hly_host_rob
   hly_host_line_t                  line_head;
   logic                            line_pop;
 
+  // Stored lines are picked a cycle ahead from the lines that will be done
+  // and ready, so the register file address comes from flops. A line that is
+  // picked stays done and ready until it is read.
   always_comb begin
     for (int unsigned slot = 0; slot < ROB_LINES; slot++) begin
-      slot_cand[slot] = done_r[slot] && head_r[slot] && !dep_vld_r[owner_r[slot]];
+      cand_nxt[slot] = done_nxt[slot] && ready_nxt[slot];
     end
   end
 
+  assign slot_ptr_nxt = read ? read_slot + slot_t'(1) : slot_ptr_r;
+  assign pick_nxt = slot_t'(rr_pick(cand_nxt, txn_idx_t'(slot_ptr_nxt)));
+
   assign refused_cand = refused_r & ~dep_vld_r;
   assign refused_pick = rr_pick(refused_cand, refused_ptr_r);
-  assign read_slot = slot_t'(rr_pick(slot_cand, txn_idx_t'(slot_ptr_r)));
+  assign read_slot = pick_r;
   assign space = ({1'b0, line_count} + (LINE_CNT_W + 1)'(inflight_r)) <
                  (LINE_CNT_W + 1)'(LINE_DEPTH);
 
   // One line leaves per cycle: a stored line, a refused read, or a response
   // for a ready head line, which skips the register file
   assign take_refused = space && !inflight_r && (refused_cand != '0) &&
-                        ((slot_cand == '0) || prefer_refused_r);
+                        (!pick_vld_r || prefer_refused_r);
   // When it is the refused reads' turn, stored lines pause so the read pipe empties
-  assign read = space && (slot_cand != '0) && !take_refused &&
-                !(prefer_refused_r && (refused_cand != '0));
+  assign read = space && pick_vld_r && !take_refused && !(prefer_refused_r && (refused_cand != '0));
   assign bypass_line = line_rsp && ready_r[line_slot];
   assign bypass = space && !inflight_r && !read && !take_refused &&
                   (bypass_line || (piece_rsp && ready_r[piece_slot]));
@@ -253,7 +264,7 @@ module hly_host_rob
     end
   end
 
-  // The last line of a read lets the next read of its ID go
+  // The last line of a read lets the next read of its ID go, one cycle later
   assign release_vld = take_refused || (leave && last_line_r[leave_slot]);
   assign release_txn = take_refused ? refused_pick : owner_r[leave_slot];
 
@@ -284,14 +295,20 @@ module hly_host_rob
       prefer_refused_r <= 1'b0;
       slot_ptr_r       <= '0;
       refused_ptr_r    <= '0;
+      pick_vld_r       <= 1'b0;
+      pick_r           <= '0;
+      release_vld_r    <= 1'b0;
+      release_txn_r    <= '0;
     end else begin
       inflight_r <= read;
       if (read || take_refused) begin
         prefer_refused_r <= read;
       end
-      if (read) begin
-        slot_ptr_r <= read_slot + slot_t'(1);
-      end
+      slot_ptr_r    <= slot_ptr_nxt;
+      pick_vld_r    <= (cand_nxt != '0);
+      pick_r        <= pick_nxt;
+      release_vld_r <= release_vld;
+      release_txn_r <= release_txn;
       if (take_refused) begin
         refused_ptr_r <= refused_pick + txn_idx_t'(1);
       end
@@ -373,14 +390,14 @@ module hly_host_rob
     end
 
     // Release of the next read of the same ID
-    if (release_vld) begin
+    if (release_vld_r) begin
       for (int unsigned txn = 0; txn < HOST_TXNS; txn++) begin
-        if (dep_vld_r[txn] && (dep_idx_r[txn] == release_txn)) begin
+        if (dep_vld_r[txn] && (dep_idx_r[txn] == release_txn_r)) begin
           dep_vld_nxt[txn] = 1'b0;
         end
       end
-      if (tail_idx_r[txn_id_r[release_txn]] == release_txn) begin
-        tail_vld_nxt[txn_id_r[release_txn]] = 1'b0;
+      if (tail_idx_r[txn_id_r[release_txn_r]] == release_txn_r) begin
+        tail_vld_nxt[txn_id_r[release_txn_r]] = 1'b0;
       end
     end
 
@@ -391,7 +408,7 @@ module hly_host_rob
       refused_nxt[o_txn_idx] = (i_txn.err != RESP_OKAY);
       last_open_nxt[o_txn_idx] = 1'b0;
       dep_vld_nxt[o_txn_idx]   = tail_vld_r[i_txn.id] &&
-                                 !(release_vld && (tail_idx_r[i_txn.id] == release_txn));
+                                 !(release_vld_r && (tail_idx_r[i_txn.id] == release_txn_r));
       tail_vld_nxt[i_txn.id] = 1'b1;
     end
 
@@ -602,6 +619,17 @@ module hly_host_rob
 
   a_line_owner_open :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) line_valid |-> txn_vld_r[txn]);
+
+  logic [ROB_LINES-1:0] slot_cand;
+
+  always_comb begin
+    for (int unsigned slot = 0; slot < ROB_LINES; slot++) begin
+      slot_cand[slot] = done_r[slot] && head_r[slot] && !dep_vld_r[owner_r[slot]];
+    end
+  end
+
+  a_pick_is_candidate :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) pick_vld_r |-> slot_cand[pick_r]);
 
   a_leave_is_head :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

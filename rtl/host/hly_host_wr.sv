@@ -396,7 +396,11 @@ module hly_host_wr
   logic     [HOST_TXNS-1:0] eligible;
   logic                     bvalid_r;
   logic                     b_load;
-  txn_idx_t                 b_pick;
+  txn_idx_t                 b_pick_r;
+  txn_idx_t                 b_pick_nxt;
+  logic                     b_pick_vld_r;
+  logic     [HOST_TXNS-1:0] b_rest;
+  txn_idx_t                 b_ptr_nxt;
   txn_idx_t                 b_ptr_r;
   logic                     bhit_r;
   win_idx_t                 bwin_r;
@@ -414,8 +418,20 @@ module hly_host_wr
     end
   end
 
-  assign b_pick = rr_pick(eligible, b_ptr_r);
-  assign b_load = (!bvalid_r || i_bready) && (eligible != '0);
+  // The B pick is made a cycle ahead from the eligible set and registered,
+  // so the clears below start at flops. An eligible write stays eligible
+  // until its B is loaded, so the registered pick is still good.
+  assign b_load    = (!bvalid_r || i_bready) && b_pick_vld_r;
+  assign b_ptr_nxt = b_load ? b_pick_r + txn_idx_t'(1) : b_ptr_r;
+
+  always_comb begin
+    b_rest = eligible;
+    if (b_load) begin
+      b_rest[b_pick_r] = 1'b0;
+    end
+  end
+
+  assign b_pick_nxt = rr_pick(b_rest, b_ptr_nxt);
 
   always_comb begin
     valid_nxt     = valid_r;
@@ -435,7 +451,7 @@ module hly_host_wr
       if (piece_ack && (piece_ack_idx == txn_idx_t'(txn))) begin
         resp_nxt[txn] = worst_resp(resp_nxt[txn], i_unc_rsp.resp);
       end
-      if (b_load && dep_vld_r[txn] && (dep_idx_r[txn] == b_pick)) begin
+      if (b_load && dep_vld_r[txn] && (dep_idx_r[txn] == b_pick_r)) begin
         dep_vld_nxt[txn] = 1'b0;
       end
     end
@@ -448,9 +464,9 @@ module hly_host_wr
     end
 
     if (b_load) begin
-      valid_nxt[b_pick] = 1'b0;
-      if (tail_idx_r[id_r[b_pick]] == b_pick) begin
-        tail_vld_nxt[id_r[b_pick]] = 1'b0;
+      valid_nxt[b_pick_r] = 1'b0;
+      if (tail_idx_r[id_r[b_pick_r]] == b_pick_r) begin
+        tail_vld_nxt[id_r[b_pick_r]] = 1'b0;
       end
     end
 
@@ -460,28 +476,32 @@ module hly_host_wr
       data_done_nxt[alloc_idx] = 1'b0;
       resp_nxt[alloc_idx] = i_txn.err;
       dep_vld_nxt[alloc_idx]   = tail_vld_r[alloc_id] &&
-                                 !(b_load && (tail_idx_r[alloc_id] == b_pick));
+                                 !(b_load && (tail_idx_r[alloc_id] == b_pick_r));
       tail_vld_nxt[alloc_id] = 1'b1;
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      valid_r     <= '0;
-      pend_r      <= '0;
-      data_done_r <= '0;
-      dep_vld_r   <= '0;
-      tail_vld_r  <= '0;
-      b_ptr_r     <= '0;
-      bvalid_r    <= 1'b0;
+      valid_r      <= '0;
+      pend_r       <= '0;
+      data_done_r  <= '0;
+      dep_vld_r    <= '0;
+      tail_vld_r   <= '0;
+      b_ptr_r      <= '0;
+      b_pick_vld_r <= 1'b0;
+      b_pick_r     <= '0;
+      bvalid_r     <= 1'b0;
     end else begin
-      valid_r     <= valid_nxt;
-      pend_r      <= pend_nxt;
-      data_done_r <= data_done_nxt;
-      dep_vld_r   <= dep_vld_nxt;
-      tail_vld_r  <= tail_vld_nxt;
-      b_ptr_r     <= b_load ? b_pick + txn_idx_t'(1) : b_ptr_r;
-      bvalid_r    <= b_load || (bvalid_r && !i_bready);
+      valid_r      <= valid_nxt;
+      pend_r       <= pend_nxt;
+      data_done_r  <= data_done_nxt;
+      dep_vld_r    <= dep_vld_nxt;
+      tail_vld_r   <= tail_vld_nxt;
+      b_ptr_r      <= b_ptr_nxt;
+      b_pick_vld_r <= (b_rest != '0);
+      b_pick_r     <= b_pick_nxt;
+      bvalid_r     <= b_load || (bvalid_r && !i_bready);
     end
   end
 
@@ -495,10 +515,10 @@ module hly_host_wr
       tail_idx_r[alloc_id] <= alloc_idx;
     end
     if (b_load) begin
-      o_bid   <= id_r[b_pick];
-      o_bresp <= resp_r[b_pick];
-      bhit_r  <= hit_r[b_pick];
-      bwin_r  <= win_r[b_pick];
+      o_bid   <= id_r[b_pick_r];
+      o_bresp <= resp_r[b_pick_r];
+      bhit_r  <= hit_r[b_pick_r];
+      bwin_r  <= win_r[b_pick_r];
     end
   end
 
@@ -516,6 +536,9 @@ module hly_host_wr
       o_bvalid && !i_bready |=> o_bvalid && $stable(
       {o_bid, o_bresp}
   ));
+
+  a_b_pick_eligible :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) b_load |-> eligible[b_pick_r]);
 
   a_line_ack_expected :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

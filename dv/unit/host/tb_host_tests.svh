@@ -243,6 +243,49 @@ task automatic op_case(hly_axi_txn txn, hly_op_e op, int lines, string what);
   end
 endtask
 
+// A wrap over several lines in a discard window: each line it covers whole
+// is consumed by one request, and the line it starts and ends in mid-line
+// is read only in part, so never consumed
+task automatic wrap_case(hly_axi_txn txn, string what);
+  job_t job;
+  la_t  split;
+  la_t  first;
+  int   total;
+  int   whole [la_t];
+  int   parts;
+  total = (int'(txn.len) + 1) << txn.size;
+  split = la_t'(xlate(txn.addr) >> 6);
+  first = la_t'(xlate(txn.addr & ~addr_t'(total - 1)) >> 6);
+  xbar_seen.delete();
+  job = issue(txn, 2'b00, what);
+  wait_txn(txn, what);
+  @(posedge clk);
+  parts = 0;
+  foreach (xbar_seen[i]) begin
+    if (xbar_seen[i].la == split && txn.addr[5:0] != 0) begin
+      parts++;
+      if (xbar_seen[i].op != OP_READ) begin
+        fail($sformatf("%s: part of line 0x%0h sent as %s", what, split, xbar_seen[i].op.name()));
+      end
+    end else begin
+      if (whole.exists(xbar_seen[i].la)) whole[xbar_seen[i].la]++;
+      else whole[xbar_seen[i].la] = 1;
+      if (xbar_seen[i].op != OP_CONSUME) begin
+        fail($sformatf(
+             "%s: whole line 0x%0h sent as %s", what, xbar_seen[i].la, xbar_seen[i].op.name()));
+      end
+    end
+  end
+  for (int line = 0; line < total / 64; line++) begin
+    if (first + la_t'(line) == split && txn.addr[5:0] != 0) continue;
+    if (!whole.exists(first + la_t'(line)) || whole[first+la_t'(line)] != 1)
+      fail($sformatf("%s: line %0d of the wrap not requested exactly once", what, line));
+  end
+  if (whole.size() != total / 64 - (txn.addr[5:0] != 0))
+    fail($sformatf("%s: %0d whole lines requested", what, whole.size()));
+  if (txn.addr[5:0] != 0 && parts == 0) fail($sformatf("%s: split line not requested", what));
+endtask
+
 function automatic hly_axi_txn one(bit write, addr_t addr, int len, int size, logic [1:0] burst);
   return make_burst(write, addr, 8'(len), 3'(size), burst, 6'(pick(0, 7)));
 endfunction
@@ -261,6 +304,10 @@ task automatic test_ops();
   op_case(one(0, base + 'h180, 0, 5, BURST_INCR), OP_READ, 1, "discard half line");
   op_case(one(0, base + 'h1E0, 1, 5, BURST_INCR), OP_READ, 2, "discard straddling read");
   op_case(one(0, base + 'h240, 1, 5, BURST_FIXED), OP_READ, 2, "discard fixed read");
+  wrap_case(one(0, base + 'h2A0, 3, 5, BURST_WRAP), "discard wrap from mid-line");
+  wrap_case(one(0, base + 'h300, 3, 5, BURST_WRAP), "discard wrap from a line start");
+  wrap_case(one(0, base + 'h4A0, 15, 5, BURST_WRAP), "discard long wrap from mid-line");
+  wrap_case(one(0, base + 'h610, 15, 4, BURST_WRAP), "discard narrow wrap from mid-line");
   op_case(one(0, page(W_RING, 1), 1, 5, BURST_INCR), OP_CONSUME, 1, "ring line");
   op_case(one(0, page(W_OVERWRITE, 1), 1, 5, BURST_INCR), OP_READ, 1, "overwrite ring line");
   op_case(one(0, page(W_NORMAL, 1), 1, 5, BURST_INCR), OP_READ, 1, "normal line");

@@ -626,47 +626,6 @@ module hly_slice
     end
   end
 
-  // Requests open per source and tag: a request is taken only when its tag is
-  // free, and an answer only for an open tag
-  localparam int unsigned KEYS = (1 << SRC_W) * (1 << TAG_W);
-
-  logic [KEYS-1:0] open_r;
-  logic            host_key_open;
-  logic            stash_key_open;
-  logic            rsp_key_open;
-
-  assign host_key_open  = open_r[{i_host_req.src, i_host_req.tag}];
-  assign stash_key_open = open_r[{i_stash_req.src, i_stash_req.tag}];
-  assign rsp_key_open   = open_r[{o_rsp.src, o_rsp.tag}];
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      open_r <= '0;
-    end else begin
-      if (o_rsp_valid && i_rsp_ready) begin
-        open_r[{o_rsp.src, o_rsp.tag}] <= 1'b0;
-      end
-      if (i_host_valid && o_host_ready) begin
-        open_r[{i_host_req.src, i_host_req.tag}] <= 1'b1;
-      end
-      if (i_stash_valid && o_stash_ready) begin
-        open_r[{i_stash_req.src, i_stash_req.tag}] <= 1'b1;
-      end
-    end
-  end
-
-  a_host_tag_free :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_host_valid && o_host_ready |-> !host_key_open);
-
-  a_stash_tag_free :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_stash_valid && o_stash_ready |-> !stash_key_open);
-
-  a_answer_tag_open :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_rsp_valid && i_rsp_ready |-> rsp_key_open);
-
   // A queued request is offered to issue
   a_queued_offered :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

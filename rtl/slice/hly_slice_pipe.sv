@@ -195,9 +195,12 @@ module hly_slice_pipe
     for (int unsigned idx = 0; idx < WBB_ENTRIES; idx++) begin
       wmatch_s2[idx] = i_wbb_valid[idx] && (i_wbb_la[idx] == op_r[2].la);
     end
+    // A replay may take the way its own MSHR locks, or a one-way partition
+    // could never install its parked full-line write
     locked_s2 = '0;
     for (int unsigned idx = 0; idx < MSHRS; idx++) begin
-      if (i_mshr_locked[idx] && i_mshr_la[idx][SB+XB-1:SB] == op_r[2].la[SB+XB-1:SB]) begin
+      if (i_mshr_locked[idx] && i_mshr_la[idx][SB+XB-1:SB] == op_r[2].la[SB+XB-1:SB] &&
+          !(op_r[2].replay && op_r[2].mshr == mshr_id_t'(idx))) begin
         locked_s2[i_mshr_lock_way[idx]] = 1'b1;
       end
     end

@@ -16,6 +16,9 @@ package hly_axi_host_pkg;
 
   typedef logic [ADDR_W-1:0] addr_t;
 
+  // Share of FIXED bursts in random_burst, in percent
+  int unsigned fixed_percent = 15;
+
   // Faults a generated burst may carry
   typedef enum int {
     FAULT_NONE,
@@ -135,16 +138,17 @@ package hly_axi_host_pkg;
     addr_t pages;
     int unsigned room;
 
-    txn       = new();
+    txn = new();
     txn.write = write;
     txn.fault = fault;
-    txn.id    = 6'(pick(0, 7));
-    txn.user  = 2'(pick(0, 3));
+    txn.id = 6'(pick(0, 7));
+    txn.user = 2'(pick(0, 3));
 
     // Type, size and length
-    roll      = pick(0, 99);
-    txn.burst = (roll < 15) ? BURST_FIXED : (roll < 75) ? BURST_INCR : BURST_WRAP;
-    txn.size  = (pick(0, 99) < 55) ? 3'(BUS_SIZE) : 3'(pick(0, BUS_SIZE));
+    roll = pick(0, 99);
+    txn.burst = (roll < fixed_percent) ? BURST_FIXED :
+        (roll < fixed_percent + (100 - fixed_percent) * 7 / 10) ? BURST_INCR : BURST_WRAP;
+    txn.size = (pick(0, 99) < 55) ? 3'(BUS_SIZE) : 3'(pick(0, BUS_SIZE));
     case (txn.burst)
       BURST_FIXED: txn.len = 8'(pick(0, 7));
       BURST_WRAP:  txn.len = 8'((2 << pick(0, 3)) - 1);

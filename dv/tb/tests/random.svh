@@ -181,6 +181,7 @@ task automatic test_random();
   void'($value$plusargs("LATE_W_PCT=%d", late_w_pct));
   void'($value$plusargs("MEM_ERR=%d", mem_errors));
   void'($value$plusargs("OUTSTANDING=%d", outstanding));
+  void'($value$plusargs("FIXED_PCT=%d", fixed_percent));
 
   random_regions();
   random_windows();

@@ -177,7 +177,6 @@ module hly_slice
   wbb_vec_t                                   wbb_flight;
   wbb_vec_t                                   wbb_full;
   la_t                                        wbb_la          [WBB_ENTRIES];
-  wbb_vec_t                                   wbb_freed;
   logic           [                  WBB_W:0] wbb_free_count;
   wbb_put_t                                   wbb_put;
   line_t                                      wbb_put_data;
@@ -426,7 +425,6 @@ module hly_slice
       .i_age_limit      (i_cfg.age_limit),
       .i_cmd            (mshr_cmd),
       .i_busy           (mshr_busy),
-      .i_wbb_free       (wbb_freed),
       .o_valid          (mshr_valid),
       .o_la             (mshr_la),
       .o_locked         (mshr_locked),
@@ -495,7 +493,6 @@ module hly_slice
       .o_full        (wbb_full),
       .o_mask        (wbb_mask),
       .o_la          (wbb_la),
-      .o_freed       (wbb_freed),
       .o_free_count  (wbb_free_count),
       .o_mem_wr_valid(o_mem_wr_valid),
       .o_mem_wr      (o_mem_wr),

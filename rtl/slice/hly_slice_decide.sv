@@ -172,7 +172,6 @@ module hly_slice_decide
     o_cmd.id        = i_op_mshr;
     o_cmd.la        = i_op_la;
     o_cmd.prim      = i_op_hdr;
-    o_cmd.wait_mask = wlive;
     o_dec.wbb_id    = i_newest;
     o_park          = 1'b0;
     o_alloc_host    = i_op_host_pool;
@@ -264,7 +263,6 @@ module hly_slice_decide
           o_cmd.pop        = i_op_replay;
           o_cmd.prim_valid = 1'b1;
           o_cmd.install    = (i_op_hdr.op == OP_READ) && (part_mask != '0);
-          o_cmd.wait_mask  = '0;
           // Partial entries of the line overlay their bytes on the fill
           if (newest_ok) begin
             o_dec.wbb_load = 1'b1;
@@ -298,12 +296,17 @@ module hly_slice_decide
         };
         o_tag_new[victim_way] = {i_op_hdr.part, i_op_la[LA_W-1:SB+XB]};
       end else if (i_op_hdr.op == OP_WRITE && !i_op_hdr.full && part_mask != '0) begin
-        // Partial write miss fetches the line and waits at the head of its list
-        o_cmd.alloc   = !i_op_replay;
-        o_cmd.arm     = 1'b1;
-        o_cmd.install = 1'b1;
-        o_cmd.park    = !i_op_replay;
-        o_park        = !i_op_replay;
+        // Partial write miss fetches the line and waits at the head of its
+        // list. The line's newest write-back entry goes under the write's own
+        // bytes, so its replay lays both over the memory data.
+        o_cmd.alloc     = !i_op_replay;
+        o_cmd.arm       = 1'b1;
+        o_cmd.install   = 1'b1;
+        o_cmd.park      = !i_op_replay;
+        o_park          = !i_op_replay;
+        o_dec.wbb_load  = newest_ok;
+        o_dec.wbb_older = newest_ok;
+        o_dec.ovl_park  = newest_ok && i_op_replay;
       end else begin
         // Bypass write, or a write with no way to allocate
         o_dec.rsp       = 1'b1;

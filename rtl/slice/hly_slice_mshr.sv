@@ -11,7 +11,6 @@ module hly_slice_mshr
     input  age_t                   i_age_limit,
     input  mshr_cmd_t              i_cmd,
     input  mshr_vec_t              i_busy,
-    input  wbb_vec_t               i_wbb_free,
     output mshr_vec_t              o_valid,
     output la_t                    o_la             [MSHRS],
     output mshr_vec_t              o_locked,
@@ -58,8 +57,6 @@ module hly_slice_mshr
   mshr_state_e state_r        [       MSHRS];
   mshr_state_e state_nxt      [       MSHRS];
   la_t         la_r           [       MSHRS];
-  wbb_vec_t    wait_r         [       MSHRS];
-  wbb_vec_t    wait_nxt       [       MSHRS];
   mshr_vec_t   prim_valid_r;
   mshr_vec_t   prim_valid_nxt;
   req_hdr_t    prim_r         [       MSHRS];
@@ -128,7 +125,7 @@ module hly_slice_mshr
 
   always_comb begin
     for (int unsigned idx = 0; idx < MSHRS; idx++) begin
-      send_req[idx] = valid_r[idx] && (state_r[idx] == MS_SEND) && (wait_r[idx] == '0);
+      send_req[idx] = valid_r[idx] && (state_r[idx] == MS_SEND);
       fill_req[idx] = valid_r[idx] && (state_r[idx] == MS_FILLED) && !i_busy[idx];
       replay_req[idx] = valid_r[idx] && (state_r[idx] == MS_REPLAY) && listed_r[idx] &&
           !i_busy[idx];
@@ -221,7 +218,6 @@ module hly_slice_mshr
     o_ovl_free_id  = ovl_id_r[i_cmd.id];
     for (int unsigned idx = 0; idx < MSHRS; idx++) begin
       state_nxt[idx] = state_r[idx];
-      wait_nxt[idx]  = wait_r[idx] & ~i_wbb_free;
       head_nxt[idx]  = head_r[idx];
       tail_nxt[idx]  = tail_r[idx];
     end
@@ -244,7 +240,6 @@ module hly_slice_mshr
       o_ovl_free               = ovl_r[i_cmd.id] && !i_cmd.alloc;
       ovl_nxt[i_cmd.id]        = i_cmd.ovl;
       state_nxt[i_cmd.id]      = MS_SEND;
-      wait_nxt[i_cmd.id]       = i_cmd.wait_mask & ~i_wbb_free;
       prim_valid_nxt[i_cmd.id] = i_cmd.prim_valid;
       install_nxt[i_cmd.id]    = i_cmd.install;
       serve_fill_nxt[i_cmd.id] = 1'b0;
@@ -305,7 +300,6 @@ module hly_slice_mshr
       ovl_r        <= '0;
       for (int unsigned idx = 0; idx < MSHRS; idx++) begin
         state_r[idx] <= MS_SEND;
-        wait_r[idx]  <= '0;
         head_r[idx]  <= '0;
         tail_r[idx]  <= '0;
       end
@@ -320,7 +314,6 @@ module hly_slice_mshr
       ovl_r        <= ovl_nxt;
       for (int unsigned idx = 0; idx < MSHRS; idx++) begin
         state_r[idx] <= state_nxt[idx];
-        wait_r[idx]  <= wait_nxt[idx];
         head_r[idx]  <= head_nxt[idx];
         tail_r[idx]  <= tail_nxt[idx];
       end

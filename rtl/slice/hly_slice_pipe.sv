@@ -302,8 +302,7 @@ module hly_slice_pipe
   always_comb begin
     o_mshr_cmd = '0;
     if (op_r[ST_WRITE].valid) begin
-      o_mshr_cmd           = cmd4_r;
-      o_mshr_cmd.wait_mask = cmd4_r.wait_mask & i_wbb_valid;
+      o_mshr_cmd = cmd4_r;
       if (cmd4_r.alloc) begin
         o_mshr_cmd.id = alloc_host4_r ? i_free_host_id : i_free_gen_id;
       end

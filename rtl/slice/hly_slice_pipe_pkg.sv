@@ -99,7 +99,6 @@ package hly_slice_pipe_pkg;
     pend_id_t ovl_id;
     req_hdr_t prim;
     la_t      la;
-    wbb_vec_t wait_mask;
     way_t     way;
     mshr_id_t id;
     pend_id_t pend;

@@ -21,7 +21,6 @@ module hly_slice_wbb
     output wbb_vec_t              o_full,
     output mask_t                 o_mask        [WBB_ENTRIES],
     output la_t                   o_la          [WBB_ENTRIES],
-    output wbb_vec_t              o_freed,
     output logic        [WBB_W:0] o_free_count,
     output logic                  o_mem_wr_valid,
     output hly_mem_wr_t           o_mem_wr,
@@ -226,7 +225,6 @@ module hly_slice_wbb
 
   assign o_valid        = valid_r;
   assign o_flight       = flight_r;
-  assign o_freed        = acked;
 
   always_comb begin
     for (int unsigned idx = 0; idx < WBB_ENTRIES; idx++) begin

@@ -8,6 +8,9 @@
 # never changed. A mutant is killed when its test fails, including by the
 # testbench's cycle watchdog. A mutant that does not build, a wall-clock
 # time-out and a test that fails without the mutant are not kills.
+# The notes column settles a row that no test can kill: "equivalent" runs
+# the row's proof in dv/mutants/eqy instead of the test, and "waived: reason"
+# lets the row survive. At most two rows may be waived.
 set -u
 export PYTHONDONTWRITEBYTECODE=1
 
@@ -40,7 +43,7 @@ build_errors() {
 run_test() {
   local dir=$1 name=$2 log=$3
   local flist top seed limit args opts=() arg rnd start rc
-  read -r _ flist top seed limit args < <(awk -v n="$name" '$1 == n' "$root/dv/tests.list")
+  read -r _ flist top seed limit args < <(awk -v n="$name" '$1 == n' "$dir/repo/dv/tests.list")
   if [[ -z ${flist:-} ]]; then
     echo "255 0"
     return
@@ -97,7 +100,7 @@ wait
 # -----------------------------------------------------------------------------
 
 run_row() {
-  local id=$1 file=$2 line=$3 old=$4 new=$5 test=$6
+  local id=$1 file=$2 line=$3 old=$4 new=$5 test=$6 notes=$7
   local dir=$build/$id rc took status
   make_copy "$dir"
   used=$(cd "$dir/repo" && python3 -c '
@@ -110,6 +113,13 @@ print(apply(sys.argv[1], int(sys.argv[2]), sys.argv[3], sys.argv[4]))
     status=gone
   elif ! diff -q <(build_errors "$dir/repo") "$build/base/errors" >/dev/null; then
     status=no-build
+  elif [[ $notes == equivalent* ]]; then
+    # The proof takes the committed tree itself and applies the row again
+    if BUILD="${dir#"$root"/}/proof" JOBS=4 dv/mutants/eqy/prove.sh "$id" >"$dir/proof.log" 2>&1; then
+      status=equivalent
+    else
+      status=not-proved
+    fi
   elif [[ ! -f $build/base/$test.pass ]]; then
     status=no-reference
   else
@@ -118,6 +128,7 @@ print(apply(sys.argv[1], int(sys.argv[2]), sys.argv[3], sys.argv[4]))
       status=time-out
     elif passes "$rc" "$dir/test.log"; then
       status=survived
+      [[ $notes == waived:* ]] && status=waived
     else
       status=killed
     fi
@@ -127,8 +138,8 @@ print(apply(sys.argv[1], int(sys.argv[2]), sys.argv[3], sys.argv[4]))
   [[ $status == gone || $status == no-build ]] || rm -rf "$dir/repo" "$dir/build"
 }
 
-while IFS=$'\t' read -r id file line old new test; do
-  run_row "$id" "$file" "$line" "$old" "$new" "$test" &
+while IFS=$'\t' read -r id file line old new test notes; do
+  run_row "$id" "$file" "$line" "$old" "$new" "$test" "${notes:-}" &
   while (($(jobs -rp | wc -l) >= jobs)); do wait -n; done
 done <<<"$rows"
 wait
@@ -139,8 +150,14 @@ wait
 
 passed=0
 failed=0
+waived=$(grep -c $'^M[^\t]*\t.*\twaived:' "$table")
+if ((waived > 2)); then
+  echo "$waived rows waived in $table, at most 2 allowed"
+fi
 for id in $(printf '%s\n' "$rows" | cut -f1); do
-  if [[ $(cat "$build/$id/status" 2>/dev/null) == killed ]]; then
+  if ((waived > 2)); then
+    failed=$((failed + 1))
+  elif [[ $(cat "$build/$id/status" 2>/dev/null) =~ ^(killed|equivalent|waived)$ ]]; then
     passed=$((passed + 1))
   else
     failed=$((failed + 1))

@@ -17,7 +17,7 @@ include tools/tools.mk
 # Shipped builds: name and top parameters
 BUILDS  := full:-GSLICES=8:-GSETS=512 test:-GSLICES=8:-GSETS=64 layout:-GSLICES=2:-GSETS=64
 
-.PHONY: all lint test elab model sim clean
+.PHONY: all lint test elab model sim mutants clean
 
 all: lint test elab
 
@@ -46,6 +46,11 @@ test:
 # One simulation: make sim SIM_F=dv/unit/x/x_tb.f SIM_TOP=tb SEED=3 ARGS=+foo
 sim:
 	$(SIM_CMD) -f $(SIM_F) --top $(SIM_TOP) --seed $(SEED) $(ARGS)
+
+# Mutants: every row of dv/mutants/mutants.tsv killed by its test, proved
+# equivalent or waived
+mutants:
+	@JOBS=$$(nproc) BUILD=$(BUILD)/mutants dv/mutants/run.sh
 
 # -----------------------------------------------------------------------------
 # Elaboration in synthesis

@@ -155,6 +155,7 @@ module hly_host_rob
   // so each gets its own register file under the same slot numbers.
   logic  read;
   slot_t read_slot;
+  slot_t read_addr_r;
   line_t line_rdata;
   line_t piece_rdata;
 
@@ -165,7 +166,7 @@ module hly_host_rob
   ) u_line_rf (
       .i_clk  (i_clk),
       .i_re   (read && !uncached_r[read_slot]),
-      .i_raddr(read_slot),
+      .i_raddr(read_addr_r),
       .o_rdata(line_rdata),
       .i_we   (line_rsp),
       .i_waddr(line_slot),
@@ -180,7 +181,7 @@ module hly_host_rob
   ) u_piece_rf (
       .i_clk  (i_clk),
       .i_re   (read && uncached_r[read_slot]),
-      .i_raddr(read_slot),
+      .i_raddr(read_addr_r),
       .o_rdata(piece_rdata),
       .i_we   (piece_rsp),
       .i_waddr(piece_slot),
@@ -313,6 +314,12 @@ module hly_host_rob
         refused_ptr_r <= refused_pick + txn_idx_t'(1);
       end
     end
+  end
+
+  // A copy of the pick drives the register file address, so the macro pins
+  // stay off the selection logic
+  always_ff @(posedge i_clk) begin
+    read_addr_r <= pick_nxt;
   end
 
   always_ff @(posedge i_clk) begin
@@ -627,6 +634,11 @@ module hly_host_rob
       slot_cand[slot] = done_r[slot] && head_r[slot] && !dep_vld_r[owner_r[slot]];
     end
   end
+
+  a_read_addr_copy :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
+      i_rst_n
+  ) |-> read_addr_r == pick_r);
 
   a_pick_is_candidate :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) pick_vld_r |-> slot_cand[pick_r]);

@@ -188,10 +188,15 @@ def apply(path, line, old, new):
     has moved; returns the line used, or 0 when the text is gone."""
     lines = open(path).read().split("\n")
     used = 0
-    if 0 < line <= len(lines) and lines[line - 1].strip() == old:
+
+    # Spacing inside a line may change when the file is reformatted
+    def same_text(text):
+        return text.split() == old.split()
+
+    if 0 < line <= len(lines) and same_text(lines[line - 1]):
         used = line
     else:
-        same = [n for n, t in enumerate(lines, 1) if t.strip() == old]
+        same = [n for n, t in enumerate(lines, 1) if same_text(t)]
         if same:
             used = min(same, key=lambda n: abs(n - line))
     if used:

@@ -91,8 +91,10 @@ module hly_rf_1r1w #(
   logic [WIDTH-1:0] read_data;
 
 `ifndef SYNTHESIS
-  int unsigned flip_addr;
-  int unsigned flip_bit;
+  // Every flip is kept in a log that each tile walks from its own position,
+  // so that several flips in one time step are all applied.
+  int unsigned flip_addr_log[$];
+  int unsigned flip_bit_log [$];
   event        flip_request;
 `endif
 
@@ -121,9 +123,15 @@ module hly_rf_1r1w #(
     assign read_data = read_r;
 
 `ifndef SYNTHESIS
+    int unsigned flips_done = 0;
+
     always @(flip_request) begin
-      if (flip_addr < DEPTH && flip_bit < WIDTH) begin
-        storage_r[ADDR_W'(flip_addr)][$clog2(WIDTH)'(flip_bit)] ^= 1'b1;
+      while (flips_done < flip_addr_log.size()) begin
+        if (flip_addr_log[flips_done] < DEPTH && flip_bit_log[flips_done] < WIDTH) begin
+          storage_r[ADDR_W'(flip_addr_log[flips_done])][$clog2(WIDTH)'(flip_bit_log[flips_done])] ^=
+              1'b1;
+        end
+        flips_done++;
       end
     end
 `endif
@@ -223,10 +231,16 @@ module hly_rf_1r1w #(
         endcase
 
 `ifndef SYNTHESIS
+        int unsigned flips_done = 0;
+
         always @(flip_request) begin
-          if (flip_addr / MACRO_D == r && flip_bit / MACRO_W == c) begin
-            g_macro.u_macro.flip(MACRO_A'(flip_addr % MACRO_D), $clog2(MACRO_W
-                                 )'(flip_bit % MACRO_W));
+          while (flips_done < flip_addr_log.size()) begin
+            if (flip_addr_log[flips_done] / MACRO_D == r && flip_bit_log[flips_done] / MACRO_W == c)
+            begin
+              g_macro.u_macro.flip(MACRO_A'(flip_addr_log[flips_done] % MACRO_D), $clog2(MACRO_W
+                                   )'(flip_bit_log[flips_done] % MACRO_W));
+            end
+            flips_done++;
           end
         end
 `endif
@@ -284,8 +298,8 @@ module hly_rf_1r1w #(
   task automatic inject_flip(input int unsigned addr, input int unsigned bit_idx);
     assert (addr < DEPTH && bit_idx < WIDTH)
     else $error("inject_flip: address %0d or bit %0d out of range", addr, bit_idx);
-    flip_addr = addr;
-    flip_bit  = bit_idx;
+    flip_addr_log.push_back(addr);
+    flip_bit_log.push_back(bit_idx);
     ->flip_request;
   endtask
 

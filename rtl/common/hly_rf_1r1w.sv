@@ -123,7 +123,7 @@ module hly_rf_1r1w #(
     assign read_data = read_r;
 
 `ifndef SYNTHESIS
-    int unsigned flips_done = 0;
+    int unsigned flips_done;
 
     always @(flip_request) begin
       while (flips_done < flip_addr_log.size()) begin
@@ -231,7 +231,7 @@ module hly_rf_1r1w #(
         endcase
 
 `ifndef SYNTHESIS
-        int unsigned flips_done = 0;
+        int unsigned flips_done;
 
         always @(flip_request) begin
           while (flips_done < flip_addr_log.size()) begin

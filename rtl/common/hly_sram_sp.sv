@@ -143,7 +143,7 @@ module hly_sram_sp #(
     end
 
 `ifndef SYNTHESIS
-    int unsigned flips_done = 0;
+    int unsigned flips_done;
 
     always @(flip_request) begin
       while (flips_done < flip_addr_log.size()) begin
@@ -271,7 +271,7 @@ module hly_sram_sp #(
         endcase
 
 `ifndef SYNTHESIS
-        int unsigned flips_done = 0;
+        int unsigned flips_done;
 
         always @(flip_request) begin
           while (flips_done < flip_addr_log.size()) begin

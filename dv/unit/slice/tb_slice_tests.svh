@@ -408,20 +408,10 @@ task automatic test_tagstate_dirty();
   end
 endtask
 
-// Flips at one time step can merge in the storage models, so each flip of
-// these helpers is given a clock edge of its own
-task automatic flip_data_each_way(input int unsigned set, input int unsigned word,
-                                  input int unsigned bit_idx);
-  for (int unsigned way = 0; way < WAYS; way++) begin
-    u_dut.inject_data_flip(set, way, 64 * word + bit_idx);
-    @(posedge clk);
-  end
-endtask
-
-task automatic flip_tag_each_way(input int unsigned set, input int unsigned first_bit);
+// One tag flip in every way of a set
+task automatic flip_tag_all_ways(input int unsigned set, input int unsigned first_bit);
   for (int unsigned way = 0; way < WAYS; way++) begin
     u_dut.inject_tag_flip(set, way, (first_bit + way) % (LTAG_W + PART_W));
-    @(posedge clk);
   end
 endtask
 
@@ -443,11 +433,11 @@ task automatic test_ecc_fixback();
     else send(la, OP_WRITE, random_mask(), random_line());
     drain();
     corr_before = log_seen;
-    flip_data_each_way(set, round, 3 + round);
+    flip_word_all_ways(set, round, 3 + round);
     send(la, OP_READ, '1, '0, EXPECT_OKAY, 1'b0);
     drain();
     if (log_seen == corr_before) fail($sformatf("line %h: first data flip not reported", la));
-    flip_data_each_way(set, round, 60 - 2 * round);
+    flip_word_all_ways(set, round, 60 - 2 * round);
     send(la, OP_READ, '1, '0, EXPECT_OKAY, 1'b0);
     drain();
   end
@@ -460,11 +450,11 @@ task automatic test_ecc_fixback();
     send(la, OP_WRITE, '1, random_line());
     drain();
     corr_before = log_seen;
-    flip_tag_each_way(set, round);
+    flip_tag_all_ways(set, round);
     send(la, OP_READ);
     drain();
     if (log_seen == corr_before) fail($sformatf("line %h: first tag flip not reported", la));
-    flip_tag_each_way(set, round + 5);
+    flip_tag_all_ways(set, round + 5);
     send(la, OP_READ);
     drain();
   end

@@ -755,9 +755,10 @@ host completion under the target-3 fault mix           within 4,000 cycles
 =====================================================  ==========================
 
 The following features are specified above and not yet built: the stash
-port, rings and records (TREADY stays low), the maintenance engine, the
-clean of a window made non-cacheable by a commit, and the event counters.
-The README lists them as known issues.
+port, the sequence tracker, rings and records (TREADY stays low, and the
+producer pointers, CH_EXPECT, loss and channel class counters read 0), the
+maintenance engine (MAINT_CMD is stored and never starts), and the clean of a
+window made non-cacheable by a commit. The README lists them as known issues.
 
 16 Unit interfaces
 ==================
@@ -776,7 +777,10 @@ unit                   ports (besides i_clk and i_rst_n)
 hly_regs               APB4; o_win_active, o_win_shadow (hly_win_table_t), o_win_changed,
                        o_commit_pending; i_win_busy (OR of the sources' busy masks);
                        o_cfg (hly_cfg_t); i_err_valid[N], i_err[N] (hly_err_t);
-                       i_init_done; o_irq
+                       i_init_done; ring, record-ring, channel and maintenance settings
+                       out and their pointers and counters in; o_evt_snapshot,
+                       i_part_count; o_irq
+hly_events             i_evt (one hly_slice_evt_t per slice), i_snapshot, o_part_count
 hly_host_port          AXI4 subordinate s_*; i_win_active, i_win_shadow, i_win_changed,
                        i_commit_pending, o_win_busy; i_enable (INIT_DONE);
                        o_req_valid, o_req (hly_req_t), i_req_ready; i_rsp_valid, i_rsp

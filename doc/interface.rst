@@ -154,7 +154,15 @@ IDs. The signals are packed arrays indexed by port, named ``o_mem_awvalid``,
 ``o_mem_bready``, ``i_mem_bid``, ``i_mem_bresp``, and likewise for AR and R.
 AxLOCK, AxCACHE, AxPROT, AxQOS and AxUSER are not driven by the memory
 ports. W beats can be presented before their AW is accepted, as AXI allows,
-so the memory controller must accept them in that order. Memory port 0 serves slices 0 to SLICES/2-1 and the uncached pieces of
+so the memory controller must accept them in that order.
+
+Cached lines leave as whole-line write-backs (AxSIZE 6) with the line's byte
+mask as strobes. Write-backs of lines of one aligned 256-byte block that reach
+a memory port within COALESCE_WAIT cycles of the first are sent as INCR bursts
+of up to 4 beats, one burst for each run of consecutive lines. A B response
+acknowledges every line of its burst, and an error response is logged once
+for each of those lines. Fills are single-beat reads with IDs 0 to 63, and the
+uncached stream of host 2p+s uses ID 64+s on memory port p. Memory port 0 serves slices 0 to SLICES/2-1 and the uncached pieces of
 hosts 0 and 1. Memory port 1 serves the other slices and hosts 2 and 3.
 
 2.5 APB
@@ -611,7 +619,7 @@ bit    name              set by
 16     COMMIT_DONE       window commit swap
 17     MAINT_DONE        maintenance completion
 18     RING_WMARK        an enabled ring's fill level at or above its watermark
-19     REC_WMARK         the record ring's fill level at or above its watermark
+19     REC_WMARK         the enabled record ring's fill level at or above its watermark
 =====  ================  ==================================================
 
 13 Registers
@@ -619,7 +627,8 @@ bit    name              set by
 
 All registers are 32 bits. Unmapped addresses, writes to read-only registers
 and refused writes answer PSLVERR and change nothing. Reads of write-only
-bits return 0. The following table gives the global registers.
+bits and of bits outside the listed fields return 0, and writes to those bits
+are ignored. The following table gives the global registers.
 
 =======  ================  ====  ==========  ===========================================
 offset   name              type  reset       fields

@@ -262,8 +262,8 @@ flight per window, from acceptance to the last R beat or the B response (for
 the stash, from the ring decision to the burst record). When the counts of
 every changed window are zero in every source, the active table takes the
 shadow in one cycle, the pending bit clears and the COMMIT_DONE interrupt
-cause is set. A transaction accepted in the cycle after the COMMIT write may still decode
-under the active table. It is counted, so the swap waits for it. A commit with
+cause is set. A transaction accepted in the cycle of the COMMIT write decodes under the
+active table, and one accepted in the cycle after it may still do so. It is counted, so the swap waits for it. A commit with
 no changed window completes in a few cycles.
 
 A write to a shadow window register or to COMMIT while a commit is pending
@@ -396,7 +396,8 @@ line is never written back. A bypass read that misses and is answered with an
 error answers SLVERR without installing.
 
 A write-back answered SLVERR or DECERR loses its bytes, and the error is
-logged with the line's address. Reads of those bytes afterwards return
+logged with the line's address. When the write-back was part of a coalesced
+burst, every line of that burst is lost and logged. Reads of those bytes afterwards return
 undefined values.
 
 6.4 ECC
@@ -831,7 +832,10 @@ total                                             14
 16.3 Slice rules
 ----------------
 
-The slice answers every request once, in any order across lines. A write is
+The slice answers every request once, in any order across lines. A source
+may have several requests with one tag open in a slice at a time (the line
+accesses of a FIXED burst, for example), so the tag is not an identifier of
+the request. A write is
 answered when its data is in the cache or in the write-back buffer, where
 every later lookup sees it. The following rules settle cases inside the
 slice that reach the ports.

@@ -405,6 +405,7 @@ module hly_slice
       .SETS(SETS)
   ) u_data (
       .i_clk   (i_clk),
+      .i_rst_n (i_rst_n),
       .i_en    (data_en),
       .i_we    (data_we),
       .i_addr  (data_addr),

@@ -9,6 +9,7 @@ module hly_slice_data_ram #(
     parameter int unsigned SETS = 512
 ) (
     input  logic                              i_clk,
+    input  logic                              i_rst_n,
     input  logic                              i_en,
     input  logic                              i_we,
     input  logic           [$clog2(SETS)+3:0] i_addr,
@@ -88,13 +89,18 @@ module hly_slice_data_ram #(
     read_pipe_nxt = {read_pipe_r[0], i_en & ~i_we};
   end
 
-  // The read pipe has no reset because the port list carries none. It is a
-  // pure shift of i_en & ~i_we, so three idle cycles in reset flush it.
   always_ff @(posedge i_clk) begin
-    read_pipe_r <= read_pipe_nxt;
-    rvalid_r    <= read_pipe_r[1];
-    single_r    <= read_pipe_r[1] ? word_single : '0;
-    double_r    <= read_pipe_r[1] ? word_double : '0;
+    if (!i_rst_n) begin
+      read_pipe_r <= '0;
+      rvalid_r    <= 1'b0;
+      single_r    <= '0;
+      double_r    <= '0;
+    end else begin
+      read_pipe_r <= read_pipe_nxt;
+      rvalid_r    <= read_pipe_r[1];
+      single_r    <= read_pipe_r[1] ? word_single : '0;
+      double_r    <= read_pipe_r[1] ? word_double : '0;
+    end
   end
 
   always_ff @(posedge i_clk) begin
@@ -129,11 +135,11 @@ module hly_slice_data_ram #(
   a_access_known :
   assert property (@(posedge i_clk) i_en |-> !$isunknown({i_we, i_addr}));
   a_read_latency :
-  assert property (@(posedge i_clk) (i_en && !i_we) |-> ##3 o_rvalid);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (i_en && !i_we) |-> ##3 o_rvalid);
   a_idle_latency :
-  assert property (@(posedge i_clk) !(i_en && !i_we) |-> ##3 (!o_rvalid && o_single == '0 && o_double == '0));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_en && !i_we) |-> ##3 (!o_rvalid && o_single == '0 && o_double == '0));
   a_flags_exclusive :
-  assert property (@(posedge i_clk) (i_en && !i_we) |-> ##3
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (i_en && !i_we) |-> ##3
                    ($isunknown(
       {o_single, o_double}
   ) || (o_single & o_double) == '0));

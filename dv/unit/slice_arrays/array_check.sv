@@ -93,6 +93,7 @@ module array_check #(
       .SETS(SETS)
   ) u_data (
       .i_clk   (clk),
+      .i_rst_n (rst_n),
       .i_en    (data_en),
       .i_we    (data_we),
       .i_addr  (data_addr),

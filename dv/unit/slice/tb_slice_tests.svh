@@ -60,6 +60,11 @@ task automatic wait_answered_within(input la_t la, input int unsigned limit, out
   end
 endtask
 
+// Cycles left of a bound counted from a start cycle
+function automatic int unsigned remaining(input longint start, input int unsigned bound);
+  return cycle - start < bound ? int'(bound - (cycle - start)) : 0;
+endfunction
+
 // Request and its response cycle, for the latency check
 task automatic timed_read(input la_t la, output longint taken, output longint answered_at);
   src_t src;
@@ -834,6 +839,202 @@ task automatic test_latency();
 endtask
 
 // ============================================================================
+// One-way partition and write-back merging
+// ============================================================================
+
+longint lock_longest = 0;
+
+// Requests of one line parked behind its fill in the one-way partition 3,
+// so that every replay needs the way the fill installed and locked. Poisoned
+// rounds drop the line at the first partial write, and the full-line write
+// behind it must then install into its own locked way. Line B of the same
+// set and partition competes for the way from a number of cycles on.
+task automatic lock_round(input int unsigned round, input logic poisoned, input logic with_b,
+                          input int unsigned b_offset);
+  la_t         line_a;
+  la_t         line_b;
+  int unsigned set;
+  longint      start;
+  logic        done;
+  expect_e     after_full;
+  set    = fresh_set();
+  line_a = fresh_line(set, 1'b0, 3'd3);
+  line_b = fresh_line(set, 1'b0, 3'd3);
+  if (poisoned) u_mem.rd_err[line_a] = 1'b1;
+
+  // B may evict A once A's replays are done, and A then fills again with an
+  // error, so A's later reads may answer SLVERR
+  after_full = with_b ? EXPECT_EITHER : EXPECT_OKAY;
+  start = cycle;
+  fork
+    if (!poisoned) begin
+      if (round % 2 == 0) send(line_a, OP_READ);
+      else send(line_a, OP_WRITE, random_mask(), random_line());
+      send(line_a, OP_WRITE, random_mask(), random_line());
+      send(line_a, OP_READ);
+      send(line_a, OP_WRITE, random_mask(), random_line());
+      send(line_a, OP_BYP_READ);
+      send(line_a, OP_WRITE, random_mask(), random_line());
+      send(line_a, OP_READ);
+    end else if (round % 2 == 0) begin
+      send(line_a, OP_READ, '1, '0, EXPECT_SLVERR, 1'b0);
+      send(line_a, OP_WRITE, random_mask(), random_line(), EXPECT_EITHER, 1'b0);
+      send(line_a, OP_WRITE, '1, random_line(), EXPECT_OKAY, 1'b0);
+      send(line_a, OP_READ, '1, '0, after_full, 1'b0);
+      send(line_a, OP_WRITE, random_mask(), random_line(), EXPECT_OKAY, 1'b0);
+      send(line_a, OP_READ, '1, '0, after_full, 1'b0);
+    end else begin
+      send(line_a, OP_READ, '1, '0, EXPECT_SLVERR, 1'b0);
+      send(line_a, OP_WRITE, random_mask(), random_line(), EXPECT_EITHER, 1'b0);
+      send(line_a, OP_READ, '1, '0, EXPECT_SLVERR, 1'b0);
+      send(line_a, OP_WRITE, '1, random_line(), EXPECT_OKAY, 1'b0);
+      send(line_a, OP_READ, '1, '0, after_full, 1'b0);
+      send(line_a, OP_WRITE, random_mask(), random_line(), EXPECT_OKAY, 1'b0);
+      send(line_a, OP_BYP_READ, '1, '0, after_full, 1'b0);
+    end
+    if (with_b) begin
+      wait_cycles(b_offset);
+      send(line_b, OP_READ);
+      send(line_b, OP_WRITE, random_mask(), random_line());
+      send(line_b, OP_READ);
+      send(line_b, OP_WRITE, '1, random_line());
+      send(line_b, OP_READ);
+    end
+  join
+
+  // A few fill and write-back round trips at most, far below the watchdog
+  wait_answered_within(line_a, remaining(start, 3000), done);
+  if (done) wait_answered_within(line_b, remaining(start, 3000), done);
+  if (cycle - start > lock_longest) lock_longest = cycle - start;
+  if (!done) begin
+    fail($sformatf(
+         "round %0d: lines %h and %h not answered within 3000 cycles", round, line_a, line_b));
+  end
+  drain();
+  if (poisoned) u_mem.rd_err.delete(line_a);
+
+  // Both lines read back from their final state
+  send(line_a, OP_READ, '1, '0, EXPECT_OKAY, 1'b0);
+  if (with_b) send(line_b, OP_READ);
+  drain();
+endtask
+
+task automatic test_model_lock();
+  allow_any_err_log  = 1'b1;
+  host_valid_pct     = 100;
+  u_mem.rd_delay_min = 150;
+  u_mem.rd_delay_max = 150;
+  u_mem.rd_ready_pct = 100;
+  for (int unsigned round = 0; round < 8; round++) lock_round(round, 1'b0, 1'b0, 0);
+  for (int unsigned round = 0; round < 16; round++) lock_round(round, 1'b0, 1'b1, round * 12);
+  for (int unsigned round = 0; round < 4; round++) lock_round(round, 1'b1, 1'b0, 0);
+  for (int unsigned round = 0; round < 12; round++) lock_round(round, 1'b1, 1'b1, round * 16);
+
+  // Random delays over the same sequences
+  u_mem.rd_delay_min = 20;
+  u_mem.rd_delay_max = 250;
+  u_mem.rd_ready_pct = 70;
+  for (int unsigned round = 0; round < 8; round++)
+    lock_round(round, round % 4 == 3, 1'b1, $urandom_range(200));
+  $display("%s: longest round %0d cycles, bound 3000", test_name, lock_longest);
+  foreach (err_log[idx]) begin
+    if (!(err_log[idx].cause inside {ERR_MEM_RD, ERR_POISON_READ}))
+      fail($sformatf("unexpected error %s at %h", err_log[idx].cause.name(), err_log[idx].addr));
+  end
+endtask
+
+// Memory writes of one line counted at the write channel, with their
+// overlap, until stopped
+int unsigned merge_writes;
+int unsigned merge_in_flight;
+int unsigned merge_peak;
+logic merge_watch;
+
+task automatic watch_line_writes(input la_t la);
+  la_t id_line[int];
+  merge_writes    = 0;
+  merge_in_flight = 0;
+  merge_peak      = 0;
+  while (merge_watch) begin
+    @(posedge clk);
+    if (wr_ack_valid && id_line.exists(wr_ack.id)) begin
+      if (id_line[wr_ack.id] == la) merge_in_flight--;
+      id_line.delete(wr_ack.id);
+    end
+    if (mem_wr_valid && mem_wr_ready) begin
+      id_line[mem_wr.id] = mem_wr.la;
+      if (mem_wr.la == la) begin
+        merge_writes++;
+        merge_in_flight++;
+        if (merge_in_flight > merge_peak) merge_peak = merge_in_flight;
+      end
+    end
+  end
+endtask
+
+// Partial bypass writes to a line that misses, each to its own two bytes,
+// with polling reads between them and a slow write channel. A line holds
+// one write in flight and one waiting, and later writes merge into the
+// waiting one, so memory sees about one write per B delay.
+task automatic test_wbb_merge();
+  la_t         la;
+  mask_t       mask;
+  part_t       part;
+  int unsigned byp_writes;
+  longint      start;
+  logic        done;
+  host_valid_pct     = 100;
+  u_mem.wr_delay_min = 400;
+  u_mem.wr_delay_max = 400;
+  u_mem.wr_ready_pct = 100;
+  for (int unsigned round = 0; round < 6; round++) begin
+    // Partition 0 with bypass polls, partition 7 (no ways) with both kinds
+    part = round % 2 == 0 ? 3'd0 : 3'd7;
+    la = fresh_line(fresh_set(), 1'b0, part);
+    byp_writes = 48;
+    merge_watch = 1'b1;
+    start = cycle;
+    fork
+      watch_line_writes(la);
+    join_none
+    wait_cycles(1);
+    for (int unsigned index = 0; index < byp_writes; index++) begin
+      mask = '0;
+      mask[2*((index*5+round)%32)+:2] = 2'b11;
+      send(la, OP_BYP_WRITE, mask, random_line());
+      if (index % (2 + round % 3) == 0) begin
+        if (part == 3'd7 && index % 2 == 0) send(la, OP_READ);
+        else send(la, OP_BYP_READ);
+      end
+      if (round >= 4) wait_cycles($urandom_range(40));
+    end
+    wait_answered_within(la, remaining(start, 6000), done);
+    if (!done) fail($sformatf("line %h: requests not answered within 6000 cycles", la));
+    $display("%s: round %0d line %h, %0d bypass writes answered in %0d cycles", test_name, round,
+             la, byp_writes, cycle - start);
+    drain();
+    merge_watch = 1'b0;
+    wait_cycles(2);
+    send(la, OP_BYP_READ);
+    drain();
+
+    $display("%s: round %0d, %0d memory writes of the line, at most %0d in flight", test_name,
+             round, merge_writes, merge_peak);
+    if (merge_peak > 1)
+      fail($sformatf("line %h: %0d memory writes in flight at once", la, merge_peak));
+    if (merge_writes == 0) fail($sformatf("line %h: no memory write", la));
+    if (merge_writes * 4 > byp_writes) begin
+      fail($sformatf(
+           "line %h: %0d memory writes for %0d bypass writes, merging expected",
+           la,
+           merge_writes,
+           byp_writes
+           ));
+    end
+  end
+endtask
+
+// ============================================================================
 // Selection
 // ============================================================================
 
@@ -858,6 +1059,8 @@ task automatic run_test(input string name);
     "poison_partial":   test_poison_partial();
     "mem_err":          test_mem_err();
     "latency":          test_latency();
+    "model_lock":       test_model_lock();
+    "wbb_merge":        test_wbb_merge();
     default:            $fatal(1, "unknown test %s", name);
   endcase
 endtask

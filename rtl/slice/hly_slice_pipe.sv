@@ -365,7 +365,8 @@ module hly_slice_pipe
   // Victim line in the write-back buffer
   always_ff @(posedge i_clk) begin
     for (int unsigned idx = 0; idx < WBB_ENTRIES; idx++) begin
-      vmatch_r[ST_BUF_RD][idx] <= i_wbb_valid[idx] && (i_wbb_la[idx] == dec_r[ST_WRITE].victim_la);
+      vmatch_r[ST_BUF_RD][idx] <= dec_r[ST_WRITE].evict && i_wbb_valid[idx] &&
+          (i_wbb_la[idx] == dec_r[ST_WRITE].victim_la);
     end
     for (int unsigned stage = ST_BUF_RD + 1; stage <= ST_RSP; stage++) begin
       vmatch_r[stage] <= vmatch_r[stage-1];

@@ -315,12 +315,13 @@ module hly_rf_1r1w #(
   assert property (@(posedge i_clk) i_we |-> int'(i_waddr) < int'(DEPTH));
 
   // The wrapper has no reset, and its controls come from registers that are
-  // unknown until the first clock edge of the owner's reset.
-  bit clocked;
-  always @(posedge i_clk) clocked <= 1'b1;
+  // unknown until the first clock edge of the owner's reset. The check starts
+  // at the second edge, because disable iff reads the current value.
+  bit [1:0] clocked;
+  always @(posedge i_clk) clocked <= {clocked[0], 1'b1};
 
   a_controls_known :
-  assert property (@(posedge i_clk) disable iff (!clocked) !$isunknown({i_re, i_we}));
+  assert property (@(posedge i_clk) disable iff (!clocked[1]) !$isunknown({i_re, i_we}));
 `endif
 
 endmodule

@@ -330,12 +330,13 @@ module hly_sram_sp #(
   assert property (@(posedge i_clk) i_en |-> int'(i_addr) < int'(DEPTH));
 
   // The wrapper has no reset, and its controls come from registers that are
-  // unknown until the first clock edge of the owner's reset.
-  bit clocked;
-  always @(posedge i_clk) clocked <= 1'b1;
+  // unknown until the first clock edge of the owner's reset. The check starts
+  // at the second edge, because disable iff reads the current value.
+  bit [1:0] clocked;
+  always @(posedge i_clk) clocked <= {clocked[0], 1'b1};
 
   a_controls_known :
-  assert property (@(posedge i_clk) disable iff (!clocked) !$isunknown(
+  assert property (@(posedge i_clk) disable iff (!clocked[1]) !$isunknown(
       i_en
   ) && (!i_en || !$isunknown(
       {i_we, i_addr}

@@ -73,7 +73,7 @@ module hly_slice_rrip
 `ifndef SYNTHESIS
   // Victim inside the allowed ways, with its RRPV at the maximum after ageing
   always_comb begin
-    if (o_found && !$isunknown(i_allowed) && !$isunknown(o_way)) begin
+    if (o_found && !$isunknown({i_allowed, i_state}) && !$isunknown(o_way)) begin
       a_victim_allowed : assert final (i_allowed[o_way]);
       a_victim_distant : assert final (!i_state[o_way].valid || o_aged[o_way].rrpv == RRPV_MAX);
     end

@@ -1,0 +1,225 @@
+.. ===========================================================================
+.. design_review.rst : review findings, their fixes and their tests
+.. ===========================================================================
+
+===========================
+Henley-LLC design review
+===========================
+
+1 Method
+========
+
+The architecture plan was reviewed against the requirements before design
+work began. Each reviewer worked concrete cases through the plan step by step
+(operations that meet on one state, full queues, errors and resets in the
+middle of an operation) and recomputed its budgets. Only faults that could be
+shown with a failing case were kept. A second review of the plan added the
+cases of section 3, and the protocol models added those of section 4. Every
+fix is part of the specification. The tests named below are entries of
+dv/tests.list and run under make test.
+
+2 First review
+==============
+
+The following table gives each finding, its fix and the test or run that
+shows the fixed behaviour. A row whose test does not exist yet says so.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 10 30 20
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - test or run
+   * - DR-01
+     - A clean over a ring visits a set with four dirty ring lines once,
+       writes back one and reports done with three still dirty.
+     - data corruption
+     - The walker records the matching dirty ways on its first visit and
+       revisits the set until that mask is empty.
+     - none yet, the maintenance engine is not built
+   * - DR-02
+     - In an overwrite-oldest ring with discard-on-consume, the producer
+       passes the consumer and a consume-read drops the new burst's line.
+     - data corruption
+     - A whole-line read in a window whose ring has the overwrite policy is
+       a plain read.
+     - host_ops
+   * - DR-03
+     - A burst waiting for space in a full backpressure ring and a commit of
+       its window wait for each other.
+     - hang
+     - A burst counts against its window only from the ring decision to its
+       record, and decodes under the table active when space is granted.
+     - none yet, the stash ingress is not built
+   * - DR-04
+     - A line written after a clean-invalidate passed its set survives a
+       commit that makes its window non-cacheable, and its later write-back
+       overwrites an uncached write.
+     - data corruption
+     - The commit runs a clean-invalidate of every window made non-cacheable,
+       after the drain and before the swap.
+     - none yet, the maintenance engine is not built (known issue)
+   * - DR-05
+     - A write with WLAST on beat 2 of AWLEN 3 makes every later write on the
+       port take the next write's beats.
+     - data corruption, hang
+     - A write ends at AWLEN or an early WLAST. Missing beats write nothing,
+       extra beats are discarded up to WLAST, and the write answers SLVERR.
+     - top_wlast, host_errors_1
+   * - DR-06
+     - A bypass read miss with parked reads replays, misses, and parks again
+       on its own MSHR forever.
+     - hang
+     - A replay is never a secondary of its own MSHR. A replay that misses
+       re-arms the MSHR, and reads parked behind a fill that does not install
+       are answered from its data.
+     - slice_replay_rearm, slice_byp_one_fill, both models
+   * - DR-07
+     - Repeated partial bypass writes to one line each take a write-back
+       entry and leave one per round trip.
+     - hang
+     - At most one entry in flight and one waiting per line, with later
+       writes merged into the waiting one.
+     - slice_wbb_merge
+   * - DR-08
+     - A parked write issues between a corrected read and its correction
+       write, which then restores the old data.
+     - data corruption
+     - Correction writes have top priority, and the correcting read keeps its
+       set interlocked until the correction write issues.
+     - slice_corr_race, slice_ecc_fixback, pipeline model
+   * - DR-09
+     - A line evicted twice has two full entries, and a lookup takes the
+       older one.
+     - data corruption
+     - A newer entry marks the older superseded, and a read overlays the
+       older entry's bytes before the newer one's.
+     - slice_evict_twice, message model
+   * - DR-10
+     - An uncached write and a later uncached read of one address on one ID
+       are served in the wrong order by memory.
+     - requirement missed
+     - A stream issues no read while an earlier write waits for B, and no
+       write while an earlier read waits for data.
+     - top_unc_order, top_unc_stream, mem_port_traffic
+   * - DR-11
+     - A single-bit error in the tag or state of a dirty ring line
+       invalidates it, and a good burst is lost.
+     - target 3 missed
+     - Tag and state entries carry SECDED, are corrected in place, and the op
+       replays.
+     - slice_tagstate_dirty, slice_ecc_fixback
+   * - DR-12
+     - Reserving a write-back entry for every lookup that may miss fills all
+       sixteen under the target-1 mix.
+     - target 1 missed
+     - A write-back entry is reserved only by ops that install.
+     - slice_wbb_install_only
+   * - DR-13
+     - Back-to-back bursts at the full port rate backpressure after about
+       8,000 cycles, because each burst adds a record line.
+     - lesser
+     - The sustained ceiling is stated as 64/65 of the port rate, and
+       target 1 keeps 9.7% headroom.
+     - none yet, the stash ingress is not built
+
+3 Second review
+===============
+
+The following table gives the cases of the second review and what became of
+each.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 10 30 20
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - test or run
+   * - SR-1
+     - After a dirty line's full write-back leaves, a partial bypass write
+       makes a newer entry that hides the older one from lookups. A read then
+       takes memory's old bytes, because memory may serve it before the
+       write-back.
+     - data corruption
+     - A superseded entry stays visible until its B response unless the
+       newer entry covers the whole line, and a read overlays older entries
+       first.
+     - slice_superseded, message model
+   * - SR-2
+     - A partial write merges into a line poisoned by a failed fill, and its
+       eviction writes the invalid bytes over good memory.
+     - data corruption
+     - A partial write that meets a poisoned line drops it and sends only its
+       written bytes as a masked write-back. A poisoned line is never written
+       back.
+     - slice_poison_partial
+   * - SR-3
+     - A DMA copy in an uncached window waits for read data before sending W
+       data of an earlier AW, and the stream waits for that write's B.
+     - hang
+     - A write piece takes its place in the uncached stream when all of its
+       W data has arrived.
+     - top_unc_dma_copy, host_uncached_1
+   * - SR-4
+     - A burst counted against a window waits for a full record ring, while
+       a commit of that window holds the consumer's read that would free it.
+     - hang
+     - A record slot is reserved before a burst is granted ring space, and
+       records are written to untranslated addresses that a commit never
+       holds.
+     - none yet, the stash ingress is not built
+   * - SR-5
+     - A channel's first two bursts arrive swapped, and the first valid burst
+       sets the expected sequence, so burst 0 is classified late and dropped.
+     - data loss
+     - The expected sequence is loaded from a start-sequence register when the
+       channel is enabled or resynchronized.
+     - none yet, the stash ingress is not built
+   * - SR-6
+     - Bypass reads of one line are served one memory latency at a time, and
+       128 of them exceed the 4,000-cycle limit.
+     - requirement missed
+     - When a fill returns without installing, the parked reads that do not
+       consume are answered from its data, up to the first parked write or
+       consume-read.
+     - slice_byp_one_fill
+
+4 Model counterexamples
+=======================
+
+The following table gives the counterexamples of the slice models
+(doc/slice_model.rst, section 6) and their tests.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 10 30 20
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - test or run
+   * - MC-1
+     - A superseded write-back entry is hidden from lookups, and a read
+       returns a byte older than the write that made the entry.
+     - data corruption
+     - As SR-1.
+     - slice_superseded
+   * - MC-2
+     - A replay whose partition allows only the way its own MSHR locked
+       can never issue, and the slice stops.
+     - hang
+     - A replay may take the way that its own MSHR locks.
+     - slice_model_lock
+   * - MC-3
+     - A correction write overtaken by another op writes old data into a
+       way that has since been reused.
+     - data corruption
+     - As DR-08.
+     - slice_corr_race

@@ -1,0 +1,87 @@
+# Henley-LLC
+
+Henley-LLC is a 4 MiB, eight-slice, 16-way last-level cache IP for a multi-channel digitizer SoC, written in
+SystemVerilog for one 450 MHz clock on ASAP7. Four AXI4 host ports share the cache through a table of sixteen
+address windows with remap, per-window modes and partitions, and two AXI4 memory ports face an LPDDR5 controller.
+The AXI4-Stream stash port for ADC bursts, its rings and burst records are specified and not yet built.
+
+```
+ host 0..3 AXI4 256b --> hly_host_port x4 --+-----------------+---> hly_slice x8 --> hly_mem_port x2 --> AXI4 512b x2
+                         uncached pieces ---|-----------------|--------------------------^
+ stash AXIS 512b ----> (not built, TREADY low)  hly_xbar -----+
+ APB4 --> hly_regs (windows, partitions, error log) + hly_events --> o_irq
+```
+
+## Features
+
+The following table lists the features of the specification and their state in this release.
+
+| feature | state |
+| --- | --- |
+| Sixteen address windows with remap, shadow copy and a commit that drains transactions in flight | built |
+| Normal, bypass and non-cacheable windows, discard-on-consume reads | built |
+| Four AXI4 256-bit host ports, 64 reads and 64 writes outstanding, FIXED, INCR and WRAP bursts | built |
+| Reorder buffer per host port, same-ID order, DECERR and SLVERR, early and late WLAST handling | built |
+| Crossbar with per-class slice queues and credits, isochronous priority with aging | built |
+| Slices of 512 sets by 16 ways, 2-bit RRIP within partition way masks, non-temporal insertion | built |
+| 32 MSHRs per slice (8 kept for host reads), 16-entry pending buffer, 16-entry write-back buffer | built |
+| SECDED on data, tag and state arrays, correction in place, poison, background scrub | built |
+| Two AXI4 512-bit memory ports, 64 reads and 64 writes in flight, write-back coalescing | built |
+| Per-partition occupancy, hit and miss counters, error log, interrupt | built |
+| Stash port, sequence tracker, rings, burst records | not built |
+| Maintenance engine (clean, invalidate by range, partition or all) | not built |
+
+## Use
+
+The specification is doc/interface.rst, the review findings and their tests are in doc/design_review.rst, and
+the protocol models of the slice are described in doc/slice_model.rst. Software sees the registers through
+sw/hly_regs.h. The top is hly_llc (rtl/top/hly_llc.sv) with the parameters SLICES and SETS, and its file list is
+rtl/hly_llc.f. Simulation also needs the macro models of rtl/common/macros/macros.f.
+
+| command | what it runs |
+| --- | --- |
+| `make lint` | Verilator -Wall and slang on the full (8 x 512), test (8 x 64) and layout (2 x 64) builds |
+| `make test` | every self-checking test of dv/tests.list in the simulator, in parallel |
+| `make elab` | synthesis reads every build and refuses latches, loops, undriven and multiply driven nets |
+| `make mutants` | the 30 planted faults of dv/mutants/mutants.tsv, each against its test |
+| `make model` | the two Murphi models of the slice (outside CI, needs the Debian package rumur) |
+
+The CI test command is `make lint test elab mutants`. The tools behind each step and their versions are listed in
+tools/README.rst.
+
+## Measured results
+
+The following figures were measured on this release.
+
+| figure | target | measured | make target |
+| --- | --- | --- | --- |
+| first R beat of an idle read hit after the AR handshake, each host port | 16 cycles or fewer | 14 cycles | `make test` (top_target2) |
+| self-checking tests passing | all but the known issues | 77 of 78 | `make test` |
+| planted faults killed, proved equivalent or waived | 30, at most 2 waived | 26 killed, 2 equivalent, 2 waived | `make mutants` |
+| message model of the slice miss handling | no error | no error, 1,658,065 states | `make model` |
+| pipeline model of the slice | no error | no error, 1,585,585 states | `make model` |
+
+Targets 1, 3 and 4 of the requirements (stash bandwidth, the fault mix and partition isolation) need the stash
+port and the full-size configuration, and have not been measured.
+
+## Known issues
+
+Every item below is open in this release.
+
+| item | reason |
+| --- | --- |
+| Stash port, tracker, rings and records are absent | not built; TREADY is held low, and the test top_regs_channels fails because CH_EXPECT reads 0 |
+| A commit that makes a window non-cacheable does not clean its lines | needs the maintenance engine, which is not built |
+| Maintenance commands are stored and never run | the maintenance engine is not built |
+| Targets 1, 3 and 4 are not measured | they need the stash port and full-size runs |
+| The full top-level testbench is not run in Verilator | the build with every directed test generates about 264 MB of C++ and did not finish; target2 and the random tests were run there with a reduced harness, outside CI |
+| No line, branch or cover-point coverage | the coverage flow is not yet part of the project |
+| No formal proofs | the SymbiYosys properties are not yet written |
+| Timing at 450 MHz is not signed off | no synthesis or layout run is part of the project yet (make synth and make pnr do not exist) |
+| A correction that finds the slice's two-entry correction queue full is dropped | an assertion fires when it happens; no test has reached it |
+| A write hit that meets an uncorrectable word while an older write-back of its line is in flight keeps only its own bytes | found by reading the slice, no test yet |
+| When every way of a fill's partition is locked, the fill installs nothing and its parked writes fetch the line again | performance only |
+| Each slice sends at most one write-back every four cycles | performance limit, not yet measured against target 1 |
+| A memory port keeps up to four uncached write errors waiting for the error log | under a storm of read errors the log count can miss some |
+| The slice model's progress argument is not checked by the tool | the checker's liveness pass ran past five minutes |
+| Mutants M016 and M022 survive | waived, with their reasons in the table |

@@ -2,12 +2,9 @@
 # =============================================================================
 # run_tests.sh : run the test list in parallel and count the results
 # =============================================================================
-# Arguments: list file, build folder, optional name pattern. SIM_CMD holds the
-# simulator command and SIM_RANDOM the option that starts one module's
-# registers from random values (RANDOM_SEED and RANDOM_MODULE are replaced); a
-# list entry asks for it with @random=MODULE. A test passes when the simulator
-# exits 0 and its log holds a line starting "TEST PASSED". A test named in the
-# first column of dv/known_issues.list is reported and does not fail the run.
+# A list entry's @random=MODULE is replaced by the simulator's option that
+# starts that module's registers from random values. Tests named in
+# dv/known_issues.list are reported and do not fail the run.
 set -u
 list=$1
 build=$2

@@ -12,7 +12,18 @@ seed=${3:-1}
 shift $(( $# < 3 ? $# : 3 ))
 cd "$(dirname "$0")/../.."
 
-obj="$build/verilator/obj"
+# One build per test group, with the other groups left out
+case "$test" in
+  random | target2) group=traffic ;;
+  regs | regs_channels | commit_wait | recommit_misses) group=regs ;;
+  *) group=directed ;;
+esac
+skip=()
+for other in traffic regs directed; do
+  [[ $other == "$group" ]] || skip+=("+define+HLY_TB_SKIP_${other^^}")
+done
+
+obj="$build/verilator/$group"
 mkdir -p "$obj"
 cov_flags=()
 [[ "${COVERAGE:-0}" == 1 ]] && cov_flags=(--coverage-line --coverage-user)
@@ -23,8 +34,8 @@ verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
   -Wno-MULTIDRIVEN --x-assign unique --x-initial unique --top-module hly_tb -Mdir "$obj" \
   -j "${JOBS:-2}" --output-split 20000 --output-split-cfuncs 2000 \
   -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0" "${cov_flags[@]}" \
-  -f dv/tb/hly_tb.f >"$build/verilator/build.log" 2>&1 \
-  || { tail -n 30 "$build/verilator/build.log"; exit 1; }
+  "${skip[@]}" -f dv/tb/hly_tb.f >"$obj/build.log" 2>&1 \
+  || { tail -n 30 "$obj/build.log"; exit 1; }
 
 "$obj/Vhly_tb" +TEST="$test" +verilator+seed+"$seed" +verilator+rand+reset+2 \
   +verilator+coverage+file+"$build/verilator/coverage_$test.dat" "$@"

@@ -587,16 +587,23 @@ module hly_tb;
   // Tests
   // ==========================================================================
 
+  // Test groups can be left out of a build, which keeps Verilator's output small
+`ifndef HLY_TB_SKIP_TRAFFIC
   `include "tests/random.svh"
   `include "tests/target2.svh"
+`endif
+`ifndef HLY_TB_SKIP_REGS
   `include "tests/regs.svh"
   `include "tests/commit_wait.svh"
   `include "tests/recommit_misses.svh"
+`endif
+`ifndef HLY_TB_SKIP_DIRECTED
   `include "tests/directed_common.svh"
   `include "tests/wlast.svh"
   `include "tests/unc_order.svh"
   `include "tests/unc_dma_copy.svh"
   `include "tests/reset_traffic.svh"
   `include "tests/first_cycle.svh"
+`endif
 
 endmodule

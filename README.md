@@ -33,8 +33,9 @@ The following table lists the features of the specification and their state in t
 
 ## Use
 
-The specification is doc/interface.rst, the review findings and their tests are in doc/design_review.rst, and
-the protocol models of the slice are described in doc/slice_model.rst. Software sees the registers through
+The specification is doc/interface.rst, the review findings and their tests are in doc/design_review.rst, the
+tests and the cases still to be written are in doc/test_plan.rst, and the protocol models of the slice are described
+in doc/slice_model.rst. Software sees the registers through
 sw/hly_regs.h. The top is hly_llc (rtl/top/hly_llc.sv) with the parameters SLICES and SETS, and its file list is
 rtl/hly_llc.f. Simulation also needs the macro models of rtl/common/macros/macros.f.
 
@@ -56,7 +57,7 @@ The following figures were measured on this release.
 | figure | target | measured | make target |
 | --- | --- | --- | --- |
 | first R beat of an idle read hit after the AR handshake, each host port | 16 cycles or fewer | 14 cycles | `make test` (top_target2) |
-| self-checking tests passing | all but the known issues | 77 of 78 | `make test` |
+| self-checking tests passing | all but the known issues | 81 of 82 | `make test` |
 | planted faults killed, proved equivalent or waived | 30, at most 2 waived | 26 killed, 2 equivalent, 2 waived | `make mutants` |
 | message model of the slice miss handling | no error | no error, 1,658,065 states | `make model` |
 | pipeline model of the slice | no error | no error, 1,585,585 states | `make model` |

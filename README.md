@@ -75,7 +75,7 @@ Every item below is open in this release.
 | A commit that makes a window non-cacheable does not clean its lines | needs the maintenance engine, which is not built |
 | Maintenance commands are stored and never run | the maintenance engine is not built |
 | Targets 1, 3 and 4 are not measured | they need the stash port and full-size runs |
-| The full top-level testbench is not run in Verilator | the build with every directed test generates about 264 MB of C++ and did not finish; target2 and the random tests were run there with a reduced harness, outside CI |
+| Verilator runs are not part of CI | dv/scripts/verilator.sh builds the top-level testbench one test group at a time; target2, random, the register, commit and directed top-level tests were run there by hand on seed 1 and passed |
 | No line, branch or cover-point coverage | the coverage flow is not yet part of the project |
 | No formal proofs | the SymbiYosys properties are not yet written |
 | Timing at 450 MHz is not signed off | no synthesis or layout run is part of the project yet (make synth and make pnr do not exist) |

@@ -21,10 +21,6 @@ jobs=${JOBS:-4}
 ids=("$@")
 mkdir -p "$build"
 
-# Start-state option of the test list, taken from the tool settings
-sim_random=$(printf 'show:\n\t@echo '"'"'$(SIM_RANDOM)'"'"'\n' |
-  make -s --no-print-directory -f tools/tools.mk -f - show)
-
 # Copy of the committed tree, with one file changed when a row is given
 make_copy() {
   local dir=$1
@@ -39,30 +35,17 @@ build_errors() {
     grep ' error: ' | sed 's/:[0-9]*:[0-9]*: / /' | LC_ALL=C sort
 }
 
-# One test of dv/tests.list in a copy: prints "rc seconds"
+# One test of the copy's own list, through its test runner: prints "rc seconds"
 run_test() {
-  local dir=$1 name=$2 log=$3
-  local flist top seed limit args opts=() arg rnd start rc
-  read -r _ flist top seed limit args < <(awk -v n="$name" '$1 == n' "$dir/repo/dv/tests.list")
-  if [[ -z ${flist:-} ]]; then
+  local dir=$1 name=$2 log=$3 rc took
+  JOBS=1 make -C "$dir/repo" --no-print-directory -s test BUILD="$dir/build" TESTS="$name" \
+    >/dev/null 2>&1
+  if read -r rc took <"$dir/build/tests/$name.result" 2>/dev/null; then
+    cp "$dir/build/tests/$name.log" "$log"
+    echo "$rc $took"
+  else
     echo "255 0"
-    return
   fi
-  for arg in $args; do
-    if [[ $arg == @random=* ]]; then
-      rnd=${sim_random//RANDOM_SEED/$seed}
-      opts+=(${rnd//RANDOM_MODULE/${arg#@random=}})
-    else
-      opts+=("$arg")
-    fi
-  done
-  start=$(date +%s)
-  # Twice the list's limit, because every copy compiles from scratch
-  timeout $((2 * limit)) make -C "$dir/repo" --no-print-directory sim \
-    BUILD="$dir/build" SIM_F="$flist" SIM_TOP="$top" SEED="$seed" \
-    ARGS="${opts[*]}" >"$log" 2>&1
-  rc=$?
-  echo "$rc $(($(date +%s) - start))"
 }
 
 passes() {

@@ -267,8 +267,8 @@ active table, and one accepted in the cycle after it may still do so. It is coun
 no changed window completes in a few cycles.
 
 A write to a shadow window register or to COMMIT while a commit is pending
-is refused with PSLVERR. A commit that makes a window non-cacheable does not
-yet clean the window's lines (section 15).
+is refused with PSLVERR. A commit that makes a window non-cacheable cleans
+and invalidates the window's lines before the swap (section 11).
 
 5 Host port transactions
 ========================
@@ -492,24 +492,39 @@ clears the log.
 -----------
 
 A burst is a run of beats ending in TLAST, with its header on the first beat.
-Its payload is length/64 beats. A burst is corrupt when:
+Its payload is length/64 beats. The stash port takes beats while the record
+ring is enabled (REC_CTRL.EN), the slices have finished their initialization
+walk, and the staging buffer has a free line. Beats that are not stored (beats
+of a burst with an invalid header and beats past the declared length) are
+taken without waiting for staging space. A burst is corrupt when:
 
 * its header is invalid (reserved bits set, length not a multiple of 64 or
-  outside 64 to 4096, or channel disabled);
+  outside 64 to 4096, or its channel disabled when the first beat is taken);
 * a beat has a TKEEP bit low;
 * TLAST comes before the last payload beat (truncated) or after it
   (overlong, the beats after the length are discarded up to TLAST);
 * the CRC-32 of the payload (IEEE 802.3, reflected, initial value all ones,
   final complement, bytes in address order) differs from the header.
 
+When several faults meet in one burst, the record gives the first of header,
+partial beat, truncated, overlong and CRC, in that order. The received length
+is 64 times the number of beats up to and including TLAST, counting discarded
+beats, and saturates at 65,535 beats. The computed CRC covers all 64 bytes of
+every beat up to the declared length (up to 64 beats when the length field is
+invalid), whatever TKEEP says, so a truncated burst's CRC covers the beats it
+has. A partial beat or an early or late TLAST logs ERR_STASH_PROTO with
+address 0.
+
 10.2 Sequence tracker
 ---------------------
 
 Each channel keeps the lowest unresolved sequence E, a 64-bit map of the
-bursts received in [E, E+63] and a 64-bit history of [E-64, E-1]. E is loaded
-from CH_START_SEQ when the channel is enabled or resynchronized, with the map
-and history cleared. Differences are taken modulo 2^32 with d = S - E. A
-valid burst with sequence S is classified as follows.
+bursts received in [E, E+63] and a 64-bit history of the bursts received in
+[E-64, E-1]. Map bit i stands for E+i and history bit i for E-64+i. E is
+loaded from CH_START_SEQ when the channel is enabled or resynchronized, with
+the map and history cleared, and CH_EXPECT reads E. Differences are taken
+modulo 2^32 with d = S - E. A burst with a valid header and sequence S is
+classified as follows.
 
 =================================  ================================================
 condition                          class and effect
@@ -518,49 +533,81 @@ d < 64, not received               good; mark it, then advance E over received b
 d < 64, received                   duplicate
 -64 <= d < 0, received in history  duplicate
 -64 <= d < 0, not received         late
-64 <= d < 2^31                     gap; E moves to S-63, unreceived sequences passed
-                                   over are lost and counted, S is marked; good when
-                                   none were lost
+64 <= d < 2^31                     gap; E moves to S-63, the unreceived sequences
+                                   passed over are lost and counted, S is marked,
+                                   then E advances over received bursts
 otherwise (older)                  late
 =================================  ================================================
 
+When E advances by k, the map and history move together as one 128-bit
+vector (history in the low half) shifted right by k, so sequences that were
+marked stay marked in the history and sequences passed over unreceived stay
+clear. A later arrival of a lost sequence is therefore late, also when it was
+once sent as a duplicate. Because map bit 0 is clear after every update, a gap
+always loses at least one sequence, and its lost count is (d - 63) minus the
+marked map bits that were passed over.
+
 Good and gap bursts are stored. Late, duplicate and corrupt bursts are
-dropped and counted. Corrupt bursts do not change the tracker.
+dropped and counted. Corrupt bursts do not change the tracker. A channel's
+enable or resync takes effect for bursts classified after the register write.
+The tracker classifies one burst every two cycles.
 
 10.3 Rings
 ----------
 
 Each of the eight rings is a whole number of MiB at RING_BASE with producer
 and consumer pointers in lines, each with a wrap bit. A burst of channel c is
-stored in the lowest-numbered enabled ring whose CHANNEL_MAP has bit c. Data
-lands at the producer pointer in arrival order and wraps at the ring end. The
-ring address is decoded through the window table and must hit an enabled
-cacheable window in ring mode with that RING, or the burst is dropped with
-reason no-window. When a burst does not fit the free space, the ring's policy
-applies.
+stored in the lowest-numbered enabled ring whose CHANNEL_MAP has bit c, or
+dropped with reason no-ring when there is none. The ring must lie in one
+window: its first and its last MiB must hit the same window under the active
+table, and that window must be enabled, cacheable, in ring mode and have RING
+equal to the ring's number, or the burst is dropped with reason no-window and
+ERR_STASH_NOWIN is logged with the untranslated address of the ring line the
+burst would have taken first. Ring lines are written with the window's
+partition, ISO and NT bits, through its translation. Data lands at the
+producer pointer in arrival order and wraps at the ring end. When a burst does
+not fit the free space, the ring's policy applies.
 
 ==========  ===================================================================
 policy      action when the burst does not fit
 ==========  ===================================================================
-0 backpressure   the burst waits in staging, and the port stalls when staging is full
+0 backpressure   the burst waits for space, later bursts wait behind it, and
+                 the port stalls when staging is full
 1 overwrite      the consumer pointer advances by the shortfall, added to RING_LOSS
-2 drop-newest    the burst is dropped and its lines are added to RING_LOSS
+2 drop-newest    the burst is dropped with reason ring full, and its lines are
+                 added to RING_LOSS
 ==========  ===================================================================
 
-A consumer-pointer write is accepted only when the new value lies between the
-consumer and producer pointers in ring order. The producer pointer advances
-over a stored burst only after all of its lines are acknowledged.
+Free space is counted from the ring's reserved producer pointer, which moves
+when space is granted. RING_PROD shows the visible producer pointer, which
+moves when a stored burst retires (section 10.4). A ring is at least 16,384
+lines and the staging buffer holds 256, so the consumer pointer moved by the
+overwrite policy never passes the visible producer pointer. A
+consumer-pointer write is accepted only when the new value lies between the
+consumer and visible producer pointers in ring order. Enabling a ring sets
+both pointers to 0, and a burst granted before that enable retires without
+moving the new producer pointer. Policy 3 acts as drop-newest.
+
+The ring decision is made in burst order for every burst, stored or
+dropped, so that each gets a record slot. While a commit is pending, the
+decision of a stored burst waits when its ring's first or last MiB hits a
+changed window under the active or the shadow table. A stored burst counts
+against its window from the decision to its retirement, so the commit's swap
+waits for it.
 
 10.4 Records
 ------------
 
 Every accepted burst yields exactly one 64-byte record, written in burst
 order to the record ring at REC_BASE (a translated address, in partition
-REC_PART). A record-ring slot is reserved before a burst is granted ring
-space, so a full record ring stops the stash at its ring decision and never
-holds a burst that is counted against a window. A stored burst's record is
-written, and the producer pointers advanced, only after every data line is
-acknowledged. The following table gives the record layout in 32-bit words.
+REC_PART, never looked up in the window table). A record-ring slot is
+reserved at the ring decision, before ring space is granted, so a full record
+ring stops the stash at its ring decision and never holds a burst that is
+counted against a window. A record is sent only after every data line of its
+burst is acknowledged by its slice, and records are sent in burst order. A
+burst retires when its record is acknowledged: REC_PROD advances by one and,
+for a stored burst, its ring's RING_PROD advances over its lines. The
+following table gives the record layout in 32-bit words.
 
 =====  ======================================================================
 word   content
@@ -569,10 +616,10 @@ word   content
 1      channel in bits 2:0, class in bits 6:4, drop reason in bits 15:8,
        ring in bits 18:16
 2, 3   timestamp
-4      declared length in bytes
+4      declared length in bytes (the header's length field)
 5      received length in bytes
 6      lost count
-7      ring offset of the first line, in lines
+7      ring offset of the first line, in lines (0 when not stored)
 8      received CRC
 9      computed CRC
 10-15  zero
@@ -580,7 +627,10 @@ word   content
 
 Classes are 0 good, 1 gap, 2 late, 3 duplicate and 4 corrupt. Drop reasons
 are 0 none, 1 header, 2 partial beat, 3 truncated, 4 overlong, 5 CRC,
-6 late, 7 duplicate, 8 no ring, 9 no window and 10 ring full.
+6 late, 7 duplicate, 8 no ring, 9 no window and 10 ring full. A good or gap
+burst dropped at its ring decision keeps its class, and its tracker update
+stands. The ring field is the chosen ring, or 0 for no-ring and for bursts
+that are not good or gap. CH_CLASS counts every burst by its class.
 
 10.5 Stash and consumer on one line
 -----------------------------------
@@ -592,16 +642,52 @@ overwrite policy, where the read returns either burst's data. A range clean
 that meets a stash into the same ring writes back the lines that are dirty
 when its walker visits their set.
 
+10.6 Staging and throughput
+---------------------------
+
+Payload is written into a staging buffer of 256 lines in four single-port
+banks interleaved by line, in arrival order. A burst becomes ring data only
+after its class and ring decision are known. Ring lines and records leave at
+up to one line per cycle, so 4 KiB bursts (65 lines with the record) are
+sustained at 64/65 of the port rate and target 1 at 25.6 GB/s passes without
+backpressure. Dropped bursts free their staging lines at the decision. A
+burst of 64 bytes every two cycles is classified without a stall.
+
 11 Maintenance
 ==============
 
 The maintenance engine runs clean, invalidate or clean-invalidate over a
 range of translated line addresses, a partition or the whole cache, beside
-traffic. Clean writes back dirty lines and keeps them. Invalidate drops clean
-lines and keeps dirty ones, which it counts. Clean-invalidate writes back
-dirty lines and drops every matching line. Lines that are dirty when the
-walker visits their set are written back before the operation completes, and
-lines written after that visit may stay dirty. Completion sets MAINT_DONE.
+traffic. A range operation matches the lines whose translated line address
+lies from MAINT_START to MAINT_END inclusive, a partition operation matches
+the lines whose tag entry holds PART, and a whole-cache operation matches
+every valid line. Clean writes back dirty lines and keeps them clean.
+Invalidate drops clean lines and keeps dirty ones, and MAINT_KEPT counts
+them. Clean-invalidate writes back dirty lines and drops every matching line.
+No operation discards dirty data. Lines that are dirty when the walker visits
+their set are written back before the operation completes, and lines written
+after that visit may stay dirty.
+
+The engine starts every slice's walker, which visits every set through the
+slice's issue stage at background priority, promoted after AGE_LIMIT cycles
+of waiting, so neither traffic nor the walk starves. On its first visit of a
+set the walker records the matching dirty ways in a 16-bit mask, and it
+revisits the set, one write-back per visit, until the mask is empty, so a set
+takes at most 17 visits. A line that is held by an MSHR fill in progress or
+locked for replays is visited again later. The operation completes, MAINT_DONE
+is set and MAINT_STATUS.BUSY clears when every slice has walked all its sets
+and every write-back that the walk caused has its B response. A fully dirty
+full-size cache is cleaned within 50,000 cycles with no other traffic. A
+START written while the engine is busy is refused.
+
+A commit runs a clean-invalidate over the new translated range of every
+changed window that is enabled and non-cacheable in the shadow table, from
+REMAP to REMAP + LIMIT - BASE, after the drain and before the swap, while the
+hold is on. It waits for a user operation that is running, and the engine is
+busy (STATUS.MAINT_BUSY) while it runs. MAINT_DONE and MAINT_KEPT belong to
+user operations only. A commit that changes the base, limit or remap of a
+cacheable window cleans nothing, because the cache holds translated
+addresses, so lines stay valid for the memory they belong to.
 
 12 Events and interrupts
 ========================
@@ -852,7 +938,66 @@ slice that reach the ports.
   written bytes as a masked write-back entry.
 * Stash requests never take the last HOST_RD_MSHRS (8) MSHRs.
 
-16.4 Test hooks
+16.5 Stash, ring and maintenance units
+--------------------------------------
+
+The stash ingress, the ring manager and the maintenance engine exchange the
+types of hly_pkg named below. Every valid/ready pair follows the rule of
+section 16.1. The following table lists the ports of the three units and of
+the stash ingress's own parts.
+
+=====================  ==========================================================================
+unit                   ports (besides i_clk and i_rst_n)
+=====================  ==========================================================================
+hly_stash              AXI4-Stream s_*; i_enable (INIT_DONE and REC_CTRL.EN); i_chan
+                       (hly_chan_cfg_t); o_ch_expect; i_snapshot, o_ch_class (snapshot);
+                       o_space_valid, o_space (hly_space_req_t), i_space_ready, i_space_gnt
+                       (hly_space_gnt_t, valid with the handshake); o_retire_valid,
+                       o_retire (hly_retire_t, no ready); o_req_valid, o_req, i_req_ready;
+                       i_rsp_valid, i_rsp (no ready); o_err_valid, o_err
+hly_stash_rx           AXI4-Stream s_*; i_enable; i_chan_en; o_wr_valid, o_wr_line
+                       (stage_idx_t), o_wr_data (no ready, a write always wins its bank);
+                       i_release (burst_lines_t, lines freed in order this cycle);
+                       o_burst_valid, o_burst (hly_burst_t), i_burst_ready; o_err_valid, o_err
+hly_stash_crc          i_valid, i_first, i_data (one beat); o_valid, o_crc (final value of a
+                       burst, two cycles after its last beat is given with i_last)
+hly_stash_stage        i_wr_valid, i_wr_line, i_wr_data; i_rd_valid, i_rd_line, o_rd_ready
+                       (low when the line's bank is written in that cycle); o_rd_valid,
+                       o_rd_data, STAGE_RD_LAT (2) cycles after a taken read, in order
+hly_stash_track        i_chan (hly_chan_cfg_t); i_valid, i_req (hly_track_req_t), o_ready;
+                       o_valid, o_res (hly_track_res_t), i_ready, in request order;
+                       o_expect (E of every channel)
+hly_stash_rec          burst stream from the tracker and the receiver; the ring decision
+                       ports of hly_stash; the stage read port; the crossbar ports; the
+                       retirement port; i_release to the receiver
+hly_ring_mgr           i_ring (hly_ring_cfg_t), o_ring_prod, o_ring_cons_set, o_ring_cons,
+                       i_snapshot, o_ring_loss (snapshot); i_rec (hly_rec_cfg_t),
+                       o_rec_prod; i_win_active, i_win_shadow, i_win_changed,
+                       i_commit_pending, o_win_busy; i_space_valid, i_space, o_space_ready,
+                       o_space_gnt; i_retire_valid, i_retire; o_err_valid, o_err
+hly_maint              i_cmd (hly_maint_cmd_t), o_busy, o_done (one cycle), o_kept;
+                       i_cc_valid, i_cc_first, i_cc_last, o_cc_ready, o_cc_done (the
+                       commit's clean-invalidate, one range at a time); o_walk_start,
+                       o_walk (hly_walk_cmd_t); i_walk_done[SLICES], i_walk_kept[SLICES]
+hly_slice (walker)     i_walk_start (one cycle), i_walk; o_walk_done (low from the start
+                       until the slice's walk and its write-backs are finished),
+                       o_walk_kept (dirty lines kept by an invalidate walk)
+=====================  ==========================================================================
+
+A space grant gives the ring's translated line address of ring line 0
+(ring_la), the offset of the burst's first line and the ring's size in lines
+(entries), so line k of the burst goes to ring_la + ((off + k) mod entries).
+It also gives the record slot's line address (rec_la), the drop reason
+(DROP_NONE, DROP_NO_RING, DROP_NO_WIN or DROP_FULL for a stored burst) and
+the window, ISO, NT and partition that the ring lines use. A request with
+store clear reserves a record slot only and is granted with DROP_NONE.
+
+Stash requests are full-line OP_WRITE requests of source SRC_STASH. The tag
+holds the burst's retirement slot (STASH_SLOTS of them), and a burst's record
+is sent with the same tag after its last data line is acknowledged, so the
+next acknowledgement of that slot is the record's.
+
+16.6 Test hooks
 ---------------
 
 Simulation builds (SYNTHESIS not defined) give every slice three tasks that

@@ -297,6 +297,128 @@ package hly_pkg;
   } hly_stash_hdr_t;
 
   // ==========================================================================
+  // Stash ingress
+  // ==========================================================================
+
+  localparam int unsigned STAGE_LINES     = 256;
+  localparam int unsigned STAGE_W         = 8;
+  localparam int unsigned STAGE_BANKS     = 4;
+  localparam int unsigned BURST_LINES     = 64;
+  localparam int unsigned BURST_LINES_W   = 7;
+  localparam int unsigned BEATS_W         = 16;
+  localparam int unsigned STASH_SLOTS     = 32;
+  localparam int unsigned STASH_SLOT_W    = 5;
+  localparam int unsigned SEQ_BITS        = 32;
+  localparam int unsigned RING_OFF_W      = 24;
+
+  typedef logic [STAGE_W-1:0]       stage_idx_t;
+  typedef logic [BURST_LINES_W-1:0] burst_lines_t;
+  typedef logic [RING_OFF_W-1:0]    ring_off_t;
+
+  typedef enum logic [2:0] {
+    CLASS_GOOD    = 3'd0,
+    CLASS_GAP     = 3'd1,
+    CLASS_LATE    = 3'd2,
+    CLASS_DUP     = 3'd3,
+    CLASS_CORRUPT = 3'd4
+  } hly_class_e;
+
+  typedef enum logic [3:0] {
+    DROP_NONE     = 4'd0,
+    DROP_HEADER   = 4'd1,
+    DROP_PARTIAL  = 4'd2,
+    DROP_TRUNC    = 4'd3,
+    DROP_OVERLONG = 4'd4,
+    DROP_CRC      = 4'd5,
+    DROP_LATE     = 4'd6,
+    DROP_DUP      = 4'd7,
+    DROP_NO_RING  = 4'd8,
+    DROP_NO_WIN   = 4'd9,
+    DROP_FULL     = 4'd10
+  } hly_drop_e;
+
+  // One burst as the receiver closes it, after its CRC is known
+  typedef struct packed {
+    hly_stash_hdr_t hdr;
+    logic [BEATS_W-1:0] beats;
+    stage_idx_t     first;
+    burst_lines_t   lines;
+    hly_drop_e      fault;
+    logic [31:0]    crc_calc;
+  } hly_burst_t;
+
+  // Tracker input and result
+  typedef struct packed {
+    logic [CHAN_W-1:0]   channel;
+    logic [SEQ_BITS-1:0] seq;
+    hly_drop_e           fault;
+  } hly_track_req_t;
+
+  typedef struct packed {
+    hly_class_e  cls;
+    hly_drop_e   drop;
+    logic [31:0] lost;
+  } hly_track_res_t;
+
+  // Ring decision: request and grant
+  typedef struct packed {
+    logic              store;
+    logic [CHAN_W-1:0] channel;
+    burst_lines_t      lines;
+  } hly_space_req_t;
+
+  typedef struct packed {
+    hly_drop_e    drop;
+    ring_t        ring;
+    logic         epoch;
+    win_idx_t     win;
+    logic         iso;
+    logic         nt;
+    part_t        part;
+    ring_off_t    off;
+    ring_off_t    entries;
+    la_t          ring_la;
+    la_t          rec_la;
+    part_t        rec_part;
+  } hly_space_gnt_t;
+
+  // Retirement of the oldest granted burst, after its record is acknowledged
+  typedef struct packed {
+    logic         stored;
+    ring_t        ring;
+    logic         epoch;
+    win_idx_t     win;
+    burst_lines_t lines;
+  } hly_retire_t;
+
+  // ==========================================================================
+  // Maintenance walk
+  // ==========================================================================
+
+  typedef enum logic [1:0] {
+    WALK_NONE      = 2'd0,
+    WALK_CLEAN     = 2'd1,
+    WALK_INVAL     = 2'd2,
+    WALK_CLEAN_INV = 2'd3
+  } hly_walk_op_e;
+
+  typedef enum logic [1:0] {
+    WALK_RANGE = 2'd0,
+    WALK_PART  = 2'd1,
+    WALK_ALL   = 2'd2
+  } hly_walk_scope_e;
+
+  typedef struct packed {
+    hly_walk_op_e    op;
+    hly_walk_scope_e scope;
+    part_t           part;
+    la_t             first;
+    la_t             last;
+  } hly_walk_cmd_t;
+
+  localparam int unsigned WALK_KEPT_W = 16;
+
+  // ==========================================================================
   // Address helpers
   // ==========================================================================
 

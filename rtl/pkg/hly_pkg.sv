@@ -303,6 +303,7 @@ package hly_pkg;
   localparam int unsigned STAGE_LINES     = 256;
   localparam int unsigned STAGE_W         = 8;
   localparam int unsigned STAGE_BANKS     = 4;
+  localparam int unsigned STAGE_RD_LAT    = 2;
   localparam int unsigned BURST_LINES     = 64;
   localparam int unsigned BURST_LINES_W   = 7;
   localparam int unsigned BEATS_W         = 16;

@@ -496,7 +496,10 @@ Its payload is length/64 beats. The stash port takes beats while the record
 ring is enabled (REC_CTRL.EN), the slices have finished their initialization
 walk, and the staging buffer has a free line. Beats that are not stored (beats
 of a burst with an invalid header and beats past the declared length) are
-taken without waiting for staging space. A burst is corrupt when:
+taken without waiting for staging space. TREADY depends only on the port's own
+state, so the first beat of every burst waits for a free staging line before
+its header is seen, and every beat waits while the receiver holds eight closed
+bursts that the ingress has not taken. A burst is corrupt when:
 
 * its header is invalid (reserved bits set, length not a multiple of 64 or
   outside 64 to 4096, or its channel disabled when the first beat is taken);
@@ -513,7 +516,9 @@ beats, and saturates at 65,535 beats. The computed CRC covers all 64 bytes of
 every beat up to the declared length (up to 64 beats when the length field is
 invalid), whatever TKEEP says, so a truncated burst's CRC covers the beats it
 has. A partial beat or an early or late TLAST logs ERR_STASH_PROTO with
-address 0.
+address 0, once per burst, also when the header is invalid. TKEEP is checked
+on every beat up to TLAST, discarded beats included. A burst whose length
+field is invalid has no early or late TLAST.
 
 10.2 Sequence tracker
 ---------------------
@@ -955,12 +960,13 @@ hly_stash              AXI4-Stream s_*; i_enable (INIT_DONE and REC_CTRL.EN); i_
                        (hly_space_gnt_t, valid with the handshake); o_retire_valid,
                        o_retire (hly_retire_t, no ready); o_req_valid, o_req, i_req_ready;
                        i_rsp_valid, i_rsp (no ready); o_err_valid, o_err
-hly_stash_rx           AXI4-Stream s_*; i_enable; i_chan_en; o_wr_valid, o_wr_line
+hly_stash_rx           AXI4-Stream i_t*, o_tready; i_enable; i_chan_en; o_wr_valid, o_wr_line
                        (stage_idx_t), o_wr_data (no ready, a write always wins its bank);
                        i_release (burst_lines_t, lines freed in order this cycle);
                        o_burst_valid, o_burst (hly_burst_t), i_burst_ready; o_err_valid, o_err
-hly_stash_crc          i_valid, i_first, i_data (one beat); o_valid, o_crc (final value of a
-                       burst, two cycles after its last beat is given with i_last)
+hly_stash_crc          i_valid, i_first, i_last, i_data (one beat); o_valid, o_crc (final value
+                       of a burst, two cycles after its last beat is given with i_last); placed
+                       inside hly_stash_rx
 hly_stash_stage        i_wr_valid, i_wr_line, i_wr_data; i_rd_valid, i_rd_line, o_rd_ready
                        (low when the line's bank is written in that cycle); o_rd_valid,
                        o_rd_data, STAGE_RD_LAT (2) cycles after a taken read, in order

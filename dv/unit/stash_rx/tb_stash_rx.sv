@@ -218,7 +218,14 @@ module tb_stash_rx;
       tkeep  = stim.keep_at(idx);
       tlast  = (idx == stim.beats - 1);
       tuser  = (idx == 0) ? STASH_USER_W'(stim.hdr) : {5{$urandom}};
-      do @(posedge clk); while (!tready);
+      do @(posedge clk); while (!tready && rst_n);
+
+      // A reset ends the burst, as it would the sender's
+      if (!rst_n) begin
+        drive_idle();
+        while (!rst_n) @(negedge clk);
+        return;
+      end
       @(negedge clk);
     end
     drive_idle();
@@ -372,6 +379,7 @@ module tb_stash_rx;
   always @(negedge clk) begin
     int amount;
     burst_ready = rst_n && ($urandom_range(99) < ready_pct);
+    if (!rst_n) rd_valid = 1'b0;
 
     // A refused read is held, as a sender would
     if (!rd_valid || rd_taken) begin
@@ -385,16 +393,37 @@ module tb_stash_rx;
       REL_SLOW:   amount = (amount != 0 && cycle % slow_period == 0) ? 1 : 0;
       default:    ;
     endcase
+    if (!rst_n) amount = 0;
     release_lines = burst_lines_t'(amount);
     release_avail -= amount;
   end
 
+  hly_burst_t burst_prev;
+  logic       burst_hold = 1'b0;
+
+  // Everything in flight is lost in a reset
+  function automatic void model_reset();
+    m_first  = 1'b1;
+    m_free   = STAGE_LINES;
+    m_pend   = 0;
+    m_wr_ptr = '0;
+    exp_q.delete();
+    err_exp_q.delete();
+    err_seen.delete();
+    wr_exp_data.delete();
+    wr_exp_line.delete();
+    read_line_q.delete();
+    read_data_q.delete();
+    rd_exp_data.delete();
+    rd_exp_cycle.delete();
+    release_avail = 0;
+    rd_taken      = 1'b0;
+    burst_hold    = 1'b0;
+  endfunction
+
   // ==========================================================================
   // Checks
   // ==========================================================================
-
-  hly_burst_t burst_prev;
-  logic       burst_hold = 1'b0;
 
   function automatic void check_desc(exp_burst want, hly_burst_t got);
     string what = $sformatf("burst %0d", want.id);
@@ -419,6 +448,7 @@ module tb_stash_rx;
 
     if (!rst_n) begin
       if (tready !== 1'b0) fail("TREADY high in reset");
+      model_reset();
     end else begin
       // TREADY from the port state before this edge
       exp_ready = enable && (m_pend < DESC_DEPTH) && (!need_space() || m_free > 0);
@@ -575,6 +605,7 @@ module tb_stash_rx;
       "b2b_4k":   test_b2b_4k();
       "full":     test_full();
       "saturate": test_saturate();
+      "reset":    test_reset();
       default:    fail($sformatf("unknown test %s", test));
     endcase
     wait_drained(200_000);

@@ -293,3 +293,29 @@ task automatic test_saturate();
   send_good(4096, 4);
   wait_drained(300_000);
 endtask
+
+// ============================================================================
+// Reset in traffic
+// ============================================================================
+
+task automatic test_reset();
+  gap_pct      = 10;
+  ready_pct    = 70;
+  rd_pct       = 80;
+  release_mode = REL_RANDOM;
+  for (int round = 0; round < 12; round++) begin
+    for (int idx = 0; idx < 25; idx++) send(random_burst());
+    wait_cycles($urandom_range(20, 600));
+    rst_n  = 1'b0;
+    enable = 1'b0;
+    drive_q.delete();
+    wait_cycles($urandom_range(1, 4));
+    @(negedge clk);
+    rst_n = 1'b1;
+    @(negedge clk);
+    enable = 1'b1;
+  end
+  for (int idx = 0; idx < 40; idx++) send(random_burst());
+  wait_drained(100_000);
+  expect_count("bursts", n_bursts, 100);
+endtask

@@ -965,8 +965,8 @@ hly_stash_rx           AXI4-Stream i_t*, o_tready; i_enable; i_chan_en; o_wr_val
                        i_release (burst_lines_t, lines freed in order this cycle);
                        o_burst_valid, o_burst (hly_burst_t), i_burst_ready; o_err_valid, o_err
 hly_stash_crc          i_valid, i_first, i_last, i_data (one beat); o_valid, o_crc (final value
-                       of a burst, two cycles after its last beat is given with i_last); placed
-                       inside hly_stash_rx
+                       of a burst, two cycles after its last beat is given with i_last, held
+                       until two cycles after the next beat); placed inside hly_stash_rx
 hly_stash_stage        i_wr_valid, i_wr_line, i_wr_data; i_rd_valid, i_rd_line, o_rd_ready
                        (low when the line's bank is written in that cycle); o_rd_valid,
                        o_rd_data, STAGE_RD_LAT (2) cycles after a taken read, in order

@@ -212,8 +212,6 @@ module hly_stash_rx
 
   logic        crc_valid;
   logic [31:0] crc;
-  logic [31:0] crc_held_r;
-  logic [31:0] crc_join;
 
   hly_stash_crc u_crc (
       .i_clk  (i_clk),
@@ -225,14 +223,6 @@ module hly_stash_rx
       .o_valid(crc_valid),
       .o_crc  (crc)
   );
-
-  // A burst's CRC is final two cycles after its last payload beat, which is
-  // before its TLAST when the burst is overlong, so the value is kept.
-  always_ff @(posedge i_clk) begin
-    if (crc_valid) begin
-      crc_held_r <= crc;
-    end
-  end
 
   // ==========================================================================
   // Burst close
@@ -296,12 +286,12 @@ module hly_stash_rx
     end
   end
 
-  assign crc_join = crc_valid ? crc : crc_held_r;
-
+  // An overlong burst's CRC is final before its TLAST. o_crc holds it until
+  // two cycles after the next burst's first beat, which is past this join.
   always_comb begin
     joined          = close_r2;
-    joined.crc_calc = crc_join;
-    if (close_r2.fault == DROP_NONE && crc_join != close_r2.hdr.crc) begin
+    joined.crc_calc = crc;
+    if (close_r2.fault == DROP_NONE && crc != close_r2.hdr.crc) begin
       joined.fault = DROP_CRC;
     end
   end

@@ -78,8 +78,19 @@ module hly_stash_rx
   logic         need_space;
   logic         take;
 
+  // Out of reset from the second cycle after it
+  logic         run_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      run_r <= 1'b0;
+    end else begin
+      run_r <= 1'b1;
+    end
+  end
+
   assign need_space = first_r || (hdr_ok_r && (left_r != '0));
-  assign o_tready = i_enable && (pend_r != pend_t'(DESC_DEPTH)) && (!need_space || (free_r != '0));
+  assign o_tready = run_r && i_enable && (pend_r != pend_t'(DESC_DEPTH)) && (!need_space || (free_r != '0));
   assign take = i_tvalid && o_tready;
 
   // Beat classification

@@ -265,6 +265,7 @@ module tb_stash_rx;
   exp_burst    m_cur;
 
   // Port state
+  bit          m_run = 1'b0;
   int          m_free = STAGE_LINES;
   int          m_pend = 0;
   stage_idx_t  m_wr_ptr = '0;
@@ -446,12 +447,14 @@ module tb_stash_rx;
   always @(posedge clk) begin
     bit exp_ready;
 
+    // The first edge in reset finds the state from before it
     if (!rst_n) begin
-      if (tready !== 1'b0) fail("TREADY high in reset");
+      if (tready !== 1'b0 && !m_run) fail("TREADY high in reset");
+      m_run = 1'b0;
       model_reset();
     end else begin
       // TREADY from the port state before this edge
-      exp_ready = enable && (m_pend < DESC_DEPTH) && (!need_space() || m_free > 0);
+      exp_ready = m_run && enable && (m_pend < DESC_DEPTH) && (!need_space() || m_free > 0);
       if (tready !== exp_ready) begin
         fail($sformatf(
              "TREADY %b, expected %b (free %0d, pending %0d, first %0b)",
@@ -547,6 +550,7 @@ module tb_stash_rx;
       end
 
       m_free += release_lines;
+      m_run = 1'b1;
     end
   end
 

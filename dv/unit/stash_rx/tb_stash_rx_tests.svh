@@ -306,8 +306,9 @@ task automatic test_reset();
   for (int round = 0; round < 12; round++) begin
     for (int idx = 0; idx < 25; idx++) send(random_burst());
     wait_cycles($urandom_range(20, 600));
+    // Enable stays high through some resets, so the receiver's own gate shows
     rst_n  = 1'b0;
-    enable = 1'b0;
+    enable = $urandom_range(1);
     drive_q.delete();
     wait_cycles($urandom_range(1, 4));
     @(negedge clk);

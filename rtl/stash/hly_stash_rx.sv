@@ -76,6 +76,8 @@ module hly_stash_rx
   pend_t        pend_r;
   pend_t        pend_nxt;
   logic         need_space;
+  logic         desc_room;
+  logic         line_room;
   logic         take;
 
   // Out of reset from the second cycle after it
@@ -90,7 +92,9 @@ module hly_stash_rx
   end
 
   assign need_space = first_r || (hdr_ok_r && (left_r != '0));
-  assign o_tready = run_r && i_enable && (pend_r != pend_t'(DESC_DEPTH)) && (!need_space || (free_r != '0));
+  assign desc_room = (pend_r != pend_t'(DESC_DEPTH));
+  assign line_room = !need_space || (free_r != '0);
+  assign o_tready = run_r && i_enable && desc_room && line_room;
   assign take = i_tvalid && o_tready;
 
   // Beat classification

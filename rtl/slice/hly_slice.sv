@@ -11,32 +11,36 @@ module hly_slice
     parameter int unsigned SLICES   = 8,
     parameter int unsigned SETS     = 512
 ) (
-    input  logic           i_clk,
-    input  logic           i_rst_n,
-    input  hly_cfg_t       i_cfg,
-    input  logic           i_host_valid,
-    input  hly_req_t       i_host_req,
-    output logic           o_host_ready,
-    input  logic           i_stash_valid,
-    input  hly_req_t       i_stash_req,
-    output logic           o_stash_ready,
-    output logic           o_rsp_valid,
-    output hly_rsp_t       o_rsp,
-    input  logic           i_rsp_ready,
-    output logic           o_mem_rd_valid,
-    output hly_mem_rd_t    o_mem_rd,
-    input  logic           i_mem_rd_ready,
-    input  logic           i_fill_valid,
-    input  hly_fill_t      i_fill,
-    output logic           o_mem_wr_valid,
-    output hly_mem_wr_t    o_mem_wr,
-    input  logic           i_mem_wr_ready,
-    input  logic           i_wr_ack_valid,
-    input  hly_wr_ack_t    i_wr_ack,
-    output logic           o_init_done,
-    output logic           o_err_valid,
-    output hly_err_t       o_err,
-    output hly_slice_evt_t o_evt
+    input  logic                             i_clk,
+    input  logic                             i_rst_n,
+    input  hly_cfg_t                         i_cfg,
+    input  logic                             i_host_valid,
+    input  hly_req_t                         i_host_req,
+    output logic                             o_host_ready,
+    input  logic                             i_stash_valid,
+    input  hly_req_t                         i_stash_req,
+    output logic                             o_stash_ready,
+    output logic                             o_rsp_valid,
+    output hly_rsp_t                         o_rsp,
+    input  logic                             i_rsp_ready,
+    output logic                             o_mem_rd_valid,
+    output hly_mem_rd_t                      o_mem_rd,
+    input  logic                             i_mem_rd_ready,
+    input  logic                             i_fill_valid,
+    input  hly_fill_t                        i_fill,
+    output logic                             o_mem_wr_valid,
+    output hly_mem_wr_t                      o_mem_wr,
+    input  logic                             i_mem_wr_ready,
+    input  logic                             i_wr_ack_valid,
+    input  hly_wr_ack_t                      i_wr_ack,
+    output logic                             o_init_done,
+    input  logic                             i_walk_start,
+    input  hly_walk_cmd_t                    i_walk,
+    output logic                             o_walk_done,
+    output logic           [WALK_KEPT_W-1:0] o_walk_kept,
+    output logic                             o_err_valid,
+    output hly_err_t                         o_err,
+    output hly_slice_evt_t                   o_evt
 );
 
   localparam int unsigned SB = $clog2(SLICES);
@@ -204,6 +208,15 @@ module hly_slice
   logic           [                   XB-1:0] scrub_set;
   way_t                                       scrub_way;
   logic                                       scrub_take;
+  hly_walk_cmd_t                              walk_cmd;
+  logic                                       walk_valid;
+  logic                                       walk_aged;
+  logic           [                   XB-1:0] walk_set;
+  walk_slot_t                                 walk_slot;
+  logic                                       walk_take;
+  logic           [           WALK_SLOTS-1:0] walk_first;
+  way_mask_t                                  walk_mask       [ WALK_SLOTS];
+  walk_res_t                                  walk_res;
 
   logic                                       rsp_push;
   hly_rsp_t                                   rsp_in;
@@ -262,6 +275,12 @@ module hly_slice
       .i_scrub_set      (scrub_set),
       .i_scrub_way      (scrub_way),
       .o_scrub_take     (scrub_take),
+      .i_walk_valid     (walk_valid),
+      .i_walk_aged      (walk_aged),
+      .i_walk_set       (walk_set),
+      .i_walk_slot      (walk_slot),
+      .i_walk_wb        (walk_cmd.op != WALK_INVAL),
+      .o_walk_take      (walk_take),
       .i_mshr_la        (mshr_la),
       .i_mshr_install   (mshr_install),
       .i_mshr_prim_valid(mshr_prim_valid),
@@ -359,6 +378,10 @@ module hly_slice
       .i_fix_way        (fix_head.way),
       .i_fix_tag_row    (fix_head_row),
       .i_fix_data       (fix_head_data),
+      .i_walk_cmd       (walk_cmd),
+      .i_walk_first     (walk_first),
+      .i_walk_mask      (walk_mask),
+      .o_walk_res       (walk_res),
       .o_rsp_push       (rsp_push),
       .o_rsp            (rsp_in),
       .o_err_valid      (o_err_valid),
@@ -543,6 +566,31 @@ module hly_slice
       .o_set      (scrub_set),
       .o_way      (scrub_way),
       .i_take     (scrub_take)
+  );
+
+  hly_slice_walk #(
+      .SLICES(SLICES),
+      .SETS  (SETS)
+  ) u_walk (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_age_limit  (i_cfg.age_limit),
+      .i_start      (i_walk_start),
+      .i_cmd        (i_walk),
+      .o_cmd        (walk_cmd),
+      .o_valid      (walk_valid),
+      .o_aged       (walk_aged),
+      .o_set        (walk_set),
+      .o_slot       (walk_slot),
+      .i_take       (walk_take),
+      .o_first      (walk_first),
+      .o_mask       (walk_mask),
+      .i_res        (walk_res),
+      .i_mshr_locked(mshr_locked),
+      .i_mshr_la    (mshr_la),
+      .i_wbb_valid  (wbb_valid),
+      .o_done       (o_walk_done),
+      .o_kept       (o_walk_kept)
   );
 
   // ==========================================================================

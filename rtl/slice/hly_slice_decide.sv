@@ -47,6 +47,10 @@ module hly_slice_decide
     input  logic                                   i_fix_poison,
     input  logic                                   i_fix_inval,
     input  way_t                                   i_fix_way,
+    input  hly_walk_cmd_t                          i_walk_cmd,
+    input  logic                                   i_walk_first,
+    input  way_mask_t                              i_walk_mask,
+    output walk_res_t                              o_walk_res,
     output dec_t                                   o_dec,
     output mshr_cmd_t                              o_cmd,
     output logic                                   o_park,
@@ -74,6 +78,15 @@ module hly_slice_decide
     return la;
   endfunction
 
+  // A range whose first line lies above its last wraps through the top
+  function automatic logic in_range(la_t la, la_t first, la_t last);
+    logic above;
+    logic below;
+    above = (la >= first);
+    below = (la <= last);
+    return (first <= last) ? (above && below) : (above || below);
+  endfunction
+
   function automatic logic [RRPV_W-1:0] insert_rrpv(logic nt);
     return nt ? 2'd3 : 2'd2;
   endfunction
@@ -82,31 +95,40 @@ module hly_slice_decide
   // Compare and victim choice
   // ==========================================================================
 
-  set_t           set3;
-  hly_set_state_t st_read;
-  hly_set_state_t st_base;
-  hly_set_state_t st_aged;
-  way_mask_t      tag_lost;
-  way_mask_t      read_valid;
-  way_mask_t      match;
-  logic           hit;
-  way_t           hit_way;
-  way_mask_t      part_mask;
-  way_mask_t      allowed;
-  logic           victim_found;
-  way_t           victim_way;
-  way_t           la_way;
-  logic           victim_dirty;
-  logic           sec_miss;
-  wbb_vec_t       wlive;
-  logic           newest_ok;
-  logic           newest_full;
-  logic           newest_flight;
-  logic           serve_fill;
-  logic           lost_dirty;
+  set_t                     set3;
+  hly_set_state_t           st_read;
+  hly_set_state_t           st_base;
+  hly_set_state_t           st_aged;
+  way_mask_t                tag_lost;
+  way_mask_t                read_valid;
+  way_mask_t                match;
+  logic                     hit;
+  way_t                     hit_way;
+  way_mask_t                part_mask;
+  way_mask_t                allowed;
+  logic                     victim_found;
+  way_t                     victim_way;
+  way_t                     la_way;
+  logic                     victim_dirty;
+  logic                     sec_miss;
+  wbb_vec_t                 wlive;
+  logic                     newest_ok;
+  logic                     newest_full;
+  logic                     newest_flight;
+  logic                     serve_fill;
+  logic                     lost_dirty;
+  way_mask_t                walk_match;
+  way_mask_t                walk_dirty;
+  way_mask_t                walk_act;
+  way_mask_t                walk_todo;
+  way_mask_t                walk_cand;
+  logic                     walk_found;
+  way_t                     walk_way;
+  logic           [WAY_W:0] walk_kept;
 
   assign set3 = i_op_la[SB+XB-1:SB];
-  assign la_way = (i_op_kind == KIND_SCRUB) ? i_op_way : victim_way;
+  assign la_way = (i_op_kind == KIND_SCRUB) ? i_op_way :
+      (i_op_kind == KIND_WALK) ? walk_way : victim_way;
   assign part_mask = i_part_mask[i_op_hdr.part];
   assign allowed = part_mask & ~i_locked;
   assign sec_miss = i_mshr_hit && !(i_op_replay && i_mshr_hit_id == i_op_mshr);
@@ -150,6 +172,63 @@ module hly_slice_decide
 
   assign victim_dirty = st_base[victim_way].valid && st_base[victim_way].dirty &&
       !st_base[victim_way].poison;
+
+  // ==========================================================================
+  // Maintenance visit
+  // ==========================================================================
+
+  // The first visit of a set takes every matching way that needs work, later
+  // visits only the ways left in the walker's mask that still need it. Each
+  // visit handles the lowest such way that no MSHR locks.
+  always_comb begin
+    for (int unsigned way = 0; way < WAYS; way++) begin
+      walk_dirty[way] = st_base[way].dirty && !st_base[way].poison;
+      unique case (i_walk_cmd.scope)
+        WALK_RANGE: begin
+          walk_match[way] = in_range(line_of(i_tag_rdata[way][TAG_BITS-1:0], set3),
+                                     i_walk_cmd.first, i_walk_cmd.last);
+        end
+        WALK_PART: walk_match[way] = (i_tag_rdata[way][ENTRY_W-1:TAG_BITS] == i_walk_cmd.part);
+        WALK_ALL:  walk_match[way] = 1'b1;
+        default:   walk_match[way] = 1'b0;
+      endcase
+      walk_match[way] = walk_match[way] && st_base[way].valid;
+    end
+
+    unique case (i_walk_cmd.op)
+      WALK_CLEAN:     walk_act = walk_match & walk_dirty;
+      WALK_INVAL:     walk_act = walk_match & ~walk_dirty;
+      WALK_CLEAN_INV: walk_act = walk_match;
+      default:        walk_act = '0;
+    endcase
+    walk_todo  = (i_walk_first ? '1 : i_walk_mask) & walk_act;
+    walk_cand  = walk_todo & ~i_locked;
+
+    walk_found = (walk_cand != '0);
+    walk_way   = '0;
+    for (int way = WAYS - 1; way >= 0; way--) begin
+      if (walk_cand[way]) begin
+        walk_way = WAY_W'(way);
+      end
+    end
+
+    walk_kept = '0;
+    if (i_walk_first && i_walk_cmd.op == WALK_INVAL) begin
+      for (int unsigned way = 0; way < WAYS; way++) begin
+        walk_kept += (WAY_W + 1)'(walk_match[way] && walk_dirty[way]);
+      end
+    end
+  end
+
+  always_comb begin
+    o_walk_res       = '0;
+    o_walk_res.valid = i_op_valid && i_op_kind == KIND_WALK;
+    o_walk_res.mask  = walk_todo;
+    o_walk_res.kept  = walk_kept;
+    if (walk_found) begin
+      o_walk_res.mask[walk_way] = 1'b0;
+    end
+  end
 
   // Write-back buffer state of the line. The newest entry holds every byte
   // of the line that the buffer still owes memory.
@@ -345,6 +424,25 @@ module hly_slice_decide
             rrpv: insert_rrpv(i_op_hdr.nt)
         };
         o_tag_new[victim_way] = {i_op_hdr.part, i_op_la[LA_W-1:SB+XB]};
+      end
+    end
+
+    // Walker visit: write the way back, drop it, or both
+    if (i_op_valid && i_op_kind == KIND_WALK && walk_found) begin
+      o_dec.way = walk_way;
+      if (walk_dirty[walk_way] && i_walk_cmd.op != WALK_INVAL) begin
+        o_dec.data_rd = 1'b1;
+        o_dec.ecc_chk = 1'b1;
+        o_dec.evict = 1'b1;
+        o_dec.fixable = (i_walk_cmd.op == WALK_CLEAN);
+        o_st_new[walk_way].dirty = 1'b0;
+      end
+      if (i_walk_cmd.op != WALK_CLEAN) begin
+        o_dec.evt.inval           = 1'b1;
+        o_dec.evt.part            = part_t'(i_tag_rdata[walk_way][ENTRY_W-1:TAG_BITS]);
+        o_st_new[walk_way].valid  = 1'b0;
+        o_st_new[walk_way].dirty  = 1'b0;
+        o_st_new[walk_way].poison = 1'b0;
       end
     end
 

@@ -9,53 +9,59 @@ module hly_slice_issue
     parameter int unsigned SLICES = 8,
     parameter int unsigned SETS   = 512
 ) (
-    input  logic                                i_clk,
-    input  logic                                i_rst_n,
-    input  logic                                i_enable,
-    input  age_t                                i_age_limit,
-    input  logic                                i_host_valid,
-    input  hly_req_t                            i_host_req,
-    output logic                                o_host_take,
-    input  logic                                i_stash_valid,
-    input  hly_req_t                            i_stash_req,
-    output logic                                o_stash_take,
-    input  logic                                i_fix_valid,
-    input  la_t                                 i_fix_la,
-    input  way_t                                i_fix_way,
-    input  logic                                i_fix_tag,
-    input  logic                                i_fix_data,
-    output logic                                o_fix_take,
-    input  logic      [          FIX_DEPTH-1:0] i_hold_valid,
-    input  la_t                                 i_hold_la        [FIX_DEPTH],
-    input  logic                                i_fill_cand,
-    input  mshr_id_t                            i_fill_id,
-    output logic                                o_fill_take,
-    input  logic                                i_replay_cand,
-    input  mshr_id_t                            i_replay_id,
-    input  pend_id_t                            i_replay_pend,
-    input  req_hdr_t                            i_replay_hdr,
-    output logic                                o_replay_take,
-    input  logic                                i_scrub_valid,
-    input  logic                                i_scrub_aged,
-    input  logic      [       $clog2(SETS)-1:0] i_scrub_set,
-    input  way_t                                i_scrub_way,
-    output logic                                o_scrub_take,
-    input  la_t                                 i_mshr_la        [    MSHRS],
-    input  mshr_vec_t                           i_mshr_install,
-    input  mshr_vec_t                           i_mshr_prim_valid,
-    input  req_hdr_t                            i_mshr_prim      [    MSHRS],
-    input  mshr_vec_t                           i_mshr_ovl,
-    input  pend_id_t                            i_mshr_ovl_id    [    MSHRS],
-    output logic                                o_pend_rd,
-    output pend_id_t                            o_pend_rd_id,
-    input  logic      [               MSHR_W:0] i_free_gen,
-    input  logic      [               MSHR_W:0] i_free_host,
-    input  logic      [               PEND_W:0] i_free_pend,
-    input  logic      [                WBB_W:0] i_free_wbb,
-    input  logic      [$clog2(RSP_DEPTH+1)-1:0] i_rsp_count,
-    output op_t                                 o_op,
-    output payload_t                            o_payload,
-    output mshr_vec_t                           o_mshr_busy
+    input  logic                                 i_clk,
+    input  logic                                 i_rst_n,
+    input  logic                                 i_enable,
+    input  age_t                                 i_age_limit,
+    input  logic                                 i_host_valid,
+    input  hly_req_t                             i_host_req,
+    output logic                                 o_host_take,
+    input  logic                                 i_stash_valid,
+    input  hly_req_t                             i_stash_req,
+    output logic                                 o_stash_take,
+    input  logic                                 i_fix_valid,
+    input  la_t                                  i_fix_la,
+    input  way_t                                 i_fix_way,
+    input  logic                                 i_fix_tag,
+    input  logic                                 i_fix_data,
+    output logic                                 o_fix_take,
+    input  logic       [          FIX_DEPTH-1:0] i_hold_valid,
+    input  la_t                                  i_hold_la        [FIX_DEPTH],
+    input  logic                                 i_fill_cand,
+    input  mshr_id_t                             i_fill_id,
+    output logic                                 o_fill_take,
+    input  logic                                 i_replay_cand,
+    input  mshr_id_t                             i_replay_id,
+    input  pend_id_t                             i_replay_pend,
+    input  req_hdr_t                             i_replay_hdr,
+    output logic                                 o_replay_take,
+    input  logic                                 i_scrub_valid,
+    input  logic                                 i_scrub_aged,
+    input  logic       [       $clog2(SETS)-1:0] i_scrub_set,
+    input  way_t                                 i_scrub_way,
+    output logic                                 o_scrub_take,
+    input  logic                                 i_walk_valid,
+    input  logic                                 i_walk_aged,
+    input  logic       [       $clog2(SETS)-1:0] i_walk_set,
+    input  walk_slot_t                           i_walk_slot,
+    input  logic                                 i_walk_wb,
+    output logic                                 o_walk_take,
+    input  la_t                                  i_mshr_la        [    MSHRS],
+    input  mshr_vec_t                            i_mshr_install,
+    input  mshr_vec_t                            i_mshr_prim_valid,
+    input  req_hdr_t                             i_mshr_prim      [    MSHRS],
+    input  mshr_vec_t                            i_mshr_ovl,
+    input  pend_id_t                             i_mshr_ovl_id    [    MSHRS],
+    output logic                                 o_pend_rd,
+    output pend_id_t                             o_pend_rd_id,
+    input  logic       [               MSHR_W:0] i_free_gen,
+    input  logic       [               MSHR_W:0] i_free_host,
+    input  logic       [               PEND_W:0] i_free_pend,
+    input  logic       [                WBB_W:0] i_free_wbb,
+    input  logic       [$clog2(RSP_DEPTH+1)-1:0] i_rsp_count,
+    output op_t                                  o_op,
+    output payload_t                             o_payload,
+    output mshr_vec_t                            o_mshr_busy
 );
 
   localparam int unsigned SB = $clog2(SLICES);
@@ -104,6 +110,8 @@ module hly_slice_issue
   logic         fix_ok;
   logic         scrub_ok;
   op_t          scrub_op;
+  logic         walk_ok;
+  op_t          walk_op;
   logic         fill_ok;
   logic         replay_ok;
   logic         host_ok;
@@ -242,20 +250,31 @@ module hly_slice_issue
     scrub_op.way = i_scrub_way;
     scrub_op.tag_rd = 1'b1;
     scrub_op.data_early = 1'b1;
+
+    // A visit reads a dirty way for its write-back in the early data slot
+    walk_op = '0;
+    walk_op.valid = 1'b1;
+    walk_op.kind = KIND_WALK;
+    walk_op.la = la_t'(i_walk_set) << SB;
+    walk_op.walk_slot = i_walk_slot;
+    walk_op.tag_rd = 1'b1;
+    walk_op.data_early = 1'b1;
+    walk_op.rsv_wbb = i_walk_wb;
   end
 
   // ==========================================================================
   // Admission checks
   // ==========================================================================
 
-  // Candidates in priority order: correction, fill, replay, host, stash, scrub
-  localparam int unsigned CANDS = 6;
+  // Candidates: correction, fill, replay, host, stash, scrub, walk
+  localparam int unsigned CANDS = 7;
   localparam int unsigned C_FIX = 0;
   localparam int unsigned C_FILL = 1;
   localparam int unsigned C_REPL = 2;
   localparam int unsigned C_HOST = 3;
   localparam int unsigned C_STASH = 4;
   localparam int unsigned C_SCRUB = 5;
+  localparam int unsigned C_WALK = 6;
 
   op_t              cand       [CANDS];
   logic [CANDS-1:0] cand_valid;
@@ -272,8 +291,15 @@ module hly_slice_issue
     cand[C_HOST] = host_op;
     cand[C_STASH] = stash_op;
     cand[C_SCRUB] = scrub_op;
+    cand[C_WALK] = walk_op;
     cand_valid = {
-      i_scrub_valid, i_stash_valid, i_host_valid, i_replay_cand, i_fill_cand, i_fix_valid
+      i_walk_valid,
+      i_scrub_valid,
+      i_stash_valid,
+      i_host_valid,
+      i_replay_cand,
+      i_fill_cand,
+      i_fix_valid
     };
     cand_set = '0;
     cand_busy = 1'b0;
@@ -311,14 +337,15 @@ module hly_slice_issue
   assign host_ok = cand_ok[C_HOST];
   assign stash_ok = cand_ok[C_STASH];
   assign scrub_ok = cand_ok[C_SCRUB];
+  assign walk_ok = cand_ok[C_WALK];
 
   // ==========================================================================
   // Priority and the host/stash arbiter
   // ==========================================================================
 
-  // Scrub yields to traffic until it has waited the age limit
-  assign new_req  = (i_enable && !fix_ok && !fill_ok && !replay_ok && !(scrub_ok && i_scrub_aged)) ?
-      {stash_ok, host_ok} : 2'b00;
+  // Walk and scrub yield to traffic until they have waited the age limit
+  assign new_req  = (i_enable && !fix_ok && !fill_ok && !replay_ok && !(walk_ok && i_walk_aged) &&
+                     !(scrub_ok && i_scrub_aged)) ? {stash_ok, host_ok} : 2'b00;
   assign new_iso = {i_stash_req.iso, i_host_req.iso};
   assign new_take = (new_gnt != '0);
 
@@ -343,6 +370,7 @@ module hly_slice_issue
     o_host_take   = 1'b0;
     o_stash_take  = 1'b0;
     o_scrub_take  = 1'b0;
+    o_walk_take   = 1'b0;
     o_payload     = '0;
     use_gen       = 1'b0;
     use_host      = 1'b0;
@@ -357,6 +385,9 @@ module hly_slice_issue
     end else if (replay_ok) begin
       issue_op      = replay_op;
       o_replay_take = 1'b1;
+    end else if (walk_ok && i_walk_aged) begin
+      issue_op    = walk_op;
+      o_walk_take = 1'b1;
     end else if (scrub_ok && i_scrub_aged) begin
       issue_op     = scrub_op;
       o_scrub_take = 1'b1;
@@ -374,6 +405,9 @@ module hly_slice_issue
       use_host           = issue_op.rsv_mshr && issue_op.host_pool && host_pool_ok;
       use_gen            = issue_op.rsv_mshr && !use_host;
       issue_op.host_pool = use_host;
+    end else if (walk_ok) begin
+      issue_op    = walk_op;
+      o_walk_take = 1'b1;
     end else if (scrub_ok) begin
       issue_op     = scrub_op;
       o_scrub_take = 1'b1;
@@ -455,7 +489,7 @@ module hly_slice_issue
 `ifndef SYNTHESIS
   a_one_issue :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
-      {o_fix_take, o_fill_take, o_replay_take, o_host_take, o_stash_take}
+      {o_fix_take, o_fill_take, o_replay_take, o_host_take, o_stash_take, o_scrub_take, o_walk_take}
   ));
 
   // No two ops of one set in the pipeline, except a correction behind its own lookup

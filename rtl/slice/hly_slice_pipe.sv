@@ -15,91 +15,96 @@ module hly_slice_pipe
     localparam int unsigned TAG_BITS = LA_W - SB - XB,
     localparam int unsigned ENTRY_W  = TAG_BITS + PART_W
 ) (
-    input  logic                                       i_clk,
-    input  logic                                       i_rst_n,
-    input  way_mask_t                                  i_part_mask      [      PARTS],
+    input  logic                                         i_clk,
+    input  logic                                         i_rst_n,
+    input  way_mask_t                                    i_part_mask      [      PARTS],
     // Issue
-    input  op_t                                        i_op,
-    input  payload_t                                   i_payload,
-    input  payload_t                                   i_pend_payload,
+    input  op_t                                          i_op,
+    input  payload_t                                     i_payload,
+    input  payload_t                                     i_pend_payload,
     // Tag RAM
-    output logic                                       o_tag_en,
-    output logic                                       o_tag_we,
-    output logic           [      XB-1:0]              o_tag_set,
-    output logic           [    WAYS-1:0][ENTRY_W-1:0] o_tag_wdata,
-    input  logic           [    WAYS-1:0][ENTRY_W-1:0] i_tag_rdata,
-    input  logic           [    WAYS-1:0]              i_tag_single,
-    input  logic           [    WAYS-1:0]              i_tag_double,
+    output logic                                         o_tag_en,
+    output logic                                         o_tag_we,
+    output logic           [        XB-1:0]              o_tag_set,
+    output logic           [      WAYS-1:0][ENTRY_W-1:0] o_tag_wdata,
+    input  logic           [      WAYS-1:0][ENTRY_W-1:0] i_tag_rdata,
+    input  logic           [      WAYS-1:0]              i_tag_single,
+    input  logic           [      WAYS-1:0]              i_tag_double,
     // State array
-    output logic                                       o_st_re,
-    output logic           [      XB-1:0]              o_st_rset,
-    output logic                                       o_st_we,
-    output logic           [      XB-1:0]              o_st_wset,
-    output hly_set_state_t                             o_st_wdata,
-    input  hly_set_state_t                             i_st_rdata,
-    input  logic                                       i_st_single,
-    input  logic                                       i_st_double,
+    output logic                                         o_st_re,
+    output logic           [        XB-1:0]              o_st_rset,
+    output logic                                         o_st_we,
+    output logic           [        XB-1:0]              o_st_wset,
+    output hly_set_state_t                               o_st_wdata,
+    input  hly_set_state_t                               i_st_rdata,
+    input  logic                                         i_st_single,
+    input  logic                                         i_st_double,
     // Data RAM
-    output logic                                       o_data_en,
-    output logic                                       o_data_we,
-    output logic           [XB+WAY_W-1:0]              o_data_addr,
-    output line_t                                      o_data_wdata,
-    input  line_t                                      i_data_rdata,
-    input  logic           [         7:0]              i_data_single,
-    input  logic           [         7:0]              i_data_double,
+    output logic                                         o_data_en,
+    output logic                                         o_data_we,
+    output logic           [  XB+WAY_W-1:0]              o_data_addr,
+    output line_t                                        o_data_wdata,
+    input  line_t                                        i_data_rdata,
+    input  logic           [           7:0]              i_data_single,
+    input  logic           [           7:0]              i_data_double,
     // MSHRs and fill buffer
-    input  mshr_vec_t                                  i_mshr_valid,
-    input  la_t                                        i_mshr_la        [      MSHRS],
-    input  mshr_vec_t                                  i_mshr_locked,
-    input  way_t                                       i_mshr_lock_way  [      MSHRS],
-    input  mshr_vec_t                                  i_mshr_serve_fill,
-    input  mshr_vec_t                                  i_mshr_fill_err,
-    input  mshr_vec_t                                  i_mshr_install,
-    input  mshr_vec_t                                  i_mshr_prim_valid,
-    input  mshr_id_t                                   i_free_gen_id,
-    input  mshr_id_t                                   i_free_host_id,
-    output mshr_cmd_t                                  o_mshr_cmd,
-    output logic                                       o_fb_rd,
-    output mshr_id_t                                   o_fb_rd_id,
-    input  line_t                                      i_fb_data,
+    input  mshr_vec_t                                    i_mshr_valid,
+    input  la_t                                          i_mshr_la        [      MSHRS],
+    input  mshr_vec_t                                    i_mshr_locked,
+    input  way_t                                         i_mshr_lock_way  [      MSHRS],
+    input  mshr_vec_t                                    i_mshr_serve_fill,
+    input  mshr_vec_t                                    i_mshr_fill_err,
+    input  mshr_vec_t                                    i_mshr_install,
+    input  mshr_vec_t                                    i_mshr_prim_valid,
+    input  mshr_id_t                                     i_free_gen_id,
+    input  mshr_id_t                                     i_free_host_id,
+    output mshr_cmd_t                                    o_mshr_cmd,
+    output logic                                         o_fb_rd,
+    output mshr_id_t                                     o_fb_rd_id,
+    input  line_t                                        i_fb_data,
     // Pending buffer
-    output logic                                       o_park,
-    output req_hdr_t                                   o_park_hdr,
-    output logic                                       o_pend_wr,
-    output pend_id_t                                   o_pend_wr_id,
-    output payload_t                                   o_pend_wr_payload,
-    input  pend_id_t                                   i_park_id,
-    output pend_vec_t                                  o_pend_free,
+    output logic                                         o_park,
+    output req_hdr_t                                     o_park_hdr,
+    output logic                                         o_pend_wr,
+    output pend_id_t                                     o_pend_wr_id,
+    output payload_t                                     o_pend_wr_payload,
+    input  pend_id_t                                     i_park_id,
+    output pend_vec_t                                    o_pend_free,
     // Write-back buffer
-    input  wbb_vec_t                                   i_wbb_valid,
-    input  wbb_vec_t                                   i_wbb_flight,
-    input  wbb_vec_t                                   i_wbb_full,
-    input  la_t                                        i_wbb_la         [WBB_ENTRIES],
-    output wbb_put_t                                   o_wbb_put,
-    output line_t                                      o_wbb_put_data,
-    output wbb_vec_t                                   o_wbb_pin_send,
-    output wbb_vec_t                                   o_wbb_pin_reuse,
-    output logic                                       o_wbb_rd,
-    output wbb_id_t                                    o_wbb_rd_id,
-    input  line_t                                      i_wbb_rd_data,
-    input  mask_t                                      i_wbb_mask       [WBB_ENTRIES],
+    input  wbb_vec_t                                     i_wbb_valid,
+    input  wbb_vec_t                                     i_wbb_flight,
+    input  wbb_vec_t                                     i_wbb_full,
+    input  la_t                                          i_wbb_la         [WBB_ENTRIES],
+    output wbb_put_t                                     o_wbb_put,
+    output line_t                                        o_wbb_put_data,
+    output wbb_vec_t                                     o_wbb_pin_send,
+    output wbb_vec_t                                     o_wbb_pin_reuse,
+    output logic                                         o_wbb_rd,
+    output wbb_id_t                                      o_wbb_rd_id,
+    input  line_t                                        i_wbb_rd_data,
+    input  mask_t                                        i_wbb_mask       [WBB_ENTRIES],
     // Corrections
-    output logic                                       o_fix_push,
-    output fix_t                                       o_fix,
-    output logic           [    WAYS-1:0][ENTRY_W-1:0] o_fix_tag_row,
-    output line_t                                      o_fix_data,
-    input  logic                                       i_fix_poison,
-    input  logic                                       i_fix_inval,
-    input  way_t                                       i_fix_way,
-    input  logic           [    WAYS-1:0][ENTRY_W-1:0] i_fix_tag_row,
-    input  line_t                                      i_fix_data,
+    output logic                                         o_fix_push,
+    output fix_t                                         o_fix,
+    output logic           [      WAYS-1:0][ENTRY_W-1:0] o_fix_tag_row,
+    output line_t                                        o_fix_data,
+    input  logic                                         i_fix_poison,
+    input  logic                                         i_fix_inval,
+    input  way_t                                         i_fix_way,
+    input  logic           [      WAYS-1:0][ENTRY_W-1:0] i_fix_tag_row,
+    input  line_t                                        i_fix_data,
+    // Maintenance walker
+    input  hly_walk_cmd_t                                i_walk_cmd,
+    input  logic           [WALK_SLOTS-1:0]              i_walk_first,
+    input  way_mask_t                                    i_walk_mask      [ WALK_SLOTS],
+    output walk_res_t                                    o_walk_res,
     // Results
-    output logic                                       o_rsp_push,
-    output hly_rsp_t                                   o_rsp,
-    output logic                                       o_err_valid,
-    output hly_err_t                                   o_err,
-    output logic                                       o_fix_done,
-    output hly_slice_evt_t                             o_evt
+    output logic                                         o_rsp_push,
+    output hly_rsp_t                                     o_rsp,
+    output logic                                         o_err_valid,
+    output hly_err_t                                     o_err,
+    output logic                                         o_fix_done,
+    output hly_slice_evt_t                               o_evt
 );
 
   typedef logic [XB-1:0] set_t;
@@ -232,6 +237,8 @@ module hly_slice_pipe
   logic           alloc_host_s3;
   hly_set_state_t st_new;
   tag_row_t       tag_new;
+  walk_res_t      walk_res_s3;
+  walk_res_t      walk_res_r;
 
   hly_slice_decide #(
       .SLICE_ID(SLICE_ID),
@@ -270,6 +277,10 @@ module hly_slice_pipe
       .i_fix_poison     (i_fix_poison),
       .i_fix_inval      (i_fix_inval),
       .i_fix_way        (i_fix_way),
+      .i_walk_cmd       (i_walk_cmd),
+      .i_walk_first     (i_walk_first[op_r[ST_DECIDE].walk_slot]),
+      .i_walk_mask      (i_walk_mask[op_r[ST_DECIDE].walk_slot]),
+      .o_walk_res       (walk_res_s3),
       .o_dec            (dec_s3),
       .o_cmd            (cmd_s3),
       .o_park           (park_s3),
@@ -289,6 +300,16 @@ module hly_slice_pipe
   logic           pend_wr5_r;
   pend_id_t       pend_wr_id5_r;
   logic           alloc_host4_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      walk_res_r <= '0;
+    end else begin
+      walk_res_r <= walk_res_s3;
+    end
+  end
+
+  assign o_walk_res = walk_res_r;
 
   always_ff @(posedge i_clk) begin
     st_new4_r     <= st_new;

@@ -14,6 +14,8 @@ package hly_slice_pipe_pkg;
   localparam int unsigned GEN_MSHRS = MSHRS - HOST_RD_MSHRS;
   localparam int unsigned RSP_DEPTH = 8;
   localparam int unsigned FIX_DEPTH = 2;
+  localparam int unsigned WALK_SLOTS = 4;
+  localparam int unsigned WALK_SLOT_W = 2;
 
   // Stage numbers counted from the issue cycle
   localparam int unsigned ST_DECIDE = 3;
@@ -30,16 +32,18 @@ package hly_slice_pipe_pkg;
   typedef logic [MSHRS-1:0] mshr_vec_t;
   typedef logic [PEND_ENTRIES-1:0] pend_vec_t;
   typedef logic [WBB_ENTRIES-1:0] wbb_vec_t;
+  typedef logic [WALK_SLOT_W-1:0] walk_slot_t;
 
   // ==========================================================================
   // Ops in the pipeline
   // ==========================================================================
 
-  typedef enum logic [1:0] {
-    KIND_LOOKUP = 2'd0,
-    KIND_FILL   = 2'd1,
-    KIND_FIX    = 2'd2,
-    KIND_SCRUB  = 2'd3
+  typedef enum logic [2:0] {
+    KIND_LOOKUP = 3'd0,
+    KIND_FILL   = 3'd1,
+    KIND_FIX    = 3'd2,
+    KIND_SCRUB  = 3'd3,
+    KIND_WALK   = 3'd4
   } op_kind_e;
 
   // Request without its line payload
@@ -59,25 +63,26 @@ package hly_slice_pipe_pkg;
   } payload_t;
 
   typedef struct packed {
-    logic     valid;
-    op_kind_e kind;
-    logic     replay;
-    logic     stash;
-    logic     host_pool;
-    logic     rsv_mshr;
-    logic     rsv_pend;
-    logic     rsv_wbb;
-    logic     rsv_rsp;
-    logic     tag_rd;
-    logic     tag_wr;
-    logic     data_early;
-    logic     data_late;
-    logic     ovl;
-    mshr_id_t mshr;
-    pend_id_t pend;
-    way_t     way;
-    la_t      la;
-    req_hdr_t hdr;
+    logic       valid;
+    op_kind_e   kind;
+    logic       replay;
+    logic       stash;
+    logic       host_pool;
+    logic       rsv_mshr;
+    logic       rsv_pend;
+    logic       rsv_wbb;
+    logic       rsv_rsp;
+    logic       tag_rd;
+    logic       tag_wr;
+    logic       data_early;
+    logic       data_late;
+    logic       ovl;
+    mshr_id_t   mshr;
+    pend_id_t   pend;
+    way_t       way;
+    walk_slot_t walk_slot;
+    la_t        la;
+    req_hdr_t   hdr;
   } op_t;
 
   // ==========================================================================
@@ -124,6 +129,14 @@ package hly_slice_pipe_pkg;
     way_t way;
     la_t  la;
   } fix_t;
+
+  // Outcome of one walker visit, returned to the walker from the write stage
+  typedef struct packed {
+    logic           valid;
+    walk_slot_t     slot;
+    way_mask_t      mask;
+    logic [WAY_W:0] kept;
+  } walk_res_t;
 
   // ==========================================================================
   // Decisions carried down the pipeline

@@ -50,29 +50,33 @@ module tb_slice;
   // Device and memory stand-in
   // ==========================================================================
 
-  logic           host_valid;
-  hly_req_t       host_req;
-  logic           host_ready;
-  logic           stash_valid;
-  hly_req_t       stash_req;
-  logic           stash_ready;
-  logic           rsp_valid;
-  hly_rsp_t       rsp;
-  logic           rsp_ready;
-  logic           mem_rd_valid;
-  hly_mem_rd_t    mem_rd;
-  logic           mem_rd_ready;
-  logic           fill_valid;
-  hly_fill_t      fill;
-  logic           mem_wr_valid;
-  hly_mem_wr_t    mem_wr;
-  logic           mem_wr_ready;
-  logic           wr_ack_valid;
-  hly_wr_ack_t    wr_ack;
-  logic           init_done;
-  logic           err_valid;
-  hly_err_t       err;
-  hly_slice_evt_t evt;
+  logic                             host_valid;
+  hly_req_t                         host_req;
+  logic                             host_ready;
+  logic                             stash_valid;
+  hly_req_t                         stash_req;
+  logic                             stash_ready;
+  logic                             rsp_valid;
+  hly_rsp_t                         rsp;
+  logic                             rsp_ready;
+  logic                             mem_rd_valid;
+  hly_mem_rd_t                      mem_rd;
+  logic                             mem_rd_ready;
+  logic                             fill_valid;
+  hly_fill_t                        fill;
+  logic                             mem_wr_valid;
+  hly_mem_wr_t                      mem_wr;
+  logic                             mem_wr_ready;
+  logic                             wr_ack_valid;
+  hly_wr_ack_t                      wr_ack;
+  logic                             init_done;
+  logic                             err_valid;
+  hly_err_t                         err;
+  hly_slice_evt_t                   evt;
+  logic                             walk_start;
+  hly_walk_cmd_t                    walk_cmd;
+  logic                             walk_done;
+  logic           [WALK_KEPT_W-1:0] walk_kept;
 
   hly_slice #(
       .SLICE_ID(SLICE_ID),
@@ -102,6 +106,10 @@ module tb_slice;
       .i_wr_ack_valid(wr_ack_valid),
       .i_wr_ack      (wr_ack),
       .o_init_done   (init_done),
+      .i_walk_start  (walk_start),
+      .i_walk        (walk_cmd),
+      .o_walk_done   (walk_done),
+      .o_walk_kept   (walk_kept),
       .o_err_valid   (err_valid),
       .o_err         (err),
       .o_evt         (evt)

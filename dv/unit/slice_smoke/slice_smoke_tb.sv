@@ -72,6 +72,10 @@ module slice_smoke_tb;
       .i_wr_ack_valid(ack_valid),
       .i_wr_ack      (ack),
       .o_init_done   (init_done),
+      .i_walk_start  (1'b0),
+      .i_walk        ('0),
+      .o_walk_done   (),
+      .o_walk_kept   (),
       .o_err_valid   (err_valid),
       .o_err         (err),
       .o_evt         (evt)

@@ -305,7 +305,8 @@ module hly_slice_pipe
     if (!i_rst_n) begin
       walk_res_r <= '0;
     end else begin
-      walk_res_r <= walk_res_s3;
+      walk_res_r      <= walk_res_s3;
+      walk_res_r.slot <= op_r[ST_DECIDE].walk_slot;
     end
   end
 

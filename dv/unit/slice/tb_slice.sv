@@ -165,6 +165,8 @@ module tb_slice;
   int unsigned evt_uncorr_count = 0;
 
   longint      last_write            [   la_t] [MASK_W];
+  logic        walk_watch = 1'b0;
+  logic        walk_touched          [   la_t];
   la_t         host_lines            [      $];
   la_t         stash_lines           [      $];
 
@@ -264,6 +266,7 @@ module tb_slice;
     entry.known      = image_known[la];
     entry.err_expect = item.err_expect;
     entry.accepted   = cycle;
+    if (walk_watch) walk_touched[la] = 1'b1;
     if (pending.exists(key))
       fail($sformatf("request %0d.%0d sent twice", item.req.src, item.req.tag));
     pending[key] = entry;
@@ -570,6 +573,8 @@ module tb_slice;
     cfg.coalesce_wait  = 8'd8;
     cfg.scrub_interval = '0;
 
+    walk_start         = 1'b0;
+    walk_cmd           = '0;
     rst_n              = 1'b0;
     wait_cycles(5);
     rst_n <= 1'b1;

@@ -1035,6 +1035,443 @@ task automatic test_wbb_merge();
 endtask
 
 // ============================================================================
+// Maintenance walks
+// ============================================================================
+
+// Cache contents expected by the walk tests. Sets are filled in the order of
+// their partitions' way masks (partition 1 in ways 0-3, partition 2 in ways
+// 4-15, partition 0 in any) and never beyond them, so no line is evicted and
+// the testbench knows which lines are held and which are dirty.
+typedef struct {
+  logic resident;
+  logic dirty;
+} walk_line_t;
+
+walk_line_t  walk_state       [ la_t];
+la_t         walk_lines       [    $];
+int unsigned walk_inval_seen  [PARTS];
+longint      walk_longest = 0;
+
+always @(posedge clk) begin
+  if (rst_n && walk_watch && evt.inval) walk_inval_seen[evt.part]++;
+end
+
+function automatic logic walk_in_range(input la_t la, input la_t first, input la_t last);
+  if (first <= last) return la >= first && la <= last;
+  return la >= first || la <= last;
+endfunction
+
+function automatic logic walk_in_scope(input la_t la, input hly_walk_cmd_t cmd);
+  case (cmd.scope)
+    WALK_RANGE: return walk_in_range(la, cmd.first, cmd.last);
+    WALK_PART:  return line_part[la] == cmd.part;
+    WALK_ALL:   return 1'b1;
+    default:    return 1'b0;
+  endcase
+endfunction
+
+// Bytes of memory that differ from the image, for the known bytes
+function automatic logic memory_differs(input la_t la);
+  line_t stored;
+  stored = u_mem.peek(la);
+  for (int unsigned byte_idx = 0; byte_idx < MASK_W; byte_idx++) begin
+    if (image_known[la][byte_idx] && stored[8*byte_idx+:8] !== image[la][8*byte_idx+:8]) begin
+      return 1'b1;
+    end
+  end
+  return 1'b0;
+endfunction
+
+// Lines of one partition of a set list, installed dirty or clean in turn
+task automatic walk_install(input la_t lines[$], input int unsigned dirty_pct);
+  logic dirty;
+  foreach (lines[idx]) begin
+    dirty = $urandom_range(99) < dirty_pct;
+    if (!dirty) send(lines[idx], OP_READ);
+    else if ($urandom_range(1) == 0) send(lines[idx], OP_WRITE, '1, random_line());
+    else send(lines[idx], OP_WRITE, random_mask(), random_line());
+    walk_state[lines[idx]] = '{resident: 1'b1, dirty: dirty};
+    walk_lines.push_back(lines[idx]);
+  end
+  drain();
+endtask
+
+// New sets with lines of partitions 1, 2 and 0 about half dirty, and one set
+// with a dirty line in every way
+task automatic walk_fill(input int unsigned sets);
+  la_t         by_part       [3] [$];
+  la_t         full_set      [$];
+  int unsigned set;
+  int unsigned writes_before;
+  writes_before = u_mem.writes_total;
+  for (int unsigned set_idx = 0; set_idx < sets; set_idx++) begin
+    set = fresh_set();
+    for (int unsigned line_idx = 0; line_idx < 2; line_idx++)
+    by_part[1].push_back(fresh_line(set, 1'b0, 3'd1));
+    for (int unsigned line_idx = 0; line_idx < 3; line_idx++)
+    by_part[2].push_back(fresh_line(set, 1'b0, 3'd2));
+    for (int unsigned line_idx = 0; line_idx < 5; line_idx++)
+    by_part[0].push_back(fresh_line(set, 1'b0, 3'd0));
+  end
+  set = fresh_set();
+  for (int unsigned way = 0; way < WAYS; way++) full_set.push_back(fresh_line(set, 1'b0, 3'd0));
+  walk_install(by_part[1], 50);
+  walk_install(by_part[2], 50);
+  walk_install(by_part[0], 50);
+  walk_install(full_set, 100);
+  if (u_mem.writes_total != writes_before)
+    fail($sformatf(
+         "%0d write-backs while the walk sets were filled", u_mem.writes_total - writes_before));
+endtask
+
+// Start a walk and wait for o_walk_done
+task automatic walk_run(input hly_walk_cmd_t cmd, input int unsigned limit, output longint took);
+  longint start;
+  @(posedge clk);
+  walk_cmd   <= cmd;
+  walk_start <= 1'b1;
+  @(posedge clk);
+  walk_start <= 1'b0;
+  start = cycle;
+  @(posedge clk);
+  if (walk_done) fail("o_walk_done high in the cycle after the start");
+  while (!walk_done && cycle - start < limit) @(posedge clk);
+  took = cycle - start;
+  if (!walk_done) fail($sformatf("%s walk not done within %0d cycles", cmd.op.name(), limit));
+  if (took > walk_longest) walk_longest = took;
+endtask
+
+// One walk over the lines the testbench knows, with no other traffic. The
+// expected write-backs, drops and kept count come from the line table.
+task automatic walk_check(input hly_walk_cmd_t cmd);
+  int unsigned write_index;
+  int unsigned expect_drops[PARTS];
+  int unsigned expect_kept;
+  int unsigned written     [ la_t];
+  int unsigned reads_before[ la_t];
+  logic        expect_write[ la_t];
+  logic        in_scope;
+  longint      took;
+
+  expect_kept = 0;
+  foreach (expect_drops[part]) expect_drops[part] = 0;
+  foreach (walk_inval_seen[part]) walk_inval_seen[part] = 0;
+  foreach (walk_lines[idx]) begin
+    automatic la_t la = walk_lines[idx];
+    in_scope = walk_state[la].resident && walk_in_scope(la, cmd);
+    expect_write[la] = in_scope && walk_state[la].dirty && cmd.op != WALK_INVAL;
+    if (in_scope && cmd.op == WALK_INVAL && walk_state[la].dirty) expect_kept++;
+    if (in_scope && (cmd.op == WALK_CLEAN_INV || (cmd.op == WALK_INVAL && !walk_state[la].dirty)))
+      expect_drops[line_part[la]]++;
+  end
+
+  write_index = u_mem.all_writes.size();
+  walk_watch  = 1'b1;
+  walk_run(cmd, 20 * SETS * (WAYS + 1), took);
+  wait_cycles(5);
+  walk_watch = 1'b0;
+
+  // Done only after every write-back is acknowledged
+  if (u_mem.outstanding_writes() != 0)
+    fail($sformatf("%0d write-backs outstanding at o_walk_done", u_mem.outstanding_writes()));
+  for (int unsigned idx = write_index; idx < u_mem.all_writes.size(); idx++) begin
+    automatic la_t la = u_mem.all_writes[idx].la;
+    written[la] = written.exists(la) ? written[la] + 1 : 1;
+    if (!expect_write.exists(la) || !expect_write[la])
+      fail($sformatf("%s walk: line %h written back, not expected", cmd.op.name(), la));
+  end
+  foreach (expect_write[la]) begin
+    if (!expect_write[la]) continue;
+    if (!written.exists(la))
+      fail($sformatf("%s walk: dirty line %h not written back", cmd.op.name(), la));
+    else if (written[la] != 1)
+      fail($sformatf("%s walk: line %h written back %0d times", cmd.op.name(), la, written[la]));
+    if (memory_differs(la))
+      fail($sformatf(
+           "%s walk: memory of line %h differs from the image at o_walk_done", cmd.op.name(), la));
+  end
+  for (int unsigned part = 0; part < PARTS; part++) begin
+    if (walk_inval_seen[part] != expect_drops[part]) begin
+      fail($sformatf(
+           "%s walk: %0d lines of partition %0d dropped, %0d expected",
+           cmd.op.name(),
+           walk_inval_seen[part],
+           part,
+           expect_drops[part]
+           ));
+    end
+  end
+  if (walk_kept != WALK_KEPT_W'(expect_kept))
+    fail($sformatf("%s walk: %0d lines kept, %0d expected", cmd.op.name(), walk_kept, expect_kept));
+  $display("%s: %s walk, scope %s, %0d cycles, %0d write-backs, %0d kept", test_name, cmd.op.name(),
+           cmd.scope.name(), took, u_mem.all_writes.size() - write_index, walk_kept);
+
+  // Table after the walk
+  foreach (walk_lines[idx]) begin
+    automatic la_t la = walk_lines[idx];
+    if (!walk_state[la].resident || !walk_in_scope(la, cmd)) continue;
+    case (cmd.op)
+      WALK_CLEAN: walk_state[la].dirty = 1'b0;
+      WALK_INVAL: if (!walk_state[la].dirty) walk_state[la].resident = 1'b0;
+      default:    walk_state[la] = '{resident: 1'b0, dirty: 1'b0};
+    endcase
+  end
+
+  // Held lines read without a memory read, dropped lines with one, in the
+  // order of the partitions' masks so that the reads evict nothing
+  foreach (walk_lines[idx]) reads_before[walk_lines[idx]] = reads_of(walk_lines[idx]);
+  for (int unsigned round = 0; round < 3; round++) begin
+    foreach (walk_lines[idx]) begin
+      automatic la_t la = walk_lines[idx];
+      if (line_part[la] == part_t'(round == 0 ? 1 : round == 1 ? 2 : 0)) send(la, OP_READ);
+    end
+    drain();
+  end
+  foreach (walk_lines[idx]) begin
+    automatic la_t la = walk_lines[idx];
+    if (reads_of(la) != reads_before[la] + (walk_state[la].resident ? 0 : 1)) begin
+      fail($sformatf(
+           "%s walk: line %h %s, read %0d times from memory afterwards",
+           cmd.op.name(),
+           la,
+           walk_state[la].resident ? "held" : "dropped",
+           reads_of(
+               la
+           ) - reads_before[la]
+           ));
+    end
+    walk_state[la].resident = 1'b1;
+  end
+endtask
+
+// Range bounds on lines of the table, a quarter and three quarters up
+function automatic void walk_bounds(output la_t low, output la_t high);
+  la_t sorted[$];
+  foreach (walk_lines[idx]) sorted.push_back(walk_lines[idx]);
+  sorted.sort();
+  low  = sorted[sorted.size()/4];
+  high = sorted[3*sorted.size()/4];
+endfunction
+
+// Every scope of one operation, each on new sets beside the lines of the
+// rounds before it, then a clean of the whole cache
+task automatic walk_op_rounds(input hly_walk_op_e op);
+  hly_walk_cmd_t cmd;
+  la_t           low;
+  la_t           high;
+  for (int unsigned round = 0; round < 5; round++) begin
+    walk_fill(3);
+    walk_bounds(low, high);
+    cmd = '{op: op, scope: WALK_RANGE, part: '0, first: low, last: high};
+    case (round)
+      1: cmd = '{op: op, scope: WALK_RANGE, part: '0, first: high, last: low};
+      2: cmd.scope = WALK_PART;
+      3: cmd = '{op: op, scope: WALK_PART, part: 3'd2, first: '0, last: '0};
+      4: cmd.scope = WALK_ALL;
+      default: ;
+    endcase
+    walk_check(cmd);
+  end
+  walk_check('{op: WALK_CLEAN, scope: WALK_ALL, part: '0, first: '0, last: '0});
+  sweep();
+endtask
+
+task automatic test_walk_clean();
+  walk_op_rounds(WALK_CLEAN);
+endtask
+
+task automatic test_walk_inval();
+  walk_op_rounds(WALK_INVAL);
+endtask
+
+task automatic test_walk_clean_inv();
+  walk_op_rounds(WALK_CLEAN_INV);
+endtask
+
+// Every way of many sets dirty, in partitions 0 and 2, walked by each
+// operation in turn
+task automatic test_walk_dirty_sets();
+  la_t         lines[$];
+  int unsigned set;
+  for (int unsigned set_idx = 0; set_idx < 8; set_idx++) begin
+    set = fresh_set();
+    lines.delete();
+    for (int unsigned way = 0; way < WAYS; way++)
+    lines.push_back(fresh_line(set, 1'b0, way < 12 ? 3'd2 : 3'd0));
+    walk_install(lines[0:11], 100);
+    walk_install(lines[12:15], 100);
+  end
+  walk_check('{op: WALK_INVAL, scope: WALK_ALL, part: '0, first: '0, last: '0});
+  walk_check('{op: WALK_CLEAN, scope: WALK_PART, part: 3'd2, first: '0, last: '0});
+  walk_check('{op: WALK_CLEAN_INV, scope: WALK_ALL, part: '0, first: '0, last: '0});
+  sweep();
+endtask
+
+// Walks beside random traffic. Lines that no request touches from the start
+// of the walk must be in memory at o_walk_done after a clean, and must be
+// read from memory afterwards after a clean-invalidate.
+task automatic test_walk_traffic();
+  hly_walk_cmd_t cmd;
+  logic          busy_at_start[la_t];
+  int unsigned   reads_before [la_t];
+  int unsigned   checked;
+  la_t           pool         [   $];
+  longint        took;
+  la_t           low;
+  la_t           high;
+  make_pools(16, 12, 3);
+  foreach (host_lines[idx]) pool.push_back(host_lines[idx]);
+  foreach (stash_lines[idx]) pool.push_back(stash_lines[idx]);
+  pool.sort();
+  low  = pool[pool.size()/3];
+  high = pool[2*pool.size()/3];
+  random_traffic(1500);
+  for (int unsigned round = 0; round < 9; round++) begin
+    cmd = '{
+        op: hly_walk_op_e'(1 + round % 3),
+        scope: hly_walk_scope_e'((round / 3) % 3),
+        part: 3'd1,
+        first: low,
+        last: high
+    };
+    walk_touched.delete();
+    busy_at_start.delete();
+    checked = 0;
+    fork
+      random_traffic(1200);
+      begin
+        wait_cycles($urandom_range(300));
+        foreach (pool[idx]) busy_at_start[pool[idx]] = line_busy(pool[idx]);
+        walk_watch = 1'b1;
+        walk_run(cmd, 40 * SETS * (WAYS + 1), took);
+        if (cmd.op != WALK_INVAL) begin
+          foreach (pool[idx]) begin
+            automatic la_t la = pool[idx];
+            if (busy_at_start[la] || walk_touched.exists(la) || !walk_in_scope(la, cmd)) continue;
+            checked++;
+            if (memory_differs(la))
+              fail($sformatf(
+                   "%s walk: untouched line %h not in memory at o_walk_done", cmd.op.name(), la));
+          end
+        end
+      end
+    join
+    drain();
+    walk_watch = 1'b0;
+    $display("%s: %s walk, scope %s, %0d cycles beside traffic, %0d untouched lines checked",
+             test_name, cmd.op.name(), cmd.scope.name(), took, checked);
+    if (cmd.op == WALK_CLEAN_INV) begin
+      foreach (pool[idx]) reads_before[pool[idx]] = reads_of(pool[idx]);
+      foreach (pool[idx]) begin
+        automatic la_t la = pool[idx];
+        if (!busy_at_start[la] && !walk_touched.exists(la) && walk_in_scope(la, cmd))
+          send(la, OP_READ);
+      end
+      drain();
+      foreach (pool[idx]) begin
+        automatic la_t la = pool[idx];
+        if (!busy_at_start[la] && !walk_touched.exists(
+                la
+            ) && walk_in_scope(
+                la, cmd
+            ) && reads_of(
+                la
+            ) == reads_before[la])
+          fail($sformatf("%s walk: untouched line %h still held afterwards", cmd.op.name(), la));
+      end
+    end
+  end
+  sweep();
+endtask
+
+// Reset in the middle of a walk, and a walk started in the first cycle
+// after reset, before the slice has initialized its state
+task automatic test_walk_reset();
+  longint took;
+  la_t    dropped[$];
+  walk_fill(4);
+  fork
+    walk_run('{op: WALK_CLEAN_INV, scope: WALK_ALL, part: '0, first: '0, last: '0}, 100000,
+             took);
+    begin
+      wait_cycles(40 + $urandom_range(40));
+      @(posedge clk);
+      rst_n <= 1'b0;
+    end
+  join_any
+  disable fork;
+  walk_start <= 1'b0;
+  wait_cycles(4);
+  if (!walk_done) fail("o_walk_done low during reset");
+
+  // The cache comes out of reset empty, so memory is the reference
+  host_q.delete();
+  stash_q.delete();
+  pending.delete();
+  foreach (tag_busy[src, tag]) tag_busy[src][tag] = 1'b0;
+  foreach (image[la]) begin
+    image[la]       = u_mem.peek(la);
+    image_known[la] = '1;
+  end
+  foreach (walk_lines[idx]) walk_state[walk_lines[idx]] = '{resident: 1'b0, dirty: 1'b0};
+
+  @(posedge clk);
+  rst_n      <= 1'b1;
+  walk_cmd   <= '{op: WALK_CLEAN, scope: WALK_ALL, part: '0, first: '0, last: '0};
+  walk_start <= 1'b1;
+  @(posedge clk);
+  walk_start <= 1'b0;
+  @(posedge clk);
+  if (walk_done) fail("o_walk_done high after a start in the first cycle after reset");
+  if (init_done) fail("slice initialized in the first cycles after reset");
+  took = 0;
+  while (!walk_done && took < 20 * SETS * (WAYS + 1)) begin
+    @(posedge clk);
+    took++;
+  end
+  if (!walk_done) fail("walk started after reset not done");
+  if (!init_done) fail("walk done before the slice initialized");
+  if (u_mem.writes_total != 0)
+    fail($sformatf("%0d write-backs from an empty cache", u_mem.writes_total));
+  $display("%s: walk started in the first cycle after reset done after %0d cycles", test_name,
+           took);
+
+  // Fill again and walk the new lines
+  walk_lines.delete();
+  walk_fill(4);
+  walk_check('{op: WALK_CLEAN_INV, scope: WALK_ALL, part: '0, first: '0, last: '0});
+  sweep();
+endtask
+
+// Every way of every set dirty, cleaned with no other traffic. The bound is
+// the specification's 50,000 cycles for 512 sets, scaled to this build.
+task automatic test_walk_speed();
+  longint      took;
+  la_t         lines [$];
+  int unsigned bound;
+  u_mem.wr_ready_pct = 100;
+  u_mem.wr_delay_min = 20;
+  u_mem.wr_delay_max = 60;
+  host_valid_pct = 100;
+  for (int unsigned set = 0; set < SETS; set++) begin
+    for (int unsigned way = 0; way < WAYS; way++) begin
+      automatic la_t la = line_at(set, LTAG_W'(way * 977 + set + 1));
+      add_line(la, 1'b0, 3'd0, 1'b0);
+      send(la, OP_WRITE, '1, random_line());
+      walk_state[la] = '{resident: 1'b1, dirty: 1'b1};
+      walk_lines.push_back(la);
+    end
+  end
+  drain();
+  bound = 50000 * SETS / 512;
+  walk_check('{op: WALK_CLEAN, scope: WALK_ALL, part: '0, first: '0, last: '0});
+  $display("%s: %0d dirty lines cleaned in %0d cycles, %0.2f cycles a line, bound %0d", test_name,
+           SETS * WAYS, walk_longest, real'(walk_longest) / real'(SETS * WAYS), bound);
+  if (walk_longest > bound)
+    fail($sformatf("clean of a dirty slice took %0d cycles, bound %0d", walk_longest, bound));
+endtask
+
+// ============================================================================
 // Selection
 // ============================================================================
 
@@ -1061,6 +1498,13 @@ task automatic run_test(input string name);
     "latency":          test_latency();
     "model_lock":       test_model_lock();
     "wbb_merge":        test_wbb_merge();
+    "walk_clean":       test_walk_clean();
+    "walk_inval":       test_walk_inval();
+    "walk_clean_inv":   test_walk_clean_inv();
+    "walk_dirty_sets":  test_walk_dirty_sets();
+    "walk_traffic":     test_walk_traffic();
+    "walk_reset":       test_walk_reset();
+    "walk_speed":       test_walk_speed();
     default:            $fatal(1, "unknown test %s", name);
   endcase
 endtask

@@ -1,5 +1,6 @@
 -f rtl/common/common.f
 -f rtl/regs/regs.f
+-f rtl/maint/maint.f
 -f rtl/host/host.f
 -f rtl/xbar/xbar.f
 -f rtl/slice/slice.f

@@ -60,6 +60,11 @@ module hly_regs
     input  logic                  i_maint_busy,
     input  logic                  i_maint_done,
     input  logic           [31:0] i_maint_kept,
+    output logic                  o_cc_valid,
+    output la_t                   o_cc_first,
+    output la_t                   o_cc_last,
+    input  logic                  i_cc_ready,
+    input  logic                  i_cc_done,
 
     // Events
     output logic                        o_evt_snapshot,
@@ -568,7 +573,12 @@ module hly_regs
       .o_active  (active),
       .o_changed (changed),
       .o_pending (pending),
-      .o_done    (commit_done)
+      .o_done    (commit_done),
+      .o_cc_valid(o_cc_valid),
+      .o_cc_first(o_cc_first),
+      .o_cc_last (o_cc_last),
+      .i_cc_ready(i_cc_ready),
+      .i_cc_done (i_cc_done)
   );
 
   hly_regs_wmark u_wmark (

@@ -135,13 +135,28 @@ module hly_llc
 
   assign init_done = &slice_init_done;
 
+  // Maintenance
+  hly_regs_pkg::hly_maint_cmd_t                                maint_cmd;
+  logic                                                        maint_busy;
+  logic                                                        maint_done;
+  logic                          [      31:0]                  maint_kept;
+  logic                                                        cc_valid;
+  la_t                                                         cc_first;
+  la_t                                                         cc_last;
+  logic                                                        cc_ready;
+  logic                                                        cc_done;
+  logic                                                        walk_start;
+  hly_walk_cmd_t                                               walk_cmd;
+  logic                          [SLICES-1:0]                  walk_done;
+  logic                          [SLICES-1:0][WALK_KEPT_W-1:0] walk_kept;
+
   // ==========================================================================
   // Registers and events
   // ==========================================================================
 
-  logic                                       evt_snapshot;
-  hly_regs_pkg::hly_part_count_t [ PARTS-1:0] part_count;
-  hly_slice_evt_t                [SLICES-1:0] slice_evt;
+  logic                                                        evt_snapshot;
+  hly_regs_pkg::hly_part_count_t [ PARTS-1:0]                  part_count;
+  hly_slice_evt_t                [SLICES-1:0]                  slice_evt;
 
   hly_events #(
       .SLICES(SLICES)
@@ -189,13 +204,38 @@ module hly_llc
       .o_chan          (),
       .i_ch_expect     ('0),
       .i_ch_class      ('0),
-      .o_maint         (),
-      .i_maint_busy    (1'b0),
-      .i_maint_done    (1'b0),
-      .i_maint_kept    ('0),
+      .o_maint         (maint_cmd),
+      .i_maint_busy    (maint_busy),
+      .i_maint_done    (maint_done),
+      .i_maint_kept    (maint_kept),
+      .o_cc_valid      (cc_valid),
+      .o_cc_first      (cc_first),
+      .o_cc_last       (cc_last),
+      .i_cc_ready      (cc_ready),
+      .i_cc_done       (cc_done),
       .o_evt_snapshot  (evt_snapshot),
       .i_part_count    (part_count),
       .o_irq           (o_irq)
+  );
+
+  hly_maint #(
+      .SLICES(SLICES)
+  ) u_maint (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_cmd       (maint_cmd),
+      .o_busy      (maint_busy),
+      .o_done      (maint_done),
+      .o_kept      (maint_kept),
+      .i_cc_valid  (cc_valid),
+      .i_cc_first  (cc_first),
+      .i_cc_last   (cc_last),
+      .o_cc_ready  (cc_ready),
+      .o_cc_done   (cc_done),
+      .o_walk_start(walk_start),
+      .o_walk      (walk_cmd),
+      .i_walk_done (walk_done),
+      .i_walk_kept (walk_kept)
   );
 
   // ==========================================================================
@@ -372,6 +412,10 @@ module hly_llc
         .i_wr_ack_valid(wr_ack_valid[s]),
         .i_wr_ack      (wr_ack[s]),
         .o_init_done   (slice_init_done[s]),
+        .i_walk_start  (walk_start),
+        .i_walk        (walk_cmd),
+        .o_walk_done   (walk_done[s]),
+        .o_walk_kept   (walk_kept[s]),
         .o_err_valid   (err_valid[HOSTS+s]),
         .o_err         (err[HOSTS+s]),
         .o_evt         (slice_evt[s])

@@ -1,0 +1,1 @@
+rtl/maint/hly_maint.sv

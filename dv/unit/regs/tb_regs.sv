@@ -56,6 +56,14 @@ module tb_regs;
   logic                                                     maint_busy;
   logic                                                     maint_done;
   logic            [        31:0]                           maint_kept;
+  logic                                                     cc_valid;
+  la_t                                                      cc_first;
+  la_t                                                      cc_last;
+  logic                                                     cc_ready;
+  logic                                                     cc_done;
+  la_t                                                      cc_seen         [       $];
+  int                                                       cc_wait;
+  int                                                       cc_done_count;
   logic                                                     evt_snapshot;
   hly_part_count_t [   PARTS-1:0]                           part_count;
   logic                                                     irq;
@@ -110,10 +118,62 @@ module tb_regs;
       .i_maint_busy    (maint_busy),
       .i_maint_done    (maint_done),
       .i_maint_kept    (maint_kept),
+      .o_cc_valid      (cc_valid),
+      .o_cc_first      (cc_first),
+      .o_cc_last       (cc_last),
+      .i_cc_ready      (cc_ready),
+      .i_cc_done       (cc_done),
       .o_evt_snapshot  (evt_snapshot),
       .i_part_count    (part_count),
       .o_irq           (irq)
   );
+
+  // Maintenance engine stand-in for the commit's clean-invalidate: it takes
+  // a range after a random wait, keeps it, and reports it done a few cycles on
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      cc_ready <= 1'b0;
+      cc_done  <= 1'b0;
+      cc_wait = 0;
+    end else begin
+      cc_done <= 1'b0;
+      if (cc_valid && cc_ready) begin
+        cc_seen.push_back(cc_first);
+        cc_seen.push_back(cc_last);
+        cc_wait = 3 + $urandom_range(5);
+      end else if (cc_wait > 0) begin
+        cc_wait--;
+        if (cc_wait == 0) begin
+          cc_done <= 1'b1;
+          cc_done_count++;
+        end
+      end
+      cc_ready <= (cc_wait == 0) && !(cc_valid && cc_ready) && ($urandom_range(1) == 1);
+    end
+  end
+
+  // Ranges a commit must clean, in window order, from the shadow table
+  function automatic void expected_cleans(input logic [WINDOWS-1:0] changed, output la_t ranges[$]);
+    logic [19:0] top;
+    ranges.delete();
+    for (int w = 0; w < WINDOWS; w++) begin
+      if (!changed[w] || !win_shadow[w].en || win_shadow[w].cacheable) continue;
+      if (win_shadow[w].limit < win_shadow[w].base) continue;
+      top = win_shadow[w].remap + (win_shadow[w].limit - win_shadow[w].base);
+      ranges.push_back({win_shadow[w].remap, 14'h0000});
+      ranges.push_back({top, 14'h3FFF});
+    end
+  endfunction
+
+  task automatic check_cleans(input la_t ranges[$], input string what);
+    check(cc_seen.size() == ranges.size(), $sformatf(
+          "%s: %0d clean ranges, %0d expected", what, cc_seen.size() / 2, ranges.size() / 2));
+    for (int idx = 0; idx < ranges.size() && idx < cc_seen.size(); idx++) begin
+      check(cc_seen[idx] == ranges[idx], $sformatf(
+            "%s: range bound %0d is %h, %h expected", what, idx, cc_seen[idx], ranges[idx]));
+    end
+    cc_seen.delete();
+  endtask
 
   always @(posedge clk) begin
     if (rst_n) begin
@@ -338,6 +398,8 @@ module tb_regs;
     hly_win_t        expected[WINDOWS];
     logic     [31:0] ctrl;
     int              cycles;
+    la_t             ranges  [      $];
+    int              dones;
 
     // Shadow writes leave the active table alone
     for (int w = 0; w < WINDOWS; w++) begin
@@ -368,6 +430,9 @@ module tb_regs;
     // the COMMIT write, the latest the design allows for a source that took a
     // transaction in the write cycle.
     win_busy = '0;
+    cc_seen.delete();
+    expected_cleans('1, ranges);
+    dones = cc_done_count;
     fork
       begin
         wr(16'h00C, 32'd1);
@@ -385,13 +450,17 @@ module tb_regs;
     wr(16'h00C, 32'd1, 1'b1);
     idle(20);
     check(commit_pending && win_active[3] == '0, "commit waits for the busy window");
+    check(cc_seen.size() == 0, "clean before the drain");
     win_busy[3] = 1'b0;
     cycles = 0;
-    while (commit_pending && cycles < 10) begin
+    while (commit_pending && cycles < 20 * WINDOWS) begin
       idle(1);
       cycles++;
+      check(!commit_pending || win_active[0] == '0, "active table moves before the cleans end");
     end
     check(!commit_pending && win_changed == '0, "commit completes when the window drains");
+    check_cleans(ranges, "commit of every window");
+    check(cc_done_count - dones == ranges.size() / 2, "swap before every clean is done");
     check(win_active == win_shadow, "active table takes the shadow");
     rd(16'h200 + 16'(16 * 7), win_word_of(win_shadow[7], 0));
     rd(16'h20C + 16'(16 * 7), 32'(7 * 4096));
@@ -402,15 +471,36 @@ module tb_regs;
     // A busy window that did not change never holds the commit
     wr(16'h104 + 16'(16 * 9), 32'h12345);
     win_busy = ~16'h0200;
+    expected_cleans(16'h0200, ranges);
     wr(16'h00C, 32'd1);
     check(win_changed == 16'h0200, "changed mask holds only window 9");
     cycles = 0;
-    while (commit_pending && cycles < 10) begin
+    while (commit_pending && cycles < 40) begin
       idle(1);
       cycles++;
     end
     check(!commit_pending && win_active[9].base == 20'h12345, "commit of one idle window");
+    check_cleans(ranges, "commit of window 9");
     win_busy = '0;
+
+    // A non-cacheable window whose new range wraps through the top of the
+    // address space, and one whose limit lies below its base
+    wr(16'h100 + 16'(16 * 5), 32'h1);
+    wr(16'h104 + 16'(16 * 5), 32'h100);
+    wr(16'h108 + 16'(16 * 5), 32'h10F);
+    wr(16'h10C + 16'(16 * 5), 32'hFFFF8);
+    wr(16'h100 + 16'(16 * 6), 32'h1);
+    wr(16'h104 + 16'(16 * 6), 32'h200);
+    wr(16'h108 + 16'(16 * 6), 32'h1FF);
+    ranges = '{{20'hFFFF8, 14'h0000}, {20'h00007, 14'h3FFF}};
+    wr(16'h00C, 32'd1);
+    cycles = 0;
+    while (commit_pending && cycles < 40) begin
+      idle(1);
+      cycles++;
+    end
+    check(!commit_pending && win_active[5].remap == 20'hFFFF8, "commit of a wrapping window");
+    check_cleans(ranges, "commit of windows 5 and 6");
 
     // No changed window completes in a few cycles
     wr(16'h00C, 32'd1);
@@ -821,6 +911,7 @@ module tb_regs;
     errors          = 0;
     snapshot_pulses = 0;
     maint_starts    = 0;
+    cc_done_count   = 0;
     for (int ch = 0; ch < CHANNELS; ch++) begin
       resync_pulses[ch] = 0;
     end

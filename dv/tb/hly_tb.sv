@@ -604,6 +604,8 @@ module hly_tb;
   `include "tests/unc_dma_copy.svh"
   `include "tests/reset_traffic.svh"
   `include "tests/first_cycle.svh"
+  `include "tests/maint_speed.svh"
+  `include "tests/commit_clean.svh"
 `endif
 
 endmodule

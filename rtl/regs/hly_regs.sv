@@ -119,6 +119,7 @@ module hly_regs
   hly_maint_cmd_t                   maint_nxt;
   logic                             snapshot_r;
   logic                             snapshot_nxt;
+  logic                             maint_busy;
 
   // Watermarks
   logic                             ring_wmark;
@@ -182,6 +183,10 @@ module hly_regs
   // Setup phase: decode and read data
   // ==========================================================================
 
+  // The engine raises busy a cycle after the START pulse, so a read that
+  // follows the START write at once would miss it without the pulse
+  assign maint_busy = i_maint_busy || maint_r.start;
+
   assign setup  = i_apb_psel && !i_apb_penable;
   assign access = i_apb_psel && i_apb_penable;
   assign write  = access && i_apb_pwrite;
@@ -192,7 +197,7 @@ module hly_regs
     case (sel.kind)
       K_ID:          rdata_nxt = ID_VALUE;
       K_CONFIG:      rdata_nxt = CONFIG_VALUE;
-      K_STATUS:      rdata_nxt = {29'd0, i_maint_busy, pending, i_init_done};
+      K_STATUS:      rdata_nxt = {29'd0, maint_busy, pending, i_init_done};
       K_AGE_LIMIT:   rdata_nxt = reg_word_t'(cfg_r.age_limit);
       K_COALESCE:    rdata_nxt = reg_word_t'(cfg_r.coalesce_wait);
       K_SCRUB:       rdata_nxt = reg_word_t'(cfg_r.scrub_interval);
@@ -248,7 +253,7 @@ module hly_regs
           MAINT_START_HI: rdata_nxt = reg_word_t'(maint_r.first[LA_W-1:26]);
           MAINT_END_LO:   rdata_nxt = {maint_r.last[25:0], 6'd0};
           MAINT_END_HI:   rdata_nxt = reg_word_t'(maint_r.last[LA_W-1:26]);
-          MAINT_STATUS:   rdata_nxt = reg_word_t'(i_maint_busy);
+          MAINT_STATUS:   rdata_nxt = reg_word_t'(maint_busy);
           default:        rdata_nxt = i_maint_kept;
         endcase
       end
@@ -406,8 +411,7 @@ module hly_regs
 
   assign read_only = read_only_r;
   assign cons_refused = cons_bad_r;
-  assign refused = refused_r || (pend_check_r && pending)
-                   || (maint_check_r && (i_maint_busy || maint_r.start));
+  assign refused = refused_r || (pend_check_r && pending) || (maint_check_r && maint_busy);
 
   assign accept = write && (sel_r.kind != K_NONE) && !read_only && !refused && !cons_refused;
 

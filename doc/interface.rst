@@ -268,7 +268,11 @@ no changed window completes in a few cycles.
 
 A write to a shadow window register or to COMMIT while a commit is pending
 is refused with PSLVERR. A commit that makes a window non-cacheable cleans
-and invalidates the window's lines before the swap (section 11).
+and invalidates the window's lines after the drain and before the swap
+(section 11), so memory holds every line of the window when the swap is
+seen and uncached accesses through it find no cached copy. The commit stays
+pending, and transactions to changed windows keep waiting, until the last
+of those cleans is done.
 
 5 Host port transactions
 ========================
@@ -668,24 +672,52 @@ No operation discards dirty data. Lines that are dirty when the walker visits
 their set are written back before the operation completes, and lines written
 after that visit may stay dirty.
 
+A range whose MAINT_START lies above its MAINT_END wraps through the top of
+the translated address space and matches the lines from MAINT_START up and
+from 0 to MAINT_END. A command with OP 0 or SCOPE 3 changes no line. It
+completes a few cycles after the START write, sets MAINT_DONE and leaves
+MAINT_KEPT at 0. Every user operation sets MAINT_KEPT when it completes. An
+invalidate sets it to the number of matching lines that were dirty when the
+walker first visited their set, and clean and clean-invalidate set it to 0.
+Poisoned lines are never dirty, so invalidate and clean-invalidate drop them
+and clean leaves them. A dropped line leaves its partition's occupancy count
+(PART_OCC), and walks change no hit or miss counter and no replacement
+state.
+
+The walker reads every line it writes back, with the data ECC of section
+6.4. A corrected word is logged as ERR_ECC_CORR, and clean writes the
+corrected line back in place. An uncorrectable word is logged as
+ERR_ECC_UNCORR with the line's translated address and loses the line's dirty
+bytes, as for any poisoned line. Clean then keeps the line poisoned, and
+clean-invalidate drops it.
+
 The engine starts every slice's walker, which visits every set through the
 slice's issue stage at background priority, promoted after AGE_LIMIT cycles
-of waiting, so neither traffic nor the walk starves. On its first visit of a
+of waiting, so neither traffic nor the walk starves. A walker keeps four sets
+in flight, and visits of one set are kept apart by the set interlock. On its first visit of a
 set the walker records the matching dirty ways in a 16-bit mask, and it
 revisits the set, one write-back per visit, until the mask is empty, so a set
 takes at most 17 visits. A line that is held by an MSHR fill in progress or
 locked for replays is visited again later. The operation completes, MAINT_DONE
 is set and MAINT_STATUS.BUSY clears when every slice has walked all its sets
-and every write-back that the walk caused has its B response. A fully dirty
-full-size cache is cleaned within 50,000 cycles with no other traffic. A
-START written while the engine is busy is refused.
+and every write-back that the walk caused has its B response. A slice
+reports done when every write-back entry that its buffer holds after the
+last visit has its B response, which includes the write-backs of traffic in
+that buffer. A fully dirty full-size cache is cleaned within 50,000 cycles
+with no other traffic. A START written while the engine is busy is refused.
+STATUS.MAINT_BUSY and MAINT_STATUS.BUSY read 1 from the cycle after the
+START write until MAINT_DONE is set, and while a commit's clean runs.
 
 A commit runs a clean-invalidate over the new translated range of every
 changed window that is enabled and non-cacheable in the shadow table, from
-REMAP to REMAP + LIMIT - BASE, after the drain and before the swap, while the
-hold is on. It waits for a user operation that is running, and the engine is
-busy (STATUS.MAINT_BUSY) while it runs. MAINT_DONE and MAINT_KEPT belong to
-user operations only. A commit that changes the base, limit or remap of a
+REMAP to REMAP + LIMIT - BASE (modulo 2^20, so the range may wrap) in MiB,
+after the drain and before the swap, while the hold is on. The windows are
+cleaned one after another, lowest number first, and a window whose LIMIT
+lies below its BASE hits no address and is skipped. The commit's clean waits
+for a user operation that is running, and the engine is busy
+(STATUS.MAINT_BUSY) while it runs. A START accepted in the cycle in which the
+engine takes a commit's range runs after that range. MAINT_DONE and
+MAINT_KEPT belong to user operations only. A commit that changes the base, limit or remap of a
 cacheable window cleans nothing, because the cache holds translated
 addresses, so lines stay valid for the memory they belong to.
 
@@ -852,9 +884,8 @@ host completion under the target-3 fault mix           within 4,000 cycles
 
 The following features are specified above and not yet built: the stash
 port, the sequence tracker, rings and records (TREADY stays low, and the
-producer pointers, CH_EXPECT, loss and channel class counters read 0), the
-maintenance engine (MAINT_CMD is stored and never starts), and the clean of a
-window made non-cacheable by a commit. The README lists them as known issues.
+producer pointers, CH_EXPECT, loss and channel class counters read 0). The
+README lists them as known issues.
 
 16 Unit interfaces
 ==================
@@ -875,7 +906,9 @@ hly_regs               APB4; o_win_active, o_win_shadow (hly_win_table_t), o_win
                        o_cfg (hly_cfg_t); i_err_valid[N], i_err[N] (hly_err_t);
                        i_init_done; ring, record-ring, channel and maintenance settings
                        out and their pointers and counters in; o_evt_snapshot,
-                       i_part_count; o_irq
+                       i_part_count; o_irq;
+                       o_cc_valid, o_cc_first, o_cc_last, i_cc_ready, i_cc_done
+                       (the commit's clean-invalidate ranges to hly_maint)
 hly_events             i_evt (one hly_slice_evt_t per slice), i_snapshot, o_part_count
 hly_host_port          AXI4 subordinate s_*; i_win_active, i_win_shadow, i_win_changed,
                        i_commit_pending, o_win_busy; i_enable (INIT_DONE);

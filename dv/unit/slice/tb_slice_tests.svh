@@ -1047,13 +1047,17 @@ typedef struct {
   logic dirty;
 } walk_line_t;
 
-walk_line_t  walk_state       [ la_t];
-la_t         walk_lines       [    $];
-int unsigned walk_inval_seen  [PARTS];
+walk_line_t  walk_state          [ la_t];
+la_t         walk_lines          [    $];
+int unsigned walk_inval_seen     [PARTS];
 longint      walk_longest = 0;
 
+int unsigned walk_lock_waits = 0;
+
+// Cycles in which a set of the walk waits for a way locked for replays
 always @(posedge clk) begin
   if (rst_n && walk_watch && evt.inval) walk_inval_seen[evt.part]++;
+  if (rst_n && (u_dut.u_walk.slot_block_r & u_dut.u_walk.slot_valid_r) != '0) walk_lock_waits++;
 end
 
 function automatic logic walk_in_range(input la_t la, input la_t first, input la_t last);
@@ -1382,6 +1386,8 @@ task automatic test_walk_traffic();
     end
   end
   sweep();
+  $display("%s: %0d cycles of walk sets waiting for locked ways", test_name, walk_lock_waits);
+  if (walk_lock_waits == 0) fail("no walk met a way locked for replays");
 endtask
 
 // Reset in the middle of a walk, and a walk started in the first cycle

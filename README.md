@@ -72,8 +72,6 @@ Every item below is open in this release.
 | item | reason |
 | --- | --- |
 | Stash port, tracker, rings and records are absent | not built; TREADY is held low, and the test top_regs_channels fails because CH_EXPECT reads 0 |
-| A commit that makes a window non-cacheable does not clean its lines | needs the maintenance engine, which is not built |
-| Maintenance commands are stored and never run | the maintenance engine is not built |
 | Targets 1, 3 and 4 are not measured | they need the stash port and full-size runs |
 | Verilator runs are not part of CI | dv/scripts/verilator.sh builds the top-level testbench one test group at a time; target2, random, the register, commit and directed top-level tests were run there by hand on seed 1 and passed |
 | No line, branch or cover-point coverage | the coverage flow is not yet part of the project |

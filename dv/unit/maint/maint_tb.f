@@ -1,0 +1,4 @@
+-f rtl/common/common.f
+rtl/regs/hly_regs_pkg.sv
+-f rtl/maint/maint.f
+dv/unit/maint/tb_maint.sv

@@ -1449,6 +1449,104 @@ task automatic test_walk_reset();
   sweep();
 endtask
 
+// Data errors met by a clean: single flips are corrected and written back,
+// double flips lose the line's dirty bytes and leave it poisoned. A
+// clean-invalidate afterwards drops every line, the poisoned ones included,
+// and writes nothing back.
+task automatic test_walk_ecc();
+  la_t           lines       [   $];
+  int unsigned   set;
+  int unsigned   write_index;
+  int unsigned   written     [la_t];
+  int unsigned   reads_before[la_t];
+  longint        took;
+  hly_walk_cmd_t cmd;
+  allow_any_err_log = 1'b1;
+  set = fresh_set();
+  for (int unsigned way = 0; way < 6; way++) begin
+    lines.push_back(fresh_line(set, 1'b0, 3'd0));
+    send(lines[way], OP_WRITE, '1, random_line());
+  end
+  drain();
+
+  // Full-line write misses install in issue order, in the lowest free ways
+  u_dut.inject_data_flip(set, 0, 5);
+  u_dut.inject_data_flip(set, 1, 64 * 3 + 7);
+  u_dut.inject_data_flip(set, 2, 10);
+  u_dut.inject_data_flip(set, 2, 11);
+  u_dut.inject_data_flip(set, 3, 64 * 7 + 1);
+  u_dut.inject_data_flip(set, 3, 64 * 7 + 40);
+
+  cmd = '{op: WALK_CLEAN, scope: WALK_ALL, part: '0, first: '0, last: '0};
+  write_index = u_mem.all_writes.size();
+  err_log.delete();
+  walk_run(cmd, 20 * SETS * (WAYS + 1), took);
+  for (int unsigned idx = write_index; idx < u_mem.all_writes.size(); idx++) begin
+    automatic la_t la = u_mem.all_writes[idx].la;
+    written[la] = written.exists(la) ? written[la] + 1 : 1;
+  end
+  foreach (lines[way]) begin
+    automatic la_t  la = lines[way];
+    automatic logic bad = (way == 2 || way == 3);
+    if (bad && written.exists(la))
+      fail($sformatf("line %h with an uncorrectable word written back", la));
+    if (!bad && (!written.exists(la) || written[la] != 1))
+      fail($sformatf("line %h written back %0d times", la, written.exists(la) ? written[la] : 0));
+    if (!bad && memory_differs(la))
+      fail($sformatf("line %h: memory differs from the image after the clean", la));
+    if (way < 2 && !logged(ERR_ECC_CORR, la))
+      fail($sformatf("line %h: corrected word not logged", la));
+    if (bad && !logged(ERR_ECC_UNCORR, la))
+      fail($sformatf("line %h: uncorrectable word not logged", la));
+  end
+  foreach (err_log[idx]) begin
+    if (!(err_log[idx].cause inside {ERR_ECC_CORR, ERR_ECC_UNCORR}))
+      fail($sformatf("unexpected error %s at %h", err_log[idx].cause.name(), err_log[idx].addr));
+  end
+
+  // The poisoned lines answer SLVERR, the others are held and read right,
+  // the corrected ones without a second correction
+  wait_cycles(20);
+  err_log.delete();
+  foreach (lines[way]) reads_before[lines[way]] = reads_of(lines[way]);
+  foreach (lines[way]) begin
+    if (way == 2 || way == 3) begin
+      image_known[lines[way]] = '0;
+      send(lines[way], OP_READ, '1, '0, EXPECT_SLVERR, 1'b0);
+    end else begin
+      send(lines[way], OP_READ);
+    end
+  end
+  drain();
+  foreach (lines[way]) begin
+    if (reads_of(lines[way]) != reads_before[lines[way]])
+      fail($sformatf("line %h read from memory after the clean", lines[way]));
+  end
+  if (logged(ERR_ECC_CORR, lines[0]) || logged(ERR_ECC_CORR, lines[1]))
+    fail("corrected line not written back in place by the clean");
+
+  // Clean-invalidate: nothing is dirty, every line goes
+  write_index = u_mem.all_writes.size();
+  walk_run('{op: WALK_CLEAN_INV, scope: WALK_ALL, part: '0, first: '0, last: '0},
+           20 * SETS * (WAYS + 1), took);
+  if (u_mem.all_writes.size() != write_index)
+    fail($sformatf(
+         "%0d write-backs by a clean-invalidate of clean lines",
+         u_mem.all_writes.size() - write_index
+         ));
+  foreach (lines[way]) begin
+    image[lines[way]] = u_mem.peek(lines[way]);
+    image_known[lines[way]] = '1;
+    reads_before[lines[way]] = reads_of(lines[way]);
+    send(lines[way], OP_READ);
+  end
+  drain();
+  foreach (lines[way]) begin
+    if (reads_of(lines[way]) != reads_before[lines[way]] + 1)
+      fail($sformatf("line %h held after the clean-invalidate", lines[way]));
+  end
+endtask
+
 // Every way of every set dirty, cleaned with no other traffic. The bound is
 // the specification's 50,000 cycles for 512 sets, scaled to this build.
 task automatic test_walk_speed();
@@ -1511,6 +1609,7 @@ task automatic run_test(input string name);
     "walk_traffic":     test_walk_traffic();
     "walk_reset":       test_walk_reset();
     "walk_speed":       test_walk_speed();
+    "walk_ecc":         test_walk_ecc();
     default:            $fatal(1, "unknown test %s", name);
   endcase
 endtask

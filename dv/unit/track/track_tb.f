@@ -1,0 +1,5 @@
+rtl/pkg/hly_pkg.sv
+rtl/regs/hly_regs_pkg.sv
+rtl/stash/hly_stash_track.sv
++incdir+dv/unit/track
+dv/unit/track/tb_track.sv

@@ -87,7 +87,6 @@ module tb_track;
   int unsigned                                 accepted;
   int unsigned                                 retired;
   hly_track_res_t                              last_res     [CHANNELS];
-  int unsigned                                 last_kind    [CHANNELS];
   int unsigned                                 last_cfg     [CHANNELS];
   int unsigned                                 last_accept;
 
@@ -363,12 +362,11 @@ module tb_track;
     if (in_req.fault == DROP_NONE && !model_en[c]) begin
       $fatal(1, "ch%0d valid request while disabled", c);
     end
-    exp.channel  = in_req.channel;
-    exp.seq      = in_req.seq;
-    exp.index    = accepted;
-    exp.res      = model_classify(c, in_req.seq, in_req.fault, kind);
-    last_res[c]  = exp.res;
-    last_kind[c] = kind;
+    exp.channel = in_req.channel;
+    exp.seq     = in_req.seq;
+    exp.index   = accepted;
+    exp.res     = model_classify(c, in_req.seq, in_req.fault, kind);
+    last_res[c] = exp.res;
     pending.push_back(exp);
     outstanding[c]++;
     push_trail(c, 1'b0);

@@ -109,6 +109,7 @@ task automatic stream_step(input int unsigned c);
   int unsigned        slot;
   bit                 released;
   logic        [31:0] seq;
+  logic        [31:0] behind;
   hly_drop_e          fault;
   pick     = $urandom_range(99);
   fault    = DROP_NONE;
@@ -135,7 +136,7 @@ task automatic stream_step(input int unsigned c);
     seq = targeted(c);
   end else begin
     fault = random_fault();
-    seq   = $urandom_range(1) ? stream_next[c] : $urandom;
+    seq   = $urandom_range(1) != 0 ? stream_next[c] : $urandom;
   end
 
   send(c, seq, fault);
@@ -146,11 +147,8 @@ task automatic stream_step(input int unsigned c);
     if (stream_sent[c].size() > SENT_MAX) void'(stream_sent[c].pop_front());
   end
   // After a gap the sender either goes on past it or fills in behind it
-  if ($signed(
-          stream_next[c] - model_e[c]
-      ) < 0 || (last_res[c].cls == CLASS_GAP && $urandom_range(
-          1
-      ))) begin
+  behind = stream_next[c] - model_e[c];
+  if (behind[31] || (last_res[c].cls == CLASS_GAP && $urandom_range(1) != 0)) begin
     stream_next[c] = model_e[c];
   end
 endtask
@@ -192,7 +190,7 @@ task automatic random_config();
       if (!chan[c].en) chan_enable(c, random_start());
       else chan_resync(c, random_start());
       stream_reset(c);
-      if ($urandom_range(1)) first_two_swapped(c);
+      if ($urandom_range(1) != 0) first_two_swapped(c);
     end
     1: begin
       if (chan[c].en && enabled_count() > 2) begin
@@ -209,7 +207,7 @@ task automatic random_config();
         settle_channel(c);
         chan_resync(c, random_start());
         stream_reset(c);
-        if ($urandom_range(1)) first_two_swapped(c);
+        if ($urandom_range(1) != 0) first_two_swapped(c);
       end
     end
     default: begin

@@ -466,6 +466,15 @@ module tb_track;
     ready_pct = saved;
   endtask
 
+  task automatic reset_dut();
+    in_valid = 1'b0;
+    rst_n    = 1'b0;
+    chan     = '0;
+    repeat (3) tick();
+    rst_n = 1'b1;
+    tick();
+  endtask
+
   task automatic chan_enable(input int unsigned c, input logic [31:0] start);
     wait_channel(c);
     chan[c].start_seq = start;

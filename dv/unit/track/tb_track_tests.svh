@@ -521,4 +521,17 @@ task automatic run_directed();
     else send(c, model_e[c] + int'(idx % 5 == 0));
   end
   drain();
+
+  // Reset with a result waiting: nothing comes out, every E reads 0
+  ready_pct = 0;
+  repeat (2) tick();
+  send(0, model_e[0]);
+  idle(3);
+  reset_dut();
+  ready_pct = 100;
+  idle(10);
+  chan_enable(0, 32'h0000_0040);
+  send(0, 32'h0000_0041);
+  send(0, 32'h0000_0040);
+  expect_res(0, CLASS_GOOD, 0, 32'h0000_0042);
 endtask

@@ -50,6 +50,10 @@ mem_*                                 memory port: full ID pools, coalescing, re
 slice_*                               the slice alone: random ops, collisions, full MSHR, pending and
                                       write-back pools, ECC in data, tag and state, the review cases
 slice_arrays                          SECDED codecs and the slice arrays against plain models
+track_random_*, track_directed        the sequence tracker alone against a model of section 10.2:
+                                      interleaved streams with reorder, duplicates, gaps, wrap,
+                                      enable, disable and resync, a lost burst arriving late, the
+                                      first two bursts swapped, full rate and backpressure
 model_unit, bfm_self                  the reference model and the BFMs themselves
 ====================================  ======================================================================
 

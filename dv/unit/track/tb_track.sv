@@ -449,6 +449,7 @@ module tb_track;
       tick();
     end while (!taken);
     in_valid = 1'b0;
+    in_req   = hly_track_req_t'({$urandom, $urandom});
   endtask
 
   task automatic wait_channel(input int unsigned c);
@@ -475,29 +476,33 @@ module tb_track;
     tick();
   endtask
 
-  task automatic chan_enable(input int unsigned c, input logic [31:0] start);
+  // With overlap set the task returns in the pulse's cycle, and the caller's
+  // next request goes with the pulse, so it must not be on the same channel.
+  task automatic chan_enable(input int unsigned c, input logic [31:0] start,
+                             input bit overlap = 1'b0);
     wait_channel(c);
     chan[c].start_seq = start;
     tick();
     chan[c].en = 1'b1;
     kind_count[K_ENABLE]++;
-    tick();
+    if (!overlap) tick();
   endtask
 
-  task automatic chan_disable(input int unsigned c);
+  task automatic chan_disable(input int unsigned c, input bit overlap = 1'b0);
     wait_channel(c);
     chan[c].en = 1'b0;
     kind_count[K_DISABLE]++;
-    tick();
+    if (!overlap) tick();
   endtask
 
-  task automatic chan_resync(input int unsigned c, input logic [31:0] start);
+  task automatic chan_resync(input int unsigned c, input logic [31:0] start,
+                             input bit overlap = 1'b0);
     wait_channel(c);
     chan[c].start_seq = start;
     tick();
     chan[c].resync = 1'b1;
     kind_count[K_RESYNC]++;
-    tick();
+    if (!overlap) tick();
   endtask
 
   // A start sequence write that must not move E

@@ -187,17 +187,20 @@ task automatic random_config();
   ))
     0: begin
       settle_channel(c);
-      if (!chan[c].en) chan_enable(c, random_start());
-      else chan_resync(c, random_start());
+      if (!chan[c].en) chan_enable(c, random_start(), 1'b1);
+      else chan_resync(c, random_start(), 1'b1);
+      random_burst(c);
       stream_reset(c);
       if ($urandom_range(1) != 0) first_two_swapped(c);
     end
     1: begin
       if (chan[c].en && enabled_count() > 2) begin
         settle_channel(c);
-        chan_disable(c);
+        chan_disable(c, 1'b1);
+        random_burst(c);
         if ($urandom_range(2) == 0) begin
-          chan_enable(c, random_start());
+          chan_enable(c, random_start(), 1'b1);
+          random_burst(c);
           stream_reset(c);
         end
       end
@@ -205,7 +208,8 @@ task automatic random_config();
     2: begin
       if (chan[c].en) begin
         settle_channel(c);
-        chan_resync(c, random_start());
+        chan_resync(c, random_start(), 1'b1);
+        random_burst(c);
         stream_reset(c);
         if ($urandom_range(1) != 0) first_two_swapped(c);
       end
@@ -276,7 +280,7 @@ endtask
 
 task automatic run_random();
   int unsigned bursts;
-  if (!$value$plusargs("BURSTS=%d", bursts)) bursts = 20000;
+  if (!$value$plusargs("BURSTS=%d", bursts)) bursts = 100000;
   idle_pct = 0;
 
   // Start with most channels enabled, one close to the wrap

@@ -10,14 +10,19 @@ logic [31:0] stream_next[CHANNELS];
 logic [31:0] stream_held[CHANNELS][$];
 logic [31:0] stream_sent[CHANNELS][$];
 int unsigned idle_pct;
+int unsigned focus = CHANNELS;
 
 localparam int unsigned HELD_MAX = 4;
 localparam int unsigned SENT_MAX = 100;
 
+function automatic int unsigned roll(input int unsigned top);
+  return $urandom_range(top);
+endfunction
+
 function automatic logic [31:0] random_start();
-  case ($urandom_range(
-      2
-  ))
+  int unsigned choice;
+  choice = roll(2);
+  case (choice)
     0:       return 32'hFFFF_FFFF - 32'($urandom_range(150));
     1:       return $urandom;
     default: return 32'($urandom_range(1000));
@@ -53,12 +58,12 @@ endtask
 
 // A sequence aimed at one case of the rules from the model's state
 function automatic logic [31:0] targeted(input int unsigned c);
+  int unsigned        choice;
   logic        [31:0] base;
-  int unsigned        slots[$];
-  base = model_e[c];
-  case ($urandom_range(
-      6
-  ))
+  int unsigned        slots  [$];
+  base   = model_e[c];
+  choice = roll(6);
+  case (choice)
     0: begin
       for (int unsigned idx = 0; idx < WINDOW; idx++) if (model_map[c][idx]) slots.push_back(idx);
       if (slots.size() != 0) return base + slots[$urandom_range(slots.size()-1)];
@@ -76,9 +81,8 @@ function automatic logic [31:0] targeted(input int unsigned c);
       if (slots.size() != 0) return base + slots[$urandom_range(slots.size()-1)];
     end
     4: begin
-      case ($urandom_range(
-          5
-      ))
+      choice = roll(5);
+      case (choice)
         0:       return base + 64;
         1:       return base + 32'($urandom_range(65, 66));
         2:       return base + 32'($urandom_range(126, 129));
@@ -87,9 +91,8 @@ function automatic logic [31:0] targeted(input int unsigned c);
       endcase
     end
     5: begin
-      case ($urandom_range(
-          5
-      ))
+      choice = roll(5);
+      case (choice)
         0:       return base + HALF - 1;
         1:       return base + HALF;
         2:       return base + HALF + 1;
@@ -159,7 +162,7 @@ task automatic random_burst(input int unsigned avoid = CHANNELS);
   int unsigned tries;
   tries = 0;
   do begin
-    c = $urandom_range(CHANNELS - 1);
+    c = (focus < CHANNELS && roll(3) != 0) ? focus : roll(CHANNELS - 1);
     tries++;
   end while ((c == avoid || (!chan[c].en && $urandom_range(
       9
@@ -180,11 +183,11 @@ task automatic settle_channel(input int unsigned c);
 endtask
 
 task automatic random_config();
+  int unsigned choice;
   int unsigned c;
   c = $urandom_range(CHANNELS - 1);
-  case ($urandom_range(
-      3
-  ))
+  choice = roll(3);
+  case (choice)
     0: begin
       settle_channel(c);
       if (!chan[c].en) chan_enable(c, random_start(), 1'b1);
@@ -279,6 +282,7 @@ endtask
 // ============================================================================
 
 task automatic run_random();
+  int unsigned choice;
   int unsigned bursts;
   if (!$value$plusargs("BURSTS=%d", bursts)) bursts = 100000;
   idle_pct = 0;
@@ -296,17 +300,16 @@ task automatic run_random();
 
   for (int unsigned step = 0; step < bursts; step++) begin
     if (step % 1000 == 0) begin
-      case ($urandom_range(
-          3
-      ))
+      choice = roll(3);
+      case (choice)
         0:       idle_pct = 0;
         1:       idle_pct = 0;
         2:       idle_pct = 10;
         default: idle_pct = 50;
       endcase
-      case ($urandom_range(
-          3
-      ))
+      focus  = (roll(1) != 0) ? roll(CHANNELS - 1) : CHANNELS;
+      choice = roll(3);
+      case (choice)
         0:       ready_pct = 100;
         1:       ready_pct = 90;
         2:       ready_pct = 60;
@@ -494,6 +497,35 @@ task automatic run_directed();
   idle(6);
   send(3, 14);
   expect_res(3, CLASS_GOOD, 0, 15);
+
+  // Full map: advance by 64 after the missing first burst
+  chan_resync(3, 1000);
+  for (int unsigned idx = 1; idx < WINDOW; idx++) send(3, 1000 + idx);
+  expect_res(3, CLASS_GOOD, 0, 1000);
+  send(3, 1000);
+  expect_res(3, CLASS_GOOD, 0, 1064);
+  send(3, 1000);
+  expect_res(3, CLASS_DUP, 0, 1064);
+  send(3, 1063);
+  expect_res(3, CLASS_DUP, 0, 1064);
+
+  // Gap by one with a full map moves E past the gap burst
+  chan_resync(3, 2000);
+  for (int unsigned idx = WINDOW - 1; idx > 0; idx--) send(3, 2000 + idx);
+  send(3, 2064);
+  expect_res(3, CLASS_GAP, 1, 2065);
+  send(3, 2000);
+  expect_res(3, CLASS_LATE, 0, 2065);
+  send(3, 2064);
+  expect_res(3, CLASS_DUP, 0, 2065);
+
+  // Gap landing on a long run of received bursts
+  chan_resync(3, 3000);
+  for (int unsigned idx = 10; idx < WINDOW; idx++) send(3, 3000 + idx);
+  send(3, 3073);
+  expect_res(3, CLASS_GAP, 10, 3064);
+  for (int unsigned idx = 64; idx < 73; idx++) send(3, 3000 + idx);
+  expect_res(3, CLASS_GOOD, 0, 3074);
 
   // Full rate, one channel and all
   check_rate(128, 1'b0);

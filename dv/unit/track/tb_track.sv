@@ -38,7 +38,9 @@ module tb_track;
   localparam int unsigned K_STALL = 18;
   localparam int unsigned K_BACK_TO_BACK = 19;
   localparam int unsigned K_LOST_LATE = 20;
-  localparam int unsigned KINDS = 21;
+  localparam int unsigned K_RESYNC_IN_FLIGHT = 21;
+  localparam int unsigned K_SWITCHED = 22;
+  localparam int unsigned KINDS = 23;
 
   typedef struct packed {
     logic [31:0] id;
@@ -55,6 +57,8 @@ module tb_track;
     logic [SEQ_BITS-1:0] seq;
     logic [31:0]         index;
     hly_track_res_t      res;
+    logic                straddle;
+    hly_track_res_t      res_new;
   } expected_t;
 
   logic                                        clk;
@@ -96,6 +100,11 @@ module tb_track;
   logic           [        31:0]               floor_id     [CHANNELS];
   logic           [        31:0]               next_id      [CHANNELS];
   logic           [        31:0]               pending_id   [CHANNELS] [$];
+
+  // Resync with requests of the channel in flight
+  logic           [CHANNELS-1:0]               straddling;
+  logic           [CHANNELS-1:0]               switched;
+  logic           [        31:0]               straddle_id  [CHANNELS];
 
   // Output hold check
   logic                                        out_held;
@@ -248,8 +257,10 @@ module tb_track;
         next_id[c]     = 1;
         outstanding[c] = 0;
       end
-      model_en = '0;
-      en_seen  = '0;
+      model_en   = '0;
+      en_seen    = '0;
+      straddling = '0;
+      switched   = '0;
       out_held = 1'b0;
       pending.delete();
     end else begin
@@ -333,14 +344,45 @@ module tb_track;
     next_id[c]++;
   endtask
 
+  // A resync may meet requests of its channel still in flight. Each of them
+  // is classified either before the load, against the old state, or after it,
+  // and the switch happens once. The stimulus keeps them far older than the
+  // new start, so after the load they are late and change nothing.
+  task automatic straddle_begin(input int unsigned c);
+    hly_track_res_t res;
+    int unsigned    kind;
+    straddling[c] = 1'b1;
+    switched[c]   = 1'b0;
+    foreach (pending[idx]) begin
+      if (pending[idx].channel == c) begin
+        if (pending[idx].res.cls == CLASS_CORRUPT) begin
+          res = pending[idx].res;
+        end else begin
+          res = model_classify(c, pending[idx].seq, DROP_NONE, kind);
+        end
+        if (model_e[c] != chan[c].start_seq || model_map[c] != '0 || model_hist[c] != '0) begin
+          $fatal(1, "ch%0d request %0d in flight would change the new state", c,
+                 pending[idx].index);
+        end
+        pending[idx].straddle = 1'b1;
+        pending[idx].res_new  = res;
+      end
+    end
+    trail[c].push_back('{id: next_id[c], value: model_e[c]});
+    straddle_id[c] = next_id[c];
+    next_id[c]++;
+    kind_count[K_RESYNC_IN_FLIGHT]++;
+  endtask
+
   task automatic sample_chan();
     for (int unsigned c = 0; c < CHANNELS; c++) begin
       if (chan[c].en && (!en_seen[c] || chan[c].resync)) begin
-        if (outstanding[c] != 0) begin
-          $fatal(1, "ch%0d register pulse with %0d requests in flight", c, outstanding[c]);
+        if (outstanding[c] != 0 && (!en_seen[c] || straddling[c])) begin
+          $fatal(1, "ch%0d enable with %0d requests in flight", c, outstanding[c]);
         end
         model_load(c, chan[c].start_seq);
-        push_trail(c, 1'b1);
+        if (outstanding[c] != 0) straddle_begin(c);
+        else push_trail(c, 1'b1);
         last_cfg[c] = cycle;
         if (trace) $display("%0d: ch%0d load E %h", cycle, c, chan[c].start_seq);
       end
@@ -362,11 +404,14 @@ module tb_track;
     if (in_req.fault == DROP_NONE && !model_en[c]) begin
       $fatal(1, "ch%0d valid request while disabled", c);
     end
-    exp.channel = in_req.channel;
-    exp.seq     = in_req.seq;
-    exp.index   = accepted;
-    exp.res     = model_classify(c, in_req.seq, in_req.fault, kind);
-    last_res[c] = exp.res;
+    if (straddling[c]) $fatal(1, "ch%0d request before the resync settled", c);
+    exp.channel  = in_req.channel;
+    exp.seq      = in_req.seq;
+    exp.index    = accepted;
+    exp.res      = model_classify(c, in_req.seq, in_req.fault, kind);
+    exp.straddle = 1'b0;
+    exp.res_new  = exp.res;
+    last_res[c]  = exp.res;
     pending.push_back(exp);
     outstanding[c]++;
     push_trail(c, 1'b0);
@@ -381,8 +426,9 @@ module tb_track;
   endtask
 
   task automatic sample_result();
-    expected_t   exp;
-    int unsigned c;
+    expected_t      exp;
+    hly_track_res_t expected;
+    int unsigned    c;
     if (pending.size() == 0) begin
       fail($sformatf("result %s with no request outstanding", res_text(out_res)));
       return;
@@ -392,7 +438,20 @@ module tb_track;
     outstanding[c]--;
     dues[c].push_back('{id: pending_id[c].pop_front(), due: cycle + 1 + EXPECT_LAG});
     retired++;
-    if (out_res !== exp.res) begin
+    if (exp.straddle) begin
+      if (!switched[c] && out_res !== exp.res && out_res === exp.res_new) begin
+        switched[c] = 1'b1;
+        kind_count[K_SWITCHED]++;
+      end
+      expected = switched[c] ? exp.res_new : exp.res;
+      if (outstanding[c] == 0) begin
+        straddling[c] = 1'b0;
+        dues[c].push_back('{id: straddle_id[c], due: cycle + 1 + EXPECT_LAG});
+      end
+    end else begin
+      expected = exp.res;
+    end
+    if (out_res !== expected) begin
       fail($sformatf(
            "req %0d ch%0d seq %h: got %s, expected %s",
            exp.index,
@@ -402,7 +461,7 @@ module tb_track;
                out_res
            ),
            res_text(
-               exp.res
+               expected
            )
            ));
     end

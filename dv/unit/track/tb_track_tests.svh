@@ -177,6 +177,44 @@ task automatic random_burst(input int unsigned avoid = CHANNELS);
   if (idle_pct != 0 && $urandom_range(99) < idle_pct) idle($urandom_range(1, 4));
 endtask
 
+// A resync that meets requests of its channel in flight, sent up to
+// space cycles before the pulse; they stay far older than the new start
+task automatic resync_in_flight(input int unsigned c, input int unsigned count,
+                                input int unsigned space, input bit hold = 1'b0);
+  logic [31:0] start;
+  logic [31:0] base;
+  int unsigned choice;
+  base  = model_e[c];
+  start = base + 32'h4000_0000 + 32'(roll(1000));
+  start_write(c, start);
+  tick();
+  if (hold) begin
+    drain();
+    ready_pct = 0;
+  end
+  for (int unsigned idx = 0; idx < count; idx++) begin
+    choice = roll(4);
+    case (choice)
+      0:       send(c, model_e[c]);
+      1:       send(c, model_e[c] + 32'(roll(WINDOW - 1)));
+      2:       send(c, model_e[c] + 32'(roll(200)));
+      3:       send(c, model_e[c] - 32'(roll(WINDOW)));
+      default: send(c, model_e[c], random_fault());
+    endcase
+  end
+  repeat (space) tick();
+  chan[c].resync = 1'b1;
+  kind_count[K_RESYNC]++;
+  if (hold) begin
+    idle(4);
+    ready_pct = 100;
+  end else begin
+    random_burst(c);
+  end
+  settle_channel(c);
+  stream_reset(c);
+endtask
+
 // Other channels keep sending while channel c empties
 task automatic settle_channel(input int unsigned c);
   while (outstanding[c] != 0) random_burst(c);
@@ -186,7 +224,7 @@ task automatic random_config();
   int unsigned choice;
   int unsigned c;
   c = $urandom_range(CHANNELS - 1);
-  choice = roll(3);
+  choice = roll(4);
   case (choice)
     0: begin
       settle_channel(c);
@@ -217,6 +255,9 @@ task automatic random_config();
         if ($urandom_range(1) != 0) first_two_swapped(c);
       end
     end
+    3: begin
+      if (chan[c].en) resync_in_flight(c, roll(3) + 1, roll(2));
+    end
     default: begin
       if (cycle - last_cfg[c] > 4) start_write(c, $urandom);
     end
@@ -232,6 +273,7 @@ task automatic check_coverage();
     if (drop_count[drop] == 0) fail($sformatf("drop reason %0d never seen", drop));
   end
   needed = '{
+      K_RESYNC_IN_FLIGHT,
       K_GOOD_AHEAD,
       K_DUP_MAP,
       K_DUP_HIST,
@@ -275,6 +317,8 @@ task automatic report();
            kind_count[K_START_WRITE], kind_count[K_FIRST_SWAP]);
   $display("cases: output stalls %0d requests two cycles apart %0d", kind_count[K_STALL],
            kind_count[K_BACK_TO_BACK]);
+  $display("cases: resync with requests in flight %0d, requests classified after it %0d",
+           kind_count[K_RESYNC_IN_FLIGHT], kind_count[K_SWITCHED]);
 endtask
 
 // ============================================================================
@@ -332,6 +376,8 @@ endtask
 
 task automatic run_directed();
   ready_pct = 100;
+  idle_pct  = 0;
+  for (int unsigned c = 0; c < CHANNELS; c++) stream_reset(c);
 
   // In order, then the history edge
   chan_enable(0, 100);
@@ -527,6 +573,18 @@ task automatic run_directed();
   for (int unsigned idx = 64; idx < 73; idx++) send(3, 3000 + idx);
   expect_res(3, CLASS_GOOD, 0, 3074);
 
+  // Resync with requests of the channel in flight
+  for (int unsigned space = 0; space < 3; space++) begin
+    for (int unsigned count = 1; count <= 3; count++) begin
+      resync_in_flight(5, count, space);
+      send(5, model_e[5] + 1);
+      send(5, model_e[5]);
+    end
+  end
+  resync_in_flight(5, 1, 0, 1'b1);
+  send(5, model_e[5]);
+  expect_res(5, CLASS_GOOD, 0);
+
   // Full rate, one channel and all
   check_rate(128, 1'b0);
   check_rate(128, 1'b1);
@@ -545,6 +603,7 @@ task automatic run_directed();
   end
 
   // Output held low, then backpressure under full-rate input
+  drain();
   ready_pct = 0;
   repeat (2) tick();
   send(1, 11);

@@ -376,7 +376,7 @@ module tb_track;
 
   task automatic sample_chan();
     for (int unsigned c = 0; c < CHANNELS; c++) begin
-      if (chan[c].en && (!en_seen[c] || chan[c].resync)) begin
+      if ((chan[c].en && !en_seen[c]) || chan[c].resync) begin
         if (outstanding[c] != 0 && (!en_seen[c] || straddling[c])) begin
           $fatal(1, "ch%0d enable with %0d requests in flight", c, outstanding[c]);
         end
@@ -386,7 +386,6 @@ module tb_track;
         last_cfg[c] = cycle;
         if (trace) $display("%0d: ch%0d load E %h", cycle, c, chan[c].start_seq);
       end
-      if (chan[c].resync && !chan[c].en) $fatal(1, "ch%0d resync while disabled", c);
       if (!chan[c].en && en_seen[c]) begin
         if (outstanding[c] != 0) $fatal(1, "ch%0d disabled with requests in flight", c);
         last_cfg[c] = cycle;

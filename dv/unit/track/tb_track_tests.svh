@@ -184,6 +184,7 @@ task automatic resync_in_flight(input int unsigned c, input int unsigned count,
   logic [31:0] start;
   logic [31:0] base;
   int unsigned choice;
+  settle_channel(c);
   base  = model_e[c];
   start = base + 32'h4000_0000 + 32'(roll(1000));
   start_write(c, start);
@@ -253,6 +254,10 @@ task automatic random_config();
         random_burst(c);
         stream_reset(c);
         if ($urandom_range(1) != 0) first_two_swapped(c);
+      end else begin
+        settle_channel(c);
+        chan_resync(c, random_start(), 1'b1);
+        random_burst(c);
       end
     end
     3: begin
@@ -522,6 +527,24 @@ task automatic run_directed();
   send(2, 701);
   send(2, 700);
   expect_res(2, CLASS_GOOD, 0, 702);
+
+  // Enable and resync in one write, resync of a disabled channel
+  chan_disable(2);
+  chan[2].start_seq = 32'h0000_0900;
+  tick();
+  chan[2].en     = 1'b1;
+  chan[2].resync = 1'b1;
+  tick();
+  send(2, 32'h0000_0901);
+  send(2, 32'h0000_0900);
+  expect_res(2, CLASS_GOOD, 0, 32'h0000_0902);
+  chan_disable(2);
+  chan_resync(2, 32'h0000_0A00);
+  send(2, 32'h0000_0A00, DROP_HEADER);
+  expect_res(2, CLASS_CORRUPT, 0, 32'h0000_0A00);
+  chan_enable(2, 32'h0000_0B00);
+  send(2, 32'h0000_0B00);
+  expect_res(2, CLASS_GOOD, 0, 32'h0000_0B01);
 
   // Corrupt requests change nothing
   for (int unsigned fault = int'(DROP_HEADER); fault <= int'(DROP_CRC); fault++) begin

@@ -598,13 +598,13 @@ module tb_track;
   // ==========================================================================
 
   task automatic expect_res(input int unsigned c, input hly_class_e cls,
-                            input logic [31:0] lost = 0, input logic [31:0] e = 32'hx);
+                            input logic [31:0] lost = 0, input longint e = -1);
     if (last_res[c].cls != cls || last_res[c].lost != lost) begin
       fail($sformatf(
            "model ch%0d: %s, typed class %0d lost %0d", c, res_text(last_res[c]), cls, lost));
     end
-    if (!$isunknown(e) && model_e[c] != e) begin
-      fail($sformatf("model ch%0d: E %h, typed %h", c, model_e[c], e));
+    if (e >= 0 && model_e[c] != 32'(e)) begin
+      fail($sformatf("model ch%0d: E %h, typed %h", c, model_e[c], 32'(e)));
     end
   endtask
 

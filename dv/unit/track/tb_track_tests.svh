@@ -29,7 +29,9 @@ function automatic logic [31:0] random_start();
   endcase
 endfunction
 
+// The receiver's faults, and now and then any other drop reason
 function automatic hly_drop_e random_fault();
+  if (roll(9) == 0) return hly_drop_e'($urandom_range(int'(DROP_LATE), int'(DROP_FULL)));
   return hly_drop_e'($urandom_range(int'(DROP_HEADER), int'(DROP_CRC)));
 endfunction
 

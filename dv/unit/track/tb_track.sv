@@ -400,9 +400,6 @@ module tb_track;
     int unsigned c;
     int unsigned kind;
     c = int'(in_req.channel);
-    if (in_req.fault == DROP_NONE && !model_en[c]) begin
-      $fatal(1, "ch%0d valid request while disabled", c);
-    end
     if (straddling[c]) $fatal(1, "ch%0d request before the resync settled", c);
     exp.channel  = in_req.channel;
     exp.seq      = in_req.seq;

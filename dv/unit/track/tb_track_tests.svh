@@ -166,11 +166,13 @@ task automatic random_burst(input int unsigned avoid = CHANNELS);
   do begin
     c = (focus < CHANNELS && roll(3) != 0) ? focus : roll(CHANNELS - 1);
     tries++;
-  end while ((c == avoid || (!chan[c].en && $urandom_range(
+  end while ((c == avoid || (!chan[c].en && roll(
       9
   ) != 0)) && tries < 32);
   if (c == avoid) begin
     tick();
+  end else if (!chan[c].en && roll(4) == 0) begin
+    send(c, model_e[c] + 32'(roll(WINDOW + 8)) - 4);
   end else if (!chan[c].en) begin
     send(c, $urandom, random_fault());
   end else begin
@@ -529,6 +531,15 @@ task automatic run_directed();
   send(2, 701);
   send(2, 700);
   expect_res(2, CLASS_GOOD, 0, 702);
+
+  // A disabled channel classifies against its held state
+  chan_disable(2);
+  send(2, 701);
+  expect_res(2, CLASS_DUP, 0, 702);
+  send(2, 703);
+  expect_res(2, CLASS_GOOD, 0, 702);
+  send(2, 702);
+  expect_res(2, CLASS_GOOD, 0, 704);
 
   // Enable and resync in one write, resync of a disabled channel
   chan_disable(2);

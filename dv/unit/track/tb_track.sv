@@ -277,28 +277,26 @@ module tb_track;
   end
 
   task automatic check_signals();
+    string held;
+    string now;
     if ($isunknown(in_ready) || $isunknown(out_valid)) begin
       fail($sformatf("o_ready %b o_valid %b unknown", in_ready, out_valid));
     end
     if (out_valid === 1'b1 && $isunknown(out_res)) fail("o_res unknown while o_valid");
     if ($isunknown(expect_seq)) fail($sformatf("o_expect unknown: %h", expect_seq));
     if (out_held && (out_valid !== 1'b1 || out_res !== out_res_held)) begin
-      fail($sformatf(
-           "o_valid or o_res changed before i_ready: held %s, now valid %b %s",
-           res_text(
-               out_res_held
-           ),
-           out_valid,
-           res_text(
-               out_res
-           )
+      held = res_text(out_res_held);
+      now  = res_text(out_res);
+      fail($sformatf("output changed before i_ready: held %s, now valid %b %s", held, out_valid, now
            ));
     end
   endtask
 
   // o_expect must show one of the trail's states and never fall behind a due one
   task automatic check_expect(input int unsigned c);
-    int match;
+    int          match;
+    logic [31:0] first;
+    logic [31:0] last;
     match = -1;
     for (int idx = 0; idx < trail[c].size(); idx++) begin
       if (trail[c][idx].value == expect_seq[c]) begin
@@ -314,23 +312,15 @@ module tb_track;
       void'(dues[c].pop_front());
     end
     if (match < 0) begin
-      fail($sformatf(
-           "ch%0d o_expect %h, expected %h (or up to %h while updates are in flight)",
-           c,
-           expect_seq[c],
-           trail[c][0].value,
-           trail[c][$].value
-           ));
+      first = trail[c][0].value;
+      last  = trail[c][$].value;
+      fail($sformatf("ch%0d o_expect %h, expected %h to %h", c, expect_seq[c], first, last));
       return;
     end
     repeat (match) void'(trail[c].pop_front());
     if (trail[c][0].id < floor_id[c]) begin
-      fail($sformatf(
-           "ch%0d o_expect %h lags, expected %h",
-           c,
-           expect_seq[c],
-           trail[c][floor_id[c]-trail[c][0].id].value
-           ));
+      first = trail[c][floor_id[c]-trail[c][0].id].value;
+      fail($sformatf("ch%0d o_expect %h lags, expected %h", c, expect_seq[c], first));
     end
   endtask
 
@@ -424,6 +414,8 @@ module tb_track;
   task automatic sample_result();
     expected_t      exp;
     hly_track_res_t expected;
+    string          got;
+    string          want;
     int unsigned    c;
     if (pending.size() == 0) begin
       fail($sformatf("result %s with no request outstanding", res_text(out_res)));
@@ -448,17 +440,9 @@ module tb_track;
       expected = exp.res;
     end
     if (out_res !== expected) begin
-      fail($sformatf(
-           "req %0d ch%0d seq %h: got %s, expected %s",
-           exp.index,
-           c,
-           exp.seq,
-           res_text(
-               out_res
-           ),
-           res_text(
-               expected
-           )
+      got  = res_text(out_res);
+      want = res_text(expected);
+      fail($sformatf("req %0d ch%0d seq %h: got %s, expected %s", exp.index, c, exp.seq, got, want
            ));
     end
     class_count[out_res.cls]++;
@@ -596,9 +580,10 @@ module tb_track;
 
   task automatic expect_res(input int unsigned c, input hly_class_e cls,
                             input logic [31:0] lost = 0, input longint e = -1);
+    string got;
     if (last_res[c].cls != cls || last_res[c].lost != lost) begin
-      fail($sformatf(
-           "model ch%0d: %s, typed class %0d lost %0d", c, res_text(last_res[c]), cls, lost));
+      got = res_text(last_res[c]);
+      fail($sformatf("model ch%0d: %s, typed class %0d lost %0d", c, got, cls, lost));
     end
     if (e >= 0 && model_e[c] != 32'(e)) begin
       fail($sformatf("model ch%0d: E %h, typed %h", c, model_e[c], 32'(e)));

@@ -162,13 +162,13 @@ endtask
 task automatic random_burst(input int unsigned avoid = CHANNELS);
   int unsigned c;
   int unsigned tries;
+  bit          skip;
   tries = 0;
   do begin
-    c = (focus < CHANNELS && roll(3) != 0) ? focus : roll(CHANNELS - 1);
-    tries++;
-  end while ((c == avoid || (!chan[c].en && roll(
-      9
-  ) != 0)) && tries < 32);
+    c     = (focus < CHANNELS && roll(3) != 0) ? focus : roll(CHANNELS - 1);
+    skip  = (c == avoid) || (!chan[c].en && roll(9) != 0);
+    tries = tries + 1;
+  end while (skip && tries < 32);
   if (c == avoid) begin
     tick();
   end else if (!chan[c].en && roll(4) == 0) begin

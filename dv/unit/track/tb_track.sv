@@ -82,7 +82,6 @@ module tb_track;
   logic           [SEQ_BITS-1:0]               model_e      [CHANNELS];
   logic           [  WINDOW-1:0]               model_map    [CHANNELS];
   logic           [  WINDOW-1:0]               model_hist   [CHANNELS];
-  logic           [CHANNELS-1:0]               model_en;
   logic           [CHANNELS-1:0]               en_seen;
 
   // Scoreboard
@@ -257,7 +256,6 @@ module tb_track;
         next_id[c]     = 1;
         outstanding[c] = 0;
       end
-      model_en   = '0;
       en_seen    = '0;
       straddling = '0;
       switched   = '0;
@@ -380,8 +378,7 @@ module tb_track;
         if (outstanding[c] != 0) $fatal(1, "ch%0d disabled with requests in flight", c);
         last_cfg[c] = cycle;
       end
-      en_seen[c]  = chan[c].en;
-      model_en[c] = chan[c].en;
+      en_seen[c] = chan[c].en;
     end
   endtask
 

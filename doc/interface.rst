@@ -550,7 +550,9 @@ marked map bits that were passed over.
 Good and gap bursts are stored. Late, duplicate and corrupt bursts are
 dropped and counted. Corrupt bursts do not change the tracker. A channel's
 enable or resync takes effect for bursts classified after the register write.
-The tracker classifies one burst every two cycles.
+The tracker classifies one burst every two cycles. It does not read CH_CTRL.EN
+when it classifies, because the receiver already gives a burst of a disabled
+channel a header fault.
 
 10.3 Rings
 ----------

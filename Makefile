@@ -17,7 +17,7 @@ include tools/tools.mk
 # Shipped builds: name and top parameters
 BUILDS  := full:-GSLICES=8:-GSETS=512 test:-GSLICES=8:-GSETS=64 layout:-GSLICES=2:-GSETS=64
 
-.PHONY: all lint test elab model sim mutants clean
+.PHONY: all lint test elab formal model sim mutants clean
 
 all: lint test elab
 
@@ -65,6 +65,21 @@ elab:
 	    || { tail -n 30 $(BUILD)/elab/$$name.log; exit 1; }; \
 	done
 	@echo "elab passed"
+
+# -----------------------------------------------------------------------------
+# Formal proofs: every task of every formal/*/*.sby must pass
+# -----------------------------------------------------------------------------
+
+formal:
+	@mkdir -p $(BUILD)/formal
+	@set -e; for f in formal/*/*.sby; do \
+	  name=$$(basename $$f .sby); \
+	  echo "formal $$name"; \
+	  (cd $$(dirname $$f) && sby -f --prefix $(abspath $(BUILD))/formal/$$name $$name.sby) \
+	    >$(BUILD)/formal/$$name.log 2>&1 \
+	    || { tail -n 20 $(BUILD)/formal/$$name.log; exit 1; }; \
+	done
+	@echo "formal passed"
 
 # -----------------------------------------------------------------------------
 # Protocol models (outside CI)

@@ -46,6 +46,7 @@ rtl/hly_llc.f. Simulation also needs the macro models of rtl/common/macros/macro
 | `make elab` | synthesis reads every build and refuses latches, loops, undriven and multiply driven nets |
 | `make mutants` | the 30 planted faults of dv/mutants/mutants.tsv, each against its test |
 | `make model` | the two Murphi models of the slice (outside CI, needs the Debian package rumur) |
+| `make formal` | every SymbiYosys proof of formal/ (formal/README.rst), each of which must pass |
 
 The CI test command is `make lint test elab mutants`. The tools behind each step and their versions are listed in
 tools/README.rst.
@@ -77,7 +78,7 @@ Every item below is open in this release.
 | Targets 1, 3 and 4 are not measured | they need the stash port and full-size runs |
 | Verilator runs are not part of CI | dv/scripts/verilator.sh builds the top-level testbench one test group at a time; target2, random, the register, commit and directed top-level tests were run there by hand on seed 1 and passed |
 | No line, branch or cover-point coverage | the coverage flow is not yet part of the project |
-| No formal proofs | the SymbiYosys properties are not yet written |
+| Formal proofs cover only the sequence tracker | the other units have no SymbiYosys properties yet |
 | Timing at 450 MHz is not signed off | no synthesis or layout run is part of the project yet (make synth and make pnr do not exist) |
 | A correction that finds the slice's two-entry correction queue full is dropped | an assertion fires when it happens; no test has reached it |
 | A write hit that meets an uncorrectable word while an older write-back of its line is in flight keeps only its own bytes | found by reading the slice, no test yet |

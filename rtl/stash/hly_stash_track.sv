@@ -260,7 +260,8 @@ module hly_stash_track
   // far gap passes the whole map, so E lands there. A near gap continues to
   // the first open position of the old map at or above the new E. A head
   // (S equal to E, which is always open) continues to the first open
-  // position above it. Other good bursts leave E in place.
+  // position above it. Other good bursts leave E in place. A gap of exactly
+  // WINDOW over a full map also passes S, hence the extra step.
   assign b_update = b_valid_r && (b_cls_r == CLASS_GOOD || b_cls_r == CLASS_GAP);
   assign b_gap    = (b_cls_r == CLASS_GAP);
   assign b_far    = b_gap && (b_diff_r >= seq_t'(2 * WINDOW - 1));

@@ -523,11 +523,9 @@ bursts received in [E, E+63] and a 64-bit history of the bursts received in
 [E-64, E-1]. Map bit i stands for E+i and history bit i for E-64+i. E is
 loaded from CH_START_SEQ when the channel is enabled or resynchronized, with
 the map and history cleared, and CH_EXPECT reads E. A resync of a disabled
-channel loads E as well, and E is held while the channel is disabled. A burst
-whose first beat was taken before its channel was disabled is classified
-against that held state. After reset every E is 0. Differences are taken
-modulo 2^32 with d = S - E. A burst with a valid header and sequence S is
-classified as follows.
+channel loads E as well, and E is held while the channel is disabled. After
+reset every E is 0. Differences are taken modulo 2^32 with d = S - E. A burst
+with a valid header and sequence S is classified as follows.
 
 =================================  ================================================
 condition                          class and effect

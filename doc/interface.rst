@@ -531,9 +531,10 @@ Each channel keeps the lowest unresolved sequence E, a 64-bit map of the
 bursts received in [E, E+63] and a 64-bit history of the bursts received in
 [E-64, E-1]. Map bit i stands for E+i and history bit i for E-64+i. E is
 loaded from CH_START_SEQ when the channel is enabled or resynchronized, with
-the map and history cleared, and CH_EXPECT reads E. Differences are taken
-modulo 2^32 with d = S - E. A burst with a valid header and sequence S is
-classified as follows.
+the map and history cleared, and CH_EXPECT reads E. A resync of a disabled
+channel loads E as well, and E is held while the channel is disabled. After
+reset every E is 0. Differences are taken modulo 2^32 with d = S - E. A burst
+with a valid header and sequence S is classified as follows.
 
 =================================  ================================================
 condition                          class and effect
@@ -559,7 +560,9 @@ marked map bits that were passed over.
 Good and gap bursts are stored. Late, duplicate and corrupt bursts are
 dropped and counted. Corrupt bursts do not change the tracker. A channel's
 enable or resync takes effect for bursts classified after the register write.
-The tracker classifies one burst every two cycles.
+The tracker classifies one burst every two cycles. It does not read CH_CTRL.EN
+when it classifies, because the receiver already gives a burst of a disabled
+channel a header fault.
 
 10.3 Rings
 ----------

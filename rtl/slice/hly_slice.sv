@@ -202,7 +202,7 @@ module hly_slice
   logic                                       fix_done;
   logic           [            FIX_DEPTH-1:0] hold_valid;
   la_t                                        hold_la         [  FIX_DEPTH];
-  logic                                       fix_dropped;
+  logic           [                FIX_W-1:0] fix_free_count;
   logic                                       scrub_valid;
   logic                                       scrub_aged;
   logic           [                   XB-1:0] scrub_set;
@@ -262,6 +262,7 @@ module hly_slice
       .o_fix_take       (fix_take),
       .i_hold_valid     (hold_valid),
       .i_hold_la        (hold_la),
+      .i_free_fix       (fix_free_count),
       .i_fill_cand      (fill_cand),
       .i_fill_id        (fill_id),
       .o_fill_take      (fill_take),
@@ -374,7 +375,6 @@ module hly_slice
       .o_fix_tag_row    (fix_tag_row_in),
       .o_fix_data       (fix_data_in),
       .i_fix_poison     (fix_head.poison),
-      .i_fix_inval      (fix_head.inval),
       .i_fix_way        (fix_head.way),
       .i_fix_tag_row    (fix_head_row),
       .i_fix_data       (fix_head_data),
@@ -542,7 +542,7 @@ module hly_slice
       .i_done        (fix_done),
       .o_hold_valid  (hold_valid),
       .o_hold_la     (hold_la),
-      .o_dropped     (fix_dropped)
+      .o_free_count  (fix_free_count)
   );
 
   // Entries leave after their replay, or with the overlay of their MSHR
@@ -696,10 +696,6 @@ module hly_slice
 
   a_data_read_returns :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) data_en && !data_we |-> ##3 data_rvalid);
-
-  a_fix_not_dropped :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      fix_dropped |-> !(fix_in.poison || fix_in.inval));
 `endif
 
 endmodule

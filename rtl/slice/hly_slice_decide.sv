@@ -25,7 +25,7 @@ module hly_slice_decide
     input  way_t                                   i_op_way,
     input  la_t                                    i_op_la,
     input  req_hdr_t                               i_op_hdr,
-    input  way_mask_t                              i_part_mask      [PARTS],
+    input  way_mask_t                              i_part_mask,
     input  way_mask_t                              i_locked,
     input  logic           [WAYS-1:0][ENTRY_W-1:0] i_tag_rdata,
     input  logic           [WAYS-1:0]              i_tag_single,
@@ -45,7 +45,6 @@ module hly_slice_decide
     input  wbb_vec_t                               i_wbb_flight,
     input  wbb_vec_t                               i_wbb_full,
     input  logic                                   i_fix_poison,
-    input  logic                                   i_fix_inval,
     input  way_t                                   i_fix_way,
     input  hly_walk_cmd_t                          i_walk_cmd,
     input  logic                                   i_walk_first,
@@ -56,7 +55,8 @@ module hly_slice_decide
     output logic                                   o_park,
     output logic                                   o_alloc_host,
     output hly_set_state_t                         o_st_new,
-    output logic           [WAYS-1:0][ENTRY_W-1:0] o_tag_new
+    output logic           [WAYS-1:0][ENTRY_W-1:0] o_tag_new,
+    output way_mask_t                              o_match
 );
 
   typedef logic [XB-1:0] set_t;
@@ -129,7 +129,8 @@ module hly_slice_decide
   assign set3 = i_op_la[SB+XB-1:SB];
   assign la_way = (i_op_kind == KIND_SCRUB) ? i_op_way :
       (i_op_kind == KIND_WALK) ? walk_way : victim_way;
-  assign part_mask = i_part_mask[i_op_hdr.part];
+  assign part_mask = i_part_mask;
+  assign o_match = (i_op_valid && i_op_tag_rd) ? match : '0;
   assign allowed = part_mask & ~i_locked;
   assign sec_miss = i_mshr_hit && !(i_op_replay && i_mshr_hit_id == i_op_mshr);
   assign serve_fill = i_op_replay && i_mshr_serve_fill[i_op_mshr];
@@ -312,10 +313,14 @@ module hly_slice_decide
               o_st_new[hit_way].valid = 1'b0;
               o_st_new[hit_way].dirty = 1'b0;
             end else begin
+              // The payload takes the bytes of an older write-back in flight
+              // under its own, for a put should the line turn out unreadable
               o_dec.data_rd           = 1'b1;
               o_dec.ecc_chk           = 1'b1;
               o_dec.data_wr           = 1'b1;
               o_dec.wr_src            = WR_MERGE;
+              o_dec.wbb_load          = newest_flight;
+              o_dec.wbb_older         = newest_flight;
               o_st_new[hit_way].dirty = 1'b1;
               if (!i_op_hdr.nt) begin
                 o_st_new[hit_way].rrpv = '0;
@@ -459,10 +464,6 @@ module hly_slice_decide
     if (i_op_valid && i_op_kind == KIND_FIX && i_fix_poison) begin
       o_st_new[i_fix_way].poison = o_st_new[i_fix_way].valid;
     end
-    if (i_op_valid && i_op_kind == KIND_FIX && i_fix_inval) begin
-      o_st_new[i_fix_way].valid = 1'b0;
-      o_st_new[i_fix_way].dirty = 1'b0;
-    end
 
     o_cmd.stop_fill = i_op_valid && i_op_kind == KIND_LOOKUP &&
         i_op_replay && !sec_miss && o_dec.rsp_src != RSP_FB;
@@ -482,21 +483,5 @@ module hly_slice_decide
     end
     o_dec.evt.ecc_uncorr = i_op_valid && (tag_lost != '0 || i_st_double);
   end
-
-  // ==========================================================================
-  // Assertions
-  // ==========================================================================
-
-`ifndef SYNTHESIS
-  // A line is valid in at most one way, and installs stay inside the mask
-  always_comb begin
-    if (i_op_valid && !$isunknown(match)) begin
-      a_one_way_per_line : assert final ($onehot0(match));
-    end
-    if (i_op_valid && o_dec.tag_wr) begin
-      a_install_in_mask : assert final (part_mask[o_dec.way]);
-    end
-  end
-`endif
 
 endmodule

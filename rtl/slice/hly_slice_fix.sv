@@ -22,7 +22,7 @@ module hly_slice_fix
     input  logic                               i_done,
     output logic  [FIX_DEPTH-1:0]              o_hold_valid,
     output la_t                                o_hold_la     [FIX_DEPTH],
-    output logic                               o_dropped
+    output logic  [    FIX_W-1:0]              o_free_count
 );
 
   localparam int unsigned PTR_W = $clog2(FIX_DEPTH);
@@ -37,10 +37,15 @@ module hly_slice_fix
   logic                               issued_r;
   logic                               store;
 
-  // A correction that finds the queue full is dropped: the response was
-  // already corrected and the next access or scrub visit finds the error again.
-  assign store     = i_push && !valid_r[wr_ptr_r];
-  assign o_dropped = i_push && valid_r[wr_ptr_r];
+  // Every op that may push took a free entry at issue
+  assign store = i_push;
+
+  always_comb begin
+    o_free_count = FIX_W'(FIX_DEPTH);
+    for (int unsigned idx = 0; idx < FIX_DEPTH; idx++) begin
+      o_free_count -= FIX_W'(valid_r[idx]);
+    end
+  end
 
   always_comb begin
     valid_nxt = valid_r;
@@ -104,6 +109,9 @@ module hly_slice_fix
 
   a_done_after_take :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_done |-> issued_r && !i_take);
+
+  a_push_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_push |-> !valid_r[wr_ptr_r]);
 `endif
 
 endmodule

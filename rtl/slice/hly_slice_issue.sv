@@ -27,6 +27,7 @@ module hly_slice_issue
     output logic                                 o_fix_take,
     input  logic       [          FIX_DEPTH-1:0] i_hold_valid,
     input  la_t                                  i_hold_la        [FIX_DEPTH],
+    input  logic       [              FIX_W-1:0] i_free_fix,
     input  logic                                 i_fill_cand,
     input  mshr_id_t                             i_fill_id,
     output logic                                 o_fill_take,
@@ -82,6 +83,7 @@ module hly_slice_issue
     logic     rsv_pend;
     logic     rsv_wbb;
     logic     rsv_rsp;
+    logic     rsv_fix;
   } track_t;
 
   track_t       track_r       [1:ST_LAST];
@@ -96,11 +98,13 @@ module hly_slice_issue
   cnt_t         rsv_pend;
   cnt_t         rsv_wbb;
   cnt_t         rsv_rsp;
+  cnt_t         rsv_fix;
   logic         gen_ok;
   logic         host_pool_ok;
   logic         pend_ok;
   logic         wbb_ok;
   logic         rsp_ok;
+  logic         fix_room;
 
   op_t          fix_op;
   op_t          fill_op;
@@ -135,6 +139,7 @@ module hly_slice_issue
     rsv_pend = '0;
     rsv_wbb  = '0;
     rsv_rsp  = '0;
+    rsv_fix  = '0;
     for (int unsigned stage = 1; stage <= ST_WRITE; stage++) begin
       rsv_gen += cnt_t'(track_r[stage].valid && track_r[stage].rsv_gen);
       rsv_host += cnt_t'(track_r[stage].valid && track_r[stage].rsv_host);
@@ -143,6 +148,7 @@ module hly_slice_issue
     for (int unsigned stage = 1; stage <= ST_RSP; stage++) begin
       rsv_wbb += cnt_t'(track_r[stage].valid && track_r[stage].rsv_wbb);
       rsv_rsp += cnt_t'(track_r[stage].valid && track_r[stage].rsv_rsp);
+      rsv_fix += cnt_t'(track_r[stage].valid && track_r[stage].rsv_fix);
     end
   end
 
@@ -151,6 +157,10 @@ module hly_slice_issue
   assign pend_ok      = cnt_t'(i_free_pend) > rsv_pend;
   assign wbb_ok       = cnt_t'(i_free_wbb) > rsv_wbb;
   assign rsp_ok       = cnt_t'(RSP_DEPTH) > cnt_t'(i_rsp_count) + rsv_rsp;
+
+  // Every op but a correction may push one correction in its response stage,
+  // so it takes a free queue entry at issue and none is ever dropped
+  assign fix_room     = cnt_t'(i_free_fix) > rsv_fix;
 
   // ==========================================================================
   // Candidate ops
@@ -325,7 +335,7 @@ module hly_slice_issue
       cand_slots = !(cand[idx].tag_rd && tag_busy_r[1]) &&
           !(cand[idx].data_early && data_busy_r[4]);
       cand_res = (!cand[idx].rsv_rsp || rsp_ok) && (!cand[idx].rsv_wbb || wbb_ok) &&
-          (!cand[idx].rsv_pend || pend_ok) &&
+          (!cand[idx].rsv_pend || pend_ok) && (cand[idx].kind == KIND_FIX || fix_room) &&
           (!cand[idx].rsv_mshr || gen_ok || (cand[idx].host_pool && host_pool_ok));
       cand_ok[idx] = cand_valid[idx] && !cand_busy && cand_slots && cand_res;
     end
@@ -447,6 +457,7 @@ module hly_slice_issue
     track_nxt.rsv_pend = issue_op.rsv_pend;
     track_nxt.rsv_wbb  = issue_op.rsv_wbb;
     track_nxt.rsv_rsp  = issue_op.rsv_rsp;
+    track_nxt.rsv_fix  = issue_op.kind != KIND_FIX;
 
     tag_busy_nxt       = {1'b0, tag_busy_r[3:2]};
     data_busy_nxt      = {1'b0, data_busy_r[7:5]};

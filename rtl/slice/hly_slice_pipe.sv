@@ -89,7 +89,6 @@ module hly_slice_pipe
     output logic           [      WAYS-1:0][ENTRY_W-1:0] o_fix_tag_row,
     output line_t                                        o_fix_data,
     input  logic                                         i_fix_poison,
-    input  logic                                         i_fix_inval,
     input  way_t                                         i_fix_way,
     input  logic           [      WAYS-1:0][ENTRY_W-1:0] i_fix_tag_row,
     input  line_t                                        i_fix_data,
@@ -165,6 +164,19 @@ module hly_slice_pipe
   // Stage 1: array reads and MSHR search
   // ==========================================================================
 
+  // An op allocates in its partition's mask as it stood at issue
+  way_mask_t part_mask1_r;
+  way_mask_t part_mask2_r;
+  way_mask_t part_mask3_r;
+  way_mask_t part_mask4_r;
+
+  always_ff @(posedge i_clk) begin
+    part_mask1_r <= i_part_mask[i_op.hdr.part];
+    part_mask2_r <= part_mask1_r;
+    part_mask3_r <= part_mask2_r;
+    part_mask4_r <= part_mask3_r;
+  end
+
   logic     mshr_hit_s1;
   mshr_id_t mshr_hit_id_s1;
 
@@ -239,6 +251,8 @@ module hly_slice_pipe
   tag_row_t       tag_new;
   walk_res_t      walk_res_s3;
   walk_res_t      walk_res_r;
+  way_mask_t      match_s3;
+  way_mask_t      match4_r;
 
   hly_slice_decide #(
       .SLICE_ID(SLICE_ID),
@@ -255,7 +269,7 @@ module hly_slice_pipe
       .i_op_way         (op_r[ST_DECIDE].way),
       .i_op_la          (op_r[ST_DECIDE].la),
       .i_op_hdr         (op_r[ST_DECIDE].hdr),
-      .i_part_mask      (i_part_mask),
+      .i_part_mask      (part_mask3_r),
       .i_locked         (locked3_r),
       .i_tag_rdata      (i_tag_rdata),
       .i_tag_single     (i_tag_single),
@@ -275,7 +289,6 @@ module hly_slice_pipe
       .i_wbb_flight     (i_wbb_flight),
       .i_wbb_full       (i_wbb_full),
       .i_fix_poison     (i_fix_poison),
-      .i_fix_inval      (i_fix_inval),
       .i_fix_way        (i_fix_way),
       .i_walk_cmd       (i_walk_cmd),
       .i_walk_first     (i_walk_first[op_r[ST_DECIDE].walk_slot]),
@@ -286,7 +299,8 @@ module hly_slice_pipe
       .o_park           (park_s3),
       .o_alloc_host     (alloc_host_s3),
       .o_st_new         (st_new),
-      .o_tag_new        (tag_new)
+      .o_tag_new        (tag_new),
+      .o_match          (match_s3)
   );
 
   // ==========================================================================
@@ -318,6 +332,7 @@ module hly_slice_pipe
     cmd4_r        <= cmd_s3;
     park4_r       <= park_s3;
     alloc_host4_r <= alloc_host_s3;
+    match4_r      <= match_s3;
   end
 
 
@@ -443,6 +458,8 @@ module hly_slice_pipe
   // ==========================================================================
 
   payload_t pay7;
+  mask_t    own_mask6_r;
+  mask_t    own_mask7_r;
   line_t    merged;
   line_t    fb_merged;
   line_t    wr_data_r;
@@ -454,9 +471,16 @@ module hly_slice_pipe
 
   assign pay7 = pay_r[ST_RSP];
 
+  // A write hit keeps its own bytes for the line. The payload may also hold
+  // the bytes of an older write-back in flight, which only a dropped merge puts.
+  always_ff @(posedge i_clk) begin
+    own_mask6_r <= pay_r[ST_BUF_RD].mask;
+    own_mask7_r <= own_mask6_r;
+  end
+
   assign ecc_bad = op_r[ST_RSP].valid && dec_r[ST_RSP].ecc_chk && (i_data_double != '0);
   assign ecc_fixed = op_r[ST_RSP].valid && dec_r[ST_RSP].ecc_chk && (i_data_single != '0);
-  assign merged = (i_data_rdata & ~bit_mask(pay7.mask)) | (pay7.data & bit_mask(pay7.mask));
+  assign merged = (i_data_rdata & ~bit_mask(own_mask7_r)) | (pay7.data & bit_mask(own_mask7_r));
   assign fb_merged = op_r[ST_RSP].ovl ? ((i_fb_data & ~bit_mask(
       pay7.mask
   )) | (pay7.data & bit_mask(
@@ -568,9 +592,9 @@ module hly_slice_pipe
     o_fix.tag_fix = op_r[ST_RSP].valid && dec_r[ST_RSP].fix_tag;
     o_fix.data_fix = ecc_fixed && !ecc_bad && dec_r[ST_RSP].fixable &&
         op_r[ST_RSP].hdr.op != OP_CONSUME;
-    o_fix.poison = ecc_bad && dec_r[ST_RSP].fixable && !dec_r[ST_RSP].poisoned;
-    o_fix.inval = ecc_bad && dec_r[ST_RSP].wr_src == WR_MERGE;
-    o_fix_push = o_fix.tag_fix || o_fix.data_fix || o_fix.poison || o_fix.inval;
+    o_fix.poison = ecc_bad && (dec_r[ST_RSP].fixable || dec_r[ST_RSP].wr_src == WR_MERGE) &&
+        !dec_r[ST_RSP].poisoned;
+    o_fix_push = o_fix.tag_fix || o_fix.data_fix || o_fix.poison;
     o_fix_tag_row = tag_fix7_r;
     o_fix_data = i_data_rdata;
   end
@@ -668,6 +692,26 @@ module hly_slice_pipe
 
   a_alloc_reserved :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_mshr_cmd.alloc |-> op_r[ST_WRITE].rsv_mshr);
+
+  // A line is valid in at most one way, and an install goes where its line is not
+  logic install4;
+
+  assign install4 = op_r[ST_WRITE].valid && dec_r[ST_WRITE].tag_wr &&
+      (op_r[ST_WRITE].kind == KIND_LOOKUP || op_r[ST_WRITE].kind == KIND_FILL);
+
+  a_one_way_per_line :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) op_r[ST_WRITE].valid |-> $onehot0(
+      match4_r
+  ));
+
+  a_install_alone :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      install4 |-> (match4_r & ~(way_mask_t'(1) << dec_r[ST_WRITE].way)) == '0);
+
+  // No partition allocates outside its mask at issue
+  a_install_in_mask :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      install4 |-> part_mask4_r[dec_r[ST_WRITE].way]);
 
 `endif
 

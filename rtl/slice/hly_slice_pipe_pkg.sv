@@ -13,7 +13,8 @@ package hly_slice_pipe_pkg;
   localparam int unsigned PEND_W = $clog2(PEND_ENTRIES);
   localparam int unsigned GEN_MSHRS = MSHRS - HOST_RD_MSHRS;
   localparam int unsigned RSP_DEPTH = 8;
-  localparam int unsigned FIX_DEPTH = 2;
+  localparam int unsigned FIX_DEPTH = 8;
+  localparam int unsigned FIX_W = $clog2(FIX_DEPTH + 1);
   localparam int unsigned WALK_SLOTS = 4;
   localparam int unsigned WALK_SLOT_W = 2;
 
@@ -125,7 +126,6 @@ package hly_slice_pipe_pkg;
     logic tag_fix;
     logic data_fix;
     logic poison;
-    logic inval;
     way_t way;
     la_t  la;
   } fix_t;

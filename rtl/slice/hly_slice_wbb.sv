@@ -29,34 +29,38 @@ module hly_slice_wbb
     input  hly_wr_ack_t           i_wr_ack
 );
 
-  wbb_vec_t    valid_r;
-  wbb_vec_t    valid_nxt;
-  wbb_vec_t    flight_r;
-  wbb_vec_t    flight_nxt;
-  wbb_vec_t    older_valid_r;
-  wbb_vec_t    older_valid_nxt;
-  wbb_id_t     older_r         [WBB_ENTRIES];
-  la_t         la_r            [WBB_ENTRIES];
-  mask_t       mask_r          [WBB_ENTRIES];
+  localparam int unsigned SEND_DEPTH = 2;
+  localparam int unsigned SEND_W = $clog2(SEND_DEPTH + 1);
 
-  wbb_id_t     new_id;
-  wbb_id_t     put_id;
-  wbb_vec_t    acked;
-  logic        older_live;
+  wbb_vec_t                 valid_r;
+  wbb_vec_t                 valid_nxt;
+  wbb_vec_t                 flight_r;
+  wbb_vec_t                 flight_nxt;
+  wbb_vec_t                 older_valid_r;
+  wbb_vec_t                 older_valid_nxt;
+  wbb_id_t                  older_r         [WBB_ENTRIES];
+  la_t                      la_r            [WBB_ENTRIES];
+  mask_t                    mask_r          [WBB_ENTRIES];
 
-  wbb_vec_t    send_req;
-  wbb_vec_t    send_gnt;
-  wbb_id_t     send_id;
-  logic        send_pick;
-  logic        send_rd1_r;
-  logic        send_rd2_r;
-  wbb_id_t     send_id1_r;
-  wbb_id_t     send_id2_r;
-  logic        wr_valid_r;
-  hly_mem_wr_t wr_r;
-  logic        rf_re;
-  wbb_id_t     rf_raddr;
-  line_t       rf_rdata;
+  wbb_id_t                  new_id;
+  wbb_id_t                  put_id;
+  wbb_vec_t                 acked;
+  logic                     older_live;
+
+  wbb_vec_t                 send_req;
+  wbb_vec_t                 send_gnt;
+  wbb_id_t                  send_id;
+  logic                     send_pick;
+  logic                     send_rd1_r;
+  logic                     send_rd2_r;
+  wbb_id_t                  send_id1_r;
+  wbb_id_t                  send_id2_r;
+  hly_mem_wr_t              wr_out;
+  logic                     send_room;
+  logic        [SEND_W-1:0] wr_count;
+  logic                     rf_re;
+  wbb_id_t                  rf_raddr;
+  line_t                    rf_rdata;
 
   // ==========================================================================
   // Free entry
@@ -186,45 +190,55 @@ module hly_slice_wbb
       .o_gnt_idx  (send_id)
   );
 
-  // One write in the sender at a time
-  assign send_pick = (send_gnt != '0) && !i_rd && !send_rd1_r && !send_rd2_r && !wr_valid_r;
+  // A line is picked only while its write has room in the output queue,
+  // counting the two read cycles, so the queue never refuses a push
+  assign send_pick = (send_gnt != '0) && !i_rd &&
+      (SEND_W'(send_rd1_r) + SEND_W'(send_rd2_r) + wr_count < SEND_W'(SEND_DEPTH));
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       send_rd1_r <= 1'b0;
       send_rd2_r <= 1'b0;
-      wr_valid_r <= 1'b0;
     end else begin
       send_rd1_r <= send_pick;
       send_rd2_r <= send_rd1_r;
-      if (send_rd2_r) begin
-        wr_valid_r <= 1'b1;
-      end else if (i_mem_wr_ready) begin
-        wr_valid_r <= 1'b0;
-      end
     end
   end
 
   always_ff @(posedge i_clk) begin
     send_id1_r <= send_id;
     send_id2_r <= send_id1_r;
-    if (send_rd2_r) begin
-      wr_r.la   <= la_r[send_id2_r];
-      wr_r.id   <= send_id2_r;
-      wr_r.data <= rf_rdata;
-      wr_r.mask <= mask_r[send_id2_r];
-    end
   end
 
-  assign o_mem_wr_valid = wr_valid_r;
-  assign o_mem_wr       = wr_r;
+  always_comb begin
+    wr_out.la   = la_r[send_id2_r];
+    wr_out.id   = send_id2_r;
+    wr_out.data = rf_rdata;
+    wr_out.mask = mask_r[send_id2_r];
+  end
+
+  hly_fifo #(
+      .T     (hly_mem_wr_t),
+      .DEPTH (SEND_DEPTH),
+      .BYPASS(1'b0)
+  ) u_send_q (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_push_valid(send_rd2_r),
+      .i_push_data (wr_out),
+      .o_push_ready(send_room),
+      .o_pop_valid (o_mem_wr_valid),
+      .o_pop_data  (o_mem_wr),
+      .i_pop_ready (i_mem_wr_ready),
+      .o_count     (wr_count)
+  );
 
   // ==========================================================================
   // Outputs
   // ==========================================================================
 
-  assign o_valid        = valid_r;
-  assign o_flight       = flight_r;
+  assign o_valid  = valid_r;
+  assign o_flight = flight_r;
 
   always_comb begin
     for (int unsigned idx = 0; idx < WBB_ENTRIES; idx++) begin
@@ -251,6 +265,9 @@ module hly_slice_wbb
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_put.valid && i_put.merge |-> valid_r[i_put.target] && !flight_r[i_put.target] &&
       (la_r[i_put.target] == i_put.la));
+
+  a_send_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) send_rd2_r |-> send_room);
 
   a_mem_wr_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -1576,6 +1576,235 @@ task automatic test_walk_speed();
 endtask
 
 // ============================================================================
+// Correction bursts, errors beside write-backs, locked partitions, write-back rate
+// ============================================================================
+
+// One single-bit error in each of many sets, read back to back so that
+// corrections are pushed in consecutive cycles. Every error is reported,
+// and a second read finds none left.
+task automatic test_fix_storm();
+  la_t         lines [$];
+  int unsigned set;
+  allow_ecc_corr = 1'b1;
+  host_valid_pct = 100;
+  rsp_ready_pct  = 100;
+  for (int unsigned round = 0; round < 4; round++) begin
+    lines.delete();
+    for (int unsigned index = 0; index < 12; index++) begin
+      set = fresh_set();
+      lines.push_back(fresh_line(set));
+      send(lines[index], OP_WRITE, '1, random_line());
+    end
+    drain();
+
+    // Full-line writes to empty sets install in way 0
+    foreach (lines[index]) begin
+      set = set_of_line(lines[index]);
+      case ((index + round) % 3)
+        0: u_dut.inject_data_flip(set, 0, $urandom_range(575));
+        1: u_dut.inject_tag_flip(set, 0, $urandom_range(LTAG_W + PART_W - 1));
+        default: u_dut.inject_state_flip(set, $urandom_range(WAYS * 5 - 1));
+      endcase
+    end
+    err_log.delete();
+    foreach (lines[index]) begin
+      send(lines[index], OP_READ);
+      if (round % 2 == 1) send(lines[(index+5)%lines.size()], OP_READ);
+    end
+    drain();
+    foreach (lines[index]) begin
+      if (!logged(ERR_ECC_CORR, lines[index]))
+        fail($sformatf("round %0d: corrected error of line %h not logged", round, lines[index]));
+    end
+
+    // Nothing is left to correct
+    err_log.delete();
+    allow_ecc_corr = 1'b0;
+    foreach (lines[index]) send(lines[index], OP_READ);
+    drain();
+    allow_ecc_corr = 1'b1;
+  end
+endtask
+
+// A partial write hit meets an uncorrectable word while the line's older
+// write-back is still in flight. The line stays poisoned, and the write's
+// bytes leave over the older entry's bytes.
+task automatic test_wr_uncorr_flight();
+  la_t         line_a;
+  la_t         line_b;
+  int unsigned set;
+  line_t       first;
+  line_t       data;
+  line_t       expect_line;
+  mask_t       mask;
+  allow_any_err_log  = 1'b1;
+  host_valid_pct     = 100;
+  u_mem.wr_ready_pct = 100;
+  for (int unsigned round = 0; round < 6; round++) begin
+    set    = fresh_set();
+    line_a = fresh_line(set, 1'b0, 3'd3);
+    line_b = fresh_line(set, 1'b0, 3'd3);
+    first  = random_line();
+    send(line_a, OP_WRITE, '1, first);
+    drain();
+
+    // B evicts dirty A, whose write-back stays in flight
+    u_mem.hold_acks = 1'b1;
+    send(line_b, OP_WRITE, '1, random_line());
+    while (!u_mem.writes_of.exists(line_a)) @(posedge clk);
+    send(line_a, OP_WRITE, random_mask(), random_line());
+    wait_answered(line_a);
+
+    // Uncorrectable word under the next partial write hit, once the line's
+    // late data write is done
+    wait_cycles(10);
+    u_dut.inject_data_flip(set, 0, 64 * (round % 8) + 3);
+    u_dut.inject_data_flip(set, 0, 64 * (round % 8) + 40);
+    err_log.delete();
+    mask = random_mask();
+    data = random_line();
+    send(line_a, OP_WRITE, mask, data, EXPECT_OKAY, 1'b0);
+    wait_answered(line_a);
+    expect_line = (first & ~hly_slice_pipe_pkg::bit_mask(mask)) |
+        (data & hly_slice_pipe_pkg::bit_mask(mask));
+    image[line_a] = expect_line;
+    image_known[line_a] = '1;
+    if (!logged(ERR_ECC_UNCORR, line_a))
+      fail($sformatf("line %h: uncorrectable word not logged", line_a));
+    send(line_a, OP_READ, '1, '0, EXPECT_SLVERR, 1'b0);
+    wait_answered(line_a);
+
+    // Once evicted, the line reads the buffered bytes
+    send(line_b, OP_WRITE, '1, random_line());
+    wait_answered(line_b);
+    send(line_a, OP_READ, '1, '0, EXPECT_OKAY, 1'b0);
+    wait_answered(line_a);
+    u_mem.hold_acks = 1'b0;
+    drain();
+    if (u_mem.peek(line_a) !== expect_line)
+      fail($sformatf("line %h: memory differs from the older write-back under the write", line_a));
+    send(line_a, OP_READ);
+    drain();
+  end
+endtask
+
+// A fill of the one-way partition 3 while line A's replays lock its way
+// installs nothing. Its reads are answered from the fill, and a later read
+// goes to memory again.
+int unsigned locked_fills = 0;
+
+always @(posedge clk) begin
+  if (rst_n && u_dut.u_pipe.u_decide.i_op_valid &&
+      u_dut.u_pipe.u_decide.i_op_kind == hly_slice_pipe_pkg::KIND_FILL &&
+      u_dut.u_pipe.u_decide.i_mshr_install[u_dut.u_pipe.u_decide.i_op_mshr] &&
+      u_dut.u_pipe.u_decide.part_mask != '0 && !u_dut.u_pipe.u_decide.victim_found)
+    locked_fills++;
+end
+
+task automatic test_fill_locked();
+  la_t         line_a;
+  la_t         line_b;
+  int unsigned set;
+  int unsigned fills_first;
+  int unsigned reads_b;
+  logic        with_write;
+  host_valid_pct     = 100;
+  u_mem.rd_delay_min = 150;
+  u_mem.rd_delay_max = 150;
+  u_mem.rd_ready_pct = 100;
+  for (int unsigned round = 0; round < 8; round++) begin
+    set        = fresh_set();
+    line_a     = fresh_line(set, 1'b0, 3'd3);
+    line_b     = fresh_line(set, 1'b0, 3'd3);
+    with_write  = round % 2 == 1;
+    fills_first = locked_fills;
+    // Requests of one set issue eight cycles apart, so B's read goes second
+    send(line_a, OP_READ);
+    send(line_b, OP_READ);
+    send(line_a, OP_WRITE, random_mask(), random_line());
+    send(line_a, OP_READ);
+    send(line_a, OP_WRITE, random_mask(), random_line());
+    send(line_b, OP_READ);
+    if (with_write) send(line_b, OP_WRITE, random_mask(), random_line());
+    send(line_b, OP_READ);
+    send(line_a, OP_READ);
+    drain();
+    if (locked_fills == fills_first)
+      fail($sformatf("round %0d: no fill of line %h met a locked partition", round, line_b));
+    reads_b = reads_of(line_b);
+    if (reads_b != (with_write ? 2 : 1))
+      fail($sformatf("round %0d: line %h read %0d times from memory", round, line_b, reads_b));
+
+    // Not installed without the write
+    send(line_b, OP_READ);
+    drain();
+    if (!with_write && reads_of(line_b) != reads_b + 1)
+      fail($sformatf("round %0d: line %h installed by a fill with every way locked", round, line_b));
+  end
+  $display("%s: %0d fills met a locked partition", test_name, locked_fills);
+endtask
+
+// Stash-like full-line writes to a ring region, each evicting a dirty line.
+// At the target-1 load of one line every eight cycles the slice takes every
+// write at once, and at full speed it writes back a line every two cycles.
+task automatic test_wb_rate();
+  la_t         ring  [$];
+  longint      start;
+  longint      took;
+  int unsigned stalls;
+  int unsigned writes_before;
+  u_mem.wr_ready_pct = 100;
+  u_mem.wr_delay_min = 10;
+  u_mem.wr_delay_max = 20;
+  host_valid_pct     = 100;
+  stash_valid_pct    = 100;
+  rsp_ready_pct      = 100;
+  for (int unsigned set = 0; set < SETS; set++) begin
+    for (int unsigned way = 0; way < WAYS; way++) begin
+      send(line_at(set, LTAG_W'(way * 977 + set + 1)), OP_WRITE, '1, random_line());
+    end
+  end
+  drain();
+  for (int unsigned index = 0; index < 4 * SETS * WAYS; index++) begin
+    automatic la_t la = line_at(index % SETS, LTAG_W'(24'h40_0000 + index / SETS));
+    add_line(la, 1'b1, 3'd0, 1'b0);
+    ring.push_back(la);
+  end
+
+  // Target-1 load
+  stalls = 0;
+  start  = cycle;
+  for (int unsigned index = 0; index < 2 * SETS * WAYS; index++) begin
+    send(ring[index], OP_WRITE, '1, random_line());
+    repeat (8) begin
+      @(posedge clk);
+      if (stash_valid && !stash_ready) stalls++;
+    end
+  end
+  took = cycle - start;
+  drain();
+  $display("%s: %0d lines at one per 8 cycles, %0d cycles, %0d stalled cycles", test_name,
+           2 * SETS * WAYS, took, stalls);
+  if (stalls > 2 * SETS * WAYS / 16)
+    fail($sformatf("%0d stalled cycles at one line per 8 cycles", stalls));
+
+  // Full speed
+  writes_before = u_mem.writes_total;
+  start = cycle;
+  for (int unsigned index = 2 * SETS * WAYS; index < 4 * SETS * WAYS; index++) begin
+    send(ring[index], OP_WRITE, '1, random_line());
+  end
+  while (stash_q.size() != 0 || stash_valid) @(posedge clk);
+  took = cycle - start;
+  drain();
+  $display("%s: %0d lines at full speed in %0d cycles, %0d write-backs", test_name,
+           2 * SETS * WAYS, took, u_mem.writes_total - writes_before);
+  if (took > 2 * SETS * WAYS * 5 / 2)
+    fail($sformatf("%0d lines took %0d cycles, at most 2.5 a line expected", 2 * SETS * WAYS,
+                   took));
+endtask
+
+// ============================================================================
 // Selection
 // ============================================================================
 
@@ -1610,6 +1839,10 @@ task automatic run_test(input string name);
     "walk_reset":       test_walk_reset();
     "walk_speed":       test_walk_speed();
     "walk_ecc":         test_walk_ecc();
+    "fix_storm":        test_fix_storm();
+    "wr_uncorr_flight": test_wr_uncorr_flight();
+    "fill_locked":      test_fill_locked();
+    "wb_rate":          test_wb_rate();
     default:            $fatal(1, "unknown test %s", name);
   endcase
 endtask

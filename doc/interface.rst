@@ -404,6 +404,16 @@ logged with the line's address. When the write-back was part of a coalesced
 burst, every line of that burst is lost and logged. Reads of those bytes afterwards return
 undefined values.
 
+A partial write that hits a line with an uncorrectable data word is not
+merged into the line. The line is poisoned and ERR_ECC_UNCORR is logged, as
+for a read, and the write is answered OKAY. Its bytes are sent to memory as a
+masked write, as for a partial write that meets a poisoned line, so memory
+keeps its own data in the other bytes. When an older write-back of the line
+is still in flight, the bytes of that write-back are placed under the
+write's bytes in the same entry, so no byte that was still good is lost. The
+line's own dirty bytes are lost (section 6.4), and reads of the line answer
+SLVERR until a full-line write.
+
 6.4 ECC
 -------
 
@@ -415,14 +425,19 @@ poisoned line is never written back, so a line that was dirty when its data
 became uncorrectable loses its dirty bytes. An uncorrectable tag or state
 entry invalidates the affected ways, and a dirty line lost that way is logged
 as ERR_TAG_UNCORR. Scrub visits every valid line at SCRUB_INTERVAL and
-corrects single-bit errors in place.
+corrects single-bit errors in place. Every single-bit error that is found is
+written back, however many are found close together, and each is logged as
+ERR_ECC_CORR once.
 
 7 Partitions and replacement
 ============================
 
 Each line is allocated in the partition of its window, and only in the ways
-of that partition's mask (PART_MASK). A partition whose mask is empty
-allocates nothing, and its misses are served from memory without allocation.
+of that partition's mask (PART_MASK). The mask that applies is the one in
+force when the install (a fill or a full-line write miss) issues in the
+slice, so a PART_MASK write governs the installs that issue after it. A
+partition whose mask is empty allocates nothing, and its misses are served
+from memory without allocation. A line is valid in at most one way.
 Replacement is 2-bit RRIP over the masked ways. Hits and misses are not
 visible at the ports and are compared only through counters (section 12).
 
@@ -974,7 +989,18 @@ slice that reach the ports.
   write or consume-read. Only the remaining requests re-arm the MSHR.
 * A partial write that meets a poisoned line drops the line and leaves its
   written bytes as a masked write-back entry.
+* A fill whose partition has every way locked by the replays of other lines
+  installs nothing. Its primary request is answered from the fill data, as
+  for a fill that does not install, and the parked requests follow the rule
+  above, so a parked write re-arms the MSHR and fetches the line again.
 * Stash requests never take the last HOST_RD_MSHRS (8) MSHRs.
+
+The slice queues its correction writes in eight entries. Every op other than
+a correction takes an entry when it issues and returns it unless it finds an
+error, so an op waits at issue while no entry is free and no correction is
+ever dropped. The write-back buffer sends one line every two cycles while
+the memory port is ready, which is above the stash write-back load of target
+1 (about 0.11 line per cycle per slice).
 
 16.5 Stash, ring and maintenance units
 --------------------------------------

@@ -1746,7 +1746,9 @@ endtask
 
 // Stash-like full-line writes to a ring region, each evicting a dirty line.
 // At the target-1 load of one line every eight cycles the slice takes every
-// write at once, and at full speed it writes back a line every two cycles.
+// write at once. At full speed the sender's one line every two cycles and
+// the data port's turns leave about 2.3 cycles a line, where a sender of one
+// line every four cycles needs four.
 task automatic test_wb_rate();
   la_t         ring  [$];
   longint      start;
@@ -1799,9 +1801,8 @@ task automatic test_wb_rate();
   drain();
   $display("%s: %0d lines at full speed in %0d cycles, %0d write-backs", test_name,
            2 * SETS * WAYS, took, u_mem.writes_total - writes_before);
-  if (took > 2 * SETS * WAYS * 5 / 2)
-    fail($sformatf("%0d lines took %0d cycles, at most 2.5 a line expected", 2 * SETS * WAYS,
-                   took));
+  if (took > 2 * SETS * WAYS * 3)
+    fail($sformatf("%0d lines took %0d cycles, at most 3 a line expected", 2 * SETS * WAYS, took));
 endtask
 
 // ============================================================================

@@ -471,8 +471,9 @@ module hly_slice_pipe
 
   assign pay7 = pay_r[ST_RSP];
 
-  // A write hit keeps its own bytes for the line. The payload may also hold
-  // the bytes of an older write-back in flight, which only a dropped merge puts.
+  // A write hit merges only its own bytes into the line. Its payload may also
+  // hold the bytes of an older write-back in flight, for the put that replaces
+  // a merge cancelled by an uncorrectable word.
   always_ff @(posedge i_clk) begin
     own_mask6_r <= pay_r[ST_BUF_RD].mask;
     own_mask7_r <= own_mask6_r;

@@ -1579,41 +1579,66 @@ endtask
 // Correction bursts, errors beside write-backs, locked partitions, write-back rate
 // ============================================================================
 
-// One single-bit error in each of many sets, read back to back so that
-// corrections are pushed in consecutive cycles. Every error is reported,
-// and a second read finds none left.
+// Single-bit errors in two ways of each of many sets, read back to back so
+// that corrections are pushed in consecutive cycles. Every error is
+// reported, and a second read finds none left. A tag or state error is
+// found by any read of its set, a data error by a read of its line.
+function automatic logic logged_in_set(input la_t la);
+  foreach (err_log[idx]) begin
+    if (err_log[idx].cause == ERR_ECC_CORR &&
+        set_of_line(err_log[idx].addr[PA_W-1:LINE_OFF_W]) == set_of_line(la))
+      return 1'b1;
+  end
+  return 1'b0;
+endfunction
+
+// Cycles in which a request waits at issue for a correction entry
+int unsigned fix_full_waits = 0;
+
+always @(posedge clk) begin
+  if (rst_n && host_valid && !u_dut.u_issue.fix_room) fix_full_waits++;
+end
+
 task automatic test_fix_storm();
-  la_t         lines [$];
+  la_t         lines     [$];
+  logic        data_flip [$];
   int unsigned set;
+  int unsigned kind;
   allow_ecc_corr = 1'b1;
   host_valid_pct = 100;
   rsp_ready_pct  = 100;
   for (int unsigned round = 0; round < 4; round++) begin
     lines.delete();
-    for (int unsigned index = 0; index < 12; index++) begin
+    data_flip.delete();
+    for (int unsigned index = 0; index < 10; index++) begin
       set = fresh_set();
       lines.push_back(fresh_line(set));
-      send(lines[index], OP_WRITE, '1, random_line());
+      lines.push_back(fresh_line(set));
     end
+    foreach (lines[index]) send(lines[index], OP_WRITE, '1, random_line());
     drain();
 
-    // Full-line writes to empty sets install in way 0
+    // Full-line writes to an empty set install in ways 0 and 1, in order.
+    // Way 0 takes a data, tag or state error, way 1 a data or tag error.
     foreach (lines[index]) begin
-      set = set_of_line(lines[index]);
-      case ((index + round) % 3)
-        0: u_dut.inject_data_flip(set, 0, $urandom_range(575));
-        1: u_dut.inject_tag_flip(set, 0, $urandom_range(LTAG_W + PART_W - 1));
+      set  = set_of_line(lines[index]);
+      kind = index % 2 == 0 ? (index / 2 + round) % 3 : (index / 2 + round) % 2;
+      data_flip.push_back(kind == 0);
+      case (kind)
+        0: u_dut.inject_data_flip(set, index % 2, $urandom_range(575));
+        1: u_dut.inject_tag_flip(set, index % 2, $urandom_range(LTAG_W + PART_W - 1));
         default: u_dut.inject_state_flip(set, $urandom_range(WAYS * 5 - 1));
       endcase
     end
     err_log.delete();
-    foreach (lines[index]) begin
-      send(lines[index], OP_READ);
-      if (round % 2 == 1) send(lines[(index+5)%lines.size()], OP_READ);
+    for (int unsigned way = 0; way < 2; way++) begin
+      foreach (lines[index]) begin
+        if (index % 2 == way) send(lines[index], OP_READ);
+      end
     end
     drain();
     foreach (lines[index]) begin
-      if (!logged(ERR_ECC_CORR, lines[index]))
+      if (data_flip[index] ? !logged(ERR_ECC_CORR, lines[index]) : !logged_in_set(lines[index]))
         fail($sformatf("round %0d: corrected error of line %h not logged", round, lines[index]));
     end
 
@@ -1624,6 +1649,9 @@ task automatic test_fix_storm();
     drain();
     allow_ecc_corr = 1'b1;
   end
+  $display("%s: %0d cycles with a request waiting for a correction entry", test_name,
+           fix_full_waits);
+  if (fix_full_waits == 0) fail("the correction queue never filled");
 endtask
 
 // A partial write hit meets an uncorrectable word while the line's older

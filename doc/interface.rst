@@ -999,8 +999,8 @@ The slice queues its correction writes in eight entries. Every op other than
 a correction takes an entry when it issues and returns it unless it finds an
 error, so an op waits at issue while no entry is free and no correction is
 ever dropped. The write-back buffer sends one line every two cycles while
-the memory port is ready, which is above the stash write-back load of target
-1 (about 0.11 line per cycle per slice).
+the memory port is ready and no lookup reads the buffer, which is well above
+the stash write-back load of target 1 (about 0.11 line per cycle per slice).
 
 16.5 Stash, ring and maintenance units
 --------------------------------------

@@ -79,4 +79,5 @@ Every item below is open in this release.
 | Timing at 450 MHz is not signed off | no synthesis or layout run is part of the project yet (make synth and make pnr do not exist) |
 | A memory port keeps up to four uncached write errors waiting for the error log | under a storm of read errors the log count can miss some |
 | The slice model's progress argument is not checked by the tool | the checker's liveness pass ran past five minutes |
+| The pipeline model of the slice holds one correction and no uncorrectable error | slice_pipe.m does not cover the eight-entry correction queue with its reservation at issue, nor the poison kept by a write merge that meets an uncorrectable word; unit tests cover both |
 | Mutants M016 and M022 survive | waived, with their reasons in the table |

@@ -1741,11 +1741,12 @@ task automatic test_fill_locked();
   u_mem.rd_delay_max = 150;
   u_mem.rd_ready_pct = 100;
   for (int unsigned round = 0; round < 8; round++) begin
-    set        = fresh_set();
-    line_a     = fresh_line(set, 1'b0, 3'd3);
-    line_b     = fresh_line(set, 1'b0, 3'd3);
+    set         = fresh_set();
+    line_a      = fresh_line(set, 1'b0, 3'd3);
+    line_b      = fresh_line(set, 1'b0, 3'd3);
     with_write  = round % 2 == 1;
     fills_first = locked_fills;
+
     // Requests of one set issue eight cycles apart, so B's read goes second
     send(line_a, OP_READ);
     send(line_b, OP_READ);

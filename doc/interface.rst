@@ -611,7 +611,9 @@ moves when a stored burst retires (section 10.4). A ring is at least 16,384
 lines and the staging buffer holds 256, so the consumer pointer moved by the
 overwrite policy never passes the visible producer pointer. A
 consumer-pointer write is accepted only when the new value lies between the
-consumer and visible producer pointers in ring order. Enabling a ring sets
+consumer and visible producer pointers in ring order, and a write in the
+cycle that the overwrite policy moves the same consumer pointer is refused
+(PSLVERR and ERR_CONS_REFUSED), so software retries it. Enabling a ring sets
 both pointers to 0, and a burst granted before that enable retires without
 moving the new producer pointer. Policy 3 acts as drop-newest.
 

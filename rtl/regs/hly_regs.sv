@@ -133,6 +133,7 @@ module hly_regs
   logic           [ ERR_CAUSES-1:0] err_cause_set;
   logic                             log_clear;
   logic                             cons_refused;
+  logic                             cons_race;
   logic                             cons_refused_r;
   logic           [ APB_ADDR_W-1:0] cons_refused_addr_r;
   hly_err_t       [        N_ERR:0] errors;
@@ -410,7 +411,11 @@ module hly_regs
   );
 
   assign read_only = read_only_r;
-  assign cons_refused = cons_bad_r;
+  // A consumer write that meets the overwrite policy's move of the same
+  // pointer is refused, so that neither update is lost without a trace
+  assign cons_race = (sel_r.kind == K_RING) && (sel_r.word[2:0] == RING_CONS)
+                     && i_ring_cons_set[unit];
+  assign cons_refused = cons_bad_r || cons_race;
   assign refused = refused_r || (pend_check_r && pending) || (maint_check_r && maint_busy);
 
   assign accept = write && (sel_r.kind != K_NONE) && !read_only && !refused && !cons_refused;

@@ -28,3 +28,10 @@ lint_off -rule UNUSEDPARAM -file "*rtl/pkg/hly_pkg.sv"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/top/hly_llc.sv" -match "*'i_stash_t*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/top/hly_llc.sv" -match "*'src_r*'*"
 lint_off -rule PINCONNECTEMPTY -file "*rtl/top/hly_llc.sv"
+
+// Stash back end: queue fill counts stay open where credits bound the queues, and
+// acknowledgements of full-line writes carry no data
+lint_off -rule PINCONNECTEMPTY -file "*rtl/stash/hly_stash_issue.sv"
+lint_off -rule PINCONNECTEMPTY -file "*rtl/stash/hly_stash_retire.sv"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/stash/hly_stash_rec.sv" -match "*'i_rsp'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/stash/hly_stash_retire.sv" -match "*'i_rsp'*"

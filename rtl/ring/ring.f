@@ -1,0 +1,2 @@
+rtl/ring/hly_ring_ptr.sv
+rtl/ring/hly_ring_mgr.sv

@@ -158,6 +158,11 @@ typedef struct {
   int resp;
 } range_t;
 
+static int stash_apb_write(uint32_t a, uint32_t d, int strb, int64_t cycle);
+static int stash_apb_read(uint32_t a, uint32_t *d);
+static void stash_forget(void);
+static int stash_overwrite(int ring);
+
 static struct {
   int sb;
   int xb;
@@ -592,6 +597,7 @@ void hly_model_reset(void) {
   memset(&m, 0, sizeof(m));
   m.sb = 3;
   m.xb = 6;
+  stash_forget();
 }
 
 /* A reset of the block: windows return to their reset values and every line
@@ -622,6 +628,7 @@ void hly_model_forget(void) {
   memset(m.ring_overwrite, 0, sizeof(m.ring_overwrite));
   m.commit_pending = 0;
   m.changed = 0;
+  stash_forget();
 }
 
 int64_t hly_model_next_unseeded(void) {
@@ -684,11 +691,17 @@ int hly_model_apb_write(int addr, int data, int strb, int64_t cycle) {
 
   if (a >= 0x200 && a < 0x300) return 1;
 
-  /* ring policy feeds the consume rule; the response itself is not modelled */
+  /* ring policy feeds the consume rule */
   if (a >= 0x400 && a < 0x500 && (a & 0x1F) == 0 && (strb & 1)) {
     m.ring_overwrite[(a - 0x400) >> 5] = ((d >> 1) & 3) == 1;
   }
-  return -1;
+  {
+    int predicted = stash_apb_write(a, d, strb, cycle);
+    if (a >= 0x400 && a < 0x500 && (a & 0x1F) == 0) {
+      m.ring_overwrite[(a - 0x400) >> 5] = stash_overwrite((int)((a - 0x400) >> 5));
+    }
+    return predicted;
+  }
 }
 
 int hly_model_apb_read(int addr, int *data) {
@@ -696,6 +709,13 @@ int hly_model_apb_read(int addr, int *data) {
   const win_regs_t *table;
   int w;
   int reg;
+  {
+    uint32_t value;
+    if (stash_apb_read(a, &value)) {
+      *data = (int)value;
+      return 1;
+    }
+  }
   if (a >= 0x100 && a < 0x200) {
     table = m.shadow;
   } else if (a >= 0x200 && a < 0x300 && !m.commit_pending) {
@@ -1116,4 +1136,704 @@ int64_t hly_model_translate(int64_t addr) {
   int64_t offset;
   if (!decode((uint64_t)addr & PA_MASK, INT64_MAX, &idx, &win, &offset)) return -1;
   return (addr + offset) & (int64_t)PA_MASK;
+}
+
+/* ============================================================================
+ * Stash: registers, tracker, ring decision and records
+ * ============================================================================ */
+
+#define RINGS            8
+#define CHANNELS         8
+#define MB_LINES         16384u
+#define CRC_BEATS        64
+#define MAX_STASH_BEATS  65535
+#define PTR_WRAP         0x80000000u
+#define PTR_OFF_MASK     0xFFFFFFu
+#define ERR_STASH_NOWIN  9
+#define ERR_CONS_REFUSED 10
+#define ERR_STASH_PROTO  11
+#define LOG_SRC_STASH    4
+#define LOG_SRC_REGS     5
+#define PRED_UNKNOWN     (-2)
+
+enum { CLASS_GOOD, CLASS_GAP, CLASS_LATE, CLASS_DUP, CLASS_CORRUPT, CLASSES };
+
+enum {
+  DROP_NONE,
+  DROP_HEADER,
+  DROP_PARTIAL,
+  DROP_TRUNC,
+  DROP_OVERLONG,
+  DROP_CRC,
+  DROP_LATE,
+  DROP_DUP,
+  DROP_NO_RING,
+  DROP_NO_WIN,
+  DROP_FULL
+};
+
+enum {
+  FIELD_CLASS,
+  FIELD_REASON,
+  FIELD_RING,
+  FIELD_OFFSET,
+  FIELD_LINES,
+  FIELD_LOST,
+  FIELD_STORED,
+  FIELD_CHANNEL,
+  FIELD_SEQ
+};
+
+/* Pointers are kept as line (or record) counts since the ring was enabled */
+typedef struct {
+  uint32_t ctrl;
+  uint32_t base;
+  uint32_t size;
+  uint32_t wmark;
+  uint64_t resv;
+  uint64_t vis;
+  uint64_t cons;
+  uint64_t loss;
+  int gen;
+} ring_t;
+
+typedef struct {
+  uint32_t ctrl;
+  uint32_t start;
+  uint32_t e;
+  uint64_t map;
+  uint64_t hist;
+  uint64_t count[CLASSES];
+} chan_t;
+
+typedef struct {
+  uint32_t hdr[5];
+  uint32_t rec[16];
+  int cls;
+  int reason;
+  int ring;
+  int channel;
+  uint32_t lost;
+  uint32_t offset;
+  int lines;
+  int stored;
+  int gen;
+  uint64_t rec_la;
+  txn_t *txn;
+} burst_t;
+
+static struct {
+  int on;
+  ring_t ring[RINGS];
+  uint32_t rec_ctrl;
+  uint32_t rec_base;
+  uint32_t rec_size;
+  uint32_t rec_wmark;
+  uint64_t rec_resv;
+  uint64_t rec_vis;
+  uint64_t rec_cons;
+  int rec_first;
+  chan_t ch[CHANNELS];
+
+  /* snapshot of the counters, and whether it was taken while quiet */
+  uint64_t loss_snap[RINGS];
+  uint64_t class_snap[CHANNELS][CLASSES];
+  int snap_exact;
+
+  burst_t *bursts;
+  int count;
+  int cap;
+  int retired;
+
+  /* burst being received */
+  uint8_t data[CRC_BEATS][LINE_BYTES];
+  int beats;
+  int partial;
+
+  /* error log as the stash and its registers fill it */
+  int log_valid;
+  uint32_t log_info;
+  uint64_t log_addr;
+  uint32_t log_count;
+  int log_over;
+} st;
+
+static void stash_forget(void) {
+  free(st.bursts);
+  memset(&st, 0, sizeof(st));
+  for (int r = 0; r < RINGS; r++) st.ring[r].size = 1;
+  st.rec_size = 1;
+  st.snap_exact = 1;
+}
+
+static int stash_overwrite(int ring) { return ((st.ring[ring].ctrl >> 1) & 3) == 1; }
+
+static int stash_quiet(void) { return st.retired == st.count; }
+
+static uint64_t ring_entries(uint32_t size) { return (uint64_t)(size & 0xFF) * MB_LINES; }
+
+static uint32_t ptr_value(uint64_t count, uint64_t entries) {
+  uint64_t pos = count % (2 * entries);
+  return (uint32_t)(pos % entries) | (pos >= entries ? PTR_WRAP : 0);
+}
+
+/* Count in [cons, cons + 2E) that a pointer value stands for, or -1 */
+static int64_t ptr_count(uint32_t value, uint64_t cons, uint64_t entries) {
+  uint64_t off = value & PTR_OFF_MASK;
+  uint64_t pos = off + ((value & PTR_WRAP) ? entries : 0);
+  if (off >= entries) return -1;
+  return (int64_t)(cons + (pos + 2 * entries - cons % (2 * entries)) % (2 * entries));
+}
+
+static void stash_log(int cause, int source, uint64_t addr) {
+  if (!st.log_valid) {
+    st.log_valid = 1;
+    st.log_info = (uint32_t)cause | ((uint32_t)source << 8) | 0x80000000u;
+    st.log_addr = addr;
+  } else {
+    st.log_over = 1;
+  }
+  if (st.log_count < 0x7FFFFFFFu) st.log_count++;
+}
+
+/* IEEE 802.3 CRC-32, reflected */
+static uint32_t crc32_update(uint32_t crc, const uint8_t *bytes, int count) {
+  for (int i = 0; i < count; i++) {
+    crc ^= bytes[i];
+    for (int bit = 0; bit < 8; bit++) crc = (crc >> 1) ^ (0xEDB88320u & (0u - (crc & 1)));
+  }
+  return crc;
+}
+
+/* ----------------------------------------------------------------------------
+ * Sequence tracker
+ * ---------------------------------------------------------------------------- */
+
+/* History and map as one 128-bit vector, history in the low half */
+static void track_shift(chan_t *c, uint64_t k) {
+  if (k == 0) return;
+  if (k >= 128) {
+    c->hist = 0;
+    c->map = 0;
+  } else if (k >= 64) {
+    c->hist = c->map >> (k - 64);
+    c->map = 0;
+  } else {
+    c->hist = (c->hist >> k) | (c->map << (64 - k));
+    c->map >>= k;
+  }
+  c->e += (uint32_t)k;
+}
+
+static void track_advance(chan_t *c) {
+  while (c->map & 1) track_shift(c, 1);
+}
+
+static int popcount64(uint64_t v) {
+  int n = 0;
+  for (; v; v &= v - 1) n++;
+  return n;
+}
+
+static int track(chan_t *c, uint32_t seq, uint32_t *lost) {
+  uint32_t d = seq - c->e;
+  *lost = 0;
+  if (d < 64) {
+    if ((c->map >> d) & 1) return CLASS_DUP;
+    c->map |= 1ull << d;
+    track_advance(c);
+    return CLASS_GOOD;
+  }
+  if (d >= 0xFFFFFFC0u) {
+    int bit = 64 + (int)(int32_t)d;
+    return ((c->hist >> bit) & 1) ? CLASS_DUP : CLASS_LATE;
+  }
+  if (d < 0x80000000u) {
+    uint64_t k = (uint64_t)d - 63;
+    uint64_t passed = k >= 64 ? c->map : c->map & ((1ull << k) - 1);
+    *lost = (uint32_t)(k - (uint64_t)popcount64(passed));
+    track_shift(c, k);
+    c->map |= 1ull << 63;
+    track_advance(c);
+    return CLASS_GAP;
+  }
+  return CLASS_LATE;
+}
+
+static void chan_load(chan_t *c) {
+  c->e = c->start;
+  c->map = 0;
+  c->hist = 0;
+}
+
+/* ----------------------------------------------------------------------------
+ * Ring decision
+ * ---------------------------------------------------------------------------- */
+
+static int lowest_hit(const win_regs_t *table, uint32_t mb) {
+  for (int w = 0; w < WINDOWS; w++) {
+    if (win_hits(&table[w], (uint64_t)mb << 20)) return w;
+  }
+  return -1;
+}
+
+/* The window that holds the whole ring, or -1. While a commit is pending and
+ * the ring meets a changed window, the decision waits for the swap, so it is
+ * taken under the shadow table. */
+static int ring_window(int r, win_t *win) {
+  const win_regs_t *table = m.active;
+  uint32_t first = st.ring[r].base & MB_MASK;
+  uint32_t last = (first + (st.ring[r].size & 0xFF) - 1) & MB_MASK;
+  int w;
+  if (m.commit_pending) {
+    for (int c = 0; c < WINDOWS; c++) {
+      if (((m.changed >> c) & 1) &&
+          (win_hits(&m.active[c], (uint64_t)first << 20) || win_hits(&m.active[c], (uint64_t)last << 20) ||
+           win_hits(&m.shadow[c], (uint64_t)first << 20) || win_hits(&m.shadow[c], (uint64_t)last << 20))) {
+        table = m.shadow;
+      }
+    }
+  }
+  w = lowest_hit(table, first);
+  if (w < 0 || lowest_hit(table, last) != w) return -1;
+  *win = win_unpack(&table[w]);
+  if (!win->cacheable || win->mode != MODE_RING || win->ring != r) return -1;
+  return w;
+}
+
+static txn_t *stash_txn(int64_t cycle) {
+  txn_t *t = (txn_t *)xcalloc(1, sizeof(txn_t));
+  t->handle = ++m.next_handle;
+  t->write = 1;
+  t->port = 4;
+  t->t_start = cycle;
+  t->t_end = T_OPEN;
+  t->refs = 1;
+  return t;
+}
+
+static void stash_line(txn_t *t, uint64_t la, int seq, const uint8_t *bytes) {
+  line_t *l = line_get(la);
+  rec_t *r = rec_add(l, t, seq);
+  r->cover = ~0ull;
+  r->live = ~0ull;
+  memcpy(r->val, bytes, LINE_BYTES);
+}
+
+/* ----------------------------------------------------------------------------
+ * Bursts
+ * ---------------------------------------------------------------------------- */
+
+void hly_model_stash_on(int on) { st.on = on; }
+
+void hly_model_stash_beat(const uint32_t *data, int64_t keep) {
+  if (st.beats < CRC_BEATS) {
+    for (int k = 0; k < LINE_BYTES; k++) st.data[st.beats][k] = (uint8_t)(data[k / 4] >> (8 * (k % 4)));
+  }
+  if (keep != -1) st.partial = 1;
+  if (st.beats < MAX_STASH_BEATS) st.beats++;
+}
+
+int hly_model_stash_end(const uint32_t *user, int64_t cycle) {
+  burst_t *b;
+  chan_t *c;
+  uint32_t length;
+  int len_ok;
+  int declared;
+  int crc_beats;
+  uint32_t crc = 0xFFFFFFFFu;
+
+  if (st.count == st.cap) {
+    st.cap = st.cap ? 2 * st.cap : 4096;
+    st.bursts = (burst_t *)realloc(st.bursts, (size_t)st.cap * sizeof(burst_t));
+    if (!st.bursts) {
+      fprintf(stderr, "hly_model: out of memory\n");
+      exit(2);
+    }
+  }
+  b = &st.bursts[st.count];
+  memset(b, 0, sizeof(*b));
+  memcpy(b->hdr, user, sizeof(b->hdr));
+  if (cycle > m.now) m.now = cycle;
+
+  /* Header, beats and CRC */
+  length = b->hdr[4] & 0x1FFF;
+  b->channel = (int)((b->hdr[4] >> 13) & 7);
+  c = &st.ch[b->channel];
+  len_ok = length % 64 == 0 && length >= 64 && length <= 4096;
+  declared = len_ok ? (int)(length / 64) : CRC_BEATS;
+  crc_beats = st.beats < declared ? st.beats : declared;
+  for (int beat = 0; beat < crc_beats; beat++) crc = crc32_update(crc, st.data[beat], LINE_BYTES);
+  crc = ~crc;
+
+  /* Class: the first fault, else the tracker */
+  if ((b->hdr[4] >> 16) != 0 || !len_ok || !(c->ctrl & 1)) b->reason = DROP_HEADER;
+  else if (st.partial) b->reason = DROP_PARTIAL;
+  else if (st.beats < declared) b->reason = DROP_TRUNC;
+  else if (st.beats > declared) b->reason = DROP_OVERLONG;
+  else if (crc != b->hdr[3]) b->reason = DROP_CRC;
+  if (st.partial || (len_ok && st.beats != declared)) stash_log(ERR_STASH_PROTO, LOG_SRC_STASH, 0);
+  if (b->reason != DROP_NONE) {
+    b->cls = CLASS_CORRUPT;
+  } else {
+    b->cls = track(c, b->hdr[0], &b->lost);
+    if (b->cls == CLASS_LATE) b->reason = DROP_LATE;
+    if (b->cls == CLASS_DUP) b->reason = DROP_DUP;
+  }
+  c->count[b->cls]++;
+
+  /* Ring decision of good and gap bursts */
+  b->txn = stash_txn(cycle);
+  if (b->cls == CLASS_GOOD || b->cls == CLASS_GAP) {
+    int r = 0;
+    while (r < RINGS && !((st.ring[r].ctrl & 1) && ((st.ring[r].ctrl >> (8 + b->channel)) & 1))) r++;
+    if (r == RINGS) {
+      b->reason = DROP_NO_RING;
+    } else {
+      ring_t *ring = &st.ring[r];
+      uint64_t entries = ring_entries(ring->size);
+      uint64_t free_lines = entries - (ring->resv - ring->cons);
+      win_t win;
+      b->ring = r;
+      b->lines = (int)(length / 64);
+      if (ring_window(r, &win) < 0) {
+        b->reason = DROP_NO_WIN;
+        stash_log(ERR_STASH_NOWIN, LOG_SRC_STASH,
+                  ((uint64_t)(ring->base & MB_MASK) << 20) + 64 * (ring->resv % entries));
+      } else if ((uint64_t)b->lines > free_lines && ((ring->ctrl >> 1) & 3) >= 2) {
+        b->reason = DROP_FULL;
+        ring->loss += (uint64_t)b->lines;
+      } else {
+        if ((uint64_t)b->lines > free_lines && ((ring->ctrl >> 1) & 3) == 1) {
+          ring->cons += (uint64_t)b->lines - free_lines;
+          ring->loss += (uint64_t)b->lines - free_lines;
+        }
+        b->stored = 1;
+        b->gen = ring->gen;
+        b->offset = (uint32_t)(ring->resv % entries);
+        for (int k = 0; k < b->lines; k++) {
+          uint64_t pa = ((uint64_t)(ring->base & MB_MASK) << 20) + 64 * ((ring->resv + (uint64_t)k) % entries);
+          uint64_t tmb = (((pa >> 20) & MB_MASK) - win.base + win.remap) & MB_MASK;
+          stash_line(b->txn, ((tmb << 20) | (pa & 0xFFFFFull)) >> 6, k, st.data[k]);
+        }
+        ring->resv += (uint64_t)b->lines;
+      }
+    }
+  }
+
+  /* Record */
+  b->rec[0] = b->hdr[0];
+  b->rec[1] = (uint32_t)b->channel | ((uint32_t)b->cls << 4) | ((uint32_t)b->reason << 8) |
+              ((uint32_t)b->ring << 16);
+  b->rec[2] = b->hdr[1];
+  b->rec[3] = b->hdr[2];
+  b->rec[4] = length;
+  b->rec[5] = 64u * (uint32_t)st.beats;
+  b->rec[6] = b->lost;
+  b->rec[7] = b->offset;
+  b->rec[8] = b->hdr[3];
+  b->rec[9] = crc;
+  b->rec_la = (((uint64_t)(st.rec_base & MB_MASK) << 20) >> 6) + st.rec_resv % ring_entries(st.rec_size);
+  st.rec_resv++;
+  {
+    uint8_t bytes[LINE_BYTES];
+    for (int k = 0; k < LINE_BYTES; k++) bytes[k] = (uint8_t)(b->rec[k / 4] >> (8 * (k % 4)));
+    stash_line(b->txn, b->rec_la, 64, bytes);
+  }
+
+  st.beats = 0;
+  st.partial = 0;
+  return st.count++;
+}
+
+void hly_model_stash_record(int index, uint32_t *rec) {
+  memset(rec, 0, 64);
+  if (index >= 0 && index < st.count) memcpy(rec, st.bursts[index].rec, 64);
+}
+
+int64_t hly_model_stash_record_la(int index) {
+  if (index < 0 || index >= st.count) return -1;
+  return (int64_t)st.bursts[index].rec_la;
+}
+
+int hly_model_stash_field(int index, int which) {
+  const burst_t *b;
+  if (index < 0 || index >= st.count) return -1;
+  b = &st.bursts[index];
+  switch (which) {
+    case FIELD_CLASS: return b->cls;
+    case FIELD_REASON: return b->reason;
+    case FIELD_RING: return b->ring;
+    case FIELD_OFFSET: return (int)b->offset;
+    case FIELD_LINES: return b->lines;
+    case FIELD_LOST: return (int)b->lost;
+    case FIELD_STORED: return b->stored;
+    case FIELD_CHANNEL: return b->channel;
+    case FIELD_SEQ: return (int)b->hdr[0];
+    default: return -1;
+  }
+}
+
+int hly_model_stash_count(void) { return st.count; }
+
+int hly_model_stash_retired_count(void) { return st.retired; }
+
+/* REC_PROD as read at `cycle`: every burst it passes has retired */
+int hly_model_stash_retired(int rec_prod, int64_t cycle) {
+  uint64_t entries = ring_entries(st.rec_size);
+  uint64_t target = st.rec_vis;
+  if (cycle > m.now) m.now = cycle;
+  while (ptr_value(target, entries) != (uint32_t)rec_prod && target < st.rec_resv) target++;
+  if (ptr_value(target, entries) != (uint32_t)rec_prod) {
+    snprintf(m.msg, sizeof(m.msg),
+             "REC_PROD 0x%08x is outside the records sent (0x%08x to 0x%08x)", (uint32_t)rec_prod,
+             ptr_value(st.rec_vis, entries), ptr_value(st.rec_resv, entries));
+    return 1;
+  }
+  while (st.rec_vis < target) {
+    burst_t *b = &st.bursts[st.rec_first + (int)st.rec_vis];
+    if (b->stored && b->gen == st.ring[b->ring].gen) st.ring[b->ring].vis += (uint64_t)b->lines;
+    if (b->txn) {
+      b->txn->t_end = cycle;
+      b->txn->done = 1;
+      txn_release(b->txn);
+      b->txn = NULL;
+    }
+    st.rec_vis++;
+    st.retired++;
+  }
+  return 0;
+}
+
+int hly_model_stash_errlog(int which) {
+  switch (which) {
+    case 0: return (int)(st.log_valid ? st.log_info : 0);
+    case 1: return (int)(uint32_t)st.log_addr;
+    case 2: return (int)((st.log_addr >> 32) & 0xFF);
+    default: return (int)(st.log_count | (st.log_over ? 0x80000000u : 0));
+  }
+}
+
+int64_t hly_model_stash_ring(int ring, int which) {
+  const ring_t *r = &st.ring[ring & 7];
+  uint64_t entries = ring_entries(r->size);
+  switch (which) {
+    case 0: return ptr_value(r->resv, entries);
+    case 1: return ptr_value(r->vis, entries);
+    case 2: return ptr_value(r->cons, entries);
+    case 3: return (int64_t)r->loss;
+    case 4: return (int64_t)(r->resv - r->cons);
+    default: return (int64_t)entries;
+  }
+}
+
+int64_t hly_model_stash_class(int channel, int cls) {
+  return (int64_t)st.ch[channel & 7].count[cls < 0 || cls >= CLASSES ? 0 : cls];
+}
+
+int hly_model_stash_expect(int channel) { return (int)st.ch[channel & 7].e; }
+
+/* ----------------------------------------------------------------------------
+ * Registers
+ * ---------------------------------------------------------------------------- */
+
+/* A write to a control register of an enabled ring is taken only when it
+ * clears EN and nothing else. Rewriting the same value is left open. */
+static int ctrl_write(uint32_t *ctrl, uint32_t next, int *enabled) {
+  *enabled = 0;
+  if (*ctrl & 1) {
+    if (next == (*ctrl & ~1u)) {
+      *ctrl = next;
+      return 0;
+    }
+    return next == *ctrl ? -1 : 1;
+  }
+  *ctrl = next;
+  *enabled = next & 1;
+  return 0;
+}
+
+/* A consumer pointer write: taken, refused, or PRED_UNKNOWN while a producer
+ * pointer that bounds it may still move. `outcome` is -1 to predict, 1 when
+ * the write was seen taken and 2 when it was seen refused. */
+static int cons_write(uint64_t *cons, uint64_t vis, uint64_t resv, uint64_t entries, uint32_t value,
+                      uint32_t addr, int outcome) {
+  int64_t target = ptr_count(value, *cons, entries);
+  int taken;
+  if (outcome < 0) {
+    if (target >= 0 && (uint64_t)target <= vis) taken = 1;
+    else if (target < 0 || (uint64_t)target > resv) taken = 0;
+    else return PRED_UNKNOWN;
+  } else {
+    taken = outcome == 1 && target >= 0;
+  }
+  if (taken) {
+    *cons = (uint64_t)target;
+    return 0;
+  }
+  stash_log(ERR_CONS_REFUSED, LOG_SRC_REGS, addr);
+  return 1;
+}
+
+static int stash_reg_write(uint32_t a, uint32_t d, int strb, int outcome) {
+  int enabled;
+  if (a == 0x03C) {
+    st.log_valid = 0;
+    st.log_addr = 0;
+    st.log_count = 0;
+    st.log_over = 0;
+    return 0;
+  }
+  if (a == 0x800) {
+    if ((strb & 1) && (d & 1)) {
+      for (int r = 0; r < RINGS; r++) st.loss_snap[r] = st.ring[r].loss;
+      for (int c = 0; c < CHANNELS; c++) memcpy(st.class_snap[c], st.ch[c].count, sizeof(st.class_snap[c]));
+      st.snap_exact = stash_quiet();
+    }
+    return 0;
+  }
+  if (a >= 0x400 && a < 0x500) {
+    ring_t *r = &st.ring[(a - 0x400) >> 5];
+    uint32_t reg = a & 0x1F;
+    uint64_t entries = ring_entries(r->size);
+    switch (reg) {
+      case 0x00: {
+        int verdict = ctrl_write(&r->ctrl, merge_strb(r->ctrl, d, strb) & 0xFF07u, &enabled);
+        if (enabled) {
+          r->resv = 0;
+          r->vis = 0;
+          r->cons = 0;
+          r->gen++;
+        }
+        return verdict;
+      }
+      case 0x04:
+        if (r->ctrl & 1) return 1;
+        r->base = merge_strb(r->base, d, strb) & MB_MASK;
+        return 0;
+      case 0x08: {
+        uint32_t next = merge_strb(r->size, d, strb) & 0xFF;
+        if (r->ctrl & 1) return 1;
+        if (next == 0) return -1;
+        r->size = next;
+        return 0;
+      }
+      case 0x10:
+        return cons_write(&r->cons, r->vis, r->resv, entries, merge_strb(ptr_value(r->cons, entries), d, strb),
+                          a, outcome);
+      case 0x14: r->wmark = merge_strb(r->wmark, d, strb) & PTR_OFF_MASK; return 0;
+      default: return 1;
+    }
+  }
+  if (a >= 0x500 && a < 0x600) {
+    uint64_t entries = ring_entries(st.rec_size);
+    switch (a) {
+      case 0x500: {
+        int verdict = ctrl_write(&st.rec_ctrl, merge_strb(st.rec_ctrl, d, strb) & 0xE1u, &enabled);
+        if (enabled) {
+          st.rec_resv = 0;
+          st.rec_vis = 0;
+          st.rec_cons = 0;
+          st.rec_first = st.count;
+        }
+        return verdict;
+      }
+      case 0x504:
+        if (st.rec_ctrl & 1) return 1;
+        st.rec_base = merge_strb(st.rec_base, d, strb) & MB_MASK;
+        return 0;
+      case 0x508: {
+        uint32_t next = merge_strb(st.rec_size, d, strb) & 0xFF;
+        if (st.rec_ctrl & 1) return 1;
+        if (next == 0) return -1;
+        st.rec_size = next;
+        return 0;
+      }
+      case 0x510:
+        return cons_write(&st.rec_cons, st.rec_vis, st.rec_resv, entries,
+                          merge_strb(ptr_value(st.rec_cons, entries), d, strb), a, outcome);
+      case 0x514: st.rec_wmark = merge_strb(st.rec_wmark, d, strb) & PTR_OFF_MASK; return 0;
+      default: return 1;
+    }
+  }
+  if (a >= 0x600 && a < 0x680) {
+    chan_t *c = &st.ch[(a - 0x600) >> 4];
+    switch (a & 0xF) {
+      case 0x0: {
+        uint32_t next = merge_strb(c->ctrl, d, strb);
+        int rising = (next & 1) && !(c->ctrl & 1);
+        if ((next & 2) || rising) chan_load(c);
+        c->ctrl = next & 1;
+        return 0;
+      }
+      case 0x4: c->start = merge_strb(c->start, d, strb); return 0;
+      default: return 1;
+    }
+  }
+  if (a >= 0xA00 && a < 0xC00) return 1;
+  return -1;
+}
+
+static int stash_apb_write(uint32_t a, uint32_t d, int strb, int64_t cycle) {
+  int verdict;
+  (void)cycle;
+  verdict = stash_reg_write(a, d, strb, -1);
+  if (!st.on) return -1;
+  return verdict;
+}
+
+/* The response of a write the model could not predict */
+void hly_model_apb_result(int addr, int data, int strb, int err) {
+  uint32_t a = (uint32_t)addr & 0xFFFCu;
+  if ((a >= 0x400 && a < 0x500 && (a & 0x1F) == 0x10) || a == 0x510) {
+    stash_reg_write(a, (uint32_t)data, strb, err ? 2 : 1);
+  }
+}
+
+static int stash_apb_read(uint32_t a, uint32_t *d) {
+  int quiet = stash_quiet();
+  if (!st.on) return 0;
+  if (a == 0x030 || a == 0x034 || a == 0x038 || a == 0x03C) return 0;
+  if (a >= 0x400 && a < 0x500) {
+    const ring_t *r = &st.ring[(a - 0x400) >> 5];
+    uint64_t entries = ring_entries(r->size);
+    switch (a & 0x1F) {
+      case 0x00: *d = r->ctrl; return 1;
+      case 0x04: *d = r->base; return 1;
+      case 0x08: *d = r->size; return 1;
+      case 0x0C: *d = ptr_value(r->vis, entries); return quiet;
+      case 0x10: *d = ptr_value(r->cons, entries); return quiet;
+      case 0x14: *d = r->wmark; return 1;
+      case 0x18: *d = (uint32_t)st.loss_snap[(a - 0x400) >> 5]; return st.snap_exact;
+      default: *d = (uint32_t)(st.loss_snap[(a - 0x400) >> 5] >> 32); return st.snap_exact;
+    }
+  }
+  if (a >= 0x500 && a < 0x518) {
+    uint64_t entries = ring_entries(st.rec_size);
+    switch (a) {
+      case 0x500: *d = st.rec_ctrl; return 1;
+      case 0x504: *d = st.rec_base; return 1;
+      case 0x508: *d = st.rec_size; return 1;
+      case 0x50C: *d = ptr_value(st.rec_vis, entries); return quiet;
+      case 0x510: *d = ptr_value(st.rec_cons, entries); return 1;
+      default: *d = st.rec_wmark; return 1;
+    }
+  }
+  if (a >= 0x600 && a < 0x680) {
+    const chan_t *c = &st.ch[(a - 0x600) >> 4];
+    switch (a & 0xF) {
+      case 0x0: *d = c->ctrl; return 1;
+      case 0x4: *d = c->start; return 1;
+      case 0x8: *d = c->e; return quiet;
+      default: return 0;
+    }
+  }
+  if (a >= 0xA00 && a < 0xC00) {
+    int c = (int)((a - 0xA00) >> 6);
+    int k = (int)((a >> 3) & 7);
+    uint64_t v = k < CLASSES ? st.class_snap[c][k] : 0;
+    *d = (a & 4) ? (uint32_t)(v >> 32) : (uint32_t)v;
+    return st.snap_exact && k < CLASSES;
+  }
+  return 0;
 }

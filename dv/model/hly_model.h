@@ -48,6 +48,23 @@ int64_t hly_model_ar(int port, int id, int64_t addr, int len, int size, int burs
 int hly_model_r_beat(int64_t handle, int beat, const uint32_t *data, int resp, int64_t cycle);
 void hly_model_r_end(int64_t handle, int64_t cycle);
 
+/* Stash: each beat of a burst as it is taken, then the header with its last
+ * beat; the end returns the burst's number in burst order */
+void hly_model_stash_on(int on);
+void hly_model_stash_beat(const uint32_t *data, int64_t keep);
+int hly_model_stash_end(const uint32_t *user, int64_t cycle);
+void hly_model_stash_record(int index, uint32_t *rec);
+int64_t hly_model_stash_record_la(int index);
+int hly_model_stash_field(int index, int which);
+int hly_model_stash_count(void);
+int hly_model_stash_retired_count(void);
+int hly_model_stash_retired(int rec_prod, int64_t cycle);
+int hly_model_stash_errlog(int which);
+int64_t hly_model_stash_ring(int ring, int which);
+int64_t hly_model_stash_class(int channel, int cls);
+int hly_model_stash_expect(int channel);
+void hly_model_apb_result(int addr, int data, int strb, int err);
+
 /* Results */
 const char *hly_model_msg(void);
 int hly_model_slices_seen(void);

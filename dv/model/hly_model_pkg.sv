@@ -113,6 +113,67 @@ package hly_model_pkg;
     longint cycle
   );
 
+  // Stash record fields of hly_model_stash_field
+  localparam int FIELD_CLASS = 0;
+  localparam int FIELD_REASON = 1;
+  localparam int FIELD_RING = 2;
+  localparam int FIELD_OFFSET = 3;
+  localparam int FIELD_LINES = 4;
+  localparam int FIELD_LOST = 5;
+  localparam int FIELD_STORED = 6;
+  localparam int FIELD_CHANNEL = 7;
+  localparam int FIELD_SEQ = 8;
+
+  // Ring figures of hly_model_stash_ring
+  localparam int RING_RESERVED = 0;
+  localparam int RING_VISIBLE = 1;
+  localparam int RING_CONSUMER = 2;
+  localparam int RING_LOST = 3;
+  localparam int RING_FILL = 4;
+  localparam int RING_ENTRIES = 5;
+
+  // Stash
+  import "DPI-C" function void hly_model_stash_on(int on);
+  import "DPI-C" function void hly_model_stash_beat(
+    input bit [511:0] data,
+    longint keep
+  );
+  import "DPI-C" function int hly_model_stash_end(
+    input bit [159:0] user,
+    longint cycle
+  );
+  import "DPI-C" function void hly_model_stash_record(
+    int index,
+    output bit [511:0] rec
+  );
+  import "DPI-C" function longint hly_model_stash_record_la(int index);
+  import "DPI-C" function int hly_model_stash_field(
+    int index,
+    int which
+  );
+  import "DPI-C" function int hly_model_stash_count();
+  import "DPI-C" function int hly_model_stash_retired_count();
+  import "DPI-C" function int hly_model_stash_retired(
+    int rec_prod,
+    longint cycle
+  );
+  import "DPI-C" function int hly_model_stash_errlog(int which);
+  import "DPI-C" function longint hly_model_stash_ring(
+    int ring,
+    int which
+  );
+  import "DPI-C" function longint hly_model_stash_class(
+    int channel,
+    int cls
+  );
+  import "DPI-C" function int hly_model_stash_expect(int channel);
+  import "DPI-C" function void hly_model_apb_result(
+    int addr,
+    int data,
+    int strb,
+    int err
+  );
+
   // Results
   import "DPI-C" function string hly_model_msg();
   import "DPI-C" function int hly_model_slices_seen();

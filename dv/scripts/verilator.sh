@@ -16,10 +16,11 @@ cd "$(dirname "$0")/../.."
 case "$test" in
   random | target2) group=traffic ;;
   regs | regs_channels | commit_wait | recommit_misses) group=regs ;;
+  stash_*) group=stash ;;
   *) group=directed ;;
 esac
 skip=()
-for other in traffic regs directed; do
+for other in traffic regs directed stash; do
   [[ $other == "$group" ]] || skip+=("+define+HLY_TB_SKIP_${other^^}")
 done
 

@@ -7,5 +7,7 @@ dv/model/hly_model_pkg.sv
 dv/model/hly_model.c
 dv/bfm/hly_axi_host_pkg.sv
 dv/bfm/hly_axi_host_bfm.sv
+dv/bfm/hly_stash_pkg.sv
+dv/bfm/hly_stash_bfm.sv
 +incdir+dv/tb
 dv/tb/hly_tb.sv

@@ -15,6 +15,7 @@ module hly_tb;
   import hly_pkg::*;
   import hly_model_pkg::*;
   import hly_axi_host_pkg::*;
+  import hly_stash_pkg::*;
 
   parameter int unsigned SLICES = `HLY_TB_SLICES;
   parameter int unsigned SETS = `HLY_TB_SETS;
@@ -125,7 +126,12 @@ module hly_tb;
   logic [  APB_DATA_W-1:0]                  apb_prdata;
   logic                                     apb_pslverr;
 
+  logic                                     stash_tvalid;
   logic                                     stash_tready;
+  logic [STASH_DATA_W-1:0]                  stash_tdata;
+  logic [STASH_KEEP_W-1:0]                  stash_tkeep;
+  logic                                     stash_tlast;
+  logic [STASH_USER_W-1:0]                  stash_tuser;
   logic                                     irq;
 
   hly_llc #(
@@ -173,12 +179,12 @@ module hly_tb;
       .o_host_rdata  (host_rdata),
       .o_host_rresp  (host_rresp),
       .o_host_rlast  (host_rlast),
-      .i_stash_tvalid(1'b0),
+      .i_stash_tvalid(stash_tvalid),
       .o_stash_tready(stash_tready),
-      .i_stash_tdata ('0),
-      .i_stash_tkeep ('0),
-      .i_stash_tlast (1'b0),
-      .i_stash_tuser ('0),
+      .i_stash_tdata (stash_tdata),
+      .i_stash_tkeep (stash_tkeep),
+      .i_stash_tlast (stash_tlast),
+      .i_stash_tuser (stash_tuser),
       .o_mem_awvalid (mem_awvalid),
       .i_mem_awready (mem_awready),
       .o_mem_awid    (mem_awid),
@@ -318,6 +324,21 @@ module hly_tb;
         .o_rlast  (mem_rlast[p])
     );
   end
+
+  // ==========================================================================
+  // Stash BFM
+  // ==========================================================================
+
+  hly_stash_bfm u_stash (
+      .i_clk   (clk),
+      .i_rst_n (rst_n),
+      .o_tvalid(stash_tvalid),
+      .i_tready(stash_tready),
+      .o_tdata (stash_tdata),
+      .o_tkeep (stash_tkeep),
+      .o_tlast (stash_tlast),
+      .o_tuser (stash_tuser)
+  );
 
   // ==========================================================================
   // APB BFM
@@ -462,6 +483,9 @@ module hly_tb;
     int   predicted;
     u_apb.write(addr, data, err);
     predicted = hly_model_apb_write(int'(addr), int'(data), 'hF, cycle);
+
+    // A consumer pointer write racing the producer is told its outcome
+    if (predicted == -2) hly_model_apb_result(int'(addr), int'(data), 'hF, int'(err));
     if (predicted >= 0 && err !== 1'(predicted)) begin
       tb_fail($sformatf(
               "APB write 0x%04h = 0x%08h: PSLVERR %b, expected %0d", addr, data, err, predicted));
@@ -521,6 +545,7 @@ module hly_tb;
     g_host[1].u_host.flush();
     g_host[2].u_host.flush();
     g_host[3].u_host.flush();
+    u_stash.flush();
     hly_model_forget();
     repeat (cycles) @(posedge clk);
     rst_n <= 1'b1;
@@ -598,7 +623,19 @@ module hly_tb;
   `include "tests/recommit_misses.svh"
 `endif
 `ifndef HLY_TB_SKIP_DIRECTED
+  `define HLY_TB_DIRECTED_COMMON
+`endif
+`ifndef HLY_TB_SKIP_STASH
+  `define HLY_TB_DIRECTED_COMMON
+`endif
+`ifdef HLY_TB_DIRECTED_COMMON
   `include "tests/directed_common.svh"
+`endif
+`ifndef HLY_TB_SKIP_STASH
+  `include "tests/stash_common.svh"
+  `include "tests/stash_basic.svh"
+`endif
+`ifndef HLY_TB_SKIP_DIRECTED
   `include "tests/wlast.svh"
   `include "tests/unc_order.svh"
   `include "tests/unc_dma_copy.svh"

@@ -405,6 +405,7 @@ task automatic dt_reset_with_access(int unsigned cycles, bit [HOSTS-1:0] early,
   g_host[1].u_host.flush();
   g_host[2].u_host.flush();
   g_host[3].u_host.flush();
+  u_stash.flush();
   hly_model_forget();
   dt_forget_windows();
   repeat (cycles) @(posedge clk);

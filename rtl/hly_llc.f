@@ -4,4 +4,6 @@
 -f rtl/xbar/xbar.f
 -f rtl/slice/slice.f
 -f rtl/mem/mem.f
+-f rtl/stash/stash.f
+-f rtl/ring/ring.f
 rtl/top/hly_llc.sv

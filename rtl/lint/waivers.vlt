@@ -22,11 +22,8 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/slice/hly_slice_wbb.sv" -match "*'i_wr_a
 // Package: constants of the named configurations and of units not yet built serve the testbench and later units
 lint_off -rule UNUSEDPARAM -file "*rtl/pkg/hly_pkg.sv"
 
-// Top: the stash ingress is not built, so the stash inputs, the stash source's crossbar
-// handshake and the register outputs for rings, channels and maintenance
-// have no reader yet
-lint_off -rule UNUSEDSIGNAL -file "*rtl/top/hly_llc.sv" -match "*'i_stash_t*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/top/hly_llc.sv" -match "*'src_r*'*"
+// Top: the maintenance engine is not built, so the register unit's maintenance command
+// has no reader yet
 lint_off -rule PINCONNECTEMPTY -file "*rtl/top/hly_llc.sv"
 
 // Stash back end: queue fill counts stay open where credits bound the queues, and

@@ -107,7 +107,9 @@ module hly_llc
 );
 
   localparam int unsigned NS = SLICES / MEM_PORTS;
-  localparam int unsigned N_ERR = HOSTS + SLICES + MEM_PORTS;
+  localparam int unsigned ERR_STASH = HOSTS + SLICES + MEM_PORTS;
+  localparam int unsigned ERR_RING = ERR_STASH + 1;
+  localparam int unsigned N_ERR = ERR_RING + 1;
 
   // ==========================================================================
   // Shared state
@@ -118,6 +120,7 @@ module hly_llc
   logic           [WINDOWS-1:0]              win_changed;
   logic                                      commit_pending;
   logic           [  HOSTS-1:0][WINDOWS-1:0] host_win_busy;
+  logic           [WINDOWS-1:0]              ring_win_busy;
   logic           [WINDOWS-1:0]              win_busy;
   hly_cfg_t                                  cfg;
   logic           [ SLICES-1:0]              slice_init_done;
@@ -127,7 +130,7 @@ module hly_llc
   hly_err_t       [  N_ERR-1:0]              err;
 
   always_comb begin
-    win_busy = '0;
+    win_busy = ring_win_busy;
     for (int unsigned h = 0; h < HOSTS; h++) begin
       win_busy |= host_win_busy[h];
     end
@@ -139,9 +142,19 @@ module hly_llc
   // Registers and events
   // ==========================================================================
 
-  logic                                       evt_snapshot;
-  hly_regs_pkg::hly_part_count_t [ PARTS-1:0] part_count;
-  hly_slice_evt_t                [SLICES-1:0] slice_evt;
+  logic evt_snapshot;
+  hly_regs_pkg::hly_ring_cfg_t [RINGS-1:0] ring_cfg;
+  hly_regs_pkg::hly_ring_ptr_t [RINGS-1:0] ring_prod;
+  logic [RINGS-1:0] ring_cons_set;
+  hly_regs_pkg::hly_ring_ptr_t [RINGS-1:0] ring_cons;
+  logic [RINGS-1:0][hly_regs_pkg::COUNT_W-1:0] ring_loss;
+  hly_regs_pkg::hly_rec_cfg_t rec_cfg;
+  hly_regs_pkg::hly_ring_ptr_t rec_prod;
+  hly_regs_pkg::hly_chan_cfg_t [CHANNELS-1:0] chan_cfg;
+  logic [CHANNELS-1:0][hly_regs_pkg::SEQ_W-1:0] ch_expect;
+  logic [CHANNELS-1:0][hly_regs_pkg::CLASSES-1:0][hly_regs_pkg::COUNT_W-1:0] ch_class;
+  hly_regs_pkg::hly_part_count_t [PARTS-1:0] part_count;
+  hly_slice_evt_t [SLICES-1:0] slice_evt;
 
   hly_events #(
       .SLICES(SLICES)
@@ -153,6 +166,7 @@ module hly_llc
       .o_part_count(part_count)
   );
 
+  // The maintenance engine is not built: its command stays open and it reports idle
   hly_regs #(
       .SLICES(SLICES),
       .SETS  (SETS),
@@ -179,16 +193,16 @@ module hly_llc
       .i_err_valid     (err_valid),
       .i_err           (err),
       .i_init_done     (init_done),
-      .o_ring          (),
-      .i_ring_prod     ('0),
-      .i_ring_cons_set ('0),
-      .i_ring_cons     ('0),
-      .i_ring_loss     ('0),
-      .o_rec           (),
-      .i_rec_prod      ('0),
-      .o_chan          (),
-      .i_ch_expect     ('0),
-      .i_ch_class      ('0),
+      .o_ring          (ring_cfg),
+      .i_ring_prod     (ring_prod),
+      .i_ring_cons_set (ring_cons_set),
+      .i_ring_cons     (ring_cons),
+      .i_ring_loss     (ring_loss),
+      .o_rec           (rec_cfg),
+      .i_rec_prod      (rec_prod),
+      .o_chan          (chan_cfg),
+      .i_ch_expect     (ch_expect),
+      .i_ch_class      (ch_class),
       .o_maint         (),
       .i_maint_busy    (1'b0),
       .i_maint_done    (1'b0),
@@ -285,11 +299,75 @@ module hly_llc
   // Stash port
   // ==========================================================================
 
-  // The stash ingress is not built: the port takes nothing and the crossbar's
-  // stash source stays idle.
-  assign o_stash_tready           = 1'b0;
-  assign src_req_valid[SRC_STASH] = 1'b0;
-  assign src_req[SRC_STASH]       = '0;
+  logic           stash_enable;
+  logic           space_valid;
+  hly_space_req_t space;
+  logic           space_ready;
+  hly_space_gnt_t space_gnt;
+  logic           retire_valid;
+  hly_retire_t    retire;
+
+  // The port takes beats only once the slices are initialized and the record ring is enabled
+  assign stash_enable = init_done && rec_cfg.en;
+
+  hly_stash u_stash (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_tvalid      (i_stash_tvalid),
+      .o_tready      (o_stash_tready),
+      .i_tdata       (i_stash_tdata),
+      .i_tkeep       (i_stash_tkeep),
+      .i_tlast       (i_stash_tlast),
+      .i_tuser       (i_stash_tuser),
+      .i_enable      (stash_enable),
+      .i_chan        (chan_cfg),
+      .o_ch_expect   (ch_expect),
+      .i_snapshot    (evt_snapshot),
+      .o_ch_class    (ch_class),
+      .o_space_valid (space_valid),
+      .o_space       (space),
+      .i_space_ready (space_ready),
+      .i_space_gnt   (space_gnt),
+      .o_retire_valid(retire_valid),
+      .o_retire      (retire),
+      .o_req_valid   (src_req_valid[SRC_STASH]),
+      .o_req         (src_req[SRC_STASH]),
+      .i_req_ready   (src_req_ready[SRC_STASH]),
+      .i_rsp_valid   (src_rsp_valid[SRC_STASH]),
+      .i_rsp         (src_rsp[SRC_STASH]),
+      .o_err_valid   (err_valid[ERR_STASH]),
+      .o_err         (err[ERR_STASH])
+  );
+
+  // ==========================================================================
+  // Ring manager
+  // ==========================================================================
+
+  hly_ring_mgr u_ring_mgr (
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_ring          (ring_cfg),
+      .o_ring_prod     (ring_prod),
+      .o_ring_cons_set (ring_cons_set),
+      .o_ring_cons     (ring_cons),
+      .i_snapshot      (evt_snapshot),
+      .o_ring_loss     (ring_loss),
+      .i_rec           (rec_cfg),
+      .o_rec_prod      (rec_prod),
+      .i_win_active    (win_active),
+      .i_win_shadow    (win_shadow),
+      .i_win_changed   (win_changed),
+      .i_commit_pending(commit_pending),
+      .o_win_busy      (ring_win_busy),
+      .i_space_valid   (space_valid),
+      .i_space         (space),
+      .o_space_ready   (space_ready),
+      .o_space_gnt     (space_gnt),
+      .i_retire_valid  (retire_valid),
+      .i_retire        (retire),
+      .o_err_valid     (err_valid[ERR_RING]),
+      .o_err           (err[ERR_RING])
+  );
 
   // ==========================================================================
   // Crossbar

@@ -655,8 +655,12 @@ banks interleaved by line, in arrival order. A burst becomes ring data only
 after its class and ring decision are known. Ring lines and records leave at
 up to one line per cycle, so 4 KiB bursts (65 lines with the record) are
 sustained at 64/65 of the port rate and target 1 at 25.6 GB/s passes without
-backpressure. Dropped bursts free their staging lines at the decision. A
-burst of 64 bytes every two cycles is classified without a stall.
+backpressure. A record that is ready leaves ahead of ring lines. A stored
+burst frees each staging line as it is read, and a dropped burst frees all
+its lines at the decision. Staging lines are freed in arrival order, so a
+dropped burst behind a stored burst that is still being read frees its lines
+when that burst's last line is read. A burst of 64 bytes every two cycles is
+classified without a stall.
 
 11 Maintenance
 ==============
@@ -855,10 +859,8 @@ memory transactions in flight per port                 64 reads and 64 writes
 host completion under the target-3 fault mix           within 4,000 cycles
 =====================================================  ==========================
 
-The following features are specified above and not yet built: the stash
-port, the sequence tracker, rings and records (TREADY stays low, and the
-producer pointers, CH_EXPECT, loss and channel class counters read 0), the
-maintenance engine (MAINT_CMD is stored and never starts), and the clean of a
+The following features are specified above and not yet built: the
+maintenance engine (MAINT_CMD is stored and never starts) and the clean of a
 window made non-cacheable by a commit. The README lists them as known issues.
 
 16 Unit interfaces

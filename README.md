@@ -3,12 +3,14 @@
 Henley-LLC is a 4 MiB, eight-slice, 16-way last-level cache IP for a multi-channel digitizer SoC, written in
 SystemVerilog for one 450 MHz clock on ASAP7. Four AXI4 host ports share the cache through a table of sixteen
 address windows with remap, per-window modes and partitions, and two AXI4 memory ports face an LPDDR5 controller.
-The AXI4-Stream stash port for ADC bursts, its rings and burst records are specified and not yet built.
+An AXI4-Stream stash port takes ADC bursts, checks their sequence per channel and writes them to rings in the cache,
+with one record per burst.
 
 ```
  host 0..3 AXI4 256b --> hly_host_port x4 --+-----------------+---> hly_slice x8 --> hly_mem_port x2 --> AXI4 512b x2
                          uncached pieces ---|-----------------|--------------------------^
- stash AXIS 512b ----> (not built, TREADY low)  hly_xbar -----+
+ stash AXIS 512b --> hly_stash ------------+-- hly_xbar -----+
+                     hly_ring_mgr (rings, records)
  APB4 --> hly_regs (windows, partitions, error log) + hly_events --> o_irq
 ```
 
@@ -28,7 +30,7 @@ The following table lists the features of the specification and their state in t
 | SECDED on data, tag and state arrays, correction in place, poison, background scrub | built |
 | Two AXI4 512-bit memory ports, 64 reads and 64 writes in flight, write-back coalescing | built |
 | Per-partition occupancy, hit and miss counters, error log, interrupt | built |
-| Stash port, sequence tracker, rings, burst records | not built |
+| Stash port, sequence tracker, rings, burst records | built |
 | Maintenance engine (clean, invalidate by range, partition or all) | not built |
 
 ## Use
@@ -71,7 +73,6 @@ Every item below is open in this release.
 
 | item | reason |
 | --- | --- |
-| Stash port, tracker, rings and records are absent | not built; TREADY is held low, and the test top_regs_channels fails because CH_EXPECT reads 0 |
 | A commit that makes a window non-cacheable does not clean its lines | needs the maintenance engine, which is not built |
 | Maintenance commands are stored and never run | the maintenance engine is not built |
 | Targets 1, 3 and 4 are not measured | they need the stash port and full-size runs |

@@ -9,7 +9,7 @@ with one record per burst.
 ```
  host 0..3 AXI4 256b --> hly_host_port x4 --+-----------------+---> hly_slice x8 --> hly_mem_port x2 --> AXI4 512b x2
                          uncached pieces ---|-----------------|--------------------------^
- stash AXIS 512b --> hly_stash ------------+-- hly_xbar -----+
+ stash AXIS 512b --> hly_stash -------------+-- hly_xbar -----+
                      hly_ring_mgr (rings, records)
  APB4 --> hly_regs (windows, partitions, error log) + hly_events --> o_irq
 ```

@@ -1,0 +1,5 @@
+-f rtl/common/common.f
+-f rtl/common/macros/macros.f
+-f rtl/regs/regs.f
+-f rtl/ring/ring.f
+dv/unit/ring/tb_ring_mgr.sv

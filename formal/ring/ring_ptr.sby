@@ -1,0 +1,27 @@
+# =============================================================================
+# ring_ptr.sby : proof of the ring pointer arithmetic at small sizes
+# =============================================================================
+# The pointer module has no state, so a two-step induction is a complete
+# proof. The sizes are a 5-bit offset, a 2-bit size in units of 8 entries and
+# bursts of up to 15 lines.
+
+[tasks]
+prove
+bmc
+
+[options]
+prove: mode prove
+prove: depth 2
+bmc: mode bmc
+bmc: depth 4
+
+[engines]
+smtbmc yices
+
+[script]
+read_slang --top hly_ring_ptr_prove hly_ring_ptr.sv hly_ring_ptr_prove.sv
+prep -top hly_ring_ptr_prove
+
+[files]
+../../rtl/ring/hly_ring_ptr.sv
+hly_ring_ptr_prove.sv

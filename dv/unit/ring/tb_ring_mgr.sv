@@ -115,6 +115,7 @@ module tb_ring_mgr;
   int            toggle_rate;  // per mille of cycles a ring enable is toggled
   int            commit_rate;  // per mille of cycles a commit is started
   int            chan_mask;  // channels requests use
+  int            one_line;  // every burst is one line
 
   // ==========================================================================
   // Model
@@ -586,6 +587,9 @@ module tb_ring_mgr;
         req.store   = ($urandom_range(99) < store_rate);
         req.channel = CHAN_W'(channel);
         req.lines   = burst_lines_t'($urandom_range(4) == 0 ? 64 : $urandom_range(64, 1));
+        if (one_line) begin
+          req.lines = burst_lines_t'(1);
+        end
         space_valid <= 1'b1;
         space       <= req;
       end
@@ -960,6 +964,27 @@ module tb_ring_mgr;
     set_ring(0, 1'b0, 2'd1, 8'hFF, 8'd1);
   endtask
 
+  // One-line bursts offered back to back are granted every second cycle
+  task automatic run_throughput();
+    int start_grants;
+    int start_cycle;
+    set_ring(0, 1'b1, 2'd1, 8'h0F, 8'd1);
+    set_ring(1, 1'b1, 2'd2, 8'h30, 8'd1);
+    chan_mask = 8'h7F;
+    one_line  = 1;
+    knobs(100, 80, 100, 90, 64, 100);
+    traffic_on = 1'b1;
+    repeat (100) @(negedge clk);
+    start_grants = n_grant;
+    start_cycle  = cycle;
+    repeat (4000) @(negedge clk);
+    if (2 * (n_grant - start_grants) < cycle - start_cycle - 2) begin
+      fail($sformatf("%0d grants in %0d cycles", n_grant - start_grants, cycle - start_cycle));
+    end
+    drain();
+    one_line = 0;
+  endtask
+
   // Everything at once
   task automatic run_random();
     for (int r = 0; r < RINGS; r++) begin
@@ -1013,6 +1038,7 @@ module tb_ring_mgr;
     n_stale_retire = 0;
     n_swaps = 0;
     chan_mask = 8'hFF;
+    one_line = 0;
     knobs(0, 0, 50, 0, 1, 0);
     if (!$value$plusargs("TEST=%s", test_name)) begin
       test_name = "random";
@@ -1024,6 +1050,7 @@ module tb_ring_mgr;
       "commit":   run_commit();
       "errors":   run_errors();
       "rec_full": run_rec_full();
+      "throughput": run_throughput();
       default:    run_random();
     endcase
     repeat (10) @(negedge clk);
@@ -1056,6 +1083,9 @@ module tb_ring_mgr;
       end
       "rec_full": begin
         if (n_rec_full == 0) fail("rec_full: the record ring never filled");
+      end
+      "throughput": begin
+        if (n_stored == 0 || n_no_ring == 0) fail("throughput: no stored or no-ring grant");
       end
       default: begin
         if (n_stored == 0 || n_overwrite + n_full + n_backpressure == 0) begin

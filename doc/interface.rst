@@ -588,6 +588,10 @@ consumer and visible producer pointers in ring order. Enabling a ring sets
 both pointers to 0, and a burst granted before that enable retires without
 moving the new producer pointer. Policy 3 acts as drop-newest.
 
+A ring of size 0, or one whose last MiB would lie above PA[39:20] = 0xFFFFF,
+lies in no window, and its bursts are dropped with reason no-window. RING_LOSS
+counts from reset and is not cleared when the ring is enabled.
+
 The ring decision is made in burst order for every burst, stored or
 dropped, so that each gets a record slot. While a commit is pending, the
 decision of a stored burst waits when its ring's first or last MiB hits a
@@ -606,7 +610,9 @@ ring stops the stash at its ring decision and never holds a burst that is
 counted against a window. A record is sent only after every data line of its
 burst is acknowledged by its slice, and records are sent in burst order. A
 burst retires when its record is acknowledged: REC_PROD advances by one and,
-for a stored burst, its ring's RING_PROD advances over its lines. The
+for a stored burst, its ring's RING_PROD advances over its lines. Enabling the
+record ring sets REC_PROD to 0, and a burst granted before that enable retires
+without moving it. A record ring of size 0 is always full. The
 following table gives the record layout in 32-bit words.
 
 =====  ======================================================================
@@ -991,6 +997,16 @@ It also gives the record slot's line address (rec_la), the drop reason
 (DROP_NONE, DROP_NO_RING, DROP_NO_WIN or DROP_FULL for a stored burst) and
 the window, ISO, NT and partition that the ring lines use. A request with
 store clear reserves a record slot only and is granted with DROP_NONE.
+
+The ring manager registers each decision and grants it in the next cycle, so
+o_space_ready rises no sooner than the second cycle of a request, and
+requests presented back to back are granted every second cycle. A decision
+that meets a change of any ring's enable or of REC_CTRL.EN, or a full-ring
+decision that meets a move of the ring's consumer pointer, is made again. The manager counts each ring's
+stored bursts in flight when the ring is enabled and lets that many
+retirements pass without moving the new producer pointer, so the epoch bit of
+the grant and of the retirement serves only as a check. An overwrite move is
+given on o_ring_cons_set in the grant cycle.
 
 Stash requests are full-line OP_WRITE requests of source SRC_STASH. The tag
 holds the burst's retirement slot (STASH_SLOTS of them), and a burst's record

@@ -1,2 +1,2 @@
--f rtl/ring/ring.f
+rtl/ring/hly_ring_ptr.sv
 dv/unit/ring/tb_ring_ptr.sv

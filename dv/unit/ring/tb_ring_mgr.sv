@@ -202,24 +202,19 @@ module tb_ring_mgr;
   function automatic bit hits_changed(int r);
     longint first;
     longint last;
-    int     w;
-    bit     result;
-    first  = longint'(ring_cfg[r].base);
-    last   = first + longint'(ring_cfg[r].size) - 1;
-    result = 1'b0;
-    foreach (win_active[i]) begin
-      if (i == 0) begin
-        w = lookup(win_active, first);
-        result |= (w >= 0) && win_changed[w];
-        w = lookup(win_active, last);
-        result |= (w >= 0) && win_changed[w];
-        w = lookup(win_shadow, first);
-        result |= (w >= 0) && win_changed[w];
-        w = lookup(win_shadow, last);
-        result |= (w >= 0) && win_changed[w];
+    int     wins  [4];
+    first   = longint'(ring_cfg[r].base);
+    last    = first + longint'(ring_cfg[r].size) - 1;
+    wins[0] = lookup(win_active, first);
+    wins[1] = lookup(win_active, last);
+    wins[2] = lookup(win_shadow, first);
+    wins[3] = lookup(win_shadow, last);
+    foreach (wins[k]) begin
+      if (wins[k] >= 0 && win_changed[wins[k]]) begin
+        return 1'b1;
       end
     end
-    return result;
+    return 1'b0;
   endfunction
 
   // Window that ring r lies in under the active table, -1 when it lies in none

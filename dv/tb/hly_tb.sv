@@ -634,6 +634,11 @@ module hly_tb;
 `ifndef HLY_TB_SKIP_STASH
   `include "tests/stash_common.svh"
   `include "tests/stash_basic.svh"
+  `include "tests/stash_faults.svh"
+  `include "tests/stash_policy.svh"
+  `include "tests/stash_corners.svh"
+  `include "tests/stash_targets.svh"
+  `include "tests/stash_reset.svh"
 `endif
 `ifndef HLY_TB_SKIP_DIRECTED
   `include "tests/wlast.svh"

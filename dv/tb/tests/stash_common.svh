@@ -29,6 +29,9 @@ bit          st_rec_on = 1'b0;
 // Host that reads rings and records back
 int          st_reader = 0;
 
+// Host transactions whose latency is measured
+hly_axi_txn  st_host_txns [$];
+
 // ----------------------------------------------------------------------------
 // Set-up
 // ----------------------------------------------------------------------------
@@ -66,8 +69,7 @@ endtask
 
 // Windows of rings 0 and 1, the host data window and the record ring, then
 // the record ring enabled. Ring 0 is 1 MiB and ring 1 is 2 MiB.
-task automatic st_setup(bit discard);
-  hly_model_stash_on(1);
+task automatic st_setup_windows(bit discard);
   dt_set_window(ST_WIN_HOST, win_ctrl(1'b1, 0, 1'b0, 0, 1'b0, 1'b0), ST_HOST_MB, ST_HOST_MB,
                 ST_HOST_MB + ST_REMAP_OFFSET);
   dt_set_window(ST_WIN_RING0, st_ring_win_ctrl(0, discard, ST_RING_PART), ST_RING0_MB, ST_RING0_MB,
@@ -77,10 +79,19 @@ task automatic st_setup(bit discard);
   dt_set_window(ST_WIN_REC, win_ctrl(1'b1, 0, 1'b0, ST_REC_PART, 1'b0, 1'b0), ST_REC_WIN_MB,
                 ST_REC_WIN_MB, ST_REC_MB);
   commit_windows(10_000);
+endtask
+
+task automatic st_rec_enable();
   reg_write(16'h504, 32'(ST_REC_MB));
   reg_write(16'h508, 32'h1);
   reg_write(16'h500, 32'h1 | (32'(ST_REC_PART) << 5));
   st_rec_on = 1'b1;
+endtask
+
+task automatic st_setup(bit discard);
+  hly_model_stash_on(1);
+  st_setup_windows(discard);
+  if (!st_rec_on) st_rec_enable();
 endtask
 
 // ----------------------------------------------------------------------------
@@ -170,6 +181,7 @@ endfunction
 task automatic st_read(addr_t addr, int lines, string what, output hly_axi_txn txn);
   txn = make_burst(1'b0, addr, 8'(2 * lines - 1), 3'd5, BURST_INCR, 6'(pick(0, 7)));
   host_push(st_reader, txn);
+  st_host_txns.push_back(txn);
   dt_wait_done(txn, 20_000, what);
 endtask
 

@@ -6,9 +6,9 @@ module hly_stash_issue
   import hly_pkg::*;
   import hly_stash_rec_pkg::*;
 #(
-    parameter int unsigned BURST_DEPTH = 4,
-    parameter int unsigned WORK_DEPTH  = 4,
-    parameter int unsigned LINE_DEPTH  = 6
+    parameter int unsigned BURST_DEPTH = 8,
+    parameter int unsigned WORK_DEPTH  = 8,
+    parameter int unsigned LINE_DEPTH  = 8
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -121,7 +121,7 @@ module hly_stash_issue
 
   hly_fifo #(
       .T     (joined_t),
-      .DEPTH (2),
+      .DEPTH (4),
       .BYPASS(1'b0)
   ) u_dec_fifo (
       .i_clk       (i_clk),

@@ -666,7 +666,10 @@ burst frees each staging line as it is read, and a dropped burst frees all
 its lines at the decision. Staging lines are freed in arrival order, so a
 dropped burst behind a stored burst that is still being read frees its lines
 when that burst's last line is read. A burst of 64 bytes every two cycles is
-classified without a stall.
+classified without a stall. Such a stream loads the request port with exactly
+one line per cycle (ring line and record), so a cycle in which the port is
+idle is never made up, and a long run of it fills the queues ahead of the
+ring decision until TREADY falls.
 
 11 Maintenance
 ==============

@@ -255,6 +255,9 @@ task automatic st_check_errlog(string what);
   logic [31:0] value;
   logic err;
   logic [15:0] regs[4] = '{16'h030, 16'h034, 16'h038, 16'h03C};
+
+  // An error reaches the log a few cycles after the response that caused it
+  wait_cycles(20);
   for (int which = 0; which < 4; which++) begin
     u_apb.read(regs[which], value, err);
     if (value !== 32'(hly_model_stash_errlog(which))) begin

@@ -43,6 +43,7 @@ module hly_stash_bfm
 
   longint         beats_sent = 0;
   longint         bursts_sent = 0;
+  longint         held_cycles = 0;
 
   // Cycles with a beat to send and TREADY low, counted once the first burst
   // of the count has started
@@ -128,6 +129,7 @@ module hly_stash_bfm
       o_tvalid <= 1'b0;
       o_tlast  <= 1'b0;
     end else begin
+      if (o_tvalid && !i_tready) held_cycles++;
       if (o_tvalid && !i_tready && stall_count_on && stall_started) begin
         stall_cycles++;
         if (stall_first < 0) stall_first = cycle;
@@ -166,8 +168,8 @@ module hly_stash_bfm
   end
 
   function automatic void report();
-    $display("stash bfm: %0d bursts, %0d beats sent, %0d stall cycles", bursts_sent, beats_sent,
-             stall_cycles);
+    $display("stash bfm: %0d bursts, %0d beats sent, TREADY low for %0d cycles with a beat",
+             bursts_sent, beats_sent, held_cycles);
   endfunction
 
   // ==========================================================================

@@ -167,6 +167,10 @@ task automatic test_stash_bp_commit();
   reg_read(16'h008, status);
   $display("bp commit: COMMIT_PENDING %0d with a burst waiting for space", status[1]);
   st_poll_retired("bp commit");
+  if (hly_model_stash_retired_count() != hly_model_stash_count() - 2) begin
+    tb_fail($sformatf("bp commit: %0d of %0d bursts retired, two should wait for space",
+                      hly_model_stash_retired_count(), hly_model_stash_count()));
+  end
   reg_write(16'h410, 32'(hly_model_stash_ring(0, RING_VISIBLE)));
   start = cycle;
   do begin
@@ -215,6 +219,8 @@ task automatic test_stash_consume_race();
     st_wait_quiet(100_000, what);
     sp_consume(4096, what);
     st_check_regs(what);
+    $display("%s: %0d lines consumed so far", what, hly_model_stat(STAT_CONSUMES));
+    if (policy == 0 && hly_model_stat(STAT_CONSUMES) == 0) tb_fail({what, ": no line consumed"});
     if (hly_model_stash_ring(0, RING_LOST) != 0) tb_fail({what, ": lines lost"});
     st_ring_off(0);
   end

@@ -71,6 +71,7 @@ endtask
 task automatic test_stash_policy(int policy);
   string name;
   longint entries;
+  longint held;
   int first;
   name = (policy == 0) ? "backpressure" : (policy == 1) ? "overwrite" : "drop-newest";
 
@@ -92,6 +93,7 @@ task automatic test_stash_policy(int policy);
 
   // Producer faster than the consumer
   first = hly_model_stash_count();
+  held = u_stash.held_cycles;
   if (policy == 0) begin
     // The consumer runs beside the producer, which waits for space
     fork
@@ -118,6 +120,9 @@ task automatic test_stash_policy(int policy);
   sp_loss_report({name, " slow consumer"});
   if (policy != 0 && hly_model_stash_ring(0, RING_LOST) == 0) tb_fail({name, ": no loss with a slow consumer"});
   if (policy == 0 && hly_model_stash_ring(0, RING_LOST) != 0) tb_fail({name, ": loss under backpressure"});
+  $display("%s slow consumer: TREADY low for %0d cycles with a beat waiting", name,
+           u_stash.held_cycles - held);
+  if (policy == 0 && u_stash.held_cycles == held) tb_fail({name, ": the producer never waited"});
   st_check_regs({name, " slow consumer"});
   st_check_records(first, hly_model_stash_count() - 1, {name, " slow consumer"});
   sp_cons_writes({name, " slow consumer"});

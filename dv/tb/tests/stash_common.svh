@@ -229,6 +229,28 @@ task automatic st_check_ring(int ring, int first, int count, string what);
   end
 endtask
 
+// The consumer of a ring reads what the visible producer passed and moves
+// RING_CONS over it. Ring data between the pointers is checked by the model.
+task automatic st_consume(int ring, int limit_lines, string what);
+  longint cons;
+  longint vis;
+  longint entries;
+  longint lines;
+  entries = hly_model_stash_ring(ring, RING_ENTRIES);
+  st_poll_retired(what);
+  cons  = hly_model_stash_ring(ring, RING_CONSUMER);
+  vis   = hly_model_stash_ring(ring, RING_VISIBLE);
+  lines = (vis[31] == cons[31]) ? vis[23:0] - cons[23:0] : entries - cons[23:0] + vis[23:0];
+  if (lines > limit_lines) begin
+    st_check_ring(ring, int'(cons[23:0]), limit_lines / 2, what);
+    st_check_ring(ring, int'((cons[23:0] + lines - limit_lines / 2) % entries), limit_lines / 2,
+                  what);
+  end else if (lines > 0) begin
+    st_check_ring(ring, int'(cons[23:0]), int'(lines), what);
+  end
+  reg_write(16'h410 + 16'(32 * ring), 32'(vis));
+endtask
+
 // Pointers, E of every channel, and the class and loss counters
 task automatic st_check_regs(string what);
   logic [31:0] value;

@@ -17,25 +17,8 @@ task automatic sp_send_lines(int lines, bit sizes_random);
   end
 endtask
 
-// The consumer reads what the visible producer passed and moves RING_CONS
-// over it. Ring data between the pointers is checked by the model.
 task automatic sp_consume(int limit_lines, string what);
-  longint cons;
-  longint vis;
-  longint entries;
-  longint lines;
-  entries = hly_model_stash_ring(0, RING_ENTRIES);
-  st_poll_retired(what);
-  cons  = hly_model_stash_ring(0, RING_CONSUMER);
-  vis   = hly_model_stash_ring(0, RING_VISIBLE);
-  lines = (vis[31] == cons[31]) ? vis[23:0] - cons[23:0] : entries - cons[23:0] + vis[23:0];
-  if (lines > limit_lines) begin
-    st_check_ring(0, int'(cons[23:0]), limit_lines / 2, what);
-    st_check_ring(0, int'((cons[23:0] + lines - limit_lines / 2) % entries), limit_lines / 2, what);
-  end else if (lines > 0) begin
-    st_check_ring(0, int'(cons[23:0]), int'(lines), what);
-  end
-  reg_write(16'h410, 32'(vis));
+  st_consume(0, limit_lines, what);
 endtask
 
 // Refused and accepted consumer pointer writes on a quiet ring

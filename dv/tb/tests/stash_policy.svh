@@ -17,25 +17,8 @@ task automatic sp_send_lines(int lines, bit sizes_random);
   end
 endtask
 
-// The consumer reads what the visible producer passed and moves RING_CONS
-// over it. Ring data between the pointers is checked by the model.
 task automatic sp_consume(int limit_lines, string what);
-  longint cons;
-  longint vis;
-  longint entries;
-  longint lines;
-  entries = hly_model_stash_ring(0, RING_ENTRIES);
-  st_poll_retired(what);
-  cons  = hly_model_stash_ring(0, RING_CONSUMER);
-  vis   = hly_model_stash_ring(0, RING_VISIBLE);
-  lines = (vis[31] == cons[31]) ? vis[23:0] - cons[23:0] : entries - cons[23:0] + vis[23:0];
-  if (lines > limit_lines) begin
-    st_check_ring(0, int'(cons[23:0]), limit_lines / 2, what);
-    st_check_ring(0, int'((cons[23:0] + lines - limit_lines / 2) % entries), limit_lines / 2, what);
-  end else if (lines > 0) begin
-    st_check_ring(0, int'(cons[23:0]), int'(lines), what);
-  end
-  reg_write(16'h410, 32'(vis));
+  st_consume(0, limit_lines, what);
 endtask
 
 // Refused and accepted consumer pointer writes on a quiet ring
@@ -71,6 +54,7 @@ endtask
 task automatic test_stash_policy(int policy);
   string name;
   longint entries;
+  longint held;
   int first;
   name = (policy == 0) ? "backpressure" : (policy == 1) ? "overwrite" : "drop-newest";
 
@@ -92,6 +76,7 @@ task automatic test_stash_policy(int policy);
 
   // Producer faster than the consumer
   first = hly_model_stash_count();
+  held = u_stash.held_cycles;
   if (policy == 0) begin
     // The consumer runs beside the producer, which waits for space
     fork
@@ -118,6 +103,9 @@ task automatic test_stash_policy(int policy);
   sp_loss_report({name, " slow consumer"});
   if (policy != 0 && hly_model_stash_ring(0, RING_LOST) == 0) tb_fail({name, ": no loss with a slow consumer"});
   if (policy == 0 && hly_model_stash_ring(0, RING_LOST) != 0) tb_fail({name, ": loss under backpressure"});
+  $display("%s slow consumer: TREADY low for %0d cycles with a beat waiting", name,
+           u_stash.held_cycles - held);
+  if (policy == 0 && u_stash.held_cycles == held) tb_fail({name, ": the producer never waited"});
   st_check_regs({name, " slow consumer"});
   st_check_records(first, hly_model_stash_count() - 1, {name, " slow consumer"});
   sp_cons_writes({name, " slow consumer"});

@@ -69,7 +69,7 @@ module hly_stash_issue
   } line_entry_t;
 
   // ==========================================================================
-  // Tracker fork and pair
+  // Tracker fork and join
   // ==========================================================================
 
   // The burst waits in order beside its tracker request. Both sides must take

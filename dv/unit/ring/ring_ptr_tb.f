@@ -1,0 +1,2 @@
+rtl/ring/hly_ring_ptr.sv
+dv/unit/ring/tb_ring_ptr.sv

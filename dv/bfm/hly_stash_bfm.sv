@@ -22,10 +22,10 @@ module hly_stash_bfm
   // ==========================================================================
 
   // Chance of a bubble before each beat, in percent
-  int unsigned bubble_rate = 0;
+  int unsigned    bubble_rate = 0;
 
   // Paced mode: beats per 1000 cycles, 0 for as fast as TREADY allows
-  int unsigned pace = 0;
+  int unsigned    pace = 0;
 
   // ==========================================================================
   // State
@@ -34,8 +34,8 @@ module hly_stash_bfm
   longint         cycle = 0;
   bit             trace = $test$plusargs("TRACE_STASH");
 
-  hly_stash_burst queue          [$];
-  hly_stash_burst sent           [$];
+  hly_stash_burst queue                                 [$];
+  hly_stash_burst sent                                  [$];
   hly_stash_burst current;
   int             beat = 0;
   int             idle = 0;

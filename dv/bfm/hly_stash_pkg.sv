@@ -42,7 +42,7 @@ package hly_stash_pkg;
   // ==========================================================================
 
   bit [31:0] crc_table[256];
-  bit        crc_ready = 1'b0;
+  bit crc_ready = 1'b0;
 
   function automatic void crc_init();
     bit [31:0] value;
@@ -73,25 +73,25 @@ package hly_stash_pkg;
   // ==========================================================================
 
   class hly_stash_burst;
-    bit     [ 31:0] seq;
-    bit     [ 63:0] timestamp;
-    bit     [ 31:0] crc;
-    bit     [ 12:0] length;
-    bit     [  2:0] channel;
-    bit     [ 15:0] reserved;
-    stash_fault_e   fault;
+    bit           [ 31:0] seq;
+    bit           [ 63:0] timestamp;
+    bit           [ 31:0] crc;
+    bit           [ 12:0] length;
+    bit           [  2:0] channel;
+    bit           [ 15:0] reserved;
+    stash_fault_e         fault;
 
     // Beats as they will be sent, TLAST on the last of them
-    bit     [511:0] data       [$];
-    bit     [ 63:0] keep       [$];
-    int             idle_before;
+    bit           [511:0] data        [$];
+    bit           [ 63:0] keep        [$];
+    int                   idle_before;
 
     // Progress and results
-    bit             model_on;
-    longint         t_first;
-    longint         t_last;
-    int             index;
-    bit             done;
+    bit                   model_on;
+    longint               t_first;
+    longint               t_last;
+    int                   index;
+    bit                   done;
 
     function new();
       fault       = STASH_OK;
@@ -126,7 +126,11 @@ package hly_stash_pkg;
 
     function automatic string describe();
       return $sformatf(
-          "burst ch %0d seq %0d length %0d beats %0d fault %s", channel, seq, length, data.size(),
+          "burst ch %0d seq %0d length %0d beats %0d fault %s",
+          channel,
+          seq,
+          length,
+          data.size(),
           fault.name()
       );
     endfunction

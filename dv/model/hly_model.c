@@ -1837,3 +1837,20 @@ static int stash_apb_read(uint32_t a, uint32_t *d) {
   }
   return 0;
 }
+
+/* Record ring fill level, watermark and enable */
+int64_t hly_model_stash_rec(int which) {
+  switch (which) {
+    case 0: return (int64_t)(st.rec_vis - st.rec_cons);
+    case 1: return st.rec_wmark;
+    default: return st.rec_ctrl & 1;
+  }
+}
+
+/* Ring watermark cause as the quiet pointers give it */
+int hly_model_stash_ring_wmark(void) {
+  for (int r = 0; r < RINGS; r++) {
+    if ((st.ring[r].ctrl & 1) && st.ring[r].vis - st.ring[r].cons >= st.ring[r].wmark) return 1;
+  }
+  return 0;
+}

@@ -64,6 +64,8 @@ int64_t hly_model_stash_ring(int ring, int which);
 int64_t hly_model_stash_class(int channel, int cls);
 int hly_model_stash_expect(int channel);
 void hly_model_apb_result(int addr, int data, int strb, int err);
+int64_t hly_model_stash_rec(int which);
+int hly_model_stash_ring_wmark(void);
 
 /* Results */
 const char *hly_model_msg(void);

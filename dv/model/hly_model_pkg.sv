@@ -167,6 +167,8 @@ package hly_model_pkg;
     int cls
   );
   import "DPI-C" function int hly_model_stash_expect(int channel);
+  import "DPI-C" function longint hly_model_stash_rec(int which);
+  import "DPI-C" function int hly_model_stash_ring_wmark();
   import "DPI-C" function void hly_model_apb_result(
     int addr,
     int data,

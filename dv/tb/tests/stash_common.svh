@@ -24,13 +24,13 @@ localparam int ST_REC_PART = 2;
 
 // Ring bases as programmed, for the ring data reads
 logic [19:0] st_ring_base[RINGS];
-bit          st_rec_on = 1'b0;
+bit st_rec_on = 1'b0;
 
 // Host that reads rings and records back
-int          st_reader = 0;
+int st_reader = 0;
 
 // Host transactions whose latency is measured
-hly_axi_txn  st_host_txns [$];
+hly_axi_txn st_host_txns[$];
 
 // ----------------------------------------------------------------------------
 // Set-up
@@ -119,8 +119,13 @@ task automatic st_wait_sent(longint limit, string what);
   start = cycle;
   while (u_stash.pending() != 0) begin
     if (cycle - start > limit) begin
-      tb_fail($sformatf("%s: %0d bursts not taken after %0d cycles (TREADY %b)", what,
-                        u_stash.pending(), limit, stash_tready));
+      tb_fail($sformatf(
+              "%s: %0d bursts not taken after %0d cycles (TREADY %b)",
+              what,
+              u_stash.pending(),
+              limit,
+              stash_tready
+              ));
       u_stash.flush();
       return;
     end
@@ -148,8 +153,13 @@ task automatic st_wait_quiet(longint limit, string what);
     st_poll_retired(what);
     if (hly_model_stash_retired_count() == hly_model_stash_count()) return;
     if (cycle - start > limit) begin
-      tb_fail($sformatf("%s: %0d of %0d records after %0d cycles", what,
-                        hly_model_stash_retired_count(), hly_model_stash_count(), limit));
+      tb_fail($sformatf(
+              "%s: %0d of %0d records after %0d cycles",
+              what,
+              hly_model_stash_retired_count(),
+              hly_model_stash_count(),
+              limit
+              ));
       return;
     end
     wait_cycles(20);
@@ -193,8 +203,8 @@ task automatic st_check_records(int first, int last, string what);
   addr_t addr;
   int mismatches = 0;
   for (int index = first; index <= last; index++) begin
-    addr = {ST_REC_WIN_MB, 20'h0} + addr_t'((hly_model_stash_record_la(index) << 6) -
-        (longint'(ST_REC_MB) << 20));
+    addr = {ST_REC_WIN_MB, 20'h0} +
+        addr_t'((hly_model_stash_record_la(index) << 6) - (longint'(ST_REC_MB) << 20));
     st_read(addr, 1, $sformatf("%s: record %0d", what, index), txn);
     if (!txn.done || txn.rdata.size() != 2) continue;
     hly_model_stash_record(index, expected);
@@ -202,8 +212,18 @@ task automatic st_check_records(int first, int last, string what);
     if (txn.resp[0] != 2'b00 || txn.resp[1] != 2'b00 || seen != expected) begin
       mismatches++;
       if (mismatches <= 8) begin
-        tb_fail($sformatf("%s: record %0d at 0x%010h\n  read     %s\n  expected %s", what, index,
-                          addr, st_record_text(seen), st_record_text(expected)));
+        tb_fail($sformatf(
+                "%s: record %0d at 0x%010h\n  read     %s\n  expected %s",
+                what,
+                index,
+                addr,
+                st_record_text(
+                    seen
+                ),
+                st_record_text(
+                    expected
+                )
+                ));
       end
     end
   end
@@ -222,8 +242,8 @@ task automatic st_check_ring(int ring, int first, int count, string what);
     line = int'(longint'(line) % entries);
     run  = 64 - line % 64;
     if (run > count) run = count;
-    st_read({st_ring_base[ring], 20'h0} + addr_t'(64 * line), run,
-            $sformatf("%s: ring %0d line %0d", what, ring, line), txn);
+    st_read({st_ring_base[ring], 20'h0} + addr_t'(64 * line), run, $sformatf(
+            "%s: ring %0d line %0d", what, ring, line), txn);
     line += run;
     count -= run;
   end
@@ -269,6 +289,19 @@ task automatic st_check_regs(string what);
       reg_read(16'hA04 + 16'(64 * channel + 8 * cls), value);
     end
   end
+
+  // Watermark causes from the quiet fill levels
+  reg_write(16'h020, 32'h000C_0000);
+  wait_cycles(4);
+  reg_read(16'h020, value);
+  if (value[18] !== 1'(hly_model_stash_ring_wmark())) begin
+    tb_fail($sformatf("%s: INT_CAUSE.RING_WMARK %b, expected %0d", what, value[18],
+                      hly_model_stash_ring_wmark()));
+  end
+  if (value[19] !== (hly_model_stash_rec(2) != 0 && hly_model_stash_rec(0) >= hly_model_stash_rec(1))) begin
+    tb_fail($sformatf("%s: INT_CAUSE.REC_WMARK %b with %0d records at watermark %0d", what,
+                      value[19], hly_model_stash_rec(0), hly_model_stash_rec(1)));
+  end
   $display("%s: registers compared at cycle %0d", what, cycle);
 endtask
 
@@ -283,8 +316,15 @@ task automatic st_check_errlog(string what);
   for (int which = 0; which < 4; which++) begin
     u_apb.read(regs[which], value, err);
     if (value !== 32'(hly_model_stash_errlog(which))) begin
-      tb_fail($sformatf("%s: error log register 0x%03h reads 0x%08h, expected 0x%08h", what,
-                        regs[which], value, hly_model_stash_errlog(which)));
+      tb_fail($sformatf(
+              "%s: error log register 0x%03h reads 0x%08h, expected 0x%08h",
+              what,
+              regs[which],
+              value,
+              hly_model_stash_errlog(
+                  which
+              )
+              ));
     end
   end
 endtask

@@ -35,8 +35,12 @@ task automatic test_stash_wrap_cons(int policy);
     wait_cycles(2000);
     st_poll_retired(what);
     if (hly_model_stash_retired_count() != hly_model_stash_count() - 1) begin
-      tb_fail($sformatf("%s: %0d of %0d bursts retired with the last one waiting for space", what,
-                        hly_model_stash_retired_count(), hly_model_stash_count()));
+      tb_fail($sformatf(
+              "%s: %0d of %0d bursts retired with the last one waiting for space",
+              what,
+              hly_model_stash_retired_count(),
+              hly_model_stash_count()
+              ));
     end
     sp_consume(64, what);
   end
@@ -75,23 +79,33 @@ task automatic test_stash_tracker();
   // X+1 arrives, a gap of 70 passes X, then X+1 again and X
   base = 32'h100;
   st_channel(1, base, 1'b1);
-  bursts = {st_burst(1, base + 1, 64), st_burst(1, base + 70, 64), st_burst(1, base + 1, 64),
-            st_burst(1, base, 64)};
+  bursts = {
+    st_burst(1, base + 1, 64),
+    st_burst(1, base + 70, 64),
+    st_burst(1, base + 1, 64),
+    st_burst(1, base, 64)
+  };
   foreach (bursts[i]) st_send(bursts[i]);
   st_wait_quiet(20_000, "duplicate after the gap");
 
   // A gap of 200 clears the history, so the resend of X+1 is late
   base = 32'h1000;
   st_resync(1, base);
-  bursts = {st_burst(1, base + 1, 64), st_burst(1, base + 200, 64), st_burst(1, base + 1, 64),
-            st_burst(1, base + 137, 64), st_burst(1, base + 138, 64)};
+  bursts = {
+    st_burst(1, base + 1, 64),
+    st_burst(1, base + 200, 64),
+    st_burst(1, base + 1, 64),
+    st_burst(1, base + 137, 64),
+    st_burst(1, base + 138, 64)
+  };
   foreach (bursts[i]) st_send(bursts[i]);
   st_wait_quiet(20_000, "late after a long gap");
 
   // One burst every two cycles, short bursts of both channels
   u_stash.set_bubbles(0);
   for (int i = 0; i < 200; i++) begin
-    st_send(st_burst(i % 2, (i % 2 == 0) ? 32'h7000_0002 + 32'(i / 2) : base + 139 + 32'(i / 2), 64));
+    st_send(st_burst(i % 2, (i % 2 == 0) ? 32'h7000_0002 + 32'(i / 2) : base + 139 + 32'(i / 2), 64
+            ));
     st_send(st_burst(i % 2, 32'h7000_0002 + 32'(i / 3), 64));
   end
   st_wait_quiet(50_000, "short bursts");
@@ -121,8 +135,11 @@ task automatic test_stash_rec_full();
   wait_cycles(2000);
   st_poll_retired("record ring full");
   if (hly_model_stash_retired_count() != int'(records)) begin
-    tb_fail($sformatf("record ring full: %0d records out, the ring holds %0d",
-                      hly_model_stash_retired_count(), records));
+    tb_fail($sformatf(
+            "record ring full: %0d records out, the ring holds %0d",
+            hly_model_stash_retired_count(),
+            records
+            ));
   end
 
   // A commit changes the ring's window, and a read of the ring waits for it
@@ -168,8 +185,11 @@ task automatic test_stash_bp_commit();
   $display("bp commit: COMMIT_PENDING %0d with a burst waiting for space", status[1]);
   st_poll_retired("bp commit");
   if (hly_model_stash_retired_count() != hly_model_stash_count() - 2) begin
-    tb_fail($sformatf("bp commit: %0d of %0d bursts retired, two should wait for space",
-                      hly_model_stash_retired_count(), hly_model_stash_count()));
+    tb_fail($sformatf(
+            "bp commit: %0d of %0d bursts retired, two should wait for space",
+            hly_model_stash_retired_count(),
+            hly_model_stash_count()
+            ));
   end
   reg_write(16'h410, 32'(hly_model_stash_ring(0, RING_VISIBLE)));
   start = cycle;
@@ -200,7 +220,7 @@ task automatic test_stash_consume_race();
     string what;
     what = $sformatf("consume race policy %0d", policy);
     st_ring(0, ST_RING0_MB, 1, policy, 8'b0000_0001);
-    entries = hly_model_stash_ring(0, RING_ENTRIES);
+    entries   = hly_model_stash_ring(0, RING_ENTRIES);
     producing = 1'b1;
     fork
       begin
@@ -251,8 +271,9 @@ task automatic test_stash_full_rate();
   $display("full rate: %0d beats in %0d cycles (allowed %0d)", bursts * 64, last - first + 1,
            allowed);
   if (last - first + 1 > allowed) begin
-    tb_fail($sformatf("full rate: %0d cycles for %0d bursts, more than %0d", last - first + 1,
-                      bursts, allowed));
+    tb_fail($sformatf(
+            "full rate: %0d cycles for %0d bursts, more than %0d", last - first + 1, bursts, allowed
+            ));
   end
   st_check_regs("full rate");
   st_check_records(0, bursts - 1, "full rate");

@@ -33,11 +33,12 @@ task automatic sf_case(string what, hly_stash_burst bursts[$], bit check_log, in
     st_check_errlog(what);
     if (cause >= 0) begin
       reg_read(16'h020, causes);
-      if (!causes[cause]) tb_fail($sformatf("%s: INT_CAUSE 0x%08h lacks bit %0d", what, causes, cause));
+      if (!causes[cause])
+        tb_fail($sformatf("%s: INT_CAUSE 0x%08h lacks bit %0d", what, causes, cause));
     end
   end
-  $display("%s: bursts %0d to %0d, %s", what, first, hly_model_stash_count() - 1,
-           st_summary(first, hly_model_stash_count() - 1));
+  $display("%s: bursts %0d to %0d, %s", what, first, hly_model_stash_count() - 1, st_summary(
+           first, hly_model_stash_count() - 1));
 endtask
 
 task automatic test_stash_faults();
@@ -69,7 +70,13 @@ task automatic test_stash_faults();
   bursts = {sf_next(0, 4096), sf_next(1, 64), sf_next(2, 1024)};
   sf_case("good", bursts, 1'b1, -1);
   begin
-    stash_fault_e faults[5] = '{STASH_TRUNC, STASH_OVERLONG, STASH_PARTIAL, STASH_CRC, STASH_RESERVED};
+    stash_fault_e faults[5] = '{
+        STASH_TRUNC,
+        STASH_OVERLONG,
+        STASH_PARTIAL,
+        STASH_CRC,
+        STASH_RESERVED
+    };
     int causes[5] = '{ERR_STASH_PROTO, ERR_STASH_PROTO, ERR_STASH_PROTO, -1, -1};
     foreach (faults[f]) begin
       for (int size = 0; size < 2; size++) begin
@@ -90,12 +97,12 @@ task automatic test_stash_faults();
   sf_case("disabled channel", bursts, 1'b1, -1);
 
   // Tracker classes on channel 1: duplicate, reorder, gap, late
-  burst = sf_next(1, 192);
-  twin = burst.copy();
+  burst  = sf_next(1, 192);
+  twin   = burst.copy();
   bursts = {burst, twin};
   sf_case("duplicate back to back", bursts, 1'b1, -1);
-  burst = sf_next(1, 64);
-  twin = sf_next(1, 64);
+  burst  = sf_next(1, 64);
+  twin   = sf_next(1, 64);
   bursts = {twin, burst};
   sf_case("reordered pair", bursts, 1'b1, -1);
   begin
@@ -132,8 +139,10 @@ task automatic test_stash_faults();
     seen_class[hly_model_stash_field(index, FIELD_CLASS)]++;
     seen_reason[hly_model_stash_field(index, FIELD_REASON)]++;
   end
-  foreach (seen_class[k]) if (seen_class[k] == 0) tb_fail($sformatf("faults: no burst of class %0d", k));
-  foreach (seen_reason[k]) if (seen_reason[k] == 0) tb_fail($sformatf("faults: no burst dropped for reason %0d", k));
+  foreach (seen_class[k])
+    if (seen_class[k] == 0) tb_fail($sformatf("faults: no burst of class %0d", k));
+  foreach (seen_reason[k])
+    if (seen_reason[k] == 0) tb_fail($sformatf("faults: no burst dropped for reason %0d", k));
   $display("faults: %s", st_summary(0, last));
 endtask
 

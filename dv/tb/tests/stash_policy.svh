@@ -62,6 +62,8 @@ task automatic test_stash_policy(int policy);
   st_ring(0, ST_RING0_MB, 1, policy, 8'b0000_0001);
   st_channel(0, sp_seq, 1'b1);
   entries = hly_model_stash_ring(0, RING_ENTRIES);
+  reg_write(16'h414, 32'(entries / 2));
+  reg_write(16'h514, 32'd300);
 
   // Consumer faster than the producer: the ring never fills and wraps
   for (int round = 0; round < 6; round++) begin
@@ -76,7 +78,7 @@ task automatic test_stash_policy(int policy);
 
   // Producer faster than the consumer
   first = hly_model_stash_count();
-  held = u_stash.held_cycles;
+  held  = u_stash.held_cycles;
   if (policy == 0) begin
     // The consumer runs beside the producer, which waits for space
     fork
@@ -101,8 +103,10 @@ task automatic test_stash_policy(int policy);
   end
   st_wait_quiet(300_000, {name, " slow consumer"});
   sp_loss_report({name, " slow consumer"});
-  if (policy != 0 && hly_model_stash_ring(0, RING_LOST) == 0) tb_fail({name, ": no loss with a slow consumer"});
-  if (policy == 0 && hly_model_stash_ring(0, RING_LOST) != 0) tb_fail({name, ": loss under backpressure"});
+  if (policy != 0 && hly_model_stash_ring(0, RING_LOST) == 0)
+    tb_fail({name, ": no loss with a slow consumer"});
+  if (policy == 0 && hly_model_stash_ring(0, RING_LOST) != 0)
+    tb_fail({name, ": loss under backpressure"});
   $display("%s slow consumer: TREADY low for %0d cycles with a beat waiting", name,
            u_stash.held_cycles - held);
   if (policy == 0 && u_stash.held_cycles == held) tb_fail({name, ": the producer never waited"});

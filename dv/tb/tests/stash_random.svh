@@ -6,13 +6,19 @@
 task automatic sr_random_bursts(int count, int fault_rate, bit big, ref logic [31:0] seq[CHANNELS]);
   hly_stash_burst burst;
   hly_stash_burst held;
-  stash_fault_e kinds[6] = '{STASH_TRUNC, STASH_OVERLONG, STASH_CRC, STASH_PARTIAL,
-                              STASH_RESERVED, STASH_BAD_LENGTH};
+  stash_fault_e kinds[6] = '{
+      STASH_TRUNC,
+      STASH_OVERLONG,
+      STASH_CRC,
+      STASH_PARTIAL,
+      STASH_RESERVED,
+      STASH_BAD_LENGTH
+  };
   int channel;
   int roll;
   for (int i = 0; i < count; i++) begin
     channel = pick(0, 6);
-    burst = st_burst(channel, seq[channel], big ? 4096 : st_random_length());
+    burst   = st_burst(channel, seq[channel], big ? 4096 : st_random_length());
     seq[channel] += (pick(0, 99) < 3) ? 32'(pick(2, 90)) : 32'd1;
     burst.idle_before = pick(0, 99) < 10 ? pick(1, 30) : 0;
     roll = pick(0, 99);
@@ -48,8 +54,8 @@ task automatic test_stash_random();
   for (int c = 0; c < CHANNELS; c++) seq[c] = $urandom;
   for (int round = 0; round < rounds; round++) begin
     string what;
-    what = $sformatf("random round %0d", round);
-    first = hly_model_stash_count();
+    what   = $sformatf("random round %0d", round);
+    first  = hly_model_stash_count();
 
     // Rings, policies and channels chosen while the port is quiet
     map[0] = '0;
@@ -84,14 +90,21 @@ task automatic test_stash_random();
       end
     end
     u_stash.set_bubbles(pick(0, 30));
+    reg_write(16'h414, 32'(pick(0, 20000)));
+    reg_write(16'h434, 32'(pick(0, 20000)));
+    reg_write(16'h514, 32'(pick(0, 600)));
     $display("%s: policies %0d %0d, maps %b %b", what, policy[0], policy[1], map[0], map[1]);
 
     // Traffic, with a consumer beside it on backpressure rings
     running = 1'b1;
     fork
       begin
-        if (pick(0, 2) == 0) sr_random_bursts(pick(400, 600), 10, 1'b1, seq);
-        else sr_random_bursts(pick(100, 400), 15, 1'b0, seq);
+        bit big;
+        int count;
+        big   = pick(0, 2) == 0;
+        count = big ? pick(900, 1200) : pick(100, 400);
+        $display("%s: %0d bursts%s", what, count, big ? " of 4 KiB" : "");
+        sr_random_bursts(count, big ? 10 : 15, big, seq);
         st_wait_sent(300_000, what);
         running = 1'b0;
       end
@@ -101,8 +114,10 @@ task automatic test_stash_random();
         end
         wait_cycles(pick(200, 2000));
       end
-      while (running) st_host_traffic(1, 10, {ST_HOST_MB, 20'h0}, {ST_HOST_MB, 20'h0} + 'hFFFF, 0, 0);
-      while (running) st_host_traffic(2, 10, {ST_HOST_MB, 20'h0}, {ST_HOST_MB, 20'h0} + 'hFFFF, 0, 0);
+      while (running)
+      st_host_traffic(1, 10, {ST_HOST_MB, 20'h0}, {ST_HOST_MB, 20'h0} + 'hFFFF, 0, 0);
+      while (running)
+      st_host_traffic(2, 10, {ST_HOST_MB, 20'h0}, {ST_HOST_MB, 20'h0} + 'hFFFF, 0, 0);
     join
     st_wait_quiet(300_000, what);
     hosts_wait_idle(50_000);
@@ -113,8 +128,8 @@ task automatic test_stash_random();
     st_consume(0, 1024, what);
     st_consume(1, 1024, what);
     reg_write(16'h510, 32'(hly_model_stash_retired_count()));
-    $display("%s: %s, lost %0d and %0d lines", what, st_summary(first, hly_model_stash_count() - 1),
-             hly_model_stash_ring(0, RING_LOST), hly_model_stash_ring(1, RING_LOST));
+    $display("%s: %s, lost %0d and %0d lines", what, st_summary(first, hly_model_stash_count() - 1
+             ), hly_model_stash_ring(0, RING_LOST), hly_model_stash_ring(1, RING_LOST));
   end
   st_check_errlog("random");
 endtask

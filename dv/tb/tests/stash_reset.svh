@@ -75,10 +75,11 @@ task automatic test_stash_reset();
     do reg_read(16'h008, status); while (!status[0]);
     wait_cycles(100);
     if (sr_first_tready >= 0) begin
-      tb_fail($sformatf("%s: TREADY at %0d before the record ring was enabled", what,
-                        sr_first_tready));
+      tb_fail($sformatf(
+              "%s: TREADY at %0d before the record ring was enabled", what, sr_first_tready));
     end
-    if (early.t_first >= 0) tb_fail({what, ": first beat taken before the record ring was enabled"});
+    if (early.t_first >= 0)
+      tb_fail({what, ": first beat taken before the record ring was enabled"});
 
     // Set-up with the channel enabled before the record ring
     hly_model_stash_on(1);

@@ -17,10 +17,10 @@ task automatic st_flip_random();
   int bit_index;
   longint key;
   slice = pick(0, SLICES - 1);
-  set = pick(0, SETS - 1);
-  way = pick(0, 15);
-  word = pick(0, 7);
-  key = ((longint'(slice) * SETS + set) * 16 + way) * 8 + word;
+  set   = pick(0, SETS - 1);
+  way   = pick(0, 15);
+  word  = pick(0, 7);
+  key   = ((longint'(slice) * SETS + set) * 16 + way) * 8 + word;
   if (st_flipped.exists(key)) return;
   st_flipped[key] = 1'b1;
   bit_index = (pick(0, 8) == 0) ? 512 + 8 * word + pick(0, 7) : 64 * word + pick(0, 63);
@@ -45,8 +45,17 @@ task automatic st_host_traffic(int h, int count, addr_t lo, addr_t hi, int reads
   for (int i = 0; i < count; i++) begin
     while (host_queued(h) >= 4) @(posedge clk);
     if (reads_only) begin
-      txn = make_burst(1'b0, lo + addr_t'(64 * pick(0, int'((hi - lo + 1) / 64) - 1)), 8'd1, 3'd5,
-                       BURST_INCR, 6'(pick(0, 15)));
+      txn = make_burst(
+          1'b0,
+          lo + addr_t'(64 * pick(
+              0, int'((hi - lo + 1) / 64) - 1
+          )),
+          8'd1,
+          3'd5,
+          BURST_INCR,
+          6'(pick(
+              0, 15))
+      );
     end else begin
       txn = random_burst(pick(0, 1), lo, hi, FAULT_NONE);
     end
@@ -102,7 +111,7 @@ task automatic test_stash_target3();
     begin
       for (int i = 0; i < bursts; i++) begin
         channel = pick(0, 3);
-        burst = st_burst(channel, seq[channel], st_random_length());
+        burst   = st_burst(channel, seq[channel], st_random_length());
         seq[channel]++;
         burst.idle_before = pick(0, 99) < 30 ? pick(1, 40) : 0;
         roll = pick(0, 99);
@@ -167,9 +176,16 @@ task automatic test_stash_target3();
     end else if (!hly_model_stash_field(intact[i].index, FIELD_STORED)) begin
       lost_good++;
       if (lost_good <= 5) begin
-        tb_fail($sformatf("target3: intact %s not stored (class %0d reason %0d)",
-                          intact[i].describe(), hly_model_stash_field(intact[i].index, FIELD_CLASS),
-                          hly_model_stash_field(intact[i].index, FIELD_REASON)));
+        tb_fail($sformatf(
+                "target3: intact %s not stored (class %0d reason %0d)",
+                intact[i].describe(),
+                hly_model_stash_field(
+                    intact[i].index, FIELD_CLASS
+                ),
+                hly_model_stash_field(
+                    intact[i].index, FIELD_REASON
+                )
+                ));
       end
     end
   end
@@ -179,7 +195,8 @@ task automatic test_stash_target3();
   $display("target3: %0d SRAM bit errors injected, %0d host transactions", st_flipped.num(),
            done_count);
   $display("target3_host_worst_latency_cycles=%0d", worst);
-  if (worst > LIMIT) tb_fail($sformatf("target3: host transaction took %0d cycles, limit %0d", worst, LIMIT));
+  if (worst > LIMIT)
+    tb_fail($sformatf("target3: host transaction took %0d cycles, limit %0d", worst, LIMIT));
   if (done_count == 0) tb_fail("target3: no host transaction completed");
 endtask
 
@@ -213,7 +230,7 @@ task automatic test_stash_target1();
   // 0.889 beats per cycle is 25.6 GB/s at 450 MHz
   u_stash.set_pace(889);
   u_stash.count_stalls(1'b1);
-  start = cycle;
+  start   = cycle;
   running = 1'b1;
   fork
     begin
@@ -244,7 +261,7 @@ task automatic test_stash_target1();
   st_wait_quiet(100_000, "target1");
 
   first = -1;
-  last = -1;
+  last  = -1;
   beats = 0;
   foreach (u_stash.sent[i]) begin
     if (u_stash.sent[i].t_first >= start && first < 0) first = u_stash.sent[i].t_first;
@@ -259,8 +276,11 @@ task automatic test_stash_target1();
   $display("target1: %0d host reads, worst latency %0d cycles", done_count, worst);
   $display("target1_tready_low_cycles=%0d", u_stash.stall_cycles);
   if (u_stash.stall_cycles != 0) begin
-    tb_fail($sformatf("target1: TREADY low in %0d cycles with a beat waiting, first at %0d",
-                      u_stash.stall_cycles, u_stash.stall_first));
+    tb_fail($sformatf(
+            "target1: TREADY low in %0d cycles with a beat waiting, first at %0d",
+            u_stash.stall_cycles,
+            u_stash.stall_first
+            ));
   end
   if (real'(beats) / real'(last - first + 1) < 0.88) tb_fail("target1: rate below 25.6 GB/s");
   st_check_records(hly_model_stash_count() - 16, hly_model_stash_count() - 1, "target1");

@@ -236,6 +236,21 @@ module hly_mem_bfm
   endfunction
 
   // ==========================================================================
+  // Write log for data checks
+  // ==========================================================================
+
+  // Beats written to the image, one line word each, kept while log_writes is
+  // set for the testbench to check and drain
+  typedef struct {
+    mem_addr_t         addr;
+    logic [DATA_W-1:0] data;
+    logic [BYTES-1:0]  strb;
+  } logged_t;
+
+  bit log_writes = 1'b0;
+  logged_t write_log[$];
+
+  // ==========================================================================
   // Burst arithmetic
   // ==========================================================================
 
@@ -410,6 +425,7 @@ module hly_mem_bfm
     mem_addr_t nbytes;
     int unsigned first_lane;
     int unsigned last_lane;
+    logged_t     logged;
     while (aw_pending.size() != 0 && w_buffer.size() != 0) begin
       wbeat      = w_buffer.pop_front();
       addr       = beat_addr(aw_pending[0], aw_pending[0].beat);
@@ -417,6 +433,9 @@ module hly_mem_bfm
       nbytes     = mem_addr_t'(1) << aw_pending[0].size;
       first_lane = int'(addr - word);
       last_lane  = int'(((addr & ~(nbytes - 1)) - word) + nbytes - 1);
+      logged.addr = word;
+      logged.data = wbeat.data;
+      logged.strb = '0;
       for (int unsigned lane = 0; lane < BYTES; lane++) begin
         if (!wbeat.strb[lane]) continue;
         if (lane < first_lane || lane > last_lane) begin
@@ -424,8 +443,10 @@ module hly_mem_bfm
                  addr, aw_pending[0].size);
         end else if (aw_pending[0].resp == RESP_OKAY) begin
           mem_write_byte(word + mem_addr_t'(lane), wbeat.data[8*lane+:8]);
+          logged.strb[lane] = 1'b1;
         end
       end
+      if (log_writes && logged.strb != '0) write_log.push_back(logged);
       if (wbeat.last != (aw_pending[0].beat == int'(aw_pending[0].len))) begin
         $error("mem_bfm%0d: WLAST %0b on beat %0d of a write of %0d beats (id 0x%0h)", PORT,
                wbeat.last, aw_pending[0].beat, aw_pending[0].len + 1, aw_pending[0].id);

@@ -365,6 +365,7 @@ static line_t *line_get(uint64_t la) {
 }
 
 static void txn_release(txn_t *t);
+static void hist_note(const txn_t *t, uint64_t la, int k, uint8_t v);
 
 static rec_t *rec_add(line_t *l, txn_t *t, int seq) {
   rec_t *r = (rec_t *)xcalloc(1, sizeof(rec_t));
@@ -817,6 +818,7 @@ static unsigned w_apply(txn_t *t) {
       r->cover |= 1ull << k;
       r->live |= 1ull << k;
       r->val[k] = t->wdata[beat][lane];
+      hist_note(t, la, k, r->val[k]);
     }
   }
 
@@ -1116,4 +1118,171 @@ int64_t hly_model_translate(int64_t addr) {
   int64_t offset;
   if (!decode((uint64_t)addr & PA_MASK, INT64_MAX, &idx, &win, &offset)) return -1;
   return (addr + offset) & (int64_t)PA_MASK;
+}
+
+/* ============================================================================
+ * Write history and memory image checks
+ * ============================================================================ */
+
+/* Every value a write has given each byte, kept for good. Writes are grouped
+ * by transaction, one entry per transaction and line. */
+typedef struct hist_entry {
+  int64_t handle;
+  uint64_t mask;
+  uint8_t val[LINE_BYTES];
+  struct hist_entry *next;
+} hist_entry_t;
+
+typedef struct hist_line {
+  uint64_t la;
+  int64_t first_write;
+  hist_entry_t *entries;
+  struct hist_line *next;
+} hist_line_t;
+
+static struct {
+  hist_line_t *lines[LINE_BUCKETS];
+  uint64_t *order;
+  int64_t *first;
+  int count;
+  int cap;
+} hist;
+
+static hist_line_t *hist_find(uint64_t la) {
+  unsigned bucket = (unsigned)((la ^ (la >> 16)) & (LINE_BUCKETS - 1));
+  for (hist_line_t *h = hist.lines[bucket]; h; h = h->next) {
+    if (h->la == la) return h;
+  }
+  return NULL;
+}
+
+static void hist_note(const txn_t *t, uint64_t la, int k, uint8_t v) {
+  hist_line_t *h = hist_find(la);
+  hist_entry_t *e;
+  if (!h) {
+    unsigned bucket = (unsigned)((la ^ (la >> 16)) & (LINE_BUCKETS - 1));
+    h = (hist_line_t *)xcalloc(1, sizeof(hist_line_t));
+    h->la = la;
+    h->first_write = t->t_start;
+    h->next = hist.lines[bucket];
+    hist.lines[bucket] = h;
+    if (hist.count == hist.cap) {
+      hist.cap = hist.cap ? 2 * hist.cap : 4096;
+      hist.order = (uint64_t *)realloc(hist.order, (size_t)hist.cap * sizeof(uint64_t));
+      hist.first = (int64_t *)realloc(hist.first, (size_t)hist.cap * sizeof(int64_t));
+      if (!hist.order || !hist.first) {
+        fprintf(stderr, "hly_model: out of memory\n");
+        exit(2);
+      }
+    }
+    hist.order[hist.count] = la;
+    hist.first[hist.count] = t->t_start;
+    hist.count++;
+  }
+
+  /* A FIXED burst may write one byte twice, so a taken byte opens an entry */
+  e = h->entries;
+  if (!e || e->handle != t->handle || ((e->mask >> k) & 1)) {
+    e = (hist_entry_t *)xcalloc(1, sizeof(hist_entry_t));
+    e->handle = t->handle;
+    e->next = h->entries;
+    h->entries = e;
+  }
+  e->mask |= 1ull << k;
+  e->val[k] = v;
+}
+
+static line_t *line_find(uint64_t la) {
+  unsigned bucket = (unsigned)((la ^ (la >> 16)) & (LINE_BUCKETS - 1));
+  for (line_t *l = m.lines[bucket]; l; l = l->next) {
+    if (l->la == la) return l;
+  }
+  return NULL;
+}
+
+int hly_model_written_count(void) { return hist.count; }
+
+int64_t hly_model_written_line(int index) {
+  if (index < 0 || index >= hist.count) return -1;
+  return (int64_t)hist.order[index];
+}
+
+int64_t hly_model_written_first(int index) {
+  if (index < 0 || index >= hist.count) return -1;
+  return hist.first[index];
+}
+
+/* A memory write of one beat: every strobed byte must hold the value memory
+ * had when the model first saw the line, or a value some write gave it. */
+int hly_model_mem_write_check(int64_t addr, const uint32_t *data, const uint32_t *strb) {
+  uint64_t word = (uint64_t)addr & PA_MASK & ~63ull;
+  uint64_t la = word >> 6;
+  hist_line_t *h = hist_find(la);
+  line_t *l = line_find(la);
+  for (int k = 0; k < LINE_BYTES; k++) {
+    uint8_t v = (uint8_t)(data[k / 4] >> (8 * (k % 4)));
+    int ok = 0;
+    if (!((strb[k / 32] >> (k % 32)) & 1)) continue;
+    if (l ? l->seed[k] == v : fill_byte(word + (uint64_t)k) == v) ok = 1;
+    for (hist_entry_t *e = h ? h->entries : NULL; e && !ok; e = e->next) {
+      if (((e->mask >> k) & 1) && e->val[k] == v) ok = 1;
+    }
+    if (!ok) {
+      snprintf(m.msg, sizeof(m.msg),
+               "memory write of byte 0x%010llx carries %02x, which no write gave it (%s line, "
+               "memory value %02x)",
+               (unsigned long long)(word + (uint64_t)k), v, h ? "written" : "unwritten",
+               l ? l->seed[k] : fill_byte(word + (uint64_t)k));
+      return 1;
+    }
+  }
+  return 0;
+}
+
+/* A read that holds pruning back, so that a later check can ask what a read
+ * taken at this cycle may return */
+int64_t hly_model_hold(int64_t cycle) {
+  txn_t *t = (txn_t *)xcalloc(1, sizeof(txn_t));
+  t->handle = ++m.next_handle;
+  t->t_start = cycle;
+  t->t_end = T_OPEN;
+  t->wlast_beat = -1;
+  if (cycle > m.now) m.now = cycle;
+  t->rd_prev = m.rd_tail;
+  if (m.rd_tail) m.rd_tail->rd_next = t;
+  else m.rd_head = t;
+  m.rd_tail = t;
+  t->hash_next = m.txns[t->handle & (TXN_BUCKETS - 1)];
+  m.txns[t->handle & (TXN_BUCKETS - 1)] = t;
+  return t->handle;
+}
+
+void hly_model_release(int64_t handle, int64_t cycle) { hly_model_r_end(handle, cycle); }
+
+/* Memory's line against the values a read taken at the hold's cycle, or now
+ * without a hold, may return. 0 when it matches, -1 when the model holds no
+ * line, 1 with a message otherwise. */
+int hly_model_line_check(int64_t la, const uint32_t *data, int64_t hold, int64_t cycle) {
+  line_t *l = line_find((uint64_t)la);
+  txn_t now_reader;
+  txn_t *reader = hold ? txn_find(hold) : NULL;
+  char cands[512];
+  if (!l) return -1;
+  if (cycle > m.now) m.now = cycle;
+  if (!reader) {
+    memset(&now_reader, 0, sizeof(now_reader));
+    now_reader.t_start = cycle;
+    reader = &now_reader;
+  }
+  for (int k = 0; k < LINE_BYTES; k++) {
+    uint8_t v = (uint8_t)(data[k / 4] >> (8 * (k % 4)));
+    if (!byte_allowed(l, k, v, reader, cycle, cands, sizeof(cands))) {
+      snprintf(m.msg, sizeof(m.msg),
+               "memory byte 0x%010llx holds %02x, expected from a read at cycle %lld:%s",
+               (unsigned long long)(((uint64_t)la << 6) + (uint64_t)k), v,
+               (long long)reader->t_start, cands);
+      return 1;
+    }
+  }
+  return 0;
 }

@@ -55,6 +55,15 @@ int64_t hly_model_stat(int which);
 int hly_model_slice_of(int64_t la);
 int64_t hly_model_translate(int64_t addr);
 
+/* Write history and memory image checks */
+int hly_model_written_count(void);
+int64_t hly_model_written_line(int index);
+int64_t hly_model_written_first(int index);
+int hly_model_mem_write_check(int64_t addr, const uint32_t *data, const uint32_t *strb);
+int64_t hly_model_hold(int64_t cycle);
+void hly_model_release(int64_t handle, int64_t cycle);
+int hly_model_line_check(int64_t la, const uint32_t *data, int64_t hold, int64_t cycle);
+
 #ifdef __cplusplus
 }
 #endif

@@ -120,4 +120,25 @@ package hly_model_pkg;
   import "DPI-C" function int hly_model_slice_of(longint la);
   import "DPI-C" function longint hly_model_translate(longint addr);
 
+  // Write history and memory image checks
+  import "DPI-C" function int hly_model_written_count();
+  import "DPI-C" function longint hly_model_written_line(int index);
+  import "DPI-C" function longint hly_model_written_first(int index);
+  import "DPI-C" function int hly_model_mem_write_check(
+    longint addr,
+    input bit [511:0] data,
+    input bit [63:0] strb
+  );
+  import "DPI-C" function longint hly_model_hold(longint cycle);
+  import "DPI-C" function void hly_model_release(
+    longint handle,
+    longint cycle
+  );
+  import "DPI-C" function int hly_model_line_check(
+    longint la,
+    input bit [511:0] data,
+    longint hold,
+    longint cycle
+  );
+
 endpackage

@@ -16,14 +16,23 @@ cd "$(dirname "$0")/../.."
 case "$test" in
   random | target2) group=traffic ;;
   regs | regs_channels | commit_wait | recommit_misses) group=regs ;;
+  target4 | partition_masks | maint_*) group=maint ;;
   *) group=directed ;;
 esac
 skip=()
-for other in traffic regs directed; do
+for other in traffic regs directed maint; do
   [[ $other == "$group" ]] || skip+=("+define+HLY_TB_SKIP_${other^^}")
 done
 
+# Tests at full size have a build of their own
+flist=dv/tb/hly_tb.f
 obj="$build/verilator/$group"
+case "$test" in
+  target4 | maint_full_clean)
+    flist=dv/tb/hly_tb_full.f
+    obj="$build/verilator/${group}_full"
+    ;;
+esac
 mkdir -p "$obj"
 cov_flags=()
 [[ "${COVERAGE:-0}" == 1 ]] && cov_flags=(--coverage-line --coverage-user)
@@ -34,7 +43,7 @@ verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
   -Wno-MULTIDRIVEN --x-assign unique --x-initial unique --top-module hly_tb -Mdir "$obj" \
   -j "${JOBS:-2}" --output-split 20000 --output-split-cfuncs 2000 \
   -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0" "${cov_flags[@]}" \
-  "${skip[@]}" -f dv/tb/hly_tb.f >"$obj/build.log" 2>&1 \
+  "${skip[@]}" -f "$flist" >"$obj/build.log" 2>&1 \
   || { tail -n 30 "$obj/build.log"; exit 1; }
 
 "$obj/Vhly_tb" +TEST="$test" +verilator+seed+"$seed" +verilator+rand+reset+2 \

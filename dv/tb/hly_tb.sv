@@ -584,6 +584,43 @@ module hly_tb;
   end
 
   // ==========================================================================
+  // Memory write checks
+  // ==========================================================================
+
+  // Every beat the memory BFMs write is checked against the model's write
+  // history while the checks are on
+  bit     mem_checks = 1'b0;
+  longint mem_beats_checked = 0;
+
+  function automatic void mem_write_checks_on();
+    mem_checks = 1'b1;
+    g_mem[0].u_mem.log_writes = 1'b1;
+    g_mem[1].u_mem.log_writes = 1'b1;
+  endfunction
+
+  function automatic void mem_write_check(addr_t addr, logic [511:0] data, logic [63:0] strb);
+    mem_beats_checked++;
+    if (hly_model_mem_write_check(longint'(addr), data, strb) != 0) tb_fail(hly_model_msg());
+  endfunction
+
+  function automatic void mem_writes_drain();
+    while (g_mem[0].u_mem.write_log.size() != 0) begin
+      mem_write_check(g_mem[0].u_mem.write_log[0].addr, g_mem[0].u_mem.write_log[0].data,
+                      g_mem[0].u_mem.write_log[0].strb);
+      void'(g_mem[0].u_mem.write_log.pop_front());
+    end
+    while (g_mem[1].u_mem.write_log.size() != 0) begin
+      mem_write_check(g_mem[1].u_mem.write_log[0].addr, g_mem[1].u_mem.write_log[0].data,
+                      g_mem[1].u_mem.write_log[0].strb);
+      void'(g_mem[1].u_mem.write_log.pop_front());
+    end
+  endfunction
+
+  always @(negedge clk) begin
+    if (mem_checks) mem_writes_drain();
+  end
+
+  // ==========================================================================
   // Tests
   // ==========================================================================
 
@@ -604,6 +641,13 @@ module hly_tb;
   `include "tests/unc_dma_copy.svh"
   `include "tests/reset_traffic.svh"
   `include "tests/first_cycle.svh"
+`endif
+`ifndef HLY_TB_SKIP_MAINT
+  `include "tests/maint_common.svh"
+  `include "tests/target4.svh"
+  `include "tests/partition_masks.svh"
+  `include "tests/maint_ops.svh"
+  `include "tests/maint_directed.svh"
 `endif
 
 endmodule

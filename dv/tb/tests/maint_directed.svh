@@ -1,0 +1,315 @@
+// ============================================================================
+// maint_directed.svh : directed maintenance cases
+// ============================================================================
+
+// Window 0 maps host MiB 0x010 onwards to translated MiB 0x110 in partition 0
+localparam addr_t MD_HOST = 40'h00_0100_0000;
+localparam addr_t MD_XLATE = 40'h00_1100_0000;
+
+task automatic md_window(int mib);
+  set_window(0, win_ctrl(1'b1, 0, 1'b0, 0, 1'b0, 1'b0), 20'h010, 20'h010 + 20'(mib - 1), 20'h110);
+  commit_windows(10_000);
+endtask
+
+function automatic addr_t md_host(addr_t translated);
+  return MD_HOST + (translated - MD_XLATE);
+endfunction
+
+// Write one line, in full or with random strobes on its second half
+task automatic md_write_line(int h, addr_t translated, bit partial);
+  hly_axi_txn txn;
+  txn = make_burst(1'b1, md_host(translated), 8'd1, 3'd5, BURST_INCR, 6'(h));
+  if (partial) txn.wstrb[1] = txn.wstrb[1] & STRB_W'($urandom);
+  host_push(h, txn);
+endtask
+
+// Lines [first, last] of every 4 KiB page written in full, spread over the hosts
+task automatic md_fill(addr_t first, addr_t bytes);
+  hly_axi_txn txn;
+  int h;
+  for (addr_t offset = 0; offset < bytes; offset += 4096) begin
+    h = int'(offset[13:12]);
+    while (host_queued(h) >= 4) @(posedge clk);
+    txn = make_burst(1'b1, md_host(first + offset), 8'd127, 3'd5, BURST_INCR, 6'(offset[17:12]));
+    host_push(h, txn);
+  end
+  hosts_wait_idle(2_000_000);
+endtask
+
+task automatic md_wait_done(hly_axi_txn txn, longint limit);
+  longint start;
+  start = cycle;
+  while (!txn.done && cycle - start < limit) @(posedge clk);
+  if (!txn.done) tb_fail($sformatf("%s not complete after %0d cycles", txn.describe(), limit));
+endtask
+
+// Memory holds the model's value of every given line now
+function automatic void md_lines_in_memory(addr_t lines[$], string what);
+  int failed = 0;
+  mem_writes_drain();
+  foreach (lines[i]) begin
+    if (hly_model_line_check(longint'(lines[i] >> 6), hly_mem_img_pkg::mem_read_line(lines[i]), 0,
+                             cycle) != 0) begin
+      failed++;
+      if (failed <= 4) tb_fail({what, ": ", hly_model_msg()});
+    end
+  end
+  $display("%s: %0d lines compared with memory, %0d differ", what, lines.size(), failed);
+endfunction
+
+// Hits and misses of partition 0 for single-line reads of the given lines
+task automatic md_read_lines(addr_t lines[$], output longint hits, output longint misses);
+  mc_count_t earlier[MC_PARTS];
+  mc_count_t later  [MC_PARTS];
+  hly_axi_txn txn;
+  mc_snapshot(earlier);
+  foreach (lines[i]) begin
+    while (host_queued(i % HOSTS) >= 4) @(posedge clk);
+    txn = make_burst(1'b0, md_host(lines[i]), 8'd1, 3'd5, BURST_INCR, 6'(i % 8));
+    host_push(i % HOSTS, txn);
+  end
+  hosts_wait_idle(100_000);
+  mc_snapshot(later);
+  hits   = later[0].hit - earlier[0].hit;
+  misses = later[0].miss - earlier[0].miss;
+endtask
+
+// ----------------------------------------------------------------------------
+// Every way of one set dirty, then a range clean
+// ----------------------------------------------------------------------------
+
+task automatic test_maint_ring_set();
+  localparam int SLICE = 5;
+  localparam int SET = 7;
+  addr_t lines[$];
+  addr_t neighbours[$];
+  addr_t first;
+  addr_t last;
+  longint la;
+  longint hits;
+  longint misses;
+
+  // Lines one tag apart in one set, with the low bits that bring them to the slice
+  md_window(2);
+  for (int tag = 0; tag < 16; tag++) begin
+    for (int low = 0; low < int'(SLICES); low++) begin
+      la = longint'(MD_XLATE >> 6) + longint'(tag) * longint'(SETS) * longint'(SLICES) +
+          longint'(SET) * longint'(SLICES) + longint'(low);
+      if (hly_model_slice_of(la) == SLICE) lines.push_back(addr_t'(la) << 6);
+    end
+  end
+  if (lines.size() != 16) tb_fail($sformatf("found %0d lines of the set", lines.size()));
+  first = lines[0];
+  last  = lines[lines.size()-1] + 63;
+
+  // Two rounds: clean keeps the lines, clean-invalidate drops them
+  for (int round = 0; round < 2; round++) begin
+    int op = (round == 0) ? MC_CLEAN : MC_CLEAN_INV;
+    foreach (lines[i]) md_write_line(i % HOSTS, lines[i], i % 2);
+
+    // Dirty neighbours in other sets of the range
+    neighbours.delete();
+    for (int i = 0; i < 8; i++) begin
+      neighbours.push_back(first + addr_t'(pick(1, 4000)) * 64);
+      md_write_line(i % HOSTS, neighbours[i], 1'b1);
+    end
+    hosts_wait_idle(100_000);
+    mc_maint_range(first, last);
+    mc_maint(op, MC_RANGE, 0, 100_000);
+    md_lines_in_memory(lines, $sformatf("%s of one full set", mc_op_name(op, MC_RANGE)));
+    md_lines_in_memory(neighbours, $sformatf("%s, other sets", mc_op_name(op, MC_RANGE)));
+    md_read_lines(lines, hits, misses);
+    $display("round %0d: the set read again, %0d hits, %0d misses", round, hits, misses);
+    if (op == MC_CLEAN && misses != 0) tb_fail($sformatf("clean dropped %0d lines", misses));
+    if (op == MC_CLEAN_INV && hits != 0) tb_fail($sformatf("clean-invalidate kept %0d lines", hits));
+  end
+  mem_writes_drain();
+endtask
+
+// ----------------------------------------------------------------------------
+// Window made uncached by a commit while its lines are dirty
+// ----------------------------------------------------------------------------
+
+task automatic test_maint_commit_unc();
+  localparam int LINES = 32;
+  hly_axi_txn txn;
+  hly_axi_txn unc_writes[$];
+  logic [31:0] cause;
+  addr_t line;
+
+  md_window(1);
+  for (int i = 0; i < LINES; i++) md_write_line(i % HOSTS, MD_XLATE + addr_t'(i) * 64, i % 3 == 0);
+  hosts_wait_idle(100_000);
+  reg_write(16'h020, MC_MAINT_DONE);
+
+  // The commit, with uncached writes to every third line queued behind it on
+  // host 0 and taken at the swap
+  set_window(0, win_ctrl(1'b0, 0, 1'b0, 0, 1'b0, 1'b0), 20'h010, 20'h010, 20'h110);
+  fork
+    commit_windows(200_000);
+    begin
+      while (!hly_model_commit_pending()) @(posedge clk);
+      for (int i = 0; i < LINES; i += 3) begin
+        line = MD_XLATE + addr_t'(i) * 64;
+        txn  = make_burst(1'b1, md_host(line), 8'd1, 3'd5, BURST_INCR, 6'd1);
+        if (i % 2 == 0) txn.wstrb[0] = txn.wstrb[0] & STRB_W'($urandom);
+        host_push(0, txn);
+        unc_writes.push_back(txn);
+      end
+    end
+  join
+  foreach (unc_writes[i]) begin
+    md_wait_done(unc_writes[i], 100_000);
+    if (unc_writes[i].resp.size() == 0 || unc_writes[i].resp[0] != 2'b00) begin
+      tb_fail($sformatf("uncached write %0d not answered OKAY", i));
+    end
+  end
+
+  // Uncached reads of every line on host 0, after its writes, checked by the
+  // model: the writes' bytes where written, the cached data elsewhere
+  for (int i = 0; i < LINES; i++) begin
+    txn = make_burst(1'b0, md_host(MD_XLATE + addr_t'(i) * 64), 8'd1, 3'd5, BURST_INCR, 6'd2);
+    host_push(0, txn);
+  end
+  hosts_wait_idle(100_000);
+
+  // The commit's clean belongs to no user operation
+  reg_read(16'h020, cause);
+  if (cause[17]) tb_fail("MAINT_DONE set by the commit's clean-invalidate");
+  $display("commit_unc: %0d uncached writes after the commit, %0d lines read", unc_writes.size(),
+           LINES);
+endtask
+
+// ----------------------------------------------------------------------------
+// Whole-cache clean of a fully dirty cache
+// ----------------------------------------------------------------------------
+
+task automatic test_maint_full_clean();
+  localparam longint LIMIT = 50_000;
+  mc_count_t counts[MC_PARTS];
+  longint lines;
+  longint started;
+  longint done;
+  addr_t bytes;
+
+  // A contiguous, aligned cache-sized block puts one line of each tag in every
+  // set of every slice
+  lines = longint'(SETS) * longint'(SLICES) * 16;
+  bytes = addr_t'(lines) * 64;
+  md_window(int'((bytes + 40'hF_FFFF) >> 20));
+  mem_write_checks_on();
+  md_fill(MD_XLATE, bytes);
+  mc_snapshot(counts);
+  $display("full_clean: %0d lines written, partition 0 holds %0d", lines, counts[0].occ);
+  if (counts[0].occ != lines) tb_fail($sformatf("%0d of %0d lines dirty", counts[0].occ, lines));
+
+  mc_maint_start(MC_CLEAN, MC_ALL, 0, started);
+  mc_maint_wait(10 * LIMIT, done);
+  $display("maint_full_clean_cycles=%0d", done - started);
+  if (done - started > LIMIT) begin
+    tb_fail($sformatf("whole-cache clean took %0d cycles, limit %0d", done - started, LIMIT));
+  end
+  if (mc_image_check(0, 64'sh7FFF_FFFF_FFFF_FFFF, MD_XLATE, MD_XLATE + bytes - 1, "full_clean") !=
+      int'(lines)) begin
+    tb_fail("not every written line was compared");
+  end
+endtask
+
+// ----------------------------------------------------------------------------
+// Reset in the middle of a walk, and a command in the first cycle after it
+// ----------------------------------------------------------------------------
+
+task automatic test_maint_reset();
+  logic [31:0] status;
+  logic [31:0] cause;
+  logic err;
+  bit written;
+  longint started;
+  longint start;
+
+  md_window(1);
+  mem_write_checks_on();
+  md_fill(MD_XLATE, 'h2_0000);
+  mc_maint_start(MC_CLEAN_INV, MC_ALL, 0, started);
+  wait_cycles(60);
+  reg_read(16'h714, status);
+  if (!status[0]) tb_fail("walk finished before the reset");
+
+  // Reset; the APB BFM leaves reset one edge early to write START in the
+  // first cycle after it
+  rst_n <= 1'b0;
+  @(posedge clk);
+  g_host[0].u_host.flush();
+  g_host[1].u_host.flush();
+  g_host[2].u_host.flush();
+  g_host[3].u_host.flush();
+  hly_model_forget();
+  wait_cycles(5);
+  @(negedge clk);
+  force u_apb.i_rst_n = 1'b1;
+  written = 1'b0;
+  fork
+    begin
+      u_apb.write(16'h700, mc_cmd(MC_CLEAN, MC_ALL, 0), err);
+      written = 1'b1;
+    end
+  join_none
+  @(posedge clk);
+  rst_n <= 1'b1;
+  start = cycle;
+  @(posedge clk);
+  release u_apb.i_rst_n;
+  while (!written) @(posedge clk);
+  if (err !== 1'b0) tb_fail("MAINT_CMD in the first cycle after reset refused");
+  if (cycle - start > 4) tb_fail($sformatf("first APB write took %0d cycles", cycle - start));
+
+  // The command completes
+  do begin
+    reg_read(16'h714, status);
+    reg_read(16'h020, cause);
+    if (cycle - start > 100_000) begin
+      tb_fail("command written after reset never completed");
+      break;
+    end
+  end while (status[0] || !cause[17]);
+  $display("maint_reset: command after reset done by cycle %0d, %0d cycles after reset", cycle,
+           cycle - start);
+  reg_read(16'h008, status);
+  if (!status[0]) tb_fail("STATUS.INIT_DONE clear after the command");
+
+  // The block works on: write, clean and compare
+  md_window(1);
+  md_fill(MD_XLATE + 'h1_0000, 'h8000);
+  mc_maint(MC_CLEAN, MC_ALL, 0, 100_000);
+  if (mc_image_check(0, 64'sh7FFF_FFFF_FFFF_FFFF, MD_XLATE, MD_XLATE + 'hF_FFFF, "maint_reset") == 0)
+  begin
+    tb_fail("maint_reset: no line written after reset to compare");
+  end
+endtask
+
+initial begin
+  if (test_selected("maint_ring_set")) begin
+    wait_ready();
+    mem_write_checks_on();
+    test_maint_ring_set();
+    mc_clean_all_check("maint_ring_set");
+    finish_test();
+  end
+  if (test_selected("maint_commit_unc")) begin
+    wait_ready();
+    mem_write_checks_on();
+    test_maint_commit_unc();
+    mc_clean_all_check("maint_commit_unc");
+    finish_test();
+  end
+  if (test_selected("maint_full_clean")) begin
+    wait_ready();
+    test_maint_full_clean();
+    finish_test();
+  end
+  if (test_selected("maint_reset")) begin
+    wait_ready();
+    test_maint_reset();
+    finish_test();
+  end
+end

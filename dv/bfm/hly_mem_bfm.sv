@@ -419,20 +419,20 @@ module hly_mem_bfm
   // Pair buffered W beats with their AW. A write answered with an error
   // loses its data, as a failed write to the device would.
   function automatic void apply_write_beats();
-    wbeat_t    wbeat;
-    mem_addr_t addr;
-    mem_addr_t word;
-    mem_addr_t nbytes;
+    wbeat_t      wbeat;
+    mem_addr_t   addr;
+    mem_addr_t   word;
+    mem_addr_t   nbytes;
     int unsigned first_lane;
     int unsigned last_lane;
     logged_t     logged;
     while (aw_pending.size() != 0 && w_buffer.size() != 0) begin
-      wbeat      = w_buffer.pop_front();
-      addr       = beat_addr(aw_pending[0], aw_pending[0].beat);
-      word       = addr & ~(mem_addr_t'(BYTES) - 1);
-      nbytes     = mem_addr_t'(1) << aw_pending[0].size;
-      first_lane = int'(addr - word);
-      last_lane  = int'(((addr & ~(nbytes - 1)) - word) + nbytes - 1);
+      wbeat       = w_buffer.pop_front();
+      addr        = beat_addr(aw_pending[0], aw_pending[0].beat);
+      word        = addr & ~(mem_addr_t'(BYTES) - 1);
+      nbytes      = mem_addr_t'(1) << aw_pending[0].size;
+      first_lane  = int'(addr - word);
+      last_lane   = int'(((addr & ~(nbytes - 1)) - word) + nbytes - 1);
       logged.addr = word;
       logged.data = wbeat.data;
       logged.strb = '0;

@@ -14,10 +14,10 @@ typedef struct {
   longint miss;
 } mc_count_t;
 
-logic [15:0] mc_mask [MC_PARTS];
+logic [15:0] mc_mask[MC_PARTS];
 
 // Lines each partition's windows can reach, or -1 when the test does not say
-longint      mc_reach[MC_PARTS];
+longint mc_reach[MC_PARTS];
 
 task automatic mc_set_masks(logic [15:0] masks[MC_PARTS]);
   logic [31:0] value;
@@ -58,8 +58,14 @@ function automatic void mc_check_occupancy(mc_count_t counts[MC_PARTS], string w
     limit = longint'($countones(mc_mask[p])) * longint'(SETS) * longint'(SLICES);
     if (mc_reach[p] >= 0 && mc_reach[p] < limit) limit = mc_reach[p];
     if (counts[p].occ > limit) begin
-      tb_fail($sformatf("%s: partition %0d holds %0d lines, limit %0d (mask 0x%04h)", what, p,
-                        counts[p].occ, limit, mc_mask[p]));
+      tb_fail($sformatf(
+              "%s: partition %0d holds %0d lines, limit %0d (mask 0x%04h)",
+              what,
+              p,
+              counts[p].occ,
+              limit,
+              mc_mask[p]
+              ));
     end
   end
 endfunction
@@ -74,8 +80,7 @@ task automatic mc_occupancy(string what);
 endtask
 
 // Hit rate of one partition in percent, from two snapshots
-function automatic real mc_hit_pct(mc_count_t earlier[MC_PARTS], mc_count_t later[MC_PARTS],
-                                   int p);
+function automatic real mc_hit_pct(mc_count_t earlier[MC_PARTS], mc_count_t later[MC_PARTS], int p);
   longint hits;
   longint misses;
   hits   = later[p].hit - earlier[p].hit;
@@ -128,8 +133,8 @@ task automatic mc_maint_start(int op, int scope, int part, output longint starte
   started = cycle;
   if (err !== 1'b0) tb_fail($sformatf("MAINT_CMD %s refused", mc_op_name(op, scope)));
   reg_read(16'h714, value);
-  $display("maintenance %s (partition %0d) started at cycle %0d, MAINT_STATUS 0x%0h",
-           mc_op_name(op, scope), part, started, value);
+  $display("maintenance %s (partition %0d) started at cycle %0d, MAINT_STATUS 0x%0h", mc_op_name(
+           op, scope), part, started, value);
 endtask
 
 // Wait for the interrupt of MAINT_DONE, then check that the engine is idle
@@ -186,8 +191,8 @@ function automatic int mc_image_check(longint hold, longint earlier, addr_t firs
     la = hly_model_written_line(index);
     if (la < longint'(first >> 6) || la > longint'(last >> 6)) continue;
     if (hly_model_written_first(index) >= earlier) continue;
-    result = hly_model_line_check(la, hly_mem_img_pkg::mem_read_line(addr_t'(la) << 6), hold,
-                                  cycle);
+    result =
+        hly_model_line_check(la, hly_mem_img_pkg::mem_read_line(addr_t'(la) << 6), hold, cycle);
     if (result < 0) continue;
     checked++;
     if (result != 0) begin
@@ -207,7 +212,6 @@ task automatic mc_clean_all_check(string what);
   if (mc_image_check(0, 64'sh7FFF_FFFF_FFFF_FFFF, '0, '1, what) == 0) begin
     tb_fail({what, ": no written line to compare"});
   end
-  $display("%s: %0d memory write beats checked against the write history", what,
-           mem_beats_checked);
+  $display("%s: %0d memory write beats checked against the write history", what, mem_beats_checked);
   if (mem_beats_checked == 0) tb_fail({what, ": no memory write seen"});
 endtask

@@ -48,8 +48,9 @@ function automatic void md_lines_in_memory(addr_t lines[$], string what);
   int failed = 0;
   mem_writes_drain();
   foreach (lines[i]) begin
-    if (hly_model_line_check(longint'(lines[i] >> 6), hly_mem_img_pkg::mem_read_line(lines[i]), 0,
-                             cycle) != 0) begin
+    if (hly_model_line_check(
+            longint'(lines[i] >> 6), hly_mem_img_pkg::mem_read_line(lines[i]), 0, cycle
+        ) != 0) begin
       failed++;
       if (failed <= 4) tb_fail({what, ": ", hly_model_msg()});
     end
@@ -59,8 +60,8 @@ endfunction
 
 // Hits and misses of partition 0 for single-line reads of the given lines
 task automatic md_read_lines(addr_t lines[$], output longint hits, output longint misses);
-  mc_count_t earlier[MC_PARTS];
-  mc_count_t later  [MC_PARTS];
+  mc_count_t  earlier[MC_PARTS];
+  mc_count_t  later  [MC_PARTS];
   hly_axi_txn txn;
   mc_snapshot(earlier);
   foreach (lines[i]) begin
@@ -121,7 +122,8 @@ task automatic test_maint_ring_set();
     md_read_lines(lines, hits, misses);
     $display("round %0d: the set read again, %0d hits, %0d misses", round, hits, misses);
     if (op == MC_CLEAN && misses != 0) tb_fail($sformatf("clean dropped %0d lines", misses));
-    if (op == MC_CLEAN_INV && hits != 0) tb_fail($sformatf("clean-invalidate kept %0d lines", hits));
+    if (op == MC_CLEAN_INV && hits != 0)
+      tb_fail($sformatf("clean-invalidate kept %0d lines", hits));
   end
   mem_writes_drain();
 endtask
@@ -209,8 +211,9 @@ task automatic test_maint_full_clean();
   if (done - started > LIMIT) begin
     tb_fail($sformatf("whole-cache clean took %0d cycles, limit %0d", done - started, LIMIT));
   end
-  if (mc_image_check(0, 64'sh7FFF_FFFF_FFFF_FFFF, MD_XLATE, MD_XLATE + bytes - 1, "full_clean") !=
-      int'(lines)) begin
+  if (mc_image_check(
+          0, 64'sh7FFF_FFFF_FFFF_FFFF, MD_XLATE, MD_XLATE + bytes - 1, "full_clean"
+      ) != int'(lines)) begin
     tb_fail("not every written line was compared");
   end
 endtask
@@ -281,8 +284,9 @@ task automatic test_maint_reset();
   md_window(1);
   md_fill(MD_XLATE + 'h1_0000, 'h8000);
   mc_maint(MC_CLEAN, MC_ALL, 0, 100_000);
-  if (mc_image_check(0, 64'sh7FFF_FFFF_FFFF_FFFF, MD_XLATE, MD_XLATE + 'hF_FFFF, "maint_reset") == 0)
-  begin
+  if (mc_image_check(
+          0, 64'sh7FFF_FFFF_FFFF_FFFF, MD_XLATE, MD_XLATE + 'hF_FFFF, "maint_reset"
+      ) == 0) begin
     tb_fail("maint_reset: no line written after reset to compare");
   end
 endtask

@@ -16,9 +16,9 @@ localparam addr_t MO_RANGE_LAST = 40'h00_1100_5FFF;
 localparam int MO_PART = 1;
 
 // Traffic goes only outside the covered lines while set
-bit     mo_outside_only = 1'b0;
-int     mo_scope = MC_RANGE;
-int     mo_refusals = 0;
+bit mo_outside_only = 1'b0;
+int mo_scope = MC_RANGE;
+int mo_refusals = 0;
 
 task automatic mo_windows();
   for (int r = 0; r < MO_D; r++) begin
@@ -112,8 +112,9 @@ task automatic mo_refuse_check(int op, int scope);
     mo_refusals++;
     reg_read(16'h700, after_cmd);
     if (after_cmd[6:0] !== before_cmd[6:0]) begin
-      tb_fail($sformatf("refused MAINT_CMD changed the register from 0x%08h to 0x%08h",
-                        before_cmd, after_cmd));
+      tb_fail($sformatf(
+              "refused MAINT_CMD changed the register from 0x%08h to 0x%08h", before_cmd, after_cmd
+              ));
     end
   end
 endtask
@@ -122,7 +123,7 @@ endtask
 // misses they made in every partition
 task automatic mo_read_lines(addr_t lines[$], output longint hits, output longint misses);
   mc_count_t earlier[MC_PARTS];
-  mc_count_t later  [MC_PARTS];
+  mc_count_t later[MC_PARTS];
   hly_axi_txn txn;
   addr_t host;
   mc_snapshot(earlier);
@@ -262,7 +263,7 @@ task automatic mo_quiet(int op, int scope);
   for (int i = 0; i < 24; i++) dirty_lines.push_back(covered[i]);
   for (int i = 24; i < 48; i++) clean_lines.push_back(covered[i]);
   while (scope != MC_ALL && outside_lines.size() < 8) begin
-    line = mo_xlate(pick(0, MO_D - 1), addr_t'(pick(0, int'(MO_BYTES / 64) - 1)) * 64);
+    line  = mo_xlate(pick(0, MO_D - 1), addr_t'(pick(0, int'(MO_BYTES / 64) - 1)) * 64);
     index = 0;
     while (index < outside_lines.size() && outside_lines[index] != line) index++;
     if ((line < first || line > last) && index == outside_lines.size()) begin
@@ -279,7 +280,8 @@ task automatic mo_quiet(int op, int scope);
   end
   hosts_wait_idle(100_000);
   foreach (clean_lines[i]) begin
-    txn = make_burst(1'b0, MO_HOST + (clean_lines[i] - MO_XLATE), 8'd1, 3'd5, BURST_INCR, 6'(i % 8));
+    txn =
+        make_burst(1'b0, MO_HOST + (clean_lines[i] - MO_XLATE), 8'd1, 3'd5, BURST_INCR, 6'(i % 8));
     host_push(i % HOSTS, txn);
   end
   hosts_wait_idle(100_000);
@@ -295,8 +297,14 @@ task automatic mo_quiet(int op, int scope);
   // Cleaned lines reached memory
   if (op != MC_INVAL) begin
     foreach (dirty_lines[i]) begin
-      if (hly_model_line_check(longint'(dirty_lines[i] >> 6), hly_mem_img_pkg::mem_read_line(
-              dirty_lines[i]), 0, cycle) != 0) begin
+      if (hly_model_line_check(
+              longint'(dirty_lines[i] >> 6),
+              hly_mem_img_pkg::mem_read_line(
+                  dirty_lines[i]
+              ),
+              0,
+              cycle
+          ) != 0) begin
         tb_fail({what, ": ", hly_model_msg()});
       end
     end
@@ -308,14 +316,14 @@ task automatic mo_quiet(int op, int scope);
   $display("%s: dirty lines read again, %0d hits, %0d misses (MAINT_KEPT %0d)", what, hits, misses,
            kept);
   if (op == MC_CLEAN_INV ? hits != 0 : misses != 0) begin
-    tb_fail($sformatf("%s: covered dirty lines read again with %0d hits and %0d misses", what, hits,
-                      misses));
+    tb_fail($sformatf(
+            "%s: covered dirty lines read again with %0d hits and %0d misses", what, hits, misses));
   end
   mo_read_lines(clean_lines, hits, misses);
   $display("%s: clean lines read again, %0d hits, %0d misses", what, hits, misses);
   if (op == MC_CLEAN ? misses != 0 : hits != 0) begin
-    tb_fail($sformatf("%s: covered clean lines read again with %0d hits and %0d misses", what, hits,
-                      misses));
+    tb_fail($sformatf(
+            "%s: covered clean lines read again with %0d hits and %0d misses", what, hits, misses));
   end
   if (outside_lines.size() != 0) begin
     mo_read_lines(outside_lines, hits, misses);

@@ -7,8 +7,14 @@
 localparam int PM_WINDOWS = 6;
 localparam addr_t PM_BASE = 40'h00_0100_0000;
 localparam int PM_PART[PM_WINDOWS] = '{0, 1, 2, 3, 4, 5};
-localparam addr_t PM_BYTES[PM_WINDOWS] = '{'h4_0000, 'h4_0000, 'h2_0000, 'h1_0000, 'h1_0000,
-                                          'h4_0000};
+localparam addr_t PM_BYTES[PM_WINDOWS] = '{
+    'h4_0000,
+    'h4_0000,
+    'h2_0000,
+    'h1_0000,
+    'h1_0000,
+    'h4_0000
+};
 
 bit pm_traffic_done = 1'b0;
 

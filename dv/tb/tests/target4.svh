@@ -15,7 +15,7 @@ localparam int T4_PAGE = 4096;
 
 longint t4_stream_issued = 0;
 longint t4_stream_pages = 0;
-bit     t4_stream_busy = 1'b0;
+bit t4_stream_busy = 1'b0;
 
 task automatic t4_windows(int stream_mb);
   set_window(0, win_ctrl(1'b1, 0, 1'b0, T4_WS_PART, 1'b0, 1'b0), 20'h010, 20'h010, 20'h110);
@@ -74,7 +74,7 @@ endtask
 task automatic t4_measure(int count, addr_t bytes, int stream_mb, logic [1:0] user, string what,
                           output real hit_pct);
   mc_count_t earlier[MC_PARTS];
-  mc_count_t later  [MC_PARTS];
+  mc_count_t later[MC_PARTS];
   longint start;
   start = cycle;
   mc_snapshot(earlier);
@@ -151,8 +151,8 @@ task automatic test_target4();
   $display("target4_shared_temporal_hit_pct=%0.2f", temporal_pct);
   $display("target4 took %0d cycles", cycle - start);
   if (shared_pct < solo_pct - 2.0) begin
-    tb_fail($sformatf("working-set hit rate %0.2f%% beside the stream, %0.2f%% alone", shared_pct,
-                      solo_pct));
+    tb_fail($sformatf(
+            "working-set hit rate %0.2f%% beside the stream, %0.2f%% alone", shared_pct, solo_pct));
   end
 
   // Dirty data reached memory only through write-backs

@@ -102,9 +102,9 @@ localparam int MC_ALL = 2;
 localparam logic [31:0] MC_MAINT_DONE = 32'h0002_0000;
 
 function automatic string mc_op_name(int op, int scope);
-  string ops[4] = '{"none", "clean", "invalidate", "clean-invalidate"};
-  string scopes[3] = '{"range", "partition", "all"};
-  return {ops[op], " ", scopes[scope]};
+  string ops[4] = '{"no-op", "clean", "invalidate", "clean-invalidate"};
+  string scopes[5] = '{"range", "partition", "all", "scope 3", "wrapping range"};
+  return {ops[op%4], " ", scopes[scope%5]};
 endfunction
 
 function automatic logic [31:0] mc_cmd(int op, int scope, int part);

@@ -139,7 +139,10 @@ task automatic test_maint_commit_unc();
   logic [31:0] cause;
   addr_t line;
 
+  // The lines are written after a clean-invalidate of the window has passed
   md_window(1);
+  mc_maint_range(MD_XLATE, MD_XLATE + 40'hF_FFFF);
+  mc_maint(MC_CLEAN_INV, MC_RANGE, 0, 100_000);
   for (int i = 0; i < LINES; i++) md_write_line(i % HOSTS, MD_XLATE + addr_t'(i) * 64, i % 3 == 0);
   hosts_wait_idle(100_000);
   reg_write(16'h020, MC_MAINT_DONE);

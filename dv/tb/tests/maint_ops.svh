@@ -15,6 +15,10 @@ localparam addr_t MO_RANGE_FIRST = 40'h00_1100_1040;
 localparam addr_t MO_RANGE_LAST = 40'h00_1100_5FFF;
 localparam int MO_PART = 1;
 
+// A range from the upper half of region C through the top of the address
+// space and 0 to the lower half of region A
+localparam int MO_WRAP = 4;
+
 // Traffic goes only outside the covered lines while set
 bit mo_outside_only = 1'b0;
 int mo_scope = MC_RANGE;
@@ -49,11 +53,23 @@ function automatic void mo_cover(int scope, output addr_t first, output addr_t l
       first = mo_xlate(MO_PART, 0);
       last  = mo_xlate(MO_PART, MO_BYTES - 1);
     end
+    MO_WRAP: begin
+      first = mo_xlate(MO_D - 1, MO_BYTES / 2);
+      last  = mo_xlate(0, MO_BYTES / 2 - 1);
+    end
     default: begin
       first = mo_xlate(0, 0);
       last  = mo_xlate(MO_D - 1, MO_BYTES - 1);
     end
   endcase
+endfunction
+
+function automatic bit mo_inside(int scope, addr_t line);
+  addr_t first;
+  addr_t last;
+  mo_cover(scope, first, last);
+  if (first > last) return line >= first || line <= last;
+  return line >= first && line <= last;
 endfunction
 
 // A random burst in a region, kept to one side of the covered lines while
@@ -151,7 +167,7 @@ function automatic void mo_covered_lines(int scope, output addr_t lines[$]);
   lines.delete();
   for (int r = 0; r < MO_D; r++) begin
     for (addr_t offset = 0; offset < MO_BYTES; offset += 64) begin
-      if (mo_xlate(r, offset) >= first && mo_xlate(r, offset) <= last) begin
+      if (mo_inside(scope, mo_xlate(r, offset))) begin
         lines.push_back(mo_xlate(r, offset));
       end
     end
@@ -266,7 +282,7 @@ task automatic mo_quiet(int op, int scope);
     line  = mo_xlate(pick(0, MO_D - 1), addr_t'(pick(0, int'(MO_BYTES / 64) - 1)) * 64);
     index = 0;
     while (index < outside_lines.size() && outside_lines[index] != line) index++;
-    if ((line < first || line > last) && index == outside_lines.size()) begin
+    if (!mo_inside(scope, line) && index == outside_lines.size()) begin
       outside_lines.push_back(line);
     end
   end
@@ -286,11 +302,11 @@ task automatic mo_quiet(int op, int scope);
   end
   hosts_wait_idle(100_000);
 
-  if (scope == MC_RANGE) mc_maint_range(first, last);
-  mc_maint(op, scope, MO_PART, 200_000);
-  expect_kept = (op == MC_INVAL) ? dirty_lines.size() : -1;
+  if (scope == MC_RANGE || scope == MO_WRAP) mc_maint_range(first, last);
+  mc_maint(op, (scope == MO_WRAP) ? MC_RANGE : scope, MO_PART, 200_000);
+  expect_kept = (op == MC_INVAL) ? dirty_lines.size() : 0;
   reg_read(16'h718, kept);
-  if (op == MC_INVAL && longint'(kept) != expect_kept) begin
+  if (longint'(kept) != expect_kept) begin
     tb_fail($sformatf("%s: MAINT_KEPT %0d, %0d dirty lines were covered", what, kept, expect_kept));
   end
 
@@ -333,6 +349,44 @@ task automatic mo_quiet(int op, int scope);
   end
 endtask
 
+// A command with OP 0 or SCOPE 3 completes and changes no line: dirty lines
+// stay dirty in the cache and memory keeps its old data
+task automatic mo_no_change(int op, int scope);
+  addr_t lines[$];
+  hly_axi_txn txn;
+  logic [31:0] kept;
+  longint hits;
+  longint misses;
+  int in_memory = 0;
+  string what;
+  what = {mc_op_name(op, scope), " command"};
+  mc_maint(MC_CLEAN_INV, MC_ALL, 0, 200_000);
+  for (int i = 0; i < 16; i++) begin
+    lines.push_back(mo_xlate(i % MO_D, addr_t'(64 * pick(0, int'(MO_BYTES / 64) - 1))));
+    txn = make_burst(1'b1, MO_HOST + (lines[i] - MO_XLATE), 8'd1, 3'd5, BURST_INCR, 6'(i % 8));
+    host_push(i % HOSTS, txn);
+  end
+  hosts_wait_idle(100_000);
+
+  // An invalidate first leaves MAINT_KEPT above 0
+  mc_maint(MC_INVAL, MC_ALL, 0, 200_000);
+  mc_maint(op, scope, 0, 10_000);
+  reg_read(16'h718, kept);
+  if (kept != 0) tb_fail($sformatf("%s: MAINT_KEPT %0d", what, kept));
+  mem_writes_drain();
+  foreach (lines[i]) begin
+    if (hly_model_line_check(
+            longint'(lines[i] >> 6), hly_mem_img_pkg::mem_read_line(lines[i]), 0, cycle
+        ) == 0) begin
+      in_memory++;
+    end
+  end
+  mo_read_lines(lines, hits, misses);
+  $display("%s: %0d of %0d written lines in memory, read again with %0d hits, %0d misses", what,
+           in_memory, lines.size(), hits, misses);
+  if (in_memory != 0 || misses != 0) tb_fail({what, ": lines were written back or dropped"});
+endtask
+
 task automatic test_maint_ops();
   int txns = 120;
   void'($value$plusargs("TXNS=%d", txns));
@@ -346,6 +400,9 @@ task automatic test_maint_ops();
       mo_quiet(op, scope);
     end
   end
+  for (int op = MC_CLEAN; op <= MC_CLEAN_INV; op++) mo_quiet(op, MO_WRAP);
+  mo_no_change(0, MC_ALL);
+  mo_no_change(MC_CLEAN_INV, 3);
   if (mo_refusals == 0) tb_fail("no START was written while the engine was busy");
   $display("maint_ops: %0d START writes refused while busy", mo_refusals);
   mc_clean_all_check("maint_ops");

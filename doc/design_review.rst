@@ -39,7 +39,7 @@ shows the fixed behaviour. A row whose test does not exist yet says so.
      - data corruption
      - The walker records the matching dirty ways on its first visit and
        revisits the set until that mask is empty.
-     - none yet, the maintenance engine is not built
+     - top_maint_ring_set
    * - DR-02
      - In an overwrite-oldest ring with discard-on-consume, the producer
        passes the consumer and a consume-read drops the new burst's line.
@@ -61,7 +61,7 @@ shows the fixed behaviour. A row whose test does not exist yet says so.
      - data corruption
      - The commit runs a clean-invalidate of every window made non-cacheable,
        after the drain and before the swap.
-     - none yet, the maintenance engine is not built (known issue)
+     - top_maint_commit_unc
    * - DR-05
      - A write with WLAST on beat 2 of AWLEN 3 makes every later write on the
        port take the next write's beats.

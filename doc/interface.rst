@@ -834,9 +834,9 @@ offset   name             reset   type  fields
 0x700    MAINT_CMD        0       RW    1:0 OP (1 clean, 2 invalidate, 3 clean-invalidate),
                                         3:2 SCOPE (0 range, 1 partition, 2 all), 6:4 PART,
                                         31 START (write 1, reads 0)
-0x704    MAINT_START_LO   0       RW    translated address 31:6 of the first line
+0x704    MAINT_START_LO   0       RW    31:6 translated address 31:6 of the first line
 0x708    MAINT_START_HI   0       RW    7:0 address 39:32
-0x70C    MAINT_END_LO     0       RW    translated address 31:6 of the last line
+0x70C    MAINT_END_LO     0       RW    31:6 translated address 31:6 of the last line
 0x710    MAINT_END_HI     0       RW    7:0 address 39:32
 0x714    MAINT_STATUS     0       RO    0 BUSY
 0x718    MAINT_KEPT       0       RO    dirty lines kept by the last invalidate

@@ -24,6 +24,10 @@ failure. A test passes when the simulator exits 0 and the log holds
 =======================
 
 The following table groups the entries of dv/tests.list by what they check.
+The top_target4, top_partition_masks and top_maint_* entries also compare
+memory with the model for every written line after a whole-cache clean, and
+check every memory write's bytes against the values the model says were
+written to them.
 
 ====================================  ======================================================================
 entries                               what is checked
@@ -42,6 +46,15 @@ top_target2                           first R beat of an idle read hit, at most 
 top_wlast*, top_unc_*                 early and late WLAST, uncached stream order, uncached copy with W data
                                       held for the read
 top_reset_traffic, top_first_cycle*   reset in the middle of traffic, accesses in the first cycle after reset
+top_target4                           target 4 at full size: the working set's hit rate from the partition
+                                      counters, alone and beside a 16 MiB stream with the non-temporal
+                                      hint on and off, within 2 points of the solo rate
+top_partition_masks                   random traffic through partitions with disjoint and empty masks:
+                                      occupancy within the mask's ways, none for an empty mask
+top_maint_*                           every maintenance operation and scope under traffic and on known
+                                      lines, a full set cleaned (DR-01), a window made non-cacheable
+                                      while dirty (DR-04), the whole-cache clean time at full size, a
+                                      reset during a walk
 host_*                                the host port alone: bursts of every type and size, ID order, full
                                       reorder buffer, errors, line ops, uncached pieces, commit hold, reset
 xbar_smoke                            crossbar hash, per-path order, both classes, two-cycle latency
@@ -69,8 +82,6 @@ target 3: 2% each of truncated, duplicate, reordered and   stash ingress, tracke
 CRC-corrupt bursts plus single-bit SRAM errors; every
 record matches the model, no good burst lost, every host
 request done within 4,000 cycles
-target 4: a 1 MiB working set within 2 points of its solo  partitions, full size, event counters
-hit rate beside a 16 MiB non-temporal stream
 a burst that wraps the ring end while the consumer         rings, section 10.3
 pointer sits in the same line
 a duplicate that arrives after its gap was declared lost   tracker, section 10.2
@@ -83,10 +94,6 @@ read of a counted burst (SR-4)                             section 10.4
 a burst waiting for backpressure ring space while its      ring decision and commit, section 4
 window is committed (DR-03)
 back-to-back 4 KiB bursts at the full port rate (DR-13)    staging drain, section 15
-a clean over a ring with several dirty lines in one set    maintenance walker, section 11
-(DR-01)
-a window made non-cacheable while lines of it are dirty    commit clean-invalidate, section 4
-(DR-04)
 =========================================================  ==========================================
 
 4 Coverage

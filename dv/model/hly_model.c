@@ -838,7 +838,9 @@ static unsigned w_apply(txn_t *t) {
         }
       }
     } else {
-      int full = line_mask == ~0ull && t->burst != BURST_FIXED && !wlast_err;
+      /* a line that the performed beats cover in full is a full-line write,
+       * also in a write with an early or late WLAST */
+      int full = line_mask == ~0ull && t->burst != BURST_FIXED;
       if (full) {
         l->full_seen = 1;
         m.stat[STAT_FULL_LINE]++;

@@ -137,8 +137,8 @@ task automatic mc_maint_start(int op, int scope, int part, output longint starte
            op, scope), part, started, value);
 endtask
 
-// Wait for the interrupt of MAINT_DONE, then check that the engine is idle
-task automatic mc_maint_wait(longint limit, output longint done);
+// Wait for the interrupt of MAINT_DONE and clear it
+task automatic mc_maint_done(longint limit, output longint done);
   logic [31:0] value;
   longint start;
   start = cycle;
@@ -155,11 +155,19 @@ task automatic mc_maint_wait(longint limit, output longint done);
   done = cycle - 1;
   reg_read(16'h020, value);
   if (!value[17]) tb_fail($sformatf("o_irq high with INT_CAUSE 0x%08h", value));
+  reg_write(16'h020, MC_MAINT_DONE);
+endtask
+
+// Wait for MAINT_DONE, then check that the engine is idle
+task automatic mc_maint_wait(longint limit, output longint done);
+  logic [31:0] value;
+  longint start;
+  start = cycle;
+  mc_maint_done(limit, done);
   reg_read(16'h714, value);
   if (value[0] !== 1'b0) tb_fail("MAINT_STATUS.BUSY still set after MAINT_DONE");
   reg_read(16'h008, value);
   if (value[2] !== 1'b0) tb_fail("STATUS.MAINT_BUSY still set after MAINT_DONE");
-  reg_write(16'h020, MC_MAINT_DONE);
   $display("maintenance done at cycle %0d, %0d cycles after START", done, done - start);
 endtask
 

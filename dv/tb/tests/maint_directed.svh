@@ -135,6 +135,13 @@ endtask
 task automatic test_maint_commit_unc();
   localparam int LINES = 32;
   hly_axi_txn txn;
+  logic [31:0] status;
+  logic err;
+  bit tried = 1'b0;
+  bit refused = 1'b0;
+  bit accepted = 1'b0;
+  longint started;
+  longint done;
   hly_axi_txn unc_writes[$];
   logic [31:0] cause;
   addr_t line;
@@ -145,24 +152,52 @@ task automatic test_maint_commit_unc();
   mc_maint(MC_CLEAN_INV, MC_RANGE, 0, 100_000);
   for (int i = 0; i < LINES; i++) md_write_line(i % HOSTS, MD_XLATE + addr_t'(i) * 64, i % 3 == 0);
   hosts_wait_idle(100_000);
-  reg_write(16'h020, MC_MAINT_DONE);
+
+  // Dirty lines of window 1 keep a user clean busy when the commit is written
+  set_window(1, win_ctrl(1'b1, 0, 1'b0, 0, 1'b0, 1'b0), 20'h020, 20'h020, 20'h120);
+  commit_windows(10_000);
+  md_fill(40'h00_1200_0000, 'h1_0000);
+  mc_maint_start(MC_CLEAN, MC_ALL, 0, started);
 
   // The commit, with uncached writes to every third line queued behind it on
-  // host 0 and taken at the swap
+  // host 0 and taken at the swap. Once the user clean is done, a START while
+  // the commit's clean runs is refused.
   set_window(0, win_ctrl(1'b0, 0, 1'b0, 0, 1'b0, 1'b0), 20'h010, 20'h010, 20'h110);
+  reg_write(16'h00C, 32'h1);
   fork
-    commit_windows(200_000);
+    for (int i = 0; i < LINES; i += 3) begin
+      line = MD_XLATE + addr_t'(i) * 64;
+      txn  = make_burst(1'b1, md_host(line), 8'd1, 3'd5, BURST_INCR, 6'd1);
+      if (i % 2 == 0) txn.wstrb[0] = txn.wstrb[0] & STRB_W'($urandom);
+      host_push(0, txn);
+      unc_writes.push_back(txn);
+    end
     begin
-      while (!hly_model_commit_pending()) @(posedge clk);
-      for (int i = 0; i < LINES; i += 3) begin
-        line = MD_XLATE + addr_t'(i) * 64;
-        txn  = make_burst(1'b1, md_host(line), 8'd1, 3'd5, BURST_INCR, 6'd1);
-        if (i % 2 == 0) txn.wstrb[0] = txn.wstrb[0] & STRB_W'($urandom);
-        host_push(0, txn);
-        unc_writes.push_back(txn);
+      mc_maint_done(100_000, done);
+      reg_read(16'h008, status);
+      if (!status[1]) tb_fail("commit finished before the user clean");
+      while (status[1]) begin
+        if (status[2] && !tried) begin
+          tried = 1'b1;
+          mc_apb_write(16'h700, mc_cmd(MC_CLEAN, MC_RANGE, 0), err);
+          reg_read(16'h008, status);
+          if (err === 1'b1) refused = 1'b1;
+          else if (status[1]) tb_fail("START accepted while the commit's clean ran");
+          else accepted = 1'b1;
+        end
+        if (cycle - done > 100_000) begin
+          tb_fail("commit still pending 100,000 cycles after the user clean");
+          break;
+        end
+        reg_read(16'h008, status);
       end
+      hly_model_commit_done();
     end
   join
+  $display("commit_unc: user clean done at %0d, START during the commit's clean %s", done,
+           !tried ? "not tried" : refused ? "refused" : "accepted after the clean");
+  if (!tried) tb_fail("the commit's clean was never seen running");
+  if (accepted) mc_maint_done(100_000, done);
   foreach (unc_writes[i]) begin
     md_wait_done(unc_writes[i], 100_000);
     if (unc_writes[i].resp.size() == 0 || unc_writes[i].resp[0] != 2'b00) begin

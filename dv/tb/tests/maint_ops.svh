@@ -4,13 +4,12 @@
 
 // Regions A, B and C are 32 KiB each in partitions 0, 1 and 2, at host MiB
 // 0x010 to 0x012 and translated MiB 0x110 to 0x112. Region D is uncached. In
-// the test build each cacheable region puts one line in every set of every
-// slice, so the traffic never evicts.
+// the test build each cacheable region of 32 KiB puts one line in every set of
+// every slice, so the traffic never evicts. Larger regions make it evict.
 localparam int MO_REGIONS = 4;
 localparam int MO_D = 3;
 localparam addr_t MO_HOST = 40'h00_0100_0000;
 localparam addr_t MO_XLATE = 40'h00_1100_0000;
-localparam addr_t MO_BYTES = 'h8000;
 localparam addr_t MO_RANGE_FIRST = 40'h00_1100_1040;
 localparam addr_t MO_RANGE_LAST = 40'h00_1100_5FFF;
 localparam int MO_PART = 1;
@@ -18,6 +17,9 @@ localparam int MO_PART = 1;
 // A range from the upper half of region C through the top of the address
 // space and 0 to the lower half of region A
 localparam int MO_WRAP = 4;
+
+// Bytes of each cacheable region, set by +REGION_KB
+addr_t mo_bytes = 'h8000;
 
 // Traffic goes only outside the covered lines while set
 bit mo_outside_only = 1'b0;
@@ -51,15 +53,15 @@ function automatic void mo_cover(int scope, output addr_t first, output addr_t l
     end
     MC_PART: begin
       first = mo_xlate(MO_PART, 0);
-      last  = mo_xlate(MO_PART, MO_BYTES - 1);
+      last  = mo_xlate(MO_PART, mo_bytes - 1);
     end
     MO_WRAP: begin
-      first = mo_xlate(MO_D - 1, MO_BYTES / 2);
-      last  = mo_xlate(0, MO_BYTES / 2 - 1);
+      first = mo_xlate(MO_D - 1, mo_bytes / 2);
+      last  = mo_xlate(0, mo_bytes / 2 - 1);
     end
     default: begin
       first = mo_xlate(0, 0);
-      last  = mo_xlate(MO_D - 1, MO_BYTES - 1);
+      last  = mo_xlate(MO_D - 1, mo_bytes - 1);
     end
   endcase
 endfunction
@@ -85,7 +87,7 @@ function automatic hly_axi_txn mo_random_txn();
   for (int attempt = 0; attempt < 64; attempt++) begin
     region = pick(0, MO_REGIONS - 1);
     low    = mo_host_addr(region, 0);
-    high   = low + MO_BYTES - 1;
+    high   = low + mo_bytes - 1;
     if (region == MO_D) high = low + 'h3FFF;
     if (mo_outside_only && region != MO_D) begin
       if (mo_scope == MC_ALL) continue;
@@ -166,7 +168,7 @@ function automatic void mo_covered_lines(int scope, output addr_t lines[$]);
   mo_cover(scope, first, last);
   lines.delete();
   for (int r = 0; r < MO_D; r++) begin
-    for (addr_t offset = 0; offset < MO_BYTES; offset += 64) begin
+    for (addr_t offset = 0; offset < mo_bytes; offset += 64) begin
       if (mo_inside(scope, mo_xlate(r, offset))) begin
         lines.push_back(mo_xlate(r, offset));
       end
@@ -279,7 +281,7 @@ task automatic mo_quiet(int op, int scope);
   for (int i = 0; i < 24; i++) dirty_lines.push_back(covered[i]);
   for (int i = 24; i < 48; i++) clean_lines.push_back(covered[i]);
   while (scope != MC_ALL && outside_lines.size() < 8) begin
-    line  = mo_xlate(pick(0, MO_D - 1), addr_t'(pick(0, int'(MO_BYTES / 64) - 1)) * 64);
+    line  = mo_xlate(pick(0, MO_D - 1), addr_t'(pick(0, int'(mo_bytes / 64) - 1)) * 64);
     index = 0;
     while (index < outside_lines.size() && outside_lines[index] != line) index++;
     if (!mo_inside(scope, line) && index == outside_lines.size()) begin
@@ -362,7 +364,7 @@ task automatic mo_no_change(int op, int scope);
   what = {mc_op_name(op, scope), " command"};
   mc_maint(MC_CLEAN_INV, MC_ALL, 0, 200_000);
   for (int i = 0; i < 16; i++) begin
-    lines.push_back(mo_xlate(i % MO_D, addr_t'(64 * pick(0, int'(MO_BYTES / 64) - 1))));
+    lines.push_back(mo_xlate(i % MO_D, addr_t'(64 * pick(0, int'(mo_bytes / 64) - 1))));
     txn = make_burst(1'b1, MO_HOST + (lines[i] - MO_XLATE), 8'd1, 3'd5, BURST_INCR, 6'(i % 8));
     host_push(i % HOSTS, txn);
   end
@@ -389,7 +391,10 @@ endtask
 
 task automatic test_maint_ops();
   int txns = 120;
+  int region_kb = 32;
   void'($value$plusargs("TXNS=%d", txns));
+  void'($value$plusargs("REGION_KB=%d", region_kb));
+  mo_bytes = addr_t'(region_kb) * 1024;
   mo_windows();
   mem_write_checks_on();
   hosts_backpressure(90, 90);

@@ -129,6 +129,137 @@ task automatic test_maint_ring_set();
 endtask
 
 // ----------------------------------------------------------------------------
+// Walks over lines with data errors
+// ----------------------------------------------------------------------------
+
+// Flip a data bit of one way through the slice's test hook
+task automatic md_flip(int slice, int set, int way, int bit_index);
+  case (slice)
+    0: u_dut.g_slice[0].u_slice.inject_data_flip(set, way, bit_index);
+    1: u_dut.g_slice[1].u_slice.inject_data_flip(set, way, bit_index);
+    2: u_dut.g_slice[2].u_slice.inject_data_flip(set, way, bit_index);
+    3: u_dut.g_slice[3].u_slice.inject_data_flip(set, way, bit_index);
+    4: u_dut.g_slice[4].u_slice.inject_data_flip(set, way, bit_index);
+    5: u_dut.g_slice[5].u_slice.inject_data_flip(set, way, bit_index);
+    6: u_dut.g_slice[6].u_slice.inject_data_flip(set, way, bit_index);
+    default: u_dut.g_slice[7].u_slice.inject_data_flip(set, way, bit_index);
+  endcase
+endtask
+
+// The 16 lines one tag apart that fill one set of one slice
+function automatic void md_set_lines(int slice, int set, output addr_t lines[$]);
+  longint la;
+  lines.delete();
+  for (int tag = 0; tag < 16; tag++) begin
+    for (int low = 0; low < int'(SLICES); low++) begin
+      la = longint'(MD_XLATE >> 6) + longint'(tag) * longint'(SETS) * longint'(SLICES) +
+          longint'(set) * longint'(SLICES) + longint'(low);
+      if (hly_model_slice_of(la) == slice) lines.push_back(addr_t'(la) << 6);
+    end
+  end
+endfunction
+
+// Every way of one set dirty, then a clean or clean-invalidate of the range
+// with one or two flipped bits in one word of every way. One bit is
+// corrected and the line written back. Two bits lose the dirty bytes, so
+// those lines are written without the model and must never reach memory.
+task automatic md_ecc_round(int op, int flips, int slice, int set);
+  addr_t lines[$];
+  hly_axi_txn txn;
+  hly_axi_txn reads[$];
+  logic [31:0] value;
+  logic [31:0] cause;
+  logic [31:0] count;
+  int word;
+  int first_bit;
+  int in_memory = 0;
+  string what;
+  what = $sformatf("%s with %0d flipped bits per way", mc_op_name(op, MC_RANGE), flips);
+  md_set_lines(slice, set, lines);
+  foreach (lines[i]) begin
+    txn = make_burst(1'b1, md_host(lines[i]), 8'd1, 3'd5, BURST_INCR, 6'(i % 8));
+    txn.model_on = flips == 1;
+    host_push(i % HOSTS, txn);
+  end
+  hosts_wait_idle(100_000);
+  reg_write(16'h03C, 32'h0);
+  reg_write(16'h020, 32'h0000_0FFF);
+
+  // One word of every way, the check bits included
+  for (int way = 0; way < 16; way++) begin
+    word = pick(0, 7);
+    first_bit = pick(0, 1) ? 64 * word + pick(0, 62) : 512 + 8 * word + pick(0, 6);
+    md_flip(slice, set, way, first_bit);
+    if (flips == 2) md_flip(slice, set, way, first_bit + 1);
+  end
+  mc_maint_range(lines[0], lines[lines.size()-1] + 63);
+  mc_maint(op, MC_RANGE, 0, 100_000);
+  reg_read(16'h020, cause);
+  reg_read(16'h03C, count);
+  reg_read(16'h030, value);
+  $display("%s: INT_CAUSE 0x%08h, ERRLOG_COUNT 0x%08h, ERRLOG_INFO 0x%08h", what, cause, count,
+           value);
+
+  if (flips == 1) begin
+    md_lines_in_memory(lines, what);
+    if (!cause[5]) tb_fail({what, ": ERR_ECC_CORR cause not set"});
+    if (count != 0) tb_fail($sformatf("%s: %0d errors logged for corrected words", what, count));
+    foreach (lines[i]) begin
+      txn = make_burst(1'b0, md_host(lines[i]), 8'd1, 3'd5, BURST_INCR, 6'(i % 8));
+      host_push(i % HOSTS, txn);
+    end
+    hosts_wait_idle(100_000);
+  end else begin
+    mem_writes_drain();
+    foreach (lines[i]) begin
+      for (int k = 0; k < 64; k++) begin
+        if (hly_mem_img_pkg::mem_is_written(lines[i] + addr_t'(k))) in_memory++;
+      end
+    end
+    if (in_memory != 0)
+      tb_fail($sformatf("%s: %0d bytes of lost lines reached memory", what, in_memory));
+    if (!cause[6]) tb_fail({what, ": ERR_ECC_UNCORR cause not set"});
+    if (count[30:0] != 16) begin
+      tb_fail($sformatf("%s: %0d errors logged for 16 uncorrectable lines", what, count[30:0]));
+    end
+    if (value[4:0] != 5'd6) tb_fail($sformatf("%s: first error cause %0d", what, value[4:0]));
+
+    // Clean keeps the lines poisoned, clean-invalidate drops them and a
+    // read fills from memory
+    foreach (lines[i]) begin
+      txn = make_burst(1'b0, md_host(lines[i]), 8'd1, 3'd5, BURST_INCR, 6'(i % 8));
+      txn.model_on = 1'b0;
+      host_push(i % HOSTS, txn);
+      reads.push_back(txn);
+    end
+    hosts_wait_idle(100_000);
+    foreach (reads[i]) begin
+      logic [1:0] expected;
+      expected = (op == MC_CLEAN) ? 2'b10 : 2'b00;
+      if (reads[i].resp.size() == 0 || reads[i].resp[0] != expected) begin
+        tb_fail($sformatf(
+                "%s: read of line 0x%010h answered %0d, expected %0d",
+                what,
+                lines[i],
+                reads[i].resp.size() ? reads[i].resp[0] : 2'bxx,
+                expected
+                ));
+      end
+    end
+  end
+endtask
+
+task automatic test_maint_ecc();
+  md_window(2);
+  mem_write_checks_on();
+  md_ecc_round(MC_CLEAN, 1, 2, 5);
+  md_ecc_round(MC_CLEAN_INV, 1, 6, 9);
+  md_ecc_round(MC_CLEAN, 2, 1, 17);
+  md_ecc_round(MC_CLEAN_INV, 2, 4, 33);
+  mc_maint(MC_CLEAN_INV, MC_ALL, 0, 100_000);
+endtask
+
+// ----------------------------------------------------------------------------
 // Window made uncached by a commit while its lines are dirty
 // ----------------------------------------------------------------------------
 
@@ -347,6 +478,12 @@ initial begin
   if (test_selected("maint_full_clean")) begin
     wait_ready();
     test_maint_full_clean();
+    finish_test();
+  end
+  if (test_selected("maint_ecc")) begin
+    wait_ready();
+    test_maint_ecc();
+    mc_clean_all_check("maint_ecc");
     finish_test();
   end
   if (test_selected("maint_reset")) begin

@@ -6,8 +6,11 @@
 // 0x010 to 0x012 and translated MiB 0x110 to 0x112. Region D is uncached. In
 // the test build each cacheable region of 32 KiB puts one line in every set of
 // every slice, so the traffic never evicts. Larger regions make it evict.
-localparam int MO_REGIONS = 4;
+// Region E is a bypass window over region A. With +MEM_ERR the top quarter of
+// region C meets read errors and write errors in memory.
+localparam int MO_REGIONS = 5;
 localparam int MO_D = 3;
+localparam int MO_E = 4;
 localparam addr_t MO_HOST = 40'h00_0100_0000;
 localparam addr_t MO_XLATE = 40'h00_1100_0000;
 localparam addr_t MO_RANGE_FIRST = 40'h00_1100_1040;
@@ -32,6 +35,7 @@ task automatic mo_windows();
                20'h110 + 20'(r));
   end
   set_window(MO_D, win_ctrl(1'b0, 0, 1'b0, 0, 1'b0, 1'b0), 20'h013, 20'h013, 20'h180);
+  set_window(MO_E, win_ctrl(1'b1, 2, 1'b0, 0, 1'b0, 1'b0), 20'h014, 20'h014, 20'h110);
   commit_windows(10_000);
 endtask
 
@@ -41,6 +45,7 @@ endfunction
 
 function automatic addr_t mo_xlate(int region, addr_t offset);
   if (region == MO_D) return 40'h00_1800_0000 + offset;
+  if (region == MO_E) return MO_XLATE + offset;
   return MO_XLATE + addr_t'(region) * 40'h10_0000 + offset;
 endfunction
 
@@ -92,9 +97,9 @@ function automatic hly_axi_txn mo_random_txn();
     if (mo_outside_only && region != MO_D) begin
       if (mo_scope == MC_ALL) continue;
       if (mo_scope == MC_PART && region == MO_PART) continue;
-      if (mo_scope == MC_RANGE && region == 0) begin
+      if (mo_scope == MC_RANGE && (region == 0 || region == MO_E)) begin
         // the page below the range's first page
-        low  = mo_host_addr(0, 0);
+        low  = mo_host_addr(region, 0);
         high = low + 'hFFF;
       end
     end
@@ -160,6 +165,13 @@ task automatic mo_read_lines(addr_t lines[$], output longint hits, output longin
     misses += later[p].miss - earlier[p].miss;
   end
 endtask
+
+// Lines of region C that meet memory errors
+bit mo_mem_err = 1'b0;
+
+function automatic bit mo_err_line(addr_t line);
+  return mo_mem_err && line >= mo_xlate(2, 'h6000) && line <= mo_xlate(2, 'h7FFF);
+endfunction
 
 // Every line of the covered part of the cacheable regions
 function automatic void mo_covered_lines(int scope, output addr_t lines[$]);
@@ -278,13 +290,16 @@ task automatic mo_quiet(int op, int scope);
   // Distinct lines: 24 dirty and 24 clean inside, 8 dirty outside
   mo_covered_lines(scope, covered);
   covered.shuffle();
+  for (int i = covered.size() - 1; i >= 0; i--) begin
+    if (mo_err_line(covered[i])) covered.delete(i);
+  end
   for (int i = 0; i < 24; i++) dirty_lines.push_back(covered[i]);
   for (int i = 24; i < 48; i++) clean_lines.push_back(covered[i]);
   while (scope != MC_ALL && outside_lines.size() < 8) begin
     line  = mo_xlate(pick(0, MO_D - 1), addr_t'(pick(0, int'(mo_bytes / 64) - 1)) * 64);
     index = 0;
     while (index < outside_lines.size() && outside_lines[index] != line) index++;
-    if (!mo_inside(scope, line) && index == outside_lines.size()) begin
+    if (!mo_inside(scope, line) && !mo_err_line(line) && index == outside_lines.size()) begin
       outside_lines.push_back(line);
     end
   end
@@ -364,7 +379,7 @@ task automatic mo_no_change(int op, int scope);
   what = {mc_op_name(op, scope), " command"};
   mc_maint(MC_CLEAN_INV, MC_ALL, 0, 200_000);
   for (int i = 0; i < 16; i++) begin
-    lines.push_back(mo_xlate(i % MO_D, addr_t'(64 * pick(0, int'(mo_bytes / 64) - 1))));
+    lines.push_back(mo_xlate(i % MO_D, addr_t'(64 * pick(0, int'('h6000 / 64) - 1))));
     txn = make_burst(1'b1, MO_HOST + (lines[i] - MO_XLATE), 8'd1, 3'd5, BURST_INCR, 6'(i % 8));
     host_push(i % HOSTS, txn);
   end
@@ -394,7 +409,12 @@ task automatic test_maint_ops();
   int region_kb = 32;
   void'($value$plusargs("TXNS=%d", txns));
   void'($value$plusargs("REGION_KB=%d", region_kb));
-  mo_bytes = addr_t'(region_kb) * 1024;
+  mo_bytes   = addr_t'(region_kb) * 1024;
+  mo_mem_err = $test$plusargs("MEM_ERR");
+  if (mo_mem_err) begin
+    mem_rd_err(mo_xlate(2, 'h6000), mo_xlate(2, 'h6FFF), 2'b10);
+    mem_wr_err(mo_xlate(2, 'h7000), mo_xlate(2, 'h7FFF), 2'b10);
+  end
   mo_windows();
   mem_write_checks_on();
   hosts_backpressure(90, 90);

@@ -3,24 +3,26 @@
 // ============================================================================
 
 // Window w is host MiB 0x010 + w, translated to 0x110 + w, in partition
-// PM_PART[w]. Partitions 3 and 4 have empty masks.
-localparam int PM_WINDOWS = 6;
+// PM_PART[w]. Partitions 3 and 4 have empty masks. Window 4 is non-temporal
+// and window 6 consumes the lines that whole-line reads take.
+localparam int PM_WINDOWS = 7;
 localparam addr_t PM_BASE = 40'h00_0100_0000;
-localparam int PM_PART[PM_WINDOWS] = '{0, 1, 2, 3, 4, 5};
+localparam int PM_PART[PM_WINDOWS] = '{0, 1, 2, 3, 4, 5, 6};
 localparam addr_t PM_BYTES[PM_WINDOWS] = '{
     'h4_0000,
     'h4_0000,
     'h2_0000,
     'h1_0000,
     'h1_0000,
-    'h4_0000
+    'h4_0000,
+    'h8000
 };
 
 bit pm_traffic_done = 1'b0;
 
 task automatic pm_windows();
   for (int w = 0; w < PM_WINDOWS; w++) begin
-    set_window(w, win_ctrl(1'b1, 0, 1'b0, PM_PART[w], w == 4, 1'b0), 20'h010 + 20'(w),
+    set_window(w, win_ctrl(1'b1, 0, 1'b0, PM_PART[w], w == 4, w == 6), 20'h010 + 20'(w),
                20'h010 + 20'(w), 20'h110 + 20'(w));
   end
   commit_windows(10_000);
@@ -54,7 +56,7 @@ task automatic test_partition_masks();
   int txns = 600;
   void'($value$plusargs("TXNS=%d", txns));
 
-  masks = '{16'h000F, 16'h00F0, 16'h0100, 16'h0000, 16'h0000, 16'h3000, 16'h0000, 16'h0000};
+  masks = '{16'h000F, 16'h00F0, 16'h0100, 16'h0000, 16'h0000, 16'h3000, 16'h0600, 16'h0000};
   mc_set_masks(masks);
   for (int p = 0; p < MC_PARTS; p++) mc_reach[p] = 0;
   for (int w = 0; w < PM_WINDOWS; w++) mc_reach[PM_PART[w]] = longint'(PM_BYTES[w] / 64);
@@ -93,6 +95,8 @@ task automatic test_partition_masks();
     end
   end
 
+  $display("partition_masks: %0d consumes", hly_model_stat(STAT_CONSUMES));
+  if (hly_model_stat(STAT_CONSUMES) == 0) tb_fail("no whole-line read consumed a line");
   mc_clean_all_check("partition_masks");
   mc_occupancy("after the whole-cache clean");
 endtask

@@ -260,6 +260,142 @@ task automatic test_maint_ecc();
 endtask
 
 // ----------------------------------------------------------------------------
+// Partition of the tag under aliasing windows, and a range across 4 GiB
+// ----------------------------------------------------------------------------
+
+// Single-line reads at the given host addresses, counted in one partition
+task automatic md_read_part(addr_t hosts[$], int part, output longint hits, output longint misses);
+  mc_count_t  earlier[MC_PARTS];
+  mc_count_t  later  [MC_PARTS];
+  hly_axi_txn txn;
+  mc_snapshot(earlier);
+  foreach (hosts[i]) begin
+    while (host_queued(i % HOSTS) >= 4) @(posedge clk);
+    txn = make_burst(1'b0, hosts[i], 8'd1, 3'd5, BURST_INCR, 6'(i % 8));
+    host_push(i % HOSTS, txn);
+  end
+  hosts_wait_idle(100_000);
+  mc_snapshot(later);
+  hits   = later[part].hit - earlier[part].hit;
+  misses = later[part].miss - earlier[part].miss;
+endtask
+
+// Host addresses of translated lines through a window's bases
+function automatic void md_hosts(addr_t lines[$], addr_t host, addr_t xlate,
+                                 output addr_t hosts[$]);
+  hosts.delete();
+  foreach (lines[i]) hosts.push_back(host + (lines[i] - xlate));
+endfunction
+
+function automatic int md_bytes_in_memory(addr_t lines[$]);
+  int count = 0;
+  mem_writes_drain();
+  foreach (lines[i]) begin
+    for (int k = 0; k < 64; k++) begin
+      if (hly_mem_img_pkg::mem_is_written(lines[i] + addr_t'(k))) count++;
+    end
+  end
+  return count;
+endfunction
+
+// Windows 0 and 1 alias translated MiB 0x110 in partitions 1 and 2. Lines
+// allocated through window 0 hold partition 1, also when window 1 writes them.
+task automatic md_part_alias();
+  localparam addr_t HOST_P1 = 40'h00_0100_0000;
+  localparam addr_t HOST_P2 = 40'h00_0110_0000;
+  addr_t lines[$];
+  addr_t hosts[$];
+  hly_axi_txn txn;
+  mc_count_t counts[MC_PARTS];
+  logic [31:0] kept;
+  longint hits;
+  longint misses;
+  set_window(0, win_ctrl(1'b1, 0, 1'b0, 1, 1'b0, 1'b0), 20'h010, 20'h010, 20'h110);
+  set_window(1, win_ctrl(1'b1, 0, 1'b0, 2, 1'b0, 1'b0), 20'h011, 20'h011, 20'h110);
+  commit_windows(10_000);
+  mc_maint(MC_CLEAN_INV, MC_ALL, 0, 100_000);
+
+  for (int i = 0; i < 32; i++) lines.push_back(MD_XLATE + addr_t'(pick(0, 63)) * 4096 + 64 * i);
+  foreach (lines[i]) begin
+    txn = make_burst(1'b1, HOST_P1 + lines[i][19:0], 8'd1, 3'd5, BURST_INCR, 6'(i % 8));
+    host_push(i % HOSTS, txn);
+  end
+  hosts_wait_idle(100_000);
+  for (int i = 0; i < 32; i += 2) begin
+    txn = make_burst(1'b1, HOST_P2 + lines[i][19:0] + 32, 8'd0, 3'd5, BURST_INCR, 6'(i % 8));
+    host_push(i % HOSTS, txn);
+  end
+  hosts_wait_idle(100_000);
+  mc_snapshot(counts);
+  $display("part_alias: occupancy of partitions 1 and 2: %0d, %0d", counts[1].occ, counts[2].occ);
+  if (counts[1].occ != 32 || counts[2].occ != 0) begin
+    tb_fail($sformatf(
+            "part_alias: occupancy %0d and %0d, expected 32 and 0", counts[1].occ, counts[2].occ));
+  end
+
+  // Operations on partition 2 find none of the lines
+  mc_maint(MC_CLEAN, MC_PART, 2, 100_000);
+  mc_maint(MC_INVAL, MC_PART, 2, 100_000);
+  reg_read(16'h718, kept);
+  if (kept != 0) tb_fail($sformatf("part_alias: invalidate of partition 2 kept %0d", kept));
+  mc_maint(MC_CLEAN_INV, MC_PART, 2, 100_000);
+  if (md_bytes_in_memory(lines) != 0) tb_fail("part_alias: partition 2 wrote back lines of 1");
+  md_hosts(lines, HOST_P2, MD_XLATE, hosts);
+  md_read_part(hosts, 2, hits, misses);
+  if (misses != 0) tb_fail($sformatf("part_alias: %0d lines of partition 1 dropped", misses));
+
+  // Partition 1 holds them all
+  mc_maint(MC_INVAL, MC_PART, 1, 100_000);
+  reg_read(16'h718, kept);
+  if (kept != 32) tb_fail($sformatf("part_alias: invalidate of partition 1 kept %0d of 32", kept));
+  mc_maint(MC_CLEAN_INV, MC_PART, 1, 100_000);
+  md_lines_in_memory(lines, "part_alias, partition 1 cleaned");
+  md_hosts(lines, HOST_P1, MD_XLATE, hosts);
+  md_read_part(hosts, 1, hits, misses);
+  if (hits != 0) tb_fail($sformatf("part_alias: %0d lines left in partition 1", hits));
+endtask
+
+// Window 2 maps host MiB 0x020 and 0x021 to the MiB on either side of 4 GiB.
+// A range clean-invalidate from 4 KiB below to 4 KiB above the boundary.
+task automatic md_high_range();
+  localparam addr_t HOST = 40'h00_0200_0000;
+  localparam addr_t XLATE = 40'h00_FFF0_0000;
+  localparam addr_t BOUNDARY = 40'h01_0000_0000;
+  addr_t in_range[$];
+  addr_t out_range[$];
+  addr_t hosts[$];
+  hly_axi_txn txn;
+  longint hits;
+  longint misses;
+  set_window(2, win_ctrl(1'b1, 0, 1'b0, 3, 1'b0, 1'b0), 20'h020, 20'h021, 20'h00FFF);
+  commit_windows(10_000);
+  for (int i = 0; i < 16; i++) begin
+    in_range.push_back(BOUNDARY - 'h1000 + 64 * (4 * i + 3));
+    in_range.push_back(BOUNDARY + 64 * (4 * i + 3));
+    out_range.push_back(BOUNDARY - 'h2000 + 64 * (4 * i + 1));
+    out_range.push_back(BOUNDARY + 'h1000 + 64 * (4 * i + 2));
+  end
+  md_hosts(in_range, HOST, XLATE, hosts);
+  foreach (out_range[i]) hosts.push_back(HOST + (out_range[i] - XLATE));
+  foreach (hosts[i]) begin
+    txn = make_burst(1'b1, hosts[i], 8'd1, 3'd5, BURST_INCR, 6'(i % 8));
+    host_push(i % HOSTS, txn);
+  end
+  hosts_wait_idle(100_000);
+  mc_maint_range(BOUNDARY - 'h1000, BOUNDARY + 'hFFF);
+  mc_maint(MC_CLEAN_INV, MC_RANGE, 0, 100_000);
+  md_lines_in_memory(in_range, "range across 4 GiB");
+  if (md_bytes_in_memory(out_range) != 0) tb_fail("range across 4 GiB wrote back lines outside it");
+  md_hosts(in_range, HOST, XLATE, hosts);
+  md_read_part(hosts, 3, hits, misses);
+  $display("range across 4 GiB: %0d lines inside read again, %0d hits", in_range.size(), hits);
+  if (hits != 0) tb_fail($sformatf("range across 4 GiB left %0d lines", hits));
+  md_hosts(out_range, HOST, XLATE, hosts);
+  md_read_part(hosts, 3, hits, misses);
+  if (misses != 0) tb_fail($sformatf("range across 4 GiB dropped %0d lines outside it", misses));
+endtask
+
+// ----------------------------------------------------------------------------
 // Window made uncached by a commit while its lines are dirty
 // ----------------------------------------------------------------------------
 
@@ -484,6 +620,14 @@ initial begin
     wait_ready();
     test_maint_ecc();
     mc_clean_all_check("maint_ecc");
+    finish_test();
+  end
+  if (test_selected("maint_scopes")) begin
+    wait_ready();
+    mem_write_checks_on();
+    md_part_alias();
+    md_high_range();
+    mc_clean_all_check("maint_scopes");
     finish_test();
   end
   if (test_selected("maint_reset")) begin

@@ -14,7 +14,7 @@ cd "$(dirname "$0")/../.."
 
 # One build per test group, with the other groups left out
 case "$test" in
-  random | target2) group=traffic ;;
+  random | target2 | maint_random) group=traffic ;;
   regs | regs_channels | commit_wait | recommit_misses) group=regs ;;
   target4 | partition_masks | maint_ops | maint_ring_set | maint_commit_unc | maint_full_clean | maint_reset | \
     maint_ecc | maint_scopes)

@@ -625,9 +625,11 @@ module hly_tb;
   // ==========================================================================
 
   // Test groups can be left out of a build, which keeps Verilator's output small
+  `include "tests/maint_common.svh"
 `ifndef HLY_TB_SKIP_TRAFFIC
   `include "tests/random.svh"
   `include "tests/target2.svh"
+  `include "tests/maint_random.svh"
 `endif
 `ifndef HLY_TB_SKIP_REGS
   `include "tests/regs.svh"
@@ -645,7 +647,6 @@ module hly_tb;
   `include "tests/commit_clean.svh"
 `endif
 `ifndef HLY_TB_SKIP_MAINT
-  `include "tests/maint_common.svh"
   `include "tests/target4.svh"
   `include "tests/partition_masks.svh"
   `include "tests/maint_ops.svh"

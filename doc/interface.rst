@@ -706,7 +706,10 @@ last visit has its B response, which includes the write-backs of traffic in
 that buffer. A fully dirty full-size cache is cleaned within 50,000 cycles
 with no other traffic. A START written while the engine is busy is refused.
 STATUS.MAINT_BUSY and MAINT_STATUS.BUSY read 1 from the cycle after the
-START write until MAINT_DONE is set, and while a commit's clean runs.
+START write until MAINT_DONE is set, and while a commit's clean runs. The
+engine takes OP, SCOPE, PART and the range at the START write. Writes to the
+range registers and MAINT_CMD writes without START are accepted while it is
+busy and change only the registers, never the running operation.
 
 A commit runs a clean-invalidate over the new translated range of every
 changed window that is enabled and non-cacheable in the shadow table, from

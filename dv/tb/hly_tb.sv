@@ -651,6 +651,7 @@ module hly_tb;
   `include "tests/partition_masks.svh"
   `include "tests/maint_ops.svh"
   `include "tests/maint_directed.svh"
+  `include "tests/maint_cases.svh"
 `endif
 
 endmodule

@@ -133,6 +133,9 @@ task automatic mc_maint_start(int op, int scope, int part, output longint starte
   started = cycle;
   if (err !== 1'b0) tb_fail($sformatf("MAINT_CMD %s refused", mc_op_name(op, scope)));
   reg_read(16'h714, value);
+  if (op != 0 && scope != 3 && value[0] !== 1'b1) begin
+    tb_fail($sformatf("MAINT_STATUS 0x%08h right after START of %s", value, mc_op_name(op, scope)));
+  end
   $display("maintenance %s (partition %0d) started at cycle %0d, MAINT_STATUS 0x%0h", mc_op_name(
            op, scope), part, started, value);
 endtask

@@ -280,6 +280,10 @@ task automatic mo_quiet(int op, int scope);
   longint hits;
   longint misses;
   longint expect_kept;
+  longint expect_occ;
+  longint occ;
+  mc_count_t earlier[MC_PARTS];
+  mc_count_t later[MC_PARTS];
   logic [31:0] kept;
   string what;
   int index;
@@ -320,7 +324,25 @@ task automatic mo_quiet(int op, int scope);
   hosts_wait_idle(100_000);
 
   if (scope == MC_RANGE || scope == MO_WRAP) mc_maint_range(first, last);
+  mc_snapshot(earlier);
   mc_maint(op, (scope == MO_WRAP) ? MC_RANGE : scope, MO_PART, 200_000);
+  mc_snapshot(later);
+
+  // The walk moves no hit or miss counter, and dropped lines leave the
+  // occupancy counts
+  expect_occ = outside_lines.size() + (op == MC_CLEAN_INV ? 0 : dirty_lines.size()) +
+      (op == MC_CLEAN ? clean_lines.size() : 0);
+  occ = 0;
+  for (int p = 0; p < MC_PARTS; p++) begin
+    occ += later[p].occ;
+    if (later[p].hit != earlier[p].hit || later[p].miss != earlier[p].miss) begin
+      tb_fail($sformatf("%s: partition %0d counters moved by the walk", what, p));
+    end
+  end
+  if (occ != expect_occ) begin
+    tb_fail($sformatf("%s: %0d lines held after the operation, expected %0d", what, occ, expect_occ
+            ));
+  end
   expect_kept = (op == MC_INVAL) ? dirty_lines.size() : 0;
   reg_read(16'h718, kept);
   if (longint'(kept) != expect_kept) begin

@@ -17,7 +17,7 @@ case "$test" in
   random | target2 | maint_random) group=traffic ;;
   regs | regs_channels | commit_wait | recommit_misses) group=regs ;;
   target4 | partition_masks | maint_ops | maint_ring_set | maint_commit_unc | maint_full_clean | maint_reset | \
-    maint_ecc | maint_scopes | maint_commit_multi | maint_regs_busy | maint_age)
+    maint_ecc | maint_scopes | maint_commit_multi | maint_regs_busy | maint_age | maint_commit_race)
     group=maint
     ;;
   *) group=directed ;;

@@ -83,6 +83,54 @@ task automatic test_maint_commit_multi();
 endtask
 
 // ----------------------------------------------------------------------------
+// Commit to uncached in the middle of traffic to the window
+// ----------------------------------------------------------------------------
+
+bit mk_traffic_on = 1'b0;
+
+task automatic mk_traffic(int h);
+  hly_axi_txn txn;
+  while (mk_traffic_on) begin
+    while (host_queued(h) >= 4) @(posedge clk);
+    txn = random_burst(pick(0, 1), MD_HOST, MD_HOST + 'hFFFF, FAULT_NONE);
+    host_push(h, txn);
+  end
+endtask
+
+// Hosts 1 to 3 read and write 64 KiB of window 0 before, during and after a
+// commit that makes it uncached. The drain completes the cached transactions,
+// the commit's clean writes their lines back, and the held ones run uncached.
+// Host 0 then reads the whole area uncached.
+task automatic test_maint_commit_race();
+  hly_axi_txn txn;
+  md_window(1);
+  hosts_backpressure(90, 90);
+  hosts_outstanding(16, 16);
+  mk_traffic_on = 1'b1;
+  fork
+    mk_traffic(1);
+    mk_traffic(2);
+    mk_traffic(3);
+    begin
+      wait_cycles(3000);
+      set_window(0, win_ctrl(1'b0, 0, 1'b0, 0, 1'b0, 1'b0), 20'h010, 20'h010, 20'h110);
+      commit_windows(200_000);
+      wait_cycles(1500);
+      mk_traffic_on = 1'b0;
+    end
+  join
+  hosts_wait_idle(200_000);
+  for (addr_t offset = 0; offset < 'h1_0000; offset += 'h800) begin
+    txn = make_burst(1'b0, MD_HOST + offset, 8'd63, 3'd5, BURST_INCR, 6'd0);
+    host_push(0, txn);
+  end
+  hosts_wait_idle(200_000);
+  $display("commit_race: %0d uncached and %0d other transactions, %0d bytes checked",
+           hly_model_stat(STAT_UNCACHED), hly_model_stat(STAT_READS) + hly_model_stat(STAT_WRITES),
+           hly_model_stat(STAT_BYTES_CHECKED));
+endtask
+
+// ----------------------------------------------------------------------------
 // Register writes while the engine is busy
 // ----------------------------------------------------------------------------
 
@@ -195,6 +243,13 @@ initial begin
     mem_write_checks_on();
     test_maint_commit_multi();
     mc_clean_all_check("maint_commit_multi");
+    finish_test();
+  end
+  if (test_selected("maint_commit_race")) begin
+    wait_ready();
+    mem_write_checks_on();
+    test_maint_commit_race();
+    mc_clean_all_check("maint_commit_race");
     finish_test();
   end
   if (test_selected("maint_regs_busy")) begin

@@ -132,20 +132,6 @@ endtask
 // Walks over lines with data errors
 // ----------------------------------------------------------------------------
 
-// Flip a data bit of one way through the slice's test hook
-task automatic md_flip(int slice, int set, int way, int bit_index);
-  case (slice)
-    0: u_dut.g_slice[0].u_slice.inject_data_flip(set, way, bit_index);
-    1: u_dut.g_slice[1].u_slice.inject_data_flip(set, way, bit_index);
-    2: u_dut.g_slice[2].u_slice.inject_data_flip(set, way, bit_index);
-    3: u_dut.g_slice[3].u_slice.inject_data_flip(set, way, bit_index);
-    4: u_dut.g_slice[4].u_slice.inject_data_flip(set, way, bit_index);
-    5: u_dut.g_slice[5].u_slice.inject_data_flip(set, way, bit_index);
-    6: u_dut.g_slice[6].u_slice.inject_data_flip(set, way, bit_index);
-    default: u_dut.g_slice[7].u_slice.inject_data_flip(set, way, bit_index);
-  endcase
-endtask
-
 // The 16 lines one tag apart that fill one set of one slice
 function automatic void md_set_lines(int slice, int set, output addr_t lines[$]);
   longint la;
@@ -189,8 +175,8 @@ task automatic md_ecc_round(int op, int flips, int slice, int set);
   for (int way = 0; way < 16; way++) begin
     word = pick(0, 7);
     first_bit = pick(0, 1) ? 64 * word + pick(0, 62) : 512 + 8 * word + pick(0, 6);
-    md_flip(slice, set, way, first_bit);
-    if (flips == 2) md_flip(slice, set, way, first_bit + 1);
+    mc_flip(slice, set, way, first_bit);
+    if (flips == 2) mc_flip(slice, set, way, first_bit + 1);
   end
   mc_maint_range(lines[0], lines[lines.size()-1] + 63);
   mc_maint(op, MC_RANGE, 0, 100_000);

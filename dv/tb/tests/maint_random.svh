@@ -33,9 +33,41 @@ task automatic mr_maint_loop();
   end
 endtask
 
+// Single-bit data errors at random places, never twice in one word, so
+// that every one stays correctable
+bit mr_flipped[longint];
+int mr_flips = 0;
+
+task automatic mr_flip_loop(int unsigned period);
+  int slice;
+  int set;
+  int way;
+  int bit_index;
+  longint key;
+  while (!mr_traffic_done) begin
+    wait_cycles(pick(period / 2, period * 3 / 2));
+    slice = pick(0, int'(SLICES) - 1);
+    set = pick(0, int'(SETS) - 1);
+    way = pick(0, 15);
+    bit_index = pick(0, 575);
+    key = ((longint'(slice) * SETS + set) * 16 + way) * 8 +
+        (bit_index < 512 ? bit_index / 64 : (bit_index - 512) / 8);
+    if (mr_flipped.exists(key)) continue;
+    mr_flipped[key] = 1'b1;
+    mc_flip(slice, set, way, bit_index);
+    mr_flips++;
+  end
+endtask
+
 task automatic test_maint_random();
   int unsigned txns = 1500;
+  int unsigned scrub = 0;
+  int unsigned flip_period = 0;
+  logic [31:0] cause;
   void'($value$plusargs("TXNS=%d", txns));
+  void'($value$plusargs("SCRUB=%d", scrub));
+  void'($value$plusargs("FLIP_PERIOD=%d", flip_period));
+  reg_write(16'h018, 32'(scrub));
   random_regions();
   random_windows();
   mem_rd_err(40'h00_1060_0000, 40'h00_1060_0FFF, 2'b10);
@@ -58,7 +90,13 @@ task automatic test_maint_random();
       mr_traffic_done = 1'b1;
     end
     mr_maint_loop();
+    if (flip_period != 0) mr_flip_loop(flip_period);
   join
+  if (flip_period != 0) begin
+    reg_read(16'h020, cause);
+    $display("maint_random: %0d single-bit data errors injected, INT_CAUSE 0x%08h", mr_flips,
+             cause);
+  end
   for (int op = 0; op < 4; op++) begin
     $display("maint_random: %s %0d, %s %0d, %s %0d", mc_op_name(op, MC_RANGE), mr_ops[op][0],
              mc_op_name(op, MC_PART), mr_ops[op][1], mc_op_name(op, MC_ALL), mr_ops[op][2]);

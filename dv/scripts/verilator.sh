@@ -4,6 +4,7 @@
 # =============================================================================
 # Usage: dv/scripts/verilator.sh BUILD_DIR TEST SEED [PLUSARGS...]
 # BUILD_DIR is relative to the repository root. JOBS sets the build jobs.
+# FULL=1 builds the full-size configuration.
 # Set COVERAGE=1 to collect line and branch coverage into BUILD_DIR.
 set -euo pipefail
 build=${1:?build folder}
@@ -27,15 +28,16 @@ for other in traffic regs directed maint; do
   [[ $other == "$group" ]] || skip+=("+define+HLY_TB_SKIP_${other^^}")
 done
 
-# Tests at full size have a build of their own
+# Tests at full size, and any test with FULL=1, have a build of their own
 flist=dv/tb/hly_tb.f
 obj="$build/verilator/$group"
 case "$test" in
-  target4 | maint_full_clean)
-    flist=dv/tb/hly_tb_full.f
-    obj="$build/verilator/${group}_full"
-    ;;
+  target4 | maint_full_clean) FULL=1 ;;
 esac
+if [[ "${FULL:-0}" == 1 ]]; then
+  flist=dv/tb/hly_tb_full.f
+  obj="$build/verilator/${group}_full"
+fi
 mkdir -p "$obj"
 cov_flags=()
 [[ "${COVERAGE:-0}" == 1 ]] && cov_flags=(--coverage-line --coverage-user)

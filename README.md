@@ -59,11 +59,13 @@ The following figures were measured on this release.
 | first R beat of an idle read hit after the AR handshake, each host port | 16 cycles or fewer | 14 cycles | `make test` (top_target2) |
 | self-checking tests passing | all but the known issues | 81 of 82 | `make test` |
 | planted faults killed, proved equivalent or waived | 30, at most 2 waived | 26 killed, 2 equivalent, 2 waived | `make mutants` |
+| working-set hit rate beside a 16 MiB stream (target 4), full size | within 2 points of alone | 100.00% alone, 100.00% beside the non-temporal stream, 100.00% beside a temporal one | `make test` (top_target4, 314 s) |
+| whole-cache clean of a fully dirty cache, full size | 50,000 cycles or fewer | 41,028 cycles | `make test` (top_maint_full_clean) |
 | message model of the slice miss handling | no error | no error, 1,658,065 states | `make model` |
 | pipeline model of the slice | no error | no error, 1,585,585 states | `make model` |
 
-Targets 1, 3 and 4 of the requirements (stash bandwidth, the fault mix and partition isolation) need the stash
-port and the full-size configuration, and have not been measured.
+Targets 1 and 3 of the requirements (stash bandwidth and the fault mix) need the stash port and have not been
+measured.
 
 ## Known issues
 
@@ -72,7 +74,7 @@ Every item below is open in this release.
 | item | reason |
 | --- | --- |
 | Stash port, tracker, rings and records are absent | not built; TREADY is held low, and the test top_regs_channels fails because CH_EXPECT reads 0 |
-| Targets 1, 3 and 4 are not measured | they need the stash port and full-size runs |
+| Targets 1 and 3 are not measured | they need the stash port |
 | Verilator runs are not part of CI | dv/scripts/verilator.sh builds the top-level testbench one test group at a time; target2, random, the register, commit and directed top-level tests were run there by hand on seed 1 and passed |
 | No line, branch or cover-point coverage | the coverage flow is not yet part of the project |
 | No formal proofs | the SymbiYosys properties are not yet written |

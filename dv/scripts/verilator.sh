@@ -4,6 +4,7 @@
 # =============================================================================
 # Usage: dv/scripts/verilator.sh BUILD_DIR TEST SEED [PLUSARGS...]
 # BUILD_DIR is relative to the repository root. JOBS sets the build jobs.
+# FULL=1 builds the full-size configuration.
 # Set COVERAGE=1 to collect line and branch coverage into BUILD_DIR.
 set -euo pipefail
 build=${1:?build folder}
@@ -14,17 +15,30 @@ cd "$(dirname "$0")/../.."
 
 # One build per test group, with the other groups left out
 case "$test" in
-  random | target2) group=traffic ;;
+  random | target2 | maint_random) group=traffic ;;
   regs | regs_channels | commit_wait | recommit_misses) group=regs ;;
   stash_*) group=stash ;;
+  target4 | partition_masks | maint_ops | maint_ring_set | maint_commit_unc | maint_full_clean | maint_reset | \
+    maint_ecc | maint_scopes | maint_commit_multi | maint_regs_busy | maint_age | maint_commit_race)
+    group=maint
+    ;;
   *) group=directed ;;
 esac
 skip=()
-for other in traffic regs directed stash; do
+for other in traffic regs directed stash maint; do
   [[ $other == "$group" ]] || skip+=("+define+HLY_TB_SKIP_${other^^}")
 done
 
+# Tests at full size, and any test with FULL=1, have a build of their own
+flist=dv/tb/hly_tb.f
 obj="$build/verilator/$group"
+case "$test" in
+  target4 | maint_full_clean | stash_target1) FULL=1 ;;
+esac
+if [[ "${FULL:-0}" == 1 ]]; then
+  flist=dv/tb/hly_tb_full.f
+  obj="$build/verilator/${group}_full"
+fi
 mkdir -p "$obj"
 cov_flags=()
 [[ "${COVERAGE:-0}" == 1 ]] && cov_flags=(--coverage-line --coverage-user)
@@ -35,7 +49,7 @@ verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
   -Wno-MULTIDRIVEN --x-assign unique --x-initial unique --top-module hly_tb -Mdir "$obj" \
   -j "${JOBS:-2}" --output-split 20000 --output-split-cfuncs 2000 \
   -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0" "${cov_flags[@]}" \
-  "${skip[@]}" -f dv/tb/hly_tb.f >"$obj/build.log" 2>&1 \
+  "${skip[@]}" -f "$flist" >"$obj/build.log" 2>&1 \
   || { tail -n 30 "$obj/build.log"; exit 1; }
 
 "$obj/Vhly_tb" +TEST="$test" +verilator+seed+"$seed" +verilator+rand+reset+2 \

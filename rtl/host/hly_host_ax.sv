@@ -50,40 +50,40 @@ module hly_host_ax
   // Held address phase
   // ==========================================================================
 
-  logic                          vld_r;
-  logic                          vld_nxt;
-  axi_id_t                       id_r;
-  pa_t                           addr_r;
-  logic        [            7:0] len_r;
-  logic        [            2:0] size_r;
-  logic        [            1:0] burst_r;
-  logic        [HOST_USER_W-1:0] user_r;
+  logic                            vld_r;
+  logic                            vld_nxt;
+  axi_id_t                         id_r;
+  pa_t                             addr_r;
+  logic        [              7:0] len_r;
+  logic        [              2:0] size_r;
+  logic        [              1:0] burst_r;
+  logic        [  HOST_USER_W-1:0] user_r;
 
   // Burst shape, worked out at capture
-  logic                          burst_err_r;
-  page_off_t                     first_off_r;
-  logic        [    VISIT_W-1:0] visits_r;
-  line_idx_t                     line_mask_r;
-  logic                          first_full_r;
-  logic                          last_full_r;
-  logic                          mid_full_r;
-  logic        [    BEATS_W-1:0] first_beats_r;
-  logic        [    BEATS_W-1:0] mid_beats_r;
-  logic        [    BEATS_W-1:0] last_beats_r;
+  logic                            burst_err_r;
+  page_off_t                       first_off_r;
+  logic        [      VISIT_W-1:0] visits_r;
+  line_idx_t                       line_mask_r;
+  logic                            first_full_r;
+  logic                            last_full_r;
+  logic                            mid_full_r;
+  logic        [PIECE_BEATS_W-1:0] first_beats_r;
+  logic        [PIECE_BEATS_W-1:0] mid_beats_r;
+  logic        [PIECE_BEATS_W-1:0] last_beats_r;
 
   // Decode of the handshake cycle, and the commit check of the presented address
-  hly_decode_t                   dec_r;
-  logic                          ring_overwrite_r;
-  logic                          seen_r;
-  logic                          clear_r;
+  hly_decode_t                     dec_r;
+  logic                            ring_overwrite_r;
+  logic                            seen_r;
+  logic                            clear_r;
 
-  logic                          capture;
-  logic                          accept;
-  logic                          txn_err;
+  logic                            capture;
+  logic                            accept;
+  logic                            txn_err;
 
-  logic                          err_vld_r;
-  logic                          err_vld_nxt;
-  hly_err_t                      err_r;
+  logic                            err_vld_r;
+  logic                            err_vld_nxt;
+  hly_err_t                        err_r;
 
   assign txn_err = !dec_r.hit || burst_err_r;
   assign o_valid = vld_r && !(txn_err && err_vld_r);
@@ -115,26 +115,26 @@ module hly_host_ax
   // Burst checks and line visits
   // ==========================================================================
 
-  span_t                    bytes;
-  span_t                    total;
-  span_t                    start;
-  span_t                    end_excl;
-  span_t                    last_beat;
-  logic                     size_err;
-  logic                     wrap_len_ok;
-  logic                     wrap_aligned;
-  logic                     line_aligned;
-  logic                     burst_err;
-  page_off_t                first_off;
-  logic      [ VISIT_W-1:0] visits;
-  line_idx_t                line_mask;
-  logic                     first_full;
-  logic                     last_full;
-  logic                     mid_full;
-  logic      [ BEATS_W-1:0] first_beats;
-  logic      [ BEATS_W-1:0] mid_beats;
-  logic      [ BEATS_W-1:0] last_beats;
-  logic      [LINE_IDX_W:0] span_lines;
+  span_t                         bytes;
+  span_t                         total;
+  span_t                         start;
+  span_t                         end_excl;
+  span_t                         last_beat;
+  logic                          size_err;
+  logic                          wrap_len_ok;
+  logic                          wrap_aligned;
+  logic                          line_aligned;
+  logic                          burst_err;
+  page_off_t                     first_off;
+  logic      [      VISIT_W-1:0] visits;
+  line_idx_t                     line_mask;
+  logic                          first_full;
+  logic                          last_full;
+  logic                          mid_full;
+  logic      [PIECE_BEATS_W-1:0] first_beats;
+  logic      [PIECE_BEATS_W-1:0] mid_beats;
+  logic      [PIECE_BEATS_W-1:0] last_beats;
+  logic      [     LINE_IDX_W:0] span_lines;
 
   always_comb begin
     bytes        = span_t'(1) << i_size;
@@ -156,15 +156,15 @@ module hly_host_ax
       default:     burst_err = 1'b1;
     endcase
 
-    mid_beats   = BEATS_W'(LINE_BYTES >> i_size);
+    mid_beats   = PIECE_BEATS_W'(LINE_BYTES >> i_size);
     first_off   = i_addr[PAGE_OFF_W-1:0];
     visits      = VISIT_W'(1);
     line_mask   = '0;
     first_full  = 1'b0;
     last_full   = 1'b0;
     mid_full    = 1'b0;
-    first_beats = BEATS_W'(1);
-    last_beats  = BEATS_W'(1);
+    first_beats = PIECE_BEATS_W'(1);
+    last_beats  = PIECE_BEATS_W'(1);
 
     case (i_burst)
       BURST_INCR: begin
@@ -175,11 +175,11 @@ module hly_host_ax
         first_full = line_aligned && ((visits != VISIT_W'(1)) || (end_excl[LINE_OFF_W-1:0] == '0));
         last_full = (end_excl[LINE_OFF_W-1:0] == '0) && ((visits != VISIT_W'(1)) || line_aligned);
         if (visits == VISIT_W'(1)) begin
-          first_beats = BEATS_W'(i_len) + BEATS_W'(1);
+          first_beats = PIECE_BEATS_W'(i_len) + PIECE_BEATS_W'(1);
         end else begin
-          first_beats = BEATS_W'((span_t'(LINE_BYTES) - span_t'(start[LINE_OFF_W-1:0])) >> i_size);
+          first_beats = PIECE_BEATS_W'((span_t'(LINE_BYTES) - span_t'(start[LINE_OFF_W-1:0])) >> i_size);
         end
-        last_beats = BEATS_W'(last_beat[LINE_OFF_W-1:0] >> i_size) + BEATS_W'(1);
+        last_beats = PIECE_BEATS_W'(last_beat[LINE_OFF_W-1:0] >> i_size) + PIECE_BEATS_W'(1);
       end
 
       BURST_WRAP: begin
@@ -189,7 +189,7 @@ module hly_host_ax
           first_off   = i_addr[PAGE_OFF_W-1:0] & ~page_off_t'(total - span_t'(1));
           first_full  = (total == span_t'(LINE_BYTES));
           last_full   = first_full;
-          first_beats = BEATS_W'(i_len) + BEATS_W'(1);
+          first_beats = PIECE_BEATS_W'(i_len) + PIECE_BEATS_W'(1);
         end else begin
           line_mask  = line_idx_t'(span_lines - 1'b1);
           visits     = VISIT_W'(span_lines) + VISIT_W'(!line_aligned);
@@ -199,8 +199,8 @@ module hly_host_ax
             first_beats = mid_beats;
             last_beats  = mid_beats;
           end else begin
-            first_beats = BEATS_W'((span_t'(LINE_BYTES) - span_t'(i_addr[LINE_OFF_W-1:0])) >> i_size);
-            last_beats = BEATS_W'(span_t'(i_addr[LINE_OFF_W-1:0]) >> i_size);
+            first_beats = PIECE_BEATS_W'((span_t'(LINE_BYTES) - span_t'(i_addr[LINE_OFF_W-1:0])) >> i_size);
+            last_beats = PIECE_BEATS_W'(span_t'(i_addr[LINE_OFF_W-1:0]) >> i_size);
           end
         end
       end
@@ -208,7 +208,7 @@ module hly_host_ax
       // FIXED: every beat is its own line access
       default: begin
         visits    = VISIT_W'(i_len) + VISIT_W'(1);
-        mid_beats = BEATS_W'(1);
+        mid_beats = PIECE_BEATS_W'(1);
       end
     endcase
   end
@@ -377,7 +377,7 @@ module hly_host_ax
 
   a_beats_fit_line :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_valid && !txn_err |-> (o_txn.first_beats != '0) && (o_txn.first_beats <= BEATS_W'(LINE_BYTES)));
+      o_valid && !txn_err |-> (o_txn.first_beats != '0) && (o_txn.first_beats <= PIECE_BEATS_W'(LINE_BYTES)));
 `endif
 
 endmodule

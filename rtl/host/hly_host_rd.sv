@@ -88,26 +88,26 @@ module hly_host_rd
   // Line visits
   // ==========================================================================
 
-  logic                        cur_vld_r;
-  logic                        cur_vld_nxt;
-  hly_host_txn_t               cur_r;
-  logic          [VISIT_W-1:0] visit_r;
-  logic          [VISIT_W-1:0] visit_nxt;
+  logic                              cur_vld_r;
+  logic                              cur_vld_nxt;
+  hly_host_txn_t                     cur_r;
+  logic          [      VISIT_W-1:0] visit_r;
+  logic          [      VISIT_W-1:0] visit_nxt;
 
-  hly_host_txn_t               src;
-  logic                        src_vld;
-  logic          [VISIT_W-1:0] visit;
-  logic                        first;
-  logic                        last;
-  line_idx_t                   line;
-  logic                        full;
-  logic          [BEATS_W-1:0] beats;
-  page_off_t                   offset;
-  logic                        fire;
+  hly_host_txn_t                     src;
+  logic                              src_vld;
+  logic          [      VISIT_W-1:0] visit;
+  logic                              first;
+  logic                              last;
+  line_idx_t                         line;
+  logic                              full;
+  logic          [PIECE_BEATS_W-1:0] beats;
+  page_off_t                         offset;
+  logic                              fire;
 
-  logic                        slot_ok;
+  logic                              slot_ok;
 
-  logic                        unused_src;
+  logic                              unused_src;
   assign unused_src = ^{src.id, src.len, src.hit, src.win};
 
   assign src        = cur_vld_r ? cur_r : split_head;
@@ -161,7 +161,7 @@ module hly_host_rd
     o_unc.write = 1'b0;
     o_unc.addr  = {src.page, offset};
     o_unc.size  = src.size;
-    o_unc.len   = 6'(beats - BEATS_W'(1));
+    o_unc.len   = 6'(beats - PIECE_BEATS_W'(1));
     o_unc.tag   = tag_t'(i_slot);
   end
 

@@ -199,37 +199,37 @@ module hly_host_wr
   // W gather
   // ==========================================================================
 
-  logic                        g_act_r;
-  page_off_t                   g_addr_r;
-  logic      [            7:0] g_idx_r;
-  logic                        g_discard_r;
+  logic                          g_act_r;
+  page_off_t                     g_addr_r;
+  logic      [              7:0] g_idx_r;
+  logic                          g_discard_r;
 
-  logic                        lb_vld_r;
-  line_t                       lb_data_r;
-  mask_t                       lb_mask_r;
-  page_off_t                   lb_addr_r;
-  logic      [    BEATS_W-1:0] lb_beats_r;
+  logic                          lb_vld_r;
+  line_t                         lb_data_r;
+  mask_t                         lb_mask_r;
+  page_off_t                     lb_addr_r;
+  logic      [PIECE_BEATS_W-1:0] lb_beats_r;
 
-  logic                        line_push_ready;
-  logic                        piece_push_ready;
-  logic                        werr_vld_r;
-  hly_err_t                    werr_r;
+  logic                          line_push_ready;
+  logic                          piece_push_ready;
+  logic                          werr_vld_r;
+  hly_err_t                      werr_r;
 
-  logic                        beat;
-  page_off_t                   addr;
-  page_off_t                   addr_next;
-  logic      [            7:0] idx;
-  logic                        drop;
-  logic                        last_by_len;
-  logic                        visit_end;
-  logic      [HOST_STRB_W-1:0] lanes;
-  line_t                       merged_data;
-  mask_t                       merged_mask;
-  page_off_t                   piece_addr;
-  logic      [    BEATS_W-1:0] piece_beats;
-  logic                        emit;
-  logic                        complete;
-  logic                        wlast_err;
+  logic                          beat;
+  page_off_t                     addr;
+  page_off_t                     addr_next;
+  logic      [              7:0] idx;
+  logic                          drop;
+  logic                          last_by_len;
+  logic                          visit_end;
+  logic      [  HOST_STRB_W-1:0] lanes;
+  line_t                         merged_data;
+  mask_t                         merged_mask;
+  page_off_t                     piece_addr;
+  logic      [PIECE_BEATS_W-1:0] piece_beats;
+  logic                          emit;
+  logic                          complete;
+  logic                          wlast_err;
 
   assign o_wready = i_enable && wt_valid && line_push_ready && piece_push_ready && !werr_vld_r;
   assign beat = i_wvalid && o_wready;
@@ -254,7 +254,7 @@ module hly_host_wr
       end
     end
     piece_addr  = lb_vld_r ? lb_addr_r : ((idx == '0) ? wt.first_off : addr);
-    piece_beats = (lb_vld_r ? lb_beats_r : '0) + BEATS_W'(1);
+    piece_beats = (lb_vld_r ? lb_beats_r : '0) + PIECE_BEATS_W'(1);
   end
 
   // Lines with no byte enabled write nothing and are not sent
@@ -311,7 +311,7 @@ module hly_host_wr
     piece_req.write = 1'b1;
     piece_req.addr  = {wt.page, piece_addr};
     piece_req.size  = wt.size;
-    piece_req.len   = 6'(piece_beats - BEATS_W'(1));
+    piece_req.len   = 6'(piece_beats - PIECE_BEATS_W'(1));
     piece_req.tag   = line_req.tag;
     piece_req.data  = merged_data;
     piece_req.strb  = merged_mask;

@@ -361,14 +361,25 @@ module hly_mem_wr
   logic      [UNC_STREAMS-1:0]                          wait_pop;
   logic      [UNC_STREAMS-1:0][$clog2(UNC_DEPTH+1)-1:0] wait_count;
 
-  // Every fill and ack has room reserved, so R and B are always taken once out of reset
-  logic                                                 bready_r;
+  // Every ack has room reserved, so B is taken once out of reset unless the
+  // uncached error queue could fill. Read errors go to the log first, so under
+  // a run of them B stops with room left for the two responses already taken.
+  localparam int unsigned UNC_ERRS = 4;
+  localparam int unsigned AHEAD_W = $clog2(UNC_ERRS + 1) + 2;
+
+  logic                          bready_r;
+  logic                          unc_err_push;
+  logic [$clog2(UNC_ERRS+1)-1:0] unc_err_count;
+  logic [           AHEAD_W-1:0] unc_err_ahead;
+
+  assign unc_err_ahead = AHEAD_W'(unc_err_count) + AHEAD_W'(unc_err_push) +
+                         AHEAD_W'(i_bvalid && bready_r);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       bready_r <= 1'b0;
     end else begin
-      bready_r <= 1'b1;
+      bready_r <= (unc_err_ahead < AHEAD_W'(UNC_ERRS));
     end
   end
 
@@ -399,7 +410,6 @@ module hly_mem_wr
   logic     [           1:0] log_pos;
   logic                      log_free;
   logic     [MEM_WR_IDS-1:0] log_busy;
-  logic                      unc_err_push;
   hly_err_t                  unc_err;
 
   // Write IDs and writes in flight
@@ -520,8 +530,9 @@ module hly_mem_wr
   assign unc_err.addr  = wait_head[b_stream].addr;
 
   hly_mem_wr_err #(
-      .PORT_ID(PORT_ID),
-      .NS     (NS)
+      .PORT_ID (PORT_ID),
+      .NS      (NS),
+      .UNC_ERRS(UNC_ERRS)
   ) u_err (
       .i_clk      (i_clk),
       .i_rst_n    (i_rst_n),
@@ -530,6 +541,7 @@ module hly_mem_wr
       .i_wb_lines (b_ctx.valid),
       .i_unc_fail (unc_err_push),
       .i_unc_err  (unc_err),
+      .o_unc_count(unc_err_count),
       .o_log_id   (log_id),
       .o_log_pos  (log_pos),
       .i_log_slice(ctx_r[log_id].slice[log_pos]),

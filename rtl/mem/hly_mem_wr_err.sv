@@ -6,9 +6,10 @@ module hly_mem_wr_err
   import hly_pkg::*;
   import hly_mem_pkg::*;
 #(
-    parameter  int unsigned PORT_ID = 0,
-    parameter  int unsigned NS      = 4,
-    localparam int unsigned SL_W    = (NS > 1) ? $clog2(NS) : 1
+    parameter  int unsigned PORT_ID  = 0,
+    parameter  int unsigned NS       = 4,
+    parameter  int unsigned UNC_ERRS = 4,
+    localparam int unsigned SL_W     = (NS > 1) ? $clog2(NS) : 1
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -18,9 +19,10 @@ module hly_mem_wr_err
     input logic     [WR_ID_W-1:0] i_wb_id,
     input pos_vec_t               i_wb_lines,
 
-    // Failed B of an uncached write
-    input logic     i_unc_fail,
-    input hly_err_t i_unc_err,
+    // Failed B of an uncached write, and the errors waiting
+    input  logic                              i_unc_fail,
+    input  hly_err_t                          i_unc_err,
+    output logic     [$clog2(UNC_ERRS+1)-1:0] o_unc_count,
 
     // Line being logged and its burst context
     output logic   [WR_ID_W-1:0] o_log_id,
@@ -46,6 +48,7 @@ module hly_mem_wr_err
   logic                                       log_take;
   logic                                       log_last;
   logic                                       unc_err_valid;
+  logic                                       unc_err_room;
   hly_err_t                                   unc_err_head;
   logic                                       unc_err_take;
   logic                                       err_load;
@@ -94,20 +97,21 @@ module hly_mem_wr_err
   // Uncached write errors
   // ==========================================================================
 
+  // The write side stops taking B before this queue can fill, so no error is dropped
   hly_fifo #(
       .T     (hly_err_t),
-      .DEPTH (4),
+      .DEPTH (UNC_ERRS),
       .BYPASS(1'b1)
   ) u_unc_err_fifo (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
       .i_push_valid(i_unc_fail),
       .i_push_data (i_unc_err),
-      .o_push_ready(),
+      .o_push_ready(unc_err_room),
       .o_pop_valid (unc_err_valid),
       .o_pop_data  (unc_err_head),
       .i_pop_ready (unc_err_take),
-      .o_count     ()
+      .o_count     (o_unc_count)
   );
 
   // ==========================================================================
@@ -153,6 +157,9 @@ module hly_mem_wr_err
       o_err_valid && !i_err_ready |=> o_err_valid && $stable(
       o_err
   ));
+
+  a_unc_err_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_unc_fail |-> unc_err_room);
 
   a_fail_not_logging :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_wb_fail |-> log_pend_r[i_wb_id] == '0);

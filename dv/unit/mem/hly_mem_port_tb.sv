@@ -1163,6 +1163,54 @@ module hly_mem_port_tb;
     $display("random: done at cycle %0d", cycle);
   endtask
 
+  // Uncached write errors while failed fills keep the error output busy every
+  // cycle: the log must hold every error once, none lost or repeated
+  task automatic phase_storm();
+    localparam int unsigned BLOCKS = 64;
+    localparam int unsigned UNC_WRITES = 12;
+    localparam logic [PA_W-1:0] UNC_ERR_BASE = UNC_BASE + 40'h2000;
+    la_t lines       [4];
+    la_t fill_lines  [$];
+    int  seen_before;
+    int  expected;
+    for (int i = 0; i < BLOCKS; i++) begin
+      void'(pick_block(lines));
+      set_err_block({lines[0], 6'd0}, 1'b1, RESP_SLVERR);
+      for (int k = 0; k < 4; k++) fill_lines.push_back(lines[k]);
+    end
+    for (int u = 0; u < UNC_STREAMS; u++) begin
+      for (int block = 0; block < UNC_WRITES / 4; block++) begin
+        set_err_block(UNC_ERR_BASE + PA_W'(u) * 40'h100_0000 + PA_W'(256 * block), 1'b0,
+                      RESP_SLVERR);
+      end
+    end
+    seen_before = err_seen.size();
+    expected = fill_lines.size() + UNC_WRITES;
+
+    fork
+      begin
+        foreach (fill_lines[i]) send_fill(fill_lines[i]);
+      end
+      begin
+        repeat (80) @(posedge clk);
+        for (int i = 0; i < UNC_WRITES; i++) begin
+          int u = i % UNC_STREAMS;
+          logic [PA_W-1:0] addr = UNC_ERR_BASE + PA_W'(u) * 40'h100_0000 + PA_W'(64 * i);
+          send_unc(u, 1'b1, addr, 5, 2, '1, random_line());
+          err_required.push_back('{ERR_MEM_WR, ERR_SRC_W'(2 * PORT + u), addr});
+        end
+      end
+    join
+    wait_drained();
+
+    if (err_seen.size() - seen_before != expected) begin
+      fail($sformatf(
+           "storm: %0d errors logged, expected %0d", err_seen.size() - seen_before, expected));
+    end
+    clear_err_blocks();
+    $display("storm: done at cycle %0d", cycle);
+  endtask
+
   // Phases to run, from +PHASES=name,name (all by default)
   string phases;
   bit mem_errors;
@@ -1272,6 +1320,7 @@ module hly_mem_port_tb;
     if (run_phase("errors")) phase_errors();
     if (run_phase("uncached")) phase_uncached();
     if (run_phase("random")) phase_random(3000);
+    if (run_phase("storm")) phase_storm();
 
     check_errors_logged();
     check_image();

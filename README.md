@@ -83,6 +83,5 @@ Every item below is open in this release.
 | A write hit that meets an uncorrectable word while an older write-back of its line is in flight keeps only its own bytes | found by reading the slice, no test yet |
 | When every way of a fill's partition is locked, the fill installs nothing and its parked writes fetch the line again | performance only |
 | Each slice sends at most one write-back every four cycles | performance limit, not yet measured against target 1 |
-| A memory port keeps up to four uncached write errors waiting for the error log | under a storm of read errors the log count can miss some |
 | The slice model's progress argument is not checked by the tool | the checker's liveness pass ran past five minutes |
 | Mutants M016 and M022 survive | waived, with their reasons in the table |

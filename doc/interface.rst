@@ -485,6 +485,10 @@ pointer register for a refused consumer-pointer write. Every write-back line
 that memory answers with an error is logged on its own. Writing ERRLOG_COUNT
 clears the log.
 
+No error is dropped on its way to the log, so the count is exact. A memory
+port whose uncached write errors wait behind a run of read errors stops
+taking write responses (BREADY low) until its queue of such errors has room.
+
 10 Stash, tracker, rings and records
 ====================================
 

@@ -111,8 +111,10 @@ module hly_mem_rd
   logic          [UNC_STREAMS-1:0]             desc_push;
   logic          [       SL_W-1:0]             gnt_slice;
   logic          [UNC_STREAMS-1:0][DCNT_W-1:0] desc_count;
+  logic          [UNC_STREAMS-1:0]             desc_room;
+  logic          [UNC_STREAMS-1:0]             desc_push_r;
 
-  assign arb_req = {i_unc_valid & desc_push_ready, i_rd_valid};
+  assign arb_req = {i_unc_valid & desc_room, i_rd_valid};
 
   hly_arb #(
       .N(SRCS)
@@ -280,6 +282,7 @@ module hly_mem_rd
 
   for (genvar stream = 0; stream < UNC_STREAMS; stream++) begin : g_unc
     unc_desc_t desc_in;
+    unc_desc_t desc_in_r;
     logic      beat_here;
     logic      head_load;
     logic      next_valid;
@@ -293,6 +296,26 @@ module hly_mem_rd
     assign desc_in.len  = i_unc[stream].len;
     assign desc_in.tag  = i_unc[stream].tag;
 
+    // A taken piece enters its queue a cycle later, so the arbitration does not
+    // reach the lanes register. Its first beat comes two cycles after the AR at
+    // the earliest, by which time the queue holds it.
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        desc_push_r[stream] <= 1'b0;
+      end else begin
+        desc_push_r[stream] <= desc_push[stream];
+      end
+    end
+
+    always_ff @(posedge i_clk) begin
+      if (desc_push[stream]) begin
+        desc_in_r <= desc_in;
+      end
+    end
+
+    assign desc_room[stream] = desc_push_ready[stream] &&
+        !(desc_push_r[stream] && (desc_count[stream] == DCNT_W'(UNC_DEPTH - 1)));
+
     // The piece queue has a registered head, and the lanes of the head's next
     // beat are registered beside it, so a beat gathers from flops alone.
     hly_fifo_reg #(
@@ -301,8 +324,8 @@ module hly_mem_rd
     ) u_desc_fifo (
         .i_clk       (i_clk),
         .i_rst_n     (i_rst_n),
-        .i_push_valid(desc_push[stream]),
-        .i_push_data (desc_in),
+        .i_push_valid(desc_push_r[stream]),
+        .i_push_data (desc_in_r),
         .o_push_ready(desc_push_ready[stream]),
         .o_pop_valid (desc_valid[stream]),
         .o_pop_data  (desc_head[stream]),
@@ -312,7 +335,7 @@ module hly_mem_rd
         .o_count     (desc_count[stream])
     );
 
-    assign o_unc_busy[stream] = (desc_count[stream] != '0);
+    assign o_unc_busy[stream] = (desc_count[stream] != '0) || desc_push_r[stream];
     assign beat_here = r_unc && (r_stream == STRM_W'(stream));
     assign desc_pop[stream] = beat_here && r_last_r;
     assign head_load = !desc_valid[stream] || desc_pop[stream];
@@ -448,6 +471,7 @@ module hly_mem_rd
     busy_pieces = '0;
     for (int unsigned stream = 0; stream < UNC_STREAMS; stream++) begin
       busy_pieces += (INFLIGHT_W + 1)'(desc_count[stream]);
+      busy_pieces += (INFLIGHT_W + 1)'(desc_push_r[stream]);
     end
   end
 

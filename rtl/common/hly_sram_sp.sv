@@ -3,8 +3,9 @@
 // ============================================================================
 
 module hly_sram_sp #(
-    parameter int unsigned WIDTH = 64,
-    parameter int unsigned DEPTH = 256
+    parameter int unsigned WIDTH   = 64,
+    parameter int unsigned DEPTH   = 256,
+    parameter bit          CMD_REG = 1'b0
 ) (
     input  logic                     i_clk,
     input  logic                     i_en,
@@ -101,18 +102,25 @@ module hly_sram_sp #(
   localparam int unsigned COLS = (WIDTH + MACRO_W - 1) / MACRO_W;
   localparam int unsigned ROW_W = (ROWS > 1) ? $clog2(ROWS) : 1;
 
-  // No reset reaches the read pipe: its valid bit follows i_en after one
-  // cycle, and o_rdata is undefined until the first read completes anyway
-  logic [WIDTH-1:0] rdata_r;
-
-  assign o_rdata = rdata_r;
+  // With CMD_REG the command is registered beside the storage in place of
+  // the read data, so the read latency stays two cycles. The read data is then
+  // valid only in the cycle after the access.
 
 `ifndef SYNTHESIS
   // Every flip is kept in a log that each tile walks from its own position,
-  // so that several flips in one time step are all applied.
-  int unsigned flip_addr_log[$];
-  int unsigned flip_bit_log [$];
+  // so that several flips in one time step are all applied. With CMD_REG a
+  // flip waits until the second falling edge, so it meets the accesses it
+  // would meet without the command register.
+  int unsigned flip_addr_log [$];
+  int unsigned flip_bit_log  [$];
+  int unsigned flip_due_log  [$];
+  int unsigned falling_edges;
   event        flip_request;
+
+  always @(negedge i_clk) begin
+    falling_edges++;
+    ->flip_request;
+  end
 `endif
 
   if (!USE_MACRO) begin : g_flops
@@ -121,24 +129,64 @@ module hly_sram_sp #(
     // Flop array
     // ========================================================================
 
-    logic [WIDTH-1:0] storage_r    [DEPTH];
-    logic [WIDTH-1:0] read_r;
-    logic             read_valid_r;
+    logic [ WIDTH-1:0] storage_r    [DEPTH];
+    logic [ WIDTH-1:0] read_r;
+    logic              access_en;
+    logic              access_we;
+    logic [ADDR_W-1:0] access_addr;
+    logic [ WIDTH-1:0] access_wdata;
+
+    if (CMD_REG) begin : g_cmd_reg
+      logic              en_r;
+      logic              we_r;
+      logic [ADDR_W-1:0] addr_r;
+      logic [ WIDTH-1:0] wdata_r;
+
+      // No reset: en_r follows i_en after one clock, as the read pipe does
+      always_ff @(posedge i_clk) begin
+        en_r <= i_en;
+        if (i_en) begin
+          we_r    <= i_we;
+          addr_r  <= i_addr;
+          wdata_r <= i_wdata;
+        end
+      end
+
+      assign access_en    = en_r;
+      assign access_we    = we_r;
+      assign access_addr  = addr_r;
+      assign access_wdata = wdata_r;
+      assign o_rdata      = read_r;
+    end else begin : g_cmd_direct
+      logic             read_valid_r;
+      logic [WIDTH-1:0] rdata_r;
+
+      assign access_en    = i_en;
+      assign access_we    = i_we;
+      assign access_addr  = i_addr;
+      assign access_wdata = i_wdata;
+      assign o_rdata      = rdata_r;
+
+      // No reset reaches the read pipe: its valid bit follows i_en after one
+      // cycle, and o_rdata is undefined until the first read completes anyway
+      always_ff @(posedge i_clk) begin
+        read_valid_r <= i_en && !i_we;
+        if (read_valid_r) begin
+          rdata_r <= read_r;
+        end
+      end
+    end
 
     // Plain always, because the test hook also writes the array
     always @(posedge i_clk) begin
-      if (i_en && i_we) begin
-        storage_r[i_addr] <= i_wdata;
+      if (access_en && access_we) begin
+        storage_r[access_addr] <= access_wdata;
       end
     end
 
     always_ff @(posedge i_clk) begin
-      if (i_en && !i_we) begin
-        read_r <= storage_r[i_addr];
-      end
-      read_valid_r <= i_en && !i_we;
-      if (read_valid_r) begin
-        rdata_r <= read_r;
+      if (access_en && !access_we) begin
+        read_r <= storage_r[access_addr];
       end
     end
 
@@ -146,7 +194,7 @@ module hly_sram_sp #(
     int unsigned flips_done;
 
     always @(flip_request) begin
-      while (flips_done < flip_addr_log.size()) begin
+      while (flips_done < flip_addr_log.size() && flip_due_log[flips_done] <= falling_edges) begin
         if (flip_addr_log[flips_done] < DEPTH && flip_bit_log[flips_done] < WIDTH) begin
           storage_r[ADDR_W'(flip_addr_log[flips_done])][$clog2(WIDTH)'(flip_bit_log[flips_done])] ^=
               1'b1;
@@ -168,7 +216,8 @@ module hly_sram_sp #(
     logic [COLS*MACRO_W-1:0] tile_rdata   [ROWS];
     logic [       WIDTH-1:0] row_rdata;
     logic [       ROW_W-1:0] read_row_r;
-    logic                    read_valid_r;
+    logic [       ROW_W-1:0] access_row;
+    logic [COLS*MACRO_W-1:0] access_wdata;
 
     if (ROWS > 1) begin : g_row_select
       assign row = i_addr[ADDR_W-1:MACRO_A];
@@ -184,16 +233,60 @@ module hly_sram_sp #(
 
     assign padded_wdata = (COLS * MACRO_W)'(i_wdata);
 
-    for (genvar r = 0; r < ROWS; r++) begin : g_row
-      logic row_en;
+    if (CMD_REG) begin : g_wdata_reg
+      logic [COLS*MACRO_W-1:0] wdata_r;
+      logic [       ROW_W-1:0] row_r;
 
-      assign row_en = i_en && (row == ROW_W'(r));
+      always_ff @(posedge i_clk) begin
+        if (i_en) begin
+          wdata_r <= padded_wdata;
+          row_r   <= row;
+        end
+      end
+
+      assign access_wdata = wdata_r;
+      assign access_row   = row_r;
+    end else begin : g_wdata_direct
+      assign access_wdata = padded_wdata;
+      assign access_row   = row;
+    end
+
+    for (genvar r = 0; r < ROWS; r++) begin : g_row
+      logic               row_en;
+      logic               row_we;
+      logic [MACRO_A-1:0] row_addr;
+
+      // Each row of tiles gets its own copy of the command registers, so no
+      // flop drives the pins of every macro
+      if (CMD_REG) begin : g_cmd_reg
+        logic               en_r;
+        logic               we_r;
+        logic [MACRO_A-1:0] addr_r;
+
+        // No reset: the enable copy follows i_en after one clock, and the
+        // wrapper's users start no access before their own reset ends
+        always_ff @(posedge i_clk) begin
+          en_r <= i_en && (row == ROW_W'(r));
+          if (i_en) begin
+            we_r   <= i_we;
+            addr_r <= macro_addr;
+          end
+        end
+
+        assign row_en   = en_r;
+        assign row_we   = we_r;
+        assign row_addr = addr_r;
+      end else begin : g_cmd_direct
+        assign row_en   = i_en && (row == ROW_W'(r));
+        assign row_we   = i_we;
+        assign row_addr = macro_addr;
+      end
 
       for (genvar c = 0; c < COLS; c++) begin : g_col
         logic [MACRO_W-1:0] wdata;
         logic [MACRO_W-1:0] rdata;
 
-        assign wdata = padded_wdata[c*MACRO_W+:MACRO_W];
+        assign wdata = access_wdata[c*MACRO_W+:MACRO_W];
         assign tile_rdata[r][c*MACRO_W+:MACRO_W] = rdata;
 
         case (KIND)
@@ -201,8 +294,8 @@ module hly_sram_sp #(
             fakeram7_256x256 u_macro (
                 .clk    (i_clk),
                 .ce_in  (row_en),
-                .we_in  (i_we),
-                .addr_in(macro_addr),
+                .we_in  (row_we),
+                .addr_in(row_addr),
                 .wd_in  (wdata),
                 .rd_out (rdata)
             );
@@ -211,8 +304,8 @@ module hly_sram_sp #(
             fakeram7_64x256 u_macro (
                 .clk    (i_clk),
                 .ce_in  (row_en),
-                .we_in  (i_we),
-                .addr_in(macro_addr),
+                .we_in  (row_we),
+                .addr_in(row_addr),
                 .wd_in  (wdata),
                 .rd_out (rdata)
             );
@@ -221,8 +314,8 @@ module hly_sram_sp #(
             fakeram_256x128 u_macro (
                 .clk    (i_clk),
                 .ce_in  (row_en),
-                .we_in  (i_we),
-                .addr_in(macro_addr),
+                .we_in  (row_we),
+                .addr_in(row_addr),
                 .wd_in  (wdata),
                 .rd_out (rdata)
             );
@@ -231,8 +324,8 @@ module hly_sram_sp #(
             fakeram_256x64 u_macro (
                 .clk    (i_clk),
                 .ce_in  (row_en),
-                .we_in  (i_we),
-                .addr_in(macro_addr),
+                .we_in  (row_we),
+                .addr_in(row_addr),
                 .wd_in  (wdata),
                 .rd_out (rdata)
             );
@@ -241,8 +334,8 @@ module hly_sram_sp #(
             fakeram7_128x64 u_macro (
                 .clk    (i_clk),
                 .ce_in  (row_en),
-                .we_in  (i_we),
-                .addr_in(macro_addr),
+                .we_in  (row_we),
+                .addr_in(row_addr),
                 .wd_in  (wdata),
                 .rd_out (rdata)
             );
@@ -251,8 +344,8 @@ module hly_sram_sp #(
             fakeram7_256x32 u_macro (
                 .clk    (i_clk),
                 .ce_in  (row_en),
-                .we_in  (i_we),
-                .addr_in(macro_addr),
+                .we_in  (row_we),
+                .addr_in(row_addr),
                 .wd_in  (wdata),
                 .rd_out (rdata)
             );
@@ -262,8 +355,8 @@ module hly_sram_sp #(
             fakeram7_2048x39 u_macro (
                 .clk    (i_clk),
                 .ce_in  (row_en),
-                .we_in  (i_we),
-                .addr_in(macro_addr),
+                .we_in  (row_we),
+                .addr_in(row_addr),
                 .wd_in  (wdata),
                 .rd_out (rdata)
             );
@@ -274,7 +367,7 @@ module hly_sram_sp #(
         int unsigned flips_done;
 
         always @(flip_request) begin
-          while (flips_done < flip_addr_log.size()) begin
+          while (flips_done < flip_addr_log.size() && flip_due_log[flips_done] <= falling_edges) begin
             if (flip_addr_log[flips_done] / MACRO_D == r && flip_bit_log[flips_done] / MACRO_W == c)
             begin
               g_macro.u_macro.flip(MACRO_A'(flip_addr_log[flips_done] % MACRO_D), $clog2(MACRO_W
@@ -297,13 +390,28 @@ module hly_sram_sp #(
       end
     end
 
-    // Output register behind the row select
+    // Row of the access, then the row select straight to o_rdata or to an
+    // output register
     always_ff @(posedge i_clk) begin
-      read_valid_r <= i_en && !i_we;
-      read_row_r   <= row;
-      if (read_valid_r) begin
-        rdata_r <= row_rdata;
+      read_row_r <= access_row;
+    end
+
+    if (CMD_REG) begin : g_read_direct
+      assign o_rdata = row_rdata;
+    end else begin : g_read_reg
+      logic             read_valid_r;
+      logic [WIDTH-1:0] rdata_r;
+
+      // No reset reaches the read pipe: its valid bit follows i_en after one
+      // cycle, and o_rdata is undefined until the first read completes anyway
+      always_ff @(posedge i_clk) begin
+        read_valid_r <= i_en && !i_we;
+        if (read_valid_r) begin
+          rdata_r <= row_rdata;
+        end
       end
+
+      assign o_rdata = rdata_r;
     end
 
   end
@@ -318,6 +426,7 @@ module hly_sram_sp #(
     else $error("inject_flip: address %0d or bit %0d out of range", addr, bit_idx);
     flip_addr_log.push_back(addr);
     flip_bit_log.push_back(bit_idx);
+    flip_due_log.push_back(falling_edges + (CMD_REG ? 2 : 0));
     ->flip_request;
   endtask
 

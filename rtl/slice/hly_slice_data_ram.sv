@@ -69,9 +69,12 @@ module hly_slice_data_ram #(
     );
   end
 
+  // The wrapper registers the command beside each row of macros in place of
+  // its read register, so the decode below starts at the macro outputs
   hly_sram_sp #(
-      .WIDTH(STORE_W),
-      .DEPTH(DEPTH)
+      .WIDTH  (STORE_W),
+      .DEPTH  (DEPTH),
+      .CMD_REG(1'b1)
   ) u_sram (
       .i_clk  (i_clk),
       .i_en   (i_en),

@@ -226,12 +226,13 @@ module hly_host_rob
   hly_host_line_t                  line_head;
   logic                            line_pop;
 
-  // Stored lines are picked a cycle ahead from the lines that will be done
-  // and ready, so the register file address comes from flops. A line that is
-  // picked stays done and ready until it is read.
+  // Stored lines are picked a cycle ahead, so the register file address
+  // comes from flops. The pick sees the lines that are done and ready now,
+  // less the one read now, so a response reaches it a cycle later. A line
+  // that is picked stays done and ready until it is read.
   always_comb begin
     for (int unsigned slot = 0; slot < ROB_LINES; slot++) begin
-      cand_nxt[slot] = done_nxt[slot] && ready_nxt[slot];
+      cand_nxt[slot] = done_r[slot] && ready_r[slot] && !(read && (read_slot == slot_t'(slot)));
     end
   end
 

@@ -427,7 +427,9 @@ visible at the ports and are compared only through counters (section 12).
 
 Requests belong to the host class (host ports) or the stash class (stash
 port). Each slice has an input queue and credits per class, so a full stash
-queue never blocks host requests. A request is isochronous when its window's
+queue never blocks host requests. Beside each input queue a write-data queue
+of two lines holds the data and byte mask of writes, with credits of its own.
+A read reaches the slice with every mask bit set and no data. A request is isochronous when its window's
 ISO bit is set. Every arbiter of the block uses one rule. Isochronous
 requests, and requests that have waited AGE_LIMIT cycles or more, form the
 upper group, and the rest form the lower group. The upper group is served

@@ -9,6 +9,7 @@ module hly_xbar
     parameter int unsigned SETS        = FULL_SETS,
     parameter int unsigned SRC_DEPTH   = 2,
     parameter int unsigned QUEUE_DEPTH = 4,
+    parameter int unsigned WDATA_DEPTH = 2,
     parameter int unsigned RSP_DEPTH   = 2
 ) (
     input logic     i_clk,
@@ -43,7 +44,6 @@ module hly_xbar
   localparam int unsigned SB = $clog2(SLICES);
   localparam int unsigned XB = $clog2(SETS);
   localparam int unsigned SLICE_W = (SLICES > 1) ? $clog2(SLICES) : 1;
-  localparam int unsigned QCNT_W = $clog2(QUEUE_DEPTH + 1);
   localparam int unsigned HIDX_W = $clog2(HOSTS);
   localparam int unsigned RIDX_W = $clog2((SLICES > 1) ? SLICES : 2);
 
@@ -53,6 +53,41 @@ module hly_xbar
     slice_t   slice;
     hly_req_t req;
   } src_entry_t;
+
+  // A slice queue entry without its line, which writes keep beside it
+  typedef struct packed {
+    src_t    src;
+    tag_t    tag;
+    hly_op_e op;
+    la_t     la;
+    part_t   part;
+    logic    nt;
+    logic    iso;
+  } cmd_t;
+
+  typedef struct packed {
+    mask_t mask;
+    line_t data;
+  } wdata_t;
+
+  function automatic logic carries_data(hly_op_e op);
+    return (op == OP_WRITE) || (op == OP_BYP_WRITE);
+  endfunction
+
+  // Reads leave with every mask bit set and no data
+  function automatic hly_req_t req_of(cmd_t cmd, wdata_t wdata);
+    hly_req_t req;
+    req.src  = cmd.src;
+    req.tag  = cmd.tag;
+    req.op   = cmd.op;
+    req.la   = cmd.la;
+    req.part = cmd.part;
+    req.nt   = cmd.nt;
+    req.iso  = cmd.iso;
+    req.mask = carries_data(cmd.op) ? wdata.mask : '1;
+    req.data = carries_data(cmd.op) ? wdata.data : '0;
+    return req;
+  endfunction
 
   // Slice of a line: low line bits XOR the fold of the tag
   function automatic slice_t slice_hash(la_t la);
@@ -112,20 +147,28 @@ module hly_xbar
     logic     [ HOSTS-1:0] host_req;
     logic     [ HOSTS-1:0] host_iso;
     logic     [HIDX_W-1:0] host_gnt_idx;
-    logic                  host_avail;
-    logic                  host_push_ready;
     hly_req_t              host_sel;
-    logic     [QCNT_W-1:0] host_credits;
-    logic     [QCNT_W-1:0] host_count;
+    logic                  host_avail;
+    logic                  host_data_avail;
+    logic                  host_take;
+    logic                  host_data_take;
+    cmd_t                  host_cmd_in;
+    cmd_t                  host_cmd;
+    wdata_t                host_wdata;
     logic                  stash_avail;
-    logic                  stash_push_ready;
-    logic     [QCNT_W-1:0] stash_credits;
-    logic     [QCNT_W-1:0] stash_count;
+    logic                  stash_data_avail;
+    logic                  stash_data_push;
+    logic                  stash_take;
+    logic                  stash_data_take;
+    cmd_t                  stash_cmd_in;
+    cmd_t                  stash_cmd;
+    wdata_t                stash_wdata;
 
-    // Host class
+    // Host class: a write also needs a write-data credit
     always_comb begin
       for (int unsigned host = 0; host < HOSTS; host++) begin
-        host_req[host] = src_valid[host] && (src_head[host].slice == slice_t'(slc));
+        host_req[host] = src_valid[host] && (src_head[host].slice == slice_t'(slc)) &&
+            (host_data_avail || !carries_data(src_head[host].req.op));
         host_iso[host] = src_head[host].req.iso;
       end
     end
@@ -144,84 +187,83 @@ module hly_xbar
     );
 
     assign host_push[slc] = (|host_req) && host_avail;
-    assign host_sel       = src_head[host_gnt_idx].req;
+    assign host_sel = src_head[host_gnt_idx].req;
+    assign host_cmd_in = '{
+            src: host_sel.src,
+            tag: host_sel.tag,
+            op: host_sel.op,
+            la: host_sel.la,
+            part: host_sel.part,
+            nt: host_sel.nt,
+            iso: host_sel.iso
+        };
+    assign host_take = o_host_valid[slc] && i_host_ready[slc];
+    assign host_data_take = host_take && carries_data(host_cmd.op);
 
-    hly_credit #(
-        .MAX(QUEUE_DEPTH)
-    ) u_host_credit (
-        .i_clk  (i_clk),
-        .i_rst_n(i_rst_n),
-        .i_take (host_push[slc]),
-        .i_give (o_host_valid[slc] && i_host_ready[slc]),
-        .o_avail(host_avail),
-        .o_count(host_credits)
-    );
-
-    hly_fifo_reg #(
-        .T    (hly_req_t),
-        .DEPTH(QUEUE_DEPTH)
+    hly_xbar_queue #(
+        .CMD_T      (cmd_t),
+        .WDATA_T    (wdata_t),
+        .QUEUE_DEPTH(QUEUE_DEPTH),
+        .WDATA_DEPTH(WDATA_DEPTH)
     ) u_host_queue (
         .i_clk       (i_clk),
         .i_rst_n     (i_rst_n),
-        .i_push_valid(host_push[slc]),
-        .i_push_data (host_sel),
-        .o_push_ready(host_push_ready),
-        .o_pop_valid (o_host_valid[slc]),
-        .o_pop_data  (o_host_req[slc]),
-        .i_pop_ready (i_host_ready[slc]),
-        .o_next_valid(),
-        .o_next_data (),
-        .o_count     (host_count)
+        .i_push      (host_push[slc]),
+        .i_push_data (host_push[slc] && carries_data(host_sel.op)),
+        .i_cmd       (host_cmd_in),
+        .i_wdata     ('{mask: host_sel.mask, data: host_sel.data}),
+        .o_avail     (host_avail),
+        .o_data_avail(host_data_avail),
+        .o_valid     (o_host_valid[slc]),
+        .o_cmd       (host_cmd),
+        .o_wdata     (host_wdata),
+        .i_pop       (host_take),
+        .i_pop_data  (host_data_take)
     );
+
+    assign o_host_req[slc] = req_of(host_cmd, host_wdata);
 
     // Stash class, one source
     assign stash_push[slc] = src_valid[SRC_STASH] &&
-        (src_head[SRC_STASH].slice == slice_t'(slc)) && stash_avail;
+        (src_head[SRC_STASH].slice == slice_t'(slc)) && stash_avail &&
+        (stash_data_avail || !carries_data(
+        src_head[SRC_STASH].req.op
+    ));
+    assign stash_cmd_in = '{
+            src: src_head[SRC_STASH].req.src,
+            tag: src_head[SRC_STASH].req.tag,
+            op: src_head[SRC_STASH].req.op,
+            la: src_head[SRC_STASH].req.la,
+            part: src_head[SRC_STASH].req.part,
+            nt: src_head[SRC_STASH].req.nt,
+            iso: src_head[SRC_STASH].req.iso
+        };
+    assign stash_data_push = stash_push[slc] && carries_data(src_head[SRC_STASH].req.op);
+    assign stash_take = o_stash_valid[slc] && i_stash_ready[slc];
+    assign stash_data_take = stash_take && carries_data(stash_cmd.op);
 
-    hly_credit #(
-        .MAX(QUEUE_DEPTH)
-    ) u_stash_credit (
-        .i_clk  (i_clk),
-        .i_rst_n(i_rst_n),
-        .i_take (stash_push[slc]),
-        .i_give (o_stash_valid[slc] && i_stash_ready[slc]),
-        .o_avail(stash_avail),
-        .o_count(stash_credits)
-    );
-
-    hly_fifo_reg #(
-        .T    (hly_req_t),
-        .DEPTH(QUEUE_DEPTH)
+    hly_xbar_queue #(
+        .CMD_T      (cmd_t),
+        .WDATA_T    (wdata_t),
+        .QUEUE_DEPTH(QUEUE_DEPTH),
+        .WDATA_DEPTH(WDATA_DEPTH)
     ) u_stash_queue (
         .i_clk       (i_clk),
         .i_rst_n     (i_rst_n),
-        .i_push_valid(stash_push[slc]),
-        .i_push_data (src_head[SRC_STASH].req),
-        .o_push_ready(stash_push_ready),
-        .o_pop_valid (o_stash_valid[slc]),
-        .o_pop_data  (o_stash_req[slc]),
-        .i_pop_ready (i_stash_ready[slc]),
-        .o_next_valid(),
-        .o_next_data (),
-        .o_count     (stash_count)
+        .i_push      (stash_push[slc]),
+        .i_push_data (stash_data_push),
+        .i_cmd       (stash_cmd_in),
+        .i_wdata     ('{mask: src_head[SRC_STASH].req.mask, data: src_head[SRC_STASH].req.data}),
+        .o_avail     (stash_avail),
+        .o_data_avail(stash_data_avail),
+        .o_valid     (o_stash_valid[slc]),
+        .o_cmd       (stash_cmd),
+        .o_wdata     (stash_wdata),
+        .i_pop       (stash_take),
+        .i_pop_data  (stash_data_take)
     );
 
-`ifndef SYNTHESIS
-    // Credits mirror the queue, so a granted push always finds room
-    a_host_credit_room :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) host_push[slc] |-> host_push_ready);
-
-    a_stash_credit_room :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) stash_push[slc] |-> stash_push_ready);
-
-    a_host_credit_sum :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        32'(host_credits) + 32'(host_count) == QUEUE_DEPTH);
-
-    a_stash_credit_sum :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        32'(stash_credits) + 32'(stash_count) == QUEUE_DEPTH);
-`endif
+    assign o_stash_req[slc] = req_of(stash_cmd, stash_wdata);
   end
 
   // A source head leaves when its slice queue takes it

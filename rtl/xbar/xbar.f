@@ -1,1 +1,2 @@
+rtl/xbar/hly_xbar_queue.sv
 rtl/xbar/hly_xbar.sv

@@ -140,6 +140,15 @@ module xbar_tb;
     return line_req;
   endfunction
 
+  // A request as a slice sees it: reads come without line data
+  function automatic hly_req_t slice_view(hly_req_t line_req);
+    if (line_req.op != OP_WRITE && line_req.op != OP_BYP_WRITE) begin
+      line_req.mask = '1;
+      line_req.data = '0;
+    end
+    return line_req;
+  endfunction
+
   // The answer a stand-in slice gives, derived from the request alone
   function automatic hly_rsp_t answer_of(hly_req_t line_req);
     hly_rsp_t line_rsp;
@@ -150,11 +159,13 @@ module xbar_tb;
     return line_rsp;
   endfunction
 
+  // The request is known by its place in the source's order, because a read
+  // carries no data to hold its id
   task automatic check_arrival(int unsigned slc, int unsigned cls, hly_req_t line_req);
     int unsigned src;
     int unsigned id;
+    hly_req_t    sent_req;
     src = int'(line_req.src);
-    id  = req_id(line_req);
     if (src >= SOURCES) begin
       $error("slice %0d: request with source %0d", slc, src);
       return;
@@ -166,14 +177,14 @@ module xbar_tb;
       $error("slice %0d: line %h belongs to slice %0d", slc, line_req.la, ref_slice(line_req.la));
     end
     if (expect_q[src][slc].size() == 0) begin
-      $error("slice %0d: unexpected request id %0d from source %0d", slc, id, src);
+      $error("slice %0d: unexpected request from source %0d", slc, src);
       return;
     end
-    if (expect_q[src][slc][0] != line_req) begin
-      $error("slice %0d: source %0d sent id %0d next, got id %0d", slc, src, req_id(
-             expect_q[src][slc][0]), id);
+    sent_req = expect_q[src][slc].pop_front();
+    id = req_id(sent_req);
+    if (slice_view(sent_req) != line_req) begin
+      $error("slice %0d: source %0d sent id %0d next, got another request", slc, src, id);
     end
-    void'(expect_q[src][slc].pop_front());
     if (probe_mode) begin
       if (cycle - req_time[id] != 2) begin
         $error("request latency %0d cycles, expected 2", cycle - req_time[id]);
@@ -181,8 +192,8 @@ module xbar_tb;
       lat_checks++;
     end
     arrived[slc][cls]++;
-    slice_rsp_q[slc].push_back(answer_of(line_req));
-    rsp_expect[src][id] = answer_of(line_req);
+    slice_rsp_q[slc].push_back(answer_of(sent_req));
+    rsp_expect[src][id] = answer_of(sent_req);
   endtask
 
   // ==========================================================================

@@ -400,6 +400,8 @@ module hly_host_wr
   txn_idx_t                 b_pick_nxt;
   logic                     b_pick_vld_r;
   logic     [HOST_TXNS-1:0] b_rest;
+  txn_idx_t                 b_pick_loaded;
+  txn_idx_t                 b_pick_held;
   txn_idx_t                 b_ptr_nxt;
   txn_idx_t                 b_ptr_r;
   logic                     bhit_r;
@@ -420,18 +422,20 @@ module hly_host_wr
 
   // The B pick is made a cycle ahead from the eligible set and registered,
   // so the clears below start at flops. An eligible write stays eligible
-  // until its B is loaded, so the registered pick is still good.
+  // until its B is loaded, so the registered pick is still good. Both picks,
+  // with and without a load, are made before BREADY chooses between them,
+  // so the port reaches only the last multiplexer.
   assign b_load    = (!bvalid_r || i_bready) && b_pick_vld_r;
   assign b_ptr_nxt = b_load ? b_pick_r + txn_idx_t'(1) : b_ptr_r;
 
   always_comb begin
     b_rest = eligible;
-    if (b_load) begin
-      b_rest[b_pick_r] = 1'b0;
-    end
+    b_rest[b_pick_r] = 1'b0;
   end
 
-  assign b_pick_nxt = rr_pick(b_rest, b_ptr_nxt);
+  assign b_pick_loaded = rr_pick(b_rest, b_pick_r + txn_idx_t'(1));
+  assign b_pick_held   = rr_pick(eligible, b_ptr_r);
+  assign b_pick_nxt    = b_load ? b_pick_loaded : b_pick_held;
 
   always_comb begin
     valid_nxt     = valid_r;
@@ -499,7 +503,7 @@ module hly_host_wr
       dep_vld_r    <= dep_vld_nxt;
       tail_vld_r   <= tail_vld_nxt;
       b_ptr_r      <= b_ptr_nxt;
-      b_pick_vld_r <= (b_rest != '0);
+      b_pick_vld_r <= b_load ? (b_rest != '0) : (eligible != '0);
       b_pick_r     <= b_pick_nxt;
       bvalid_r     <= b_load || (bvalid_r && !i_bready);
     end

@@ -117,9 +117,12 @@ module hly_sram_sp #(
   int unsigned falling_edges;
   event        flip_request;
 
-  always @(negedge i_clk) begin
-    falling_edges++;
-    ->flip_request;
+  initial begin
+    forever begin
+      @(negedge i_clk);
+      falling_edges++;
+      ->flip_request;
+    end
   end
 `endif
 

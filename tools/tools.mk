@@ -11,6 +11,7 @@ ELAB_CMD     := gatesyn lint --rules chip --no-latches
 
 # Synthesis and layout
 SYNTH_CMD    := gatesyn
+SYNTH_RUN    := tools/synth.sh
 PNR_EXE      := /usr/local/bin/laypnr
 EQ_CMD       := eqcheck
 

@@ -17,7 +17,7 @@ include tools/tools.mk
 # Shipped builds: name and top parameters
 BUILDS  := full:-GSLICES=8:-GSETS=512 test:-GSLICES=8:-GSETS=64 layout:-GSLICES=2:-GSETS=64
 
-.PHONY: all lint test elab model sim mutants clean
+.PHONY: all lint test elab model sim mutants synth clean
 
 all: lint test elab
 
@@ -65,6 +65,15 @@ elab:
 	    || { tail -n 30 $(BUILD)/elab/$$name.log; exit 1; }; \
 	done
 	@echo "elab passed"
+
+# -----------------------------------------------------------------------------
+# Synthesis and static timing of the full-size build (outside CI)
+# -----------------------------------------------------------------------------
+
+SYNTH_PARAMS ?= SLICES=8,SETS=512
+
+synth:
+	@$(SYNTH_RUN) $(BUILD)/synth $(TOP) $(FLIST) $(MACRO_FLIST) syn/$(TOP).sdc $(SYNTH_PARAMS)
 
 # -----------------------------------------------------------------------------
 # Protocol models (outside CI)

@@ -46,6 +46,7 @@ rtl/hly_llc.f. Simulation also needs the macro models of rtl/common/macros/macro
 | `make elab` | synthesis reads every build and refuses latches, loops, undriven and multiply driven nets |
 | `make mutants` | the 30 planted faults of dv/mutants/mutants.tsv, each against its test |
 | `make model` | the two Murphi models of the slice (outside CI, needs the Debian package rumur) |
+| `make synth` | synthesis and static timing of the full build at 450 MHz (outside CI, see syn/README.rst) |
 
 The CI test command is `make lint test elab mutants`. The tools behind each step and their versions are listed in
 tools/README.rst.

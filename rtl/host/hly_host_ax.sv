@@ -50,40 +50,41 @@ module hly_host_ax
   // Held address phase
   // ==========================================================================
 
-  logic                            vld_r;
-  logic                            vld_nxt;
-  axi_id_t                         id_r;
-  pa_t                             addr_r;
-  logic        [              7:0] len_r;
-  logic        [              2:0] size_r;
-  logic        [              1:0] burst_r;
-  logic        [  HOST_USER_W-1:0] user_r;
+  logic                              vld_r;
+  logic                              vld_nxt;
+  axi_id_t                           id_r;
+  pa_t                               addr_r;
+  logic        [                7:0] len_r;
+  logic        [                2:0] size_r;
+  logic        [                1:0] burst_r;
+  logic        [    HOST_USER_W-1:0] user_r;
 
   // Burst shape, worked out at capture
-  logic                            burst_err_r;
-  page_off_t                       first_off_r;
-  logic        [      VISIT_W-1:0] visits_r;
-  line_idx_t                       line_mask_r;
-  logic                            first_full_r;
-  logic                            last_full_r;
-  logic                            mid_full_r;
-  logic        [PIECE_BEATS_W-1:0] first_beats_r;
-  logic        [PIECE_BEATS_W-1:0] mid_beats_r;
-  logic        [PIECE_BEATS_W-1:0] last_beats_r;
+  logic                              burst_err_r;
+  page_off_t                         first_off_r;
+  logic        [        VISIT_W-1:0] visits_r;
+  line_idx_t                         line_mask_r;
+  logic                              first_full_r;
+  logic                              last_full_r;
+  logic                              mid_full_r;
+  logic        [  PIECE_BEATS_W-1:0] first_beats_r;
+  logic        [  PIECE_BEATS_W-1:0] mid_beats_r;
+  logic        [  PIECE_BEATS_W-1:0] last_beats_r;
 
   // Decode of the handshake cycle, and the commit check of the presented address
-  hly_decode_t                     dec_r;
-  logic                            ring_overwrite_r;
-  logic                            seen_r;
-  logic                            clear_r;
+  hly_decode_t                       dec_r;
+  logic        [PA_W-PAGE_OFF_W-1:0] page_r;
+  logic                              ring_overwrite_r;
+  logic                              seen_r;
+  logic                              clear_r;
 
-  logic                            capture;
-  logic                            accept;
-  logic                            txn_err;
+  logic                              capture;
+  logic                              accept;
+  logic                              txn_err;
 
-  logic                            err_vld_r;
-  logic                            err_vld_nxt;
-  hly_err_t                        err_r;
+  logic                              err_vld_r;
+  logic                              err_vld_nxt;
+  hly_err_t                          err_r;
 
   assign txn_err = !dec_r.hit || burst_err_r;
   assign o_valid = vld_r && !(txn_err && err_vld_r);
@@ -238,9 +239,14 @@ module hly_host_ax
   // the address cannot change before its handshake, so only the cycle after a
   // COMMIT write can take such an address. A taken transaction keeps the
   // decode of its handshake cycle and counts as in flight from the next cycle.
-  hly_decode_t dec_active;
-  hly_decode_t dec_shadow;
-  logic        hold;
+  localparam int unsigned OFFSET_W = PA_W - MB_W;
+
+  hly_decode_t               dec_active;
+  hly_decode_t               dec_shadow;
+  logic                      hold;
+  mb_t                       addr_mb;
+  mb_t         [WINDOWS-1:0] moved;
+  pa_t                       pa;
 
   hly_win_decode u_dec_active (
       .i_table(i_win_active),
@@ -254,8 +260,21 @@ module hly_host_ax
       .o_dec  (dec_shadow)
   );
 
+  // Every window's translation is summed beside the compares, and the
+  // winner only picks one, so no adder follows the compare chain
+  assign addr_mb = i_addr[PA_W-1:OFFSET_W];
+
+  always_comb begin
+    for (int unsigned w = 0; w < WINDOWS; w++) begin
+      moved[w] = addr_mb + i_win_active[w].remap - i_win_active[w].base;
+    end
+  end
+
+  assign pa = dec_active.hit ? {moved[dec_active.idx], i_addr[OFFSET_W-1:0]} : i_addr;
+
   logic unused_decode;
-  assign unused_decode = ^{dec_shadow.win, dec_shadow.pa, last_beat[SPAN_W-1:PAGE_OFF_W]};
+  assign unused_decode = ^{dec_shadow.win, dec_shadow.pa, dec_active.pa, dec_r.pa,
+                           last_beat[SPAN_W-1:PAGE_OFF_W]};
 
   assign hold = i_commit_pending &&
                 ((dec_active.hit && i_win_changed[dec_active.idx]) ||
@@ -274,6 +293,7 @@ module hly_host_ax
   always_ff @(posedge i_clk) begin
     if (capture) begin
       dec_r            <= dec_active;
+      page_r           <= pa[PA_W-1:PAGE_OFF_W];
       ring_overwrite_r <= i_ring_overwrite[dec_active.win.ring];
     end
   end
@@ -300,7 +320,7 @@ module hly_host_ax
     o_txn.consume     = dec_r.win.discard && (dec_r.win.mode != MODE_BYPASS) && !ring_overwrite_r;
     o_txn.part        = dec_r.win.part;
     o_txn.iso         = dec_r.win.iso;
-    o_txn.page        = dec_r.pa[PA_W-1:PAGE_OFF_W];
+    o_txn.page        = page_r;
     o_txn.first_off   = first_off_r;
     o_txn.visits      = visits_r;
     o_txn.line_mask   = line_mask_r;
@@ -365,6 +385,9 @@ module hly_host_ax
   ) && !$past(
       capture
   ) |-> !capture);
+
+  a_translation :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) capture |-> pa == dec_active.pa);
 
   a_decode_kept :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) vld_r && !capture |=> $stable(dec_r));

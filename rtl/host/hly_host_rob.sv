@@ -331,21 +331,44 @@ module hly_host_rob
     end
   end
 
+  // Every line is stored, and one pushed into an empty queue is also shown at
+  // once, so the store never waits on the beat logic. A line that is shown
+  // this way and ends in the same cycle leaves its stored copy, the only
+  // entry, which is dropped in the next cycle while a new push is shown.
+  logic           line_fifo_valid;
+  hly_host_line_t line_fifo_head;
+  logic           line_fifo_pop;
+  logic           line_stored;
+  logic           skip_r;
+
   hly_fifo #(
       .T     (hly_host_line_t),
       .DEPTH (LINE_DEPTH),
-      .BYPASS(1'b1)
+      .BYPASS(1'b0)
   ) u_line_fifo (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
       .i_push_valid(line_push),
       .i_push_data (line_in),
       .o_push_ready(line_push_ready),
-      .o_pop_valid (line_valid),
-      .o_pop_data  (line_head),
-      .i_pop_ready (line_pop),
+      .o_pop_valid (line_fifo_valid),
+      .o_pop_data  (line_fifo_head),
+      .i_pop_ready (line_fifo_pop),
       .o_count     (line_count)
   );
+
+  assign line_stored   = line_fifo_valid && !skip_r;
+  assign line_valid    = line_stored || line_push;
+  assign line_head     = line_stored ? line_fifo_head : line_in;
+  assign line_fifo_pop = skip_r || (line_pop && line_stored);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      skip_r <= 1'b0;
+    end else begin
+      skip_r <= line_pop && !line_stored;
+    end
+  end
 
   // ==========================================================================
   // Slot and transaction state
@@ -624,6 +647,9 @@ module hly_host_rob
   a_refused_served :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (refused_cand != '0) && prefer_refused_r && space |-> ##[0:1] take_refused);
+
+  a_skip_drops_copy :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) skip_r |-> line_count == LINE_CNT_W'(1));
 
   a_line_owner_open :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) line_valid |-> txn_vld_r[txn]);

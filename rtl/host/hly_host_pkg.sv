@@ -148,21 +148,31 @@ package hly_host_pkg;
     return RESP_OKAY;
   endfunction
 
-  // Round-robin pick of the first request at or above the pointer
-  function automatic logic [TXN_W-1:0] rr_pick(logic [HOST_TXNS-1:0] req, logic [TXN_W-1:0] ptr);
-    logic [2*HOST_TXNS-1:0] doubled;
+  // Lowest request of a vector, or 0 when there is none
+  function automatic logic [TXN_W-1:0] first_req(logic [HOST_TXNS-1:0] req);
     logic [TXN_W-1:0] pick;
-    logic found;
-    doubled = {req, req} >> ptr;
-    pick = ptr;
-    found = 1'b0;
-    for (int unsigned offset = 0; offset < HOST_TXNS; offset++) begin
-      if (!found && doubled[offset]) begin
-        pick  = ptr + TXN_W'(offset);
-        found = 1'b1;
+    pick = '0;
+    for (int idx = HOST_TXNS - 1; idx >= 0; idx--) begin
+      if (req[idx]) begin
+        pick = TXN_W'(idx);
       end
     end
     return pick;
+  endfunction
+
+  // Round-robin pick of the first request at or above the pointer, wrapping
+  // to the lowest. The requests at or above the pointer are masked, and both
+  // searches run side by side, so no shifter or adder lies on the path.
+  function automatic logic [TXN_W-1:0] rr_pick(logic [HOST_TXNS-1:0] req, logic [TXN_W-1:0] ptr);
+    logic [HOST_TXNS-1:0] upper;
+    upper = req & ({HOST_TXNS{1'b1}} << ptr);
+    if (upper != '0) begin
+      return first_req(upper);
+    end
+    if (req != '0) begin
+      return first_req(req);
+    end
+    return ptr;
   endfunction
 
 endpackage

@@ -245,6 +245,7 @@ module hly_host_ax
   hly_decode_t               dec_shadow;
   logic                      hold;
   mb_t                       addr_mb;
+  (* keep *)
   mb_t         [WINDOWS-1:0] moved;
   pa_t                       pa;
 
@@ -261,7 +262,9 @@ module hly_host_ax
   );
 
   // Every window's translation is summed beside the compares, and the
-  // winner only picks one, so no adder follows the compare chain
+  // winner only picks one, so no adder follows the compare chain. The sums
+  // are kept, because synthesis would otherwise share one adder behind the
+  // pick.
   assign addr_mb = i_addr[PA_W-1:OFFSET_W];
 
   always_comb begin

@@ -26,7 +26,7 @@ start=$(date +%s)
 /usr/bin/time -f 'synth_peak_kb %M' -o "$out/time.txt" \
   gatesyn "$tools_dir/synth.tcl" OUT="$out" TOP="$top" FLIST="$flist" MACROS="$macro_flist" \
   SDC="$sdc" PARAMS="$params" PLATFORM="$platform" THREADS="$threads" >"$out/synth.log" 2>&1 \
-  || { tail -n 20 "$out/synth.log"; echo "synthesis failed" >&2; exit 1; }
+  || { tail -n 20 "$out/synth.log"; cat "$out/time.txt"; echo "synthesis failed" >&2; exit 1; }
 echo "synth_wall_s $(($(date +%s) - start))" >"$out/run.txt"
 cat "$out/time.txt" >>"$out/run.txt"
 

@@ -247,7 +247,13 @@ module hly_host_ax
   mb_t                       addr_mb;
   (* keep *)
   mb_t         [WINDOWS-1:0] moved;
+  mb_t                       moved_pick;
   pa_t                       pa;
+  logic        [WINDOWS-1:0] hits_active;
+  logic        [WINDOWS-1:0] hits_shadow;
+  logic        [WINDOWS-1:0] first_active;
+  logic        [WINDOWS-1:0] first_shadow;
+  logic        [WINDOWS-1:0] ring_flags;
 
   hly_win_decode u_dec_active (
       .i_table(i_win_active),
@@ -273,15 +279,35 @@ module hly_host_ax
     end
   end
 
-  assign pa = dec_active.hit ? {moved[dec_active.idx], i_addr[OFFSET_W-1:0]} : i_addr;
+  // The winning window as a one-hot vector from compares of this module's
+  // own, so the hold, the translation and the ring flag are picked by
+  // AND-OR, with no index encoded and decoded between. The decode units give
+  // the same winner, which the assertions check.
+  always_comb begin
+    for (int unsigned w = 0; w < WINDOWS; w++) begin
+      hits_active[w] = i_win_active[w].en && (i_win_active[w].base <= addr_mb) &&
+          (addr_mb <= i_win_active[w].limit);
+      hits_shadow[w] = i_win_shadow[w].en && (i_win_shadow[w].base <= addr_mb) &&
+          (addr_mb <= i_win_shadow[w].limit);
+      ring_flags[w] = i_ring_overwrite[i_win_active[w].ring];
+    end
+    for (int unsigned w = 0; w < WINDOWS; w++) begin
+      first_active[w] = hits_active[w] && ((hits_active & ((WINDOWS'(1) << w) - WINDOWS'(1))) == '0);
+      first_shadow[w] = hits_shadow[w] && ((hits_shadow & ((WINDOWS'(1) << w) - WINDOWS'(1))) == '0);
+    end
+    moved_pick = '0;
+    for (int unsigned w = 0; w < WINDOWS; w++) begin
+      moved_pick |= first_active[w] ? moved[w] : '0;
+    end
+  end
+
+  assign pa = (hits_active != '0) ? {moved_pick, i_addr[OFFSET_W-1:0]} : i_addr;
 
   logic unused_decode;
   assign unused_decode = ^{dec_shadow.win, dec_shadow.pa, dec_active.pa, dec_r.pa,
                            last_beat[SPAN_W-1:PAGE_OFF_W]};
 
-  assign hold = i_commit_pending &&
-                ((dec_active.hit && i_win_changed[dec_active.idx]) ||
-                 (dec_shadow.hit && i_win_changed[dec_shadow.idx]));
+  assign hold = i_commit_pending && (((first_active | first_shadow) & i_win_changed) != '0);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -297,7 +323,7 @@ module hly_host_ax
     if (capture) begin
       dec_r            <= dec_active;
       page_r           <= pa[PA_W-1:PAGE_OFF_W];
-      ring_overwrite_r <= i_ring_overwrite[dec_active.win.ring];
+      ring_overwrite_r <= ((first_active & ring_flags) != '0);
     end
   end
 
@@ -388,6 +414,11 @@ module hly_host_ax
   ) && !$past(
       capture
   ) |-> !capture);
+
+  a_local_winner :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid |->
+      first_active == (dec_active.hit ? (WINDOWS'(1) << dec_active.idx) : '0) &&
+      first_shadow == (dec_shadow.hit ? (WINDOWS'(1) << dec_shadow.idx) : '0));
 
   a_translation :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) capture |-> pa == dec_active.pa);

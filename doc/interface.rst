@@ -446,7 +446,9 @@ visible at the ports and are compared only through counters (section 12).
 
 Requests belong to the host class (host ports) or the stash class (stash
 port). Each slice has an input queue and credits per class, so a full stash
-queue never blocks host requests. A request is isochronous when its window's
+queue never blocks host requests. Beside each input queue a write-data queue
+of two lines holds the data and byte mask of writes, with credits of its own.
+A read reaches the slice with every mask bit set and no data. A request is isochronous when its window's
 ISO bit is set. Every arbiter of the block uses one rule. Isochronous
 requests, and requests that have waited AGE_LIMIT cycles or more, form the
 upper group, and the rest form the lower group. The upper group is served
@@ -503,6 +505,10 @@ translated address for slice and memory errors, and the APB address of the
 pointer register for a refused consumer-pointer write. Every write-back line
 that memory answers with an error is logged on its own. Writing ERRLOG_COUNT
 clears the log.
+
+No error is dropped on its way to the log, so the count is exact. A memory
+port whose uncached write errors wait behind a run of read errors stops
+taking write responses (BREADY low) until its queue of such errors has room.
 
 10 Stash, tracker, rings and records
 ====================================

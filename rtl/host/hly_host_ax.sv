@@ -50,40 +50,41 @@ module hly_host_ax
   // Held address phase
   // ==========================================================================
 
-  logic                            vld_r;
-  logic                            vld_nxt;
-  axi_id_t                         id_r;
-  pa_t                             addr_r;
-  logic        [              7:0] len_r;
-  logic        [              2:0] size_r;
-  logic        [              1:0] burst_r;
-  logic        [  HOST_USER_W-1:0] user_r;
+  logic                              vld_r;
+  logic                              vld_nxt;
+  axi_id_t                           id_r;
+  pa_t                               addr_r;
+  logic        [                7:0] len_r;
+  logic        [                2:0] size_r;
+  logic        [                1:0] burst_r;
+  logic        [    HOST_USER_W-1:0] user_r;
 
   // Burst shape, worked out at capture
-  logic                            burst_err_r;
-  page_off_t                       first_off_r;
-  logic        [      VISIT_W-1:0] visits_r;
-  line_idx_t                       line_mask_r;
-  logic                            first_full_r;
-  logic                            last_full_r;
-  logic                            mid_full_r;
-  logic        [PIECE_BEATS_W-1:0] first_beats_r;
-  logic        [PIECE_BEATS_W-1:0] mid_beats_r;
-  logic        [PIECE_BEATS_W-1:0] last_beats_r;
+  logic                              burst_err_r;
+  page_off_t                         first_off_r;
+  logic        [        VISIT_W-1:0] visits_r;
+  line_idx_t                         line_mask_r;
+  logic                              first_full_r;
+  logic                              last_full_r;
+  logic                              mid_full_r;
+  logic        [  PIECE_BEATS_W-1:0] first_beats_r;
+  logic        [  PIECE_BEATS_W-1:0] mid_beats_r;
+  logic        [  PIECE_BEATS_W-1:0] last_beats_r;
 
   // Decode of the handshake cycle, and the commit check of the presented address
-  hly_decode_t                     dec_r;
-  logic                            ring_overwrite_r;
-  logic                            seen_r;
-  logic                            clear_r;
+  hly_decode_t                       dec_r;
+  logic        [PA_W-PAGE_OFF_W-1:0] page_r;
+  logic                              ring_overwrite_r;
+  logic                              seen_r;
+  logic                              clear_r;
 
-  logic                            capture;
-  logic                            accept;
-  logic                            txn_err;
+  logic                              capture;
+  logic                              accept;
+  logic                              txn_err;
 
-  logic                            err_vld_r;
-  logic                            err_vld_nxt;
-  hly_err_t                        err_r;
+  logic                              err_vld_r;
+  logic                              err_vld_nxt;
+  hly_err_t                          err_r;
 
   assign txn_err = !dec_r.hit || burst_err_r;
   assign o_valid = vld_r && !(txn_err && err_vld_r);
@@ -238,9 +239,21 @@ module hly_host_ax
   // the address cannot change before its handshake, so only the cycle after a
   // COMMIT write can take such an address. A taken transaction keeps the
   // decode of its handshake cycle and counts as in flight from the next cycle.
-  hly_decode_t dec_active;
-  hly_decode_t dec_shadow;
-  logic        hold;
+  localparam int unsigned OFFSET_W = PA_W - MB_W;
+
+  hly_decode_t               dec_active;
+  hly_decode_t               dec_shadow;
+  logic                      hold;
+  mb_t                       addr_mb;
+  (* keep *)
+  mb_t         [WINDOWS-1:0] moved;
+  mb_t                       moved_pick;
+  pa_t                       pa;
+  logic        [WINDOWS-1:0] hits_active;
+  logic        [WINDOWS-1:0] hits_shadow;
+  logic        [WINDOWS-1:0] first_active;
+  logic        [WINDOWS-1:0] first_shadow;
+  logic        [WINDOWS-1:0] ring_flags;
 
   hly_win_decode u_dec_active (
       .i_table(i_win_active),
@@ -254,12 +267,47 @@ module hly_host_ax
       .o_dec  (dec_shadow)
   );
 
-  logic unused_decode;
-  assign unused_decode = ^{dec_shadow.win, dec_shadow.pa, last_beat[SPAN_W-1:PAGE_OFF_W]};
+  // Every window's translation is summed beside the compares, and the
+  // winner only picks one, so no adder follows the compare chain. The sums
+  // are kept, because synthesis would otherwise share one adder behind the
+  // pick.
+  assign addr_mb = i_addr[PA_W-1:OFFSET_W];
 
-  assign hold = i_commit_pending &&
-                ((dec_active.hit && i_win_changed[dec_active.idx]) ||
-                 (dec_shadow.hit && i_win_changed[dec_shadow.idx]));
+  always_comb begin
+    for (int unsigned w = 0; w < WINDOWS; w++) begin
+      moved[w] = addr_mb + i_win_active[w].remap - i_win_active[w].base;
+    end
+  end
+
+  // The winning window as a one-hot vector from compares of this module's
+  // own, so the hold, the translation and the ring flag are picked by
+  // AND-OR, with no index encoded and decoded between. The decode units give
+  // the same winner, which the assertions check.
+  always_comb begin
+    for (int unsigned w = 0; w < WINDOWS; w++) begin
+      hits_active[w] = i_win_active[w].en && (i_win_active[w].base <= addr_mb) &&
+          (addr_mb <= i_win_active[w].limit);
+      hits_shadow[w] = i_win_shadow[w].en && (i_win_shadow[w].base <= addr_mb) &&
+          (addr_mb <= i_win_shadow[w].limit);
+      ring_flags[w] = i_ring_overwrite[i_win_active[w].ring];
+    end
+    for (int unsigned w = 0; w < WINDOWS; w++) begin
+      first_active[w] = hits_active[w] && ((hits_active & ((WINDOWS'(1) << w) - WINDOWS'(1))) == '0);
+      first_shadow[w] = hits_shadow[w] && ((hits_shadow & ((WINDOWS'(1) << w) - WINDOWS'(1))) == '0);
+    end
+    moved_pick = '0;
+    for (int unsigned w = 0; w < WINDOWS; w++) begin
+      moved_pick |= first_active[w] ? moved[w] : '0;
+    end
+  end
+
+  assign pa = (hits_active != '0) ? {moved_pick, i_addr[OFFSET_W-1:0]} : i_addr;
+
+  logic unused_decode;
+  assign unused_decode = ^{dec_shadow.win, dec_shadow.pa, dec_active.pa, dec_r.pa,
+                           last_beat[SPAN_W-1:PAGE_OFF_W]};
+
+  assign hold = i_commit_pending && (((first_active | first_shadow) & i_win_changed) != '0);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -274,7 +322,8 @@ module hly_host_ax
   always_ff @(posedge i_clk) begin
     if (capture) begin
       dec_r            <= dec_active;
-      ring_overwrite_r <= i_ring_overwrite[dec_active.win.ring];
+      page_r           <= pa[PA_W-1:PAGE_OFF_W];
+      ring_overwrite_r <= ((first_active & ring_flags) != '0);
     end
   end
 
@@ -300,7 +349,7 @@ module hly_host_ax
     o_txn.consume     = dec_r.win.discard && (dec_r.win.mode != MODE_BYPASS) && !ring_overwrite_r;
     o_txn.part        = dec_r.win.part;
     o_txn.iso         = dec_r.win.iso;
-    o_txn.page        = dec_r.pa[PA_W-1:PAGE_OFF_W];
+    o_txn.page        = page_r;
     o_txn.first_off   = first_off_r;
     o_txn.visits      = visits_r;
     o_txn.line_mask   = line_mask_r;
@@ -365,6 +414,14 @@ module hly_host_ax
   ) && !$past(
       capture
   ) |-> !capture);
+
+  a_local_winner :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid |->
+      first_active == (dec_active.hit ? (WINDOWS'(1) << dec_active.idx) : '0) &&
+      first_shadow == (dec_shadow.hit ? (WINDOWS'(1) << dec_shadow.idx) : '0));
+
+  a_translation :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) capture |-> pa == dec_active.pa);
 
   a_decode_kept :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) vld_r && !capture |=> $stable(dec_r));

@@ -49,6 +49,7 @@ rtl/hly_llc.f. Simulation also needs the macro models of rtl/common/macros/macro
 | `make mutants` | the 30 planted faults of dv/mutants/mutants.tsv, each against its test |
 | `make model` | the two Murphi models of the slice (outside CI, needs the Debian package rumur) |
 | `make formal` | every SymbiYosys proof of formal/ (formal/README.rst), each of which must pass |
+| `make synth` | synthesis and static timing of the full build at 450 MHz (outside CI, see syn/README.rst) |
 
 The CI test command is `make lint test elab mutants`. The tools behind each step and their versions are listed in
 tools/README.rst.
@@ -80,7 +81,6 @@ Every item below is open in this release.
 | No line, branch or cover-point coverage | the coverage flow is not yet part of the project |
 | Formal proofs cover only the sequence tracker | the other units have no SymbiYosys properties yet |
 | Timing at 450 MHz is not signed off | no synthesis or layout run is part of the project yet (make synth and make pnr do not exist) |
-| A memory port keeps up to four uncached write errors waiting for the error log | under a storm of read errors the log count can miss some |
 | The slice model's progress argument is not checked by the tool | the checker's liveness pass ran past five minutes |
 | The pipeline model of the slice holds one correction and no uncorrectable error | slice_pipe.m does not cover the eight-entry correction queue with its reservation at issue, nor the poison kept by a write merge that meets an uncorrectable word; unit tests cover both |
 | Mutants M016 and M022 survive | waived, with their reasons in the table |

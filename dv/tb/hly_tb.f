@@ -8,4 +8,5 @@ dv/model/hly_model.c
 dv/bfm/hly_axi_host_pkg.sv
 dv/bfm/hly_axi_host_bfm.sv
 +incdir+dv/tb
+dv/tb/hly_tb_cover.sv
 dv/tb/hly_tb.sv

@@ -17,7 +17,7 @@ include tools/tools.mk
 # Shipped builds: name and top parameters
 BUILDS  := full:-GSLICES=8:-GSETS=512 test:-GSLICES=8:-GSETS=64 layout:-GSLICES=2:-GSETS=64
 
-.PHONY: all lint test elab formal model sim mutants clean
+.PHONY: all lint test elab formal model sim mutants coverage clean
 
 all: lint test elab
 
@@ -51,6 +51,11 @@ sim:
 # equivalent or waived
 mutants:
 	@JOBS=$$(nproc) BUILD=$(BUILD)/mutants dv/mutants/run.sh
+
+# Line, branch and cover-point coverage of the top-level tests in Verilator,
+# against 90% of the lines and branches of rtl/
+coverage:
+	@dv/scripts/coverage.sh $(BUILD)
 
 # -----------------------------------------------------------------------------
 # Elaboration in synthesis

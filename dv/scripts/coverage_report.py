@@ -39,10 +39,14 @@ def read_exclusions(path):
         line = line.split("#", 1)[0].strip()
         if not line:
             continue
-        pattern, kind, reason = line.split(None, 2)
-        if kind not in ("file", "synthesis-off"):
+        pattern, kind, rest = line.split(None, 2)
+        names = set()
+        if kind == "function":
+            names_text, rest = rest.split(None, 1)
+            names = set(names_text.split(","))
+        elif kind not in ("file", "synthesis-off"):
             sys.exit(f"coverage: unknown exclusion kind {kind}")
-        rules.append((pattern, kind, reason))
+        rules.append((pattern, kind, names, rest))
     return rules
 
 
@@ -61,6 +65,21 @@ def synthesis_off_lines(path):
             stack.pop()
         elif any(stack):
             lines.add(number)
+    return lines
+
+
+# Lines of the named functions
+def function_lines(path, names):
+    lines = set()
+    inside = False
+    for number, text in enumerate(open(path, encoding="utf-8", errors="replace"), 1):
+        match = re.search(r"\bfunction\b.*?(\w+)\s*\(", text)
+        if match and match.group(1) in names:
+            inside = True
+        if inside:
+            lines.add(number)
+        if re.search(r"\bendfunction\b", text):
+            inside = False
     return lines
 
 
@@ -108,15 +127,19 @@ def main():
         if not path.startswith("rtl/"):
             continue
         excluded = None
-        for pattern, kind, reason in rules:
+        for pattern, kind, names, reason in rules:
             if not fnmatch.fnmatch(path, pattern):
                 continue
             if kind == "file":
                 excluded = reason
             else:
-                if path not in off_cache:
-                    off_cache[path] = synthesis_off_lines(path)
-                if int(point["l"]) in off_cache[path]:
+                key = (path, kind, frozenset(names))
+                if key not in off_cache:
+                    if kind == "function":
+                        off_cache[key] = function_lines(path, names)
+                    else:
+                        off_cache[key] = synthesis_off_lines(path)
+                if int(point["l"]) in off_cache[key]:
                     excluded = reason
             if excluded:
                 break

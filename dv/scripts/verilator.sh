@@ -5,7 +5,9 @@
 # Usage: dv/scripts/verilator.sh BUILD_DIR TEST SEED [PLUSARGS...]
 # BUILD_DIR is relative to the repository root. JOBS sets the build jobs.
 # FULL=1 builds the full-size configuration.
-# Set COVERAGE=1 to collect line and branch coverage into BUILD_DIR.
+# Set COVERAGE=1 to collect line, branch and cover-point coverage into
+# COVERAGE_FILE. STEP=build builds the test's group only, STEP=run runs a
+# model already built, and STEP=group prints the group's name.
 set -euo pipefail
 build=${1:?build folder}
 test=${2:?test name}
@@ -24,33 +26,42 @@ case "$test" in
     ;;
   *) group=directed ;;
 esac
-skip=()
-for other in traffic regs directed stash maint; do
-  [[ $other == "$group" ]] || skip+=("+define+HLY_TB_SKIP_${other^^}")
-done
 
 # Tests at full size, and any test with FULL=1, have a build of their own
-flist=dv/tb/hly_tb.f
-obj="$build/verilator/$group"
 case "$test" in
   target4 | maint_full_clean | stash_target1) FULL=1 ;;
 esac
 if [[ "${FULL:-0}" == 1 ]]; then
-  flist=dv/tb/hly_tb_full.f
-  obj="$build/verilator/${group}_full"
+  group="${group}_full"
+fi
+if [[ "${STEP:-all}" == group ]]; then
+  echo "$group"
+  exit 0
+fi
+skip=()
+for other in traffic regs directed stash maint; do
+  [[ $other == "${group%_full}" ]] || skip+=("+define+HLY_TB_SKIP_${other^^}")
+done
+
+flist=dv/tb/hly_tb.f
+[[ "${FULL:-0}" == 1 ]] && flist=dv/tb/hly_tb_full.f
+obj="$build/verilator/$group"
+cov_flags=()
+if [[ "${COVERAGE:-0}" == 1 ]]; then
+  obj="$build/verilator/${group}_cov"
+  cov_flags=(--coverage-line --coverage-user)
 fi
 mkdir -p "$obj"
-cov_flags=()
-[[ "${COVERAGE:-0}" == 1 ]] && cov_flags=(--coverage-line --coverage-user)
 
 # The generated model is large, so it is split into many files and built
 # without optimization to keep the build short.
-verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
+[[ "${STEP:-all}" == run ]] || verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
   -Wno-MULTIDRIVEN --x-assign unique --x-initial unique --top-module hly_tb -Mdir "$obj" \
   -j "${JOBS:-2}" --output-split 20000 --output-split-cfuncs 2000 \
   -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0" "${cov_flags[@]}" \
   "${skip[@]}" -f "$flist" >"$obj/build.log" 2>&1 \
   || { tail -n 30 "$obj/build.log"; exit 1; }
+[[ "${STEP:-all}" == build ]] && exit 0
 
 "$obj/Vhly_tb" +TEST="$test" +verilator+seed+"$seed" +verilator+rand+reset+2 \
-  +verilator+coverage+file+"$build/verilator/coverage_$test.dat" "$@"
+  +verilator+coverage+file+"${COVERAGE_FILE:-$build/verilator/coverage_$test.dat}" "$@"

@@ -10,4 +10,5 @@ dv/bfm/hly_axi_host_bfm.sv
 dv/bfm/hly_stash_pkg.sv
 dv/bfm/hly_stash_bfm.sv
 +incdir+dv/tb
+dv/tb/hly_tb_cover.sv
 dv/tb/hly_tb.sv

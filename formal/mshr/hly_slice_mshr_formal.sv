@@ -1,0 +1,646 @@
+// ============================================================================
+// hly_slice_mshr_formal.sv : MSHR lists and pending buffer, per-line order
+// ============================================================================
+
+module hly_slice_mshr_formal
+  import hly_pkg::*;
+  import hly_slice_pipe_pkg::*;
+#(
+    parameter int unsigned LINE_SEL_W = 2
+) (
+    input logic                  i_clk,
+    input logic                  i_rst_n,
+    input age_t                  i_age_limit,
+    input logic                  i_new,
+    input logic [LINE_SEL_W-1:0] i_new_line,
+    input logic                  i_replay_take,
+    input logic                  i_fill_take,
+    input logic [           1:0] i_outcome,
+    input logic                  i_ovl,
+    input logic                  i_install,
+    input logic                  i_host,
+    input logic                  i_stop_fill,
+    input way_t                  i_way,
+    input logic                  i_mem_rd_ready,
+    input logic                  i_fill_valid,
+    input mshr_id_t              i_fill_id,
+    input logic                  i_fill_err
+);
+
+  localparam int unsigned STAGES = ST_WRITE;
+  localparam int unsigned TICKET_W = PEND_W + 1;
+
+  typedef logic [TICKET_W-1:0] ticket_t;
+
+  typedef enum logic [1:0] {
+    REC_NEW    = 2'd0,
+    REC_REPLAY = 2'd1,
+    REC_FILL   = 2'd2
+  } rec_kind_e;
+
+  // Outcomes chosen at the write stage
+  localparam logic [1:0] OUT_DONE = 2'd0;
+  localparam logic [1:0] OUT_READ = 2'd1;
+  localparam logic [1:0] OUT_WRITE = 2'd2;
+
+  typedef struct packed {
+    logic      valid;
+    rec_kind_e kind;
+    mshr_id_t  mshr;
+    pend_id_t  pend;
+    la_t       la;
+    logic      hit;
+    mshr_id_t  hit_id;
+  } rec_t;
+
+  localparam logic [1:0] MS_SEND = 2'd0;
+  localparam logic [1:0] MS_WAIT = 2'd1;
+  localparam logic [1:0] MS_FILLED = 2'd2;
+  localparam logic [1:0] MS_REPLAY = 2'd3;
+
+  // MSHR file and pending buffer
+  mshr_cmd_t              cmd;
+  mshr_vec_t              busy;
+  mshr_vec_t              mshr_valid;
+  la_t                    mshr_la          [       MSHRS];
+  mshr_vec_t              mshr_ovl;
+  pend_id_t               mshr_ovl_id      [       MSHRS];
+  logic                   ovl_free;
+  pend_id_t               ovl_free_id;
+  mshr_id_t               free_gen_id;
+  mshr_id_t               free_host_id;
+  logic                   fill_cand;
+  mshr_id_t               fill_id;
+  logic                   replay_cand;
+  mshr_id_t               replay_id;
+  pend_id_t               replay_pend;
+  logic                   mem_rd_valid;
+  hly_mem_rd_t            mem_rd;
+  hly_fill_t              fill;
+
+  logic                   park;
+  pend_id_t               park_id;
+  pend_vec_t              pend_free;
+  logic      [PEND_W:0]   pend_free_count;
+
+  // Environment
+  logic                   started_r = 1'b0;
+  rec_t                   rec_r            [      STAGES];
+  rec_t                   issue_rec;
+  la_t                    new_la;
+  logic                   issue_line_free;
+  rec_t                   wr_rec;
+  mshr_vec_t              outstanding_r;
+
+  // Reference lists
+  pend_vec_t              parked_r;
+  pend_vec_t              parked_nxt;
+  mshr_id_t               owner_r          [PEND_ENTRIES];
+  ticket_t                ticket_r         [PEND_ENTRIES];
+  ticket_t                next_ticket_r    [       MSHRS];
+  ticket_t                head_ticket_r    [       MSHRS];
+  ticket_t                count            [       MSHRS];
+
+  // ==========================================================================
+  // Units
+  // ==========================================================================
+
+  hly_slice_mshr u_mshr (
+      .i_clk            (i_clk),
+      .i_rst_n          (i_rst_n),
+      .i_age_limit      (i_age_limit),
+      .i_cmd            (cmd),
+      .i_busy           (busy),
+      .o_valid          (mshr_valid),
+      .o_la             (mshr_la),
+      .o_locked         (),
+      .o_lock_way       (),
+      .o_serve_fill     (),
+      .o_fill_err       (),
+      .o_install        (),
+      .o_prim_valid     (),
+      .o_ovl            (mshr_ovl),
+      .o_ovl_id         (mshr_ovl_id),
+      .o_ovl_free       (ovl_free),
+      .o_ovl_free_id    (ovl_free_id),
+      .o_prim           (),
+      .o_free_gen_id    (free_gen_id),
+      .o_free_host_id   (free_host_id),
+      .o_free_gen_count (),
+      .o_free_host_count(),
+      .o_fill_cand      (fill_cand),
+      .o_fill_id        (fill_id),
+      .i_fill_take      (i_fill_take),
+      .o_replay_cand    (replay_cand),
+      .o_replay_id      (replay_id),
+      .o_replay_pend    (replay_pend),
+      .i_replay_take    (i_replay_take),
+      .i_fb_rd          (1'b0),
+      .i_fb_rd_id       ('0),
+      .o_fb_data        (),
+      .o_mem_rd_valid   (mem_rd_valid),
+      .o_mem_rd         (mem_rd),
+      .i_mem_rd_ready   (i_mem_rd_ready),
+      .i_fill_valid     (i_fill_valid),
+      .i_fill           (fill)
+  );
+
+  hly_slice_pend u_pend (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_park      (park),
+      .i_park_hdr  ('0),
+      .o_park_id   (park_id),
+      .i_wr        (1'b0),
+      .i_wr_id     ('0),
+      .i_wr_payload('0),
+      .i_free      (pend_free),
+      .i_hdr_id    (replay_pend),
+      .i_rd        (1'b0),
+      .i_rd_id     ('0),
+      .o_rd_hdr    (),
+      .o_rd_payload(),
+      .o_free_count(pend_free_count)
+  );
+
+  always_comb begin
+    fill      = '0;
+    fill.id   = i_fill_id;
+    fill.err  = i_fill_err;
+  end
+
+  // ==========================================================================
+  // Issue stage
+  // ==========================================================================
+
+  // One op issues per cycle, a replay or fill only when offered, and no op
+  // issues while an op of its line is in stages 1 to 4 (set interlock).
+  assign new_la = la_t'(i_new_line);
+
+  always_comb begin
+    issue_rec = '0;
+    if (i_fill_take) begin
+      issue_rec.valid = 1'b1;
+      issue_rec.kind  = REC_FILL;
+      issue_rec.mshr  = fill_id;
+      issue_rec.la    = mshr_la[fill_id];
+    end else if (i_replay_take) begin
+      issue_rec.valid = 1'b1;
+      issue_rec.kind  = REC_REPLAY;
+      issue_rec.mshr  = replay_id;
+      issue_rec.pend  = replay_pend;
+      issue_rec.la    = mshr_la[replay_id];
+    end else if (i_new) begin
+      issue_rec.valid = 1'b1;
+      issue_rec.kind  = REC_NEW;
+      issue_rec.la    = new_la;
+    end
+
+    issue_line_free = 1'b1;
+    for (int unsigned stage = 0; stage < STAGES; stage++) begin
+      if (rec_r[stage].valid && rec_r[stage].la == issue_rec.la) begin
+        issue_line_free = 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    started_r <= 1'b1;
+  end
+
+`ifdef FORMAL
+  always_comb begin
+    assume (i_rst_n == started_r);
+  end
+`endif
+
+  always_comb begin
+    assume (32'(i_new) + 32'(i_replay_take) + 32'(i_fill_take) <= 1);
+    assume (!i_replay_take || replay_cand);
+    assume (!i_fill_take || fill_cand);
+    assume (!issue_rec.valid || issue_line_free);
+  end
+
+  // Stage records, with the MSHR search of stage 1
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int unsigned stage = 0; stage < STAGES; stage++) begin
+        rec_r[stage] <= '0;
+      end
+    end else begin
+      rec_r[0] <= issue_rec;
+      for (int unsigned stage = 1; stage < STAGES; stage++) begin
+        rec_r[stage] <= rec_r[stage-1];
+      end
+      rec_r[1].hit    <= 1'b0;
+      rec_r[1].hit_id <= '0;
+      for (int unsigned idx = 0; idx < MSHRS; idx++) begin
+        if (mshr_valid[idx] && mshr_la[idx] == rec_r[0].la) begin
+          rec_r[1].hit    <= 1'b1;
+          rec_r[1].hit_id <= mshr_id_t'(idx);
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    busy = '0;
+    for (int unsigned stage = 0; stage < STAGES; stage++) begin
+      if (rec_r[stage].valid && rec_r[stage].kind != REC_NEW) begin
+        busy[rec_r[stage].mshr] = 1'b1;
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Write stage
+  // ==========================================================================
+
+  // The outcome inputs stand for the tag, state and write-back buffer
+  // lookups, so every outcome the decide stage can reach for an op is open.
+  assign wr_rec = rec_r[STAGES-1];
+
+  always_comb begin
+    cmd  = '0;
+    park = 1'b0;
+    cmd.id   = wr_rec.mshr;
+    cmd.pend = park_id;
+    cmd.la   = wr_rec.la;
+    cmd.way  = i_way;
+
+    if (wr_rec.valid && wr_rec.kind == REC_NEW) begin
+      if (wr_rec.hit) begin
+        cmd.park = 1'b1;
+        cmd.id   = wr_rec.hit_id;
+        park     = 1'b1;
+      end else if (i_outcome == OUT_READ) begin
+        cmd.alloc      = 1'b1;
+        cmd.arm        = 1'b1;
+        cmd.prim_valid = 1'b1;
+        cmd.install    = i_install;
+        cmd.ovl        = i_ovl;
+        cmd.ovl_id     = park_id;
+        park           = i_ovl;
+      end else if (i_outcome == OUT_WRITE) begin
+        cmd.alloc   = 1'b1;
+        cmd.arm     = 1'b1;
+        cmd.install = 1'b1;
+        cmd.park    = 1'b1;
+        park        = 1'b1;
+      end
+      if (cmd.alloc) begin
+        cmd.id = i_host ? free_host_id : free_gen_id;
+      end
+    end
+
+    if (wr_rec.valid && wr_rec.kind == REC_REPLAY) begin
+      cmd.ovl_id = wr_rec.pend;
+      if (i_outcome == OUT_READ) begin
+        cmd.arm        = 1'b1;
+        cmd.pop        = 1'b1;
+        cmd.prim_valid = 1'b1;
+        cmd.install    = i_install;
+        cmd.ovl        = i_ovl;
+        cmd.keep       = i_ovl;
+        cmd.stop_fill  = 1'b1;
+      end else if (i_outcome == OUT_WRITE) begin
+        cmd.arm       = 1'b1;
+        cmd.install   = 1'b1;
+        cmd.stop_fill = 1'b1;
+      end else begin
+        cmd.pop       = 1'b1;
+        cmd.stop_fill = i_stop_fill;
+      end
+    end
+
+    if (wr_rec.valid && wr_rec.kind == REC_FILL) begin
+      cmd.fill_done = 1'b1;
+      cmd.install   = i_install;
+    end
+  end
+
+  always_comb begin
+    pend_free = '0;
+    if (wr_rec.valid && cmd.pop && !cmd.keep) begin
+      pend_free[wr_rec.pend] = 1'b1;
+    end
+    if (ovl_free) begin
+      pend_free[ovl_free_id] = 1'b1;
+    end
+  end
+
+  // Every MSHR and pending entry was reserved at issue
+  always_comb begin
+    if (cmd.alloc) begin
+      assume (!mshr_valid[cmd.id]);
+    end
+    if (park) begin
+      assume (pend_free_count != '0);
+    end
+  end
+
+  // ==========================================================================
+  // Memory
+  // ==========================================================================
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      outstanding_r <= '0;
+    end else begin
+      if (mem_rd_valid && i_mem_rd_ready) begin
+        outstanding_r[mem_rd.id] <= 1'b1;
+      end
+      if (i_fill_valid) begin
+        outstanding_r[i_fill_id] <= 1'b0;
+      end
+    end
+  end
+
+  always_comb begin
+    if (i_fill_valid) begin
+      assume (outstanding_r[i_fill_id]);
+    end
+  end
+
+  // ==========================================================================
+  // Reference lists
+  // ==========================================================================
+
+  // Every park takes the next ticket of its MSHR, every pop retires the
+  // oldest ticket, and a replay must name the entry of the oldest ticket.
+  always_comb begin
+    for (int unsigned idx = 0; idx < MSHRS; idx++) begin
+      count[idx] = next_ticket_r[idx] - head_ticket_r[idx];
+    end
+    parked_nxt = parked_r;
+    if (wr_rec.valid && wr_rec.kind == REC_REPLAY && cmd.pop) begin
+      parked_nxt[wr_rec.pend] = 1'b0;
+    end
+    if (cmd.park) begin
+      parked_nxt[park_id] = 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      parked_r <= '0;
+      for (int unsigned idx = 0; idx < MSHRS; idx++) begin
+        next_ticket_r[idx] <= '0;
+        head_ticket_r[idx] <= '0;
+      end
+    end else begin
+      parked_r <= parked_nxt;
+      if (wr_rec.valid && wr_rec.kind == REC_REPLAY && cmd.pop) begin
+        head_ticket_r[cmd.id] <= head_ticket_r[cmd.id] + 1'b1;
+      end
+      if (cmd.park) begin
+        next_ticket_r[cmd.id] <= next_ticket_r[cmd.id] + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (cmd.park) begin
+      owner_r[park_id]  <= cmd.id;
+      ticket_r[park_id] <= next_ticket_r[cmd.id];
+    end
+  end
+
+  // ==========================================================================
+  // Checks
+  // ==========================================================================
+
+  logic                    check_replay_order;
+  logic                    check_pop_order;
+  logic                    check_one_per_line;
+  logic                    check_retire_empty;
+  logic                    check_kept;
+  logic                    check_free_unparked;
+  logic                    check_no_leak;
+  logic                    check_search;
+  logic                    check_lists;
+  logic                    check_links;
+  logic                    check_tickets;
+  logic                    check_stages;
+  logic                    check_overlays;
+
+  logic [       MSHRS-1:0] ticket_owned;
+  logic [PEND_ENTRIES-1:0] held;
+
+  // Replay and pop order
+  always_comb begin
+    check_replay_order = !i_replay_take || (parked_r[replay_pend] &&
+        owner_r[replay_pend] == replay_id && ticket_r[replay_pend] == head_ticket_r[replay_id]);
+    check_pop_order = !(wr_rec.valid && wr_rec.kind == REC_REPLAY && cmd.pop) ||
+        (parked_r[wr_rec.pend] && owner_r[wr_rec.pend] == wr_rec.mshr &&
+         ticket_r[wr_rec.pend] == head_ticket_r[wr_rec.mshr]);
+  end
+
+  // One live MSHR per line, and no list outlives its MSHR
+  always_comb begin
+    check_one_per_line = 1'b1;
+    check_retire_empty = 1'b1;
+    for (int unsigned a = 0; a < MSHRS; a++) begin
+      for (int unsigned b = a + 1; b < MSHRS; b++) begin
+        if (mshr_valid[a] && mshr_valid[b] && mshr_la[a] == mshr_la[b]) begin
+          check_one_per_line = 1'b0;
+        end
+      end
+      if (!mshr_valid[a] && count[a] != '0) begin
+        check_retire_empty = 1'b0;
+      end
+    end
+  end
+
+  // Parked entries stay in the buffer, only retired or overlay entries are
+  // freed, and every held entry is parked or an overlay
+  always_comb begin
+    check_kept          = 1'b1;
+    check_free_unparked = 1'b1;
+    check_no_leak       = 1'b1;
+    held                = parked_r;
+    for (int unsigned idx = 0; idx < MSHRS; idx++) begin
+      if (mshr_valid[idx] && mshr_ovl[idx]) begin
+        held[mshr_ovl_id[idx]] = 1'b1;
+      end
+    end
+    for (int unsigned p = 0; p < PEND_ENTRIES; p++) begin
+      if (parked_r[p] && !u_pend.valid_r[p]) begin
+        check_kept = 1'b0;
+      end
+      if (pend_free[p] && parked_nxt[p]) begin
+        check_free_unparked = 1'b0;
+      end
+      if (u_pend.valid_r[p] && !held[p]) begin
+        check_no_leak = 1'b0;
+      end
+    end
+  end
+
+  // Search results taken in stage 1 still hold in the write stage
+  always_comb begin
+    check_search = 1'b1;
+    for (int unsigned stage = 1; stage < STAGES; stage++) begin
+      if (rec_r[stage].valid && rec_r[stage].kind == REC_NEW) begin
+        for (int unsigned idx = 0; idx < MSHRS; idx++) begin
+          if ((mshr_valid[idx] && mshr_la[idx] == rec_r[stage].la) !=
+              (rec_r[stage].hit && 32'(rec_r[stage].hit_id) == idx)) begin
+            check_search = 1'b0;
+          end
+        end
+      end
+    end
+  end
+
+  // List registers against the reference, which make the checks inductive
+  always_comb begin
+    check_lists   = 1'b1;
+    check_links   = 1'b1;
+    check_tickets = 1'b1;
+    for (int unsigned idx = 0; idx < MSHRS; idx++) begin
+      if (u_mshr.listed_r[idx] != (count[idx] != '0) || count[idx] > ticket_t'(PEND_ENTRIES)) begin
+        check_lists = 1'b0;
+      end
+      if (u_mshr.listed_r[idx] && (!mshr_valid[idx] ||
+          !parked_r[u_mshr.head_r[idx]] || owner_r[u_mshr.head_r[idx]] != mshr_id_t'(idx) ||
+          ticket_r[u_mshr.head_r[idx]] != head_ticket_r[idx] ||
+          !parked_r[u_mshr.tail_r[idx]] || owner_r[u_mshr.tail_r[idx]] != mshr_id_t'(idx) ||
+          ticket_r[u_mshr.tail_r[idx]] != next_ticket_r[idx] - 1'b1)) begin
+        check_lists = 1'b0;
+      end
+      if (mshr_valid[idx] && u_mshr.state_r[idx] == MS_REPLAY && !u_mshr.listed_r[idx]) begin
+        check_lists = 1'b0;
+      end
+    end
+    for (int unsigned p = 0; p < PEND_ENTRIES; p++) begin
+      if (parked_r[p]) begin
+        if (!mshr_valid[owner_r[p]] ||
+            ticket_r[p] - head_ticket_r[owner_r[p]] >= count[owner_r[p]]) begin
+          check_tickets = 1'b0;
+        end
+        if (ticket_r[p] != next_ticket_r[owner_r[p]] - 1'b1 &&
+            (!parked_r[u_mshr.next_r[p]] || owner_r[u_mshr.next_r[p]] != owner_r[p] ||
+             ticket_r[u_mshr.next_r[p]] != ticket_r[p] + 1'b1)) begin
+          check_links = 1'b0;
+        end
+      end
+      for (int unsigned q = p + 1; q < PEND_ENTRIES; q++) begin
+        if (parked_r[p] && parked_r[q] && owner_r[p] == owner_r[q] && ticket_r[p] == ticket_r[q]) begin
+          check_tickets = 1'b0;
+        end
+      end
+    end
+  end
+
+  // Ops in flight against the MSHRs
+  always_comb begin
+    check_stages = 1'b1;
+    for (int unsigned stage = 0; stage < STAGES; stage++) begin
+      if (rec_r[stage].valid && rec_r[stage].kind == REC_REPLAY &&
+          (!mshr_valid[rec_r[stage].mshr] || u_mshr.state_r[rec_r[stage].mshr] != MS_REPLAY ||
+           u_mshr.head_r[rec_r[stage].mshr] != rec_r[stage].pend ||
+           mshr_la[rec_r[stage].mshr] != rec_r[stage].la)) begin
+        check_stages = 1'b0;
+      end
+      if (rec_r[stage].valid && rec_r[stage].kind == REC_FILL &&
+          (!mshr_valid[rec_r[stage].mshr] || u_mshr.state_r[rec_r[stage].mshr] != MS_FILLED ||
+           mshr_la[rec_r[stage].mshr] != rec_r[stage].la)) begin
+        check_stages = 1'b0;
+      end
+      for (int unsigned later = stage + 1; later < STAGES; later++) begin
+        if (rec_r[stage].valid && rec_r[later].valid && rec_r[stage].la == rec_r[later].la) begin
+          check_stages = 1'b0;
+        end
+      end
+    end
+    for (int unsigned idx = 0; idx < MSHRS; idx++) begin
+      if (outstanding_r[idx] && (!mshr_valid[idx] || u_mshr.state_r[idx] != MS_WAIT)) begin
+        check_stages = 1'b0;
+      end
+    end
+    if (u_mshr.rd_valid_r && (!mshr_valid[mem_rd.id] || u_mshr.state_r[mem_rd.id] != MS_WAIT ||
+                              outstanding_r[mem_rd.id])) begin
+      check_stages = 1'b0;
+    end
+  end
+
+  // Overlay entries are live, unparked and owned once
+  always_comb begin
+    check_overlays = 1'b1;
+    for (int unsigned a = 0; a < MSHRS; a++) begin
+      if (mshr_valid[a] && mshr_ovl[a] &&
+          (!u_pend.valid_r[mshr_ovl_id[a]] || parked_r[mshr_ovl_id[a]])) begin
+        check_overlays = 1'b0;
+      end
+      if (!mshr_valid[a] && mshr_ovl[a]) begin
+        check_overlays = 1'b0;
+      end
+      for (int unsigned b = a + 1; b < MSHRS; b++) begin
+        if (mshr_ovl[a] && mshr_ovl[b] && mshr_ovl_id[a] == mshr_ovl_id[b]) begin
+          check_overlays = 1'b0;
+        end
+      end
+    end
+  end
+
+  // Immediate forms for the proof
+  always_comb begin
+    if (i_rst_n) begin
+      assert (check_replay_order);
+      assert (check_pop_order);
+      assert (check_one_per_line);
+      assert (check_retire_empty);
+      assert (check_kept);
+      assert (check_free_unparked);
+      assert (check_no_leak);
+      assert (check_search);
+      assert (check_lists);
+      assert (check_links);
+      assert (check_tickets);
+      assert (check_stages);
+      assert (check_overlays);
+    end
+  end
+
+`ifndef FORMAL
+  a_replay_in_park_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) check_replay_order);
+
+  a_pop_in_park_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) check_pop_order);
+
+  a_one_mshr_per_line :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) check_one_per_line);
+
+  a_retire_empty :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) check_retire_empty);
+
+  a_parked_kept :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) check_kept);
+
+  a_free_unparked :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) check_free_unparked);
+
+  a_no_leak :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) check_no_leak);
+
+  a_search_holds :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) check_search);
+
+  a_lists_match :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) check_lists);
+
+  a_links_match :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) check_links);
+
+  a_tickets_match :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) check_tickets);
+
+  a_stages_match :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) check_stages);
+
+  a_overlays_owned :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) check_overlays);
+`endif
+
+endmodule

@@ -1,0 +1,36 @@
+# =============================================================================
+# mshr.sby : per-line order of the MSHR lists and pending buffer
+# =============================================================================
+
+[tasks]
+small
+full
+
+[options]
+small: mode prove
+small: depth 8
+full: mode bmc
+full: depth 12
+
+[engines]
+smtbmc bitwuzla
+
+[script]
+plugin -i slang
+small: exec -- sed -f small.sed hly_pkg.sv > hly_pkg_small.sv
+small: read_slang -D SYNTHESIS -D FORMAL --top hly_slice_mshr_formal hly_pkg_small.sv hly_slice_pipe_pkg.sv hly_arb.sv hly_rf_1r1w.sv fakeregfile_32x46.sv fakeregfile_64x64.sv fakeregfile_128x64.sv hly_slice_mshr.sv hly_slice_pend.sv hly_slice_mshr_formal.sv
+full: read_slang -D SYNTHESIS -D FORMAL --top hly_slice_mshr_formal hly_pkg.sv hly_slice_pipe_pkg.sv hly_arb.sv hly_rf_1r1w.sv fakeregfile_32x46.sv fakeregfile_64x64.sv fakeregfile_128x64.sv hly_slice_mshr.sv hly_slice_pend.sv hly_slice_mshr_formal.sv
+prep -top hly_slice_mshr_formal
+
+[files]
+../../rtl/pkg/hly_pkg.sv
+../../rtl/slice/hly_slice_pipe_pkg.sv
+../../rtl/common/hly_arb.sv
+../../rtl/common/hly_rf_1r1w.sv
+../../rtl/common/macros/fakeregfile_32x46.sv
+../../rtl/common/macros/fakeregfile_64x64.sv
+../../rtl/common/macros/fakeregfile_128x64.sv
+../../rtl/slice/hly_slice_mshr.sv
+../../rtl/slice/hly_slice_pend.sv
+hly_slice_mshr_formal.sv
+small.sed

@@ -6,7 +6,8 @@ module hly_slice_mshr_formal
   import hly_pkg::*;
   import hly_slice_pipe_pkg::*;
 #(
-    parameter int unsigned LINE_SEL_W = 2
+    parameter int unsigned LINE_SEL_W   = 2,
+    parameter int unsigned REPLAY_BOUND = 8
 ) (
     input logic                  i_clk,
     input logic                  i_rst_n,
@@ -407,6 +408,50 @@ module hly_slice_mshr_formal
   end
 
   // ==========================================================================
+  // Replay progress
+  // ==========================================================================
+
+  // Issue priority puts only fills ahead of replays here, so a replay on
+  // offer is taken in every cycle without a fill whose line is free.
+  localparam int unsigned WAIT_W = 6;
+
+  logic        [  WAIT_W-1:0] wait_r       [MSHRS];
+  logic                       replay_line_free;
+
+  always_comb begin
+    replay_line_free = 1'b1;
+    for (int unsigned stage = 0; stage < STAGES; stage++) begin
+      if (rec_r[stage].valid && rec_r[stage].la == mshr_la[replay_id]) begin
+        replay_line_free = 1'b0;
+      end
+    end
+  end
+
+`ifdef PROGRESS
+  always_comb begin
+    if (replay_cand && replay_line_free && !i_fill_take) begin
+      assume (i_replay_take);
+    end
+  end
+`endif
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int unsigned idx = 0; idx < MSHRS; idx++) begin
+        wait_r[idx] <= '0;
+      end
+    end else begin
+      for (int unsigned idx = 0; idx < MSHRS; idx++) begin
+        if (!u_mshr.replay_req[idx] || (i_replay_take && 32'(replay_id) == idx)) begin
+          wait_r[idx] <= '0;
+        end else if (wait_r[idx] != '1) begin
+          wait_r[idx] <= wait_r[idx] + 1'b1;
+        end
+      end
+    end
+  end
+
+  // ==========================================================================
   // Checks
   // ==========================================================================
 
@@ -583,9 +628,24 @@ module hly_slice_mshr_formal
     end
   end
 
+  // Replays on offer are taken within the bound
+  logic check_progress;
+
+  always_comb begin
+    check_progress = 1'b1;
+    for (int unsigned idx = 0; idx < MSHRS; idx++) begin
+      if (32'(wait_r[idx]) > REPLAY_BOUND) begin
+        check_progress = 1'b0;
+      end
+    end
+  end
+
   // Immediate forms for the proof
   always_comb begin
     if (i_rst_n) begin
+`ifdef PROGRESS
+      assert (check_progress);
+`endif
       assert (check_replay_order);
       assert (check_pop_order);
       assert (check_one_per_line);
@@ -602,7 +662,52 @@ module hly_slice_mshr_formal
     end
   end
 
+  // ==========================================================================
+  // Reach
+  // ==========================================================================
+
+  // A replay after a pop of the same list, a replay after a re-arm, an
+  // overlay kept from a popped head, and every MSHR and pending entry taken
+  mshr_vec_t popped_r;
+  mshr_vec_t rearmed_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      popped_r  <= '0;
+      rearmed_r <= '0;
+    end else begin
+      if (wr_rec.valid && wr_rec.kind == REC_REPLAY && cmd.pop) begin
+        popped_r[cmd.id] <= 1'b1;
+      end
+      if (wr_rec.valid && wr_rec.kind == REC_REPLAY && cmd.arm && !cmd.pop) begin
+        rearmed_r[cmd.id] <= 1'b1;
+      end
+      if (cmd.alloc) begin
+        popped_r[cmd.id]  <= 1'b0;
+        rearmed_r[cmd.id] <= 1'b0;
+      end
+    end
+  end
+
+`ifdef FORMAL
+  always_comb begin
+    if (i_rst_n) begin
+      cover (i_replay_take && popped_r[replay_id]);
+      cover (i_replay_take && rearmed_r[replay_id]);
+      cover (cmd.keep && count[cmd.id] >= 2);
+      cover (cmd.park && count[cmd.id] >= 2);
+      cover (pend_free_count == '0);
+      cover (mshr_valid == '1);
+    end
+  end
+`endif
+
 `ifndef FORMAL
+`ifdef PROGRESS
+  a_replay_progress :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) check_progress);
+`endif
+
   a_replay_in_park_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) check_replay_order);
 

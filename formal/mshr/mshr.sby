@@ -4,21 +4,34 @@
 
 [tasks]
 small
+reach
+progress
 full
 
 [options]
 small: mode prove
 small: depth 8
+reach: mode cover
+reach: depth 30
+reach: vcd off
+progress: mode prove
+progress: depth 8
 full: mode bmc
-full: depth 12
+full: depth 30
 
 [engines]
-smtbmc bitwuzla
+reach: smtbmc bitwuzla
+progress: abc pdr
+small: smtbmc bitwuzla
+full: abc bmc3
 
 [script]
 plugin -i slang
-small: exec -- sed -f small.sed hly_pkg.sv > hly_pkg_small.sv
+~full: exec -- sed -f small.sed hly_pkg.sv > hly_pkg_small.sv
+~small: exec -- sed -f tiny.sed hly_pkg.sv > hly_pkg_tiny.sv
 small: read_slang -D SYNTHESIS -D FORMAL --top hly_slice_mshr_formal hly_pkg_small.sv hly_slice_pipe_pkg.sv hly_arb.sv hly_rf_1r1w.sv fakeregfile_32x46.sv fakeregfile_64x64.sv fakeregfile_128x64.sv hly_slice_mshr.sv hly_slice_pend.sv hly_slice_mshr_formal.sv
+reach: read_slang -D SYNTHESIS -D FORMAL --top hly_slice_mshr_formal hly_pkg_tiny.sv hly_slice_pipe_pkg.sv hly_arb.sv hly_rf_1r1w.sv fakeregfile_32x46.sv fakeregfile_64x64.sv fakeregfile_128x64.sv hly_slice_mshr.sv hly_slice_pend.sv hly_slice_mshr_formal.sv
+progress: read_slang -D SYNTHESIS -D FORMAL -D PROGRESS --top hly_slice_mshr_formal hly_pkg_tiny.sv hly_slice_pipe_pkg.sv hly_arb.sv hly_rf_1r1w.sv fakeregfile_32x46.sv fakeregfile_64x64.sv fakeregfile_128x64.sv hly_slice_mshr.sv hly_slice_pend.sv hly_slice_mshr_formal.sv
 full: read_slang -D SYNTHESIS -D FORMAL --top hly_slice_mshr_formal hly_pkg.sv hly_slice_pipe_pkg.sv hly_arb.sv hly_rf_1r1w.sv fakeregfile_32x46.sv fakeregfile_64x64.sv fakeregfile_128x64.sv hly_slice_mshr.sv hly_slice_pend.sv hly_slice_mshr_formal.sv
 prep -top hly_slice_mshr_formal
 
@@ -34,3 +47,4 @@ prep -top hly_slice_mshr_formal
 ../../rtl/slice/hly_slice_pend.sv
 hly_slice_mshr_formal.sv
 small.sed
+tiny.sed

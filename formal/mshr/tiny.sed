@@ -1,0 +1,4 @@
+s/\bMSHRS\b[^;=]*=[^;]*;/MSHRS = 2;/
+s/\bMSHR_W\b[^;=]*=[^;]*;/MSHR_W = 1;/
+s/\bHOST_RD_MSHRS\b[^;=]*=[^;]*;/HOST_RD_MSHRS = 1;/
+s/\bPEND_ENTRIES\b[^;=]*=[^;]*;/PEND_ENTRIES = 2;/

@@ -139,19 +139,19 @@ module hly_llc
   assign init_done = &slice_init_done;
 
   // Maintenance
-  hly_regs_pkg::hly_maint_cmd_t                                maint_cmd;
-  logic                                                        maint_busy;
-  logic                                                        maint_done;
-  logic                          [      31:0]                  maint_kept;
-  logic                                                        cc_valid;
-  la_t                                                         cc_first;
-  la_t                                                         cc_last;
-  logic                                                        cc_ready;
-  logic                                                        cc_done;
-  logic                                                        walk_start;
-  hly_walk_cmd_t                                               walk_cmd;
-  logic                          [SLICES-1:0]                  walk_done;
-  logic                          [SLICES-1:0][WALK_KEPT_W-1:0] walk_kept;
+  hly_regs_pkg::hly_maint_cmd_t maint_cmd;
+  logic maint_busy;
+  logic maint_done;
+  logic [31:0] maint_kept;
+  logic cc_valid;
+  la_t cc_first;
+  la_t cc_last;
+  logic cc_ready;
+  logic cc_done;
+  logic walk_start;
+  hly_walk_cmd_t walk_cmd;
+  logic [SLICES-1:0] walk_done;
+  logic [SLICES-1:0][WALK_KEPT_W-1:0] walk_kept;
 
   // ==========================================================================
   // Registers and events
@@ -575,5 +575,106 @@ module hly_llc
     assign wr_ack_valid[FIRST+:NS] = port_wr_ack_valid;
     assign wr_ack[FIRST+:NS]       = port_wr_ack;
   end
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+
+`ifndef SYNTHESIS
+  // Host ports: valid held with a stable payload until taken
+  for (genvar h = 0; h < HOSTS; h++) begin : g_host_check
+    a_host_aw_held :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        i_host_awvalid[h] && !o_host_awready[h] |=> i_host_awvalid[h] && $stable(
+        {i_host_awid[h], i_host_awaddr[h], i_host_awlen[h], i_host_awsize[h], i_host_awburst[h]}
+    ));
+
+    a_host_w_held :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        i_host_wvalid[h] && !o_host_wready[h] |=> i_host_wvalid[h] && $stable(
+        {i_host_wdata[h], i_host_wstrb[h], i_host_wlast[h]}
+    ));
+
+    a_host_ar_held :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        i_host_arvalid[h] && !o_host_arready[h] |=> i_host_arvalid[h] && $stable(
+        {i_host_arid[h], i_host_araddr[h], i_host_arlen[h], i_host_arsize[h], i_host_arburst[h]}
+    ));
+
+    a_host_b_held :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        o_host_bvalid[h] && !i_host_bready[h] |=> o_host_bvalid[h] && $stable(
+        {o_host_bid[h], o_host_bresp[h]}
+    ));
+
+    a_host_r_held :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        o_host_rvalid[h] && !i_host_rready[h] |=> o_host_rvalid[h] && $stable(
+        {o_host_rid[h], o_host_rdata[h], o_host_rresp[h], o_host_rlast[h]}
+    ));
+  end
+
+  // Stash port
+  a_stash_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_stash_tvalid && !o_stash_tready |=> i_stash_tvalid && $stable(
+      {i_stash_tdata, i_stash_tkeep, i_stash_tlast, i_stash_tuser}
+  ));
+
+  // Memory ports
+  for (genvar p = 0; p < MEM_PORTS; p++) begin : g_mem_check
+    a_mem_aw_held :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        o_mem_awvalid[p] && !i_mem_awready[p] |=> o_mem_awvalid[p] && $stable(
+        {o_mem_awid[p], o_mem_awaddr[p], o_mem_awlen[p], o_mem_awsize[p], o_mem_awburst[p]}
+    ));
+
+    a_mem_w_held :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        o_mem_wvalid[p] && !i_mem_wready[p] |=> o_mem_wvalid[p] && $stable(
+        {o_mem_wdata[p], o_mem_wstrb[p], o_mem_wlast[p]}
+    ));
+
+    a_mem_ar_held :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        o_mem_arvalid[p] && !i_mem_arready[p] |=> o_mem_arvalid[p] && $stable(
+        {o_mem_arid[p], o_mem_araddr[p], o_mem_arlen[p], o_mem_arsize[p], o_mem_arburst[p]}
+    ));
+
+    a_mem_b_held :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        i_mem_bvalid[p] && !o_mem_bready[p] |=> i_mem_bvalid[p] && $stable(
+        {i_mem_bid[p], i_mem_bresp[p]}
+    ));
+
+    a_mem_r_held :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        i_mem_rvalid[p] && !o_mem_rready[p] |=> i_mem_rvalid[p] && $stable(
+        {i_mem_rid[p], i_mem_rdata[p], i_mem_rresp[p], i_mem_rlast[p]}
+    ));
+  end
+
+  // APB: access follows setup, address and data hold, ready in every access
+  a_apb_access_after_setup :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_apb_psel && i_apb_penable |-> $past(
+      i_apb_psel && !i_apb_penable
+  ));
+
+  a_apb_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_apb_psel && i_apb_penable |-> $stable(
+      {i_apb_paddr, i_apb_pwrite, i_apb_pwdata, i_apb_pstrb}
+  ));
+
+  a_apb_ready :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_apb_psel && i_apb_penable |-> o_apb_pready);
+
+  // No ready and no memory request while the slices initialize
+  a_quiet_until_init :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !init_done |-> (o_host_awready == '0) && (o_host_arready == '0) && (o_host_wready == '0)
+      && !o_stash_tready && (o_mem_awvalid == '0) && (o_mem_arvalid == '0)
+      && (o_mem_wvalid == '0));
+`endif
 
 endmodule

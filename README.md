@@ -79,7 +79,7 @@ Every item below is open in this release.
 | Verilator runs are not part of CI | dv/scripts/verilator.sh builds the top-level testbench one test group at a time; target2, random, the register, commit and directed top-level tests were run there by hand on seed 1 and passed |
 | No line, branch or cover-point coverage | the coverage flow is not yet part of the project |
 | No formal proofs | the SymbiYosys properties are not yet written |
-| Timing at 450 MHz is not signed off | no synthesis or layout run is part of the project yet (make synth and make pnr do not exist) |
+| Timing at 450 MHz is not met | make synth gives a worst setup slack of -366 ps at the slow corner before layout; the misses are the register block's APB decode, the event unit's occupancy counters, the slice pipeline's decode of the state array, the pending buffer's payload read address, and the host port's R beat and window decode paths (up to -126 ps); no layout run exists |
 | A correction that finds the slice's two-entry correction queue full is dropped | an assertion fires when it happens; no test has reached it |
 | A write hit that meets an uncorrectable word while an older write-back of its line is in flight keeps only its own bytes | found by reading the slice, no test yet |
 | When every way of a fill's partition is locked, the fill installs nothing and its parked writes fetch the line again | performance only |

@@ -280,6 +280,32 @@ task automatic test_stash_full_rate();
   st_check_ring(1, 0, bursts * 64, "full rate");
 endtask
 
+// ----------------------------------------------------------------------------
+// Received length saturates at 65,535 beats
+// ----------------------------------------------------------------------------
+
+task automatic test_stash_long_burst();
+  hly_stash_burst burst;
+  bit [511:0] beat;
+  st_setup(1'b0);
+  st_ring(0, ST_RING0_MB, 1, 0, 8'b0000_0001);
+  st_channel(0, 32'h10, 1'b1);
+  burst = st_burst(0, 32'h10, 4096);
+  for (int extra = 64; extra < 65_600; extra++) begin
+    beat = {16{32'(extra)}};
+    burst.data.push_back(beat);
+    burst.keep.push_back('1);
+  end
+  st_send(burst);
+  st_send(st_burst(0, 32'h10, 1024));
+  st_send(st_burst(0, 32'h11, 64));
+  st_wait_quiet(200_000, "long burst");
+  st_check_records(0, hly_model_stash_count() - 1, "long burst");
+  st_check_ring(0, 0, int'(hly_model_stash_ring(0, RING_FILL)), "long burst");
+  st_check_regs("long burst");
+  st_check_errlog("long burst");
+endtask
+
 initial begin
   string name;
   if (test_selected("stash_wrap_cons_bp")) name = "bp";
@@ -289,6 +315,7 @@ initial begin
   else if (test_selected("stash_bp_commit")) name = "bp_commit";
   else if (test_selected("stash_consume_race")) name = "consume_race";
   else if (test_selected("stash_full_rate")) name = "full_rate";
+  else if (test_selected("stash_long_burst")) name = "long_burst";
   if (name != "") begin
     wait_ready();
     case (name)
@@ -298,6 +325,7 @@ initial begin
       "rec_full": test_stash_rec_full();
       "bp_commit": test_stash_bp_commit();
       "consume_race": test_stash_consume_race();
+      "long_burst": test_stash_long_burst();
       default: test_stash_full_rate();
     endcase
     st_finish_report();

@@ -96,6 +96,25 @@ task automatic test_stash_faults();
   bursts = {st_burst(5, sf_seq[5], 256)};
   sf_case("disabled channel", bursts, 1'b1, -1);
 
+  // Discarded beats and invalid headers still have their TKEEP checked
+  burst = st_burst(0, sf_seq[0], 256);
+  add_stash_fault(burst, STASH_OVERLONG);
+  burst.keep[burst.keep.size()-1][pick(0, 63)] = 1'b0;
+  bursts = {burst};
+  sf_case("partial beat past the length", bursts, 1'b1, ERR_STASH_PROTO);
+  burst = st_burst(5, sf_seq[5], 256);
+  burst.keep[1] = '0;
+  bursts = {burst};
+  sf_case("partial beat of a disabled channel", bursts, 1'b1, ERR_STASH_PROTO);
+  burst = st_burst(1, sf_seq[1], 4096);
+  for (int extra = 0; extra < 6; extra++) begin
+    burst.data.push_back({16{$urandom}});
+    burst.keep.push_back('1);
+  end
+  burst.length = 13'd4160;
+  bursts = {burst};
+  sf_case("invalid length with 70 beats", bursts, 1'b1, -1);
+
   // Tracker classes on channel 1: duplicate, reorder, gap, late
   burst  = sf_next(1, 192);
   twin   = burst.copy();

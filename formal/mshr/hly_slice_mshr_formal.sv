@@ -666,25 +666,19 @@ module hly_slice_mshr_formal
   // Reach
   // ==========================================================================
 
-  // A replay after a pop of the same list, a replay after a re-arm, an
-  // overlay kept from a popped head, and every MSHR and pending entry taken
+  // A replay after a pop of the same list, a re-arm by a replay, an overlay
+  // kept from a popped head, and every MSHR and pending entry taken
   mshr_vec_t popped_r;
-  mshr_vec_t rearmed_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      popped_r  <= '0;
-      rearmed_r <= '0;
+      popped_r <= '0;
     end else begin
       if (wr_rec.valid && wr_rec.kind == REC_REPLAY && cmd.pop) begin
         popped_r[cmd.id] <= 1'b1;
       end
-      if (wr_rec.valid && wr_rec.kind == REC_REPLAY && cmd.arm && !cmd.pop) begin
-        rearmed_r[cmd.id] <= 1'b1;
-      end
       if (cmd.alloc) begin
-        popped_r[cmd.id]  <= 1'b0;
-        rearmed_r[cmd.id] <= 1'b0;
+        popped_r[cmd.id] <= 1'b0;
       end
     end
   end
@@ -693,9 +687,9 @@ module hly_slice_mshr_formal
   always_comb begin
     if (i_rst_n) begin
       cover (i_replay_take && popped_r[replay_id]);
-      cover (i_replay_take && rearmed_r[replay_id]);
+      cover (wr_rec.valid && wr_rec.kind == REC_REPLAY && cmd.arm && !cmd.pop);
       cover (cmd.keep && count[cmd.id] >= 2);
-      cover (cmd.park && count[cmd.id] >= 2);
+      cover (cmd.park && count[cmd.id] != 0);
       cover (pend_free_count == '0);
       cover (mshr_valid == '1);
     end

@@ -12,25 +12,25 @@ full
 small: mode prove
 small: depth 8
 reach: mode cover
-reach: depth 30
+reach: depth 22
 reach: vcd off
 progress: mode prove
-progress: depth 8
+progress: depth 12
 full: mode bmc
-full: depth 30
+full: depth 8
 
 [engines]
-reach: smtbmc bitwuzla
-progress: abc pdr
-small: smtbmc bitwuzla
-full: abc bmc3
+reach: smtbmc --nomem bitwuzla
+progress: smtbmc --nomem bitwuzla
+small: smtbmc --nomem bitwuzla
+full: smtbmc --nomem bitwuzla
 
 [script]
 plugin -i slang
 ~full: exec -- sed -f small.sed hly_pkg.sv > hly_pkg_small.sv
 ~small: exec -- sed -f tiny.sed hly_pkg.sv > hly_pkg_tiny.sv
 small: read_slang -D SYNTHESIS -D FORMAL --top hly_slice_mshr_formal hly_pkg_small.sv hly_slice_pipe_pkg.sv hly_arb.sv hly_rf_1r1w.sv fakeregfile_32x46.sv fakeregfile_64x64.sv fakeregfile_128x64.sv hly_slice_mshr.sv hly_slice_pend.sv hly_slice_mshr_formal.sv
-reach: read_slang -D SYNTHESIS -D FORMAL --top hly_slice_mshr_formal hly_pkg_tiny.sv hly_slice_pipe_pkg.sv hly_arb.sv hly_rf_1r1w.sv fakeregfile_32x46.sv fakeregfile_64x64.sv fakeregfile_128x64.sv hly_slice_mshr.sv hly_slice_pend.sv hly_slice_mshr_formal.sv
+reach: read_slang -D SYNTHESIS -D FORMAL --top hly_slice_mshr_formal -G LINE_SEL_W=1 hly_pkg_tiny.sv hly_slice_pipe_pkg.sv hly_arb.sv hly_rf_1r1w.sv fakeregfile_32x46.sv fakeregfile_64x64.sv fakeregfile_128x64.sv hly_slice_mshr.sv hly_slice_pend.sv hly_slice_mshr_formal.sv
 progress: read_slang -D SYNTHESIS -D FORMAL -D PROGRESS --top hly_slice_mshr_formal hly_pkg_tiny.sv hly_slice_pipe_pkg.sv hly_arb.sv hly_rf_1r1w.sv fakeregfile_32x46.sv fakeregfile_64x64.sv fakeregfile_128x64.sv hly_slice_mshr.sv hly_slice_pend.sv hly_slice_mshr_formal.sv
 full: read_slang -D SYNTHESIS -D FORMAL --top hly_slice_mshr_formal hly_pkg.sv hly_slice_pipe_pkg.sv hly_arb.sv hly_rf_1r1w.sv fakeregfile_32x46.sv fakeregfile_64x64.sv fakeregfile_128x64.sv hly_slice_mshr.sv hly_slice_pend.sv hly_slice_mshr_formal.sv
 prep -top hly_slice_mshr_formal

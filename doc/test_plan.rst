@@ -96,7 +96,106 @@ a window made non-cacheable while lines of it are dirty    commit clean-invalida
 4 Coverage
 ==========
 
-Line, branch and cover-point coverage are not collected in this release.
-The testbench builds in Verilator one test group at a time with
-dv/scripts/verilator.sh, which can collect line coverage, and the coverage
-target of the project is still to be written.
+4.1 Method
+----------
+
+Line and branch coverage are measured in Verilator, because the simulator
+counts neither. ``make coverage`` builds the top-level testbench in Verilator
+once per test group with line and user coverage, runs the entries of
+dv/tests.list named in dv/coverage.list with their own seeds and plusargs,
+merges the data and reports the lines and branches of every folder of rtl/.
+The full-size entries are left out for their run time. A test that fails in
+Verilator fails the target unless dv/known_issues.list names it. The target
+is 90% of the lines and 90% of the branches in total, and a shortfall fails
+the target unless dv/known_issues.list has an entry named coverage.
+
+Points of one source line are merged over the instances of its module, so a
+line counts as run when any instance ran it. Branches are the arms of every
+if, case item and conditional operator. Every exclusion is given in
+dv/coverage_exclude.list with its reason. The following table lists them.
+
+=======================  ===============================================================
+code left out            reason
+=======================  ===============================================================
+rtl/common/macros        simulation models of the ASAP7 macros, replaced in the netlist
+```ifndef SYNTHESIS``    assertions and test hooks of simulation builds, absent from
+                         the netlist
+=======================  ===============================================================
+
+The results are written to build/coverage: coverage.info (lcov),
+summary.txt (figures per folder and per file, the lines never run and the
+cover points) and annotate/ (the sources with their counts).
+
+4.2 Cover points
+----------------
+
+The cover points of the test plan are cover properties of dv/tb/hly_tb_cover.sv,
+which the top-level testbench instantiates and which reaches the design
+through hierarchical names. The stash points decode the records that the stash
+source sends to the crossbar (an OP_WRITE into the record ring, class and drop
+reason from word 1), so they need no names inside the stash units. The
+following table lists the points and whether the coverage run hits them.
+
+=============================  ===========================================================  =======
+point                          condition                                                    hit
+=============================  ===========================================================  =======
+c_class_good, c_class_gap,     a record of each class (0 good to 4 corrupt) taken by the    no
+c_class_late,                  crossbar from the stash source
+c_class_duplicate,
+c_class_corrupt
+c_drop_none, c_drop_header,    a record of each drop reason (0 none to 10 ring full)        no
+c_drop_partial,
+c_drop_truncated,
+c_drop_overlong, c_drop_crc,
+c_drop_late,
+c_drop_duplicate,
+c_drop_no_ring,
+c_drop_no_window,
+c_drop_ring_full
+c_ring_backpressure            the stash port stalled while an enabled backpressure ring    no
+                               has less room than a 4 KiB burst (64 lines)
+c_ring_overwrite               an overwrite ring's consumer pointer moved by a shortfall    no
+c_ring_drop_newest             a ring-full drop from a drop-newest ring (policy 2 or 3)     no
+c_maint_<op>_<scope>           a START taken for each of clean, inval and clean_inv over    1 of 9
+                               range, part and all (nine points)
+c_maint_noop                   a START taken with OP 0 or SCOPE 3                           no
+c_maint_wrap                   a range operation taken with MAINT_START above MAINT_END     no
+c_commit_clean                 a commit's clean-invalidate range taken by the engine        yes
+c_commit_in_flight             a commit pending while a changed window has a transaction    yes
+                               in flight
+c_mem_err_fill                 a fill returned with a memory error                          yes
+c_mem_err_write_back           a write-back acknowledged with a memory error                no
+c_rob_txn_full                 a host port with all 64 read transactions open               no
+c_rob_slot_full                a host port with every reorder-buffer line slot taken        yes
+=============================  ===========================================================  =======
+
+4.3 Results
+-----------
+
+The figures below were measured by ``make coverage`` on this release, in which
+22 of the 23 entries of dv/coverage.list pass and top_regs_channels fails as
+listed in dv/known_issues.list. They count the RTL that hly_llc instantiates,
+so the stash units of rtl/stash, which are not yet part of the top, are not in
+them. The following table gives the figures per folder.
+
+===========  =================  =================
+folder       lines              branches
+===========  =================  =================
+rtl/common   144/148 (97.3%)    56/61 (91.8%)
+rtl/host     592/592 (100%)     216/216 (100%)
+rtl/maint    70/74 (94.6%)      16/18 (88.9%)
+rtl/mem      347/352 (98.6%)    150/154 (97.4%)
+rtl/pkg      11/11 (100%)       1/2 (50.0%)
+rtl/regs     442/452 (97.8%)    179/187 (95.7%)
+rtl/slice    1154/1189 (97.1%)  330/347 (95.1%)
+rtl/top      4/4 (100%)         0/0
+rtl/xbar     35/35 (100%)       5/6 (83.3%)
+total        2799/2857 (98.0%)  953/991 (96.2%)
+===========  =================  =================
+
+Both totals meet the target. The cover points show where the tests are thin.
+No stash or ring point is hit because the stash ingress and the ring manager
+are not built. Of the user maintenance points only a clean of the whole cache
+is hit, although the commit's clean-invalidate runs. No top-level test ends a
+write-back with a memory error, and no host port fills all 64 read
+transactions.

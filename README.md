@@ -47,8 +47,9 @@ rtl/hly_llc.f. Simulation also needs the macro models of rtl/common/macros/macro
 | `make mutants` | the 30 planted faults of dv/mutants/mutants.tsv, each against its test |
 | `make model` | the two Murphi models of the slice (outside CI, needs the Debian package rumur) |
 | `make formal` | every SymbiYosys proof of formal/ (formal/README.rst), each of which must pass |
+| `make coverage` | the top-level tests of dv/coverage.list in Verilator, line and branch coverage of rtl/ against 90% and the cover points of doc/test_plan.rst section 4 |
 
-The CI test command is `make lint test elab mutants`. The tools behind each step and their versions are listed in
+The CI test command is `make lint test elab mutants coverage`. The tools behind each step and their versions are listed in
 tools/README.rst.
 
 ## Measured results
@@ -62,6 +63,7 @@ The following figures were measured on this release.
 | planted faults killed, proved equivalent or waived | 30, at most 2 waived | 26 killed, 2 equivalent, 2 waived | `make mutants` |
 | message model of the slice miss handling | no error | no error, 1,658,065 states | `make model` |
 | pipeline model of the slice | no error | no error, 1,585,585 states | `make model` |
+| line and branch coverage of the RTL in hly_llc | 90% each | 98.0% of lines, 96.2% of branches | `make coverage` |
 
 Targets 1, 3 and 4 of the requirements (stash bandwidth, the fault mix and partition isolation) need the stash
 port and the full-size configuration, and have not been measured.
@@ -74,8 +76,7 @@ Every item below is open in this release.
 | --- | --- |
 | Stash port, tracker, rings and records are absent | not built; TREADY is held low, and the test top_regs_channels fails because CH_EXPECT reads 0 |
 | Targets 1, 3 and 4 are not measured | they need the stash port and full-size runs |
-| Verilator runs are not part of CI | dv/scripts/verilator.sh builds the top-level testbench one test group at a time; target2, random, the register, commit and directed top-level tests were run there by hand on seed 1 and passed |
-| No line, branch or cover-point coverage | the coverage flow is not yet part of the project |
+| Cover points of the stash, rings, most maintenance operations, write-back errors and a full read table are not hit | the stash ingress and ring manager are not built, and no top-level test yet runs these cases (doc/test_plan.rst section 4) |
 | Formal proofs cover only the sequence tracker | the other units have no SymbiYosys properties yet |
 | Timing at 450 MHz is not signed off | no synthesis or layout run is part of the project yet (make synth and make pnr do not exist) |
 | A correction that finds the slice's two-entry correction queue full is dropped | an assertion fires when it happens; no test has reached it |

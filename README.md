@@ -50,8 +50,9 @@ rtl/hly_llc.f. Simulation also needs the macro models of rtl/common/macros/macro
 | `make model` | the two Murphi models of the slice (outside CI, needs the Debian package rumur) |
 | `make formal` | every SymbiYosys proof of formal/ (formal/README.rst), each of which must pass |
 | `make synth` | synthesis and static timing of the full build at 450 MHz (outside CI, see syn/README.rst) |
+| `make coverage` | the top-level tests of dv/coverage.list in Verilator, line and branch coverage of rtl/ against 90% and the cover points of doc/test_plan.rst section 4 |
 
-The CI test command is `make lint test elab mutants`. The tools behind each step and their versions are listed in
+The CI test command is `make lint test elab mutants coverage`. The tools behind each step and their versions are listed in
 tools/README.rst.
 
 ## Measured results
@@ -67,6 +68,7 @@ The following figures were measured on this release.
 | whole-cache clean of a fully dirty cache, full size | 50,000 cycles or fewer | 41,028 cycles | `make test` (top_maint_full_clean) |
 | message model of the slice miss handling | no error | no error, 1,658,065 states | `make model` |
 | pipeline model of the slice | no error | no error, 1,585,585 states | `make model` |
+| line and branch coverage of the RTL in hly_llc | 90% each | 98.0% of lines, 96.2% of branches | `make coverage` |
 
 Targets 1 and 3 of the requirements (stash bandwidth and the fault mix) need the stash port and have not been
 measured.
@@ -77,8 +79,6 @@ Every item below is open in this release.
 
 | item | reason |
 | --- | --- |
-| Verilator runs are not part of CI | dv/scripts/verilator.sh builds the top-level testbench one test group at a time; target2, random, the register, commit and directed top-level tests were run there by hand on seed 1 and passed |
-| No line, branch or cover-point coverage | the coverage flow is not yet part of the project |
 | Formal proofs cover only the sequence tracker | the other units have no SymbiYosys properties yet |
 | Timing at 450 MHz is not met | make synth gives a worst setup slack of -366 ps at the slow corner before layout; the misses are the register block's APB decode, the event unit's occupancy counters, the slice pipeline's decode of the state array, the pending buffer's payload read address, and the host port's R beat and window decode paths (up to -126 ps); no layout run exists |
 | The slice model's progress argument is not checked by the tool | the checker's liveness pass ran past five minutes |

@@ -7,7 +7,7 @@ module hly_slice_mshr_formal
   import hly_slice_pipe_pkg::*;
 #(
     parameter int unsigned LINE_SEL_W   = 2,
-    parameter int unsigned REPLAY_BOUND = 8
+    parameter int unsigned REPLAY_BOUND = 1
 ) (
     input logic                  i_clk,
     input logic                  i_rst_n,

@@ -9,23 +9,23 @@ module hly_slice_mshr_formal
     parameter int unsigned LINE_SEL_W   = 2,
     parameter int unsigned REPLAY_BOUND = 1
 ) (
-    input logic                  i_clk,
-    input logic                  i_rst_n,
-    input age_t                  i_age_limit,
-    input logic                  i_new,
-    input logic [LINE_SEL_W-1:0] i_new_line,
-    input logic                  i_replay_take,
-    input logic                  i_fill_take,
-    input logic [           1:0] i_outcome,
-    input logic                  i_ovl,
-    input logic                  i_install,
-    input logic                  i_host,
-    input logic                  i_stop_fill,
-    input way_t                  i_way,
-    input logic                  i_mem_rd_ready,
-    input logic                  i_fill_valid,
-    input mshr_id_t              i_fill_id,
-    input logic                  i_fill_err
+    input logic                      i_clk,
+    input logic                      i_rst_n,
+    input age_t                      i_age_limit,
+    input logic                      i_new,
+    input logic     [LINE_SEL_W-1:0] i_new_line,
+    input logic                      i_replay_take,
+    input logic                      i_fill_take,
+    input logic     [           1:0] i_outcome,
+    input logic                      i_ovl,
+    input logic                      i_install,
+    input logic                      i_host,
+    input logic                      i_stop_fill,
+    input way_t                      i_way,
+    input logic                      i_mem_rd_ready,
+    input logic                      i_fill_valid,
+    input mshr_id_t                  i_fill_id,
+    input logic                      i_fill_err
 );
 
   localparam int unsigned STAGES = ST_WRITE;
@@ -39,8 +39,7 @@ module hly_slice_mshr_formal
     REC_FILL   = 2'd2
   } rec_kind_e;
 
-  // Outcomes chosen at the write stage
-  localparam logic [1:0] OUT_DONE = 2'd0;
+  // Outcomes chosen at the write stage, any other answers the op
   localparam logic [1:0] OUT_READ = 2'd1;
   localparam logic [1:0] OUT_WRITE = 2'd2;
 
@@ -54,7 +53,6 @@ module hly_slice_mshr_formal
     mshr_id_t  hit_id;
   } rec_t;
 
-  localparam logic [1:0] MS_SEND = 2'd0;
   localparam logic [1:0] MS_WAIT = 2'd1;
   localparam logic [1:0] MS_FILLED = 2'd2;
   localparam logic [1:0] MS_REPLAY = 2'd3;
@@ -82,7 +80,7 @@ module hly_slice_mshr_formal
   logic                   park;
   pend_id_t               park_id;
   pend_vec_t              pend_free;
-  logic      [PEND_W:0]   pend_free_count;
+  logic        [PEND_W:0] pend_free_count;
 
   // Environment
   logic                   started_r = 1'b0;
@@ -165,9 +163,9 @@ module hly_slice_mshr_formal
   );
 
   always_comb begin
-    fill      = '0;
-    fill.id   = i_fill_id;
-    fill.err  = i_fill_err;
+    fill     = '0;
+    fill.id  = i_fill_id;
+    fill.err = i_fill_err;
   end
 
   // ==========================================================================
@@ -262,12 +260,12 @@ module hly_slice_mshr_formal
   assign wr_rec = rec_r[STAGES-1];
 
   always_comb begin
-    cmd  = '0;
+    cmd = '0;
     park = 1'b0;
-    cmd.id   = wr_rec.mshr;
+    cmd.id = wr_rec.mshr;
     cmd.pend = park_id;
-    cmd.la   = wr_rec.la;
-    cmd.way  = i_way;
+    cmd.la = wr_rec.la;
+    cmd.way = i_way;
 
     if (wr_rec.valid && wr_rec.kind == REC_NEW) begin
       if (wr_rec.hit) begin
@@ -415,8 +413,8 @@ module hly_slice_mshr_formal
   // offer is taken in every cycle without a fill whose line is free.
   localparam int unsigned WAIT_W = 6;
 
-  logic        [  WAIT_W-1:0] wait_r       [MSHRS];
-  logic                       replay_line_free;
+  logic [WAIT_W-1:0] wait_r           [MSHRS];
+  logic              replay_line_free;
 
   always_comb begin
     replay_line_free = 1'b1;
@@ -469,7 +467,6 @@ module hly_slice_mshr_formal
   logic                    check_stages;
   logic                    check_overlays;
 
-  logic [       MSHRS-1:0] ticket_owned;
   logic [PEND_ENTRIES-1:0] held;
 
   // Replay and pop order
@@ -697,11 +694,6 @@ module hly_slice_mshr_formal
 `endif
 
 `ifndef FORMAL
-`ifdef PROGRESS
-  a_replay_progress :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) check_progress);
-`endif
-
   a_replay_in_park_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) check_replay_order);
 
@@ -740,6 +732,11 @@ module hly_slice_mshr_formal
 
   a_overlays_owned :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) check_overlays);
+
+`ifdef PROGRESS
+  a_replay_progress :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) check_progress);
+`endif
 `endif
 
 endmodule

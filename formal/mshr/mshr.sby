@@ -2,6 +2,10 @@
 # mshr.sby : per-line order of the MSHR lists and pending buffer
 # =============================================================================
 
+# small and progress are proofs by k-induction at four and two MSHRs, reach
+# covers the deep cases at two, and full checks the shipped sizes for eight
+# cycles from reset
+
 [tasks]
 small
 reach

@@ -88,6 +88,9 @@ module tb_ring_mgr;
   );
 
   // The register unit's commit logic holds the swap on the busy mask
+  logic cc_valid;
+  logic cc_done_r;
+
   hly_regs_commit #(
       .COMMIT_HOLD(2)
   ) u_commit (
@@ -99,8 +102,18 @@ module tb_ring_mgr;
       .o_active  (win_active),
       .o_changed (win_changed),
       .o_pending (commit_pending),
-      .o_done    (commit_done)
+      .o_done    (commit_done),
+      .o_cc_valid(cc_valid),
+      .o_cc_first(),
+      .o_cc_last (),
+      .i_cc_ready(1'b1),
+      .i_cc_done (cc_done_r)
   );
+
+  // The commit's clean of uncached windows, answered at once
+  always_ff @(posedge clk) begin
+    cc_done_r <= rst_n && cc_valid;
+  end
 
   // ==========================================================================
   // Scenario knobs
@@ -1011,6 +1024,12 @@ module tb_ring_mgr;
         commit_table(table_value);
       end
     end
+
+    // Consumers stop at the end, so every enabled ring fills whatever the walk did
+    knobs(100, 100, 90, 0, 1, 90);
+    repeat (40000) @(negedge clk);
+    knobs(50, 100, 90, 90, 128, 90);
+    repeat (2000) @(negedge clk);
     drain();
   endtask
 

@@ -555,7 +555,9 @@ marked map bits that were passed over.
 Good and gap bursts are stored. Late, duplicate and corrupt bursts are
 dropped and counted. Corrupt bursts do not change the tracker. A channel's
 enable or resync takes effect for bursts classified after the register write.
-The tracker classifies one burst every two cycles.
+The tracker classifies one burst every two cycles. It does not read CH_CTRL.EN
+when it classifies, because the receiver already gives a burst of a disabled
+channel a header fault.
 
 10.3 Rings
 ----------
@@ -593,6 +595,10 @@ consumer and visible producer pointers in ring order. Enabling a ring sets
 both pointers to 0, and a burst granted before that enable retires without
 moving the new producer pointer. Policy 3 acts as drop-newest.
 
+A ring of size 0, or one whose last MiB would lie above PA[39:20] = 0xFFFFF,
+lies in no window, and its bursts are dropped with reason no-window. RING_LOSS
+counts from reset and is not cleared when the ring is enabled.
+
 The ring decision is made in burst order for every burst, stored or
 dropped, so that each gets a record slot. While a commit is pending, the
 decision of a stored burst waits when its ring's first or last MiB hits a
@@ -611,7 +617,9 @@ ring stops the stash at its ring decision and never holds a burst that is
 counted against a window. A record is sent only after every data line of its
 burst is acknowledged by its slice, and records are sent in burst order. A
 burst retires when its record is acknowledged: REC_PROD advances by one and,
-for a stored burst, its ring's RING_PROD advances over its lines. The
+for a stored burst, its ring's RING_PROD advances over its lines. Enabling the
+record ring sets REC_PROD to 0, and a burst granted before that enable retires
+without moving it. A record ring of size 0 is always full. The
 following table gives the record layout in 32-bit words.
 
 =====  ======================================================================
@@ -655,8 +663,15 @@ banks interleaved by line, in arrival order. A burst becomes ring data only
 after its class and ring decision are known. Ring lines and records leave at
 up to one line per cycle, so 4 KiB bursts (65 lines with the record) are
 sustained at 64/65 of the port rate and target 1 at 25.6 GB/s passes without
-backpressure. Dropped bursts free their staging lines at the decision. A
-burst of 64 bytes every two cycles is classified without a stall.
+backpressure. A record that is ready leaves ahead of ring lines. A stored
+burst frees each staging line as it is read, and a dropped burst frees all
+its lines at the decision. Staging lines are freed in arrival order, so a
+dropped burst behind a stored burst that is still being read frees its lines
+when that burst's last line is read. A burst of 64 bytes every two cycles is
+classified without a stall. Such a stream loads the request port with exactly
+one line per cycle (ring line and record), so a cycle in which the port is
+idle is never made up, and a long run of it fills the queues ahead of the
+ring decision until TREADY falls.
 
 11 Maintenance
 ==============
@@ -856,10 +871,8 @@ memory transactions in flight per port                 64 reads and 64 writes
 host completion under the target-3 fault mix           within 4,000 cycles
 =====================================================  ==========================
 
-The following features are specified above and not yet built: the stash
-port, the sequence tracker, rings and records (TREADY stays low, and the
-producer pointers, CH_EXPECT, loss and channel class counters read 0), the
-maintenance engine (MAINT_CMD is stored and never starts), and the clean of a
+The following features are specified above and not yet built: the
+maintenance engine (MAINT_CMD is stored and never starts) and the clean of a
 window made non-cacheable by a commit. The README lists them as known issues.
 
 16 Unit interfaces
@@ -998,6 +1011,16 @@ It also gives the record slot's line address (rec_la), the drop reason
 (DROP_NONE, DROP_NO_RING, DROP_NO_WIN or DROP_FULL for a stored burst) and
 the window, ISO, NT and partition that the ring lines use. A request with
 store clear reserves a record slot only and is granted with DROP_NONE.
+
+The ring manager registers each decision and grants it in the next cycle, so
+o_space_ready rises no sooner than the second cycle of a request, and
+requests presented back to back are granted every second cycle. A decision
+that meets a change of any ring's enable or of REC_CTRL.EN, or a full-ring
+decision that meets a move of the ring's consumer pointer, is made again. The manager counts each ring's
+stored bursts in flight when the ring is enabled and lets that many
+retirements pass without moving the new producer pointer, so the epoch bit of
+the grant and of the retirement serves only as a check. An overwrite move is
+given on o_ring_cons_set in the grant cycle.
 
 Stash requests are full-line OP_WRITE requests of source SRC_STASH. The tag
 holds the burst's retirement slot (STASH_SLOTS of them), and a burst's record

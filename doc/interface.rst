@@ -714,8 +714,8 @@ addresses, so lines stay valid for the memory they belong to.
 
 Per-partition occupancy, hit and miss counters, per-channel class counters
 and per-ring loss counters are 64 bits wide and are read through a snapshot
-taken by writing EVT_SNAPSHOT. The class and loss counters count from reset, and
-enabling a channel or a ring does not clear them. INT_CAUSE bits are set by events and cleared
+taken by writing EVT_SNAPSHOT. The class counters count from reset, and enabling
+a channel does not clear them. INT_CAUSE bits are set by events and cleared
 by writing 1. A cause whose condition still holds is set again in the next
 cycle. o_irq is the registered OR of the causes enabled by INT_ENABLE. The
 following table lists the cause bits.

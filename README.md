@@ -75,7 +75,7 @@ Every item below is open in this release.
 | --- | --- |
 | Stash port, tracker, rings and records are absent | not built; TREADY is held low, and the test top_regs_channels fails because CH_EXPECT reads 0 |
 | Targets 1 and 3 are not measured | they need the stash port |
-| Verilator runs are not part of CI | dv/scripts/verilator.sh builds the top-level testbench one test group at a time; target2, random, the register, commit and directed top-level tests were run there by hand on seed 1 and passed |
+| Verilator runs are not part of CI | dv/scripts/verilator.sh builds the top-level testbench one test group at a time (FULL=1 for the full size); target2, random, the register, commit and directed top-level tests, top_target4, top_partition_masks and the top_maint_* tests at their test-list sizes were run there by hand and passed (top_target4 takes 48 minutes), except the full-size variants of maint_ops and maint_random |
 | No line, branch or cover-point coverage | the coverage flow is not yet part of the project |
 | No formal proofs | the SymbiYosys properties are not yet written |
 | Timing at 450 MHz is not signed off | no synthesis or layout run is part of the project yet (make synth and make pnr do not exist) |

@@ -53,7 +53,7 @@ shows the fixed behaviour. A row whose test does not exist yet says so.
      - hang
      - A burst counts against its window only from the ring decision to its
        record, and decodes under the table active when space is granted.
-     - none yet, the stash ingress is not built
+     - top_stash_bp_commit, ring_mgr_commit
    * - DR-04
      - A line written after a clean-invalidate passed its set survives a
        commit that makes its window non-cacheable, and its later write-back
@@ -124,7 +124,7 @@ shows the fixed behaviour. A row whose test does not exist yet says so.
      - lesser
      - The sustained ceiling is stated as 64/65 of the port rate, and
        target 1 keeps 9.7% headroom.
-     - none yet, the stash ingress is not built
+     - top_stash_full_rate, top_stash_target1
 
 3 Second review
 ===============
@@ -173,14 +173,14 @@ each.
      - A record slot is reserved before a burst is granted ring space, and
        records are written to untranslated addresses that a commit never
        holds.
-     - none yet, the stash ingress is not built
+     - top_stash_rec_full
    * - SR-5
      - A channel's first two bursts arrive swapped, and the first valid burst
        sets the expected sequence, so burst 0 is classified late and dropped.
      - data loss
      - The expected sequence is loaded from a start-sequence register when the
        channel is enabled or resynchronized.
-     - none yet, the stash ingress is not built
+     - top_stash_tracker, track_directed
    * - SR-6
      - Bypass reads of one line are served one memory latency at a time, and
        128 of them exceed the 4,000-cycle limit.

@@ -1066,7 +1066,8 @@ hly_ring_mgr           i_ring (hly_ring_cfg_t), o_ring_prod, o_ring_cons_set, o_
 hly_maint              i_cmd (hly_maint_cmd_t), o_busy, o_done (one cycle), o_kept;
                        i_cc_valid, i_cc_first, i_cc_last, o_cc_ready, o_cc_done (the
                        commit's clean-invalidate, one range at a time); o_walk_start,
-                       o_walk (hly_walk_cmd_t); i_walk_done[SLICES], i_walk_kept[SLICES]
+                       o_walk (hly_walk_cmd_t, held until the walk ends);
+                       i_walk_done[SLICES], i_walk_kept[SLICES]
 hly_slice (walker)     i_walk_start (one cycle), i_walk; o_walk_done (low from the start
                        until the slice's walk and its write-backs are finished),
                        o_walk_kept (dirty lines kept by an invalidate walk)

@@ -129,6 +129,9 @@ module tb_maint;
         walk_open = 1'b1;
         kept_sum  = 0;
       end
+      if (walk_open && !walk_start && walk !== running.walk) begin
+        fail($sformatf("walk command %p changed while the walk runs", walk));
+      end
       if (walk_open && !walk_start && walk_done == '1) begin
         walk_open = 1'b0;
         for (int unsigned s = 0; s < SLICES; s++) kept_sum += walk_kept[s];

@@ -67,37 +67,43 @@ track_random_*, track_directed        the sequence tracker alone against a model
                                       interleaved streams with reorder, duplicates, gaps, wrap,
                                       enable, disable and resync, a lost burst arriving late, the
                                       first two bursts swapped, full rate and backpressure
+top_stash_basic, top_stash_faults     bursts on several channels into two rings, every fault kind, class
+                                      and drop reason, records and ring data read back against the model,
+                                      ERR_STASH_PROTO and ERR_STASH_NOWIN in the error log
+top_stash_policy_*                    backpressure, overwrite and drop-newest with the producer ahead of
+                                      the consumer and behind it, loss counts, accepted and refused
+                                      consumer pointer writes
+top_stash_wrap_cons_*, _rec_full,     a burst that wraps the ring end with the consumer in the same line,
+_bp_commit, _consume_race,            a full record ring beside a commit (SR-4), a burst waiting for
+_full_rate, _long_burst, _tracker     backpressure space while its window is committed (DR-03), consume
+                                      reads racing the producer, back-to-back bursts at the port rate
+                                      (DR-13), received-length saturation, the tracker's corner cases
+                                      through the port (SR-5)
+top_stash_target1, top_stash_target3  target 1 at full size (TREADY never low for 200,000 cycles beside
+                                      host reads at 40%) and target 3 (the fault mix with SRAM bit
+                                      errors, every record against the model, host latency)
+top_stash_random_*, top_stash_reset   random rings, policies, channels, faults and host traffic; reset
+                                      in the middle of stash traffic and a burst in the first cycle after
+stash_rx_*, stash_rec_*               the receiver with CRC and staging, and the back end with stand-in
+                                      tracker, ring manager and crossbar, each against a plain model
+ring_ptr, ring_mgr_*                  ring pointer arithmetic and the ring manager's decisions, pointers,
+                                      losses, window counts and errors against a model
+maint_unit, slice_walk_*              the maintenance engine with stand-in slices, and the slice walker
+                                      against the slice testbench's line table
 model_unit, bfm_self                  the reference model and the BFMs themselves
 ====================================  ======================================================================
 
 3 Cases still to be written
 ===========================
 
-The following cases belong to units that are not built yet. Each rule is
-already in the specification, and each case becomes a test when its unit
-lands.
+The following cases of the requirements have their rule in the
+specification and no test yet.
 
 =========================================================  ==========================================
 case                                                       unit and rule
 =========================================================  ==========================================
-target 1: 4 KiB bursts at 25.6 GB/s for 200,000 cycles     stash ingress, full size
-with no backpressure, hosts reading at 40% elsewhere
-target 3: 2% each of truncated, duplicate, reordered and   stash ingress, tracker, records
-CRC-corrupt bursts plus single-bit SRAM errors; every
-record matches the model, no good burst lost, every host
-request done within 4,000 cycles
-a burst that wraps the ring end while the consumer         rings, section 10.3
-pointer sits in the same line
-a duplicate that arrives after its gap was declared lost   tracker, section 10.2
 a range clean that races a stash into the same ring        maintenance engine, section 10.5
 an SLVERR on write-back of a line being consumed           rings and slice, section 6.3
-a channel's first two bursts swapped after enable or       tracker start sequence, section 10.2
-resync (SR-5)
-a full record ring while a commit holds the consumer's     record slot reserved before ring space,
-read of a counted burst (SR-4)                             section 10.4
-a burst waiting for backpressure ring space while its      ring decision and commit, section 4
-window is committed (DR-03)
-back-to-back 4 KiB bursts at the full port rate (DR-13)    staging drain, section 15
 =========================================================  ==========================================
 
 4 Coverage

@@ -1422,6 +1422,9 @@ static void stash_line(txn_t *t, uint64_t la, int seq, const uint8_t *bytes) {
   r->cover = ~0ull;
   r->live = ~0ull;
   memcpy(r->val, bytes, LINE_BYTES);
+
+  /* a failed write-back of the line loses these bytes */
+  if (wr_err_block(la)) r->wild = ~0ull;
 }
 
 /* ----------------------------------------------------------------------------

@@ -683,6 +683,7 @@ module hly_tb;
   `include "tests/stash_targets.svh"
   `include "tests/stash_reset.svh"
   `include "tests/stash_random.svh"
+  `include "tests/stash_corner.svh"
 `endif
 `ifndef HLY_TB_SKIP_DIRECTED
   `include "tests/wlast.svh"

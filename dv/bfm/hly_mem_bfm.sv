@@ -115,6 +115,7 @@ module hly_mem_bfm
   longint unsigned wr_beat_count = 0;
   longint unsigned rd_err_count = 0;
   longint unsigned wr_err_count = 0;
+  longint unsigned wr_err_beat_count = 0;
   int unsigned max_rd_outstanding = 0;
   int unsigned max_wr_outstanding = 0;
 
@@ -411,7 +412,10 @@ module hly_mem_bfm
     txn.due    = 0;
     txn.resp   = pick_resp(txn, wr_err_ranges);
     wr_count++;
-    if (txn.resp != RESP_OKAY) wr_err_count++;
+    if (txn.resp != RESP_OKAY) begin
+      wr_err_count++;
+      wr_err_beat_count += longint'(txn.len) + 1;
+    end
     aw_pending.push_back(txn);
     if (get_wr_outstanding() > max_wr_outstanding) max_wr_outstanding = get_wr_outstanding();
   endfunction

@@ -128,6 +128,7 @@ task automatic test_stash_consume_slverr();
   logic [31:0] causes;
   longint started;
   longint done;
+  longint failed_beats;
   addr_t logged;
   st_setup(1'b1);
   st_ring(0, ST_RING0_MB, 1, 0, 8'b0000_0001);
@@ -141,6 +142,7 @@ task automatic test_stash_consume_slverr();
   end
   st_wait_quiet(100_000, what);
   st_errlog_clear();
+  failed_beats = g_mem[0].u_mem.wr_err_beat_count + g_mem[1].u_mem.wr_err_beat_count;
 
   // Lines consumed before any write-back hold their bursts' data
   sc_read_lines(128, 32, 8, sent, 1'b1, {what, ", consumed first"});
@@ -172,6 +174,15 @@ task automatic test_stash_consume_slverr();
   end
   if (count[30:0] < 32 || count[30:0] > 96) begin
     tb_fail($sformatf("%s: %0d write-back errors logged, expected 32 to 96", what, count[30:0]));
+  end
+
+  // Every line that memory answered with an error is logged on its own
+  failed_beats = g_mem[0].u_mem.wr_err_beat_count + g_mem[1].u_mem.wr_err_beat_count - failed_beats;
+  if (longint'(count[30:0]) != failed_beats) begin
+    tb_fail(
+        $sformatf(
+        "%s: %0d write-back errors logged, memory failed %0d lines", what, count[30:0], failed_beats
+        ));
   end
   if (!causes[ERR_MEM_WR])
     tb_fail($sformatf("%s: INT_CAUSE 0x%08h lacks ERR_MEM_WR", what, causes));

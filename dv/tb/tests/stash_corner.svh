@@ -192,6 +192,17 @@ task automatic test_stash_consume_slverr();
   sc_read_lines(0, 128, 64, sent, 1'b1, {what, ", lines before"});
   sc_read_lines(256, 256, 64, sent, 1'b1, {what, ", lines after"});
   st_check_records(0, 7, what);
+
+  // The ring still takes bursts after the failed write-backs
+  reg_write(16'h410, 32'(hly_model_stash_ring(0, RING_VISIBLE)));
+  for (int i = 8; i < 12; i++) begin
+    sent.push_back(st_burst(0, 32'(i), 4096));
+    st_send(sent[i]);
+  end
+  st_wait_quiet(100_000, what);
+  sc_read_lines(512, 256, 64, sent, 1'b1, {what, ", later bursts"});
+  st_check_regs(what);
+  st_check_records(8, 11, what);
 endtask
 
 initial begin

@@ -93,17 +93,21 @@ maint_unit, slice_walk_*              the maintenance engine with stand-in slice
 model_unit, bfm_self                  the reference model and the BFMs themselves
 ====================================  ======================================================================
 
-3 Cases still to be written
-===========================
+3 Corner cases of the requirements
+==================================
 
-The following cases of the requirements have their rule in the
-specification and no test yet.
+The following table gives the test of each corner case that the
+requirements name.
 
 =========================================================  ==========================================
-case                                                       unit and rule
+case                                                       test
 =========================================================  ==========================================
-a range clean that races a stash into the same ring        maintenance engine, section 10.5
-an SLVERR on write-back of a line being consumed           rings and slice, section 6.3
+a burst that wraps the ring end while the consumer         top_stash_wrap_cons_bp,
+pointer sits in the same line                              top_stash_wrap_cons_ow
+a duplicate that arrives after its gap was declared lost   track_directed, top_stash_tracker
+a range clean that races a stash into the same ring        top_stash_clean_race
+a window recommitted with misses in flight                 top_recommit_misses
+an SLVERR on write-back of a line being consumed           top_stash_consume_slverr
 =========================================================  ==========================================
 
 4 Coverage

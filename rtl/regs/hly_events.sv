@@ -20,12 +20,17 @@ module hly_events
   localparam int unsigned HIGH_W = COUNT_W - LOW_W;
   localparam int unsigned NUM_W = $clog2(SLICES + 1);
   localparam int unsigned DELTA_W = NUM_W + 3;
+  localparam int unsigned OCC_LOW_W = (OCC_W / 2 > DELTA_W) ? OCC_W / 2 : DELTA_W;
+  localparam int unsigned OCC_HIGH_W = OCC_W - OCC_LOW_W;
 
   typedef logic [NUM_W-1:0] num_t;
   typedef logic signed [DELTA_W-1:0] delta_t;
   typedef logic [LOW_W-1:0] low_t;
   typedef logic [HIGH_W-1:0] high_t;
   typedef logic signed [OCC_W-1:0] occ_t;
+  typedef logic [OCC_LOW_W-1:0] occ_low_t;
+  typedef logic [OCC_HIGH_W-1:0] occ_high_t;
+  typedef logic signed [1:0] occ_adj_t;
 
   // Input stage
   hly_slice_evt_t  [SLICES-1:0] evt_r;
@@ -45,7 +50,13 @@ module hly_events
   low_t            [ PARTS-1:0] miss_low_r;
   high_t           [ PARTS-1:0] miss_high_r;
   logic            [ PARTS-1:0] miss_carry_r;
-  occ_t            [ PARTS-1:0] occ_r;
+  occ_low_t        [ PARTS-1:0] occ_low_r;
+  occ_high_t       [ PARTS-1:0] occ_high_r;
+  occ_adj_t        [ PARTS-1:0] occ_adj_r;
+  occ_low_t        [ PARTS-1:0] occ_low_nxt;
+  occ_adj_t        [ PARTS-1:0] occ_adj_nxt;
+  logic            [ PARTS-1:0] occ_carry;
+  occ_t            [ PARTS-1:0] occ;
 
   hly_part_count_t [ PARTS-1:0] snap_r;
 
@@ -101,6 +112,16 @@ module hly_events
   // Counters
   // ==========================================================================
 
+  // The occupancy low half takes the signed delta, and the high half takes
+  // the carry less the delta's sign a cycle later (-1, 0 or +1)
+  always_comb begin
+    for (int unsigned p = 0; p < PARTS; p++) begin
+      {occ_carry[p], occ_low_nxt[p]} = {1'b0, occ_low_r[p]} + {1'b0, OCC_LOW_W'(occ_delta_r[p])};
+      occ_adj_nxt[p] = occ_adj_t'({1'b0, occ_carry[p]}) - occ_adj_t'({1'b0, occ_delta_r[p][DELTA_W-1]});
+      occ[p] = {occ_high_r[p] + OCC_HIGH_W'(occ_adj_r[p]), occ_low_r[p]};
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       hit_low_r    <= '0;
@@ -109,14 +130,18 @@ module hly_events
       miss_low_r   <= '0;
       miss_high_r  <= '0;
       miss_carry_r <= '0;
-      occ_r        <= '0;
+      occ_low_r    <= '0;
+      occ_high_r   <= '0;
+      occ_adj_r    <= '0;
     end else begin
       for (int unsigned p = 0; p < PARTS; p++) begin
         {hit_carry_r[p], hit_low_r[p]}   <= {1'b0, hit_low_r[p]} + (LOW_W + 1)'(hits_r[p]);
         {miss_carry_r[p], miss_low_r[p]} <= {1'b0, miss_low_r[p]} + (LOW_W + 1)'(misses_r[p]);
         hit_high_r[p]                    <= hit_high_r[p] + high_t'(hit_carry_r[p]);
         miss_high_r[p]                   <= miss_high_r[p] + high_t'(miss_carry_r[p]);
-        occ_r[p]                         <= occ_r[p] + OCC_W'(occ_delta_r[p]);
+        occ_low_r[p]                     <= occ_low_nxt[p];
+        occ_adj_r[p]                     <= occ_adj_nxt[p];
+        occ_high_r[p]                    <= occ_high_r[p] + OCC_HIGH_W'(occ_adj_r[p]);
       end
     end
   end
@@ -125,13 +150,13 @@ module hly_events
   // Snapshot
   // ==========================================================================
 
-  // The high part takes the carry still in flight
+  // The high parts take the carry still in flight
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       snap_r <= '0;
     end else if (i_snapshot) begin
       for (int unsigned p = 0; p < PARTS; p++) begin
-        snap_r[p].occ  <= COUNT_W'(occ_r[p]);
+        snap_r[p].occ  <= COUNT_W'(occ[p]);
         snap_r[p].hit  <= {hit_high_r[p] + high_t'(hit_carry_r[p]), hit_low_r[p]};
         snap_r[p].miss <= {miss_high_r[p] + high_t'(miss_carry_r[p]), miss_low_r[p]};
       end
@@ -146,7 +171,7 @@ module hly_events
 
 `ifndef SYNTHESIS
   initial begin
-    assert (LOW_W >= NUM_W + 1 && LOW_W < COUNT_W && OCC_W <= COUNT_W)
+    assert (LOW_W >= NUM_W + 1 && LOW_W < COUNT_W && OCC_W <= COUNT_W && OCC_W > OCC_LOW_W)
     else $fatal(1, "hly_events: LOW_W or OCC_W out of range");
   end
 

@@ -147,9 +147,12 @@ module hly_regs
   reg_word_t                        setup_win_value;
   reg_word_t                        setup_ring_word;
   reg_word_t                        setup_rec_word;
-  hly_ring_ptr_t                    setup_ring_cons;
-  hly_ring_ptr_t                    setup_ring_value;
+  hly_ring_ptr_t  [      RINGS-1:0] setup_ring_cons;
+  hly_ring_ptr_t  [      RINGS-1:0] setup_ring_value;
+  hly_cons_span_t [      RINGS-1:0] setup_ring_span;
+  logic           [      RINGS-1:0] setup_ring_fits;
   hly_ring_ptr_t                    setup_rec_value;
+  hly_cons_span_t                   setup_rec_span;
   logic                             ring_cons_ok;
   logic                             rec_cons_ok;
   logic                             ring_clears_en;
@@ -308,18 +311,31 @@ module hly_regs
   );
   assign setup_rec_ctrl = rec_ctrl_word(rec_r.en, rec_r.part);
   assign setup_win_ctrl = win_word(shadow_r[sel.unit], WIN_CTRL);
-  assign setup_ring_cons = i_ring_cons_set[setup_unit] ? i_ring_cons[setup_unit] :
-      ring_r[setup_unit].cons;
-  assign setup_ring_value = merge_ptr(
-      setup_ring_cons, i_apb_pwdata[31], i_apb_pwdata[PTR_OFF_W-1:0], i_apb_pstrb
-  );
-  assign setup_rec_value = merge_ptr(
-      rec_r.cons, i_apb_pwdata[31], i_apb_pwdata[PTR_OFF_W-1:0], i_apb_pstrb
-  );
-  assign ring_cons_ok = cons_in_order(
-      setup_ring_cons, i_ring_prod[setup_unit], setup_ring_value, ring_r[setup_unit].size
-  );
-  assign rec_cons_ok = cons_in_order(rec_r.cons, i_rec_prod, setup_rec_value, rec_r.size);
+  // Consumer pointer order, checked on every ring at once and picked by the
+  // address at the end, which keeps the decode off the arithmetic
+  always_comb begin
+    for (int unsigned r = 0; r < RINGS; r++) begin
+      hly_cons_span_t [1:0] spans;
+      setup_ring_cons[r] = i_ring_cons_set[r] ? i_ring_cons[r] : ring_r[r].cons;
+      setup_ring_value[r] =
+          merge_ptr(setup_ring_cons[r], i_apb_pwdata[31], i_apb_pwdata[PTR_OFF_W-1:0], i_apb_pstrb);
+      spans = cons_spans(setup_ring_cons[r], i_ring_prod[r], ring_r[r].size);
+      setup_ring_span[r] = spans[setup_ring_value[r].wrap!=setup_ring_cons[r].wrap];
+      setup_ring_fits[r] =
+          cons_in_span(setup_ring_span[r], setup_ring_value[r].off, ring_r[r].size);
+    end
+  end
+
+  always_comb begin
+    hly_cons_span_t [1:0] spans;
+    setup_rec_value =
+        merge_ptr(rec_r.cons, i_apb_pwdata[31], i_apb_pwdata[PTR_OFF_W-1:0], i_apb_pstrb);
+    spans = cons_spans(rec_r.cons, i_rec_prod, rec_r.size);
+    setup_rec_span = spans[setup_rec_value.wrap!=rec_r.cons.wrap];
+  end
+
+  assign ring_cons_ok = setup_ring_fits[setup_unit];
+  assign rec_cons_ok = cons_in_span(setup_rec_span, setup_rec_value.off, rec_r.size);
   assign setup_win_value = merge(setup_win_ctrl, i_apb_pwdata, byte_mask);
   assign mode_three_write = ((setup_win_value & WIN_MODE_BITS) == WIN_MODE_BITS);
 
@@ -693,6 +709,22 @@ module hly_regs
       mode_three[w] = (shadow_r[w].mode == 2'd3) || (active[w].mode == 2'd3);
     end
   end
+
+  // Span form of the consumer order check against its direct form
+  logic [RINGS-1:0] ring_in_order;
+  logic             rec_in_order;
+
+  always_comb begin
+    for (int unsigned r = 0; r < RINGS; r++) begin
+      ring_in_order[r] =
+          cons_in_order(setup_ring_cons[r], i_ring_prod[r], setup_ring_value[r], ring_r[r].size);
+    end
+    rec_in_order = cons_in_order(rec_r.cons, i_rec_prod, setup_rec_value, rec_r.size);
+  end
+
+  a_cons_span_matches :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      setup |-> (setup_ring_fits == ring_in_order) && (rec_cons_ok == rec_in_order));
 
   a_access_after_setup :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) access |-> $past(setup));

@@ -337,6 +337,48 @@ package hly_regs_pkg;
     return (value.off < entries) && (step <= fill);
   endfunction
 
+  // The same check as bounds on the written offset, one per wrap case (the
+  // value's wrap bit equal to or differing from the consumer's). The bounds
+  // depend on the ring alone, so they are ready before the write data, and
+  // the data meets only comparators. Past the modulus the span wraps round,
+  // and the offset then needs to pass only one of its two bounds.
+  typedef struct packed {
+    logic [PTR_OFF_W:0] first;
+    logic [PTR_OFF_W:0] last;
+    logic               wraps;
+  } hly_cons_span_t;
+
+  function automatic hly_cons_span_t [1:0] cons_spans(hly_ring_ptr_t cons, hly_ring_ptr_t prod,
+                                                      logic [RING_SIZE_W-1:0] size);
+    hly_cons_span_t [        1:0] result;
+    logic           [PTR_OFF_W:0] entries;
+    logic           [PTR_OFF_W:0] base;
+    logic           [PTR_OFF_W:0] reach;
+    logic                         reach_low;
+    logic                         base_inside;
+    entries         = {1'b0, ring_entries(size)};
+    base            = {1'b0, cons.off};
+    reach           = {1'b0, prod.off} + ((prod.wrap != cons.wrap) ? entries : '0);
+    reach_low       = reach < base;
+    base_inside     = base < entries;
+    result[0].first = base;
+    result[0].last  = reach;
+    result[0].wraps = reach_low;
+    result[1].first = base - entries;
+    result[1].last  = reach - entries;
+    result[1].wraps = (reach >= entries) ? (reach_low || base_inside) : (reach_low && base_inside);
+    return result;
+  endfunction
+
+  function automatic logic cons_in_span(hly_cons_span_t span, logic [PTR_OFF_W-1:0] off,
+                                        logic [RING_SIZE_W-1:0] size);
+    logic above;
+    logic below;
+    above = {1'b0, off} >= span.first;
+    below = {1'b0, off} <= span.last;
+    return (off < ring_entries(size)) && (span.wraps ? (above || below) : (above && below));
+  endfunction
+
   function automatic reg_word_t merge(reg_word_t old, reg_word_t value, reg_word_t mask);
     return (old & ~mask) | (value & mask);
   endfunction

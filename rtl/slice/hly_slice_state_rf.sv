@@ -35,6 +35,13 @@ module hly_slice_state_rf #(
   logic [DATA_W-1:0] write_data;
   logic [CODE_W-1:0] write_code;
   logic [CODE_W-1:0] read_code;
+  logic [DATA_W-1:0] read_data;
+  logic              read_single;
+  logic              read_double;
+  logic              read_valid_r;
+  logic [DATA_W-1:0] read_data_r;
+  logic              read_single_r;
+  logic              read_double_r;
 
   // ==========================================================================
   // Initialization walk
@@ -93,7 +100,7 @@ module hly_slice_state_rf #(
   hly_rf_1r1w #(
       .WIDTH   (CODE_W),
       .DEPTH   (SETS),
-      .READ_LAT(2)
+      .READ_LAT(1)
   ) u_rf (
       .i_clk  (i_clk),
       .i_re   (i_re),
@@ -105,14 +112,30 @@ module hly_slice_state_rf #(
       .i_wmask({CODE_W{1'b1}})
   );
 
+  // The word is corrected before the read register rather than after it,
+  // which takes the decode off the slice pipeline's decision path. Like the
+  // register file's own read pipe, this one has no reset.
   hly_secded_dec #(
       .DATA_W(DATA_W)
   ) u_dec (
       .i_code  (read_code),
-      .o_data  (o_rdata),
-      .o_single(o_single),
-      .o_double(o_double)
+      .o_data  (read_data),
+      .o_single(read_single),
+      .o_double(read_double)
   );
+
+  always_ff @(posedge i_clk) begin
+    read_valid_r <= i_re;
+    if (read_valid_r) begin
+      read_data_r   <= read_data;
+      read_single_r <= read_single;
+      read_double_r <= read_double;
+    end
+  end
+
+  assign o_rdata  = read_data_r;
+  assign o_single = read_single_r;
+  assign o_double = read_double_r;
 
   // ==========================================================================
   // Test hooks

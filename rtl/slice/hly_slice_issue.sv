@@ -424,16 +424,22 @@ module hly_slice_issue
     end
   end
 
-  // Pending buffer read: a replay's own payload, or the overlay of its line
+  // Pending buffer read: a replay's own payload, or the overlay of its line.
+  // The address is picked by the fill's readiness alone, not by the takes,
+  // to keep the priority chain off the read address. It matters only when a
+  // fill or replay is taken, and a fill that is ready is taken unless a fix
+  // goes first, which reads nothing.
   always_comb begin
-    o_pend_rd    = 1'b0;
-    o_pend_rd_id = i_replay_pend;
+    o_pend_rd = 1'b0;
     if (o_replay_take) begin
-      o_pend_rd    = 1'b1;
-      o_pend_rd_id = replay_op.ovl ? i_mshr_ovl_id[i_replay_id] : i_replay_pend;
+      o_pend_rd = 1'b1;
     end else if (o_fill_take) begin
-      o_pend_rd    = fill_op.ovl;
+      o_pend_rd = fill_op.ovl;
+    end
+    if (fill_ok) begin
       o_pend_rd_id = i_mshr_ovl_id[i_fill_id];
+    end else begin
+      o_pend_rd_id = replay_op.ovl ? i_mshr_ovl_id[i_replay_id] : i_replay_pend;
     end
   end
 

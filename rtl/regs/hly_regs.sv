@@ -153,7 +153,6 @@ module hly_regs
   logic           [      RINGS-1:0] setup_ring_fits;
   hly_ring_ptr_t                    setup_rec_value;
   hly_cons_span_t                   setup_rec_span;
-  logic                             ring_cons_ok;
   logic                             rec_cons_ok;
   logic                             ring_clears_en;
   logic                             rec_clears_en;
@@ -162,8 +161,13 @@ module hly_regs
   logic                             read_only_nxt;
   logic                             refused_r;
   logic                             refused_nxt;
-  logic                             cons_bad_r;
-  logic                             cons_bad_nxt;
+  logic                             ring_cons_check_r;
+  logic                             ring_cons_check_nxt;
+  logic                             rec_cons_check_r;
+  logic                             rec_cons_check_nxt;
+  logic           [      RINGS-1:0] ring_fits_r;
+  logic                             rec_fits_r;
+  logic                             cons_bad;
   logic                             pend_check_r;
   logic                             pend_check_nxt;
   logic                             maint_check_r;
@@ -311,8 +315,9 @@ module hly_regs
   );
   assign setup_rec_ctrl = rec_ctrl_word(rec_r.en, rec_r.part);
   assign setup_win_ctrl = win_word(shadow_r[sel.unit], WIN_CTRL);
-  // Consumer pointer order, checked on every ring at once and picked by the
-  // address at the end, which keeps the decode off the arithmetic
+  // Consumer pointer order, checked on every ring at once and registered per
+  // ring. The access phase picks the ring, so the address decode stays off
+  // the comparators and they cannot be shared behind a ring mux.
   always_comb begin
     for (int unsigned r = 0; r < RINGS; r++) begin
       hly_cons_span_t [1:0] spans;
@@ -334,7 +339,6 @@ module hly_regs
     setup_rec_span = spans[setup_rec_value.wrap!=rec_r.cons.wrap];
   end
 
-  assign ring_cons_ok = setup_ring_fits[setup_unit];
   assign rec_cons_ok = cons_in_span(setup_rec_span, setup_rec_value.off, rec_r.size);
   assign setup_win_value = merge(setup_win_ctrl, i_apb_pwdata, byte_mask);
   assign mode_three_write = ((setup_win_value & WIN_MODE_BITS) == WIN_MODE_BITS);
@@ -347,11 +351,12 @@ module hly_regs
   assign rec_clears_en = ((setup_rec_word & REC_CTRL_FIELDS) == (setup_rec_ctrl & ~reg_word_t'(1)));
 
   always_comb begin
-    read_only_nxt   = 1'b0;
-    refused_nxt     = 1'b0;
-    cons_bad_nxt    = 1'b0;
-    pend_check_nxt  = 1'b0;
-    maint_check_nxt = 1'b0;
+    read_only_nxt       = 1'b0;
+    refused_nxt         = 1'b0;
+    ring_cons_check_nxt = 1'b0;
+    rec_cons_check_nxt  = 1'b0;
+    pend_check_nxt      = 1'b0;
+    maint_check_nxt     = 1'b0;
     case (sel.kind)
       K_ID, K_CONFIG, K_STATUS, K_ERR_INFO, K_ERR_ADDR_LO, K_ERR_ADDR_HI, K_WIN_ACTIVE,
       K_PART_COUNT, K_CH_CLASS: begin
@@ -365,7 +370,7 @@ module hly_regs
       K_RING: begin
         case (sel.word[2:0])
           RING_PROD, RING_LOSS_LO, RING_LOSS_HI: read_only_nxt = 1'b1;
-          RING_CONS: cons_bad_nxt = !ring_cons_ok;
+          RING_CONS: ring_cons_check_nxt = 1'b1;
           RING_WMARK: refused_nxt = 1'b0;
           RING_CTRL: refused_nxt = ring_r[setup_unit].en && !ring_clears_en;
           default: refused_nxt = ring_r[setup_unit].en;
@@ -374,7 +379,7 @@ module hly_regs
       K_REC: begin
         case (sel.word[2:0])
           REC_PROD:  read_only_nxt = 1'b1;
-          REC_CONS:  cons_bad_nxt = !rec_cons_ok;
+          REC_CONS:  rec_cons_check_nxt = 1'b1;
           REC_WMARK: refused_nxt = 1'b0;
           REC_CTRL:  refused_nxt = rec_r.en && !rec_clears_en;
           default:   refused_nxt = rec_r.en;
@@ -395,17 +400,29 @@ module hly_regs
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      read_only_r   <= 1'b0;
-      refused_r     <= 1'b0;
-      cons_bad_r    <= 1'b0;
-      pend_check_r  <= 1'b0;
-      maint_check_r <= 1'b0;
+      read_only_r       <= 1'b0;
+      refused_r         <= 1'b0;
+      ring_cons_check_r <= 1'b0;
+      rec_cons_check_r  <= 1'b0;
+      pend_check_r      <= 1'b0;
+      maint_check_r     <= 1'b0;
     end else if (setup) begin
-      read_only_r   <= read_only_nxt;
-      refused_r     <= refused_nxt;
-      cons_bad_r    <= cons_bad_nxt;
-      pend_check_r  <= pend_check_nxt;
-      maint_check_r <= maint_check_nxt;
+      read_only_r       <= read_only_nxt;
+      refused_r         <= refused_nxt;
+      ring_cons_check_r <= ring_cons_check_nxt;
+      rec_cons_check_r  <= rec_cons_check_nxt;
+      pend_check_r      <= pend_check_nxt;
+      maint_check_r     <= maint_check_nxt;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ring_fits_r <= '0;
+      rec_fits_r  <= 1'b0;
+    end else if (setup) begin
+      ring_fits_r <= setup_ring_fits;
+      rec_fits_r  <= rec_cons_ok;
     end
   end
 
@@ -431,7 +448,8 @@ module hly_regs
   // pointer is refused, so that neither update is lost without a trace
   assign cons_race = (sel_r.kind == K_RING) && (sel_r.word[2:0] == RING_CONS)
                      && i_ring_cons_set[unit];
-  assign cons_refused = cons_bad_r || cons_race;
+  assign cons_bad = (ring_cons_check_r && !ring_fits_r[unit]) || (rec_cons_check_r && !rec_fits_r);
+  assign cons_refused = cons_bad || cons_race;
   assign refused = refused_r || (pend_check_r && pending) || (maint_check_r && maint_busy);
 
   assign accept = write && (sel_r.kind != K_NONE) && !read_only && !refused && !cons_refused;

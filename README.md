@@ -80,7 +80,7 @@ Every item below is open in this release.
 | Verilator runs are not part of CI | dv/scripts/verilator.sh builds the top-level testbench one test group at a time; target2, random, the register, commit and directed top-level tests were run there by hand on seed 1 and passed |
 | No line, branch or cover-point coverage | the coverage flow is not yet part of the project |
 | Formal proofs cover only the sequence tracker | the other units have no SymbiYosys properties yet |
-| Timing at 450 MHz is not met | make synth gives a worst setup slack of -13.5 ps at the slow corner before layout, on two endpoints of the host port's AR page register (from the AR address input); every other path meets, and no layout run exists |
+| Timing at 450 MHz is not met | make synth gives a worst setup slack of -55 ps at the slow corner before layout, on six endpoints of the host port's AR and AW page registers (from the address inputs); every other path meets, and no layout run exists |
 | The slice model's progress argument is not checked by the tool | the checker's liveness pass ran past five minutes |
 | The pipeline model of the slice holds one correction and no uncorrectable error | slice_pipe.m does not cover the eight-entry correction queue with its reservation at issue, nor the poison kept by a write merge that meets an uncorrectable word; unit tests cover both |
 | Mutants M016 and M022 survive | waived, with their reasons in the table |

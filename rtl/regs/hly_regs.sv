@@ -147,10 +147,12 @@ module hly_regs
   reg_word_t                        setup_win_value;
   reg_word_t                        setup_ring_word;
   reg_word_t                        setup_rec_word;
-  hly_ring_ptr_t                    setup_ring_cons;
-  hly_ring_ptr_t                    setup_ring_value;
+  hly_ring_ptr_t  [      RINGS-1:0] setup_ring_cons;
+  hly_ring_ptr_t  [      RINGS-1:0] setup_ring_value;
+  hly_cons_span_t [      RINGS-1:0] setup_ring_span;
+  logic           [      RINGS-1:0] setup_ring_fits;
   hly_ring_ptr_t                    setup_rec_value;
-  logic                             ring_cons_ok;
+  hly_cons_span_t                   setup_rec_span;
   logic                             rec_cons_ok;
   logic                             ring_clears_en;
   logic                             rec_clears_en;
@@ -159,8 +161,13 @@ module hly_regs
   logic                             read_only_nxt;
   logic                             refused_r;
   logic                             refused_nxt;
-  logic                             cons_bad_r;
-  logic                             cons_bad_nxt;
+  logic                             ring_cons_check_r;
+  logic                             ring_cons_check_nxt;
+  logic                             rec_cons_check_r;
+  logic                             rec_cons_check_nxt;
+  logic           [      RINGS-1:0] ring_fits_r;
+  logic                             rec_fits_r;
+  logic                             cons_bad;
   logic                             pend_check_r;
   logic                             pend_check_nxt;
   logic                             maint_check_r;
@@ -308,18 +315,31 @@ module hly_regs
   );
   assign setup_rec_ctrl = rec_ctrl_word(rec_r.en, rec_r.part);
   assign setup_win_ctrl = win_word(shadow_r[sel.unit], WIN_CTRL);
-  assign setup_ring_cons = i_ring_cons_set[setup_unit] ? i_ring_cons[setup_unit] :
-      ring_r[setup_unit].cons;
-  assign setup_ring_value = merge_ptr(
-      setup_ring_cons, i_apb_pwdata[31], i_apb_pwdata[PTR_OFF_W-1:0], i_apb_pstrb
-  );
-  assign setup_rec_value = merge_ptr(
-      rec_r.cons, i_apb_pwdata[31], i_apb_pwdata[PTR_OFF_W-1:0], i_apb_pstrb
-  );
-  assign ring_cons_ok = cons_in_order(
-      setup_ring_cons, i_ring_prod[setup_unit], setup_ring_value, ring_r[setup_unit].size
-  );
-  assign rec_cons_ok = cons_in_order(rec_r.cons, i_rec_prod, setup_rec_value, rec_r.size);
+  // Consumer pointer order, checked on every ring at once and registered per
+  // ring. The access phase picks the ring, so the address decode stays off
+  // the comparators and they cannot be shared behind a ring mux.
+  always_comb begin
+    for (int unsigned r = 0; r < RINGS; r++) begin
+      hly_cons_span_t [1:0] spans;
+      setup_ring_cons[r] = i_ring_cons_set[r] ? i_ring_cons[r] : ring_r[r].cons;
+      setup_ring_value[r] =
+          merge_ptr(setup_ring_cons[r], i_apb_pwdata[31], i_apb_pwdata[PTR_OFF_W-1:0], i_apb_pstrb);
+      spans = cons_spans(setup_ring_cons[r], i_ring_prod[r], ring_r[r].size);
+      setup_ring_span[r] = spans[setup_ring_value[r].wrap!=setup_ring_cons[r].wrap];
+      setup_ring_fits[r] =
+          cons_in_span(setup_ring_span[r], setup_ring_value[r].off, ring_r[r].size);
+    end
+  end
+
+  always_comb begin
+    hly_cons_span_t [1:0] spans;
+    setup_rec_value =
+        merge_ptr(rec_r.cons, i_apb_pwdata[31], i_apb_pwdata[PTR_OFF_W-1:0], i_apb_pstrb);
+    spans = cons_spans(rec_r.cons, i_rec_prod, rec_r.size);
+    setup_rec_span = spans[setup_rec_value.wrap!=rec_r.cons.wrap];
+  end
+
+  assign rec_cons_ok = cons_in_span(setup_rec_span, setup_rec_value.off, rec_r.size);
   assign setup_win_value = merge(setup_win_ctrl, i_apb_pwdata, byte_mask);
   assign mode_three_write = ((setup_win_value & WIN_MODE_BITS) == WIN_MODE_BITS);
 
@@ -331,11 +351,12 @@ module hly_regs
   assign rec_clears_en = ((setup_rec_word & REC_CTRL_FIELDS) == (setup_rec_ctrl & ~reg_word_t'(1)));
 
   always_comb begin
-    read_only_nxt   = 1'b0;
-    refused_nxt     = 1'b0;
-    cons_bad_nxt    = 1'b0;
-    pend_check_nxt  = 1'b0;
-    maint_check_nxt = 1'b0;
+    read_only_nxt       = 1'b0;
+    refused_nxt         = 1'b0;
+    ring_cons_check_nxt = 1'b0;
+    rec_cons_check_nxt  = 1'b0;
+    pend_check_nxt      = 1'b0;
+    maint_check_nxt     = 1'b0;
     case (sel.kind)
       K_ID, K_CONFIG, K_STATUS, K_ERR_INFO, K_ERR_ADDR_LO, K_ERR_ADDR_HI, K_WIN_ACTIVE,
       K_PART_COUNT, K_CH_CLASS: begin
@@ -349,7 +370,7 @@ module hly_regs
       K_RING: begin
         case (sel.word[2:0])
           RING_PROD, RING_LOSS_LO, RING_LOSS_HI: read_only_nxt = 1'b1;
-          RING_CONS: cons_bad_nxt = !ring_cons_ok;
+          RING_CONS: ring_cons_check_nxt = 1'b1;
           RING_WMARK: refused_nxt = 1'b0;
           RING_CTRL: refused_nxt = ring_r[setup_unit].en && !ring_clears_en;
           default: refused_nxt = ring_r[setup_unit].en;
@@ -358,7 +379,7 @@ module hly_regs
       K_REC: begin
         case (sel.word[2:0])
           REC_PROD:  read_only_nxt = 1'b1;
-          REC_CONS:  cons_bad_nxt = !rec_cons_ok;
+          REC_CONS:  rec_cons_check_nxt = 1'b1;
           REC_WMARK: refused_nxt = 1'b0;
           REC_CTRL:  refused_nxt = rec_r.en && !rec_clears_en;
           default:   refused_nxt = rec_r.en;
@@ -379,17 +400,29 @@ module hly_regs
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      read_only_r   <= 1'b0;
-      refused_r     <= 1'b0;
-      cons_bad_r    <= 1'b0;
-      pend_check_r  <= 1'b0;
-      maint_check_r <= 1'b0;
+      read_only_r       <= 1'b0;
+      refused_r         <= 1'b0;
+      ring_cons_check_r <= 1'b0;
+      rec_cons_check_r  <= 1'b0;
+      pend_check_r      <= 1'b0;
+      maint_check_r     <= 1'b0;
     end else if (setup) begin
-      read_only_r   <= read_only_nxt;
-      refused_r     <= refused_nxt;
-      cons_bad_r    <= cons_bad_nxt;
-      pend_check_r  <= pend_check_nxt;
-      maint_check_r <= maint_check_nxt;
+      read_only_r       <= read_only_nxt;
+      refused_r         <= refused_nxt;
+      ring_cons_check_r <= ring_cons_check_nxt;
+      rec_cons_check_r  <= rec_cons_check_nxt;
+      pend_check_r      <= pend_check_nxt;
+      maint_check_r     <= maint_check_nxt;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ring_fits_r <= '0;
+      rec_fits_r  <= 1'b0;
+    end else if (setup) begin
+      ring_fits_r <= setup_ring_fits;
+      rec_fits_r  <= rec_cons_ok;
     end
   end
 
@@ -415,7 +448,8 @@ module hly_regs
   // pointer is refused, so that neither update is lost without a trace
   assign cons_race = (sel_r.kind == K_RING) && (sel_r.word[2:0] == RING_CONS)
                      && i_ring_cons_set[unit];
-  assign cons_refused = cons_bad_r || cons_race;
+  assign cons_bad = (ring_cons_check_r && !ring_fits_r[unit]) || (rec_cons_check_r && !rec_fits_r);
+  assign cons_refused = cons_bad || cons_race;
   assign refused = refused_r || (pend_check_r && pending) || (maint_check_r && maint_busy);
 
   assign accept = write && (sel_r.kind != K_NONE) && !read_only && !refused && !cons_refused;
@@ -693,6 +727,22 @@ module hly_regs
       mode_three[w] = (shadow_r[w].mode == 2'd3) || (active[w].mode == 2'd3);
     end
   end
+
+  // Span form of the consumer order check against its direct form
+  logic [RINGS-1:0] ring_in_order;
+  logic             rec_in_order;
+
+  always_comb begin
+    for (int unsigned r = 0; r < RINGS; r++) begin
+      ring_in_order[r] =
+          cons_in_order(setup_ring_cons[r], i_ring_prod[r], setup_ring_value[r], ring_r[r].size);
+    end
+    rec_in_order = cons_in_order(rec_r.cons, i_rec_prod, setup_rec_value, rec_r.size);
+  end
+
+  a_cons_span_matches :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      setup |-> (setup_ring_fits == ring_in_order) && (rec_cons_ok == rec_in_order));
 
   a_access_after_setup :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) access |-> $past(setup));

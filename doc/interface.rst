@@ -370,23 +370,23 @@ follow from it.
 The following table gives the outcome wherever requests can meet on one
 address or one resource.
 
-=============================================  ===============================================
-requests                                       outcome
-=============================================  ===============================================
-two lines of one source, same slice            performed in issue order
-same line, different sources                   performed in slice issue order, which is free
-read and write of one host, same line          order free, as AXI allows
-read during a fill of the same line            served from the fill, after the primary request
-write during a fill of the same line           performed after the fill, so its bytes stand
-write while the line's write-back is in flight  performed in the cache, later write-back follows
-read of a line waiting in the write-back buffer  returns the buffer's bytes over memory
-two write-backs of one line                    at most one in flight, the later one waits
-uncached read and write of one host            stream order (section 5.4)
-uncached requests of two hosts, same address   order free
-commit and a transaction to a changed window   the transaction waits for the swap
-commit and a transaction in flight             the swap waits for the transaction
-stash burst and a consumer read, same line     section 10.5
-=============================================  ===============================================
+=================================================  ===============================================
+requests                                           outcome
+=================================================  ===============================================
+two lines of one source, same slice                performed in issue order
+same line, different sources                       performed in slice issue order, which is free
+read and write of one host, same line              order free, as AXI allows
+read during a fill of the same line                served from the fill, after the primary request
+write during a fill of the same line               performed after the fill, so its bytes stand
+write while the line's write-back is in flight     performed in the cache, later write-back follows
+read of a line waiting in the write-back buffer    returns the buffer's bytes over memory
+two write-backs of one line                        at most one in flight, the later one waits
+uncached read and write of one host                stream order (section 5.4)
+uncached requests of two hosts, same address       order free
+commit and a transaction to a changed window       the transaction waits for the swap
+commit and a transaction in flight                 the swap waits for the transaction
+stash burst and a consumer read, same line         section 10.5
+=================================================  ===============================================
 
 6.3 Poison and memory errors
 ----------------------------
@@ -463,26 +463,26 @@ therefore waits at most a bounded time in every arbiter.
 
 The following table lists every error response.
 
-========================================================  ========  ==================
-cause                                                     response  log cause
-========================================================  ========  ==================
-address in no enabled window                              DECERR    ERR_DECERR
-burst crosses 4 KiB, WRAP length not 2, 4, 8 or 16,       SLVERR    ERR_BURST
+========================================================  =========  =========================
+cause                                                     response   log cause
+========================================================  =========  =========================
+address in no enabled window                              DECERR     ERR_DECERR
+burst crosses 4 KiB, WRAP length not 2, 4, 8 or 16,       SLVERR     ERR_BURST
 WRAP address unaligned, or size above 32 bytes
-write with early or late WLAST                            SLVERR    ERR_WLAST
-read of a poisoned line or served by a failed fill        SLVERR    ERR_POISON_READ
-fill answered SLVERR or DECERR by memory                  SLVERR    ERR_MEM_RD
-uncorrectable data word                                   SLVERR    ERR_ECC_UNCORR
-uncached piece answered with an error                     as memory ERR_MEM_RD or ERR_MEM_WR
-write-back answered with an error                         none      ERR_MEM_WR
-uncorrectable tag or state entry losing a dirty line      none      ERR_TAG_UNCORR
-single-bit error corrected                                none      ERR_ECC_CORR (cause only)
-ring address in no ring window of its ring                record    ERR_STASH_NOWIN
-consumer pointer write out of range                       PSLVERR   ERR_CONS_REFUSED
-stash protocol fault (partial beat, early or late TLAST)  record    ERR_STASH_PROTO
-unmapped register, write to a read-only register          PSLVERR   none
-refused register write (section 13)                       PSLVERR   none
-========================================================  ========  ==================
+write with early or late WLAST                            SLVERR     ERR_WLAST
+read of a poisoned line or served by a failed fill        SLVERR     ERR_POISON_READ
+fill answered SLVERR or DECERR by memory                  SLVERR     ERR_MEM_RD
+uncorrectable data word                                   SLVERR     ERR_ECC_UNCORR
+uncached piece answered with an error                     as memory  ERR_MEM_RD or ERR_MEM_WR
+write-back answered with an error                         none       ERR_MEM_WR
+uncorrectable tag or state entry losing a dirty line      none       ERR_TAG_UNCORR
+single-bit error corrected                                none       ERR_ECC_CORR (cause only)
+ring address in no ring window of its ring                record     ERR_STASH_NOWIN
+consumer pointer write out of range                       PSLVERR    ERR_CONS_REFUSED
+stash protocol fault (partial beat, early or late TLAST)  record     ERR_STASH_PROTO
+unmapped register, write to a read-only register          PSLVERR    none
+refused register write (section 13)                       PSLVERR    none
+========================================================  =========  =========================
 
 A transaction that hits no window answers DECERR even when its burst is also
 illegal. Burst type 3 is an illegal burst. A write is answered OKAY when its
@@ -601,15 +601,15 @@ partition, ISO and NT bits, through its translation. Data lands at the
 producer pointer in arrival order and wraps at the ring end. When a burst does
 not fit the free space, the ring's policy applies.
 
-==========  ===================================================================
-policy      action when the burst does not fit
-==========  ===================================================================
+===============  ===================================================================
+policy           action when the burst does not fit
+===============  ===================================================================
 0 backpressure   the burst waits for space, later bursts wait behind it, and
                  the port stalls when staging is full
 1 overwrite      the consumer pointer advances by the shortfall, added to RING_LOSS
 2 drop-newest    the burst is dropped with reason ring full, and its lines are
                  added to RING_LOSS
-==========  ===================================================================
+===============  ===================================================================
 
 Free space is counted from the ring's reserved producer pointer, which moves
 when space is granted. RING_PROD shows the visible producer pointer, which
@@ -919,16 +919,16 @@ responses to transactions issued before the reset are not expected.
 
 The following table gives the figures that the block must meet.
 
-=====================================================  ==========================
-figure                                                 value
-=====================================================  ==========================
+=======================================================  ==========================
+figure                                                   value
+=======================================================  ==========================
 first R beat of an idle read hit after the AR handshake  16 cycles or fewer
-read data per host port                                one beat per cycle
-stash input                                            4 KiB bursts at 25.6 GB/s
-                                                       without backpressure
-memory transactions in flight per port                 64 reads and 64 writes
-host completion under the target-3 fault mix           within 4,000 cycles
-=====================================================  ==========================
+read data per host port                                  one beat per cycle
+stash input                                              4 KiB bursts at 25.6 GB/s
+                                                         without backpressure
+memory transactions in flight per port                   64 reads and 64 writes
+host completion under the target-3 fault mix             within 4,000 cycles
+=======================================================  ==========================
 
 16 Unit interfaces
 ==================

@@ -223,3 +223,61 @@ The following table gives the counterexamples of the slice models
      - data corruption
      - As DR-08.
      - slice_corr_race
+
+5 Weaknesses of the cache release
+=================================
+
+The following table gives the weaknesses that the first release listed
+after its own reading of the slice, the memory port and the register block,
+and what became of each. Each row's test failed before its fix.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 10 30 20
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - test or run
+   * - WK-1
+     - Single-bit errors in many ways and sets at once fill the slice's
+       two-entry correction queue, and a correction is dropped, so the
+       flipped bit stays in the array.
+     - data corruption
+     - The queue holds eight entries, and every op but a correction takes
+       an entry when it issues, so issue waits while none is free.
+     - slice_fix_storm
+   * - WK-2
+     - A write hit meets an uncorrectable word while an older write-back of
+       its line is in flight, and keeps only its own bytes.
+     - data corruption
+     - The line stays poisoned, and the write's bytes go to memory as a
+       masked write with the in-flight write-back's bytes placed under them.
+     - slice_wr_uncorr_flight
+   * - WK-3
+     - A fill whose partition has every way locked installs nothing.
+     - lesser
+     - The requester is answered from the fill data as for a fill that does
+       not install (section 16.3 of the specification).
+     - slice_fill_locked
+   * - WK-4
+     - One write-back leaves a slice every four cycles, which bounds the
+       whole-cache clean and the stash's write-back load.
+     - lesser
+     - The sender keeps two lines in flight and sends one every two cycles.
+     - slice_wb_rate
+   * - WK-5
+     - Under a storm of read errors, queued uncached write errors are lost
+       and the error log's count is short.
+     - requirement missed
+     - The memory port holds BREADY while its error queue could fill, so
+       the count and the overflow bit stay exact.
+     - mem_port_err_storm
+   * - WK-6
+     - A RING_CONS write lands in the cycle that the overwrite policy moves
+       the same consumer pointer, and the write is answered OKAY but lost.
+     - lesser
+     - The write is refused with PSLVERR and logged as ERR_CONS_REFUSED, so
+       software retries it.
+     - none, found by reading the register block

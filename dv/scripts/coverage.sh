@@ -49,16 +49,21 @@ done < <(sed 's/#.*//' dv/coverage.list)
 # Builds, one per test group, in parallel
 # -----------------------------------------------------------------------------
 
+# Each build's compiler takes about 2 GiB a job, so BUILDS (3) builds run at
+# once to stay inside the machine's memory
 declare -A built
+build_failed=0
 for name in "${names[@]}"; do
   group=${group_of[$name]}
   [[ -n "${built[$group]:-}" ]] && continue
   built[$group]=$name
+  while (($(jobs -rp | wc -l) >= ${BUILDS:-3})); do
+    wait -n || build_failed=1
+  done
   echo "coverage: build $group"
   COVERAGE=1 STEP=build JOBS=${BUILD_JOBS:-2} dv/scripts/verilator.sh "$build" "${test_of[$name]}" \
     >"$out/logs/build_$group.log" 2>&1 &
 done
-build_failed=0
 while true; do
   wait -n
   rc=$?

@@ -49,7 +49,7 @@ done < <(sed 's/#.*//' dv/coverage.list)
 # Builds, one per test group, in parallel
 # -----------------------------------------------------------------------------
 
-# Each build's compiler takes about 2 GiB a job, so BUILDS (3) builds run at
+# Each build's compiler takes about 2 GiB a job, so COV_BUILDS (3) builds run at
 # once to stay inside the machine's memory
 declare -A built
 build_failed=0
@@ -57,7 +57,7 @@ for name in "${names[@]}"; do
   group=${group_of[$name]}
   [[ -n "${built[$group]:-}" ]] && continue
   built[$group]=$name
-  while (($(jobs -rp | wc -l) >= ${BUILDS:-3})); do
+  while (($(jobs -rp | wc -l) >= ${COV_BUILDS:-3})); do
     wait -n || build_failed=1
   done
   echo "coverage: build $group"

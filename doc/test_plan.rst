@@ -190,29 +190,28 @@ c_rob_slot_full                a host port with every reorder-buffer line slot t
 -----------
 
 The figures below were measured by ``make coverage`` on this release, in which
-22 of the 23 entries of dv/coverage.list pass and top_regs_channels fails as
-listed in dv/known_issues.list. They count the RTL that hly_llc instantiates,
-so the stash units of rtl/stash, which are not yet part of the top, are not in
-them. The following table gives the figures per folder.
+all 37 entries of dv/coverage.list pass. The following table gives the figures
+per folder.
 
 ===========  =================  =================
 folder       lines              branches
 ===========  =================  =================
-rtl/common   144/148 (97.3%)    56/61 (91.8%)
-rtl/host     592/592 (100%)     216/216 (100%)
-rtl/maint    70/74 (94.6%)      16/18 (88.9%)
-rtl/mem      347/352 (98.6%)    150/154 (97.4%)
+rtl/common   154/158 (97.5%)    60/65 (92.3%)
+rtl/host     614/614 (100%)     224/224 (100%)
+rtl/maint    73/74 (98.6%)      17/18 (94.4%)
+rtl/mem      360/360 (100%)     156/158 (98.7%)
 rtl/pkg      11/11 (100%)       1/2 (50.0%)
-rtl/regs     442/452 (97.8%)    179/187 (95.7%)
-rtl/slice    1154/1189 (97.1%)  330/347 (95.1%)
+rtl/regs     481/485 (99.2%)    187/190 (98.4%)
+rtl/ring     170/181 (93.9%)    52/56 (92.9%)
+rtl/slice    1178/1206 (97.7%)  333/346 (96.2%)
+rtl/stash    437/441 (99.1%)    163/167 (97.6%)
 rtl/top      4/4 (100%)         0/0
-rtl/xbar     35/35 (100%)       5/6 (83.3%)
-total        2799/2857 (98.0%)  953/991 (96.2%)
+rtl/xbar     49/49 (100%)       9/10 (90.0%)
+total        3531/3583 (98.5%)  1202/1236 (97.2%)
 ===========  =================  =================
 
-Both totals meet the target. The cover points show where the tests are thin.
-No stash or ring point is hit because the stash ingress and the ring manager
-are not built. Of the user maintenance points only a clean of the whole cache
-is hit, although the commit's clean-invalidate runs. No top-level test ends a
-write-back with a memory error, and no host port fills all 64 read
-transactions.
+Both totals meet the target. 24 of the 36 cover points are hit. The corrupt
+class, the drop reasons of the receiver's faults, no ring and no window, and
+the backpressure and drop-newest shortfalls are reached by top_stash_faults
+and the top_stash_policy_* tests, which are not in the coverage list because
+their Verilator runs are long. No host port fills all 64 read transactions.

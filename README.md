@@ -3,15 +3,17 @@
 Henley-LLC is a 4 MiB, eight-slice, 16-way last-level cache IP for a multi-channel digitizer SoC, written in
 SystemVerilog for one 450 MHz clock on ASAP7. Four AXI4 host ports share the cache through a table of sixteen
 address windows with remap, per-window modes and partitions, and two AXI4 memory ports face an LPDDR5 controller.
-An AXI4-Stream stash port takes ADC bursts, checks their sequence per channel and writes them to rings in the cache,
-with one record per burst.
+An AXI4-Stream stash port takes ADC bursts, checks their header, length, CRC-32 and sequence per channel, and writes
+good bursts to rings in the cache, with one record per burst. A maintenance engine cleans and invalidates by range,
+partition or the whole cache beside traffic.
 
 ```
  host 0..3 AXI4 256b --> hly_host_port x4 --+-----------------+---> hly_slice x8 --> hly_mem_port x2 --> AXI4 512b x2
-                         uncached pieces ---|-----------------|--------------------------^
- stash AXIS 512b --> hly_stash -------------+-- hly_xbar -----+
-                     hly_ring_mgr (rings, records)
- APB4 --> hly_regs (windows, partitions, error log) + hly_events --> o_irq
+                         uncached pieces ---|-----------------|-------^------------------^
+ stash AXIS 512b --> hly_stash -------------+-- hly_xbar -----+       | walk
+                     hly_ring_mgr (rings, records)                    |
+ APB4 --> hly_regs (windows, partitions, rings, channels, error log) -+- hly_maint
+          hly_events --> o_irq
 ```
 
 ## Features
@@ -21,6 +23,7 @@ The following table lists the features of the specification and their state in t
 | feature | state |
 | --- | --- |
 | Sixteen address windows with remap, shadow copy and a commit that drains transactions in flight | built |
+| Commit clean-invalidate of every window made non-cacheable, before the swap | built |
 | Normal, bypass and non-cacheable windows, discard-on-consume reads | built |
 | Four AXI4 256-bit host ports, 64 reads and 64 writes outstanding, FIXED, INCR and WRAP bursts | built |
 | Reorder buffer per host port, same-ID order, DECERR and SLVERR, early and late WLAST handling | built |
@@ -29,15 +32,17 @@ The following table lists the features of the specification and their state in t
 | 32 MSHRs per slice (8 kept for host reads), 16-entry pending buffer, 16-entry write-back buffer | built |
 | SECDED on data, tag and state arrays, correction in place, poison, background scrub | built |
 | Two AXI4 512-bit memory ports, 64 reads and 64 writes in flight, write-back coalescing | built |
-| Per-partition occupancy, hit and miss counters, error log, interrupt | built |
-| Stash port, sequence tracker, rings, burst records | built |
-| Maintenance engine (clean, invalidate by range, partition or all) | not built |
+| Stash port with header, TKEEP, TLAST and CRC-32 checks and a 256-line staging buffer | built |
+| Sequence tracker per channel with a 64-burst window, good, gap, late, duplicate and corrupt classes | built |
+| Eight rings with backpressure, overwrite-oldest and drop-newest policies, record ring, watermarks | built |
+| Maintenance engine: clean, invalidate and clean-invalidate by range, partition or the whole cache | built |
+| Per-partition occupancy, hit and miss counters, per-channel class and per-ring loss counters, error log, interrupt | built |
 
 ## Use
 
 The specification is doc/interface.rst, the review findings and their tests are in doc/design_review.rst, the
-tests and the cases still to be written are in doc/test_plan.rst, and the protocol models of the slice are described
-in doc/slice_model.rst. Software sees the registers through
+tests, cover points and open cases are in doc/test_plan.rst, the protocol models of the slice are described in
+doc/slice_model.rst, and the formal proofs in formal/README.rst. Software sees the registers through
 sw/hly_regs.h. The top is hly_llc (rtl/top/hly_llc.sv) with the parameters SLICES and SETS, and its file list is
 rtl/hly_llc.f. Simulation also needs the macro models of rtl/common/macros/macros.f.
 
@@ -46,32 +51,35 @@ rtl/hly_llc.f. Simulation also needs the macro models of rtl/common/macros/macro
 | `make lint` | Verilator -Wall and slang on the full (8 x 512), test (8 x 64) and layout (2 x 64) builds |
 | `make test` | every self-checking test of dv/tests.list in the simulator, in parallel |
 | `make elab` | synthesis reads every build and refuses latches, loops, undriven and multiply driven nets |
-| `make mutants` | the 30 planted faults of dv/mutants/mutants.tsv, each against its test |
-| `make model` | the two Murphi models of the slice (outside CI, needs the Debian package rumur) |
+| `make mutants` | the planted faults of dv/mutants/mutants.tsv, each against its test |
 | `make formal` | every SymbiYosys proof of formal/ (formal/README.rst), each of which must pass |
-| `make synth` | synthesis and static timing of the full build at 450 MHz (outside CI, see syn/README.rst) |
 | `make coverage` | the top-level tests of dv/coverage.list in Verilator, line and branch coverage of rtl/ against 90% and the cover points of doc/test_plan.rst section 4 |
+| `make model` | the two Murphi models of the slice (outside CI, needs the Debian package rumur) |
+| `make synth` | synthesis and static timing of the full build at 450 MHz (outside CI, see syn/README.rst) |
 
-The CI test command is `make lint test elab mutants coverage`. The tools behind each step and their versions are listed in
-tools/README.rst.
+The CI test command is `make lint test elab mutants formal coverage`. The tools behind each step and their versions
+are listed in tools/README.rst.
 
 ## Measured results
 
-The following figures were measured on this release.
+The following figures were measured on this release. Each names the make target (and test) that measured it.
 
 | figure | target | measured | make target |
 | --- | --- | --- | --- |
-| first R beat of an idle read hit after the AR handshake, each host port | 16 cycles or fewer | 14 cycles | `make test` (top_target2) |
-| self-checking tests passing | all but the known issues | 81 of 82 | `make test` |
-| planted faults killed, proved equivalent or waived | 30, at most 2 waived | 26 killed, 2 equivalent, 2 waived | `make mutants` |
-| working-set hit rate beside a 16 MiB stream (target 4), full size | within 2 points of alone | 100.00% alone, 100.00% beside the non-temporal stream, 100.00% beside a temporal one | `make test` (top_target4, 314 s) |
+| 4 KiB stash bursts at 25.6 GB/s for 200,000 cycles beside host reads at 40% elsewhere (target 1), full size | no backpressure | 0 cycles of TREADY low over 200,278 cycles, 2,782 bursts | `make test` (top_stash_target1) |
+| first R beat of an idle read hit after the AR handshake, each host port (target 2) | 16 cycles or fewer | 14 cycles | `make test` (top_target2) |
+| fault mix of 2% truncated, duplicate, reordered and CRC-corrupt bursts with single-bit SRAM errors (target 3) | every record as the model, no good burst lost, host requests done within 4,000 cycles | every record and ring line as the model, worst host request 609 cycles | `make test` (top_stash_target3) |
+| working-set hit rate beside a 16 MiB non-temporal stream in another partition (target 4), full size | within 2 points of alone | 100.00% alone, 100.00% beside the stream, 100.00% beside a temporal stream | `make test` (top_target4) |
 | whole-cache clean of a fully dirty cache, full size | 50,000 cycles or fewer | 41,028 cycles | `make test` (top_maint_full_clean) |
+| self-checking tests passing | all but the known issues | 173 of 173 | `make test` |
+| planted faults killed, proved equivalent or waived | every row, at most 2 waived | 37 of 37 rows: 33 killed, 2 proved equivalent, 2 waived | `make mutants` |
+| formal proofs (sequence tracker, ring pointers, MSHR lists) | every task proved | every task proved: tracker (k-induction, depth 8, windows of 4 and 8), ring pointers (complete), MSHR lists (k-induction at 4 MSHRs, bounded depth 8 at 32) | `make formal` |
+| line and branch coverage of rtl/ in Verilator | 90% each | 98.5% of lines (3,531 of 3,583) and 97.2% of branches (1,202 of 1,236) over 37 top-level tests; 24 of 36 cover points hit | `make coverage` |
+| worst setup slack at the slow corner before layout, full size, 450 MHz | 0 ps or more | -55.1 ps on six host-port address paths (-366 ps before this release's fixes) | `make synth` |
+| cells, area and flops of the full-size design | none | 1,963,979 cells, 285,064 um2 of logic and 1,769,145 um2 of macros, 467,749 flops | `make synth` |
+| flops by unit | none | slices 257,440 (8), memory ports 75,912 (2), host ports 63,336 (4), crossbar 38,148, stash 22,609, registers 4,854, events 2,824, ring manager 2,431, maintenance 195 | `make synth` |
 | message model of the slice miss handling | no error | no error, 1,658,065 states | `make model` |
 | pipeline model of the slice | no error | no error, 1,585,585 states | `make model` |
-| line and branch coverage of the RTL in hly_llc | 90% each | 98.0% of lines, 96.2% of branches | `make coverage` |
-
-Targets 1 and 3 of the requirements (stash bandwidth and the fault mix) need the stash port and have not been
-measured.
 
 ## Known issues
 
@@ -79,8 +87,16 @@ Every item below is open in this release.
 
 | item | reason |
 | --- | --- |
-| Formal proofs cover only the sequence tracker | the other units have no SymbiYosys properties yet |
-| Timing at 450 MHz is not met | make synth gives a worst setup slack of -55 ps at the slow corner before layout, on six endpoints of the host port's AR and AW page registers (from the address inputs); every other path meets, and no layout run exists |
+| Timing at 450 MHz is not met | make synth gives a worst setup slack of -55.1 ps at the slow corner before layout, on six endpoints of the host ports' AR and AW page registers reached from the address inputs; every other path meets, and runs vary by tens of picoseconds |
+| No layout run | make pnr does not exist yet, so routing, hold at the fast corner and the equivalence of a routed netlist are unchecked |
+| The stash's record line queue (4,448 bits) is held in flops, not behind a RAM wrapper | synthesis takes it only with its flop-memory limit raised to 8,192 bits (tools/synth.tcl) |
+| Back-to-back 64-byte bursts at one every two cycles fill the stash queues | each burst needs a line and a record, so the request port runs at exactly one line a cycle and TREADY falls after about 3,600 such bursts (section 10.6 of the specification states the limit) |
+| 12 of the 36 cover points are not hit by the coverage run | the corrupt class and the drop reasons of CRC, header, partial beat, truncation, overlong, no ring and no window, the backpressure and drop-newest shortfalls and a host with all 64 reads open are reached by tests outside dv/coverage.list (top_stash_faults, top_stash_policy_*), whose Verilator runs are too long for CI; Verilator counts only the lines it instruments |
+| The MSHR proof is bounded at full size | it is unbounded at 4 MSHRs and 4 pending entries, bounded at depth 8 with 32 MSHRs, and its progress bound is proved at 2 MSHRs only (formal/README.rst) |
+| Target 4 shows isolation, not what the non-temporal hint is worth | the 1 MiB working set fits its 12 ways and the masks are disjoint, so all three hit rates are 100% |
+| Some races are not predicted by the model and not tested at the top | a commit that changes a ring window's REMAP with bursts in flight, channel enable or resync racing bursts, a ring disabled and re-enabled with bursts in flight (the ring manager's unit tests cover the last) |
+| The refusal of a consumer-pointer write in the cycle of an overwrite move has no test | found by reading the register block (review row WK-6); the fix is in, the race is not provoked by any test |
+| A walk that drops a line and an uncorrectable tag error in the same visit count one drop | PART_OCC can be off by one after that double event |
 | The slice model's progress argument is not checked by the tool | the checker's liveness pass ran past five minutes |
 | The pipeline model of the slice holds one correction and no uncorrectable error | slice_pipe.m does not cover the eight-entry correction queue with its reservation at issue, nor the poison kept by a write merge that meets an uncorrectable word; unit tests cover both |
 | Mutants M016 and M022 survive | waived, with their reasons in the table |

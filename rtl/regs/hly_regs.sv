@@ -446,8 +446,7 @@ module hly_regs
   assign read_only = read_only_r;
   // A consumer write that meets the overwrite policy's move of the same
   // pointer is refused, so that neither update is lost without a trace
-  assign cons_race = (sel_r.kind == K_RING) && (sel_r.word[2:0] == RING_CONS)
-                     && i_ring_cons_set[unit];
+  assign cons_race = ring_cons_check_r && i_ring_cons_set[unit];
   assign cons_bad = (ring_cons_check_r && !ring_fits_r[unit]) || (rec_cons_check_r && !rec_fits_r);
   assign cons_refused = cons_bad || cons_race;
   assign refused = refused_r || (pend_check_r && pending) || (maint_check_r && maint_busy);

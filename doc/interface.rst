@@ -611,6 +611,8 @@ policy           action when the burst does not fit
                  added to RING_LOSS
 ===============  ===================================================================
 
+POLICY 3 acts as drop-newest.
+
 Free space is counted from the ring's reserved producer pointer, which moves
 when space is granted. RING_PROD shows the visible producer pointer, which
 moves when a stored burst retires (section 10.4). A ring is at least 16,384

@@ -116,9 +116,9 @@ module hly_tb_cover
 
     assign entries = ring_entries(ring_cfg[r].size);
     assign fill = ring_distance(ring_cfg[r].cons, hly_tb.u_dut.u_regs.i_ring_prod[r], entries);
-    assign ring_short[r] = ring_cfg[r].en && ring_cfg[r].policy == 2'd0 &&
+    assign ring_short[r] = ring_cfg[r].en && ring_cfg[r].policy == POLICY_BACKPRESSURE &&
         ({1'b0, entries} - fill) < (PTR_OFF_W + 1)'(MAX_BURST_LINES);
-    assign ring_overwrite[r] = hly_tb.u_dut.u_regs.i_ring_cons_set[r] && ring_cfg[r].policy == 2'd1;
+    assign ring_overwrite[r] = hly_tb.u_dut.u_regs.i_ring_cons_set[r] && ring_cfg[r].policy == POLICY_OVERWRITE;
   end
 
   // Policy 3 acts as drop-newest

@@ -110,8 +110,17 @@ package hly_pkg;
   typedef enum logic [1:0] {
     MODE_NORMAL = 2'd0,
     MODE_RING   = 2'd1,
-    MODE_BYPASS = 2'd2
+    MODE_BYPASS = 2'd2,
+    MODE_RSVD   = 2'd3
   } hly_mode_e;
+
+  // Ring overrun policy, reserved value 3 acts as drop-newest
+  typedef enum logic [1:0] {
+    POLICY_BACKPRESSURE = 2'd0,
+    POLICY_OVERWRITE    = 2'd1,
+    POLICY_DROP_NEWEST  = 2'd2,
+    POLICY_RSVD         = 2'd3
+  } hly_policy_e;
 
   // AxUSER non-temporal hint
   typedef enum logic [1:0] {

@@ -493,7 +493,7 @@ module hly_regs
           case (sel_r.word[2:0])
             RING_CTRL: begin
               ring_nxt[unit].en          = value[0];
-              ring_nxt[unit].policy      = value[2:1];
+              ring_nxt[unit].policy      = hly_policy_e'(value[2:1]);
               ring_nxt[unit].channel_map = value[15:8];
               if (value[0] && !ring_r[unit].en) begin
                 ring_nxt[unit].cons = '0;
@@ -554,7 +554,7 @@ module hly_regs
       if (i_ring_cons_set[r]) begin
         ring_nxt[r].cons = i_ring_cons[r];
       end
-      cfg_nxt.ring_overwrite[r] = (ring_nxt[r].policy == 2'd1);
+      cfg_nxt.ring_overwrite[r] = (ring_nxt[r].policy == POLICY_OVERWRITE);
     end
   end
 
@@ -575,7 +575,7 @@ module hly_regs
       for (int unsigned r = 0; r < RINGS; r++) begin
         ring_r[r] <= '{
             en: 1'b0,
-            policy: '0,
+            policy: POLICY_BACKPRESSURE,
             channel_map: '0,
             base: '0,
             size: RING_SIZE_W'(1),
@@ -723,7 +723,7 @@ module hly_regs
 
   always_comb begin
     for (int unsigned w = 0; w < WINDOWS; w++) begin
-      mode_three[w] = (shadow_r[w].mode == 2'd3) || (active[w].mode == 2'd3);
+      mode_three[w] = (shadow_r[w].mode == MODE_RSVD) || (active[w].mode == MODE_RSVD);
     end
   end
 

@@ -92,7 +92,7 @@ package hly_regs_pkg;
   // The ring manager clears its producer pointer when en rises
   typedef struct packed {
     logic                   en;
-    logic [1:0]             policy;
+    hly_policy_e            policy;
     logic [CHANNELS-1:0]    channel_map;
     mb_t                    base;
     logic [RING_SIZE_W-1:0] size;

@@ -55,7 +55,7 @@ module hly_ring_mgr
   typedef struct packed {
     logic                   found;
     ring_t                  ring;
-    logic [1:0]             policy;
+    hly_policy_e            policy;
     logic                   span_ok;
     mb_t                    first;
     mb_t                    last;
@@ -351,7 +351,7 @@ module hly_ring_mgr
           go               = 1'b1;
           dec_nxt.gnt.drop = DROP_NO_WIN;
           dec_nxt.nowin    = 1'b1;
-        end else if (ring_fits || route.policy == 2'd1) begin
+        end else if (ring_fits || route.policy == POLICY_OVERWRITE) begin
           go                  = 1'b1;
           dec_nxt.stored      = 1'b1;
           dec_nxt.gnt.epoch   = epoch_r[route.ring];
@@ -365,7 +365,7 @@ module hly_ring_mgr
           dec_nxt.overwrite   = !ring_fits;
           dec_nxt.lost        = !ring_fits;
           dec_nxt.lost_lines  = ring_short;
-        end else if (route.policy != 2'd0) begin
+        end else if (route.policy != POLICY_BACKPRESSURE) begin
           go                 = 1'b1;
           dec_nxt.gnt.drop   = DROP_FULL;
           dec_nxt.cons_check = 1'b1;
@@ -727,7 +727,7 @@ module hly_ring_mgr
 
   a_overwrite_on_policy :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (o_ring_cons_set != '0) |-> i_ring[dec_r.gnt.ring].policy == 2'd1);
+      (o_ring_cons_set != '0) |-> i_ring[dec_r.gnt.ring].policy == POLICY_OVERWRITE);
 `endif
 
 endmodule

@@ -612,7 +612,7 @@ module tb_regs;
     rd(16'h404 + 16'(32 * r), 32'h0004_0000);
     idle(1);
     check(
-        ring[r].en && ring[r].policy == 2'd1 && ring[r].channel_map == 8'hA5
+        ring[r].en && ring[r].policy == POLICY_OVERWRITE && ring[r].channel_map == 8'hA5
           && cfg.ring_overwrite == 8'(1 << r),
         "ring outputs");
 

@@ -281,7 +281,7 @@ module tb_ring_mgr;
     if (ring - fill_of(m_cons[r], m_rsv[r], ring) >= longint'(space.lines)) begin
       return 1'b1;
     end
-    return ring_cfg[r].policy != 2'd0;
+    return ring_cfg[r].policy != POLICY_BACKPRESSURE;
   endfunction
 
   task automatic fail(string what);
@@ -364,7 +364,7 @@ module tb_ring_mgr;
           if (gnt.drop != DROP_NO_WIN) begin
             fail($sformatf("ring %0d lies in no ring window, grant %s", r, gnt.drop.name()));
           end
-        end else if (free >= longint'(space.lines) || ring_cfg[r].policy == 2'd1) begin
+        end else if (free >= longint'(space.lines) || ring_cfg[r].policy == POLICY_OVERWRITE) begin
           short_lines = (free >= longint'(space.lines)) ? 0 : longint'(space.lines) - free;
           ring_la = {
             MB_W'(longint'(ring_cfg[r].base) - longint'(win_active[w].base) +
@@ -415,7 +415,7 @@ module tb_ring_mgr;
           burst.epoch = m_epoch[r];
           burst.win = w;
           burst.gen = m_gen[r];
-        end else if (ring_cfg[r].policy == 2'd0) begin
+        end else if (ring_cfg[r].policy == POLICY_BACKPRESSURE) begin
           fail(
               $sformatf(
               "ring %0d backpressure burst of %0d lines granted with %0d free", r, space.lines, free
@@ -680,7 +680,7 @@ module tb_ring_mgr;
   task automatic set_ring(int r, bit en, logic [1:0] policy, logic [7:0] map,
                           logic [RING_SIZE_W-1:0] size);
     ring_cfg[r].en          = en;
-    ring_cfg[r].policy      = policy;
+    ring_cfg[r].policy      = hly_policy_e'(policy);
     ring_cfg[r].channel_map = map;
     ring_cfg[r].base        = mb_t'(16 * r + 64);
     ring_cfg[r].size        = size;
@@ -733,7 +733,7 @@ module tb_ring_mgr;
     for (int r = 0; r < RINGS; r++) begin
       ring_cfg[r] = '{
           en: 1'b0,
-          policy: '0,
+          policy: POLICY_BACKPRESSURE,
           channel_map: '0,
           base: '0,
           size: 8'd1,

@@ -134,10 +134,15 @@ module hly_tb;
   logic [STASH_USER_W-1:0]                  stash_tuser;
   logic                                     irq;
 
+  // A netlist has its parameters built in
+`ifdef HLY_TB_NETLIST
+  hly_llc u_dut (
+`else
   hly_llc #(
       .SLICES(SLICES),
       .SETS  (SETS)
   ) u_dut (
+`endif
       .i_clk         (clk),
       .i_rst_n       (rst_n),
       .i_host_awvalid(host_awvalid),
@@ -359,9 +364,12 @@ module hly_tb;
       .i_pslverr(apb_pslverr)
   );
 
+  // Cover points probe the design's hierarchy, which a netlist lacks
+`ifndef HLY_TB_NETLIST
   hly_tb_cover #(
       .SLICES(SLICES)
   ) u_cover ();
+`endif
 
   // ==========================================================================
   // Test services
@@ -610,6 +618,29 @@ module hly_tb;
       end
     end while (!value[0]);
     tb_ready = 1'b1;
+  end
+
+  // ==========================================================================
+  // Control outputs after reset
+  // ==========================================================================
+
+  // Checked from the second edge with reset released, so a netlist that
+  // starts from unknown flops must have cleared every handshake by then
+  logic [1:0] rst_history = 2'b00;
+  bit         unknown_seen = 1'b0;
+  logic       control_unknown;
+
+  assign control_unknown = $isunknown(
+      {host_awready, host_wready, host_bvalid, host_arready, host_rvalid, mem_awvalid,
+       mem_wvalid, mem_bready, mem_arvalid, mem_rready, stash_tready, apb_pready, irq}
+  );
+
+  always @(posedge clk) begin
+    rst_history <= {rst_history[0], rst_n};
+    if (rst_history == 2'b11 && control_unknown && !unknown_seen) begin
+      unknown_seen = 1'b1;
+      tb_fail("X on a valid, ready or interrupt output after reset");
+    end
   end
 
   // ==========================================================================

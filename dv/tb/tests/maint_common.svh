@@ -187,6 +187,9 @@ endtask
 
 // Flip a data bit of one way through the slice's test hook
 task automatic mc_flip(int slice, int set, int way, int bit_index);
+`ifdef HLY_TB_NETLIST
+  $fatal(1, "array error injection needs the RTL slices");
+`else
   case (slice)
     0: u_dut.g_slice[0].u_slice.inject_data_flip(set, way, bit_index);
     1: u_dut.g_slice[1].u_slice.inject_data_flip(set, way, bit_index);
@@ -197,6 +200,7 @@ task automatic mc_flip(int slice, int set, int way, int bit_index);
     6: u_dut.g_slice[6].u_slice.inject_data_flip(set, way, bit_index);
     default: u_dut.g_slice[7].u_slice.inject_data_flip(set, way, bit_index);
   endcase
+`endif
 endtask
 
 // ----------------------------------------------------------------------------

@@ -45,9 +45,15 @@ task automatic test_maint_speed();
   @(posedge clk);
   start = cycle;
   reg_write(16'h700, 32'h8000_0009);
+`ifdef HLY_TB_NETLIST
+  $fatal(1, "maint_speed times the clean by a signal inside the RTL");
+`else
   while (!u_dut.maint_done && cycle - start < 4 * bound) @(posedge clk);
+`endif
   took = cycle - start;
+`ifndef HLY_TB_NETLIST
   if (!u_dut.maint_done) tb_fail($sformatf("clean not done after %0d cycles", took));
+`endif
   $display("maint_clean_full_cycles=%0d (%0d lines, %0d sets, bound %0d)", took, lines, SETS,
            bound);
   if (took > bound)

@@ -15,6 +15,14 @@ SYNTH_RUN    := tools/synth.sh
 PNR_EXE      := /usr/local/bin/laypnr
 EQ_CMD       := eqcheck
 
+# Layout build: netlist and reference, report reader, equivalence run
+LAYOUT_SYNTH_RUN := tools/layout_synth.sh
+PNR_REPORT       := python3 tools/pnr_report.py
+EQ_RUN           := tools/layout_eqcheck.sh
+
+# Gate-level simulation: timing checks off, cell models as library files
+GLS_SIM_CMD       = $(SIM_CMD) -nospecify $(foreach m,$(GLS_CELL_MODELS),-v $(m))
+
 # Presence of the tools that CI runs
 .PHONY: tools-check
 tools-check:

@@ -17,7 +17,7 @@ include tools/tools.mk
 # Shipped builds: name and top parameters
 BUILDS  := full:-GSLICES=8:-GSETS=512 test:-GSLICES=8:-GSETS=64 layout:-GSLICES=2:-GSETS=64
 
-.PHONY: all lint test elab formal model sim mutants coverage synth clean
+.PHONY: all lint test elab formal model sim mutants coverage synth pnr eqcheck gls clean
 
 all: lint test elab
 
@@ -94,6 +94,54 @@ SYNTH_PARAMS ?= SLICES=8,SETS=512
 
 synth:
 	@$(SYNTH_RUN) $(BUILD)/synth $(TOP) $(FLIST) $(MACRO_FLIST) syn/$(TOP).sdc $(SYNTH_PARAMS)
+
+# -----------------------------------------------------------------------------
+# Layout, equivalence and gate-level runs of the layout build (outside CI)
+# -----------------------------------------------------------------------------
+
+PNR_PARAMS  ?= SLICES=2,SETS=64
+PNR_DIR      = $(abspath $(BUILD))/pnr
+PNR_RUN     := $(TOP)_layout
+PNR_RESULTS  = $(PNR_DIR)/results/asap7/$(PNR_RUN)/base
+PNR_NETLIST  = $(PNR_DIR)/synth/$(TOP).v
+PNR_FLOW     = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
+               DESIGN_CONFIG=$(abspath syn/config.mk) WORK_HOME=$(PNR_DIR) \
+               OPENROAD_EXE=$(PNR_EXE) SYNTH_NETLIST_FILES=$(PNR_NETLIST)
+
+# The second call names the copied netlist and constraints as old, because
+# the flow would otherwise start again from synthesis
+pnr:
+	@$(LAYOUT_SYNTH_RUN) $(PNR_DIR)/synth $(TOP) $(FLIST) $(MACRO_FLIST) syn/$(TOP)_layout.sdc $(PNR_PARAMS)
+	@rm -rf $(PNR_DIR)/results $(PNR_DIR)/logs $(PNR_DIR)/reports $(PNR_DIR)/objects
+	$(PNR_FLOW) synth
+	$(PNR_FLOW) -o $(PNR_RESULTS)/1_2_yosys.v -o $(PNR_RESULTS)/1_2_yosys.sdc finish
+	@$(PNR_REPORT) $(PNR_DIR) $(PNR_RUN) >$(PNR_DIR)/summary.txt; rc=$$?; \
+	  cat $(PNR_DIR)/summary.txt; exit $$rc
+
+eqcheck:
+	@$(EQ_RUN) $(BUILD)/eqcheck $(PNR_DIR)/synth $(PNR_RESULTS)/6_final.v $(TOP)
+
+GLS_TESTS       ?= top_target2 top_random_1 top_stash_basic
+GLS_NETLIST     ?= $(PNR_RESULTS)/6_final.v
+GLS_LIMIT       ?= 7200
+GLS_CELL_MODELS  = $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*RVT*.v) \
+                   $(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
+GLS_DEFINES      = $(foreach p,$(subst $(comma), ,$(PNR_PARAMS)),+define+HLY_TB_$(p))
+comma           := ,
+
+# The listed tests run from dv/tests.list with the netlist in place of the
+# RTL, from unknown flop and RAM contents
+gls:
+	@mkdir -p $(BUILD)/gls
+	@test -f $(GLS_NETLIST) || { echo "no netlist $(GLS_NETLIST)"; exit 1; }
+	@for t in $(GLS_TESTS); do \
+	  awk -v name=$$t -v limit=$(GLS_LIMIT) \
+	    '$$1 == name { $$2 = "dv/tb/hly_tb_gls.f"; $$5 = limit; print; found = 1 } \
+	     END { if (!found) { print "no test " name > "/dev/stderr"; exit 1 } }' dv/tests.list \
+	    || exit 1; \
+	done >$(BUILD)/gls/tests.list
+	@SIM_CMD="$(GLS_SIM_CMD) $(GLS_DEFINES) $(GLS_NETLIST)" SIM_RANDOM="" \
+	  dv/scripts/run_tests.sh $(BUILD)/gls/tests.list $(BUILD)/gls
 
 # -----------------------------------------------------------------------------
 # Protocol models (outside CI)

@@ -1,0 +1,62 @@
+# =============================================================================
+# config.mk : OpenROAD-flow-scripts settings of the layout build
+# =============================================================================
+
+SYN_DIR := $(abspath $(dir $(lastword $(MAKEFILE_LIST))))
+
+# -----------------------------------------------------------------------------
+# Design
+# -----------------------------------------------------------------------------
+
+export PLATFORM            = asap7
+export DESIGN_NAME         = hly_llc
+export DESIGN_NICKNAME     = hly_llc_layout
+
+# The netlist comes from the team's synthesis run (make pnr), so the flow's
+# own synthesis step only copies it
+export SYNTH_NETLIST_FILES ?= $(LAYOUT_NETLIST)
+export VERILOG_FILES        = $(SYNTH_NETLIST_FILES)
+export SDC_FILE             = $(SYN_DIR)/hly_llc_layout.sdc
+
+# -----------------------------------------------------------------------------
+# Macros
+# -----------------------------------------------------------------------------
+
+# Only the RAM macros that the netlist instantiates are read
+LAYOUT_MACROS := $(sort $(shell grep -ohE '^\s*fake(ram|regfile)[0-9a-z_]+' $(SYNTH_NETLIST_FILES)))
+
+export ADDITIONAL_LEFS  = $(foreach m,$(LAYOUT_MACROS),$(PLATFORM_DIR)/lef/$(m).lef)
+export ADDITIONAL_LIBS  = $(foreach m,$(LAYOUT_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(m).lib)
+export GDS_ALLOW_EMPTY  = fake.*
+export MACRO_PLACE_HALO = 2 2
+
+# -----------------------------------------------------------------------------
+# Corners
+# -----------------------------------------------------------------------------
+
+export CORNER       = WC
+export CORNERS      = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# -----------------------------------------------------------------------------
+# Floorplan and placement
+# -----------------------------------------------------------------------------
+
+export CORE_UTILIZATION  = 45
+export CORE_ASPECT_RATIO = 1
+export CORE_MARGIN       = 2
+export PLACE_DENSITY     = 0.60
+
+# The reset is timed from clock tree synthesis on, after placement has
+# buffered its fan-out
+export PRE_CTS_TCL = $(SYN_DIR)/reset_delay.tcl
+
+# Slack by corner, areas and cell counts for the summary
+export POST_FINAL_REPORT_TCL = $(SYN_DIR)/corner_report.tcl
+
+# -----------------------------------------------------------------------------
+# Run
+# -----------------------------------------------------------------------------
+
+export NUM_CORES = 4

@@ -38,8 +38,15 @@ for lib in AO_RVT_SS_nldm_211120.lib.gz INVBUF_RVT_SS_nldm_220122.lib.gz \
 done
 
 # Job
-# The reference holds x only where the findings say so; golden_x stays free
-# unless EQ_GOLDEN_X says otherwise.
+# Where the reference's findings name an x (a read past the end of an
+# array, an undriven net, a case without default), that x may take any value
+# in the netlist, as it may in synthesis.
+golden_x=free
+if [[ -f $synth/ref.found ]] && grep -qE '^(x|undriven|full_case|parallel_case) ' "$synth/ref.found"; then
+  golden_x=dont_care
+  echo "reference findings name x, golden_x is dont_care:"
+  grep -E '^(x|undriven|full_case|parallel_case) ' "$synth/ref.found" | sed 's/^/  /'
+fi
 cat >"$out/job.yaml" <<JOB
 input_paths:
   - ['in/ref.v', 'in/ref.v.boxes']
@@ -48,7 +55,7 @@ verilog_design1_top: '$top'
 verilog_design2_top: '$top'
 liberty_files: [$libs]
 mode: replace
-golden_x: ${EQ_GOLDEN_X:-free}
+golden_x: $golden_x
 coarse_cells: true
 clock: ['i_clk']
 hints: ['in/stages']

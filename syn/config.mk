@@ -48,6 +48,13 @@ export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN       = 2
 export PLACE_DENSITY     = 0.60
 
+# The build has about a million cells. Timing- and routability-driven global
+# placement are left off to keep the run within an hour and the memory of a
+# shared machine; timing is repaired after placement and after the clock tree.
+export GPL_TIMING_DRIVEN      = 0
+export GPL_ROUTABILITY_DRIVEN = 0
+export SKIP_LAST_GASP         = 1
+
 # The reset is timed from clock tree synthesis on, after placement has
 # buffered its fan-out
 export PRE_CTS_TCL = $(SYN_DIR)/reset_delay.tcl

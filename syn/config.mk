@@ -55,6 +55,10 @@ export GPL_TIMING_DRIVEN      = 0
 export GPL_ROUTABILITY_DRIVEN = 0
 export SKIP_LAST_GASP         = 1
 
+# Synthesis meets the clock by its own estimate of the layout, so the
+# floorplan only takes out its buffers instead of a full timing repair
+export REMOVE_ABC_BUFFERS     = 1
+
 # The reset is timed from clock tree synthesis on, after placement has
 # buffered its fan-out
 export PRE_CTS_TCL = $(SYN_DIR)/reset_delay.tcl

@@ -14,6 +14,7 @@ out=$1 synth=$2 netlist=$3 top=$4
 platform=${SYNTH_PLATFORM:-$FLOW_HOME/platforms/asap7}
 lib_dir=$platform/lib/NLDM
 wall=${EQ_WALL_S:-3000}
+memory=${EQ_MEM_GB:-8}
 threads=${EQ_THREADS:-4}
 
 for file in "$synth/ref.v" "$synth/ref.v.boxes" "$netlist"; do
@@ -62,6 +63,7 @@ hints: ['in/stages']
 report_json: 'report.json'
 log_file: 'eqcheck.log'
 budget_wall_s: $wall
+budget_rss_gb: $memory
 threads: $threads
 JOB
 

@@ -118,8 +118,10 @@ pnr:
 	@$(PNR_REPORT) $(PNR_DIR) $(PNR_RUN) >$(PNR_DIR)/summary.txt; rc=$$?; \
 	  cat $(PNR_DIR)/summary.txt; exit $$rc
 
+EQ_NETLIST ?= $(PNR_RESULTS)/6_final.v
+
 eqcheck:
-	@$(EQ_RUN) $(BUILD)/eqcheck $(PNR_DIR)/synth $(PNR_RESULTS)/6_final.v $(TOP)
+	@$(EQ_RUN) $(BUILD)/eqcheck $(PNR_DIR)/synth $(EQ_NETLIST) $(TOP)
 
 GLS_TESTS       ?= top_target2 top_random_1 top_stash_basic
 GLS_NETLIST     ?= $(PNR_RESULTS)/6_final.v

@@ -281,3 +281,88 @@ and what became of each. Each row's test failed before its fix.
      - The write is refused with PSLVERR and logged as ERR_CONS_REFUSED, so
        software retries it.
      - none, found by reading the register block
+
+6 Register races
+================
+
+The following table gives the races between register writes and stash
+traffic, which were worked through cycle by cycle on the register block, the
+ring manager and the stash. Each rule is stated in sections 10.7 and 10.8 of
+the specification. The top-level tests named here are not yet written, and
+top_race_random mixes every race under random traffic.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 10 30 20
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - test or run
+   * - RC-1
+     - A commit changes the REMAP, base or limit of a ring's window while
+       bursts of the ring sit in staging, wait for backpressure space and
+       write lines. The specification did not say which table each burst
+       is stored under.
+     - specification gap
+     - None in the RTL, which splits the ring's bursts at one burst. Stated
+       which bursts keep the old translation, that waiting bursts count
+       against no window, and that the swap waits for the records of the
+       bursts granted before it.
+     - top_race_commit_remap (not yet written), ring_mgr_commit
+   * - RC-2
+     - A channel is disabled while its bursts are in the receiver and the
+       tracker. They are classified afterwards and move E, which the
+       specification said was held while the channel is disabled.
+     - specification error
+     - None in the RTL. The tracker's load replaces every earlier update and
+       is seen by every later classification. Stated which bursts a
+       disable, an enable or a resync applies to.
+     - top_race_channel (not yet written), track_directed
+   * - RC-3
+     - A ring is disabled with a burst in flight and RING_SIZE is rewritten.
+       The burst's retirement advances RING_PROD modulo the new size, to an
+       offset outside the ring. REC_SIZE and REC_PROD behave alike.
+     - lesser
+     - The ring manager keeps each ring's size, and the record ring's, from
+       its enabled period and advances the visible pointers with it.
+     - top_race_ring_enable (not yet written), ring_mgr_size_hold
+   * - RC-4
+     - A RING_CONS write meets an overwrite move of the same pointer in its
+       setup or access cycle (WK-6). The specification did not say what
+       software sees, nor when a write of a value in order may be refused.
+     - specification gap
+     - None in the RTL. Stated that one of the two updates is kept whole,
+       and that a write in order is refused only after an overwrite move
+       since software read the pointers.
+     - top_race_cons_overwrite (not yet written), regs_unit
+   * - RC-5
+     - The ERR_CONS_REFUSED entry reached the log four cycles after
+       PSLVERR, so a read of ERRLOG_INFO in the second back-to-back
+       transfer missed it, and the specification gave no bound.
+     - lesser
+     - The refusal goes to the log without its extra register stage. The
+       entry is in the log three cycles after PSLVERR, and an assertion of
+       the register block checks it.
+     - top_race_errlog (not yet written), regs_unit
+   * - RC-6
+     - A lower-numbered window covers a MiB in the middle of a ring. The
+       ring check decodes only the first and last MiB, so ring lines there
+       take the translation of the window of the first MiB.
+     - lesser
+     - None. Decoding every MiB of a ring of up to 255 MiB at each decision
+       would be a search. The rule is stated, and software must keep a
+       ring inside one window.
+     - top_race_random (not yet written)
+   * - RC-7
+     - A RING_CONS write follows the RING_CTRL write that enables its ring.
+       Its setup phase sees the consumer pointer at 0 but RING_PROD still at
+       its old value, so a value up to the old producer is accepted and the
+       ring's fill goes negative. The watermark cause can also be set by
+       the old producer. REC_CTRL and REC_CONS behave alike.
+     - data corruption
+     - The ring manager shows a producer pointer of 0 in the cycle of the
+       enable edge, so the register checks and the watermarks see both
+       pointers at 0 from the cycle after the enable write.
+     - top_race_ring_enable (not yet written), ring_mgr_enable

@@ -259,12 +259,13 @@ hits a changed window under the active or the shadow table, and such a
 transaction waits at its port. Transactions already accepted complete with
 the attributes they decoded with. Each source counts its transactions in
 flight per window, from acceptance to the last R beat or the B response (for
-the stash, from the ring decision to the burst record). When the counts of
-every changed window are zero in every source, the active table takes the
-shadow in one cycle, the pending bit clears and the COMMIT_DONE interrupt
-cause is set. A transaction accepted in the cycle of the COMMIT write decodes under the
-active table, and one accepted in the cycle after it may still do so. It is counted, so the swap waits for it. A commit with
-no changed window completes in a few cycles.
+the stash, from the ring decision to the burst record, section 10.7). When
+the counts of every changed window are zero in every source, the active
+table takes the shadow in one cycle, the pending bit clears and the
+COMMIT_DONE interrupt cause is set. A transaction accepted in the cycle of the COMMIT write
+decodes under the active table, and one accepted in the cycle after it may
+still do so. It is counted, so the swap waits for it. A commit with no
+changed window completes in a few cycles.
 
 A write to a shadow window register or to COMMIT while a commit is pending
 is refused with PSLVERR. A commit that makes a window non-cacheable cleans
@@ -478,7 +479,7 @@ write-back answered with an error                         none       ERR_MEM_WR
 uncorrectable tag or state entry losing a dirty line      none       ERR_TAG_UNCORR
 single-bit error corrected                                none       ERR_ECC_CORR (cause only)
 ring address in no ring window of its ring                record     ERR_STASH_NOWIN
-consumer pointer write out of range                       PSLVERR    ERR_CONS_REFUSED
+consumer pointer write refused (section 10.8)             PSLVERR    ERR_CONS_REFUSED
 stash protocol fault (partial beat, early or late TLAST)  record     ERR_STASH_PROTO
 unmapped register, write to a read-only register          PSLVERR    none
 refused register write (section 13)                       PSLVERR    none
@@ -553,8 +554,9 @@ bursts received in [E, E+63] and a 64-bit history of the bursts received in
 [E-64, E-1]. Map bit i stands for E+i and history bit i for E-64+i. E is
 loaded from CH_START_SEQ when the channel is enabled or resynchronized, with
 the map and history cleared, and CH_EXPECT reads E. A resync of a disabled
-channel loads E as well, and E is held while the channel is disabled. After
-reset every E is 0. Differences are taken modulo 2^32 with d = S - E. A burst
+channel loads E as well. While a channel is disabled, E changes only through
+bursts whose first beat was taken while it was enabled. After reset every E
+is 0. Differences are taken modulo 2^32 with d = S - E. A burst
 with a valid header and sequence S is classified as follows.
 
 =================================  ================================================
@@ -579,9 +581,8 @@ always loses at least one sequence, and its lost count is (d - 63) minus the
 marked map bits that were passed over.
 
 Good and gap bursts are stored. Late, duplicate and corrupt bursts are
-dropped and counted. Corrupt bursts do not change the tracker. A channel's
-enable or resync takes effect for bursts classified after the register write.
-The tracker classifies one burst every two cycles. It does not read CH_CTRL.EN
+dropped and counted. Corrupt bursts do not change the tracker. Section 10.7
+gives the bursts that a channel's enable or resync applies to. The tracker classifies one burst every two cycles. It does not read CH_CTRL.EN
 when it classifies, because the receiver already gives a burst of a disabled
 channel a header fault.
 
@@ -619,11 +620,9 @@ moves when a stored burst retires (section 10.4). A ring is at least 16,384
 lines and the staging buffer holds 256, so the consumer pointer moved by the
 overwrite policy never passes the visible producer pointer. A
 consumer-pointer write is accepted only when the new value lies between the
-consumer and visible producer pointers in ring order, and a write in the
-cycle that the overwrite policy moves the same consumer pointer is refused
-(PSLVERR and ERR_CONS_REFUSED), so software retries it. Enabling a ring sets
-both pointers to 0, and a burst granted before that enable retires without
-moving the new producer pointer. Policy 3 acts as drop-newest.
+consumer and visible producer pointers in ring order (section 10.8).
+Enabling a ring sets both pointers to 0, and a burst granted before that
+enable retires without moving the new producer pointer.
 
 A ring of size 0, or one whose last MiB would lie above PA[39:20] = 0xFFFFF,
 lies in no window, and its bursts are dropped with reason no-window. RING_LOSS
@@ -702,6 +701,127 @@ classified without a stall. Such a stream loads the request port with exactly
 one line per cycle (ring line and record), so a cycle in which the port is
 idle is never made up, and a long run of it fills the queues ahead of the
 ring decision until TREADY falls.
+
+10.7 Register writes during traffic
+-----------------------------------
+
+A burst meets the register settings at four points, always in burst order.
+The receiver reads CH_CTRL.EN when it takes the first beat, the tracker reads
+the channel's E, map and history when it classifies, the ring manager reads
+the rings, the record ring and the window table at the ring decision, and the
+ring pointers move when the burst retires. A register write reaches each
+point in one cycle. At each point the bursts handled under the old setting
+therefore come before those handled under the new one, and no burst mixes
+the two. The first beat is seen at the port, but classification and the ring
+decision are not. For a write whose APB access phase is in cycle T, the
+following table gives the setting that each burst is handled under.
+
+=======================================  ==================================================
+burst                                    setting
+=======================================  ==================================================
+first beat taken in cycle T or before    old CH_CTRL.EN at the receiver
+first beat taken after cycle T           new CH_CTRL.EN at the receiver
+already counted in REC_PROD by a read    old setting at the tracker and the ring decision
+whose setup phase precedes cycle T
+last beat taken after cycle T            new setting at the tracker and the ring decision
+any other burst                          either, but every burst after one that is handled
+                                         under the new setting is also handled under it
+=======================================  ==================================================
+
+**Window commit.** From cycle T+1 of a COMMIT write until the swap, the ring
+decision of a stored burst waits when its ring's first or last MiB hits a
+changed window under the active or the shadow table, and every later burst
+waits behind it (section 4). The bursts of such a ring are split at one
+burst. Those before it were granted by cycle T+1 and write every line with
+the translation, partition, ISO and NT bits of the old table. Those from it
+on are decided after the swap, under the new table. A burst that sits in
+staging or waits for backpressure space when COMMIT is written waits in the
+same way. It counts against no window while it waits, so the swap does not
+wait for it. The swap does wait for the records of the bursts granted under
+the old table into a changed window, so once STATUS.COMMIT_PENDING reads 0
+they are counted in REC_PROD. A commit moves no ring pointer, and ring
+offsets continue across the swap. When the new table does not hold the ring
+in one ring window of its own ring, the bursts decided after the swap are
+dropped with reason no-window and each logs ERR_STASH_NOWIN. Only the first
+and last MiB of a ring are decoded. A lower-numbered window that covers MiBs
+in the middle of a ring is seen by neither the wait nor the window check,
+and ring lines keep the translation of the window of the ring's first MiB.
+Records are never decoded, so a commit does not move them.
+
+**Channel enable, disable and resync.** A CH_CTRL write that sets EN on a
+disabled channel, or writes RESYNC, loads E from CH_START_SEQ and clears the
+map and history in cycle T+1. A burst classified in that cycle or later is
+classified against the loaded state, and the load replaces the update of
+every burst classified before it. A burst classified before the load keeps
+its class, which its record and CH_CLASS show. Clearing EN loads nothing. A
+burst whose first beat saw the channel disabled is corrupt with reason
+header and changes no tracker state. A burst whose first beat saw the
+channel enabled is classified and stored as usual, also when the channel is
+disabled, or disabled and enabled again, before it is classified. The ring
+decision does not read CH_CTRL.
+
+**Ring enable and disable.** A RING_CTRL write that clears EN stops grants
+to the ring from cycle T+1. A burst granted before keeps the ring, offset
+and translation of its grant, writes its lines and retires, and RING_PROD
+advances over it at its retirement, in the ring size that the ring had at
+the grant. A burst decided after the write goes to the lowest-numbered other
+enabled ring that maps its channel, or is dropped with reason no-ring. A
+burst that waits for backpressure space in the ring is decided again in the
+same way, so disabling a ring releases the stash from a ring that is not
+consumed. Enabling a ring sets RING_CONS and RING_PROD to 0 in cycle T+1, so
+the next transfer reads and checks both at 0. The bursts decided from cycle
+T+2 on see the ring. Every burst granted before the enable, also one granted
+before an earlier disable, retires without moving the new RING_PROD, and its
+lines are written at their old offsets through the old translation. Those
+lines are issued ahead of the lines of every burst granted after the enable,
+so a later burst that writes the same line overwrites them, and a consumer
+that reads only from RING_CONS to RING_PROD never sees them. RING_LOSS keeps
+counting across both edges.
+
+**Record ring enable.** Clearing REC_CTRL.EN lowers TREADY from cycle T+1 and
+stops every ring decision, so bursts already taken wait. Bursts granted
+before the write write their records at the slots of their grant and retire,
+and REC_PROD advances over them in the record-ring size of the grant.
+Setting EN sets REC_PROD and REC_CONS to 0 in cycle T+1. Records of bursts granted before
+it go to their old slots without moving the new REC_PROD, and the waiting
+bursts take the new slots from 0.
+
+10.8 Consumer pointer writes
+----------------------------
+
+A RING_CONS write is checked in its setup phase against RING_PROD and the
+consumer pointer of that cycle, after any overwrite move in it, and bytes
+not written by the strobes keep that pointer's value. The write is accepted
+when the new value lies from the consumer pointer to RING_PROD in ring
+order. The overwrite policy moves the consumer pointer in the cycle in which
+it grants a burst with a shortfall, and a write to the same ring whose
+access phase falls in that cycle is refused, because the move and the write
+cannot both take effect. An accepted write takes effect in the cycle after
+its access phase. A full-ring decision that read the pointer before then is
+made again, so a move always starts from the written value. Neither update
+is lost, and the outcomes are:
+
+* the write is accepted, and RING_CONS holds its value until a later write
+  or move;
+* the write is refused, and RING_CONS holds the value that the move gave it.
+
+A refused write changes no register, answers PSLVERR and logs
+ERR_CONS_REFUSED with source 5 and the APB address of the register written.
+A write whose value was in order when software last read RING_CONS and
+RING_PROD is refused only when the overwrite policy has moved that ring's
+consumer pointer since software read RING_CONS, so the ring's RING_LOSS has
+grown. Software
+then reads RING_CONS again and retries. A REC_CONS write, or a RING_CONS write
+to a ring with another policy, is refused only for its value.
+
+The log entry of a write refused in access cycle T sets INT_CAUSE bit 10 in
+cycle T+2 and is in ERRLOG_INFO, ERRLOG_ADDR_LO, ERRLOG_ADDR_HI and
+ERRLOG_COUNT from cycle T+3. A read samples its register in the setup phase,
+so with back-to-back transfers the second transfer after the refused write is
+the first that reads the entry. A write to ERRLOG_COUNT whose access phase is
+in cycle T+2 or before leaves the entry in the log, and one in cycle T+3 or
+later clears it. Every refusal is counted once. When another error reaches
+the log in the same cycle, the other error is the one kept in ERRLOG_INFO.
 
 11 Maintenance
 ==============

@@ -134,8 +134,7 @@ module hly_regs
   logic                             log_clear;
   logic                             cons_refused;
   logic                             cons_race;
-  logic                             cons_refused_r;
-  logic           [ APB_ADDR_W-1:0] cons_refused_addr_r;
+  logic                             cons_refused_log;
   hly_err_t       [        N_ERR:0] errors;
   logic           [        N_ERR:0] error_valid;
 
@@ -641,21 +640,16 @@ module hly_regs
   // Error log and interrupts
   // ==========================================================================
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      cons_refused_r <= 1'b0;
-    end else begin
-      cons_refused_r <= write && cons_refused;
-    end
-    cons_refused_addr_r <= i_apb_paddr;
-  end
+  // The refusal enters the log in its own access cycle, so its entry can be
+  // read from the third cycle after PSLVERR
+  assign cons_refused_log = write && cons_refused;
 
   assign errors = {
     hly_err_t
-'{cause: ERR_CONS_REFUSED, src: ERR_SRC_W'(ERR_SRC_REGS), addr: pa_t'(cons_refused_addr_r)},
+'{cause: ERR_CONS_REFUSED, src: ERR_SRC_W'(ERR_SRC_REGS), addr: pa_t'(i_apb_paddr)},
     i_err
   };
-  assign error_valid = {cons_refused_r, i_err_valid};
+  assign error_valid = {cons_refused_log, i_err_valid};
 
   hly_regs_errlog #(
       .N_ERR(N_ERR + 1)
@@ -760,6 +754,14 @@ module hly_regs
 
   a_maint_start_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) maint_r.start |-> !$past(i_maint_busy));
+
+  // A refused consumer write is in the log from the third cycle after PSLVERR
+  localparam int unsigned CAUSE_W = $clog2(ERR_CAUSES);
+
+  a_cons_refusal_logged :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      cons_refused_log |-> ##1 err_cause_set[CAUSE_W'(ERR_CONS_REFUSED)]
+                           ##2 log_valid && (log_count != '0));
 
   a_refused_write_changes_nothing :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

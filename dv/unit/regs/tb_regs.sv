@@ -708,6 +708,124 @@ module tb_regs;
     rd(16'h020, 32'd0);
   endtask
 
+  // The refusal's log entry against back-to-back transfers. A write refused
+  // in access cycle T sets its cause bit from T+2 and is logged from T+3, and
+  // a clear whose access is in T+3 or later removes it.
+  task automatic test_cons_refusal_delay();
+    logic [15:0] ctrl;
+    logic [15:0] cons;
+    logic [31:0] entry;
+    ctrl  = 16'h400 + 16'(32 * 3);
+    cons  = ctrl + 16'h10;
+    entry = 32'h8000_0000 | 32'(SRC_REGS) << 8 | 32'(CAUSE_CONS_REFUSED);
+
+    // Overwrite ring of 16384 lines with 100 lines filled
+    wr(ctrl + 16'h8, 32'd1);
+    wr(ctrl + 16'h14, 32'hFF_FFFF);
+    wr(ctrl, 32'h0000_FF03);
+    ring_prod[3] = '{wrap: 1'b0, off: 24'd100};
+    idle(1);
+    wr(16'h03C, 32'd0);
+    wr(16'h020, 32'hFFFF_FFFF);
+
+    // Cause bit on the second transfer, log on the third
+    wr(cons, 32'd200, 1'b1);
+    rd(16'h020, 32'd0);
+    rd(16'h03C, 32'd1);
+    rd(16'h030, entry);
+    rd(16'h034, 32'(cons));
+    rd(16'h038, 32'd0);
+
+    // Count and overflow as the entry lands behind an earlier one
+    wr(cons, 32'd300, 1'b1);
+    rd(16'h03C, 32'd1);
+    rd(16'h020, 32'(1) << CAUSE_CONS_REFUSED);
+    rd(16'h03C, 32'h8000_0002);
+
+    // A clear in T+2 keeps the new entry
+    wr(16'h020, 32'hFFFF_FFFF);
+    wr(cons, 32'd400, 1'b1);
+    wr(16'h03C, 32'd0);
+    rd(16'h03C, 32'd1);
+    rd(16'h030, entry);
+
+    // A clear in T+3 removes it
+    wr(cons, 32'd500, 1'b1);
+    idle(1);
+    wr(16'h03C, 32'd0);
+    rd(16'h03C, 32'd0);
+    rd(16'h030, 32'd0);
+
+    // A value in order is still taken
+    wr(cons, 32'd60);
+    rd(cons, 32'd60);
+    rd(16'h03C, 32'd0);
+    wr(ctrl, 32'h0000_FF02);
+    ring_prod[3] = '0;
+    wr(16'h020, 32'hFFFF_FFFF);
+  endtask
+
+  // RING_CONS writes that meet an overwrite move of the same pointer. A move
+  // in the setup cycle is checked against, and one in the access cycle
+  // refuses the write and keeps the moved value.
+  task automatic cons_write_with_move(input logic [15:0] addr, input logic [31:0] data,
+                                      input bit in_access, input hly_ring_ptr_t moved,
+                                      input logic expect_err, input logic [3:0] strb = 4'hF);
+    fork
+      wr(addr, data, expect_err, strb);
+      begin
+        if (in_access) begin
+          @(posedge clk);
+          #1;
+        end
+        ring_cons_set[3] = 1'b1;
+        ring_cons[3]     = moved;
+        @(posedge clk);
+        #1;
+        ring_cons_set[3] = 1'b0;
+      end
+    join
+  endtask
+
+  task automatic test_cons_move_race();
+    logic [15:0] ctrl;
+    logic [15:0] cons;
+    logic [31:0] entry;
+    ctrl  = 16'h400 + 16'(32 * 3);
+    cons  = ctrl + 16'h10;
+    entry = 32'h8000_0000 | 32'(SRC_REGS) << 8 | 32'(CAUSE_CONS_REFUSED);
+    wr(ctrl + 16'h8, 32'd1);
+    wr(ctrl + 16'h14, 32'hFF_FFFF);
+    wr(ctrl, 32'h0000_FF03);
+    ring_prod[3] = '{wrap: 1'b0, off: 24'd1000};
+    idle(1);
+    wr(16'h03C, 32'd0);
+
+    // Move in the access cycle: refused, the move stands, one entry
+    cons_write_with_move(cons, 32'd50, 1'b1, '{wrap: 1'b0, off: 24'd100}, 1'b1);
+    rd(cons, 32'd100);
+    rd(16'h03C, 32'd1);
+    rd(16'h030, entry);
+
+    // Move in the setup cycle past the written value: refused for order
+    cons_write_with_move(cons, 32'd150, 1'b0, '{wrap: 1'b0, off: 24'd200}, 1'b1);
+    rd(cons, 32'd200);
+    rd(16'h03C, 32'h8000_0002);
+
+    // Move in the setup cycle short of the written value: taken
+    cons_write_with_move(cons, 32'd400, 1'b0, '{wrap: 1'b0, off: 24'd300}, 1'b0);
+    rd(cons, 32'd400);
+
+    // Strobes merge into the moved pointer
+    cons_write_with_move(cons, 32'h0000_00F2, 1'b0, '{wrap: 1'b0, off: 24'h000_1F0}, 1'b0, 4'h1);
+    rd(cons, 32'h0000_01F2);
+    rd(16'h03C, 32'h8000_0002);
+    wr(16'h03C, 32'd0);
+    wr(ctrl, 32'h0000_FF02);
+    ring_prod[3] = '0;
+    wr(16'h020, 32'hFFFF_FFFF);
+  endtask
+
   task automatic test_channels_and_maint();
     int prior;
     prior = resync_pulses[5];
@@ -948,6 +1066,8 @@ module tb_regs;
     test_windows_and_commit();
     test_error_log();
     test_rings();
+    test_cons_refusal_delay();
+    test_cons_move_race();
     test_channels_and_maint();
     test_counters();
     test_random_access();

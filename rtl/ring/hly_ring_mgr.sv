@@ -423,13 +423,35 @@ module hly_ring_mgr
 
   assign retire_vis = vis_r[i_retire.ring];
 
+  // Sizes of the enabled period. A ring's size can be rewritten while it is
+  // disabled, but bursts granted before the disable still advance its
+  // visible pointer in the geometry they were granted with.
+  logic [RINGS-1:0][RING_SIZE_W-1:0] size_r;
+  logic [RING_SIZE_W-1:0]            rec_size_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      size_r     <= '0;
+      rec_size_r <= '0;
+    end else begin
+      for (int unsigned r = 0; r < RINGS; r++) begin
+        if (i_ring[r].en) begin
+          size_r[r] <= i_ring[r].size;
+        end
+      end
+      if (i_rec.en) begin
+        rec_size_r <= i_rec.size;
+      end
+    end
+  end
+
   hly_ring_ptr #(
       .OFF_W (PTR_OFF_W),
       .SIZE_W(RING_SIZE_W),
       .UNIT_W(LINES_MB_W),
       .N_W   (BURST_LINES_W)
   ) u_ring_retire (
-      .i_size     (i_ring[i_retire.ring].size),
+      .i_size     (size_r[i_retire.ring]),
       .i_cons     (retire_vis),
       .i_prod     (retire_vis),
       .i_lines    (i_retire.lines),
@@ -450,7 +472,7 @@ module hly_ring_mgr
       .UNIT_W(LINES_MB_W),
       .N_W   (BURST_LINES_W)
   ) u_rec_retire (
-      .i_size     (i_rec.size),
+      .i_size     (rec_size_r),
       .i_cons     (rec_vis_r),
       .i_prod     (rec_vis_r),
       .i_lines    (burst_lines_t'(1)),
@@ -642,9 +664,17 @@ module hly_ring_mgr
     end
   end
 
-  assign o_ring_prod = vis_r;
+  // The visible pointers are reset a cycle after the enable reaches the
+  // registers. Show them as 0 in that cycle, so the consumer-pointer check
+  // and the watermarks never pair the new consumer with the old producer.
+  always_comb begin
+    for (int unsigned r = 0; r < RINGS; r++) begin
+      o_ring_prod[r] = ring_rise[r] ? '0 : vis_r[r];
+    end
+  end
+
   assign o_ring_loss = snap_r;
-  assign o_rec_prod  = rec_vis_r;
+  assign o_rec_prod  = rec_rise ? '0 : rec_vis_r;
 
   // ==========================================================================
   // Assertions

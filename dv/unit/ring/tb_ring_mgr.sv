@@ -21,6 +21,8 @@ module tb_ring_mgr;
     int lines;
     int gen;
     int rec_gen;
+    longint entries;
+    longint rec_entries;
   } burst_t;
 
   logic                                      clk;
@@ -314,7 +316,9 @@ module tb_ring_mgr;
         win: 0,
         lines: int'(space.lines),
         gen: 0,
-        rec_gen: m_rec_gen
+        rec_gen: m_rec_gen,
+        entries: 0,
+        rec_entries: entries_of(rec_cfg.size)
     };
     n_grant++;
 
@@ -415,6 +419,7 @@ module tb_ring_mgr;
           burst.epoch = m_epoch[r];
           burst.win = w;
           burst.gen = m_gen[r];
+          burst.entries = ring;
         end else if (ring_cfg[r].policy == POLICY_BACKPRESSURE) begin
           fail(
               $sformatf(
@@ -436,16 +441,16 @@ module tb_ring_mgr;
   endtask
 
   // Retirement of the oldest burst
+  // A burst advances the visible pointers in the sizes of its grant, which
+  // the rings may no longer have when it retires after a disable.
   task automatic model_retire(burst_t burst);
-    longint ring;
     if (burst.rec_gen == m_rec_gen) begin
-      m_rec_vis = advance(m_rec_vis, 1, entries_of(rec_cfg.size));
+      m_rec_vis = advance(m_rec_vis, 1, burst.rec_entries);
     end
     if (burst.stored) begin
       m_win_cnt[burst.win]--;
       if (burst.gen == m_gen[burst.ring]) begin
-        ring = entries_of(ring_cfg[burst.ring].size);
-        m_vis[burst.ring] = advance(m_vis[burst.ring], longint'(burst.lines), ring);
+        m_vis[burst.ring] = advance(m_vis[burst.ring], longint'(burst.lines), burst.entries);
       end else begin
         n_stale_retire++;
       end
@@ -619,6 +624,22 @@ module tb_ring_mgr;
     snapshot <= ($urandom_range(99) < 3);
   endtask
 
+  // Visible pointers, sampled before the edge. They read 0 in the cycle of
+  // an enable edge, ahead of the model's reset of them at the edge.
+  task automatic check_producers();
+    hly_ring_ptr_t expected;
+    for (int r = 0; r < RINGS; r++) begin
+      expected = (ring_cfg[r].en && !m_en_prev[r]) ? '0 : m_vis[r];
+      if (ring_prod[r] != expected) begin
+        fail($sformatf("ring %0d producer %h, model %h", r, ring_prod[r], expected));
+      end
+    end
+    expected = (rec_cfg.en && !m_rec_en_prev) ? '0 : m_rec_vis;
+    if (rec_prod != expected) begin
+      fail($sformatf("record producer %h, model %h", rec_prod, expected));
+    end
+  endtask
+
   always @(posedge clk) begin
     if (!rst_n) begin
       cycle        <= 0;
@@ -627,6 +648,7 @@ module tb_ring_mgr;
       snapshot     <= 1'b0;
     end else begin
       cycle <= cycle + 1;
+      check_producers();
       model_cycle();
       consumers();
       stimulus();
@@ -636,15 +658,9 @@ module tb_ring_mgr;
   always @(negedge clk) begin
     if (rst_n) begin
       for (int r = 0; r < RINGS; r++) begin
-        if (ring_prod[r] != m_vis[r]) begin
-          fail($sformatf("ring %0d producer %h, model %h", r, ring_prod[r], m_vis[r]));
-        end
         if (ring_loss[r] != COUNT_W'(m_snap[r])) begin
           fail($sformatf("ring %0d loss %0d, model %0d", r, ring_loss[r], m_snap[r]));
         end
-      end
-      if (rec_prod != m_rec_vis) begin
-        fail($sformatf("record producer %h, model %h", rec_prod, m_rec_vis));
       end
       for (int w = 0; w < WINDOWS; w++) begin
         if (win_busy[w] != (m_win_cnt[w] != 0)) begin
@@ -850,6 +866,67 @@ module tb_ring_mgr;
       end
     end
     drain();
+  endtask
+
+  // Sizes rewritten while disabled, with bursts of the old size in flight.
+  // Rings of 2 MiB fill past their first MiB, so a retirement in the new
+  // size of 1 MiB would land elsewhere.
+  int n_resized_retire;
+
+  task automatic run_size_hold();
+    logic [RING_SIZE_W-1:0] size;
+    int                     open_before;
+    for (int r = 0; r < 2; r++) begin
+      set_ring(r, 1'b1, 2'd1, 8'(8'h0F << (4 * r)), 8'd2);
+    end
+    chan_mask = 8'hFF;
+    n_resized_retire = 0;
+    traffic_on = 1'b1;
+    for (int step = 0; step < 40; step++) begin
+      int r;
+      knobs(95, 95, 60, 50, 64, 80);
+      repeat ($urandom_range(3000, 500)) @(negedge clk);
+      r = $urandom_range(1);
+
+      // Slow retirement, so bursts are open when the ring is disabled
+      knobs(95, 95, 5, 50, 64, 80);
+      repeat (40) @(negedge clk);
+      ring_cfg[r].en = 1'b0;
+      @(negedge clk);
+      size = (ring_cfg[r].size == 8'd2) ? 8'd1 : 8'd2;
+      ring_cfg[r].size = size;
+      open_before = 0;
+      foreach (m_bursts[k]) begin
+        if (m_bursts[k].stored && m_bursts[k].ring == r && m_bursts[k].gen == m_gen[r]) begin
+          open_before++;
+        end
+      end
+      n_resized_retire += open_before;
+
+      // The record ring too, every fourth step
+      if (step % 4 == 0) begin
+        rec_cfg.en = 1'b0;
+        @(negedge clk);
+        rec_cfg.size = (rec_cfg.size == 8'd1) ? 8'd2 : 8'd1;
+      end
+      knobs(95, 95, 60, 50, 64, 80);
+      repeat ($urandom_range(400, 100)) @(negedge clk);
+      if (!rec_cfg.en) begin
+        rec_cfg.en   = 1'b1;
+        rec_cfg.cons = '0;
+        m_rec_cons   = '0;
+      end
+      ring_cfg[r].en   = 1'b1;
+      ring_cfg[r].cons = '0;
+      m_cons[r]        = '0;
+    end
+    drain();
+    for (int r = 0; r < 2; r++) begin
+      set_ring(r, 1'b0, 2'd0, 8'h00, 8'd1);
+    end
+    rec_cfg.en   = 1'b0;
+    @(negedge clk);
+    rec_cfg.size = 8'd1;
   endtask
 
   // Commits that move, break and restore ring windows under traffic
@@ -1065,6 +1142,7 @@ module tb_ring_mgr;
       "errors":   run_errors();
       "rec_full": run_rec_full();
       "throughput": run_throughput();
+      "size_hold": run_size_hold();
       default:    run_random();
     endcase
     repeat (10) @(negedge clk);
@@ -1097,6 +1175,9 @@ module tb_ring_mgr;
       end
       "rec_full": begin
         if (n_rec_full == 0) fail("rec_full: the record ring never filled");
+      end
+      "size_hold": begin
+        if (n_resized_retire == 0) fail("size_hold: no burst retired after its ring was resized");
       end
       "throughput": begin
         if (n_stored == 0 || n_no_ring == 0) fail("throughput: no stored or no-ring grant");

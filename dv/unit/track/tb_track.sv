@@ -40,7 +40,8 @@ module tb_track;
   localparam int unsigned K_LOST_LATE = 20;
   localparam int unsigned K_RESYNC_IN_FLIGHT = 21;
   localparam int unsigned K_SWITCHED = 22;
-  localparam int unsigned KINDS = 23;
+  localparam int unsigned K_DISABLE_IN_FLIGHT = 23;
+  localparam int unsigned KINDS = 24;
 
   typedef struct packed {
     logic [31:0] id;
@@ -365,8 +366,9 @@ module tb_track;
   task automatic sample_chan();
     for (int unsigned c = 0; c < CHANNELS; c++) begin
       if ((chan[c].en && !en_seen[c]) || chan[c].resync) begin
-        if (outstanding[c] != 0 && (!en_seen[c] || straddling[c])) begin
-          $fatal(1, "ch%0d enable with %0d requests in flight", c, outstanding[c]);
+        if (outstanding[c] != 0 && straddling[c]) begin
+          $fatal(1, "ch%0d load with %0d requests of an earlier load in flight", c,
+                 outstanding[c]);
         end
         model_load(c, chan[c].start_seq);
         if (outstanding[c] != 0) straddle_begin(c);
@@ -374,8 +376,9 @@ module tb_track;
         last_cfg[c] = cycle;
         if (trace) $display("%0d: ch%0d load E %h", cycle, c, chan[c].start_seq);
       end
+      // Requests in flight at a disable are classified as if it had not come
       if (!chan[c].en && en_seen[c]) begin
-        if (outstanding[c] != 0) $fatal(1, "ch%0d disabled with requests in flight", c);
+        if (outstanding[c] != 0) kind_count[K_DISABLE_IN_FLIGHT]++;
         last_cfg[c] = cycle;
       end
       en_seen[c] = chan[c].en;

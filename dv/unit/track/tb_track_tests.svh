@@ -182,9 +182,11 @@ task automatic random_burst(input int unsigned avoid = CHANNELS);
 endtask
 
 // A resync that meets requests of its channel in flight, sent up to
-// space cycles before the pulse; they stay far older than the new start
+// space cycles before the pulse; they stay far older than the new start.
+// With via_enable the channel is disabled and enabled again instead.
 task automatic resync_in_flight(input int unsigned c, input int unsigned count,
-                                input int unsigned space, input bit hold = 1'b0);
+                                input int unsigned space, input bit hold = 1'b0,
+                                input bit via_enable = 1'b0);
   logic [31:0] start;
   logic [31:0] base;
   int unsigned choice;
@@ -208,8 +210,16 @@ task automatic resync_in_flight(input int unsigned c, input int unsigned count,
     endcase
   end
   repeat (space) tick();
-  chan[c].resync = 1'b1;
-  kind_count[K_RESYNC]++;
+  if (via_enable) begin
+    chan[c].en = 1'b0;
+    kind_count[K_DISABLE]++;
+    tick();
+    chan[c].en = 1'b1;
+    kind_count[K_ENABLE]++;
+  end else begin
+    chan[c].resync = 1'b1;
+    kind_count[K_RESYNC]++;
+  end
   if (hold) begin
     idle(4);
     ready_pct = 100;
@@ -265,7 +275,7 @@ task automatic random_config();
       end
     end
     3: begin
-      if (chan[c].en) resync_in_flight(c, roll(3) + 1, roll(2));
+      if (chan[c].en) resync_in_flight(c, roll(3) + 1, roll(2), 1'b0, roll(1) != 0);
     end
     default: begin
       if (cycle - last_cfg[c] > 4) start_write(c, $urandom);
@@ -283,6 +293,7 @@ task automatic check_coverage();
   end
   needed = '{
       K_RESYNC_IN_FLIGHT,
+      K_DISABLE_IN_FLIGHT,
       K_GOOD_AHEAD,
       K_DUP_MAP,
       K_DUP_HIST,
@@ -328,6 +339,7 @@ task automatic report();
            kind_count[K_BACK_TO_BACK]);
   $display("cases: resync with requests in flight %0d, requests classified after it %0d",
            kind_count[K_RESYNC_IN_FLIGHT], kind_count[K_SWITCHED]);
+  $display("cases: disable with requests in flight %0d", kind_count[K_DISABLE_IN_FLIGHT]);
 endtask
 
 // ============================================================================
@@ -620,6 +632,12 @@ task automatic run_directed();
   resync_in_flight(5, 1, 0, 1'b1);
   send(5, model_e[5]);
   expect_res(5, CLASS_GOOD, 0);
+
+  // Disable and enable again with requests of the channel in flight
+  for (int unsigned space = 0; space < 3; space++) begin
+    resync_in_flight(5, 3, space, 1'b0, 1'b1);
+    send(5, model_e[5]);
+  end
 
   // Full rate, one channel and all
   check_rate(128, 1'b0);

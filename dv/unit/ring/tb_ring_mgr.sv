@@ -872,6 +872,7 @@ module tb_ring_mgr;
   // Rings of 2 MiB fill past their first MiB, so a retirement in the new
   // size of 1 MiB would land elsewhere.
   int n_resized_retire;
+  int n_rec_resized_retire;
 
   task automatic run_size_hold();
     logic [RING_SIZE_W-1:0] size;
@@ -921,6 +922,32 @@ module tb_ring_mgr;
       m_cons[r]        = '0;
     end
     drain();
+
+    // Record ring of 2 MiB filled past its first MiB, then shrunk with
+    // records open
+    rec_cfg.en = 1'b0;
+    @(negedge clk);
+    rec_cfg.size = 8'd2;
+    @(negedge clk);
+    rec_cfg.en   = 1'b1;
+    rec_cfg.cons = '0;
+    m_rec_cons   = '0;
+    knobs(100, 20, 90, 60, 64, 95);
+    traffic_on = 1'b1;
+    while (m_rec_vis.off < 24'(LINES_MB + 100)) @(negedge clk);
+    knobs(100, 20, 5, 60, 64, 95);
+    repeat (40) @(negedge clk);
+    rec_cfg.en = 1'b0;
+    @(negedge clk);
+    rec_cfg.size = 8'd1;
+    n_rec_resized_retire = m_bursts.size();
+    knobs(100, 20, 60, 60, 64, 95);
+    repeat (200) @(negedge clk);
+    rec_cfg.en   = 1'b1;
+    rec_cfg.cons = '0;
+    m_rec_cons   = '0;
+    drain();
+
     for (int r = 0; r < 2; r++) begin
       set_ring(r, 1'b0, 2'd0, 8'h00, 8'd1);
     end
@@ -1177,7 +1204,9 @@ module tb_ring_mgr;
         if (n_rec_full == 0) fail("rec_full: the record ring never filled");
       end
       "size_hold": begin
-        if (n_resized_retire == 0) fail("size_hold: no burst retired after its ring was resized");
+        if (n_resized_retire == 0 || n_rec_resized_retire == 0) begin
+          fail("size_hold: no burst retired after its ring or the record ring was resized");
+        end
       end
       "throughput": begin
         if (n_stored == 0 || n_no_ring == 0) fail("throughput: no stored or no-ring grant");

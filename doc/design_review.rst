@@ -280,7 +280,7 @@ and what became of each. Each row's test failed before its fix.
      - lesser
      - The write is refused with PSLVERR and logged as ERR_CONS_REFUSED, so
        software retries it.
-     - none, found by reading the register block
+     - regs_unit
 
 6 Register races
 ================
@@ -319,7 +319,7 @@ top_race_random mixes every race under random traffic.
      - None in the RTL. The tracker's load replaces every earlier update and
        is seen by every later classification. Stated which bursts a
        disable, an enable or a resync applies to.
-     - top_race_channel (not yet written), track_directed
+     - top_race_channel (not yet written), track_directed, track_random_1
    * - RC-3
      - A ring is disabled with a burst in flight and RING_SIZE is rewritten.
        The burst's retirement advances RING_PROD modulo the new size, to an

@@ -805,7 +805,7 @@ is lost, and the outcomes are:
   or move;
 * the write is refused, and RING_CONS holds the value that the move gave it.
 
-A refused write changes no register, answers PSLVERR and logs
+A refused write leaves the pointer as it is, answers PSLVERR and logs
 ERR_CONS_REFUSED with source 5 and the APB address of the register written.
 A write whose value was in order when software last read RING_CONS and
 RING_PROD is refused only when the overwrite policy has moved that ring's

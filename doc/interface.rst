@@ -778,13 +778,13 @@ so a later burst that writes the same line overwrites them, and a consumer
 that reads only from RING_CONS to RING_PROD never sees them. RING_LOSS keeps
 counting across both edges.
 
-**Record ring enable.** Clearing REC_CTRL.EN lowers TREADY from cycle T+1 and
-stops every ring decision, so bursts already taken wait. Bursts granted
+**Record ring enable.** Clearing REC_CTRL.EN lowers TREADY from cycle T+1
+and stops every ring decision, so bursts already taken wait. Bursts granted
 before the write write their records at the slots of their grant and retire,
 and REC_PROD advances over them in the record-ring size of the grant.
-Setting EN sets REC_PROD and REC_CONS to 0 in cycle T+1. Records of bursts granted before
-it go to their old slots without moving the new REC_PROD, and the waiting
-bursts take the new slots from 0.
+Setting EN sets REC_PROD and REC_CONS to 0 in cycle T+1. Records of bursts
+granted before it go to their old slots without moving the new REC_PROD, and
+the waiting bursts take the new slots from 0.
 
 10.8 Consumer pointer writes
 ----------------------------
@@ -810,9 +810,9 @@ ERR_CONS_REFUSED with source 5 and the APB address of the register written.
 A write whose value was in order when software last read RING_CONS and
 RING_PROD is refused only when the overwrite policy has moved that ring's
 consumer pointer since software read RING_CONS, so the ring's RING_LOSS has
-grown. Software
-then reads RING_CONS again and retries. A REC_CONS write, or a RING_CONS write
-to a ring with another policy, is refused only for its value.
+grown. Software then reads RING_CONS again and retries. A REC_CONS write, or
+a RING_CONS write to a ring with another policy, is refused only for its
+value.
 
 The log entry of a write refused in access cycle T sets INT_CAUSE bit 10 in
 cycle T+2 and is in ERRLOG_INFO, ERRLOG_ADDR_LO, ERRLOG_ADDR_HI and

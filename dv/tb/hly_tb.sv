@@ -662,6 +662,7 @@ module hly_tb;
 `endif
 `ifndef HLY_TB_SKIP_REGS
   `include "tests/regs.svh"
+  `include "tests/regs_header.svh"
   `include "tests/commit_wait.svh"
   `include "tests/recommit_misses.svh"
 `endif

@@ -1,0 +1,312 @@
+// ============================================================================
+// hly_regs_map.c : register map built from the software header
+// ============================================================================
+
+#include <stdio.h>
+#include <string.h>
+
+#include "../../sw/hly_regs.h"
+
+// ============================================================================
+// Table
+// ============================================================================
+
+// Access kinds, as the SystemVerilog side numbers them
+enum {
+  KIND_RW = 0,
+  KIND_RO = 1,
+  KIND_WO = 2,
+  KIND_W1C = 3,
+  KIND_CONS = 4,
+  KIND_CLEAR = 5,
+  KIND_COUNTER = 6,
+  KIND_WIN_CTRL = 7
+};
+
+#define MAX_ENTRIES 1024
+#define NAME_LEN 32
+#define ALL_BITS 0xFFFFFFFFu
+
+// Offsets and field masks come from the header. Reset values and access
+// kinds are those of the specification's register tables.
+typedef struct {
+  unsigned addr;
+  unsigned mask;
+  unsigned reset;
+  unsigned write_only;
+  unsigned keep;
+  int kind;
+  char name[NAME_LEN];
+} entry_t;
+
+static entry_t table[MAX_ENTRIES];
+static int entries = 0;
+
+static void add(unsigned addr, int kind, unsigned mask, unsigned reset, unsigned write_only,
+                unsigned keep, const char *name) {
+  if (entries >= MAX_ENTRIES) return;
+  table[entries].addr = addr;
+  table[entries].kind = kind;
+  table[entries].mask = mask;
+  table[entries].reset = reset;
+  table[entries].write_only = write_only;
+  table[entries].keep = keep;
+  snprintf(table[entries].name, NAME_LEN, "%s", name);
+  entries++;
+}
+
+static unsigned log2_of(int value) {
+  unsigned result = 0;
+  while ((1 << (result + 1)) <= value) result++;
+  return result;
+}
+
+static void build(int slices, int sets) {
+  char name[NAME_LEN];
+  unsigned config;
+  unsigned ptr_mask = HLY_PTR_OFFSET_MASK | HLY_PTR_WRAP_MASK;
+  unsigned win_ctrl_mask = HLY_WIN_CTRL_EN_MASK | HLY_WIN_CTRL_CACHEABLE_MASK |
+                           HLY_WIN_CTRL_MODE_MASK | HLY_WIN_CTRL_ISO_MASK |
+                           HLY_WIN_CTRL_PART_MASK | HLY_WIN_CTRL_RING_MASK |
+                           HLY_WIN_CTRL_NT_MASK | HLY_WIN_CTRL_DISCARD_MASK;
+  unsigned maint_cmd_mask = HLY_MAINT_CMD_OP_MASK | HLY_MAINT_CMD_SCOPE_MASK |
+                            HLY_MAINT_CMD_PART_MASK | HLY_MAINT_CMD_START_MASK;
+  entries = 0;
+
+  // Global registers
+  config = HLY_FIELD_SET(HLY_CONFIG_LOG2_SLICES, log2_of(slices)) |
+           HLY_FIELD_SET(HLY_CONFIG_LOG2_SETS, log2_of(sets)) | HLY_FIELD_SET(HLY_CONFIG_WAYS, 16);
+  add(HLY_ID, KIND_RO, ALL_BITS, 0x484C5901u, 0, 0, "ID");
+  add(HLY_CONFIG, KIND_RO,
+      HLY_CONFIG_LOG2_SLICES_MASK | HLY_CONFIG_LOG2_SETS_MASK | HLY_CONFIG_WAYS_MASK, config, 0, 0,
+      "CONFIG");
+
+  // STATUS resets to 0, and INIT_DONE is set once the slices are initialized
+  add(HLY_STATUS, KIND_RO,
+      HLY_STATUS_INIT_DONE_MASK | HLY_STATUS_COMMIT_PENDING_MASK | HLY_STATUS_MAINT_BUSY_MASK,
+      HLY_STATUS_INIT_DONE_MASK, 0, 0, "STATUS");
+  add(HLY_COMMIT, KIND_WO, HLY_COMMIT_GO_MASK, 0, HLY_COMMIT_GO_MASK, HLY_COMMIT_GO_MASK, "COMMIT");
+  add(HLY_AGE_LIMIT, KIND_RW, HLY_AGE_LIMIT_CYCLES_MASK, 64, 0, 0, "AGE_LIMIT");
+  add(HLY_COALESCE_WAIT, KIND_RW, HLY_COALESCE_WAIT_CYCLES_MASK, 8, 0, 0, "COALESCE_WAIT");
+  add(HLY_SCRUB_INTERVAL, KIND_RW, HLY_SCRUB_INTERVAL_CYCLES_MASK, 0, 0, 0, "SCRUB_INTERVAL");
+  add(HLY_INT_CAUSE, KIND_W1C, HLY_INT_ALL, 0, 0, 0, "INT_CAUSE");
+  add(HLY_INT_ENABLE, KIND_RW, HLY_INT_ALL, 0, 0, 0, "INT_ENABLE");
+  add(HLY_ERRLOG_INFO, KIND_RO,
+      HLY_ERRLOG_INFO_CAUSE_MASK | HLY_ERRLOG_INFO_SOURCE_MASK | HLY_ERRLOG_INFO_VALID_MASK, 0, 0,
+      0, "ERRLOG_INFO");
+  add(HLY_ERRLOG_ADDR_LO, KIND_RO, ALL_BITS, 0, 0, 0, "ERRLOG_ADDR_LO");
+  add(HLY_ERRLOG_ADDR_HI, KIND_RO, HLY_ERRLOG_ADDR_HI_MASK, 0, 0, 0, "ERRLOG_ADDR_HI");
+  add(HLY_ERRLOG_COUNT, KIND_CLEAR, HLY_ERRLOG_COUNT_COUNT_MASK | HLY_ERRLOG_COUNT_OVERFLOW_MASK,
+      0, 0, 0, "ERRLOG_COUNT");
+  for (unsigned p = 0; p < HLY_PARTS; p++) {
+    snprintf(name, NAME_LEN, "PART_MASK[%u]", p);
+    add(HLY_PART_MASK(p), KIND_RW, HLY_PART_MASK_WAYS_MASK, 0xFFFFu, 0, 0, name);
+  }
+
+  // Windows, shadow copies then active copies
+  for (unsigned w = 0; w < HLY_WINDOWS; w++) {
+    snprintf(name, NAME_LEN, "WIN_CTRL[%u]", w);
+    add(HLY_WIN_SHADOW(w) + HLY_WIN_CTRL, KIND_WIN_CTRL, win_ctrl_mask, 0, 0, 0, name);
+    snprintf(name, NAME_LEN, "WIN_BASE[%u]", w);
+    add(HLY_WIN_SHADOW(w) + HLY_WIN_BASE, KIND_RW, HLY_WIN_MB_MASK, 0, 0, 0, name);
+    snprintf(name, NAME_LEN, "WIN_LIMIT[%u]", w);
+    add(HLY_WIN_SHADOW(w) + HLY_WIN_LIMIT, KIND_RW, HLY_WIN_MB_MASK, 0, 0, 0, name);
+    snprintf(name, NAME_LEN, "WIN_REMAP[%u]", w);
+    add(HLY_WIN_SHADOW(w) + HLY_WIN_REMAP, KIND_RW, HLY_WIN_MB_MASK, 0, 0, 0, name);
+  }
+  for (unsigned w = 0; w < HLY_WINDOWS; w++) {
+    snprintf(name, NAME_LEN, "active WIN_CTRL[%u]", w);
+    add(HLY_WIN_ACTIVE(w) + HLY_WIN_CTRL, KIND_RO, win_ctrl_mask, 0, 0, 0, name);
+    snprintf(name, NAME_LEN, "active WIN_BASE[%u]", w);
+    add(HLY_WIN_ACTIVE(w) + HLY_WIN_BASE, KIND_RO, HLY_WIN_MB_MASK, 0, 0, 0, name);
+    snprintf(name, NAME_LEN, "active WIN_LIMIT[%u]", w);
+    add(HLY_WIN_ACTIVE(w) + HLY_WIN_LIMIT, KIND_RO, HLY_WIN_MB_MASK, 0, 0, 0, name);
+    snprintf(name, NAME_LEN, "active WIN_REMAP[%u]", w);
+    add(HLY_WIN_ACTIVE(w) + HLY_WIN_REMAP, KIND_RO, HLY_WIN_MB_MASK, 0, 0, 0, name);
+  }
+
+  // Rings. EN stays clear, because an enabled ring refuses configuration.
+  for (unsigned r = 0; r < HLY_RINGS; r++) {
+    snprintf(name, NAME_LEN, "RING_CTRL[%u]", r);
+    add(HLY_RING(r) + HLY_RING_CTRL, KIND_RW,
+        HLY_RING_CTRL_EN_MASK | HLY_RING_CTRL_POLICY_MASK | HLY_RING_CTRL_CHANNEL_MAP_MASK, 0, 0,
+        HLY_RING_CTRL_EN_MASK, name);
+    snprintf(name, NAME_LEN, "RING_BASE[%u]", r);
+    add(HLY_RING(r) + HLY_RING_BASE, KIND_RW, HLY_RING_BASE_MB_MASK, 0, 0, 0, name);
+    snprintf(name, NAME_LEN, "RING_SIZE[%u]", r);
+    add(HLY_RING(r) + HLY_RING_SIZE, KIND_RW, HLY_RING_SIZE_MB_MASK, 1, 0, 0, name);
+    snprintf(name, NAME_LEN, "RING_PROD[%u]", r);
+    add(HLY_RING(r) + HLY_RING_PROD, KIND_RO, ptr_mask, 0, 0, 0, name);
+    snprintf(name, NAME_LEN, "RING_CONS[%u]", r);
+    add(HLY_RING(r) + HLY_RING_CONS, KIND_CONS, ptr_mask, 0, 0, 0, name);
+    snprintf(name, NAME_LEN, "RING_WMARK[%u]", r);
+    add(HLY_RING(r) + HLY_RING_WMARK, KIND_RW, HLY_RING_WMARK_LINES_MASK, 0, 0, 0, name);
+    snprintf(name, NAME_LEN, "RING_LOSS_LO[%u]", r);
+    add(HLY_RING(r) + HLY_RING_LOSS_LO, KIND_RO, ALL_BITS, 0, 0, 0, name);
+    snprintf(name, NAME_LEN, "RING_LOSS_HI[%u]", r);
+    add(HLY_RING(r) + HLY_RING_LOSS_HI, KIND_RO, ALL_BITS, 0, 0, 0, name);
+  }
+
+  // Record ring
+  add(HLY_REC_CTRL, KIND_RW, HLY_REC_CTRL_EN_MASK | HLY_REC_CTRL_PART_MASK, 0, 0,
+      HLY_REC_CTRL_EN_MASK, "REC_CTRL");
+  add(HLY_REC_BASE, KIND_RW, HLY_REC_BASE_MB_MASK, 0, 0, 0, "REC_BASE");
+  add(HLY_REC_SIZE, KIND_RW, HLY_REC_SIZE_MB_MASK, 1, 0, 0, "REC_SIZE");
+  add(HLY_REC_PROD, KIND_RO, ptr_mask, 0, 0, 0, "REC_PROD");
+  add(HLY_REC_CONS, KIND_CONS, ptr_mask, 0, 0, 0, "REC_CONS");
+  add(HLY_REC_WMARK, KIND_RW, HLY_REC_WMARK_RECORDS_MASK, 0, 0, 0, "REC_WMARK");
+
+  // Channels
+  for (unsigned c = 0; c < HLY_CHANNELS; c++) {
+    snprintf(name, NAME_LEN, "CH_CTRL[%u]", c);
+    add(HLY_CHANNEL(c) + HLY_CH_CTRL, KIND_RW, HLY_CH_CTRL_EN_MASK | HLY_CH_CTRL_RESYNC_MASK, 0,
+        HLY_CH_CTRL_RESYNC_MASK, 0, name);
+    snprintf(name, NAME_LEN, "CH_START_SEQ[%u]", c);
+    add(HLY_CHANNEL(c) + HLY_CH_START_SEQ, KIND_RW, ALL_BITS, 0, 0, 0, name);
+    snprintf(name, NAME_LEN, "CH_EXPECT[%u]", c);
+    add(HLY_CHANNEL(c) + HLY_CH_EXPECT, KIND_RO, ALL_BITS, 0, 0, 0, name);
+  }
+
+  // Maintenance. START is never written here, so no operation starts.
+  add(HLY_MAINT_CMD, KIND_RW, maint_cmd_mask, 0, HLY_MAINT_CMD_START_MASK,
+      HLY_MAINT_CMD_START_MASK, "MAINT_CMD");
+  add(HLY_MAINT_START_LO, KIND_RW, HLY_MAINT_ADDR_LO_MASK, 0, 0, 0, "MAINT_START_LO");
+  add(HLY_MAINT_START_HI, KIND_RW, HLY_MAINT_ADDR_HI_MASK, 0, 0, 0, "MAINT_START_HI");
+  add(HLY_MAINT_END_LO, KIND_RW, HLY_MAINT_ADDR_LO_MASK, 0, 0, 0, "MAINT_END_LO");
+  add(HLY_MAINT_END_HI, KIND_RW, HLY_MAINT_ADDR_HI_MASK, 0, 0, 0, "MAINT_END_HI");
+  add(HLY_MAINT_STATUS, KIND_RO, HLY_MAINT_STATUS_BUSY_MASK, 0, 0, 0, "MAINT_STATUS");
+  add(HLY_MAINT_KEPT, KIND_RO, ALL_BITS, 0, 0, 0, "MAINT_KEPT");
+
+  // Events. The counters read their snapshot, which has no reset value of its
+  // own, so they are checked after a snapshot of the idle block.
+  add(HLY_EVT_SNAPSHOT, KIND_WO, HLY_EVT_SNAPSHOT_GO_MASK, 0, HLY_EVT_SNAPSHOT_GO_MASK, 0,
+      "EVT_SNAPSHOT");
+  for (unsigned p = 0; p < HLY_PARTS; p++) {
+    snprintf(name, NAME_LEN, "PART_OCC_LO[%u]", p);
+    add(HLY_PART_OCC_LO(p), KIND_COUNTER, ALL_BITS, 0, 0, 0, name);
+    snprintf(name, NAME_LEN, "PART_OCC_HI[%u]", p);
+    add(HLY_PART_OCC_HI(p), KIND_COUNTER, ALL_BITS, 0, 0, 0, name);
+    snprintf(name, NAME_LEN, "PART_HIT_LO[%u]", p);
+    add(HLY_PART_HIT_LO(p), KIND_COUNTER, ALL_BITS, 0, 0, 0, name);
+    snprintf(name, NAME_LEN, "PART_HIT_HI[%u]", p);
+    add(HLY_PART_HIT_HI(p), KIND_COUNTER, ALL_BITS, 0, 0, 0, name);
+    snprintf(name, NAME_LEN, "PART_MISS_LO[%u]", p);
+    add(HLY_PART_MISS_LO(p), KIND_COUNTER, ALL_BITS, 0, 0, 0, name);
+    snprintf(name, NAME_LEN, "PART_MISS_HI[%u]", p);
+    add(HLY_PART_MISS_HI(p), KIND_COUNTER, ALL_BITS, 0, 0, 0, name);
+  }
+  for (unsigned c = 0; c < HLY_CHANNELS; c++) {
+    for (unsigned k = 0; k < HLY_CLASSES; k++) {
+      snprintf(name, NAME_LEN, "CH_CLASS_LO[%u][%u]", c, k);
+      add(HLY_CH_CLASS_LO(c, k), KIND_COUNTER, ALL_BITS, 0, 0, 0, name);
+      snprintf(name, NAME_LEN, "CH_CLASS_HI[%u][%u]", c, k);
+      add(HLY_CH_CLASS_HI(c, k), KIND_COUNTER, ALL_BITS, 0, 0, 0, name);
+    }
+  }
+}
+
+// ============================================================================
+// Header constants against the specification
+// ============================================================================
+
+typedef struct {
+  const char *name;
+  unsigned header;
+  unsigned spec;
+} constant_t;
+
+#define SPEC(name, value) {#name, (unsigned)(name), (unsigned)(value)}
+
+static const constant_t constants[] = {
+    SPEC(HLY_ID_VALUE, 0x484C5901u),
+    SPEC(HLY_AGE_LIMIT_RESET, 64),
+    SPEC(HLY_COALESCE_WAIT_RESET, 8),
+    SPEC(HLY_PART_MASK_RESET, 0xFFFFu),
+    SPEC(HLY_INT_ERR_DECERR, 1u << 0),
+    SPEC(HLY_INT_ERR_STASH_PROTO, 1u << 11),
+    SPEC(HLY_INT_COMMIT_DONE, 1u << 16),
+    SPEC(HLY_INT_MAINT_DONE, 1u << 17),
+    SPEC(HLY_INT_RING_WMARK, 1u << 18),
+    SPEC(HLY_INT_REC_WMARK, 1u << 19),
+    SPEC(HLY_INT_ALL, 0x000F0FFFu),
+    SPEC(HLY_ERR_SRC_STASH, 4),
+    SPEC(HLY_ERR_SRC_REGS, 5),
+    SPEC(HLY_ERR_SRC_SLICE(0), 8),
+    SPEC(HLY_WIN_MODE_NORMAL, 0),
+    SPEC(HLY_WIN_MODE_RING, 1),
+    SPEC(HLY_WIN_MODE_BYPASS, 2),
+    SPEC(HLY_RING_POLICY_BACKPRESSURE, 0),
+    SPEC(HLY_RING_POLICY_OVERWRITE, 1),
+    SPEC(HLY_RING_POLICY_DROP_NEWEST, 2),
+    SPEC(HLY_LINES_PER_MB, 16384),
+    SPEC(HLY_REC_WORD_SEQ, 0),
+    SPEC(HLY_REC_WORD_INFO, 1),
+    SPEC(HLY_REC_WORD_TIMESTAMP_LO, 2),
+    SPEC(HLY_REC_WORD_DECLARED_LEN, 4),
+    SPEC(HLY_REC_WORD_RECEIVED_LEN, 5),
+    SPEC(HLY_REC_WORD_LOST, 6),
+    SPEC(HLY_REC_WORD_RING_OFFSET, 7),
+    SPEC(HLY_REC_WORD_CRC_RECEIVED, 8),
+    SPEC(HLY_REC_WORD_CRC_COMPUTED, 9),
+    SPEC(HLY_REC_INFO_CHANNEL_MASK, 0x00000007u),
+    SPEC(HLY_REC_INFO_CLASS_MASK, 0x00000070u),
+    SPEC(HLY_REC_INFO_DROP_MASK, 0x0000FF00u),
+    SPEC(HLY_REC_INFO_RING_MASK, 0x00070000u),
+    SPEC(HLY_CLASS_GOOD, 0),
+    SPEC(HLY_CLASS_GAP, 1),
+    SPEC(HLY_CLASS_LATE, 2),
+    SPEC(HLY_CLASS_DUPLICATE, 3),
+    SPEC(HLY_CLASS_CORRUPT, 4),
+    SPEC(HLY_DROP_NONE, 0),
+    SPEC(HLY_DROP_HEADER, 1),
+    SPEC(HLY_DROP_PARTIAL_BEAT, 2),
+    SPEC(HLY_DROP_TRUNCATED, 3),
+    SPEC(HLY_DROP_OVERLONG, 4),
+    SPEC(HLY_DROP_CRC, 5),
+    SPEC(HLY_DROP_LATE, 6),
+    SPEC(HLY_DROP_DUPLICATE, 7),
+    SPEC(HLY_DROP_NO_RING, 8),
+    SPEC(HLY_DROP_NO_WINDOW, 9),
+    SPEC(HLY_DROP_RING_FULL, 10),
+    SPEC(HLY_MAINT_OP_CLEAN, 1),
+    SPEC(HLY_MAINT_OP_INVALIDATE, 2),
+    SPEC(HLY_MAINT_OP_CLEAN_INVALIDATE, 3),
+    SPEC(HLY_MAINT_SCOPE_RANGE, 0),
+    SPEC(HLY_MAINT_SCOPE_PARTITION, 1),
+    SPEC(HLY_MAINT_SCOPE_ALL, 2),
+};
+
+// ============================================================================
+// DPI
+// ============================================================================
+
+int hly_regs_map_build(int slices, int sets) {
+  build(slices, sets);
+  return entries;
+}
+
+void hly_regs_map_entry(int index, int *addr, int *kind, int *mask, int *reset, int *write_only,
+                        int *keep) {
+  const entry_t *e = &table[index];
+  *addr = (int)e->addr;
+  *kind = e->kind;
+  *mask = (int)e->mask;
+  *reset = (int)e->reset;
+  *write_only = (int)e->write_only;
+  *keep = (int)e->keep;
+}
+
+const char *hly_regs_map_name(int index) { return table[index].name; }
+
+// Constants of the header that differ from the specification, each printed
+int hly_regs_header_check(void) {
+  int wrong = 0;
+  for (size_t i = 0; i < sizeof(constants) / sizeof(constants[0]); i++) {
+    if (constants[i].header != constants[i].spec) {
+      printf("regs_header: %s is 0x%08x in the header, 0x%08x in the specification\n",
+             constants[i].name, constants[i].header, constants[i].spec);
+      wrong++;
+    }
+  }
+  return wrong;
+}

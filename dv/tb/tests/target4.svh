@@ -3,8 +3,10 @@
 // ============================================================================
 
 // Window 0 holds the working set in partition 1, window 1 the stream in
-// partition 2. The working set takes ways 0 to 11 and the stream ways 12 to
-// 15; every other partition has an empty mask.
+// partition 2. By default the working set takes ways 0 to 11 and the stream
+// ways 12 to 15. +WS_MASK and +STREAM_MASK set other masks, and masks that
+// overlap leave the non-temporal hint as the only protection of the working
+// set. Every other partition has an empty mask.
 localparam addr_t T4_WS = 40'h00_0100_0000;
 localparam addr_t T4_STREAM = 40'h00_1000_0000;
 localparam int T4_WS_PART = 1;
@@ -108,6 +110,8 @@ task automatic test_target4();
   int stream_mb = 16;
   int ws_kb = 1024;
   int accesses = 4000;
+  logic [15:0] ws_mask = T4_WS_MASK;
+  logic [15:0] stream_mask = T4_STREAM_MASK;
   addr_t ws_bytes;
   real solo_pct;
   real shared_pct;
@@ -117,12 +121,14 @@ task automatic test_target4();
   void'($value$plusargs("STREAM_MB=%d", stream_mb));
   void'($value$plusargs("WS_KB=%d", ws_kb));
   void'($value$plusargs("WS_ACCESSES=%d", accesses));
+  void'($value$plusargs("WS_MASK=%h", ws_mask));
+  void'($value$plusargs("STREAM_MASK=%h", stream_mask));
   ws_bytes = addr_t'(ws_kb) * 1024;
   start = cycle;
 
   masks = '{default: 16'h0000};
-  masks[T4_WS_PART] = T4_WS_MASK;
-  masks[T4_STREAM_PART] = T4_STREAM_MASK;
+  masks[T4_WS_PART] = ws_mask;
+  masks[T4_STREAM_PART] = stream_mask;
   mc_set_masks(masks);
   for (int p = 0; p < MC_PARTS; p++) mc_reach[p] = 0;
   mc_reach[T4_WS_PART] = longint'(ws_bytes / 64);
@@ -146,6 +152,8 @@ task automatic test_target4();
   t4_measure(accesses, ws_bytes, stream_mb, 2'd1, "shared, temporal stream", temporal_pct);
   mc_occupancy("after the temporal stream");
 
+  $display("target4 masks: working set 0x%04h, stream 0x%04h, %0d ways shared", ws_mask,
+           stream_mask, $countones(ws_mask & stream_mask));
   $display("target4_solo_hit_pct=%0.2f", solo_pct);
   $display("target4_shared_hit_pct=%0.2f", shared_pct);
   $display("target4_shared_temporal_hit_pct=%0.2f", temporal_pct);

@@ -48,7 +48,10 @@ task automatic test_stash_faults();
   int seen_class[5];
   int seen_reason[11];
   int last;
+  bit short_run;
 
+  // A short run leaves out the drop-newest ring filled to 1 MiB
+  short_run = $test$plusargs("SHORT");
   st_setup(1'b0);
   dt_set_window(SF_WIN_RING3, win_ctrl(1'b1, 0, 1'b0, ST_RING_PART, 1'b0, 1'b0) | (32'd3 << 8),
                 SF_RING3_MB, SF_RING3_MB, SF_RING3_MB + ST_REMAP_OFFSET);
@@ -143,10 +146,12 @@ task automatic test_stash_faults();
   sf_case("no window", bursts, 1'b1, ERR_STASH_NOWIN);
   bursts = {sf_next(6, 128)};
   sf_case("window not in ring mode", bursts, 1'b1, ERR_STASH_NOWIN);
-  bursts = {};
-  for (int i = 0; i < 258; i++) bursts.push_back(sf_next(7, 4096));
-  u_stash.set_bubbles(0);
-  sf_case("drop-newest ring full", bursts, 1'b1, -1);
+  if (!short_run) begin
+    bursts = {};
+    for (int i = 0; i < 258; i++) bursts.push_back(sf_next(7, 4096));
+    u_stash.set_bubbles(0);
+    sf_case("drop-newest ring full", bursts, 1'b1, -1);
+  end
 
   // Everything read back
   last = hly_model_stash_count() - 1;
@@ -161,7 +166,8 @@ task automatic test_stash_faults();
   foreach (seen_class[k])
     if (seen_class[k] == 0) tb_fail($sformatf("faults: no burst of class %0d", k));
   foreach (seen_reason[k])
-    if (seen_reason[k] == 0) tb_fail($sformatf("faults: no burst dropped for reason %0d", k));
+    if (seen_reason[k] == 0 && !(short_run && k == int'(DROP_FULL)))
+      tb_fail($sformatf("faults: no burst dropped for reason %0d", k));
   $display("faults: %s", st_summary(0, last));
 endtask
 

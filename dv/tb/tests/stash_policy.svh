@@ -56,7 +56,17 @@ task automatic test_stash_policy(int policy);
   longint entries;
   longint held;
   int first;
+  int fast_rounds = 6;
+  int slow_rounds = 3;
+  int slow_lines = 0;
+  int consumer_wait = 5000;
   name = (policy == 0) ? "backpressure" : (policy == 1) ? "overwrite" : "drop-newest";
+
+  // Shorter runs: fewer rounds, fewer lines per slow round, a later consumer
+  void'($value$plusargs("FAST_ROUNDS=%d", fast_rounds));
+  void'($value$plusargs("SLOW_ROUNDS=%d", slow_rounds));
+  void'($value$plusargs("SLOW_LINES=%d", slow_lines));
+  void'($value$plusargs("CONSUMER_WAIT=%d", consumer_wait));
 
   st_setup(1'b1);
   st_ring(0, ST_RING0_MB, 1, policy, 8'b0000_0001);
@@ -64,9 +74,10 @@ task automatic test_stash_policy(int policy);
   entries = hly_model_stash_ring(0, RING_ENTRIES);
   reg_write(16'h414, 32'(entries / 2));
   reg_write(16'h514, 32'd300);
+  if (slow_lines == 0) slow_lines = int'(policy == 0 ? entries * 3 : entries + entries / 3);
 
   // Consumer faster than the producer: the ring never fills and wraps
-  for (int round = 0; round < 6; round++) begin
+  for (int round = 0; round < fast_rounds; round++) begin
     sp_send_lines(int'(entries) / 4, 1'b1);
     st_wait_quiet(200_000, $sformatf("%s fast consumer round %0d", name, round));
     sp_consume(512, $sformatf("%s fast consumer round %0d", name, round));
@@ -82,9 +93,9 @@ task automatic test_stash_policy(int policy);
   if (policy == 0) begin
     // The consumer runs beside the producer, which waits for space
     fork
-      sp_send_lines(int'(entries) * 3, 1'b0);
+      sp_send_lines(slow_lines, 1'b0);
       begin
-        wait_cycles(5000);
+        wait_cycles(consumer_wait);
         while (u_stash.pending() != 0 ||
                hly_model_stash_retired_count() != hly_model_stash_count()) begin
           sp_consume(256, {name, " slow consumer"});
@@ -94,8 +105,8 @@ task automatic test_stash_policy(int policy);
     join
   end else begin
     // Ring overrun between the consumer's visits
-    for (int round = 0; round < 3; round++) begin
-      sp_send_lines(int'(entries) + int'(entries) / 3, 1'b1);
+    for (int round = 0; round < slow_rounds; round++) begin
+      sp_send_lines(slow_lines, 1'b1);
       st_wait_quiet(300_000, $sformatf("%s slow consumer round %0d", name, round));
       st_check_regs($sformatf("%s slow consumer round %0d", name, round));
       sp_consume(1024, $sformatf("%s slow consumer round %0d", name, round));

@@ -694,6 +694,7 @@ module hly_tb;
   `include "tests/first_cycle.svh"
   `include "tests/maint_speed.svh"
   `include "tests/commit_clean.svh"
+  `include "tests/rob_full.svh"
 `endif
 `ifndef HLY_TB_SKIP_MAINT
   `include "tests/target4.svh"

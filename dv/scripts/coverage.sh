@@ -122,6 +122,7 @@ verilator_coverage --annotate "$out/annotate" --annotate-min 1 "$out/merged.dat"
 shortfall_known=0
 awk '!/^#/ {print $1}' "$known" | grep -qx coverage && shortfall_known=1
 python3 dv/scripts/coverage_report.py --dat "$out/merged.dat" --exclude dv/coverage_exclude.list \
-  --out "$out" --target 90 --known "$shortfall_known" || failed=1
+  --out "$out" --target 90 --known "$shortfall_known" --covers dv/tb/hly_tb_cover.sv \
+  --known-list "$known" || failed=1
 
 [[ $failed -eq 0 ]]

@@ -83,6 +83,22 @@ def function_lines(path, names):
     return lines
 
 
+# Cover point labels of the testbench's cover module
+def cover_labels(path):
+    text = open(path, encoding="utf-8").read()
+    return re.findall(r"\b(c_\w+)\s*:\s*cover\s+property", text)
+
+
+# Names in the first column of the known-issues list
+def known_names(path):
+    names = set()
+    for line in open(path, encoding="utf-8"):
+        words = line.split("#", 1)[0].split()
+        if words:
+            names.add(words[0])
+    return names
+
+
 def span(point):
     lines = set()
     for part in point.get("S", point["l"]).split(","):
@@ -107,6 +123,8 @@ def main():
     parser.add_argument("--out", required=True)
     parser.add_argument("--target", type=float, default=90.0)
     parser.add_argument("--known", type=int, default=0)
+    parser.add_argument("--covers", required=True)
+    parser.add_argument("--known-list", required=True)
     args = parser.parse_args()
 
     rules = read_exclusions(args.exclude)
@@ -198,8 +216,23 @@ def main():
         report.append(f"  {count:6}  {reason}")
     report.append("")
     report.append("cover points of the test plan")
-    for name in sorted(covers):
-        report.append(f"  {'hit ' if covers[name] else 'MISS'}  {covers[name]:8}  {name}")
+    known = known_names(args.known_list)
+    labels = cover_labels(args.covers)
+    missed = []
+    for label in labels:
+        counts = [count for name, count in covers.items() if name.split(".")[-1] == label]
+        if not counts:
+            state = "ABSENT"
+        elif sum(counts):
+            state = "hit"
+        else:
+            state = "MISS"
+        if state != "hit":
+            missed.append(label)
+        note = " (known issue)" if state != "hit" and label in known else ""
+        report.append(f"  {state:<6}  {sum(counts):8}  {label}{note}")
+    hit_count = len(labels) - len(missed)
+    report.append(f"  {hit_count} of {len(labels)} cover points hit")
     print("\n".join(report))
 
     detail = ["", "files", f"{'file':<40} {'lines':>8} {'branches':>9}"]
@@ -222,6 +255,13 @@ def main():
     print(f"\ncoverage: lines {line_pct:.1f}%, branches {branch_pct:.1f}%, target {args.target:.0f}%")
     if total[1] == 0:
         print("coverage: no RTL line was measured")
+        return 1
+    if not labels:
+        print(f"coverage: no cover point found in {args.covers}")
+        return 1
+    unexplained = [label for label in missed if label not in known]
+    if unexplained:
+        print(f"coverage: cover points missed and not in the known issues: {' '.join(unexplained)}")
         return 1
     if line_pct >= args.target and branch_pct >= args.target:
         print("coverage passed")

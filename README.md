@@ -70,6 +70,8 @@ The following figures were measured on this release. Each names the make target 
 | first R beat of an idle read hit after the AR handshake, each host port (target 2) | 16 cycles or fewer | 14 cycles | `make test` (top_target2) |
 | fault mix of 2% truncated, duplicate, reordered and CRC-corrupt bursts with single-bit SRAM errors (target 3) | every record as the model, no good burst lost, host requests done within 4,000 cycles | every record and ring line as the model, worst host request 609 cycles | `make test` (top_stash_target3) |
 | working-set hit rate beside a 16 MiB non-temporal stream in another partition (target 4), full size | within 2 points of alone | 100.00% alone, 100.00% beside the stream, 100.00% beside a temporal stream | `make test` (top_target4) |
+| working-set hit rate with both partitions on all 16 ways, beside a non-temporal stream (target 4, shared ways), test size with a 128 KiB working set and a 2 MiB stream | within 2 points of alone | 100.00% alone, 100.00% beside the non-temporal stream | `make test` (top_target4_shared_small) |
+| the same working set beside the same stream without the non-temporal hint, test size | none | 83.43% | `make test` (top_target4_shared_small) |
 | whole-cache clean of a fully dirty cache, full size | 50,000 cycles or fewer | 41,028 cycles | `make test` (top_maint_full_clean) |
 | self-checking tests passing | all but the known issues | 173 of 173 | `make test` |
 | planted faults killed, proved equivalent or waived | every row, at most 2 waived | 37 of 37 rows: 33 killed, 2 proved equivalent, 2 waived | `make mutants` |
@@ -93,7 +95,7 @@ Every item below is open in this release.
 | Back-to-back 64-byte bursts at one every two cycles fill the stash queues | each burst needs a line and a record, so the request port runs at exactly one line a cycle and TREADY falls after about 3,600 such bursts (section 10.6 of the specification states the limit) |
 | 12 of the 36 cover points are not hit by the coverage run | the corrupt class and the drop reasons of CRC, header, partial beat, truncation, overlong, no ring and no window, the backpressure and drop-newest shortfalls and a host with all 64 reads open are reached by tests outside dv/coverage.list (top_stash_faults, top_stash_policy_*), whose Verilator runs are too long for CI; Verilator counts only the lines it instruments |
 | The MSHR proof is bounded at full size | it is unbounded at 4 MSHRs and 4 pending entries, bounded at depth 8 with 32 MSHRs, and its progress bound is proved at 2 MSHRs only (formal/README.rst) |
-| Target 4 shows isolation, not what the non-temporal hint is worth | the 1 MiB working set fits its 12 ways and the masks are disjoint, so all three hit rates are 100% |
+| Target 4 with shared ways has no full-size figure | top_target4_shared (1 MiB working set, 16 MiB stream, both partitions on all 16 ways) is in the test list but was not run to completion for this release. The figures above come from the same test at test size |
 | Some races are not predicted by the model and not tested at the top | a commit that changes a ring window's REMAP with bursts in flight, channel enable or resync racing bursts, a ring disabled and re-enabled with bursts in flight (the ring manager's unit tests cover the last) |
 | The refusal of a consumer-pointer write in the cycle of an overwrite move has no test | found by reading the register block (review row WK-6); the fix is in, the race is not provoked by any test |
 | A walk that drops a line and an uncorrectable tag error in the same visit count one drop | PART_OCC can be off by one after that double event |

@@ -37,6 +37,11 @@ common_*                              FIFOs, credits, the arbiter (with its age 
 regs_unit, regs_events                register map, access rules and event counters of the register unit
 top_regs, top_regs_channels           every register through APB against the specification's tables,
                                       PSLVERR on unmapped, read-only and refused writes
+top_regs_header                       the map of sw/hly_regs.h, built in C from its offsets and field
+                                      masks: its constants against the specification, reset values,
+                                      read-only and read-write fields, counters after a snapshot,
+                                      refused consumer writes in the error log, and PSLVERR on every
+                                      other word address below 0x1000 and on every 64th above
 top_commit_wait, top_recommit_misses  a commit held by a transaction in flight, a window recommitted with
                                       misses in flight
 top_random_*                          random traffic on all four host ports against the model, in normal,
@@ -46,9 +51,13 @@ top_target2                           first R beat of an idle read hit, at most 
 top_wlast*, top_unc_*                 early and late WLAST, uncached stream order, uncached copy with W data
                                       held for the read
 top_reset_traffic, top_first_cycle*   reset in the middle of traffic, accesses in the first cycle after reset
-top_target4                           target 4 at full size: the working set's hit rate from the partition
+top_target4, top_target4_shared       target 4 at full size: the working set's hit rate from the partition
                                       counters, alone and beside a 16 MiB stream with the non-temporal
-                                      hint on and off, within 2 points of the solo rate
+                                      hint on and off, within 2 points of the solo rate. The masks are
+                                      disjoint (12 and 4 ways) in top_target4 and both take all 16 ways
+                                      in top_target4_shared, where only the hint keeps the working set
+top_target4_shared_small              top_target4_shared at test size, with a 128 KiB working set and a
+                                      2 MiB stream
 top_partition_masks                   random traffic through partitions with disjoint and empty masks:
                                       occupancy within the mask's ways, none for an empty mask
 top_maint_*                           every maintenance operation and scope under traffic and on known
@@ -73,6 +82,12 @@ top_stash_basic, top_stash_faults     bursts on several channels into two rings,
 top_stash_policy_*                    backpressure, overwrite and drop-newest with the producer ahead of
                                       the consumer and behind it, loss counts, accepted and refused
                                       consumer pointer writes
+top_stash_faults_short,               shorter runs of the same tests for the coverage run. The fault run
+top_stash_policy_bp_short,            leaves out the drop-newest ring filled to 1 MiB, and the policy
+top_stash_policy_drop_short           runs send one fast round, then a ring plus 2,048 lines to a slow
+                                      consumer that first visits after 25,000 cycles under backpressure
+top_rob_full                          single-beat reads with RREADY held low on hosts 0 and 3: each port
+                                      must take 64 reads before it stops ARREADY
 top_stash_wrap_cons_*, _rec_full,     a burst that wraps the ring end with the consumer in the same line,
 _bp_commit, _consume_race,            a full record ring beside a commit (SR-4), a burst waiting for
 _full_rate, _long_burst, _tracker     backpressure space while its window is committed (DR-03), consume
@@ -124,7 +139,10 @@ merges the data and reports the lines and branches of every folder of rtl/.
 The full-size entries are left out for their run time. A test that fails in
 Verilator fails the target unless dv/known_issues.list names it. The target
 is 90% of the lines and 90% of the branches in total, and a shortfall fails
-the target unless dv/known_issues.list has an entry named coverage.
+the target unless dv/known_issues.list has an entry named coverage. Every
+cover point of dv/tb/hly_tb_cover.sv must be hit as well. A point that no run
+hits, or that is absent from the merged data, fails the target unless
+dv/known_issues.list has an entry with the point's name.
 
 Points of one source line are merged over the instances of its module, so a
 line counts as run when any instance ran it. Branches are the arms of every
@@ -151,47 +169,63 @@ which the top-level testbench instantiates and which reaches the design
 through hierarchical names. The stash points decode the records that the stash
 source sends to the crossbar (an OP_WRITE into the record ring, class and drop
 reason from word 1), so they need no names inside the stash units. The
-following table lists the points and whether the coverage run hits them.
+following table lists the points, whether the last measured coverage run
+(section 4.3) hit them, and the entry of dv/coverage.list added for those it
+missed.
 
-=============================  ===========================================================  =======
-point                          condition                                                    hit
-=============================  ===========================================================  =======
-c_class_good, c_class_gap,     a record of each class (0 good to 4 corrupt) taken by the    no
-c_class_late,                  crossbar from the stash source
+=============================  =====================================================  ======================  ============================
+point                          condition                                              measured run            added entry
+=============================  =====================================================  ======================  ============================
+c_class_good, c_class_gap,     a record of each class (0 good to 4 corrupt) taken     all but corrupt         top_stash_faults_short
+c_class_late,                  by the crossbar from the stash source
 c_class_duplicate,
 c_class_corrupt
-c_drop_none, c_drop_header,    a record of each drop reason (0 none to 10 ring full)        no
-c_drop_partial,
-c_drop_truncated,
+c_drop_none, c_drop_header,    a record of each drop reason (0 none to 10 ring full)  none, late and          top_stash_faults_short,
+c_drop_partial,                                                                       duplicate only          top_stash_policy_drop_short
+c_drop_truncated,                                                                                             (ring full)
 c_drop_overlong, c_drop_crc,
 c_drop_late,
 c_drop_duplicate,
 c_drop_no_ring,
 c_drop_no_window,
 c_drop_ring_full
-c_ring_backpressure            the stash port stalled while an enabled backpressure ring    no
-                               has less room than a 4 KiB burst (64 lines)
-c_ring_overwrite               an overwrite ring's consumer pointer moved by a shortfall    no
-c_ring_drop_newest             a ring-full drop from a drop-newest ring (policy 2 or 3)     no
-c_maint_<op>_<scope>           a START taken for each of clean, inval and clean_inv over    1 of 9
-                               range, part and all (nine points)
-c_maint_noop                   a START taken with OP 0 or SCOPE 3                           no
-c_maint_wrap                   a range operation taken with MAINT_START above MAINT_END     no
-c_commit_clean                 a commit's clean-invalidate range taken by the engine        yes
-c_commit_in_flight             a commit pending while a changed window has a transaction    yes
-                               in flight
-c_mem_err_fill                 a fill returned with a memory error                          yes
-c_mem_err_write_back           a write-back acknowledged with a memory error                no
-c_rob_txn_full                 a host port with all 64 read transactions open               no
-c_rob_slot_full                a host port with every reorder-buffer line slot taken        yes
-=============================  ===========================================================  =======
+c_ring_backpressure            the stash port stalled while an enabled backpressure   missed                  top_stash_policy_bp_short
+                               ring has less room than a 4 KiB burst (64 lines)
+c_ring_overwrite               an overwrite ring's consumer pointer moved by a        hit
+                               shortfall
+c_ring_drop_newest             a ring-full drop from a drop-newest ring (policy 2     missed                  top_stash_policy_drop_short
+                               or 3)
+c_maint_<op>_<scope>           a START taken for each of clean, inval and clean_inv   hit
+                               over range, part and all (nine points)
+c_maint_noop                   a START taken with OP 0 or SCOPE 3                     hit
+c_maint_wrap                   a range operation taken with MAINT_START above         hit
+                               MAINT_END
+c_commit_clean                 a commit's clean-invalidate range taken by the engine  hit
+c_commit_in_flight             a commit pending while a changed window has a          hit
+                               transaction in flight
+c_mem_err_fill                 a fill returned with a memory error                    hit
+c_mem_err_write_back           a write-back acknowledged with a memory error          hit
+c_rob_txn_full                 a host port with all 64 read transactions open         missed                  top_rob_full
+c_rob_slot_full                a host port with every reorder-buffer line slot taken  hit
+=============================  =====================================================  ======================  ============================
+
+A point that a run misses fails ``make coverage`` unless dv/known_issues.list
+names it (section 4.1). The logs of the added entries in the simulator show
+the conditions that the points wait for. top_stash_faults_short sends bursts
+of every class and of the drop reasons 0 to 9, top_stash_policy_bp_short holds
+TREADY low for 9,183 cycles while its ring is full, top_stash_policy_drop_short
+loses 2,063 lines to ring-full drops, and top_rob_full has 66 of 72 reads
+taken by each of hosts 0 and 3 with RREADY low.
 
 4.3 Results
 -----------
 
-The figures below were measured by ``make coverage`` on this release, in which
-all 37 entries of dv/coverage.list pass. The following table gives the figures
-per folder.
+The figures below were measured by ``make coverage`` with the 37 entries that
+dv/coverage.list held before top_regs_header, top_rob_full and the three short
+stash entries were added, and all 37 passed. No coverage run with the 42
+entries of the list has finished yet, so the points that the added entries
+reach are not counted below. The following table gives the figures per
+folder.
 
 ===========  =================  =================
 folder       lines              branches
@@ -210,8 +244,5 @@ rtl/xbar     49/49 (100%)       9/10 (90.0%)
 total        3531/3583 (98.5%)  1202/1236 (97.2%)
 ===========  =================  =================
 
-Both totals meet the target. 24 of the 36 cover points are hit. The corrupt
-class, the drop reasons of the receiver's faults, no ring and no window, and
-the backpressure and drop-newest shortfalls are reached by top_stash_faults
-and the top_stash_policy_* tests, which are not in the coverage list because
-their Verilator runs are long. No host port fills all 64 read transactions.
+Both totals meet the target. 24 of the 36 cover points were hit, and the 12
+missed points are those of section 4.2 with an added entry.

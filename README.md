@@ -76,7 +76,7 @@ The following figures were measured on this release. Each names the make target 
 | self-checking tests passing | all but the known issues | 173 of 173 | `make test` |
 | planted faults killed, proved equivalent or waived | every row, at most 2 waived | 37 of 37 rows: 33 killed, 2 proved equivalent, 2 waived | `make mutants` |
 | formal proofs (sequence tracker, ring pointers, MSHR lists) | every task proved | every task proved: tracker (k-induction, depth 8, windows of 4 and 8), ring pointers (complete), MSHR lists (k-induction at 4 MSHRs, bounded depth 8 at 32) | `make formal` |
-| line and branch coverage of rtl/ in Verilator | 90% each | 98.5% of lines (3,531 of 3,583) and 97.2% of branches (1,202 of 1,236) over 37 top-level tests; 24 of 36 cover points hit | `make coverage` |
+| line and branch coverage of rtl/ in Verilator | 90% each | 98.5% of lines (3,531 of 3,583) and 97.2% of branches (1,202 of 1,236) over 37 top-level tests, before five entries were added to dv/coverage.list; 24 of 36 cover points hit | `make coverage` |
 | worst setup slack at the slow corner before layout, full size, 450 MHz | 0 ps or more | -55.1 ps on six host-port address paths (-488 ps when this release began) | `make synth` |
 | cells, area and flops of the full-size design | none | 1,963,979 cells, 285,064 um2 of logic and 1,769,145 um2 of macros, 467,749 flops | `make synth` |
 | flops by unit | none | slices 257,440 (8), memory ports 75,912 (2), host ports 63,336 (4), crossbar 38,148, stash 22,609, registers 4,854, events 2,824, ring manager 2,431, maintenance 195 | `make synth` |
@@ -93,7 +93,7 @@ Every item below is open in this release.
 | No layout run | make pnr does not exist yet, so routing, hold at the fast corner and the equivalence of a routed netlist are unchecked |
 | The stash's record line queue (4,448 bits) is held in flops, not behind a RAM wrapper | synthesis takes it only with its flop-memory limit raised to 8,192 bits (tools/synth.tcl) |
 | Back-to-back 64-byte bursts at one every two cycles fill the stash queues | each burst needs a line and a record, so the request port runs at exactly one line a cycle and TREADY falls after about 3,600 such bursts (section 10.6 of the specification states the limit) |
-| 12 of the 36 cover points are not hit by the coverage run | the corrupt class and the drop reasons of CRC, header, partial beat, truncation, overlong, no ring and no window, the backpressure and drop-newest shortfalls and a host with all 64 reads open are reached by tests outside dv/coverage.list (top_stash_faults, top_stash_policy_*), whose Verilator runs are too long for CI; Verilator counts only the lines it instruments |
+| 12 of the 36 cover points were missed by the last measured coverage run | the corrupt class, the drop reasons of CRC, header, partial beat, truncation, overlong, no ring, no window and ring full, the backpressure and drop-newest shortfalls and a host with all 64 reads open. Shorter entries that reach them in the simulator (top_stash_faults_short, top_stash_policy_bp_short, top_stash_policy_drop_short, top_rob_full) are now in dv/coverage.list, and no coverage run with them has finished yet. Verilator counts only the lines it instruments |
 | The MSHR proof is bounded at full size | it is unbounded at 4 MSHRs and 4 pending entries, bounded at depth 8 with 32 MSHRs, and its progress bound is proved at 2 MSHRs only (formal/README.rst) |
 | Target 4 with shared ways has no full-size figure | top_target4_shared (1 MiB working set, 16 MiB stream, both partitions on all 16 ways) is in the test list but was not run to completion for this release. The figures above come from the same test at test size |
 | Some races are not predicted by the model and not tested at the top | a commit that changes a ring window's REMAP with bursts in flight, channel enable or resync racing bursts, a ring disabled and re-enabled with bursts in flight (the ring manager's unit tests cover the last) |

@@ -176,7 +176,13 @@ package hly_stash_pkg;
           burst.keep.push_back('1);
         end
       end
-      STASH_CRC: burst.crc[$urandom%32] ^= 1'b1;
+      STASH_CRC: begin
+        // Draw the bit first, because Verilator evaluates the index of a
+        // compound assignment twice and can leave the CRC unchanged.
+        int flip;
+        flip = $urandom % 32;
+        burst.crc[flip] = !burst.crc[flip];
+      end
       STASH_PARTIAL: begin
         int which;
         which = $urandom % beats;

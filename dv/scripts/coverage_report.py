@@ -218,7 +218,7 @@ def main():
     report.append("cover points of the test plan")
     known = known_names(args.known_list)
     labels = cover_labels(args.covers)
-    missed = []
+    missed_points = []
     for label in labels:
         counts = [count for name, count in covers.items() if name.split(".")[-1] == label]
         if not counts:
@@ -228,10 +228,10 @@ def main():
         else:
             state = "MISS"
         if state != "hit":
-            missed.append(label)
+            missed_points.append(label)
         note = " (known issue)" if state != "hit" and label in known else ""
         report.append(f"  {state:<6}  {sum(counts):8}  {label}{note}")
-    hit_count = len(labels) - len(missed)
+    hit_count = len(labels) - len(missed_points)
     report.append(f"  {hit_count} of {len(labels)} cover points hit")
     print("\n".join(report))
 
@@ -259,7 +259,7 @@ def main():
     if not labels:
         print(f"coverage: no cover point found in {args.covers}")
         return 1
-    unexplained = [label for label in missed if label not in known]
+    unexplained = [label for label in missed_points if label not in known]
     if unexplained:
         print(f"coverage: cover points missed and not in the known issues: {' '.join(unexplained)}")
         return 1

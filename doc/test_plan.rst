@@ -246,3 +246,22 @@ total        3531/3583 (98.5%)  1202/1236 (97.2%)
 
 Both totals meet the target. 24 of the 36 cover points were hit, and the 12
 missed points are those of section 4.2 with an added entry.
+
+The two short policy entries were also run on their own in the Verilator
+coverage build of the stash tests, outside ``make coverage``, and both
+passed. The following table gives the previously missed points that they hit,
+with the cycles counted over both runs.
+
+===================  ===========================  ======
+point                entry                        cycles
+===================  ===========================  ======
+c_ring_backpressure  top_stash_policy_bp_short    9,048
+c_drop_ring_full     top_stash_policy_drop_short  54
+c_ring_drop_newest   top_stash_policy_drop_short  54
+===================  ===========================  ======
+
+Under Verilator the CRC fault of the stash BFM left some bursts unchanged,
+because a compound assignment evaluated its random bit index twice. The BFM
+now draws the index first, and the Verilator run of top_stash_faults_short
+with that change has not finished yet. top_rob_full has not been run in
+Verilator.

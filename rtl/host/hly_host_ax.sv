@@ -29,8 +29,14 @@ module hly_host_ax
     input logic                         i_commit_pending,
     input logic           [  RINGS-1:0] i_ring_overwrite,
 
+    // Uncached stream position taken at the handshake
+    input  unc_seq_t i_mark,
+    output unc_seq_t o_mark,
+    output ax_wait_t o_unc_waiting,
+
     // Accepted transaction
     output logic          o_valid,
+    output logic          o_busy_all,
     output logic          o_busy_valid,
     output win_idx_t      o_busy_win,
     output hly_host_txn_t o_txn,
@@ -47,6 +53,78 @@ module hly_host_ax
   typedef logic [SPAN_W-1:0] span_t;
 
   // ==========================================================================
+  // Port register slice
+  // ==========================================================================
+
+  logic         take;
+  logic         skid_ready;
+  hly_host_ax_t in_phase;
+  logic         head_valid;
+  hly_host_ax_t head;
+  logic         head_ready;
+  logic         spare_valid;
+  hly_host_ax_t spare;
+  logic         in_burst_err;
+  logic         in_hit;
+  logic         in_cacheable;
+
+  logic         seen_r;
+  logic         clear_r;
+
+  assign o_ready = i_enable && skid_ready && (!i_commit_pending || (seen_r && clear_r));
+  assign take    = i_valid && o_ready;
+
+  // Burst errors are found here, so that the stream class of a read is final
+  // before it enters the slice
+  span_t in_bytes;
+  span_t in_end;
+  logic  in_wrap_ok;
+
+  always_comb begin
+    in_bytes = span_t'(1) << i_size;
+    in_end     = (span_t'(i_addr[PAGE_OFF_W-1:0]) & ~(in_bytes - span_t'(1))) +
+                 ((span_t'(i_len) + span_t'(1)) << i_size);
+    in_wrap_ok = ((i_len == 8'd1) || (i_len == 8'd3) || (i_len == 8'd7) || (i_len == 8'd15)) &&
+                 ((span_t'(i_addr[PAGE_OFF_W-1:0]) & (in_bytes - span_t'(1))) == '0);
+
+    in_burst_err = (i_size > 3'(MAX_SIZE));
+    case (i_burst)
+      BURST_INCR:  in_burst_err = in_burst_err || (in_end > span_t'(1 << PAGE_OFF_W));
+      BURST_WRAP:  in_burst_err = in_burst_err || !in_wrap_ok;
+      BURST_FIXED: in_burst_err = in_burst_err;
+      default:     in_burst_err = 1'b1;
+    endcase
+  end
+
+  always_comb begin
+    in_phase           = '0;
+    in_phase.id        = i_id;
+    in_phase.addr      = i_addr;
+    in_phase.len       = i_len;
+    in_phase.size      = i_size;
+    in_phase.burst     = i_burst;
+    in_phase.user      = i_user;
+    in_phase.burst_err = in_burst_err;
+    in_phase.unc       = in_hit && !in_cacheable && !in_burst_err;
+    in_phase.mark      = i_mark;
+  end
+
+  hly_host_skid #(
+      .T(hly_host_ax_t)
+  ) u_skid (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_valid      (take),
+      .i_data       (in_phase),
+      .o_ready      (skid_ready),
+      .o_valid      (head_valid),
+      .o_data       (head),
+      .i_ready      (head_ready),
+      .o_spare_valid(spare_valid),
+      .o_spare_data (spare)
+  );
+
+  // ==========================================================================
   // Held address phase
   // ==========================================================================
 
@@ -58,6 +136,8 @@ module hly_host_ax
   logic        [                2:0] size_r;
   logic        [                1:0] burst_r;
   logic        [    HOST_USER_W-1:0] user_r;
+  logic                              unc_r;
+  unc_seq_t                          mark_r;
 
   // Burst shape, worked out at capture
   logic                              burst_err_r;
@@ -71,12 +151,10 @@ module hly_host_ax
   logic        [  PIECE_BEATS_W-1:0] mid_beats_r;
   logic        [  PIECE_BEATS_W-1:0] last_beats_r;
 
-  // Decode of the handshake cycle, and the commit check of the presented address
+  // Decode of the capture cycle
   hly_decode_t                       dec_r;
   logic        [PA_W-PAGE_OFF_W-1:0] page_r;
   logic                              ring_overwrite_r;
-  logic                              seen_r;
-  logic                              clear_r;
 
   logic                              capture;
   logic                              accept;
@@ -86,12 +164,12 @@ module hly_host_ax
   logic                              err_vld_nxt;
   hly_err_t                          err_r;
 
-  assign txn_err = !dec_r.hit || burst_err_r;
-  assign o_valid = vld_r && !(txn_err && err_vld_r);
-  assign accept  = o_valid && i_ready;
-  assign o_ready = i_enable && (!vld_r || accept) && (!i_commit_pending || (seen_r && clear_r));
-  assign capture = i_valid && o_ready;
-  assign vld_nxt = capture || (vld_r && !accept);
+  assign txn_err    = !dec_r.hit || burst_err_r;
+  assign o_valid    = vld_r && !(txn_err && err_vld_r);
+  assign accept     = o_valid && i_ready;
+  assign head_ready = !vld_r || accept;
+  assign capture    = head_valid && head_ready;
+  assign vld_nxt    = capture || (vld_r && !accept);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -103,14 +181,20 @@ module hly_host_ax
 
   always_ff @(posedge i_clk) begin
     if (capture) begin
-      id_r    <= i_id;
-      addr_r  <= i_addr;
-      len_r   <= i_len;
-      size_r  <= i_size;
-      burst_r <= i_burst;
-      user_r  <= i_user;
+      id_r    <= head.id;
+      addr_r  <= head.addr;
+      len_r   <= head.len;
+      size_r  <= head.size;
+      burst_r <= head.burst;
+      user_r  <= head.user;
+      unc_r   <= head.unc;
+      mark_r  <= head.mark;
     end
   end
+
+  assign o_mark = mark_r;
+  assign o_unc_waiting = ax_wait_t'(vld_r && unc_r && !accept) + ax_wait_t'(head_valid && head.unc) +
+                         ax_wait_t'(spare_valid && spare.unc);
 
   // ==========================================================================
   // Burst checks and line visits
@@ -121,11 +205,7 @@ module hly_host_ax
   span_t                         start;
   span_t                         end_excl;
   span_t                         last_beat;
-  logic                          size_err;
-  logic                          wrap_len_ok;
-  logic                          wrap_aligned;
   logic                          line_aligned;
-  logic                          burst_err;
   page_off_t                     first_off;
   logic      [      VISIT_W-1:0] visits;
   line_idx_t                     line_mask;
@@ -138,59 +218,48 @@ module hly_host_ax
   logic      [     LINE_IDX_W:0] span_lines;
 
   always_comb begin
-    bytes        = span_t'(1) << i_size;
-    total        = (span_t'(i_len) + span_t'(1)) << i_size;
-    start        = span_t'(i_addr[PAGE_OFF_W-1:0]) & ~(bytes - span_t'(1));
+    bytes        = span_t'(1) << head.size;
+    total        = (span_t'(head.len) + span_t'(1)) << head.size;
+    start        = span_t'(head.addr[PAGE_OFF_W-1:0]) & ~(bytes - span_t'(1));
     end_excl     = start + total;
     last_beat    = end_excl - bytes;
-    size_err     = (i_size > 3'(MAX_SIZE));
-    wrap_len_ok  = (i_len == 8'd1) || (i_len == 8'd3) || (i_len == 8'd7) || (i_len == 8'd15);
-    wrap_aligned = (span_t'(i_addr[PAGE_OFF_W-1:0]) & (bytes - span_t'(1))) == '0;
-    line_aligned = (i_addr[LINE_OFF_W-1:0] == '0);
+    line_aligned = (head.addr[LINE_OFF_W-1:0] == '0);
     span_lines   = (LINE_IDX_W + 1)'(total >> LINE_OFF_W);
 
-    burst_err    = size_err;
-    case (i_burst)
-      BURST_INCR:  burst_err = burst_err || (end_excl > span_t'(1 << PAGE_OFF_W));
-      BURST_WRAP:  burst_err = burst_err || !wrap_len_ok || !wrap_aligned;
-      BURST_FIXED: burst_err = burst_err;
-      default:     burst_err = 1'b1;
-    endcase
+    mid_beats    = PIECE_BEATS_W'(LINE_BYTES >> head.size);
+    first_off    = head.addr[PAGE_OFF_W-1:0];
+    visits       = VISIT_W'(1);
+    line_mask    = '0;
+    first_full   = 1'b0;
+    last_full    = 1'b0;
+    mid_full     = 1'b0;
+    first_beats  = PIECE_BEATS_W'(1);
+    last_beats   = PIECE_BEATS_W'(1);
 
-    mid_beats   = PIECE_BEATS_W'(LINE_BYTES >> i_size);
-    first_off   = i_addr[PAGE_OFF_W-1:0];
-    visits      = VISIT_W'(1);
-    line_mask   = '0;
-    first_full  = 1'b0;
-    last_full   = 1'b0;
-    mid_full    = 1'b0;
-    first_beats = PIECE_BEATS_W'(1);
-    last_beats  = PIECE_BEATS_W'(1);
-
-    case (i_burst)
+    case (head.burst)
       BURST_INCR: begin
         visits = VISIT_W'(last_beat[PAGE_OFF_W-1:LINE_OFF_W]) -
-                 VISIT_W'(i_addr[PAGE_OFF_W-1:LINE_OFF_W]) + VISIT_W'(1);
+                 VISIT_W'(head.addr[PAGE_OFF_W-1:LINE_OFF_W]) + VISIT_W'(1);
         line_mask = '1;
         mid_full = 1'b1;
         first_full = line_aligned && ((visits != VISIT_W'(1)) || (end_excl[LINE_OFF_W-1:0] == '0));
         last_full = (end_excl[LINE_OFF_W-1:0] == '0) && ((visits != VISIT_W'(1)) || line_aligned);
         if (visits == VISIT_W'(1)) begin
-          first_beats = PIECE_BEATS_W'(i_len) + PIECE_BEATS_W'(1);
+          first_beats = PIECE_BEATS_W'(head.len) + PIECE_BEATS_W'(1);
         end else begin
-          first_beats = PIECE_BEATS_W'((span_t'(LINE_BYTES) - span_t'(start[LINE_OFF_W-1:0])) >> i_size);
+          first_beats = PIECE_BEATS_W'((span_t'(LINE_BYTES) - span_t'(start[LINE_OFF_W-1:0])) >> head.size);
         end
-        last_beats = PIECE_BEATS_W'(last_beat[LINE_OFF_W-1:0] >> i_size) + PIECE_BEATS_W'(1);
+        last_beats = PIECE_BEATS_W'(last_beat[LINE_OFF_W-1:0] >> head.size) + PIECE_BEATS_W'(1);
       end
 
       BURST_WRAP: begin
         mid_full = 1'b1;
         if (total <= span_t'(LINE_BYTES)) begin
           // A wrap inside one line is sent from its boundary, so its piece stays in the line
-          first_off   = i_addr[PAGE_OFF_W-1:0] & ~page_off_t'(total - span_t'(1));
+          first_off   = head.addr[PAGE_OFF_W-1:0] & ~page_off_t'(total - span_t'(1));
           first_full  = (total == span_t'(LINE_BYTES));
           last_full   = first_full;
-          first_beats = PIECE_BEATS_W'(i_len) + PIECE_BEATS_W'(1);
+          first_beats = PIECE_BEATS_W'(head.len) + PIECE_BEATS_W'(1);
         end else begin
           line_mask  = line_idx_t'(span_lines - 1'b1);
           visits     = VISIT_W'(span_lines) + VISIT_W'(!line_aligned);
@@ -200,15 +269,15 @@ module hly_host_ax
             first_beats = mid_beats;
             last_beats  = mid_beats;
           end else begin
-            first_beats = PIECE_BEATS_W'((span_t'(LINE_BYTES) - span_t'(i_addr[LINE_OFF_W-1:0])) >> i_size);
-            last_beats = PIECE_BEATS_W'(span_t'(i_addr[LINE_OFF_W-1:0]) >> i_size);
+            first_beats = PIECE_BEATS_W'((span_t'(LINE_BYTES) - span_t'(head.addr[LINE_OFF_W-1:0])) >> head.size);
+            last_beats = PIECE_BEATS_W'(span_t'(head.addr[LINE_OFF_W-1:0]) >> head.size);
           end
         end
       end
 
       // FIXED: every beat is its own line access
       default: begin
-        visits    = VISIT_W'(i_len) + VISIT_W'(1);
+        visits    = VISIT_W'(head.len) + VISIT_W'(1);
         mid_beats = PIECE_BEATS_W'(1);
       end
     endcase
@@ -216,7 +285,7 @@ module hly_host_ax
 
   always_ff @(posedge i_clk) begin
     if (capture) begin
-      burst_err_r   <= burst_err;
+      burst_err_r   <= head.burst_err;
       first_off_r   <= first_off;
       visits_r      <= visits;
       line_mask_r   <= line_mask;
@@ -230,35 +299,31 @@ module hly_host_ax
   end
 
   // ==========================================================================
-  // Window decode and commit hold
+  // Commit hold and stream class at the port
   // ==========================================================================
 
   // The presented address is decoded every cycle. While a commit is pending,
   // an address that hits a changed window under either table gets no ready.
   // The check uses the previous cycle's decode, which AXI keeps valid because
   // the address cannot change before its handshake, so only the cycle after a
-  // COMMIT write can take such an address. A taken transaction keeps the
-  // decode of its handshake cycle and counts as in flight from the next cycle.
+  // COMMIT write can take such an address. The winner of the active table
+  // also gives a read its uncached stream class at the handshake.
   localparam int unsigned OFFSET_W = PA_W - MB_W;
 
-  hly_decode_t               dec_active;
+  hly_decode_t               dec_port;
   hly_decode_t               dec_shadow;
   logic                      hold;
-  mb_t                       addr_mb;
-  (* keep *)
-  mb_t         [WINDOWS-1:0] moved;
-  mb_t                       moved_pick;
-  pa_t                       pa;
-  logic        [WINDOWS-1:0] hits_active;
-  logic        [WINDOWS-1:0] hits_shadow;
-  logic        [WINDOWS-1:0] first_active;
-  logic        [WINDOWS-1:0] first_shadow;
-  logic        [WINDOWS-1:0] ring_flags;
+  mb_t                       in_mb;
+  logic        [WINDOWS-1:0] in_hits_active;
+  logic        [WINDOWS-1:0] in_hits_shadow;
+  logic        [WINDOWS-1:0] in_first_active;
+  logic        [WINDOWS-1:0] in_first_shadow;
+  logic        [WINDOWS-1:0] cacheable_flags;
 
-  hly_win_decode u_dec_active (
+  hly_win_decode u_dec_port (
       .i_table(i_win_active),
       .i_pa   (i_addr),
-      .o_dec  (dec_active)
+      .o_dec  (dec_port)
   );
 
   hly_win_decode u_dec_shadow (
@@ -267,11 +332,66 @@ module hly_host_ax
       .o_dec  (dec_shadow)
   );
 
+  assign in_mb = i_addr[PA_W-1:OFFSET_W];
+
+  always_comb begin
+    for (int unsigned w = 0; w < WINDOWS; w++) begin
+      in_hits_active[w] = i_win_active[w].en && (i_win_active[w].base <= in_mb) &&
+          (in_mb <= i_win_active[w].limit);
+      in_hits_shadow[w] = i_win_shadow[w].en && (i_win_shadow[w].base <= in_mb) &&
+          (in_mb <= i_win_shadow[w].limit);
+      cacheable_flags[w] = i_win_active[w].cacheable;
+    end
+    for (int unsigned w = 0; w < WINDOWS; w++) begin
+      in_first_active[w] = in_hits_active[w] &&
+          ((in_hits_active & ((WINDOWS'(1) << w) - WINDOWS'(1))) == '0);
+      in_first_shadow[w] = in_hits_shadow[w] &&
+          ((in_hits_shadow & ((WINDOWS'(1) << w) - WINDOWS'(1))) == '0);
+    end
+  end
+
+  assign in_hit = (in_hits_active != '0);
+  assign in_cacheable = ((in_first_active & cacheable_flags) != '0);
+  assign hold = i_commit_pending && (((in_first_active | in_first_shadow) & i_win_changed) != '0);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      seen_r  <= 1'b0;
+      clear_r <= 1'b0;
+    end else begin
+      seen_r  <= i_valid && !take;
+      clear_r <= !hold;
+    end
+  end
+
+  // ==========================================================================
+  // Window decode and translation
+  // ==========================================================================
+
+  // The slice head is decoded under the same active table as at its
+  // handshake, because the port reports every window busy while the slice
+  // holds an entry and the swap waits for that.
+  hly_decode_t               dec_active;
+  mb_t                       addr_mb;
+  (* keep *)
+  mb_t         [WINDOWS-1:0] moved;
+  mb_t                       moved_pick;
+  pa_t                       pa;
+  logic        [WINDOWS-1:0] hits_active;
+  logic        [WINDOWS-1:0] first_active;
+  logic        [WINDOWS-1:0] ring_flags;
+
+  hly_win_decode u_dec_active (
+      .i_table(i_win_active),
+      .i_pa   (head.addr),
+      .o_dec  (dec_active)
+  );
+
   // Every window's translation is summed beside the compares, and the
   // winner only picks one, so no adder follows the compare chain. The sums
   // are kept, because synthesis would otherwise share one adder behind the
   // pick.
-  assign addr_mb = i_addr[PA_W-1:OFFSET_W];
+  assign addr_mb = head.addr[PA_W-1:OFFSET_W];
 
   always_comb begin
     for (int unsigned w = 0; w < WINDOWS; w++) begin
@@ -280,20 +400,17 @@ module hly_host_ax
   end
 
   // The winning window as a one-hot vector from compares of this module's
-  // own, so the hold, the translation and the ring flag are picked by
-  // AND-OR, with no index encoded and decoded between. The decode units give
-  // the same winner, which the assertions check.
+  // own, so the translation and the ring flag are picked by AND-OR, with no
+  // index encoded and decoded between. The decode unit gives the same winner,
+  // which the assertions check.
   always_comb begin
     for (int unsigned w = 0; w < WINDOWS; w++) begin
       hits_active[w] = i_win_active[w].en && (i_win_active[w].base <= addr_mb) &&
           (addr_mb <= i_win_active[w].limit);
-      hits_shadow[w] = i_win_shadow[w].en && (i_win_shadow[w].base <= addr_mb) &&
-          (addr_mb <= i_win_shadow[w].limit);
       ring_flags[w] = i_ring_overwrite[i_win_active[w].ring];
     end
     for (int unsigned w = 0; w < WINDOWS; w++) begin
       first_active[w] = hits_active[w] && ((hits_active & ((WINDOWS'(1) << w) - WINDOWS'(1))) == '0);
-      first_shadow[w] = hits_shadow[w] && ((hits_shadow & ((WINDOWS'(1) << w) - WINDOWS'(1))) == '0);
     end
     moved_pick = '0;
     for (int unsigned w = 0; w < WINDOWS; w++) begin
@@ -301,23 +418,11 @@ module hly_host_ax
     end
   end
 
-  assign pa = (hits_active != '0) ? {moved_pick, i_addr[OFFSET_W-1:0]} : i_addr;
+  assign pa = (hits_active != '0) ? {moved_pick, head.addr[OFFSET_W-1:0]} : head.addr;
 
   logic unused_decode;
-  assign unused_decode = ^{dec_shadow.win, dec_shadow.pa, dec_active.pa, dec_r.pa,
+  assign unused_decode = ^{dec_shadow, dec_port, dec_active.pa, dec_r.pa, spare,
                            last_beat[SPAN_W-1:PAGE_OFF_W]};
-
-  assign hold = i_commit_pending && (((first_active | first_shadow) & i_win_changed) != '0);
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      seen_r  <= 1'b0;
-      clear_r <= 1'b0;
-    end else begin
-      seen_r  <= i_valid && !capture;
-      clear_r <= !hold;
-    end
-  end
 
   always_ff @(posedge i_clk) begin
     if (capture) begin
@@ -327,6 +432,7 @@ module hly_host_ax
     end
   end
 
+  assign o_busy_all   = head_valid;
   assign o_busy_valid = vld_r && dec_r.hit;
   assign o_busy_win   = dec_r.idx;
 
@@ -404,7 +510,7 @@ module hly_host_ax
   assert property (@(posedge i_clk) disable iff (!i_rst_n) accept |-> vld_r);
 
   // Past the first pending cycle, nothing that hits a changed window is taken
-  a_no_capture_on_hold :
+  a_no_take_on_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_commit_pending && $past(
       i_commit_pending
   ) && $past(
@@ -412,13 +518,26 @@ module hly_host_ax
   ) && $past(
       hold
   ) && !$past(
-      capture
-  ) |-> !capture);
+      take
+  ) |-> !take);
+
+  a_port_winner :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid |->
+      in_first_active == (dec_port.hit ? (WINDOWS'(1) << dec_port.idx) : '0) &&
+      in_first_shadow == (dec_shadow.hit ? (WINDOWS'(1) << dec_shadow.idx) : '0));
 
   a_local_winner :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid |->
-      first_active == (dec_active.hit ? (WINDOWS'(1) << dec_active.idx) : '0) &&
-      first_shadow == (dec_shadow.hit ? (WINDOWS'(1) << dec_shadow.idx) : '0));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) head_valid |->
+      first_active == (dec_active.hit ? (WINDOWS'(1) << dec_active.idx) : '0));
+
+  // The table may not change between the handshake and the decode
+  a_class_kept :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) capture |->
+      head.unc == (dec_active.hit && !dec_active.win.cacheable && !head.burst_err));
+
+  a_class_matches :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) vld_r |->
+      unc_r == (o_txn.uncached && (o_txn.err == RESP_OKAY)));
 
   a_translation :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) capture |-> pa == dec_active.pa);

@@ -22,6 +22,7 @@ package hly_host_pkg;
   localparam int unsigned LANE_W = $clog2(HOST_STRB_W);
   localparam int unsigned MAX_SIZE = $clog2(HOST_STRB_W);
   localparam int unsigned UNC_SEQ_W = 8;
+  localparam int unsigned AX_WAIT_W = 2;
 
   // Tag layout: top bit marks a write, low bits hold the slot or index
   localparam int unsigned TAG_WRITE = TAG_W - 1;
@@ -32,6 +33,7 @@ package hly_host_pkg;
   typedef logic [LINE_IDX_W-1:0] line_idx_t;
   typedef logic [HOST_ID_W-1:0] axi_id_t;
   typedef logic [UNC_SEQ_W-1:0] unc_seq_t;
+  typedef logic [AX_WAIT_W-1:0] ax_wait_t;
 
   // ==========================================================================
   // AXI encodings
@@ -80,6 +82,20 @@ package hly_host_pkg;
     unc_seq_t                 unc_mark;
     txn_idx_t                 rtxn;
   } hly_host_txn_t;
+
+  // Address phase as taken at the port, ahead of its decode. unc marks a read
+  // that will join the uncached stream, and mark the write pieces ahead of it.
+  typedef struct packed {
+    axi_id_t                id;
+    pa_t                    addr;
+    logic [7:0]             len;
+    logic [2:0]             size;
+    logic [1:0]             burst;
+    logic [HOST_USER_W-1:0] user;
+    logic                   burst_err;
+    logic                   unc;
+    unc_seq_t               mark;
+  } hly_host_ax_t;
 
   // Write transaction attributes, kept in a register file by index
   typedef struct packed {

@@ -101,13 +101,16 @@ module hly_host_port
   unc_seq_t      unc_wr_count_r;
   unc_seq_t      unc_wr_sent_r;
   unc_seq_t      unc_rd_order;
-  unc_seq_t      ar_wr_mark_r;
+  unc_seq_t      ar_mark_in;
+  unc_seq_t      ar_mark;
+  ax_wait_t      ar_unc_waiting;
 
   // ==========================================================================
   // Address channels
   // ==========================================================================
 
   logic          ar_valid;
+  logic          ar_busy_all;
   logic          ar_busy_valid;
   win_idx_t      ar_busy_win;
   hly_host_txn_t ar_txn;
@@ -117,7 +120,10 @@ module hly_host_port
   logic          ar_err_taken;
 
   logic          aw_valid;
+  logic          aw_busy_all;
   logic          aw_busy_valid;
+  unc_seq_t      aw_mark;
+  ax_wait_t      aw_unc_waiting;
   win_idx_t      aw_busy_win;
   hly_host_txn_t aw_txn;
   logic          aw_ready;
@@ -144,7 +150,11 @@ module hly_host_port
       .i_win_changed   (i_win_changed),
       .i_commit_pending(i_commit_pending),
       .i_ring_overwrite(i_cfg.ring_overwrite),
+      .i_mark          (ar_mark_in),
+      .o_mark          (ar_mark),
+      .o_unc_waiting   (ar_unc_waiting),
       .o_valid         (ar_valid),
+      .o_busy_all      (ar_busy_all),
       .o_busy_valid    (ar_busy_valid),
       .o_busy_win      (ar_busy_win),
       .o_txn           (ar_txn),
@@ -173,7 +183,11 @@ module hly_host_port
       .i_win_changed   (i_win_changed),
       .i_commit_pending(i_commit_pending),
       .i_ring_overwrite(i_cfg.ring_overwrite),
+      .i_mark          ('0),
+      .o_mark          (aw_mark),
+      .o_unc_waiting   (aw_unc_waiting),
       .o_valid         (aw_valid),
+      .o_busy_all      (aw_busy_all),
       .o_busy_valid    (aw_busy_valid),
       .o_busy_win      (aw_busy_win),
       .o_txn           (aw_txn),
@@ -223,7 +237,7 @@ module hly_host_port
       .o_unc           (rd_unc),
       .i_unc_ready     (rd_unc_ready),
       .o_unc_done      (rd_unc_done),
-      .i_unc_wr_count  (ar_wr_mark_r),
+      .i_unc_wr_count  (ar_mark),
       .i_unc_wr_sent   (unc_wr_sent_r),
       .i_slot_ok       (slot_ok),
       .i_slot          (slot),
@@ -324,24 +338,17 @@ module hly_host_port
   // A read takes its stream place at the AR handshake and a write piece when
   // its data is in. Each side counts the other's entries ahead of it, and a
   // write piece whose data completes in the cycle of an AR handshake goes
-  // first. A read can wait in the address stage after its handshake, so the
-  // write count is marked at the handshake and the waiting read is counted by
-  // the write side.
+  // first. Reads wait in the address channel after their handshake, so each
+  // carries the write count of its handshake, and the write side counts the
+  // uncached reads still waiting there.
   logic rd_unc_accept;
-  logic ar_unc_waiting;
+  logic unused_aw_stream;
 
-  assign rd_unc_accept = ar_valid && ar_ready && ar_txn.uncached && (ar_txn.err == RESP_OKAY);
-  assign ar_unc_waiting = ar_valid && !ar_ready && ar_txn.uncached && (ar_txn.err == RESP_OKAY);
+  assign rd_unc_accept    = ar_valid && ar_ready && ar_txn.uncached && (ar_txn.err == RESP_OKAY);
   assign unc_rd_count_nxt = unc_rd_count_r + unc_seq_t'(rd_unc_accept);
-  assign unc_rd_order = unc_rd_count_nxt + unc_seq_t'(ar_unc_waiting);
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      ar_wr_mark_r <= '0;
-    end else if (i_arvalid && o_arready) begin
-      ar_wr_mark_r <= unc_wr_count_r + unc_seq_t'(wr_unc_emit);
-    end
-  end
+  assign unc_rd_order     = unc_rd_count_nxt + unc_seq_t'(ar_unc_waiting);
+  assign ar_mark_in       = unc_wr_count_r + unc_seq_t'(wr_unc_emit);
+  assign unused_aw_stream = ^{aw_mark, aw_unc_waiting};
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -440,6 +447,9 @@ module hly_host_port
   assign rd_accept = ar_valid && ar_ready && ar_txn.hit;
   assign wr_accept = aw_valid && aw_ready && aw_txn.hit;
 
+  // A transfer in an address register slice is not decoded yet, so every
+  // window reads busy until it leaves, and no swap changes the table under it
+
   always_comb begin
     for (int unsigned win = 0; win < WINDOWS; win++) begin
       win_cnt_nxt[win] = win_cnt_r[win]
@@ -447,7 +457,7 @@ module hly_host_port
                        + (WIN_CNT_W + 1)'(wr_accept && (aw_txn.win == win_idx_t'(win)))
                        - (WIN_CNT_W + 1)'(rd_done_valid && (rd_done_win == win_idx_t'(win)))
                        - (WIN_CNT_W + 1)'(wr_done_valid && (wr_done_win == win_idx_t'(win)));
-      o_win_busy[win] = (win_cnt_r[win] != '0) ||
+      o_win_busy[win] = (win_cnt_r[win] != '0) || ar_busy_all || aw_busy_all ||
                         (ar_busy_valid && (ar_busy_win == win_idx_t'(win))) ||
                         (aw_busy_valid && (aw_busy_win == win_idx_t'(win)));
     end

@@ -1,4 +1,5 @@
 rtl/host/hly_host_pkg.sv
+rtl/host/hly_host_skid.sv
 rtl/host/hly_host_ax.sv
 rtl/host/hly_host_rd.sv
 rtl/host/hly_host_rob.sv

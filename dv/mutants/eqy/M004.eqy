@@ -3,12 +3,12 @@
 # unmatched, so their logic is compared sequentially from that state.
 
 [gold]
-read_slang -D SYNTHESIS --top hly_host_ax gold/rtl/pkg/hly_pkg.sv gold/rtl/host/hly_host_pkg.sv gold/rtl/common/hly_win_decode.sv gold/rtl/host/hly_host_ax.sv
+read_slang -D SYNTHESIS --top hly_host_ax gold/rtl/pkg/hly_pkg.sv gold/rtl/host/hly_host_pkg.sv gold/rtl/common/hly_win_decode.sv gold/rtl/host/hly_host_skid.sv gold/rtl/host/hly_host_ax.sv
 prep -top hly_host_ax
 setattr -set init 1'b0 w:seen_r w:clear_r
 
 [gate]
-read_slang -D SYNTHESIS --top hly_host_ax gate/rtl/pkg/hly_pkg.sv gate/rtl/host/hly_host_pkg.sv gate/rtl/common/hly_win_decode.sv gate/rtl/host/hly_host_ax.sv
+read_slang -D SYNTHESIS --top hly_host_ax gate/rtl/pkg/hly_pkg.sv gate/rtl/host/hly_host_pkg.sv gate/rtl/common/hly_win_decode.sv gate/rtl/host/hly_host_skid.sv gate/rtl/host/hly_host_ax.sv
 prep -top hly_host_ax
 setattr -set init 1'b1 w:seen_r
 setattr -set init 1'b0 w:clear_r

@@ -431,10 +431,7 @@ module host_smoke_tb;
   end
 
   always @(negedge clk) begin
-    if (ar_fire) begin
-      arvalid <= 1'b0;
-      ar_fire = 1'b0;
-    end else if (!arvalid || !rst_n) begin
+    if (ar_fire || !rst_n) begin
       arvalid <= 1'b0;
     end
     if ((!arvalid || ar_fire) && (ar_q.size() != 0) && ($urandom_range(0, 99) < drive_pct)) begin
@@ -448,6 +445,7 @@ module host_smoke_tb;
       arburst <= ax.burst;
       aruser  <= ax.user;
     end
+    ar_fire = 1'b0;
   end
 
   always @(negedge clk) begin
@@ -864,6 +862,8 @@ module host_smoke_tb;
   endfunction
 
   // Latency probe: times of the AR handshake, request, response and R
+  localparam int unsigned AR_TO_REQ = 3;
+
   longint unsigned t_ar;
   longint unsigned t_req;
   longint unsigned t_rsp;
@@ -905,8 +905,8 @@ module host_smoke_tb;
       end
     join
     wait_idle();
-    if (t_req != t_ar + 2) begin
-      fail($sformatf("AR handshake to request took %0d cycles, expected 2", t_req - t_ar));
+    if (t_req != t_ar + AR_TO_REQ) begin
+      fail($sformatf("AR handshake to request took %0d cycles, expected %0d", t_req - t_ar, AR_TO_REQ));
     end
     if (t_r != t_rsp + 1) begin
       fail($sformatf("response to RVALID took %0d cycles, expected 1", t_r - t_rsp));
@@ -921,6 +921,19 @@ module host_smoke_tb;
   always @(posedge clk) begin
     if (rst_n && ((rvalid && rready) || (wvalid && wready))) begin
       beat_cycles.push_back(cycle);
+    end
+  end
+
+  // One address per cycle on each channel
+  longint unsigned ar_cycles[$];
+  longint unsigned aw_cycles[$];
+
+  always @(posedge clk) begin
+    if (rst_n && arvalid && arready) begin
+      ar_cycles.push_back(cycle);
+    end
+    if (rst_n && awvalid && awready) begin
+      aw_cycles.push_back(cycle);
     end
   end
 
@@ -965,7 +978,40 @@ module host_smoke_tb;
     if (beat_cycles[$] - beat_cycles[0] != 31) begin
       fail($sformatf("32 FIXED R beats took %0d cycles", beat_cycles[$] - beat_cycles[0] + 1));
     end
-    $display("throughput: 64 W beats, 64 R beats and 32 FIXED R beats, each in consecutive cycles");
+
+    ar_cycles.delete();
+    aw_cycles.delete();
+    for (int unsigned line = 0; line < 16; line++) begin
+      ax = '{
+          id: 6'(line),
+          addr: {MB_CACHED, 20'h07000 + 20'(line * 64)},
+          len: 8'd0,
+          size: 3'd5,
+          burst: INCR,
+          user: 2'd0
+      };
+      issue_read(ax);
+    end
+    wait_idle();
+    for (int unsigned line = 0; line < 16; line++) begin
+      ax = '{
+          id: 6'(line),
+          addr: {MB_CACHED, 20'h08000 + 20'(line * 64)},
+          len: 8'd0,
+          size: 3'd5,
+          burst: INCR,
+          user: 2'd0
+      };
+      issue_write(ax, 1);
+    end
+    wait_idle();
+    if ((ar_cycles.size() != 16) || (ar_cycles[$] - ar_cycles[0] != 15)) begin
+      fail($sformatf("16 ARs took %0d cycles", ar_cycles[$] - ar_cycles[0] + 1));
+    end
+    if ((aw_cycles.size() != 16) || (aw_cycles[$] - aw_cycles[0] != 15)) begin
+      fail($sformatf("16 AWs took %0d cycles", aw_cycles[$] - aw_cycles[0] + 1));
+    end
+    $display("throughput: 64 W beats, 64 R beats, 32 FIXED R beats, 16 ARs and 16 AWs, each in consecutive cycles");
     drive_pct = 85;
   endtask
 

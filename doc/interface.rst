@@ -262,9 +262,13 @@ flight per window, from acceptance to the last R beat or the B response (for
 the stash, from the ring decision to the burst record). When the counts of
 every changed window are zero in every source, the active table takes the
 shadow in one cycle, the pending bit clears and the COMMIT_DONE interrupt
-cause is set. A transaction accepted in the cycle of the COMMIT write decodes under the
-active table, and one accepted in the cycle after it may still do so. It is counted, so the swap waits for it. A commit with
-no changed window completes in a few cycles.
+cause is set. A transaction accepted in the cycle of the COMMIT write
+decodes under the active table, and one accepted in the cycle after it may
+still do so. It is counted, so the swap waits for it. A host port registers
+each address in a two-entry slice ahead of its decode, and while the slice
+holds an address the port reports every window busy, so a transaction always
+decodes under the table of its handshake. A commit with no changed window
+completes in a few cycles.
 
 A write to a shadow window register or to COMMIT while a commit is pending
 is refused with PSLVERR. A commit that makes a window non-cacheable cleans
@@ -985,12 +989,12 @@ with empty queues.
 ================================================  ======
 step                                              cycles
 ================================================  ======
-host port, AR handshake to o_req_valid            2
+host port, AR handshake to o_req_valid            3
 crossbar, i_req_valid to slice input valid        2
 slice, request taken to o_rsp_valid (read hit)    7
 crossbar, slice o_rsp_valid to o_rsp_valid        2
 host port, i_rsp_valid to RVALID                  1
-total                                             14
+total                                             15
 ================================================  ======
 
 16.3 Slice rules

@@ -157,10 +157,10 @@ task automatic test_errors();
       txn = random_burst(
           write,
           page(
-              W_NORMAL, 210 + i % 40
+              (i % 2 == 0) ? W_NORMAL : W_UNCACHED, 210 + i % 40
           ),
           page(
-              W_NORMAL, 210 + i % 40
+              (i % 2 == 0) ? W_NORMAL : W_UNCACHED, 210 + i % 40
           ) + 4095,
           fault_e'(pick(
               FAULT_WRAP_LEN, FAULT_SIZE))
@@ -189,10 +189,15 @@ task automatic test_errors();
       txn = random_burst(1'b0, page(W_NORMAL, 200), page(W_NORMAL, 200) + 4 * 4096 - 1, FAULT_NONE);
       txn.id = 6'(pick(0, 3));
       void'(issue(txn, 2'b00, $sformatf("read of error lines %0d", i)));
-    end else begin
+    end else if (roll < 85) begin
       txn = page_burst(write, W_NORMAL, i);
       txn.id = 6'(pick(0, 3));
       void'(issue(txn, 2'b00, $sformatf("good %0d", i)));
+    end else begin
+      // Uncached traffic around the failing uncached bursts
+      txn = page_burst(write, W_UNCACHED, 100 + i % 40);
+      txn.id = 6'(pick(0, 3));
+      void'(issue(txn, 2'b00, $sformatf("good uncached %0d", i)));
     end
   end
   drain(100_000, "error phase");

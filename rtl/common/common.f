@@ -6,3 +6,4 @@ rtl/common/hly_arb.sv
 rtl/common/hly_win_decode.sv
 rtl/common/hly_sram_sp.sv
 rtl/common/hly_rf_1r1w.sv
+rtl/common/hly_fifo_rf.sv

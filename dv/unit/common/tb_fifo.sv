@@ -1,10 +1,10 @@
 // ============================================================================
-// tb_fifo.sv : FIFO testbench over depths and bypass
+// tb_fifo.sv : FIFO testbench over depths, bypass and storage
 // ============================================================================
 
 module tb_fifo;
 
-  localparam int unsigned CHECKS = 6;
+  localparam int unsigned CHECKS = 9;
   localparam int unsigned WATCHDOG = 400000;
 
   logic              clk;
@@ -76,6 +76,35 @@ module tb_fifo;
       .i_rst_n(rst_n),
       .o_done(done[5]),
       .o_errors(errors[5])
+  );
+
+  // Register-file FIFOs: flops, odd depth, and the macro shape of the stash line queue
+  tb_fifo_rf_check #(
+      .WIDTH(16),
+      .DEPTH(2)
+  ) u_rf_d2 (
+      .i_clk(clk),
+      .i_rst_n(rst_n),
+      .o_done(done[6]),
+      .o_errors(errors[6])
+  );
+  tb_fifo_rf_check #(
+      .WIDTH(40),
+      .DEPTH(5)
+  ) u_rf_d5 (
+      .i_clk(clk),
+      .i_rst_n(rst_n),
+      .o_done(done[7]),
+      .o_errors(errors[7])
+  );
+  tb_fifo_rf_check #(
+      .WIDTH(556),
+      .DEPTH(8)
+  ) u_rf_d8_macro (
+      .i_clk(clk),
+      .i_rst_n(rst_n),
+      .o_done(done[8]),
+      .o_errors(errors[8])
   );
 
   initial begin

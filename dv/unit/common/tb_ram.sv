@@ -4,7 +4,7 @@
 
 module tb_ram;
 
-  localparam int unsigned CHECKS = 16;
+  localparam int unsigned CHECKS = 18;
   localparam int unsigned WATCHDOG = 400000;
 
   logic              clk;
@@ -176,6 +176,28 @@ module tb_ram;
       .i_rst_n(rst_n),
       .o_done(done[15]),
       .o_errors(errors[15])
+  );
+
+  // Shapes in use: memory port slot lines, stash line queue
+  tb_rf_check #(
+      .WIDTH(576),
+      .DEPTH(32),
+      .READ_LAT(1)
+  ) u_rf_slot_lines (
+      .i_clk(clk),
+      .i_rst_n(rst_n),
+      .o_done(done[16]),
+      .o_errors(errors[16])
+  );
+  tb_rf_check #(
+      .WIDTH(556),
+      .DEPTH(8),
+      .READ_LAT(1)
+  ) u_rf_line_queue (
+      .i_clk(clk),
+      .i_rst_n(rst_n),
+      .o_done(done[17]),
+      .o_errors(errors[17])
   );
 
   initial begin

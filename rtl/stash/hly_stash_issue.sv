@@ -322,10 +322,11 @@ module hly_stash_issue
       .o_count     ()
   );
 
-  hly_fifo #(
-      .T     (line_entry_t),
-      .DEPTH (LINE_DEPTH),
-      .BYPASS(1'b0)
+  // Held in a register file, so an entry shows at the head a cycle later
+  // than in a flop queue
+  hly_fifo_rf #(
+      .T    (line_entry_t),
+      .DEPTH(LINE_DEPTH)
   ) u_line_fifo (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),

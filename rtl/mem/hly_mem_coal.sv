@@ -31,7 +31,8 @@ module hly_mem_coal
     output logic     [BLOCK_LINES-1:0][ SL_W-1:0] o_issue_slice,
     output logic     [BLOCK_LINES-1:0][WBB_W-1:0] o_issue_wbb,
 
-    // W beat of a slot line, which leaves the slot
+    // W beat of a slot line, which leaves the slot; its data and mask
+    // follow in the next cycle and hold until the next beat
     input  logic               i_beat,
     input  logic  [SLOT_W-1:0] i_beat_slot,
     input  logic  [       1:0] i_beat_pos,
@@ -43,6 +44,11 @@ module hly_mem_coal
   localparam int unsigned LINES = BLOCK_LINES;
 
   typedef logic [SL_W-1:0] slice_idx_t;
+
+  typedef struct packed {
+    mask_t mask;
+    line_t data;
+  } slot_line_t;
 
   // A closed slot sends its lines as runs of consecutive lines
   typedef enum logic [1:0] {
@@ -63,8 +69,6 @@ module hly_mem_coal
   pos_vec_t                            slot_valid_nxt[SLOTS];
   pos_vec_t                            slot_pend_nxt [SLOTS];
   logic        [       7:0]            slot_timer_r  [SLOTS];
-  line_t       [ LINES-1:0]            slot_data_r   [SLOTS];
-  mask_t       [ LINES-1:0]            slot_mask_r   [SLOTS];
   slice_idx_t  [ LINES-1:0]            slot_slice_r  [SLOTS];
   logic        [ LINES-1:0][WBB_W-1:0] slot_wbb_r    [SLOTS];
 
@@ -172,8 +176,6 @@ module hly_mem_coal
   assign o_issue_slice  = slot_slice_r[i_issue_slot];
   assign o_issue_wbb    = slot_wbb_r[i_issue_slot];
   assign w_beat         = i_beat;
-  assign o_beat_data    = slot_data_r[i_beat_slot][i_beat_pos];
-  assign o_beat_mask    = slot_mask_r[i_beat_slot][i_beat_pos];
 
   // ==========================================================================
   // Slot state
@@ -243,13 +245,41 @@ module hly_mem_coal
           slot_block_r[slot] <= in_block;
           slot_timer_r[slot] <= 8'd1;
         end
-        slot_data_r[slot][in_pos]  <= in_wr.data;
-        slot_mask_r[slot][in_pos]  <= in_wr.mask;
         slot_slice_r[slot][in_pos] <= in_slice;
         slot_wbb_r[slot][in_pos]   <= in_wr.id;
       end
     end
   end
+
+  // ==========================================================================
+  // Slot lines
+  // ==========================================================================
+
+  // A closed slot is never written, and a slot is refilled at least two
+  // cycles after its last beat read, so reads and writes of one entry never
+  // meet in a cycle
+  slot_line_t in_line;
+  slot_line_t beat_line;
+
+  assign in_line = '{mask: in_wr.mask, data: in_wr.data};
+
+  hly_rf_1r1w #(
+      .WIDTH   ($bits(slot_line_t)),
+      .DEPTH   (SLOTS * LINES),
+      .READ_LAT(1)
+  ) u_line_rf (
+      .i_clk  (i_clk),
+      .i_re   (w_beat),
+      .i_raddr({i_beat_slot, i_beat_pos}),
+      .o_rdata(beat_line),
+      .i_we   (accept),
+      .i_waddr({fill_slot, in_pos}),
+      .i_wdata(in_line),
+      .i_wmask('1)
+  );
+
+  assign o_beat_data = beat_line.data;
+  assign o_beat_mask = beat_line.mask;
 
   // ==========================================================================
   // Assertions
@@ -267,6 +297,14 @@ module hly_mem_coal
   a_beat_issued :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_beat |-> !slot_pend_r[i_beat_slot][i_beat_pos]);
+
+  a_write_not_closed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      accept |-> slot_state_r[fill_slot] != SLOT_CLOSED);
+
+  a_read_write_apart :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      accept && w_beat |-> fill_slot != i_beat_slot);
 
   for (genvar slot = 0; slot < SLOTS; slot++) begin : g_slot_check
     a_pend_held :

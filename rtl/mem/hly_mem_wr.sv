@@ -59,9 +59,12 @@ module hly_mem_wr
   localparam int unsigned JOBS = 1 << $clog2(SLOTS + UNC_STREAMS);
   localparam int unsigned STRM_W = $clog2(UNC_STREAMS);
   localparam int unsigned LINES = BLOCK_LINES;
+  localparam int unsigned W_DEPTH = 3;
+  localparam int unsigned W_CNT_W = $clog2(W_DEPTH + 1);
 
   typedef logic [SL_W-1:0] slice_idx_t;
   typedef logic [MEM_WR_IDS-1:0] id_vec_t;
+  typedef logic [W_CNT_W:0] w_sum_t;
 
   // Work for the W channel, in AW order
   typedef struct packed {
@@ -235,19 +238,27 @@ module hly_mem_wr
   // W beats
   // ==========================================================================
 
-  logic                        job_valid;
-  wjob_t                       job_head;
-  logic                        job_pop;
-  beat_t                       wbeat_r;
-  beat_t                       wbeat_nxt;
-  logic                        w_push_ready;
-  logic                        w_push;
-  hly_mem_wbeat_t              w_entry;
-  hly_mem_wbeat_t              w_head;
-  logic           [SLOT_W-1:0] job_slot;
-  logic           [STRM_W-1:0] job_stream;
-  beat_t                       job_beat;
-  logic           [       1:0] job_pos;
+  logic                         job_valid;
+  wjob_t                        job_head;
+  logic                         job_pop;
+  beat_t                        wbeat_r;
+  beat_t                        wbeat_nxt;
+  logic                         w_push_ready;
+  logic                         w_push;
+  logic           [W_CNT_W-1:0] w_count;
+  hly_mem_wbeat_t               w_entry;
+  hly_mem_wbeat_t               w_head;
+  logic           [ SLOT_W-1:0] job_slot;
+  logic           [ STRM_W-1:0] job_stream;
+  beat_t                        job_beat;
+  logic           [        1:0] job_pos;
+  logic                         w_room;
+  logic                         beat_go;
+  logic                         fetch_valid_r;
+  logic                         fetch_stream_r;
+  logic           [ STRM_W-1:0] fetch_idx_r;
+  beat_t                        fetch_beat_r;
+  logic                         fetch_last_r;
 
   // The job queue head is a register, so the W path starts at flops
   hly_fifo_reg #(
@@ -267,21 +278,46 @@ module hly_mem_wr
       .o_count     ()
   );
 
+  // A beat is fetched a cycle before it enters the W queue, because slot
+  // lines come from a register file. The room check counts the fetch in
+  // flight and leaves WREADY out, so the queue is three deep to keep one
+  // beat a cycle.
+  assign w_room     = (w_sum_t'(w_count) + w_sum_t'(fetch_valid_r)) < w_sum_t'(W_DEPTH);
   assign job_slot   = SLOT_W'(job_head.idx);
   assign job_stream = STRM_W'(job_head.idx);
   assign job_beat   = job_head.first + wbeat_r;
   assign job_pos    = 2'(job_beat);
-  assign w_push     = job_valid && w_push_ready;
-  assign slot_beat  = w_push && !job_head.stream;
-  assign job_pop    = w_push && (job_beat == job_head.last);
-  assign wbeat_nxt  = job_pop ? '0 : (w_push ? wbeat_r + beat_t'(1) : wbeat_r);
+  assign beat_go    = job_valid && w_room;
+  assign slot_beat  = beat_go && !job_head.stream;
+  assign job_pop    = beat_go && (job_beat == job_head.last);
+  assign wbeat_nxt  = job_pop ? '0 : (beat_go ? wbeat_r + beat_t'(1) : wbeat_r);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      fetch_valid_r <= 1'b0;
+    end else begin
+      fetch_valid_r <= beat_go;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (beat_go) begin
+      fetch_stream_r <= job_head.stream;
+      fetch_idx_r    <= job_stream;
+      fetch_beat_r   <= wbeat_r;
+      fetch_last_r   <= (job_beat == job_head.last);
+    end
+  end
+
+  // Stream data stays at its source until the last beat is queued
+  assign w_push = fetch_valid_r;
 
   always_comb begin
-    w_entry.last = (job_beat == job_head.last);
-    if (job_head.stream) begin
-      w_entry.data = i_unc[job_stream].data;
-      w_entry.strb = i_unc[job_stream].strb &
-          beat_lanes(i_unc[job_stream].addr[5:0], i_unc[job_stream].size, wbeat_r);
+    w_entry.last = fetch_last_r;
+    if (fetch_stream_r) begin
+      w_entry.data = i_unc[fetch_idx_r].data;
+      w_entry.strb = i_unc[fetch_idx_r].strb &
+          beat_lanes(i_unc[fetch_idx_r].addr[5:0], i_unc[fetch_idx_r].size, fetch_beat_r);
     end else begin
       w_entry.data = beat_data;
       w_entry.strb = beat_mask;
@@ -290,7 +326,7 @@ module hly_mem_wr
 
   hly_fifo #(
       .T     (hly_mem_wbeat_t),
-      .DEPTH (2),
+      .DEPTH (W_DEPTH),
       .BYPASS(1'b0)
   ) u_w_fifo (
       .i_clk       (i_clk),
@@ -301,7 +337,7 @@ module hly_mem_wr
       .o_pop_valid (o_wvalid),
       .o_pop_data  (w_head),
       .i_pop_ready (i_wready),
-      .o_count     ()
+      .o_count     (w_count)
   );
 
   assign o_wdata = w_head.data;
@@ -313,7 +349,7 @@ module hly_mem_wr
     o_unc_take  = '0;
     aw_sent_nxt = aw_sent_r | wait_push;
     for (int unsigned stream = 0; stream < UNC_STREAMS; stream++) begin
-      if (job_pop && job_head.stream && (job_stream == STRM_W'(stream))) begin
+      if (w_push && fetch_stream_r && fetch_last_r && (fetch_idx_r == STRM_W'(stream))) begin
         o_unc_take[stream]  = 1'b1;
         aw_sent_nxt[stream] = 1'b0;
       end
@@ -569,6 +605,13 @@ module hly_mem_wr
       o_wvalid && !i_wready |=> o_wvalid && $stable(
       w_head
   ));
+
+  a_w_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) w_push |-> w_push_ready);
+
+  a_fetch_source_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      w_push && fetch_stream_r |-> i_unc_valid[fetch_idx_r] && aw_sent_r[fetch_idx_r]);
 
   a_inflight_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) inflight_r <= INFLIGHT_W'(MEM_WR_IDS));

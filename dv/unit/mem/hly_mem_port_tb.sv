@@ -912,6 +912,25 @@ module hly_mem_port_tb;
   // Phases
   // ==========================================================================
 
+  // W inside a burst: a cycle with WREADY high and no beat is a bubble. Slot
+  // lines are read from a register file ahead of their beat, so none may occur.
+  bit          w_in_burst = 1'b0;
+  int unsigned w_bubbles = 0;
+  int unsigned w_ready_cycles = 0;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (w_in_burst && wready) begin
+        w_ready_cycles++;
+        if (!wvalid) begin
+          w_bubbles++;
+          if (w_bubbles <= 4) fail($sformatf("W bubble inside a burst at cycle %0d", cycle));
+        end
+      end
+      if (wvalid && wready) w_in_burst = !wlast;
+    end
+  end
+
   task automatic wait_drained(int limit = 200_000);
     int waited = 0;
     bit busy;
@@ -1011,6 +1030,54 @@ module hly_mem_port_tb;
       end
     end
     $display("coalesce: done at cycle %0d", cycle);
+  endtask
+
+  // Full blocks back to back with memory always ready, so W runs at a beat a
+  // cycle through each burst
+  task automatic phase_wrate();
+    localparam int unsigned BLOCKS = 48;
+    la_t lines[4];
+    int unsigned beats_before;
+    int unsigned ready_before;
+    longint unsigned start;
+    longint unsigned first_w;
+    longint unsigned last_w;
+    bit seen;
+    u_mem.set_ready_rate(100);
+    beats_before = aw_beats_total;
+    ready_before = w_ready_cycles;
+    start = cycle;
+    seen = 1'b0;
+    fork
+      begin
+        for (int i = 0; i < BLOCKS; i++) begin
+          void'(pick_block(lines));
+          for (int k = 0; k < 4; k++) send_wb(lines[k], '1, random_line());
+        end
+      end
+      begin
+        forever begin
+          @(posedge clk);
+          if (wvalid && wready) begin
+            if (!seen) first_w = cycle;
+            seen   = 1'b1;
+            last_w = cycle;
+          end
+        end
+      end
+    join_any
+    wait_drained();
+    disable fork;
+    if (aw_beats_total - beats_before != 4 * BLOCKS) begin
+      fail($sformatf("wrate: %0d W beats, expected %0d", aw_beats_total - beats_before, 4 * BLOCKS
+           ));
+    end
+    if (w_ready_cycles - ready_before < 3 * BLOCKS) begin
+      fail($sformatf("wrate: only %0d cycles inside bursts", w_ready_cycles - ready_before));
+    end
+    $display("wrate: %0d beats in %0d cycles from the first W beat, %0d bubbles in all",
+             aw_beats_total - beats_before, last_w - first_w + 1, w_bubbles);
+    $display("wrate: done at cycle %0d", cycle);
   endtask
 
   function automatic int line_of_slice(la_t lines[4], int s);
@@ -1316,6 +1383,7 @@ module hly_mem_port_tb;
     mem_errors = !$test$plusargs("NO_MEM_ERRORS");
     if (run_phase("basic")) phase_basic();
     if (run_phase("coalesce")) phase_coalesce();
+    if (run_phase("wrate")) phase_wrate();
     if (run_phase("pools")) phase_pools();
     if (run_phase("errors")) phase_errors();
     if (run_phase("uncached")) phase_uncached();

@@ -1,4 +1,5 @@
 -f rtl/common/common.f
+-f rtl/common/macros/macros.f
 -f rtl/mem/mem.f
 dv/bfm/hly_mem_img_pkg.sv
 dv/bfm/hly_mem_bfm.sv

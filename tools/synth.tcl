@@ -87,10 +87,6 @@ foreach macro $macros {
 # Design
 # -----------------------------------------------------------------------------
 
-# The stash's record line FIFO (4448 bits) is built from registers, which is
-# over the default limit of 4096 bits
-set_memory_limit 8192
-
 set read_words [list -top $arg(TOP)]
 foreach param [split $arg(PARAMS) ","] {
   if {$param ne ""} {

@@ -1027,6 +1027,43 @@ ever dropped. The write-back buffer sends one line every two cycles while
 the memory port is ready and no lookup reads the buffer, which is well above
 the stash write-back load of target 1 (about 0.11 line per cycle per slice).
 
+16.4 Memory port
+----------------
+
+Write-backs reach the coalescing slots of a memory port through a two-entry
+queue per served slice. Each port has eight slots, and a slot holds one
+aligned 256-byte block. The slot state (free, open or closed), the block
+address, the wait timer, a valid and a pending bit per line, and each line's
+slice and write-back buffer index are flops, so the search for the open slot
+of a block and the choice of a free slot take one cycle. The line data and
+byte masks are held in a register file with one entry per slot line. A line
+enters a slot only at a position that is still empty, so a write-back is
+written whole in the cycle it is taken and the register file needs no
+read-modify-write.
+
+A closed slot asks for AW with one burst per run of consecutive lines. Its
+W beats are read from the register file one cycle before they enter the W
+queue. A beat is fetched only while the queue, counted with the fetch in
+flight, has room, so WREADY never reaches the register file and the queue
+needs three entries to keep one beat per cycle. A burst therefore has no
+idle cycle on W while WREADY is high. The first beat of a burst enters the
+queue two cycles after its AW. An uncached write piece takes the same path,
+with its data read from the stream, and leaves its stream when its last beat
+enters the W queue.
+
+The following table lists the storage of one memory port that is larger
+than a few registers.
+
+====================================  =======  =====  ==============================
+array                                 entries  bits   held in
+====================================  =======  =====  ==============================
+slot line data and byte mask          32       576    register file (hly_rf_1r1w)
+slice input queues (4 slices)         2 each   614    flops
+W queue                               3        577    flops
+write burst context by write ID       64       62     flops
+fill context by fill ID               64       41     flops
+====================================  =======  =====  ==============================
+
 16.5 Stash, ring and maintenance units
 --------------------------------------
 
@@ -1097,6 +1134,12 @@ Stash requests are full-line OP_WRITE requests of source SRC_STASH. The tag
 holds the burst's retirement slot (STASH_SLOTS of them), and a burst's record
 is sent with the same tag after its last data line is acknowledged, so the
 next acknowledgement of that slot is the record's.
+
+Ring lines wait for the request port in an eight-entry queue of 556-bit
+entries (line data and request fields) held in a register file. The head of
+the queue is the register file's read register, so a line can reach the
+request port two cycles after its staging data arrives, and the queue passes
+one line per cycle while the port is ready.
 
 16.6 Test hooks
 ---------------

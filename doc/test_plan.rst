@@ -33,7 +33,9 @@ written to them.
 entries                               what is checked
 ====================================  ======================================================================
 common_*                              FIFOs, credits, the arbiter (with its age bound) and the RAM wrappers
-                                      against plain models
+                                      against plain models, including the register-file shapes of the
+                                      memory port's slot lines and the stash line queue, and the
+                                      register-file FIFO full, empty and at one entry per cycle
 regs_unit, regs_events                register map, access rules and event counters of the register unit
 top_regs, top_regs_channels           every register through APB against the specification's tables,
                                       PSLVERR on unmapped, read-only and refused writes
@@ -59,7 +61,8 @@ host_*                                the host port alone: bursts of every type 
                                       reorder buffer, errors, line ops, uncached pieces, commit hold, reset
 xbar_smoke                            crossbar hash, per-path order, both classes, two-cycle latency
 mem_*                                 memory port: full ID pools, coalescing, read and write errors,
-                                      uncached order
+                                      uncached order, and no idle W cycle inside a burst while WREADY is
+                                      high (every test, with a full-rate run in mem_port_wrate)
 slice_*                               the slice alone: random ops, collisions, full MSHR, pending and
                                       write-back pools, ECC in data, tag and state, the review cases
 slice_arrays                          SECDED codecs and the slice arrays against plain models

@@ -31,8 +31,8 @@ module hly_mem_coal
     output logic     [BLOCK_LINES-1:0][ SL_W-1:0] o_issue_slice,
     output logic     [BLOCK_LINES-1:0][WBB_W-1:0] o_issue_wbb,
 
-    // W beat of a slot line, which leaves the slot; its data and mask
-    // follow in the next cycle and hold until the next beat
+    // W beat of a slot line, which leaves the slot. The data and mask
+    // follow in the next cycle and hold until the next beat.
     input  logic               i_beat,
     input  logic  [SLOT_W-1:0] i_beat_slot,
     input  logic  [       1:0] i_beat_pos,

@@ -36,7 +36,7 @@ module hly_host_ax
 
     // Accepted transaction
     output logic          o_valid,
-    output logic          o_busy_all,
+    output win_mask_t     o_busy_slice,
     output logic          o_busy_valid,
     output win_idx_t      o_busy_win,
     output hly_host_txn_t o_txn,
@@ -67,6 +67,7 @@ module hly_host_ax
   logic         in_burst_err;
   logic         in_hit;
   logic         in_cacheable;
+  win_mask_t    in_first_active;
 
   logic         seen_r;
   logic         clear_r;
@@ -105,6 +106,7 @@ module hly_host_ax
     in_phase.burst     = i_burst;
     in_phase.user      = i_user;
     in_phase.burst_err = in_burst_err;
+    in_phase.win_hot   = in_first_active;
     in_phase.unc       = in_hit && !in_cacheable && !in_burst_err;
     in_phase.mark      = i_mark;
   end
@@ -316,7 +318,6 @@ module hly_host_ax
   mb_t                       in_mb;
   logic        [WINDOWS-1:0] in_hits_active;
   logic        [WINDOWS-1:0] in_hits_shadow;
-  logic        [WINDOWS-1:0] in_first_active;
   logic        [WINDOWS-1:0] in_first_shadow;
   logic        [WINDOWS-1:0] cacheable_flags;
 
@@ -368,71 +369,60 @@ module hly_host_ax
   // Window decode and translation
   // ==========================================================================
 
-  // The slice head is decoded under the same active table as at its
-  // handshake, because the port reports every window busy while the slice
-  // holds an entry and the swap waits for that.
-  hly_decode_t               dec_active;
+  // The winner found at the handshake travels with the address, and a
+  // window stays busy while the slice holds an address in it. A swap between
+  // the handshake and the decode only changes windows that hold nothing in
+  // the slice, so the decode is that of the handshake's table.
+  hly_decode_t               dec_pick;
   mb_t                       addr_mb;
   (* keep *)
   mb_t         [WINDOWS-1:0] moved;
   mb_t                       moved_pick;
   pa_t                       pa;
-  logic        [WINDOWS-1:0] hits_active;
-  logic        [WINDOWS-1:0] first_active;
   logic        [WINDOWS-1:0] ring_flags;
 
-  hly_win_decode u_dec_active (
-      .i_table(i_win_active),
-      .i_pa   (head.addr),
-      .o_dec  (dec_active)
-  );
-
-  // Every window's translation is summed beside the compares, and the
-  // winner only picks one, so no adder follows the compare chain. The sums
-  // are kept, because synthesis would otherwise share one adder behind the
-  // pick.
+  // Every window's translation is summed beside the pick, so no adder
+  // follows it. The sums are kept, because synthesis would otherwise share
+  // one adder behind the pick.
   assign addr_mb = head.addr[PA_W-1:OFFSET_W];
 
   always_comb begin
     for (int unsigned w = 0; w < WINDOWS; w++) begin
-      moved[w] = addr_mb + i_win_active[w].remap - i_win_active[w].base;
-    end
-  end
-
-  // The winning window as a one-hot vector from compares of this module's
-  // own, so the translation and the ring flag are picked by AND-OR, with no
-  // index encoded and decoded between. The decode unit gives the same winner,
-  // which the assertions check.
-  always_comb begin
-    for (int unsigned w = 0; w < WINDOWS; w++) begin
-      hits_active[w] = i_win_active[w].en && (i_win_active[w].base <= addr_mb) &&
-          (addr_mb <= i_win_active[w].limit);
+      moved[w]      = addr_mb + i_win_active[w].remap - i_win_active[w].base;
       ring_flags[w] = i_ring_overwrite[i_win_active[w].ring];
-    end
-    for (int unsigned w = 0; w < WINDOWS; w++) begin
-      first_active[w] = hits_active[w] && ((hits_active & ((WINDOWS'(1) << w) - WINDOWS'(1))) == '0);
     end
     moved_pick = '0;
     for (int unsigned w = 0; w < WINDOWS; w++) begin
-      moved_pick |= first_active[w] ? moved[w] : '0;
+      moved_pick |= head.win_hot[w] ? moved[w] : '0;
     end
   end
 
-  assign pa = (hits_active != '0) ? {moved_pick, head.addr[OFFSET_W-1:0]} : head.addr;
+  assign pa = (head.win_hot != '0) ? {moved_pick, head.addr[OFFSET_W-1:0]} : head.addr;
+
+  always_comb begin
+    dec_pick     = '0;
+    dec_pick.hit = (head.win_hot != '0);
+    for (int unsigned w = 0; w < WINDOWS; w++) begin
+      if (head.win_hot[w]) begin
+        dec_pick.idx = win_idx_t'(w);
+        dec_pick.win = i_win_active[w];
+      end
+    end
+    dec_pick.pa = pa;
+  end
 
   logic unused_decode;
-  assign unused_decode = ^{dec_shadow, dec_port, dec_active.pa, dec_r.pa, spare,
-                           last_beat[SPAN_W-1:PAGE_OFF_W]};
+  assign unused_decode = ^{dec_shadow, dec_port, dec_r.pa, spare, last_beat[SPAN_W-1:PAGE_OFF_W]};
 
   always_ff @(posedge i_clk) begin
     if (capture) begin
-      dec_r            <= dec_active;
+      dec_r            <= dec_pick;
       page_r           <= pa[PA_W-1:PAGE_OFF_W];
-      ring_overwrite_r <= ((first_active & ring_flags) != '0);
+      ring_overwrite_r <= ((head.win_hot & ring_flags) != '0);
     end
   end
 
-  assign o_busy_all   = head_valid;
+  assign o_busy_slice = (head_valid ? head.win_hot : '0) | (spare_valid ? spare.win_hot : '0);
   assign o_busy_valid = vld_r && dec_r.hit;
   assign o_busy_win   = dec_r.idx;
 
@@ -526,21 +516,23 @@ module hly_host_ax
       in_first_active == (dec_port.hit ? (WINDOWS'(1) << dec_port.idx) : '0) &&
       in_first_shadow == (dec_shadow.hit ? (WINDOWS'(1) << dec_shadow.idx) : '0));
 
-  a_local_winner :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) head_valid |->
-      first_active == (dec_active.hit ? (WINDOWS'(1) << dec_active.idx) : '0));
-
-  // The table may not change between the handshake and the decode
+  // A window may not change while the slice holds an address in it
   a_class_kept :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) capture |->
-      head.unc == (dec_active.hit && !dec_active.win.cacheable && !head.burst_err));
+      head.unc == (dec_pick.hit && !dec_pick.win.cacheable && !head.burst_err));
 
   a_class_matches :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) vld_r |->
       unc_r == (o_txn.uncached && (o_txn.err == RESP_OKAY)));
 
   a_translation :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) capture |-> pa == dec_active.pa);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) capture |->
+      pa == (dec_pick.hit ?
+             {addr_mb + dec_pick.win.remap - dec_pick.win.base, head.addr[OFFSET_W-1:0]} :
+             head.addr));
+
+  a_winner_onehot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) head_valid |-> $onehot0(head.win_hot));
 
   a_decode_kept :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) vld_r && !capture |=> $stable(dec_r));

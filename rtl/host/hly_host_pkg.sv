@@ -34,6 +34,7 @@ package hly_host_pkg;
   typedef logic [HOST_ID_W-1:0] axi_id_t;
   typedef logic [UNC_SEQ_W-1:0] unc_seq_t;
   typedef logic [AX_WAIT_W-1:0] ax_wait_t;
+  typedef logic [WINDOWS-1:0] win_mask_t;
 
   // ==========================================================================
   // AXI encodings
@@ -83,8 +84,9 @@ package hly_host_pkg;
     txn_idx_t                 rtxn;
   } hly_host_txn_t;
 
-  // Address phase as taken at the port, ahead of its decode. unc marks a read
-  // that will join the uncached stream, and mark the write pieces ahead of it.
+  // Address phase as taken at the port. win_hot is the winning window of the
+  // active table at the handshake, unc marks a read that will join the
+  // uncached stream, and mark counts the write pieces ahead of it.
   typedef struct packed {
     axi_id_t                id;
     pa_t                    addr;
@@ -93,6 +95,7 @@ package hly_host_pkg;
     logic [1:0]             burst;
     logic [HOST_USER_W-1:0] user;
     logic                   burst_err;
+    win_mask_t              win_hot;
     logic                   unc;
     unc_seq_t               mark;
   } hly_host_ax_t;

@@ -110,7 +110,7 @@ module hly_host_port
   // ==========================================================================
 
   logic          ar_valid;
-  logic          ar_busy_all;
+  win_mask_t     ar_busy_slice;
   logic          ar_busy_valid;
   win_idx_t      ar_busy_win;
   hly_host_txn_t ar_txn;
@@ -120,7 +120,7 @@ module hly_host_port
   logic          ar_err_taken;
 
   logic          aw_valid;
-  logic          aw_busy_all;
+  win_mask_t     aw_busy_slice;
   logic          aw_busy_valid;
   unc_seq_t      aw_mark;
   ax_wait_t      aw_unc_waiting;
@@ -154,7 +154,7 @@ module hly_host_port
       .o_mark          (ar_mark),
       .o_unc_waiting   (ar_unc_waiting),
       .o_valid         (ar_valid),
-      .o_busy_all      (ar_busy_all),
+      .o_busy_slice    (ar_busy_slice),
       .o_busy_valid    (ar_busy_valid),
       .o_busy_win      (ar_busy_win),
       .o_txn           (ar_txn),
@@ -187,7 +187,7 @@ module hly_host_port
       .o_mark          (aw_mark),
       .o_unc_waiting   (aw_unc_waiting),
       .o_valid         (aw_valid),
-      .o_busy_all      (aw_busy_all),
+      .o_busy_slice    (aw_busy_slice),
       .o_busy_valid    (aw_busy_valid),
       .o_busy_win      (aw_busy_win),
       .o_txn           (aw_txn),
@@ -447,8 +447,6 @@ module hly_host_port
   assign rd_accept = ar_valid && ar_ready && ar_txn.hit;
   assign wr_accept = aw_valid && aw_ready && aw_txn.hit;
 
-  // A transfer in an address register slice is not decoded yet, so every
-  // window reads busy until it leaves, and no swap changes the table under it
 
   always_comb begin
     for (int unsigned win = 0; win < WINDOWS; win++) begin
@@ -457,7 +455,7 @@ module hly_host_port
                        + (WIN_CNT_W + 1)'(wr_accept && (aw_txn.win == win_idx_t'(win)))
                        - (WIN_CNT_W + 1)'(rd_done_valid && (rd_done_win == win_idx_t'(win)))
                        - (WIN_CNT_W + 1)'(wr_done_valid && (wr_done_win == win_idx_t'(win)));
-      o_win_busy[win] = (win_cnt_r[win] != '0) || ar_busy_all || aw_busy_all ||
+      o_win_busy[win] = (win_cnt_r[win] != '0) || ar_busy_slice[win] || aw_busy_slice[win] ||
                         (ar_busy_valid && (ar_busy_win == win_idx_t'(win))) ||
                         (aw_busy_valid && (aw_busy_win == win_idx_t'(win)));
     end

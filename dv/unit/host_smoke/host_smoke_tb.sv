@@ -1241,6 +1241,38 @@ module host_smoke_tb;
       fail($sformatf("window 0 never busy while its transactions were in flight"));
     end
     wait_idle();
+
+    // Back-to-back reads of window 2 leave window 0 idle, so they cannot hold a commit off
+    commit_pending = 1'b1;
+    win_changed    = 16'h0001;
+    drive_pct      = 100;
+    slice_min      = 1;
+    slice_max      = 1;
+    for (int unsigned line = 0; line < 48; line++) begin
+      ax = '{
+          id: 6'(line % 8),
+          addr: {MB_BYPASS, 20'h05000 + 20'(line * 64)},
+          len: 8'd0,
+          size: 3'd5,
+          burst: INCR,
+          user: 2'd0
+      };
+      issue_read(ax);
+    end
+    saw_busy = 0;
+    while (r_open != 0) begin
+      @(posedge clk);
+      if (win_busy[0]) begin
+        saw_busy++;
+      end
+    end
+    if (saw_busy != 0) begin
+      fail($sformatf("window 0 busy in %0d cycles while only window 2 was read", saw_busy));
+    end
+    commit_pending = 1'b0;
+    win_changed    = '0;
+    drive_pct      = 85;
+    wait_idle();
   endtask
 
   function automatic int wlast_beats(ax_t ax);

@@ -265,10 +265,10 @@ shadow in one cycle, the pending bit clears and the COMMIT_DONE interrupt
 cause is set. A transaction accepted in the cycle of the COMMIT write
 decodes under the active table, and one accepted in the cycle after it may
 still do so. It is counted, so the swap waits for it. A host port registers
-each address in a two-entry slice ahead of its decode, and while the slice
-holds an address the port reports every window busy, so a transaction always
-decodes under the table of its handshake. A commit with no changed window
-completes in a few cycles.
+each address in a two-entry slice ahead of its decode, together with the
+window it hits at the handshake, and reports that window busy while the
+address waits there. A transaction therefore decodes as under the table of
+its handshake. A commit with no changed window completes in a few cycles.
 
 A write to a shadow window register or to COMMIT while a commit is pending
 is refused with PSLVERR. A commit that makes a window non-cacheable cleans

@@ -75,9 +75,9 @@ The following figures were measured on this release. Each names the make target 
 | planted faults killed, proved equivalent or waived | every row, at most 2 waived | 37 of 37 rows: 33 killed, 2 proved equivalent, 2 waived | `make mutants` |
 | formal proofs (sequence tracker, ring pointers, MSHR lists) | every task proved | every task proved: tracker (k-induction, depth 8, windows of 4 and 8), ring pointers (complete), MSHR lists (k-induction at 4 MSHRs, bounded depth 8 at 32) | `make formal` |
 | line and branch coverage of rtl/ in Verilator | 90% each | 98.5% of lines (3,531 of 3,583) and 97.2% of branches (1,202 of 1,236) over 37 top-level tests; 24 of 36 cover points hit | `make coverage` |
-| worst setup slack at the slow corner before layout, full size, 450 MHz | 0 ps or more | 151.3 ps, total negative slack 0 ps (-55.1 ps on six host-port address paths before the address register slices, -488 ps when this release began) | `make synth` |
-| cells, area and flops of the full-size design | none | 1,973,826 cells, 286,362 um2 of logic and 1,769,145 um2 of macros, 468,833 flops | `make synth` |
-| flops by unit | none | slices 257,440 (8), memory ports 75,912 (2), host ports 64,420 (4), crossbar 38,148, stash 22,609, registers 4,854, events 2,824, ring manager 2,431, maintenance 195 | `make synth` |
+| worst setup slack at the slow corner before layout, full size, 450 MHz | 0 ps or more | -823.9 ps, total negative slack -355,444 ps, on 514 endpoints of the memory ports' write job FIFO (151.3 ps and no failing endpoint with the host-port address register slices before the memory-port register-file changes, -488 ps when this release began) | `make synth` |
+| cells, area and flops of the full-size design | none | 1,828,245 cells, 264,828 um2 of logic and 1,772,359 um2 of macros, 428,708 flops | `make synth` |
+| flops by unit | none | slices 257,440 (8), host ports 64,420 (4), memory ports 40,230 (2), crossbar 38,148, stash 18,166, registers 4,854, events 2,824, ring manager 2,431, maintenance 195 | `make synth` |
 | message model of the slice miss handling | no error | no error, 1,658,065 states | `make model` |
 | pipeline model of the slice | no error | no error, 1,585,585 states | `make model` |
 
@@ -87,6 +87,7 @@ Every item below is open in this release.
 
 | item | reason |
 | --- | --- |
+| Timing at 450 MHz is not met | make synth gives a worst setup slack of -823.9 ps at the slow corner before layout, on 514 endpoints of the memory ports' write job FIFO (head register to the FIFO body); every other unit meets |
 | No layout run | make pnr does not exist yet, so routing, hold at the fast corner and the equivalence of a routed netlist are unchecked |
 | The stash's record line queue (4,448 bits) is held in flops, not behind a RAM wrapper | synthesis takes it only with its flop-memory limit raised to 8,192 bits (tools/synth.tcl) |
 | Back-to-back 64-byte bursts at one every two cycles fill the stash queues | each burst needs a line and a record, so the request port runs at exactly one line a cycle and TREADY falls after about 3,600 such bursts (section 10.6 of the specification states the limit) |

@@ -262,10 +262,14 @@ flight per window, from acceptance to the last R beat or the B response (for
 the stash, from the ring decision to the burst record, section 10.7). When
 the counts of every changed window are zero in every source, the active
 table takes the shadow in one cycle, the pending bit clears and the
-COMMIT_DONE interrupt cause is set. A transaction accepted in the cycle of the COMMIT write
-decodes under the active table, and one accepted in the cycle after it may
-still do so. It is counted, so the swap waits for it. A commit with no
-changed window completes in a few cycles.
+COMMIT_DONE interrupt cause is set. A transaction accepted in the cycle of the
+COMMIT write decodes under the active table, and one accepted in the cycle
+after it may still do so. It is counted, so the swap waits for it. A host
+port registers each address in a two-entry slice ahead of its decode,
+together with the window it hits at the handshake, and reports that window
+busy while the address waits there. A transaction therefore decodes as under
+the table of its handshake. A commit with no changed window completes in a
+few cycles.
 
 A write to a shadow window register or to COMMIT while a commit is pending
 is refused with PSLVERR. A commit that makes a window non-cacheable cleans
@@ -1105,12 +1109,12 @@ with empty queues.
 ================================================  ======
 step                                              cycles
 ================================================  ======
-host port, AR handshake to o_req_valid            2
+host port, AR handshake to o_req_valid            3
 crossbar, i_req_valid to slice input valid        2
 slice, request taken to o_rsp_valid (read hit)    7
 crossbar, slice o_rsp_valid to o_rsp_valid        2
 host port, i_rsp_valid to RVALID                  1
-total                                             14
+total                                             15
 ================================================  ======
 
 16.3 Slice rules
@@ -1146,6 +1150,43 @@ error, so an op waits at issue while no entry is free and no correction is
 ever dropped. The write-back buffer sends one line every two cycles while
 the memory port is ready and no lookup reads the buffer, which is well above
 the stash write-back load of target 1 (about 0.11 line per cycle per slice).
+
+16.4 Memory port
+----------------
+
+Write-backs reach the coalescing slots of a memory port through a two-entry
+queue per served slice. Each port has eight slots, and a slot holds one
+aligned 256-byte block. The slot state (free, open or closed), the block
+address, the wait timer, a valid and a pending bit per line, and each line's
+slice and write-back buffer index are flops, so the search for the open slot
+of a block and the choice of a free slot take one cycle. The line data and
+byte masks are held in a register file with one entry per slot line. A line
+enters a slot only at a position that is still empty, so a write-back is
+written whole in the cycle it is taken and the register file needs no
+read-modify-write.
+
+A closed slot asks for AW with one burst per run of consecutive lines. Its
+W beats are read from the register file one cycle before they enter the W
+queue. A beat is fetched only while the queue, counted with the fetch in
+flight, has room, so WREADY never reaches the register file and the queue
+needs three entries to keep one beat per cycle. A burst therefore has no
+idle cycle on W while WREADY is high. The first beat of a burst enters the
+queue two cycles after its AW. An uncached write piece takes the same path,
+with its data read from the stream, and leaves its stream when its last beat
+enters the W queue.
+
+The following table lists the storage of one memory port that is larger
+than a few registers.
+
+====================================  =======  =====  ==============================
+array                                 entries  bits   held in
+====================================  =======  =====  ==============================
+slot line data and byte mask          32       576    register file (hly_rf_1r1w)
+slice input queues (4 slices)         2 each   614    flops
+W queue                               3        577    flops
+write burst context by write ID       64       62     flops
+fill context by fill ID               64       41     flops
+====================================  =======  =====  ==============================
 
 16.5 Stash, ring and maintenance units
 --------------------------------------
@@ -1217,6 +1258,12 @@ Stash requests are full-line OP_WRITE requests of source SRC_STASH. The tag
 holds the burst's retirement slot (STASH_SLOTS of them), and a burst's record
 is sent with the same tag after its last data line is acknowledged, so the
 next acknowledgement of that slot is the record's.
+
+Ring lines wait for the request port in an eight-entry queue of 556-bit
+entries (line data and request fields) held in a register file. The head of
+the queue is the register file's read register, so a line can reach the
+request port two cycles after its staging data arrives, and the queue passes
+one line per cycle while the port is ready.
 
 16.6 Test hooks
 ---------------

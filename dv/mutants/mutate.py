@@ -37,6 +37,7 @@ TESTS = [
     ("rtl/maint/", "maint_unit"),
     ("rtl/regs/hly_events.sv", "regs_events"),
     ("rtl/regs/", "regs_unit"),
+    ("rtl/top/", "top_regs"),
 ]
 
 SKIP = re.compile(

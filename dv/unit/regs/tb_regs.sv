@@ -729,6 +729,10 @@ module tb_regs;
     wr(16'h710, 32'h0000_0012);
     prior = maint_starts;
     wr(16'h700, 32'h8000_0057);
+
+    // Busy from the cycle after the START write, before the engine's own
+    // busy rises, so this read follows the write with no idle cycle
+    rd(16'h714, 32'd1);
     rd(16'h700, 32'h0000_0057);
     check(
         maint_starts == prior + 1 && maint.op == MAINT_OP_CLEAN_INV

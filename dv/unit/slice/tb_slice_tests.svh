@@ -726,6 +726,29 @@ task automatic test_superseded();
   end
 endtask
 
+// Reads that overlay a partial write-back entry park in the pending buffer,
+// twice as many rounds as it has entries, and the buffer must still fill and
+// drain with secondary misses afterwards
+task automatic test_ovl_reuse();
+  la_t  la;
+  logic early;
+  u_mem.wr_ready_pct = 100;
+  u_mem.wr_delay_min = 100;
+  u_mem.wr_delay_max = 200;
+  host_valid_pct = 100;
+  for (int unsigned round = 0; round < 2 * PEND_ENTRIES; round++) begin
+    la = fresh_line(fresh_set());
+    u_mem.hold_acks = 1'b1;
+    send(la, OP_BYP_WRITE, random_mask(), random_line());
+    while (!u_mem.writes_of.exists(la)) @(posedge clk);
+    send(la, OP_READ);
+    wait_answered_within(la, 400, early);
+    u_mem.hold_acks = 1'b0;
+    drain();
+  end
+  test_pend_full();
+endtask
+
 // ============================================================================
 // Poison
 // ============================================================================
@@ -1856,6 +1879,7 @@ task automatic run_test(input string name);
     "evict_twice":      test_evict_twice();
     "wbb_install_only": test_wbb_install_only();
     "superseded":       test_superseded();
+    "ovl_reuse":        test_ovl_reuse();
     "poison_partial":   test_poison_partial();
     "mem_err":          test_mem_err();
     "latency":          test_latency();

@@ -726,12 +726,15 @@ task automatic test_superseded();
   end
 endtask
 
-// Reads that overlay a partial write-back entry park in the pending buffer,
-// twice as many rounds as it has entries, and the buffer must still fill and
-// drain with secondary misses afterwards
+// Two reads that overlay a partial write-back entry park in the pending
+// buffer, the second behind the first, in twice as many rounds as the buffer
+// has entries. Every entry must come back: half the buffer's worth of
+// secondary misses is then taken while one fill is outstanding.
 task automatic test_ovl_reuse();
-  la_t  la;
-  logic early;
+  la_t    la;
+  logic   early;
+  longint start;
+  longint took;
   u_mem.wr_ready_pct = 100;
   u_mem.wr_delay_min = 100;
   u_mem.wr_delay_max = 200;
@@ -742,10 +745,23 @@ task automatic test_ovl_reuse();
     send(la, OP_BYP_WRITE, random_mask(), random_line());
     while (!u_mem.writes_of.exists(la)) @(posedge clk);
     send(la, OP_READ);
+    send(la, round % 2 == 0 ? OP_READ : OP_BYP_READ);
     wait_answered_within(la, 400, early);
     u_mem.hold_acks = 1'b0;
     drain();
   end
+
+  // Secondary misses behind one slow fill
+  u_mem.rd_delay_min = 400;
+  u_mem.rd_delay_max = 400;
+  la = fresh_line(fresh_set());
+  start = cycle;
+  for (int unsigned idx = 0; idx <= PEND_ENTRIES / 2; idx++) send(la, OP_READ);
+  while (host_q.size() != 0 || host_valid) @(posedge clk);
+  took = cycle - start;
+  $display("%s: %0d reads of one line taken in %0d cycles", test_name, PEND_ENTRIES / 2 + 1, took);
+  if (took >= 400) fail($sformatf("secondary misses held %0d cycles behind a 400-cycle fill", took));
+  drain();
   test_pend_full();
 endtask
 

@@ -50,7 +50,7 @@ sim:
 # Mutants: every row of dv/mutants/mutants.tsv killed by its test, proved
 # equivalent or waived
 mutants:
-	@JOBS=$$(nproc) BUILD=$(BUILD)/mutants dv/mutants/run.sh
+	@JOBS=$${JOBS:-$$(nproc)} BUILD=$(BUILD)/mutants dv/mutants/run.sh
 
 # Line, branch and cover-point coverage of the top-level tests in Verilator,
 # against 90% of the lines and branches of rtl/

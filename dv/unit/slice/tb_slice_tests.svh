@@ -1586,6 +1586,44 @@ task automatic test_walk_ecc();
   end
 endtask
 
+// A clean over one dirty line while the host keeps writing that line. The
+// walker takes the line into its mask at the first visit and writes it back
+// once, so later writes leave it dirty in the cache. The writes stop after
+// 1,500 cycles, so that a walker that keeps revisiting the set still ends.
+task automatic test_walk_redirty();
+  la_t         la;
+  int unsigned prior;
+  int unsigned written;
+  logic        writing;
+  longint      start;
+  longint      took;
+  host_valid_pct = 100;
+  for (int unsigned round = 0; round < 4; round++) begin
+    la = fresh_line(fresh_set(), 1'b0, 3'd0);
+    send(la, OP_WRITE, '1, random_line());
+    drain();
+    prior   = u_mem.writes_of.exists(la) ? u_mem.writes_of[la] : 0;
+    writing = 1'b1;
+    start   = cycle;
+    fork
+      while (writing && cycle - start < 1500) begin
+        send(la, OP_WRITE, random_mask(), random_line());
+        wait_cycles(2 + round);
+      end
+      begin
+        walk_run('{op: WALK_CLEAN, scope: WALK_RANGE, part: '0, first: la, last: la},
+                 40 * SETS * (WAYS + 1), took);
+        writing = 1'b0;
+      end
+    join
+    drain();
+    written = (u_mem.writes_of.exists(la) ? u_mem.writes_of[la] : 0) - prior;
+    $display("%s: round %0d, walk of %0d cycles, %0d write-backs of the line", test_name, round,
+             took, written);
+    if (written != 1) fail($sformatf("line %h written back %0d times by one clean", la, written));
+  end
+endtask
+
 // Every way of every set dirty, cleaned with no other traffic. The bound is
 // the specification's 50,000 cycles for 512 sets, scaled to this build.
 task automatic test_walk_speed();
@@ -1909,6 +1947,7 @@ task automatic run_test(input string name);
     "walk_reset":       test_walk_reset();
     "walk_speed":       test_walk_speed();
     "walk_ecc":         test_walk_ecc();
+    "walk_redirty":     test_walk_redirty();
     "fix_storm":        test_fix_storm();
     "wr_uncorr_flight": test_wr_uncorr_flight();
     "fill_locked":      test_fill_locked();

@@ -71,8 +71,8 @@ The following figures were measured on this release. Each names the make target 
 | fault mix of 2% truncated, duplicate, reordered and CRC-corrupt bursts with single-bit SRAM errors (target 3) | every record as the model, no good burst lost, host requests done within 4,000 cycles | every record and ring line as the model, worst host request 609 cycles | `make test` (top_stash_target3) |
 | working-set hit rate beside a 16 MiB non-temporal stream in another partition (target 4), full size | within 2 points of alone | 100.00% alone, 100.00% beside the stream, 100.00% beside a temporal stream | `make test` (top_target4) |
 | whole-cache clean of a fully dirty cache, full size | 50,000 cycles or fewer | 41,028 cycles | `make test` (top_maint_full_clean) |
-| self-checking tests passing | all but the known issues | 173 of 173 | `make test` |
-| planted faults killed, proved equivalent or waived | every row, at most 2 waived | 37 of 37 rows: 33 killed, 2 proved equivalent, 2 waived | `make mutants` |
+| self-checking tests passing | all but the known issues | 173 of 173, measured before slice_ovl_reuse and slice_walk_redirty were added (each passes when run alone) | `make test` |
+| planted faults killed, proved equivalent or waived | every row, at most 2 waived | 75 of 76 rows: 71 killed, 2 proved equivalent, 2 waived, M045 survives | `make mutants` |
 | formal proofs (sequence tracker, ring pointers, MSHR lists) | every task proved | every task proved: tracker (k-induction, depth 8, windows of 4 and 8), ring pointers (complete), MSHR lists (k-induction at 4 MSHRs, bounded depth 8 at 32) | `make formal` |
 | line and branch coverage of rtl/ in Verilator | 90% each | 98.5% of lines (3,531 of 3,583) and 97.2% of branches (1,202 of 1,236) over 37 top-level tests; 24 of 36 cover points hit | `make coverage` |
 | worst setup slack at the slow corner before layout, full size, 450 MHz | 0 ps or more | -55.1 ps on six host-port address paths (-488 ps when this release began) | `make synth` |
@@ -100,3 +100,4 @@ Every item below is open in this release.
 | The slice model's progress argument is not checked by the tool | the checker's liveness pass ran past five minutes |
 | The pipeline model of the slice holds one correction and no uncorrectable error | slice_pipe.m does not cover the eight-entry correction queue with its reservation at issue, nor the poison kept by a write merge that meets an uncorrectable word; unit tests cover both |
 | Mutants M016 and M022 survive | waived, with their reasons in the table |
+| Mutant M045 survives, so `make mutants` fails | a slot that leaves the host reorder buffer keeps its done bit until it is allocated again, and nothing reads that bit while the slot is free; no test can show it and no equivalence proof has finished |

@@ -726,6 +726,45 @@ task automatic test_superseded();
   end
 endtask
 
+// Two reads that overlay a partial write-back entry park in the pending
+// buffer, the second behind the first, in twice as many rounds as the buffer
+// has entries. Every entry must come back: half the buffer's worth of
+// secondary misses is then taken while one fill is outstanding.
+task automatic test_ovl_reuse();
+  la_t    la;
+  logic   early;
+  longint start;
+  longint took;
+  u_mem.wr_ready_pct = 100;
+  u_mem.wr_delay_min = 100;
+  u_mem.wr_delay_max = 200;
+  host_valid_pct = 100;
+  for (int unsigned round = 0; round < 2 * PEND_ENTRIES; round++) begin
+    la = fresh_line(fresh_set());
+    u_mem.hold_acks = 1'b1;
+    send(la, OP_BYP_WRITE, random_mask(), random_line());
+    while (!u_mem.writes_of.exists(la)) @(posedge clk);
+    send(la, OP_READ);
+    send(la, round % 2 == 0 ? OP_READ : OP_BYP_READ);
+    wait_answered_within(la, 400, early);
+    u_mem.hold_acks = 1'b0;
+    drain();
+  end
+
+  // Secondary misses behind one slow fill
+  u_mem.rd_delay_min = 400;
+  u_mem.rd_delay_max = 400;
+  la = fresh_line(fresh_set());
+  start = cycle;
+  for (int unsigned idx = 0; idx <= PEND_ENTRIES / 2; idx++) send(la, OP_READ);
+  while (host_q.size() != 0 || host_valid) @(posedge clk);
+  took = cycle - start;
+  $display("%s: %0d reads of one line taken in %0d cycles", test_name, PEND_ENTRIES / 2 + 1, took);
+  if (took >= 400) fail($sformatf("secondary misses held %0d cycles behind a 400-cycle fill", took));
+  drain();
+  test_pend_full();
+endtask
+
 // ============================================================================
 // Poison
 // ============================================================================
@@ -1547,6 +1586,44 @@ task automatic test_walk_ecc();
   end
 endtask
 
+// A clean over one dirty line while the host keeps writing that line. The
+// walker takes the line into its mask at the first visit and writes it back
+// once, so later writes leave it dirty in the cache. The writes stop after
+// 1,500 cycles, so that a walker that keeps revisiting the set still ends.
+task automatic test_walk_redirty();
+  la_t         la;
+  int unsigned prior;
+  int unsigned written;
+  logic        writing;
+  longint      start;
+  longint      took;
+  host_valid_pct = 100;
+  for (int unsigned round = 0; round < 4; round++) begin
+    la = fresh_line(fresh_set(), 1'b0, 3'd0);
+    send(la, OP_WRITE, '1, random_line());
+    drain();
+    prior   = u_mem.writes_of.exists(la) ? u_mem.writes_of[la] : 0;
+    writing = 1'b1;
+    start   = cycle;
+    fork
+      while (writing && cycle - start < 1500) begin
+        send(la, OP_WRITE, random_mask(), random_line());
+        wait_cycles(2 + round);
+      end
+      begin
+        walk_run('{op: WALK_CLEAN, scope: WALK_RANGE, part: '0, first: la, last: la},
+                 40 * SETS * (WAYS + 1), took);
+        writing = 1'b0;
+      end
+    join
+    drain();
+    written = (u_mem.writes_of.exists(la) ? u_mem.writes_of[la] : 0) - prior;
+    $display("%s: round %0d, walk of %0d cycles, %0d write-backs of the line", test_name, round,
+             took, written);
+    if (written != 1) fail($sformatf("line %h written back %0d times by one clean", la, written));
+  end
+endtask
+
 // Every way of every set dirty, cleaned with no other traffic. The bound is
 // the specification's 50,000 cycles for 512 sets, scaled to this build.
 task automatic test_walk_speed();
@@ -1856,6 +1933,7 @@ task automatic run_test(input string name);
     "evict_twice":      test_evict_twice();
     "wbb_install_only": test_wbb_install_only();
     "superseded":       test_superseded();
+    "ovl_reuse":        test_ovl_reuse();
     "poison_partial":   test_poison_partial();
     "mem_err":          test_mem_err();
     "latency":          test_latency();
@@ -1869,6 +1947,7 @@ task automatic run_test(input string name);
     "walk_reset":       test_walk_reset();
     "walk_speed":       test_walk_speed();
     "walk_ecc":         test_walk_ecc();
+    "walk_redirty":     test_walk_redirty();
     "fix_storm":        test_fix_storm();
     "wr_uncorr_flight": test_wr_uncorr_flight();
     "fill_locked":      test_fill_locked();

@@ -624,6 +624,9 @@ module hly_host_rob
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       piece_rsp |-> busy_r[piece_slot] && !done_r[piece_slot] && uncached_r[piece_slot]);
 
+  a_done_busy :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (done_r & ~busy_r) == '0);
+
   a_rsp_slots_differ :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       line_rsp && piece_rsp |-> line_slot != piece_slot);

@@ -676,6 +676,7 @@ module hly_tb;
 `endif
 `ifndef HLY_TB_SKIP_STASH
   `include "tests/stash_common.svh"
+  `include "tests/race_common.svh"
   `include "tests/stash_basic.svh"
   `include "tests/stash_faults.svh"
   `include "tests/stash_policy.svh"

@@ -283,7 +283,10 @@ task automatic test_stash_target1();
             ));
   end
   if (real'(beats) / real'(last - first + 1) < 0.88) tb_fail("target1: rate below 25.6 GB/s");
-  st_check_records(hly_model_stash_count() - 16, hly_model_stash_count() - 1, "target1");
+  rc_check_records(0, hly_model_stash_count() - 1, "target1");
+  if (rc_records_checked != hly_model_stash_count() || bursts == 0)
+    tb_fail($sformatf("target1: %0d of %0d records compared", rc_records_checked,
+                      hly_model_stash_count()));
   st_check_ring(2, int'(hly_model_stash_ring(2, RING_FILL)) - 256, 256, "target1");
   st_check_regs("target1");
 endtask

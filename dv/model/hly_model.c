@@ -162,6 +162,7 @@ static int stash_apb_write(uint32_t a, uint32_t d, int strb, int64_t cycle);
 static int stash_apb_read(uint32_t a, uint32_t *d);
 static void stash_forget(void);
 static int stash_overwrite(int ring);
+static void race_commit_written(int64_t cycle);
 
 static struct {
   int sb;
@@ -672,6 +673,7 @@ int hly_model_apb_write(int addr, int data, int strb, int64_t cycle) {
       }
       m.commit_pending = 1;
       m.commit_cycle = cycle;
+      race_commit_written(cycle);
     }
     return 0;
   }
@@ -1222,11 +1224,12 @@ typedef struct {
   int lines;
   int stored;
   int gen;
+  int moved;
   uint64_t rec_la;
   txn_t *txn;
 } burst_t;
 
-static struct {
+typedef struct {
   int on;
   ring_t ring[RINGS];
   uint32_t rec_ctrl;
@@ -1260,7 +1263,126 @@ static struct {
   uint64_t log_addr;
   uint32_t log_count;
   int log_over;
-} st;
+
+  /* window table of the ring decision while a race is replayed */
+  int table_set;
+  win_regs_t table[WINDOWS];
+} stash_state_t;
+
+static stash_state_t st;
+
+/* ----------------------------------------------------------------------------
+ * Register races
+ * ----------------------------------------------------------------------------
+ * Inside a race episode, bursts and register writes are only logged. Each
+ * write reaches the receiver (RX), the tracker (TRK) or the ring decision
+ * (DEC) at some burst boundary (its cut) that the ports do not show. The
+ * cut lies between the bursts known retired when the write completed and
+ * the first burst whose beats came `slack` cycles or more after it. The
+ * episode is resolved by searching the cuts for one assignment under which
+ * every record matches the record the block wrote, then replaying it. */
+
+typedef struct {
+  uint32_t hdr[5];
+  uint8_t data[CRC_BEATS][LINE_BYTES];
+  int beats;
+  int partial;
+  int64_t t_last;
+  int crc_valid;
+  uint32_t crc;
+} pend_t;
+
+enum { STAGE_RX, STAGE_TRK, STAGE_DEC, STAGES };
+
+typedef struct {
+  int stage;
+  uint32_t addr;
+  uint32_t value;
+  int rising;
+  int outcome;
+  int64_t cycle;
+  int retired_before;
+  int lo;
+  int hi;
+  int cut;
+  int commit;
+  win_regs_t table[WINDOWS];
+} race_ev_t;
+
+#define RACE_NODE_BUDGET 4000000
+
+static struct {
+  int on;
+  int slack;
+  int base;
+  int64_t t_begin;
+  stash_state_t s0;
+  const char *bad;
+
+  pend_t *pend;
+  int npend;
+  int pend_cap;
+  int64_t *retire_cycle;
+  uint32_t (*seen)[16];
+  int known_retired;
+
+  race_ev_t *ev;
+  int nev;
+  int ev_cap;
+
+  /* results of the last resolve */
+  int64_t nodes;
+  int refusals_racing;
+  int ambiguous;
+  int events_done;
+  int bursts_done;
+} race;
+
+static pend_t stash_rx;
+
+static pend_t *race_pend_slot(void) {
+  if (race.npend == race.pend_cap) {
+    race.pend_cap = race.pend_cap ? 2 * race.pend_cap : 256;
+    race.pend = (pend_t *)realloc(race.pend, (size_t)race.pend_cap * sizeof(pend_t));
+    race.retire_cycle = (int64_t *)realloc(race.retire_cycle, (size_t)race.pend_cap * sizeof(int64_t));
+    race.seen = (uint32_t (*)[16])realloc(race.seen, (size_t)race.pend_cap * sizeof(*race.seen));
+    if (!race.pend || !race.retire_cycle || !race.seen) {
+      fprintf(stderr, "hly_model: out of memory\n");
+      exit(2);
+    }
+  }
+  race.retire_cycle[race.npend] = -1;
+  memset(race.seen[race.npend], 0, sizeof(race.seen[0]));
+  return &race.pend[race.npend];
+}
+
+static race_ev_t *race_event(int stage, uint32_t addr, uint32_t value, int64_t cycle) {
+  race_ev_t *e;
+  if (race.nev == race.ev_cap) {
+    race.ev_cap = race.ev_cap ? 2 * race.ev_cap : 64;
+    race.ev = (race_ev_t *)realloc(race.ev, (size_t)race.ev_cap * sizeof(race_ev_t));
+    if (!race.ev) {
+      fprintf(stderr, "hly_model: out of memory\n");
+      exit(2);
+    }
+  }
+  e = &race.ev[race.nev++];
+  memset(e, 0, sizeof(*e));
+  e->stage = stage;
+  e->addr = addr;
+  e->value = value;
+  e->cycle = cycle;
+  e->retired_before = race.known_retired;
+  return e;
+}
+
+static void state_restore(const stash_state_t *saved) {
+  burst_t *bursts = st.bursts;
+  int cap = st.cap;
+  st = *saved;
+  st.bursts = bursts;
+  st.cap = cap;
+}
 
 static void stash_forget(void) {
   free(st.bursts);
@@ -1268,11 +1390,14 @@ static void stash_forget(void) {
   for (int r = 0; r < RINGS; r++) st.ring[r].size = 1;
   st.rec_size = 1;
   st.snap_exact = 1;
+  race.on = 0;
+  race.npend = 0;
+  race.nev = 0;
 }
 
 static int stash_overwrite(int ring) { return ((st.ring[ring].ctrl >> 1) & 3) == 1; }
 
-static int stash_quiet(void) { return st.retired == st.count; }
+static int stash_quiet(void) { return !race.on && st.retired == st.count; }
 
 static uint64_t ring_entries(uint32_t size) { return (uint64_t)(size & 0xFF) * MB_LINES; }
 
@@ -1385,11 +1510,11 @@ static int lowest_hit(const win_regs_t *table, uint32_t mb) {
  * the ring meets a changed window, the decision waits for the swap, so it is
  * taken under the shadow table. */
 static int ring_window(int r, win_t *win) {
-  const win_regs_t *table = m.active;
+  const win_regs_t *table = st.table_set ? st.table : m.active;
   uint32_t first = st.ring[r].base & MB_MASK;
   uint32_t last = (first + (st.ring[r].size & 0xFF) - 1) & MB_MASK;
   int w;
-  if (m.commit_pending) {
+  if (m.commit_pending && !st.table_set) {
     for (int c = 0; c < WINDOWS; c++) {
       if (((m.changed >> c) & 1) &&
           (win_hits(&m.active[c], (uint64_t)first << 20) || win_hits(&m.active[c], (uint64_t)last << 20) ||
@@ -1441,7 +1566,9 @@ void hly_model_stash_beat(const uint32_t *data, int64_t keep) {
   if (st.beats < MAX_STASH_BEATS) st.beats++;
 }
 
-int hly_model_stash_end(const uint32_t *user, int64_t cycle) {
+/* Classification, ring decision and record of one received burst. Without
+ * `commit` no line reaches the line model, for trial replays of a race. */
+static int stash_decide(const pend_t *p, int commit) {
   burst_t *b;
   chan_t *c;
   uint32_t length;
@@ -1460,8 +1587,8 @@ int hly_model_stash_end(const uint32_t *user, int64_t cycle) {
   }
   b = &st.bursts[st.count];
   memset(b, 0, sizeof(*b));
-  memcpy(b->hdr, user, sizeof(b->hdr));
-  if (cycle > m.now) m.now = cycle;
+  memcpy(b->hdr, p->hdr, sizeof(b->hdr));
+  if (p->t_last > m.now) m.now = p->t_last;
 
   /* Header, beats and CRC */
   length = b->hdr[4] & 0x1FFF;
@@ -1469,17 +1596,23 @@ int hly_model_stash_end(const uint32_t *user, int64_t cycle) {
   c = &st.ch[b->channel];
   len_ok = length % 64 == 0 && length >= 64 && length <= 4096;
   declared = len_ok ? (int)(length / 64) : CRC_BEATS;
-  crc_beats = st.beats < declared ? st.beats : declared;
-  for (int beat = 0; beat < crc_beats; beat++) crc = crc32_update(crc, st.data[beat], LINE_BYTES);
-  crc = ~crc;
+  crc_beats = p->beats < declared ? p->beats : declared;
+  if (p->crc_valid) {
+    crc = p->crc;
+  } else {
+    for (int beat = 0; beat < crc_beats; beat++) crc = crc32_update(crc, p->data[beat], LINE_BYTES);
+    crc = ~crc;
+    ((pend_t *)p)->crc = crc;
+    ((pend_t *)p)->crc_valid = 1;
+  }
 
   /* Class: the first fault, else the tracker */
   if ((b->hdr[4] >> 16) != 0 || !len_ok || !(c->ctrl & 1)) b->reason = DROP_HEADER;
-  else if (st.partial) b->reason = DROP_PARTIAL;
-  else if (st.beats < declared) b->reason = DROP_TRUNC;
-  else if (st.beats > declared) b->reason = DROP_OVERLONG;
+  else if (p->partial) b->reason = DROP_PARTIAL;
+  else if (p->beats < declared) b->reason = DROP_TRUNC;
+  else if (p->beats > declared) b->reason = DROP_OVERLONG;
   else if (crc != b->hdr[3]) b->reason = DROP_CRC;
-  if (st.partial || (len_ok && st.beats != declared)) stash_log(ERR_STASH_PROTO, LOG_SRC_STASH, 0);
+  if (p->partial || (len_ok && p->beats != declared)) stash_log(ERR_STASH_PROTO, LOG_SRC_STASH, 0);
   if (b->reason != DROP_NONE) {
     b->cls = CLASS_CORRUPT;
   } else {
@@ -1490,7 +1623,7 @@ int hly_model_stash_end(const uint32_t *user, int64_t cycle) {
   c->count[b->cls]++;
 
   /* Ring decision of good and gap bursts */
-  b->txn = stash_txn(cycle);
+  b->txn = commit ? stash_txn(p->t_last) : NULL;
   if (b->cls == CLASS_GOOD || b->cls == CLASS_GAP) {
     int r = 0;
     while (r < RINGS && !((st.ring[r].ctrl & 1) && ((st.ring[r].ctrl >> (8 + b->channel)) & 1))) r++;
@@ -1512,6 +1645,7 @@ int hly_model_stash_end(const uint32_t *user, int64_t cycle) {
         ring->loss += (uint64_t)b->lines;
       } else {
         if ((uint64_t)b->lines > free_lines && ((ring->ctrl >> 1) & 3) == 1) {
+          b->moved = 1;
           ring->cons += (uint64_t)b->lines - free_lines;
           ring->loss += (uint64_t)b->lines - free_lines;
         }
@@ -1521,7 +1655,7 @@ int hly_model_stash_end(const uint32_t *user, int64_t cycle) {
         for (int k = 0; k < b->lines; k++) {
           uint64_t pa = ((uint64_t)(ring->base & MB_MASK) << 20) + 64 * ((ring->resv + (uint64_t)k) % entries);
           uint64_t tmb = (((pa >> 20) & MB_MASK) - win.base + win.remap) & MB_MASK;
-          stash_line(b->txn, ((tmb << 20) | (pa & 0xFFFFFull)) >> 6, k, st.data[k]);
+          if (commit) stash_line(b->txn, ((tmb << 20) | (pa & 0xFFFFFull)) >> 6, k, p->data[k]);
         }
         ring->resv += (uint64_t)b->lines;
       }
@@ -1535,37 +1669,55 @@ int hly_model_stash_end(const uint32_t *user, int64_t cycle) {
   b->rec[2] = b->hdr[1];
   b->rec[3] = b->hdr[2];
   b->rec[4] = length;
-  b->rec[5] = 64u * (uint32_t)st.beats;
+  b->rec[5] = 64u * (uint32_t)p->beats;
   b->rec[6] = b->lost;
   b->rec[7] = b->offset;
   b->rec[8] = b->hdr[3];
   b->rec[9] = crc;
   b->rec_la = (((uint64_t)(st.rec_base & MB_MASK) << 20) >> 6) + st.rec_resv % ring_entries(st.rec_size);
   st.rec_resv++;
-  {
+  if (commit) {
     uint8_t bytes[LINE_BYTES];
     for (int k = 0; k < LINE_BYTES; k++) bytes[k] = (uint8_t)(b->rec[k / 4] >> (8 * (k % 4)));
     stash_line(b->txn, b->rec_la, 64, bytes);
   }
 
+  return st.count++;
+}
+
+
+int hly_model_stash_end(const uint32_t *user, int64_t cycle) {
+  pend_t *p = race.on ? race_pend_slot() : &stash_rx;
+  memcpy(p->hdr, user, sizeof(p->hdr));
+  memcpy(p->data, st.data, sizeof(p->data));
+  p->beats = st.beats;
+  p->partial = st.partial;
+  p->t_last = cycle;
+  p->crc_valid = 0;
   st.beats = 0;
   st.partial = 0;
-  return st.count++;
+  if (race.on) return race.base + race.npend++;
+  return stash_decide(p, 1);
 }
 
 void hly_model_stash_record(int index, uint32_t *rec) {
   memset(rec, 0, 64);
+  if (race.on) return;
   if (index >= 0 && index < st.count) memcpy(rec, st.bursts[index].rec, 64);
 }
 
 int64_t hly_model_stash_record_la(int index) {
+  if (race.on && index >= race.base && index < race.base + race.npend) {
+    return (int64_t)((((uint64_t)(race.s0.rec_base & MB_MASK) << 20) >> 6) +
+                     (race.s0.rec_resv + (uint64_t)(index - race.base)) % ring_entries(race.s0.rec_size));
+  }
   if (index < 0 || index >= st.count) return -1;
   return (int64_t)st.bursts[index].rec_la;
 }
 
 int hly_model_stash_field(int index, int which) {
   const burst_t *b;
-  if (index < 0 || index >= st.count) return -1;
+  if (race.on || index < 0 || index >= st.count) return -1;
   b = &st.bursts[index];
   switch (which) {
     case FIELD_CLASS: return b->cls;
@@ -1581,14 +1733,31 @@ int hly_model_stash_field(int index, int which) {
   }
 }
 
-int hly_model_stash_count(void) { return st.count; }
+int hly_model_stash_count(void) { return race.on ? race.base + race.npend : st.count; }
 
-int hly_model_stash_retired_count(void) { return st.retired; }
+int hly_model_stash_retired_count(void) { return race.on ? race.base + race.known_retired : st.retired; }
+
+/* REC_PROD inside a race episode only dates the retirements */
+static int race_retired(int rec_prod, int64_t cycle) {
+  uint64_t entries = ring_entries(race.s0.rec_size);
+  uint64_t target = race.s0.rec_vis + (uint64_t)race.known_retired;
+  uint64_t last = race.s0.rec_resv + (uint64_t)race.npend;
+  while (ptr_value(target, entries) != (uint32_t)rec_prod && target < last) target++;
+  if (ptr_value(target, entries) != (uint32_t)rec_prod) {
+    snprintf(m.msg, sizeof(m.msg), "REC_PROD 0x%08x is outside the records sent (0x%08x to 0x%08x)",
+             (uint32_t)rec_prod, ptr_value(race.s0.rec_vis + (uint64_t)race.known_retired, entries),
+             ptr_value(last, entries));
+    return 1;
+  }
+  while (race.s0.rec_vis + (uint64_t)race.known_retired < target) race.retire_cycle[race.known_retired++] = cycle;
+  return 0;
+}
 
 /* REC_PROD as read at `cycle`: every burst it passes has retired */
 int hly_model_stash_retired(int rec_prod, int64_t cycle) {
   uint64_t entries = ring_entries(st.rec_size);
   uint64_t target = st.rec_vis;
+  if (race.on) return race_retired(rec_prod, cycle);
   if (cycle > m.now) m.now = cycle;
   while (ptr_value(target, entries) != (uint32_t)rec_prod && target < st.rec_resv) target++;
   if (ptr_value(target, entries) != (uint32_t)rec_prod) {
@@ -1781,9 +1950,58 @@ static int stash_reg_write(uint32_t a, uint32_t d, int strb, int outcome) {
   return -1;
 }
 
+static int64_t race_write_cycle;
+static int race_snapshot;
+
+/* A commit inside an episode: the ring decision takes the shadow table at its cut */
+static void race_commit_written(int64_t cycle) {
+  race_ev_t *e;
+  if (!race.on) return;
+  e = race_event(STAGE_DEC, 0x00C, 0, cycle);
+  e->commit = 1;
+  memcpy(e->table, m.shadow, sizeof(e->table));
+}
+
+/* Inside a race episode the registers change at once, for the responses and
+ * reads, and each write that steers bursts is logged for the replay */
+static int race_reg_write(uint32_t a, uint32_t d, int strb, int64_t cycle) {
+  int verdict;
+  race_write_cycle = cycle;
+  if (a == 0x800) race_snapshot = 1;
+  if (a == 0x03C || (a >= 0x500 && a < 0x600)) race.bad = "error log or record ring written inside the episode";
+  if ((a >= 0x400 && a < 0x500) || (a >= 0x600 && a < 0x680)) {
+    if (strb != 0xF) race.bad = "stash register written with partial strobes inside the episode";
+  }
+  if (a >= 0x400 && a < 0x500) {
+    ring_t *r = &st.ring[(a - 0x400) >> 5];
+    uint32_t old_ctrl = r->ctrl;
+    race_ev_t *e;
+    if ((a & 0x1F) == 0x10) return PRED_UNKNOWN;
+    verdict = stash_reg_write(a, d, strb, -1);
+    if (verdict != 0 || (a & 0x1F) > 0x14) return verdict;
+    switch (a & 0x1F) {
+      case 0x00: e = race_event(STAGE_DEC, a, r->ctrl, cycle); e->rising = !(old_ctrl & 1) && (r->ctrl & 1); break;
+      case 0x04: race_event(STAGE_DEC, a, r->base, cycle); break;
+      case 0x08: race_event(STAGE_DEC, a, r->size, cycle); break;
+      default: race_event(STAGE_DEC, a, r->wmark, cycle); break;
+    }
+    return verdict;
+  }
+  if (a >= 0x600 && a < 0x680 && (a & 0xF) == 0) {
+    chan_t *c = &st.ch[(a - 0x600) >> 4];
+    uint32_t old_ctrl = c->ctrl;
+    int load = (d & 2) || ((d & 1) && !(old_ctrl & 1));
+    verdict = stash_reg_write(a, d, strb, -1);
+    if ((d & 1) != (old_ctrl & 1)) race_event(STAGE_RX, a, d & 1, cycle);
+    if (load) race_event(STAGE_TRK, a, c->start, cycle);
+    return verdict;
+  }
+  return stash_reg_write(a, d, strb, -1);
+}
+
 static int stash_apb_write(uint32_t a, uint32_t d, int strb, int64_t cycle) {
   int verdict;
-  (void)cycle;
+  if (race.on && st.on) return race_reg_write(a, d, strb, cycle);
   verdict = stash_reg_write(a, d, strb, -1);
   if (!st.on) return -1;
   return verdict;
@@ -1792,6 +2010,11 @@ static int stash_apb_write(uint32_t a, uint32_t d, int strb, int64_t cycle) {
 /* The response of a write the model could not predict */
 void hly_model_apb_result(int addr, int data, int strb, int err) {
   uint32_t a = (uint32_t)addr & 0xFFFCu;
+  if (race.on && a >= 0x400 && a < 0x500 && (a & 0x1F) == 0x10) {
+    race_ev_t *e = race_event(STAGE_DEC, a, (uint32_t)data, race_write_cycle);
+    e->outcome = err ? 2 : 1;
+    return;
+  }
   if ((a >= 0x400 && a < 0x500 && (a & 0x1F) == 0x10) || a == 0x510) {
     stash_reg_write(a, (uint32_t)data, strb, err ? 2 : 1);
   }
@@ -1860,6 +2083,295 @@ int hly_model_stash_ring_wmark(void) {
     if ((st.ring[r].ctrl & 1) && st.ring[r].vis - st.ring[r].cons >= st.ring[r].wmark) return 1;
   }
   return 0;
+}
+
+/* ----------------------------------------------------------------------------
+ * Race episodes: resolution
+ * ---------------------------------------------------------------------------- */
+
+/* Bursts of the episode retired up to `upto`, as retirement moves pointers */
+static int replay_retired;
+
+static void replay_retire(int upto, int commit) {
+  while (replay_retired < upto) {
+    burst_t *b = &st.bursts[race.base + replay_retired];
+    if (b->stored && b->gen == st.ring[b->ring].gen) st.ring[b->ring].vis += (uint64_t)b->lines;
+    if (commit && b->txn) {
+      b->txn->t_end = race.retire_cycle[replay_retired];
+      b->txn->done = 1;
+      txn_release(b->txn);
+      b->txn = NULL;
+    }
+    st.rec_vis++;
+    st.retired++;
+    replay_retired++;
+  }
+}
+
+/* One write at its cut. Returns 0 when it cannot have happened there, and
+ * sets *need_move to the ring whose overwrite move must meet a refused
+ * consumer write that nothing else explains. */
+static int race_apply(const race_ev_t *e, int commit, int *need_move, int *racing) {
+  replay_retire(e->retired_before, commit);
+  if (e->commit) {
+    memcpy(st.table, e->table, sizeof(st.table));
+    return 1;
+  }
+  if (e->addr >= 0x600 && e->addr < 0x680) {
+    chan_t *c = &st.ch[(e->addr - 0x600) >> 4];
+    if (e->stage == STAGE_RX) {
+      c->ctrl = e->value & 1;
+    } else {
+      c->start = e->value;
+      chan_load(c);
+    }
+    return 1;
+  }
+  {
+    ring_t *r = &st.ring[(e->addr - 0x400) >> 5];
+    uint64_t entries = ring_entries(r->size);
+    switch (e->addr & 0x1F) {
+      case 0x00:
+        r->ctrl = e->value;
+        if (e->rising) {
+          r->resv = 0;
+          r->vis = 0;
+          r->cons = 0;
+          r->gen++;
+        }
+        return 1;
+      case 0x04: r->base = e->value; return 1;
+      case 0x08: r->size = e->value; return 1;
+      case 0x14: r->wmark = e->value; return 1;
+      default: {
+        int64_t target = ptr_count(e->value, r->cons, entries);
+        if (e->outcome == 1) {
+          if (target < 0 || (uint64_t)target > r->resv) return 0;
+          r->cons = (uint64_t)target;
+          return 1;
+        }
+        if (target >= 0 && (uint64_t)target <= r->vis) {
+          *need_move = (int)((e->addr - 0x400) >> 5);
+          if (racing) (*racing)++;
+        }
+        stash_log(ERR_CONS_REFUSED, LOG_SRC_REGS, e->addr);
+        return 1;
+      }
+    }
+  }
+}
+
+static int race_order[STAGES][1024];
+static int race_count[STAGES];
+
+/* Depth-first search over the cuts, one burst boundary at a time */
+static int race_dfs(int i, const int next[STAGES]) {
+  int must[STAGES];
+  int may[STAGES];
+  int pick[STAGES];
+  stash_state_t *saved;
+  int saved_retired;
+  int result = 0;
+
+  if (++race.nodes > RACE_NODE_BUDGET) return -1;
+  for (int s = 0; s < STAGES; s++) {
+    must[s] = next[s];
+    may[s] = next[s];
+    while (may[s] < race_count[s] && race.ev[race_order[s][may[s]]].lo <= i) may[s]++;
+    while (must[s] < race_count[s] && race.ev[race_order[s][must[s]]].hi <= i) must[s]++;
+    if (i == race.npend) must[s] = may[s] = race_count[s];
+    pick[s] = must[s];
+  }
+
+  saved = (stash_state_t *)malloc(sizeof(stash_state_t));
+  if (!saved) exit(2);
+  *saved = st;
+  saved_retired = replay_retired;
+  for (;;) {
+    int ok = 1;
+    int need_move = -1;
+
+    /* the chosen writes of each stage, in write order */
+    for (int s = 0; s < STAGES && ok; s++) {
+      for (int k = next[s]; k < pick[s] && ok; k++) {
+        ok = race_apply(&race.ev[race_order[s][k]], 0, &need_move, NULL);
+      }
+    }
+    if (ok && need_move >= 0 && i > 0 && st.bursts[race.base + i - 1].moved &&
+        st.bursts[race.base + i - 1].ring == need_move) {
+      need_move = -1;
+    }
+    if (ok && i == race.npend) {
+      result = need_move < 0;
+    } else if (ok) {
+      burst_t *b;
+      stash_decide(&race.pend[i], 0);
+      b = &st.bursts[race.base + i];
+      if (memcmp(b->rec, race.seen[i], sizeof(b->rec)) != 0) ok = 0;
+      if (need_move >= 0 && !(b->moved && b->ring == need_move)) ok = 0;
+      if (ok) result = race_dfs(i + 1, pick);
+    }
+    if (result == 1) {
+      for (int s = 0; s < STAGES; s++) {
+        for (int k = next[s]; k < pick[s]; k++) race.ev[race_order[s][k]].cut = i;
+      }
+    }
+    if (result != 0) break;
+
+    /* next choice */
+    state_restore(saved);
+    replay_retired = saved_retired;
+    {
+      int s = 0;
+      while (s < STAGES && pick[s] == may[s]) {
+        pick[s] = must[s];
+        s++;
+      }
+      if (s == STAGES) break;
+      pick[s]++;
+    }
+  }
+  free(saved);
+  return result;
+}
+
+void hly_model_race_begin(int slack, int64_t cycle) {
+  if (!stash_quiet() || m.commit_pending) {
+    race.bad = "race episode begun with bursts in flight or a commit pending";
+  } else {
+    race.bad = NULL;
+  }
+  race.on = 1;
+  race.slack = slack;
+  race.base = st.count;
+  race.t_begin = cycle;
+  race.npend = 0;
+  race.nev = 0;
+  race.known_retired = 0;
+  race.s0 = st;
+  race.s0.table_set = 1;
+  memcpy(race.s0.table, m.active, sizeof(race.s0.table));
+}
+
+void hly_model_race_seen(int index, const uint32_t *rec) {
+  int k = index - race.base;
+  if (race.on && k >= 0 && k < race.npend) memcpy(race.seen[k], rec, sizeof(race.seen[0]));
+}
+
+/* Cut range of each write, then the search, then the replay that counts */
+int hly_model_race_resolve(int64_t cycle) {
+  int next[STAGES] = {0, 0, 0};
+  stash_state_t regfile;
+  int result;
+  (void)cycle;
+
+  if (!race.on) {
+    snprintf(m.msg, sizeof(m.msg), "race resolve outside an episode");
+    return 1;
+  }
+  if (race.bad) {
+    snprintf(m.msg, sizeof(m.msg), "race episode: %s", race.bad);
+    race.on = 0;
+    return 1;
+  }
+  if (race.known_retired != race.npend || m.commit_pending) {
+    snprintf(m.msg, sizeof(m.msg), "race episode: %d of %d bursts retired%s", race.known_retired, race.npend,
+             m.commit_pending ? ", commit pending" : "");
+    return 1;
+  }
+
+  race_count[0] = race_count[1] = race_count[2] = 0;
+  race.ambiguous = 0;
+  for (int j = 0; j < race.nev; j++) {
+    race_ev_t *e = &race.ev[j];
+    int hi = 0;
+    while (hi < race.npend) {
+      const pend_t *p = &race.pend[hi];
+      int64_t seen_at = e->stage == STAGE_RX ? p->t_last - p->beats + 1 : p->t_last;
+      if (seen_at >= e->cycle + race.slack) break;
+      hi++;
+    }
+    e->lo = e->retired_before;
+    e->hi = hi < e->lo ? e->lo : hi;
+    if (e->hi > e->lo) race.ambiguous++;
+    if (race_count[e->stage] == 1024) {
+      snprintf(m.msg, sizeof(m.msg), "race episode: more than 1024 writes to one stage");
+      return 1;
+    }
+    race_order[e->stage][race_count[e->stage]++] = j;
+  }
+
+  /* search from the episode's start */
+  regfile = st;
+  state_restore(&race.s0);
+  st.count = race.base;
+  replay_retired = 0;
+  race.nodes = 0;
+  result = race_dfs(0, next);
+  if (result != 1) {
+    state_restore(&regfile);
+    snprintf(m.msg, sizeof(m.msg),
+             result < 0 ? "race episode: no decision after %lld search steps (%d bursts, %d writes)"
+                        : "race episode: no cut of the %3$d register writes gives the %2$d records read back "
+                          "(%1$lld search steps)",
+             (long long)race.nodes, race.npend, race.nev);
+    race.on = 0;
+    return 1;
+  }
+
+  /* the replay that reaches the line model */
+  state_restore(&race.s0);
+  st.count = race.base;
+  replay_retired = 0;
+  race.refusals_racing = 0;
+  {
+    int j[STAGES] = {0, 0, 0};
+    for (int i = 0; i <= race.npend; i++) {
+      int need_move = -1;
+      for (int s = 0; s < STAGES; s++) {
+        while (j[s] < race_count[s] && race.ev[race_order[s][j[s]]].cut <= i) {
+          race_apply(&race.ev[race_order[s][j[s]]], 1, &need_move, &race.refusals_racing);
+          j[s]++;
+        }
+      }
+      if (i < race.npend) stash_decide(&race.pend[i], 1);
+    }
+  }
+  replay_retire(race.npend, 1);
+
+  /* register fields as written */
+  st.table_set = 0;
+  for (int r = 0; r < RINGS; r++) {
+    st.ring[r].ctrl = regfile.ring[r].ctrl;
+    st.ring[r].base = regfile.ring[r].base;
+    st.ring[r].size = regfile.ring[r].size;
+    st.ring[r].wmark = regfile.ring[r].wmark;
+  }
+  for (int c = 0; c < CHANNELS; c++) {
+    st.ch[c].ctrl = regfile.ch[c].ctrl;
+    st.ch[c].start = regfile.ch[c].start;
+  }
+  if (race_snapshot) st.snap_exact = 0;
+  race_snapshot = 0;
+  race.events_done = race.nev;
+  race.bursts_done = race.npend;
+  race.on = 0;
+  return 0;
+}
+
+int64_t hly_model_race_stat(int which) {
+  switch (which) {
+    case 0: return race.nodes;
+    case 1: return race.events_done;
+    case 2: return race.ambiguous;
+    case 3: return race.refusals_racing;
+    default: return race.bursts_done;
+  }
+}
+
+int64_t hly_model_race_cut(int index) {
+  if (index < 0 || index >= race.nev) return -1;
+  return ((int64_t)race.ev[index].lo << 40) | ((int64_t)race.ev[index].hi << 20) | race.ev[index].cut;
 }
 
 /* ============================================================================

@@ -67,6 +67,14 @@ void hly_model_apb_result(int addr, int data, int strb, int err);
 int64_t hly_model_stash_rec(int which);
 int hly_model_stash_ring_wmark(void);
 
+/* Register races: an episode logs bursts and stash register writes, and is
+ * resolved against the records read back */
+void hly_model_race_begin(int slack, int64_t cycle);
+void hly_model_race_seen(int index, const uint32_t *rec);
+int hly_model_race_resolve(int64_t cycle);
+int64_t hly_model_race_stat(int which);
+int64_t hly_model_race_cut(int index);
+
 /* Results */
 const char *hly_model_msg(void);
 int hly_model_slices_seen(void);

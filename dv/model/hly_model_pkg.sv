@@ -169,6 +169,19 @@ package hly_model_pkg;
   import "DPI-C" function int hly_model_stash_expect(int channel);
   import "DPI-C" function longint hly_model_stash_rec(int which);
   import "DPI-C" function int hly_model_stash_ring_wmark();
+
+  // Register races: bursts and writes are logged, then resolved on the records
+  import "DPI-C" function void hly_model_race_begin(
+    int slack,
+    longint cycle
+  );
+  import "DPI-C" function void hly_model_race_seen(
+    int index,
+    input bit [511:0] rec
+  );
+  import "DPI-C" function int hly_model_race_resolve(longint cycle);
+  import "DPI-C" function longint hly_model_race_stat(int which);
+  import "DPI-C" function longint hly_model_race_cut(int index);
   import "DPI-C" function void hly_model_apb_result(
     int addr,
     int data,

@@ -685,6 +685,7 @@ module hly_tb;
   `include "tests/stash_reset.svh"
   `include "tests/stash_random.svh"
   `include "tests/stash_corner.svh"
+  `include "tests/race_tests.svh"
 `endif
 `ifndef HLY_TB_SKIP_DIRECTED
   `include "tests/wlast.svh"

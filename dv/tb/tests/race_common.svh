@@ -52,8 +52,9 @@ task automatic rc_compare_run(hly_axi_txn txn, int first, int lines, string what
   end
 endtask
 
-// Every record of bursts [first, last] against the model
-task automatic rc_check_records(int first, int last, string what);
+// Every record of bursts [first, last] against the model. A raw read only
+// hands the records to the model, to resolve a race episode.
+task automatic rc_read_records(int first, int last, bit raw, string what);
   hly_axi_txn txns[$];
   int starts[$];
   int counts[$];
@@ -83,11 +84,77 @@ task automatic rc_check_records(int first, int last, string what);
     for (int k = run; k < run + RC_RUNS_IN_FLIGHT && k < starts.size(); k++) begin
       txns.push_back(make_burst(1'b0, rc_record_addr(starts[k]), 8'(2 * counts[k] - 1), 3'd5,
                                 BURST_INCR, 6'(pick(0, 7))));
+      txns[$].model_on = !raw;
       host_push(st_reader, txns[$]);
     end
     foreach (txns[k]) dt_wait_done(txns[k], 50_000, $sformatf("%s: record run %0d", what, run + k));
-    foreach (txns[k]) rc_compare_run(txns[k], starts[run+k], counts[run+k], what, mismatches);
+    foreach (txns[k]) begin
+      if (raw) rc_hand_run(txns[k], starts[run+k], counts[run+k], what);
+      else rc_compare_run(txns[k], starts[run+k], counts[run+k], what, mismatches);
+    end
   end
-  $display("%s: records %0d to %0d read back in %0d runs, %0d differ", what, first, last,
-           starts.size(), mismatches);
+  if (!raw) begin
+    $display("%s: records %0d to %0d read back in %0d runs, %0d differ", what, first, last,
+             starts.size(), mismatches);
+  end
+endtask
+
+task automatic rc_check_records(int first, int last, string what);
+  rc_read_records(first, last, 1'b0, what);
+endtask
+
+task automatic rc_hand_run(hly_axi_txn txn, int first, int lines, string what);
+  if (!txn.done || txn.rdata.size() != 2 * lines) begin
+    tb_fail($sformatf("%s: records %0d to %0d not read back", what, first, first + lines - 1));
+    return;
+  end
+  for (int k = 0; k < lines; k++) begin
+    if (txn.resp[2*k] != 2'b00 || txn.resp[2*k+1] != 2'b00) begin
+      tb_fail($sformatf("%s: record %0d read answered %0d", what, first + k, txn.resp[2*k]));
+    end
+    hly_model_race_seen(first + k, {txn.rdata[2*k+1], txn.rdata[2*k]});
+  end
+endtask
+
+// ----------------------------------------------------------------------------
+// Race episodes
+// ----------------------------------------------------------------------------
+
+// Cycles after a register write's completion from which every later burst
+// sees the write
+int rc_slack = 8;
+
+int rc_first = 0;
+bit rc_stop = 1'b0;
+int rc_episodes = 0;
+longint rc_racing_refusals = 0;
+longint rc_ambiguous = 0;
+
+task automatic rc_begin();
+  void'($value$plusargs("RACE_SLACK=%d", rc_slack));
+  rc_first = hly_model_stash_count();
+  hly_model_race_begin(rc_slack, cycle);
+endtask
+
+// Quiet the stash, hand every record of the episode to the model, which
+// must find cuts of the writes that explain them, then read them back again
+// against the model's replay
+task automatic rc_resolve(string what);
+  int last;
+  st_wait_quiet(300_000, what);
+  last = hly_model_stash_count() - 1;
+  if (last >= rc_first) rc_read_records(rc_first, last, 1'b1, what);
+  // The model cannot follow the block past an episode it cannot explain
+  if (hly_model_race_resolve(cycle) != 0) begin
+    tb_fail($sformatf("%s: %s", what, hly_model_msg()));
+    rc_stop = 1'b1;
+    finish_test();
+  end
+  rc_episodes++;
+  rc_ambiguous += hly_model_race_stat(2);
+  rc_racing_refusals += hly_model_race_stat(3);
+  $display("%s: episode of %0d bursts and %0d writes resolved, %0d writes raced bursts, %0d search steps",
+           what, hly_model_race_stat(4), hly_model_race_stat(1), hly_model_race_stat(2),
+           hly_model_race_stat(0));
+  if (last >= rc_first) rc_check_records(rc_first, last, what);
 endtask

@@ -1330,6 +1330,12 @@ static struct {
   int nev;
   int ev_cap;
 
+  /* counters and pointers read once the episode was quiet */
+  int have_final;
+  uint64_t final_loss[RINGS];
+  uint32_t final_cons[RINGS];
+  uint32_t final_expect[CHANNELS];
+
   /* results of the last resolve */
   int64_t nodes;
   int refusals_racing;
@@ -2164,6 +2170,26 @@ static int race_apply(const race_ev_t *e, int commit, int *need_move, int *racin
 static int race_order[STAGES][1024];
 static int race_count[STAGES];
 
+/* Loss counters, consumer pointers and E as read at the end */
+static int race_final_ok(void) {
+  if (!race.have_final) return 1;
+  for (int r = 0; r < RINGS; r++) {
+    if (st.ring[r].loss != race.final_loss[r]) return 0;
+    if (ptr_value(st.ring[r].cons, ring_entries(st.ring[r].size)) != race.final_cons[r]) return 0;
+  }
+  for (int c = 0; c < CHANNELS; c++) {
+    if (st.ch[c].e != race.final_expect[c]) return 0;
+  }
+  return 1;
+}
+
+void hly_model_race_final(int ring, int64_t loss, int cons, int expect) {
+  race.have_final = 1;
+  race.final_loss[ring & 7] = (uint64_t)loss;
+  race.final_cons[ring & 7] = (uint32_t)cons;
+  race.final_expect[ring & 7] = (uint32_t)expect;
+}
+
 /* Depth-first search over the cuts, one burst boundary at a time */
 static int race_dfs(int i, const int next[STAGES]) {
   int must[STAGES];
@@ -2202,13 +2228,16 @@ static int race_dfs(int i, const int next[STAGES]) {
       need_move = -1;
     }
     if (ok && i == race.npend) {
-      result = need_move < 0;
+      result = need_move < 0 && race_final_ok();
     } else if (ok) {
       burst_t *b;
       stash_decide(&race.pend[i], 0);
       b = &st.bursts[race.base + i];
       if (memcmp(b->rec, race.seen[i], sizeof(b->rec)) != 0) ok = 0;
       if (need_move >= 0 && !(b->moved && b->ring == need_move)) ok = 0;
+      for (int r = 0; r < RINGS && ok && race.have_final; r++) {
+        if (st.ring[r].loss > race.final_loss[r]) ok = 0;
+      }
       if (ok) result = race_dfs(i + 1, pick);
     }
     if (result == 1) {
@@ -2248,6 +2277,7 @@ void hly_model_race_begin(int slack, int64_t cycle) {
   race.npend = 0;
   race.nev = 0;
   race.known_retired = 0;
+  race.have_final = 0;
   race.s0 = st;
   race.s0.table_set = 1;
   memcpy(race.s0.table, m.active, sizeof(race.s0.table));

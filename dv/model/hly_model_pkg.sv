@@ -179,6 +179,12 @@ package hly_model_pkg;
     int index,
     input bit [511:0] rec
   );
+  import "DPI-C" function void hly_model_race_final(
+    int ring,
+    longint loss,
+    int cons,
+    int expect_seq
+  );
   import "DPI-C" function int hly_model_race_resolve(longint cycle);
   import "DPI-C" function longint hly_model_race_stat(int which);
   import "DPI-C" function longint hly_model_race_cut(int index);

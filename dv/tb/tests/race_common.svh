@@ -130,6 +130,24 @@ int rc_episodes = 0;
 longint rc_racing_refusals = 0;
 longint rc_ambiguous = 0;
 
+// Loss counters, consumer pointers and E of the quiet block, as further
+// evidence for the model. Ring and channel numbers pair up by index.
+task automatic rc_read_final();
+  logic [31:0] lo;
+  logic [31:0] hi;
+  logic [31:0] cons;
+  logic [31:0] expect_seq;
+  logic err;
+  u_apb.write(16'h800, 32'h1, err);
+  for (int k = 0; k < RINGS; k++) begin
+    u_apb.read(16'h418 + 16'(32 * k), lo, err);
+    u_apb.read(16'h41C + 16'(32 * k), hi, err);
+    u_apb.read(16'h410 + 16'(32 * k), cons, err);
+    u_apb.read(16'h608 + 16'(16 * k), expect_seq, err);
+    hly_model_race_final(k, {hi, lo}, int'(cons), int'(expect_seq));
+  end
+endtask
+
 task automatic rc_begin();
   void'($value$plusargs("RACE_SLACK=%d", rc_slack));
   rc_first = hly_model_stash_count();
@@ -144,6 +162,7 @@ task automatic rc_resolve(string what);
   st_wait_quiet(300_000, what);
   last = hly_model_stash_count() - 1;
   if (last >= rc_first) rc_read_records(rc_first, last, 1'b1, what);
+  rc_read_final();
   // The model cannot follow the block past an episode it cannot explain
   if (hly_model_race_resolve(cycle) != 0) begin
     tb_fail($sformatf("%s: %s", what, hly_model_msg()));

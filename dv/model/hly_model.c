@@ -1305,6 +1305,7 @@ typedef struct {
   int lo;
   int hi;
   int cut;
+  int prefer;
   int commit;
   win_regs_t table[WINDOWS];
 } race_ev_t;
@@ -2190,11 +2191,16 @@ void hly_model_race_final(int ring, int64_t loss, int cons, int expect) {
   race.final_expect[ring & 7] = (uint32_t)expect;
 }
 
-/* Depth-first search over the cuts, one burst boundary at a time */
+/* Depth-first search over the cuts, one burst boundary at a time. The
+ * likeliest choice, with the writes whose time has come applied, goes first. */
+#define RACE_CHOICES 256
+
 static int race_dfs(int i, const int next[STAGES]) {
   int must[STAGES];
   int may[STAGES];
   int pick[STAGES];
+  int (*choices)[STAGES];
+  int count = 0;
   stash_state_t *saved;
   int saved_retired;
   int result = 0;
@@ -2206,16 +2212,42 @@ static int race_dfs(int i, const int next[STAGES]) {
     while (may[s] < race_count[s] && race.ev[race_order[s][may[s]]].lo <= i) may[s]++;
     while (must[s] < race_count[s] && race.ev[race_order[s][must[s]]].hi <= i) must[s]++;
     if (i == race.npend) must[s] = may[s] = race_count[s];
-    pick[s] = must[s];
   }
 
+  /* choices: the likeliest, then the others */
+  choices = (int (*)[STAGES])malloc(sizeof(int[STAGES]) * RACE_CHOICES);
   saved = (stash_state_t *)malloc(sizeof(stash_state_t));
-  if (!saved) exit(2);
+  if (!choices || !saved) exit(2);
+  for (int s = 0; s < STAGES; s++) {
+    pick[s] = must[s];
+    while (pick[s] < may[s] && race.ev[race_order[s][pick[s]]].prefer <= i) pick[s]++;
+    choices[0][s] = pick[s];
+  }
+  count = 1;
+  for (int s = 0; s < STAGES; s++) pick[s] = must[s];
+  for (;;) {
+    int s = 0;
+    if (memcmp(pick, choices[0], sizeof(pick)) != 0 && count < RACE_CHOICES) {
+      memcpy(choices[count++], pick, sizeof(pick));
+    }
+    while (s < STAGES && pick[s] == may[s]) {
+      pick[s] = must[s];
+      s++;
+    }
+    if (s == STAGES) break;
+    pick[s]++;
+  }
+
   *saved = st;
   saved_retired = replay_retired;
-  for (;;) {
+  for (int choice = 0; choice < count && result == 0; choice++) {
     int ok = 1;
     int need_move = -1;
+    memcpy(pick, choices[choice], sizeof(pick));
+    if (choice > 0) {
+      state_restore(saved);
+      replay_retired = saved_retired;
+    }
 
     /* the chosen writes of each stage, in write order */
     for (int s = 0; s < STAGES && ok; s++) {
@@ -2245,22 +2277,9 @@ static int race_dfs(int i, const int next[STAGES]) {
         for (int k = next[s]; k < pick[s]; k++) race.ev[race_order[s][k]].cut = i;
       }
     }
-    if (result != 0) break;
-
-    /* next choice */
-    state_restore(saved);
-    replay_retired = saved_retired;
-    {
-      int s = 0;
-      while (s < STAGES && pick[s] == may[s]) {
-        pick[s] = must[s];
-        s++;
-      }
-      if (s == STAGES) break;
-      pick[s]++;
-    }
   }
   free(saved);
+  free(choices);
   return result;
 }
 
@@ -2323,6 +2342,8 @@ int hly_model_race_resolve(int64_t cycle) {
     }
     e->lo = e->retired_before;
     e->hi = hi < e->lo ? e->lo : hi;
+    e->prefer = e->lo;
+    while (e->prefer < e->hi && race.pend[e->prefer].t_last + race.slack < e->cycle) e->prefer++;
     if (e->hi > e->lo) race.ambiguous++;
     if (race_count[e->stage] == 1024) {
       snprintf(m.msg, sizeof(m.msg), "race episode: more than 1024 writes to one stage");

@@ -1263,6 +1263,7 @@ typedef struct {
   uint64_t log_addr;
   uint32_t log_count;
   int log_over;
+  uint32_t log_causes;
 
   /* window table of the ring decision while a race is replayed */
   int table_set;
@@ -1430,7 +1431,11 @@ static void stash_log(int cause, int source, uint64_t addr) {
     st.log_over = 1;
   }
   if (st.log_count < 0x7FFFFFFFu) st.log_count++;
+  st.log_causes |= 1u << cause;
 }
+
+/* Causes logged since the log was cleared */
+int hly_model_stash_log_causes(void) { return (int)st.log_causes; }
 
 /* IEEE 802.3 CRC-32, reflected */
 static uint32_t crc32_update(uint32_t crc, const uint8_t *bytes, int count) {
@@ -1865,6 +1870,7 @@ static int stash_reg_write(uint32_t a, uint32_t d, int strb, int outcome) {
     st.log_addr = 0;
     st.log_count = 0;
     st.log_over = 0;
+    st.log_causes = 0;
     return 0;
   }
   if (a == 0x800) {

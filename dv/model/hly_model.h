@@ -66,6 +66,7 @@ int hly_model_stash_expect(int channel);
 void hly_model_apb_result(int addr, int data, int strb, int err);
 int64_t hly_model_stash_rec(int which);
 int hly_model_stash_ring_wmark(void);
+int hly_model_stash_log_causes(void);
 
 /* Register races: an episode logs bursts and stash register writes, and is
  * resolved against the records read back */

@@ -169,6 +169,7 @@ package hly_model_pkg;
   import "DPI-C" function int hly_model_stash_expect(int channel);
   import "DPI-C" function longint hly_model_stash_rec(int which);
   import "DPI-C" function int hly_model_stash_ring_wmark();
+  import "DPI-C" function int hly_model_stash_log_causes();
 
   // Register races: bursts and writes are logged, then resolved on the records
   import "DPI-C" function void hly_model_race_begin(

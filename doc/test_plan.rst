@@ -80,10 +80,16 @@ _full_rate, _long_burst, _tracker     backpressure space while its window is com
                                       (DR-13), received-length saturation, the tracker's corner cases
                                       through the port (SR-5)
 top_stash_target1, top_stash_target3  target 1 at full size (TREADY never low for 200,000 cycles beside
-                                      host reads at 40%) and target 3 (the fault mix with SRAM bit
+                                      host reads at 40%, every record against the model) and target 3 (the fault mix with SRAM bit
                                       errors, every record against the model, host latency)
 top_stash_random_*, top_stash_reset   random rings, policies, channels, faults and host traffic; reset
                                       in the middle of stash traffic and a burst in the first cycle after
+top_race_*                            register writes that meet stash bursts in flight beside host
+                                      traffic (sections 10.7 and 10.8): window commits that remap or
+                                      drop a ring, channel enable, disable and resync, a ring disabled
+                                      and enabled again, consumer writes timed into the cycle of an
+                                      overwrite move, the refused write's log entry and its delay, and
+                                      a random mix of them under the target-3 fault mix
 stash_rx_*, stash_rec_*               the receiver with CRC and staging, and the back end with stand-in
                                       tracker, ring manager and crossbar, each against a plain model
 ring_ptr, ring_mgr_*                  ring pointer arithmetic and the ring manager's decisions, pointers,

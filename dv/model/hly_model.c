@@ -1201,6 +1201,9 @@ typedef struct {
   uint64_t cons;
   uint64_t loss;
   int gen;
+
+  /* size of the enabled period, in which the pointers keep counting */
+  uint32_t held;
 } ring_t;
 
 typedef struct {
@@ -1289,6 +1292,7 @@ typedef struct {
   int beats;
   int partial;
   int64_t t_last;
+  int64_t t_first;
   int crc_valid;
   uint32_t crc;
 } pend_t;
@@ -1395,7 +1399,10 @@ static void state_restore(const stash_state_t *saved) {
 static void stash_forget(void) {
   free(st.bursts);
   memset(&st, 0, sizeof(st));
-  for (int r = 0; r < RINGS; r++) st.ring[r].size = 1;
+  for (int r = 0; r < RINGS; r++) {
+    st.ring[r].size = 1;
+    st.ring[r].held = 1;
+  }
   st.rec_size = 1;
   st.snap_exact = 1;
   race.on = 0;
@@ -1705,6 +1712,7 @@ int hly_model_stash_end(const uint32_t *user, int64_t cycle) {
   p->beats = st.beats;
   p->partial = st.partial;
   p->t_last = cycle;
+  p->t_first = -1;
   p->crc_valid = 0;
   st.beats = 0;
   st.partial = 0;
@@ -1804,7 +1812,7 @@ int hly_model_stash_errlog(int which) {
 
 int64_t hly_model_stash_ring(int ring, int which) {
   const ring_t *r = &st.ring[ring & 7];
-  uint64_t entries = ring_entries(r->size);
+  uint64_t entries = ring_entries(r->held);
   switch (which) {
     case 0: return ptr_value(r->resv, entries);
     case 1: return ptr_value(r->vis, entries);
@@ -1884,7 +1892,7 @@ static int stash_reg_write(uint32_t a, uint32_t d, int strb, int outcome) {
   if (a >= 0x400 && a < 0x500) {
     ring_t *r = &st.ring[(a - 0x400) >> 5];
     uint32_t reg = a & 0x1F;
-    uint64_t entries = ring_entries(r->size);
+    uint64_t entries = ring_entries(r->held);
     switch (reg) {
       case 0x00: {
         int verdict = ctrl_write(&r->ctrl, merge_strb(r->ctrl, d, strb) & 0xFF07u, &enabled);
@@ -1893,6 +1901,7 @@ static int stash_reg_write(uint32_t a, uint32_t d, int strb, int outcome) {
           r->vis = 0;
           r->cons = 0;
           r->gen++;
+          r->held = r->size;
         }
         return verdict;
       }
@@ -1981,7 +1990,11 @@ static int race_reg_write(uint32_t a, uint32_t d, int strb, int64_t cycle) {
   int verdict;
   race_write_cycle = cycle;
   if (a == 0x800) race_snapshot = 1;
-  if (a == 0x03C || (a >= 0x500 && a < 0x600)) race.bad = "error log or record ring written inside the episode";
+  if (a >= 0x500 && a < 0x600) race.bad = "record ring written inside the episode";
+  if (a == 0x03C) {
+    race_event(STAGE_DEC, a, d, cycle);
+    return stash_reg_write(a, d, strb, -1);
+  }
   if ((a >= 0x400 && a < 0x500) || (a >= 0x600 && a < 0x680)) {
     if (strb != 0xF) race.bad = "stash register written with partial strobes inside the episode";
   }
@@ -2039,7 +2052,7 @@ static int stash_apb_read(uint32_t a, uint32_t *d) {
   if (a == 0x030 || a == 0x034 || a == 0x038 || a == 0x03C) return 0;
   if (a >= 0x400 && a < 0x500) {
     const ring_t *r = &st.ring[(a - 0x400) >> 5];
-    uint64_t entries = ring_entries(r->size);
+    uint64_t entries = ring_entries(r->held);
     switch (a & 0x1F) {
       case 0x00: *d = r->ctrl; return 1;
       case 0x04: *d = r->base; return 1;
@@ -2130,6 +2143,14 @@ static int race_apply(const race_ev_t *e, int commit, int *need_move, int *racin
     memcpy(st.table, e->table, sizeof(st.table));
     return 1;
   }
+  if (e->addr == 0x03C) {
+    st.log_valid = 0;
+    st.log_addr = 0;
+    st.log_count = 0;
+    st.log_over = 0;
+    st.log_causes = 0;
+    return 1;
+  }
   if (e->addr >= 0x600 && e->addr < 0x680) {
     chan_t *c = &st.ch[(e->addr - 0x600) >> 4];
     if (e->stage == STAGE_RX) {
@@ -2142,7 +2163,7 @@ static int race_apply(const race_ev_t *e, int commit, int *need_move, int *racin
   }
   {
     ring_t *r = &st.ring[(e->addr - 0x400) >> 5];
-    uint64_t entries = ring_entries(r->size);
+    uint64_t entries = ring_entries(r->held);
     switch (e->addr & 0x1F) {
       case 0x00:
         r->ctrl = e->value;
@@ -2151,6 +2172,7 @@ static int race_apply(const race_ev_t *e, int commit, int *need_move, int *racin
           r->vis = 0;
           r->cons = 0;
           r->gen++;
+          r->held = r->size;
         }
         return 1;
       case 0x04: r->base = e->value; return 1;
@@ -2182,7 +2204,7 @@ static int race_final_ok(void) {
   if (!race.have_final) return 1;
   for (int r = 0; r < RINGS; r++) {
     if (st.ring[r].loss != race.final_loss[r]) return 0;
-    if (ptr_value(st.ring[r].cons, ring_entries(st.ring[r].size)) != race.final_cons[r]) return 0;
+    if (ptr_value(st.ring[r].cons, ring_entries(st.ring[r].held)) != race.final_cons[r]) return 0;
   }
   for (int c = 0; c < CHANNELS; c++) {
     if (st.ch[c].e != race.final_expect[c]) return 0;
@@ -2308,6 +2330,11 @@ void hly_model_race_begin(int slack, int64_t cycle) {
   memcpy(race.s0.table, m.active, sizeof(race.s0.table));
 }
 
+void hly_model_race_first(int index, int64_t cycle) {
+  int k = index - race.base;
+  if (race.on && k >= 0 && k < race.npend) race.pend[k].t_first = cycle;
+}
+
 void hly_model_race_seen(int index, const uint32_t *rec) {
   int k = index - race.base;
   if (race.on && k >= 0 && k < race.npend) memcpy(race.seen[k], rec, sizeof(race.seen[0]));
@@ -2342,12 +2369,20 @@ int hly_model_race_resolve(int64_t cycle) {
     int hi = 0;
     while (hi < race.npend) {
       const pend_t *p = &race.pend[hi];
-      int64_t seen_at = e->stage == STAGE_RX ? p->t_last - p->beats + 1 : p->t_last;
+      int64_t seen_at = p->t_last;
+      if (e->stage == STAGE_RX) seen_at = p->t_first >= 0 ? p->t_first : p->t_last - p->beats + 1;
       if (seen_at >= e->cycle + race.slack) break;
       hi++;
     }
     e->lo = e->retired_before;
     e->hi = hi < e->lo ? e->lo : hi;
+
+    /* the receiver reads CH_CTRL.EN with the first beat, which the port shows */
+    if (e->stage == STAGE_RX && hi >= e->lo && (hi == race.npend || race.pend[hi].t_first >= 0)) {
+      int known = 1;
+      for (int k = e->lo; k < hi && known; k++) known = race.pend[k].t_first >= 0;
+      if (known) e->lo = hi;
+    }
     e->prefer = e->lo;
     while (e->prefer < e->hi && race.pend[e->prefer].t_last + race.slack < e->cycle) e->prefer++;
     if (e->hi > e->lo) race.ambiguous++;

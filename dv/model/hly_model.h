@@ -71,6 +71,7 @@ int hly_model_stash_log_causes(void);
 /* Register races: an episode logs bursts and stash register writes, and is
  * resolved against the records read back */
 void hly_model_race_begin(int slack, int64_t cycle);
+void hly_model_race_first(int index, int64_t cycle);
 void hly_model_race_seen(int index, const uint32_t *rec);
 void hly_model_race_final(int ring, int64_t loss, int cons, int expect);
 int hly_model_race_resolve(int64_t cycle);

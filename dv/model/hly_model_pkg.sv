@@ -176,6 +176,10 @@ package hly_model_pkg;
     int slack,
     longint cycle
   );
+  import "DPI-C" function void hly_model_race_first(
+    int index,
+    longint cycle
+  );
   import "DPI-C" function void hly_model_race_seen(
     int index,
     input bit [511:0] rec

@@ -120,9 +120,9 @@ endtask
 // Race episodes
 // ----------------------------------------------------------------------------
 
-// Cycles after a register write's completion from which every later burst
-// sees the write
-int rc_slack = 8;
+// A burst whose last beat (for CH_CTRL.EN its first beat) is taken after the
+// access cycle of a register write is handled under the written value
+int rc_slack = 1;
 
 int rc_first = 0;
 bit rc_stop = 1'b0;
@@ -161,6 +161,9 @@ task automatic rc_resolve(string what);
   int last;
   st_wait_quiet(300_000, what);
   last = hly_model_stash_count() - 1;
+  foreach (u_stash.sent[i]) begin
+    if (u_stash.sent[i].index >= rc_first) hly_model_race_first(u_stash.sent[i].index, u_stash.sent[i].t_first);
+  end
   if (last >= rc_first) rc_read_records(rc_first, last, 1'b1, what);
   rc_read_final();
   // The model cannot follow the block past an episode it cannot explain

@@ -85,13 +85,18 @@ endtask
 // ----------------------------------------------------------------------------
 
 task automatic test_race_ring_enable();
-  int rounds = 12;
+  int rounds = 6;
   int ring;
+  int sizes[2] = '{1, 2};
+  int refused = 0;
+  logic [31:0] prod;
+  logic err;
+  longint done;
   void'($value$plusargs("ROUNDS=%d", rounds));
 
   st_setup(1'b0);
-  st_ring(0, ST_RING0_MB, 1, 1, 8'b0000_0011);
-  st_ring(1, ST_RING1_MB, 2, 0, 8'b0000_0011);
+  st_ring(0, ST_RING0_MB, sizes[0], 1, 8'b0000_0011);
+  st_ring(1, ST_RING1_MB, sizes[1], 0, 8'b0000_0011);
   for (int c = 0; c < 2; c++) begin
     rt_seq[c] = 32'(c) << 20;
     st_channel(c, rt_seq[c], 1'b1);
@@ -101,20 +106,42 @@ task automatic test_race_ring_enable();
 
   for (int round = 0; round < rounds; round++) begin
     ring = round % 2;
+
+    // Disabled with bursts in flight, and ring 1 resized before they retire
     rc_begin();
     fork
       rt_bursts(24, 8'b0000_0011, 4096, 6);
       begin
         rt_wait_taken(pick(2, 10));
         st_ring_off(ring);
-        wait_cycles(pick(0, 3) == 0 ? 0 : pick(1, 300));
-        st_ring(ring, st_ring_base[ring], ring + 1, pick(0, 2), 8'b0000_0011);
+        if (ring == 1) begin
+          sizes[1] = 3 - sizes[1];
+          reg_write(16'h428, 32'(sizes[1]));
+        end
       end
     join
-    rt_settle($sformatf("ring enable round %0d", round), 2);
+    rt_settle($sformatf("ring %0d disable round %0d", ring, round), 2);
+
+    // Enabled again with bursts in flight, and a consumer write of the old
+    // producer pointer in the following transfer
+    reg_read(16'h40C + 16'(32 * ring), prod);
+    rc_begin();
+    fork
+      rt_bursts(24, 8'b0000_0011, 4096, 6);
+      begin
+        rt_wait_taken(pick(2, 10));
+        st_ring(ring, st_ring_base[ring], sizes[ring], pick(0, 2), 8'b0000_0011);
+        if (prod[23:0] != 0) begin
+          rt_cons_write(ring, prod, err, done);
+          if (err) refused++;
+        end
+      end
+    join
+    rt_settle($sformatf("ring %0d enable round %0d", ring, round), 2);
   end
   rt_hosts_stop();
-  $display("ring enable: %0d episodes, %0d writes raced bursts", rc_episodes, rc_ambiguous);
+  $display("ring enable: %0d episodes, %0d writes raced bursts, %0d old producer values refused",
+           rc_episodes, rc_ambiguous, refused);
   if (rc_ambiguous == 0) tb_fail("ring enable: no write met a burst in flight");
 endtask
 
@@ -355,9 +382,7 @@ endtask
 // Error log entry of a refused consumer write
 // ----------------------------------------------------------------------------
 
-// Cycles from the PSLVERR of a refused consumer write to its log entry
-int rt_log_bound = 8;
-
+// o_irq of the error log, by cycle
 longint rt_irq_rise = -1;
 bit rt_irq_watch = 1'b0;
 
@@ -365,79 +390,103 @@ always @(posedge clk) begin
   if (rt_irq_watch && irq && rt_irq_rise < 0) rt_irq_rise = cycle;
 end
 
+// A log register read, whose setup phase is the cycle before its return
+task automatic rt_log_read(logic [15:0] addr, output logic [31:0] value, output longint setup);
+  logic err;
+  u_apb.read(addr, value, err);
+  setup = cycle - 1;
+  if (err !== 1'b0) tb_fail($sformatf("errlog: read of 0x%03h answered PSLVERR", addr));
+endtask
+
+// The entry of a write refused in access cycle T is read from a setup phase
+// in T+3 on, and INT_CAUSE is set in T+2, so o_irq follows by T+4
+task automatic rt_check_entry(int refusals, longint done);
+  logic [31:0] value;
+  longint setup;
+  string what;
+  what = $sformatf("errlog refusal %0d at cycle %0d", refusals, done);
+  repeat (2) begin
+    rt_log_read(16'h03C, value, setup);
+    if (value[30:0] != 31'(setup >= done + 3 ? refusals : refusals - 1)) begin
+      tb_fail($sformatf("%s: ERRLOG_COUNT 0x%08h from a setup phase in cycle %0d", what, value, setup));
+    end
+  end
+  rt_log_read(16'h030, value, setup);
+  if (value !== (32'h8000_0000 | (32'(ERR_SRC_REGS) << 8) | 32'(ERR_CONS_REFUSED)))
+    tb_fail($sformatf("%s: ERRLOG_INFO 0x%08h", what, value));
+  rt_log_read(16'h034, value, setup);
+  if (value !== 32'h410) tb_fail($sformatf("%s: ERRLOG_ADDR_LO 0x%08h, expected 0x410", what, value));
+  rt_log_read(16'h038, value, setup);
+  if (value !== 32'h0) tb_fail($sformatf("%s: ERRLOG_ADDR_HI 0x%08h", what, value));
+  if (rt_irq_rise != done + 3)
+    tb_fail($sformatf("%s: o_irq rose in cycle %0d", what, rt_irq_rise));
+  $display("%s: counted from a setup phase in cycle %0d, o_irq high in cycle %0d", what, done + 3,
+           rt_irq_rise);
+endtask
+
+// A clear of the log in the access cycle T+3 after a refusal removes it
+task automatic rt_check_clear(longint done);
+  logic [31:0] value;
+  longint setup;
+  longint cleared;
+  reg_write(16'h03C, 32'h0);
+  cleared = cycle;
+  rt_log_read(16'h03C, value, setup);
+  if (cleared < done + 3) begin
+    tb_fail($sformatf("errlog: clear in access cycle %0d, earlier than cycle %0d", cleared, done + 3));
+  end else if (value !== 32'h0) begin
+    tb_fail($sformatf("errlog: ERRLOG_COUNT 0x%08h after a clear in cycle %0d, refusal in %0d", value,
+                      cleared, done));
+  end
+  rt_log_read(16'h030, value, setup);
+  if (value[31]) tb_fail($sformatf("errlog: ERRLOG_INFO 0x%08h still valid after the clear", value));
+  $display("errlog: refusal in cycle %0d, log cleared in access cycle %0d", done, cleared);
+endtask
+
 task automatic test_race_errlog();
   int refusals = 0;
   int writes = 0;
   int latency;
-  logic [31:0] value;
+  int found = -1;
+  int offset;
   logic err;
   longint done;
-  longint seen;
-  void'($value$plusargs("LOG_BOUND=%d", rt_log_bound));
 
   rt_overwrite_setup();
   rt_hosts_start();
   reg_write(16'h024, 32'h1 << ERR_CONS_REFUSED);
   rc_begin();
   rt_move_latency(0, latency);
-  for (int pass = 0; pass < 3 && refusals < 2; pass++) begin
-    for (int offset = latency - 12; offset <= latency + 4 && refusals < 2; offset++) begin
-      rt_irq_rise  = -1;
-      rt_irq_watch = 1'b1;
-      rt_timed_write(0, offset < 3 ? 3 : offset, err, done);
-      writes++;
-      if (err) begin
-        refusals++;
-
-        // The count and the interrupt within the bound of the write's response
-        seen = -1;
-        while (cycle <= done + rt_log_bound + 3) begin
-          u_apb.read(16'h03C, value, err);
-          if (value[30:0] == 31'(refusals)) begin
-            seen = cycle;
-            break;
-          end
-        end
-        wait_cycles(rt_log_bound + 2);
-        $display("errlog: refusal %0d answered at cycle %0d, counted by %0d, o_irq at %0d", refusals,
-                 done, seen, rt_irq_rise);
-        if (seen < 0)
-          tb_fail($sformatf("errlog: refusal %0d at cycle %0d not counted within %0d cycles", refusals,
-                            done, rt_log_bound));
-        if (rt_irq_rise < 0 || rt_irq_rise > done + rt_log_bound + 1)
-          tb_fail($sformatf("errlog: o_irq of refusal %0d at cycle %0d rose at %0d", refusals, done,
-                            rt_irq_rise));
-        reg_write(16'h020, 32'h1 << ERR_CONS_REFUSED);
+  for (int attempt = 0; attempt < 60 && refusals < 3; attempt++) begin
+    offset = found >= 0 ? found : latency - 12 + attempt % 17;
+    rt_irq_rise  = -1;
+    rt_irq_watch = 1'b1;
+    rt_timed_write(0, offset < 3 ? 3 : offset, err, done);
+    writes++;
+    if (err) begin
+      refusals++;
+      found = offset;
+      if (refusals < 3) begin
+        rt_check_entry(refusals, done);
+      end else begin
+        rt_check_clear(done);
       end
-      rt_irq_watch = 1'b0;
-      rt_wait_retired();
+      wait_cycles(4);
+      reg_write(16'h020, 32'h1 << ERR_CONS_REFUSED);
     end
+    rt_irq_watch = 1'b0;
+    rt_wait_retired();
   end
-  rt_settle_log("errlog", refusals);
+  rc_resolve("errlog");
+  st_check_errlog("errlog");
+  st_check_regs("errlog");
   rt_hosts_stop();
   $display("errlog: %0d consumer writes, %0d refused, %0d refused only by an overwrite move", writes,
            refusals, rc_racing_refusals);
-  if (refusals < 2) tb_fail("errlog: fewer than two consumer writes refused at an overwrite move");
+  if (refusals < 3) tb_fail("errlog: fewer than three consumer writes refused at an overwrite move");
   if (rc_racing_refusals != refusals) tb_fail("errlog: a refusal not explained by an overwrite move");
 endtask
 
-// As rt_settle, but the log holds every refusal so far
-task automatic rt_settle_log(string what, int refusals);
-  logic [31:0] value;
-  rc_resolve(what);
-  st_check_errlog(what);
-  if (refusals != 0) begin
-    reg_read(16'h030, value);
-    if (value !== (32'h8000_0000 | (32'(ERR_SRC_REGS) << 8) | 32'(ERR_CONS_REFUSED)))
-      tb_fail($sformatf("%s: ERRLOG_INFO 0x%08h", what, value));
-    reg_read(16'h034, value);
-    if (value !== 32'h410) tb_fail($sformatf("%s: ERRLOG_ADDR_LO 0x%08h, expected 0x410", what, value));
-    reg_read(16'h03C, value);
-    if (value[30:0] != 31'(refusals) || value[31] != (refusals > 1))
-      tb_fail($sformatf("%s: ERRLOG_COUNT 0x%08h after %0d refusals", what, value, refusals));
-  end
-  st_check_regs(what);
-endtask
 
 // ----------------------------------------------------------------------------
 // Window commits that move a ring with bursts in flight

@@ -66,7 +66,7 @@ The following figures were measured on this release. Each names the make target 
 
 | figure | target | measured | make target |
 | --- | --- | --- | --- |
-| 4 KiB stash bursts at 25.6 GB/s for 200,000 cycles beside host reads at 40% elsewhere (target 1), full size | no backpressure | 0 cycles of TREADY low over 200,278 cycles, 2,782 bursts | `make test` (top_stash_target1) |
+| 4 KiB stash bursts at 25.6 GB/s for 200,000 cycles beside host reads at 40% elsewhere (target 1), full size | no backpressure | 0 cycles of TREADY low over 200,278 cycles, 2,782 bursts, all 2,782 records as the model | `make test` (top_stash_target1) |
 | first R beat of an idle read hit after the AR handshake, each host port (target 2) | 16 cycles or fewer | 14 cycles | `make test` (top_target2) |
 | fault mix of 2% truncated, duplicate, reordered and CRC-corrupt bursts with single-bit SRAM errors (target 3) | every record as the model, no good burst lost, host requests done within 4,000 cycles | every record and ring line as the model, worst host request 609 cycles | `make test` (top_stash_target3) |
 | working-set hit rate beside a 16 MiB non-temporal stream in another partition (target 4), full size | within 2 points of alone | 100.00% alone, 100.00% beside the stream, 100.00% beside a temporal stream | `make test` (top_target4) |

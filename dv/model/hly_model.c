@@ -1228,6 +1228,7 @@ typedef struct {
   int stored;
   int gen;
   int moved;
+  uint32_t first_mb;
   uint64_t rec_la;
   txn_t *txn;
 } burst_t;
@@ -1330,6 +1331,8 @@ static struct {
   int pend_cap;
   int64_t *retire_cycle;
   uint32_t (*seen)[16];
+  int *evidence;
+  uint32_t *final_mb;
   int known_retired;
 
   race_ev_t *ev;
@@ -1358,12 +1361,15 @@ static pend_t *race_pend_slot(void) {
     race.pend = (pend_t *)realloc(race.pend, (size_t)race.pend_cap * sizeof(pend_t));
     race.retire_cycle = (int64_t *)realloc(race.retire_cycle, (size_t)race.pend_cap * sizeof(int64_t));
     race.seen = (uint32_t (*)[16])realloc(race.seen, (size_t)race.pend_cap * sizeof(*race.seen));
-    if (!race.pend || !race.retire_cycle || !race.seen) {
+    race.evidence = (int *)realloc(race.evidence, (size_t)race.pend_cap * sizeof(int));
+    race.final_mb = (uint32_t *)realloc(race.final_mb, (size_t)race.pend_cap * sizeof(uint32_t));
+    if (!race.pend || !race.retire_cycle || !race.seen || !race.evidence || !race.final_mb) {
       fprintf(stderr, "hly_model: out of memory\n");
       exit(2);
     }
   }
   race.retire_cycle[race.npend] = -1;
+  race.evidence[race.npend] = 0;
   memset(race.seen[race.npend], 0, sizeof(race.seen[0]));
   return &race.pend[race.npend];
 }
@@ -1674,6 +1680,7 @@ static int stash_decide(const pend_t *p, int commit) {
         for (int k = 0; k < b->lines; k++) {
           uint64_t pa = ((uint64_t)(ring->base & MB_MASK) << 20) + 64 * ((ring->resv + (uint64_t)k) % entries);
           uint64_t tmb = (((pa >> 20) & MB_MASK) - win.base + win.remap) & MB_MASK;
+          if (k == 0) b->first_mb = (uint32_t)tmb;
           if (commit) stash_line(b->txn, ((tmb << 20) | (pa & 0xFFFFFull)) >> 6, k, p->data[k]);
         }
         ring->resv += (uint64_t)b->lines;
@@ -2295,6 +2302,10 @@ static int race_dfs(int i, const int next[STAGES]) {
       b = &st.bursts[race.base + i];
       if (memcmp(b->rec, race.seen[i], sizeof(b->rec)) != 0) ok = 0;
       if (need_move >= 0 && !(b->moved && b->ring == need_move)) ok = 0;
+      if (ok && b->stored && race.evidence[i] != 0) {
+        int same = b->first_mb == race.final_mb[i];
+        if (same != (race.evidence[i] == 1)) ok = 0;
+      }
       for (int r = 0; r < RINGS && ok && race.have_final; r++) {
         if (st.ring[r].loss > race.final_loss[r]) ok = 0;
       }
@@ -2328,6 +2339,37 @@ void hly_model_race_begin(int slack, int64_t cycle) {
   race.s0 = st;
   race.s0.table_set = 1;
   memcpy(race.s0.table, m.active, sizeof(race.s0.table));
+}
+
+/* Host address of the first ring line of a burst that its record gives as
+ * stored, or -1. Reading it through the final windows tells which table the
+ * burst was decided under. */
+int64_t hly_model_race_probe(int index) {
+  int k = index - race.base;
+  uint32_t word1;
+  const ring_t *r;
+  int w;
+  uint32_t mb;
+  if (!race.on || k < 0 || k >= race.npend) return -1;
+  word1 = race.seen[k][1];
+  if (((word1 >> 8) & 0xFF) != DROP_NONE || ((word1 >> 4) & 7) > CLASS_GAP) return -1;
+  r = &st.ring[(word1 >> 16) & 7];
+  mb = r->base & MB_MASK;
+  w = lowest_hit(m.active, mb);
+  if (w < 0 || m.commit_pending) return -1;
+  race.final_mb[k] = (mb - (m.active[w].base & MB_MASK) + (m.active[w].remap & MB_MASK)) & MB_MASK;
+  return (int64_t)(((uint64_t)mb << 20) + 64 * (uint64_t)race.seen[k][7]);
+}
+
+void hly_model_race_line(int index, int matches) {
+  int k = index - race.base;
+  if (race.on && k >= 0 && k < race.npend) race.evidence[k] = matches ? 1 : 2;
+}
+
+int hly_model_race_commits(void) {
+  int count = 0;
+  for (int j = 0; j < race.nev; j++) count += race.ev[j].commit;
+  return count;
 }
 
 void hly_model_race_first(int index, int64_t cycle) {

@@ -71,6 +71,9 @@ int hly_model_stash_log_causes(void);
 /* Register races: an episode logs bursts and stash register writes, and is
  * resolved against the records read back */
 void hly_model_race_begin(int slack, int64_t cycle);
+int64_t hly_model_race_probe(int index);
+void hly_model_race_line(int index, int matches);
+int hly_model_race_commits(void);
 void hly_model_race_first(int index, int64_t cycle);
 void hly_model_race_seen(int index, const uint32_t *rec);
 void hly_model_race_final(int ring, int64_t loss, int cons, int expect);

@@ -176,6 +176,12 @@ package hly_model_pkg;
     int slack,
     longint cycle
   );
+  import "DPI-C" function longint hly_model_race_probe(int index);
+  import "DPI-C" function void hly_model_race_line(
+    int index,
+    int found
+  );
+  import "DPI-C" function int hly_model_race_commits();
   import "DPI-C" function void hly_model_race_first(
     int index,
     longint cycle

@@ -130,6 +130,26 @@ int rc_episodes = 0;
 longint rc_racing_refusals = 0;
 longint rc_ambiguous = 0;
 
+// The first line of every stored burst read through the final windows. A
+// commit's records do not tell under which table a burst was decided, but
+// whether its line is found at the final translation does.
+task automatic rc_probe_lines(string what);
+  hly_axi_txn txn;
+  longint addr;
+  foreach (u_stash.sent[i]) begin
+    if (u_stash.sent[i].index < rc_first) continue;
+    addr = hly_model_race_probe(u_stash.sent[i].index);
+    if (addr < 0) continue;
+    txn = make_burst(1'b0, addr_t'(addr), 8'd1, 3'd5, BURST_INCR, 6'(pick(0, 7)));
+    txn.model_on = 1'b0;
+    host_push(st_reader, txn);
+    dt_wait_done(txn, 20_000, $sformatf("%s: probe of burst %0d", what, u_stash.sent[i].index));
+    if (txn.done && txn.rdata.size() == 2 && txn.resp[0] == 2'b00) begin
+      hly_model_race_line(u_stash.sent[i].index, {txn.rdata[1], txn.rdata[0]} == u_stash.sent[i].data[0]);
+    end
+  end
+endtask
+
 // Loss counters, consumer pointers and E of the quiet block, as further
 // evidence for the model. Ring and channel numbers pair up by index.
 task automatic rc_read_final();
@@ -165,6 +185,7 @@ task automatic rc_resolve(string what);
     if (u_stash.sent[i].index >= rc_first) hly_model_race_first(u_stash.sent[i].index, u_stash.sent[i].t_first);
   end
   if (last >= rc_first) rc_read_records(rc_first, last, 1'b1, what);
+  if (hly_model_race_commits() != 0) rc_probe_lines(what);
   rc_read_final();
   // The model cannot follow the block past an episode it cannot explain
   if (hly_model_race_resolve(cycle) != 0) begin

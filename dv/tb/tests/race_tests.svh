@@ -533,6 +533,47 @@ task automatic rt_window_race(int round);
   endcase
 endtask
 
+// Ring 0 full under backpressure with bursts waiting for space when its
+// window is remapped. The waiting bursts count against no window, so the
+// swap comes without a consumer, and they are stored under the new table.
+task automatic rt_commit_full_ring();
+  logic [31:0] prod;
+  logic err;
+  longint done;
+  int stalled;
+  int pending;
+  int count;
+  count = int'(hly_model_stash_ring(0, RING_ENTRIES) - hly_model_stash_ring(0, RING_FILL)) / 64 + 8;
+  rc_begin();
+  for (int i = 0; i < count; i++) begin
+    st_send(st_burst(0, rt_seq[0], 4096));
+    rt_seq[0]++;
+  end
+
+  // The port stalls once the ring is full
+  stalled = 0;
+  pending = u_stash.pending();
+  while (stalled < 2000) begin
+    @(posedge clk);
+    if (u_stash.pending() == pending) stalled++;
+    else stalled = 0;
+    pending = u_stash.pending();
+  end
+  if (pending == 0) tb_fail("commit full ring: every burst was taken, none waits for space");
+  dt_set_window(ST_WIN_RING0, st_ring_win_ctrl(0, 1'b0, ST_RING_PART), ST_RING0_MB, ST_RING0_MB,
+                20'h280);
+  commit_windows(20_000);
+
+  // A consumer then frees the ring
+  while (u_stash.pending() != 0) begin
+    reg_read(16'h40C, prod);
+    st_poll_retired("commit full ring");
+    rt_cons_write(0, prod, err, done);
+    wait_cycles(500);
+  end
+  rt_settle("commit full ring", 2);
+endtask
+
 task automatic test_race_commit_remap();
   int rounds = 12;
   void'($value$plusargs("ROUNDS=%d", rounds));
@@ -558,6 +599,7 @@ task automatic test_race_commit_remap();
     join
     rt_settle($sformatf("commit round %0d", round), 2);
   end
+  rt_commit_full_ring();
   rt_hosts_stop();
   $display("commit: %s", st_summary(0, hly_model_stash_count() - 1));
   $display("commit: %0d episodes, %0d writes raced bursts", rc_episodes, rc_ambiguous);

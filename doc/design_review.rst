@@ -310,7 +310,7 @@ top_race_random mixes every race under random traffic.
        which bursts keep the old translation, that waiting bursts count
        against no window, and that the swap waits for the records of the
        bursts granted before it.
-     - top_race_commit_remap (not yet written), ring_mgr_commit
+     - top_race_commit_remap, ring_mgr_commit
    * - RC-2
      - A channel is disabled while its bursts are in the receiver and the
        tracker. They are classified afterwards and move E, which the
@@ -319,7 +319,7 @@ top_race_random mixes every race under random traffic.
      - None in the RTL. The tracker's load replaces every earlier update and
        is seen by every later classification. Stated which bursts a
        disable, an enable or a resync applies to.
-     - top_race_channel (not yet written), track_directed, track_random_1
+     - top_race_channel, track_directed, track_random_1
    * - RC-3
      - A ring is disabled with a burst in flight and RING_SIZE is rewritten.
        The burst's retirement advances RING_PROD modulo the new size, to an
@@ -327,7 +327,7 @@ top_race_random mixes every race under random traffic.
      - lesser
      - The ring manager keeps each ring's size, and the record ring's, from
        its enabled period and advances the visible pointers with it.
-     - top_race_ring_enable (not yet written), ring_mgr_size_hold
+     - top_race_ring_enable, ring_mgr_size_hold
    * - RC-4
      - A RING_CONS write meets an overwrite move of the same pointer in its
        setup or access cycle (WK-6). The specification did not say what
@@ -336,7 +336,7 @@ top_race_random mixes every race under random traffic.
      - None in the RTL. Stated that one of the two updates is kept whole,
        and that a write in order is refused only after an overwrite move
        since software read the pointers.
-     - top_race_cons_overwrite (not yet written), regs_unit
+     - top_race_cons_overwrite, regs_unit
    * - RC-5
      - The ERR_CONS_REFUSED entry reached the log four cycles after
        PSLVERR, so a read of ERRLOG_INFO in the second back-to-back
@@ -345,7 +345,7 @@ top_race_random mixes every race under random traffic.
      - The refusal goes to the log without its extra register stage. The
        entry is in the log three cycles after PSLVERR, and an assertion of
        the register block checks it.
-     - top_race_errlog (not yet written), regs_unit
+     - top_race_errlog, regs_unit
    * - RC-6
      - A lower-numbered window covers a MiB in the middle of a ring. The
        ring check decodes only the first and last MiB, so ring lines there
@@ -354,7 +354,8 @@ top_race_random mixes every race under random traffic.
      - None. Decoding every MiB of a ring of up to 255 MiB at each decision
        would be a search. The rule is stated, and software must keep a
        ring inside one window.
-     - top_race_random (not yet written)
+     - none at the top level, because top_race_random keeps every ring
+       inside one window
    * - RC-7
      - A RING_CONS write follows the RING_CTRL write that enables its ring.
        Its setup phase sees the consumer pointer at 0 but RING_PROD still at
@@ -365,4 +366,4 @@ top_race_random mixes every race under random traffic.
      - The ring manager shows a producer pointer of 0 in the cycle of the
        enable edge, so the register checks and the watermarks see both
        pointers at 0 from the cycle after the enable write.
-     - top_race_ring_enable (not yet written), ring_mgr_enable
+     - top_race_ring_enable, ring_mgr_enable

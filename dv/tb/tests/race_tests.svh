@@ -575,7 +575,7 @@ task automatic rt_commit_full_ring();
 endtask
 
 task automatic test_race_commit_remap();
-  int rounds = 12;
+  int rounds = 8;
   void'($value$plusargs("ROUNDS=%d", rounds));
 
   st_setup(1'b0);

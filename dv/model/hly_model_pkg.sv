@@ -169,6 +169,36 @@ package hly_model_pkg;
   import "DPI-C" function int hly_model_stash_expect(int channel);
   import "DPI-C" function longint hly_model_stash_rec(int which);
   import "DPI-C" function int hly_model_stash_ring_wmark();
+  import "DPI-C" function int hly_model_stash_log_causes();
+
+  // Register races: bursts and writes are logged, then resolved on the records
+  import "DPI-C" function void hly_model_race_begin(
+    int slack,
+    longint cycle
+  );
+  import "DPI-C" function longint hly_model_race_probe(int index);
+  import "DPI-C" function void hly_model_race_line(
+    int index,
+    int found
+  );
+  import "DPI-C" function int hly_model_race_commits();
+  import "DPI-C" function void hly_model_race_first(
+    int index,
+    longint cycle
+  );
+  import "DPI-C" function void hly_model_race_seen(
+    int index,
+    input bit [511:0] rec
+  );
+  import "DPI-C" function void hly_model_race_final(
+    int ring,
+    longint loss,
+    int cons,
+    int expect_seq
+  );
+  import "DPI-C" function int hly_model_race_resolve(longint cycle);
+  import "DPI-C" function longint hly_model_race_stat(int which);
+  import "DPI-C" function longint hly_model_race_cut(int index);
   import "DPI-C" function void hly_model_apb_result(
     int addr,
     int data,

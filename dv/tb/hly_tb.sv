@@ -677,6 +677,7 @@ module hly_tb;
 `endif
 `ifndef HLY_TB_SKIP_STASH
   `include "tests/stash_common.svh"
+  `include "tests/race_common.svh"
   `include "tests/stash_basic.svh"
   `include "tests/stash_faults.svh"
   `include "tests/stash_policy.svh"
@@ -685,6 +686,8 @@ module hly_tb;
   `include "tests/stash_reset.svh"
   `include "tests/stash_random.svh"
   `include "tests/stash_corner.svh"
+  `include "tests/race_tests.svh"
+  `include "tests/race_random.svh"
 `endif
 `ifndef HLY_TB_SKIP_DIRECTED
   `include "tests/wlast.svh"

@@ -68,6 +68,8 @@ The following figures were measured on this release. Each names the make target 
 | --- | --- | --- | --- |
 | 4 KiB stash bursts at 25.6 GB/s for 200,000 cycles beside host reads at 40% elsewhere (target 1), full size | no backpressure | 0 cycles of TREADY low over 200,278 cycles, 2,782 bursts | `make test` (top_stash_target1) |
 | first R beat of an idle read hit after the AR handshake, each host port (target 2) | 16 cycles or fewer | 15 cycles at each of the four ports | `make test` (top_target2) |
+| 4 KiB stash bursts at 25.6 GB/s for 200,000 cycles beside host reads at 40% elsewhere (target 1), full size | no backpressure | 0 cycles of TREADY low over 200,278 cycles, 2,782 bursts, all 2,782 records as the model | `make test` (top_stash_target1) |
+| first R beat of an idle read hit after the AR handshake, each host port (target 2) | 16 cycles or fewer | 14 cycles | `make test` (top_target2) |
 | fault mix of 2% truncated, duplicate, reordered and CRC-corrupt bursts with single-bit SRAM errors (target 3) | every record as the model, no good burst lost, host requests done within 4,000 cycles | every record and ring line as the model, worst host request 609 cycles | `make test` (top_stash_target3) |
 | working-set hit rate beside a 16 MiB non-temporal stream in another partition (target 4), full size | within 2 points of alone | 100.00% alone, 100.00% beside the stream, 100.00% beside a temporal stream | `make test` (top_target4) |
 | working-set hit rate with both partitions on all 16 ways, beside a non-temporal stream (target 4, shared ways), test size with a 128 KiB working set and a 2 MiB stream | within 2 points of alone | 100.00% alone, 100.00% beside the non-temporal stream | `make test` (top_target4_shared_small) |
@@ -98,6 +100,10 @@ Every item below is open in this release.
 | Target 4 with shared ways has no full-size figure | top_target4_shared (1 MiB working set, 16 MiB stream, both partitions on all 16 ways) is in the test list but was not run to completion for this release. The figures above come from the same test at test size |
 | Some races are not predicted by the model and not tested at the top | a commit that changes a ring window's REMAP with bursts in flight, channel enable or resync racing bursts, a ring disabled and re-enabled with bursts in flight (the ring manager's unit tests cover the last) |
 | The refusal of a consumer-pointer write in the cycle of an overwrite move has no test | found by reading the register block (review row WK-6); the fix is in, the race is not provoked by any test |
+| Target 4 shows isolation, not what the non-temporal hint is worth | the 1 MiB working set fits its 12 ways and the masks are disjoint, so all three hit rates are 100% |
+| A record-ring enable during traffic and a window over the middle of a ring have no top-level test | the model refuses REC_CTRL writes inside a race episode, and top_race_random keeps every ring inside one window (review rows RC-3 and RC-6) |
+| A consumer write taken in the cycle of an overwrite move would pass the model | taking it before or after the move ends in the same pointer and loss, so only top_race_cons_overwrite's demand for at least one refusal in that cycle shows that the check exists |
+| The first error-log entry of two sources that log close together is not predicted | top_race_random checks the count exactly and the first entry's cause against the causes logged in the episode |
 | A walk that drops a line and an uncorrectable tag error in the same visit count one drop | PART_OCC can be off by one after that double event |
 | The slice model's progress argument is not checked by the tool | the checker's liveness pass ran past five minutes |
 | The pipeline model of the slice holds one correction and no uncorrectable error | slice_pipe.m does not cover the eight-entry correction queue with its reservation at issue, nor the poison kept by a write merge that meets an uncorrectable word; unit tests cover both |

@@ -71,6 +71,7 @@ The following figures were measured on this release. Each names the make target 
 | fault mix of 2% truncated, duplicate, reordered and CRC-corrupt bursts with single-bit SRAM errors (target 3) | every record as the model, no good burst lost, host requests done within 4,000 cycles | every record and ring line as the model, worst host request 609 cycles | `make test` (top_stash_target3) |
 | working-set hit rate beside a 16 MiB non-temporal stream in another partition (target 4), full size | within 2 points of alone | 100.00% alone, 100.00% beside the stream, 100.00% beside a temporal stream | `make test` (top_target4) |
 | whole-cache clean of a fully dirty cache, full size | 50,000 cycles or fewer | 41,028 cycles | `make test` (top_maint_full_clean) |
+| W beats of write-back bursts with memory always ready | one beat per cycle inside a burst | 192 beats of 48 four-line bursts in 206 cycles from the first beat, no idle W cycle inside a burst | `make test` (mem_port_wrate) |
 | self-checking tests passing | all but the known issues | 173 of 173 | `make test` |
 | planted faults killed, proved equivalent or waived | every row, at most 2 waived | 37 of 37 rows: 33 killed, 2 proved equivalent, 2 waived | `make mutants` |
 | formal proofs (sequence tracker, ring pointers, MSHR lists) | every task proved | every task proved: tracker (k-induction, depth 8, windows of 4 and 8), ring pointers (complete), MSHR lists (k-induction at 4 MSHRs, bounded depth 8 at 32) | `make formal` |
@@ -89,7 +90,6 @@ Every item below is open in this release.
 | --- | --- |
 | Timing at 450 MHz is not met | make synth gives a worst setup slack of -55.1 ps at the slow corner before layout, on six endpoints of the host ports' AR and AW page registers reached from the address inputs; every other path meets, and runs vary by tens of picoseconds |
 | No layout run | make pnr does not exist yet, so routing, hold at the fast corner and the equivalence of a routed netlist are unchecked |
-| The stash's record line queue (4,448 bits) is held in flops, not behind a RAM wrapper | synthesis takes it only with its flop-memory limit raised to 8,192 bits (tools/synth.tcl) |
 | Back-to-back 64-byte bursts at one every two cycles fill the stash queues | each burst needs a line and a record, so the request port runs at exactly one line a cycle and TREADY falls after about 3,600 such bursts (section 10.6 of the specification states the limit) |
 | 12 of the 36 cover points are not hit by the coverage run | the corrupt class and the drop reasons of CRC, header, partial beat, truncation, overlong, no ring and no window, the backpressure and drop-newest shortfalls and a host with all 64 reads open are reached by tests outside dv/coverage.list (top_stash_faults, top_stash_policy_*), whose Verilator runs are too long for CI; Verilator counts only the lines it instruments |
 | The MSHR proof is bounded at full size | it is unbounded at 4 MSHRs and 4 pending entries, bounded at depth 8 with 32 MSHRs, and its progress bound is proved at 2 MSHRs only (formal/README.rst) |

@@ -79,6 +79,7 @@ The following figures were measured on this release. Each names the make target 
 | worst setup slack at the slow corner before layout, full size, 450 MHz | 0 ps or more | -55.1 ps on six host-port address paths (-488 ps when this release began) | `make synth` |
 | cells, area and flops of the full-size design | none | 1,963,979 cells, 285,064 um2 of logic and 1,769,145 um2 of macros, 467,749 flops | `make synth` |
 | flops by unit | none | slices 257,440 (8), memory ports 75,912 (2), host ports 63,336 (4), crossbar 38,148, stash 22,609, registers 4,854, events 2,824, ring manager 2,431, maintenance 195 | `make synth` |
+| flops of the memory ports and the stash with slot lines and the stash line queue in register files | none | memory ports 40,230 (2, from 75,912), stash 18,166 (from 22,609), 428,708 flops in all, no flop memory over 4,096 bits | `make synth` (synthesis only, on the tree that merges these changes with the host-port timing work) |
 | message model of the slice miss handling | no error | no error, 1,658,065 states | `make model` |
 | pipeline model of the slice | no error | no error, 1,585,585 states | `make model` |
 

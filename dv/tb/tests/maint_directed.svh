@@ -246,6 +246,122 @@ task automatic test_maint_ecc();
 endtask
 
 // ----------------------------------------------------------------------------
+// Occupancy after uncorrectable tag entries
+// ----------------------------------------------------------------------------
+
+// Window 0 maps host MiB 0x010 to translated MiB 0x110 in partition 3, and
+// window 1 maps host MiB 0x020 to the same memory in partition 0
+localparam addr_t TD_HOST_P3 = 40'h00_0100_0000;
+localparam addr_t TD_HOST_P0 = 40'h00_0200_0000;
+localparam int TD_PART = 3;
+
+task automatic td_tag_flip(int slice, int set, int way, int bit_index);
+  case (slice)
+    0: u_dut.g_slice[0].u_slice.inject_tag_flip(set, way, bit_index);
+    1: u_dut.g_slice[1].u_slice.inject_tag_flip(set, way, bit_index);
+    2: u_dut.g_slice[2].u_slice.inject_tag_flip(set, way, bit_index);
+    3: u_dut.g_slice[3].u_slice.inject_tag_flip(set, way, bit_index);
+    4: u_dut.g_slice[4].u_slice.inject_tag_flip(set, way, bit_index);
+    5: u_dut.g_slice[5].u_slice.inject_tag_flip(set, way, bit_index);
+    6: u_dut.g_slice[6].u_slice.inject_tag_flip(set, way, bit_index);
+    default: u_dut.g_slice[7].u_slice.inject_tag_flip(set, way, bit_index);
+  endcase
+endtask
+
+// Reads of lines through one host base, waited for
+task automatic td_read(addr_t host, addr_t lines[$]);
+  hly_axi_txn txn;
+  foreach (lines[i]) begin
+    txn = make_burst(1'b0, host + (lines[i] - MD_XLATE), 8'd1, 3'd5, BURST_INCR, 6'(i % 8));
+    host_push(i % HOSTS, txn);
+  end
+  hosts_wait_idle(100_000);
+endtask
+
+// A 17th line of the set, one tag above those of md_set_lines
+function automatic addr_t td_next_line(int slice, int set);
+  longint la;
+  for (int low = 0; low < int'(SLICES); low++) begin
+    la = longint'(MD_XLATE >> 6) + 64'd16 * longint'(SETS) * longint'(SLICES) +
+        longint'(set) * longint'(SLICES) + longint'(low);
+    if (hly_model_slice_of(la) == slice) return addr_t'(la) << 6;
+  end
+  tb_fail($sformatf("no line of tag 16 in set %0d of slice %0d", set, slice));
+  return '0;
+endfunction
+
+function automatic void td_expect(mc_count_t counts[MC_PARTS], longint held[MC_PARTS],
+                                  string what);
+  for (int p = 0; p < MC_PARTS; p++) begin
+    if (counts[p].occ != held[p]) begin
+      tb_fail($sformatf("%s: PART_OCC[%0d] is %0d, %0d lines held", what, p, counts[p].occ,
+                        held[p]));
+    end
+  end
+  $display("%s: occupancy of partitions 0 and %0d: %0d, %0d", what, TD_PART, counts[0].occ,
+           counts[TD_PART].occ);
+endfunction
+
+// One set of one slice filled with 16 clean lines of partition 3. Two flipped
+// bits in the tag field of the given ways lose those lines at the next visit
+// of the set, which is the first visit of a walk that also drops a line, or
+// a lookup from partition 0 whose empty mask installs nothing.
+task automatic td_round(int slice, int set, int lost, bit walk, string what);
+  addr_t lines[$];
+  addr_t other[$];
+  mc_count_t counts[MC_PARTS];
+  longint held[MC_PARTS];
+  int ways[$];
+
+  mc_maint(MC_CLEAN_INV, MC_ALL, 0, 100_000);
+  mc_snapshot(counts);
+  foreach (held[p]) held[p] = 0;
+  td_expect(counts, held, {what, ", empty cache"});
+
+  md_set_lines(slice, set, lines);
+  td_read(TD_HOST_P3, lines);
+  mc_snapshot(counts);
+  held[TD_PART] = lines.size();
+  td_expect(counts, held, {what, ", set filled"});
+
+  for (int way = 0; way < 16; way++) ways.push_back(way);
+  ways.shuffle();
+  for (int k = 0; k < lost; k++) begin
+    td_tag_flip(slice, set, ways[k], 0);
+    td_tag_flip(slice, set, ways[k], 1);
+  end
+
+  if (walk) begin
+    mc_maint_range(lines[0], lines[lines.size()-1] + 63);
+    mc_maint(MC_INVAL, MC_RANGE, 0, 100_000);
+    held[TD_PART] = 0;
+  end else begin
+    other.push_back(td_next_line(slice, set));
+    td_read(TD_HOST_P0, other);
+    held[TD_PART] = lines.size() - lost;
+  end
+  mc_snapshot(counts);
+  td_expect(counts, held, what);
+endtask
+
+task automatic test_maint_tag_drop();
+  logic [15:0] masks[MC_PARTS];
+  set_window(0, win_ctrl(1'b1, 0, 1'b0, TD_PART, 1'b0, 1'b0), 20'h010, 20'h011, 20'h110);
+  set_window(1, win_ctrl(1'b1, 0, 1'b0, 0, 1'b0, 1'b0), 20'h020, 20'h021, 20'h110);
+  commit_windows(10_000);
+  foreach (masks[p]) masks[p] = (p == 0) ? 16'h0000 : 16'hFFFF;
+  mc_set_masks(masks);
+
+  td_round(3, 7, 1, 1'b1, "walk drop with one lost tag");
+  td_round(5, 20, 2, 1'b1, "walk drop with two lost tags");
+  td_round(0, 41, 1, 1'b0, "lookup from another partition with one lost tag");
+  td_round(6, 12, 3, 1'b0, "lookup from another partition with three lost tags");
+
+  foreach (masks[p]) masks[p] = 16'hFFFF;
+  mc_set_masks(masks);
+endtask
+
+// ----------------------------------------------------------------------------
 // Partition of the tag under aliasing windows, and a range across 4 GiB
 // ----------------------------------------------------------------------------
 
@@ -606,6 +722,11 @@ initial begin
     wait_ready();
     test_maint_ecc();
     mc_clean_all_check("maint_ecc");
+    finish_test();
+  end
+  if (test_selected("maint_tag_drop")) begin
+    wait_ready();
+    test_maint_tag_drop();
     finish_test();
   end
   if (test_selected("maint_scopes")) begin

@@ -1019,6 +1019,12 @@ slice that reach the ports.
   for a fill that does not install, and the parked requests follow the rule
   above, so a parked write re-arms the MSHR and fetches the line again.
 * Stash requests never take the last HOST_RD_MSHRS (8) MSHRs.
+* A line lost to an uncorrectable tag entry is taken off the occupancy count
+  (PART_OCC) of the partition that the entry's PART field reads, in the same
+  cycle as any line that the visit drops, consumes or evicts. A flipped bit
+  in that field moves the decrement to another partition. Lines lost to an
+  uncorrectable state entry stay in PART_OCC, because the set's valid bits
+  are unknown.
 
 The slice queues its correction writes in eight entries. Every op other than
 a correction takes an entry when it issues and returns it unless it finds an

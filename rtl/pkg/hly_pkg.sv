@@ -278,6 +278,10 @@ package hly_pkg;
     pa_t                    addr;
   } hly_err_t;
 
+  // Lines of each partition lost to uncorrectable tag entries in one visit
+  localparam int unsigned LOST_W = $clog2(WAYS + 1);
+  typedef logic [LOST_W-1:0] lost_count_t;
+
   typedef struct packed {
     logic  hit;
     logic  miss;
@@ -290,6 +294,7 @@ package hly_pkg;
     part_t evict_part;
     logic  ecc_corr;
     logic  ecc_uncorr;
+    lost_count_t [PARTS-1:0] lost;
   } hly_slice_evt_t;
 
   // ==========================================================================

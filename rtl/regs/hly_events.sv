@@ -19,7 +19,7 @@ module hly_events
 
   localparam int unsigned HIGH_W = COUNT_W - LOW_W;
   localparam int unsigned NUM_W = $clog2(SLICES + 1);
-  localparam int unsigned DELTA_W = NUM_W + 3;
+  localparam int unsigned DELTA_W = $clog2(SLICES * (WAYS + 2) + 1) + 1;
   localparam int unsigned OCC_LOW_W = (OCC_W / 2 > DELTA_W) ? OCC_W / 2 : DELTA_W;
   localparam int unsigned OCC_HIGH_W = OCC_W - OCC_LOW_W;
 
@@ -73,8 +73,8 @@ module hly_events
   // ==========================================================================
 
   // A fill adds a line to its partition, an eviction takes one from the
-  // victim's partition, and a consume or invalidate takes one from the
-  // request's partition
+  // victim's partition, a consume or invalidate takes one from the event's
+  // partition, and lines lost to tag errors leave their own partitions
   always_comb begin
     for (int unsigned p = 0; p < PARTS; p++) begin
       hits[p]      = '0;
@@ -92,6 +92,7 @@ module hly_events
         if (evt_r[s].evict && evt_r[s].evict_part == part_t'(p)) begin
           occ_delta[p] = occ_delta[p] - delta_t'(1);
         end
+        occ_delta[p] = occ_delta[p] - delta_t'(evt_r[s].lost[p]);
       end
     end
   end

@@ -100,6 +100,7 @@ module hly_slice_decide
   hly_set_state_t           st_base;
   hly_set_state_t           st_aged;
   way_mask_t                tag_lost;
+  lost_count_t [ PARTS-1:0] lost_count;
   way_mask_t                read_valid;
   way_mask_t                match;
   logic                     hit;
@@ -150,6 +151,18 @@ module hly_slice_decide
         st_base[way].valid = 1'b0;
       end
       match[way] = st_base[way].valid && (i_tag_rdata[way][TAG_BITS-1:0] == i_op_la[LA_W-1:SB+XB]);
+    end
+  end
+
+  // A lost line leaves the partition that its entry reads. Visits may also
+  // drop, consume or evict a line of their own in the same cycle.
+  always_comb begin
+    for (int unsigned part = 0; part < PARTS; part++) begin
+      lost_count[part] = '0;
+      for (int unsigned way = 0; way < WAYS; way++) begin
+        lost_count[part] += lost_count_t'(tag_lost[way] &&
+                                          i_tag_rdata[way][ENTRY_W-1:TAG_BITS] == part_t'(part));
+      end
     end
   end
 
@@ -473,7 +486,6 @@ module hly_slice_decide
         ((i_tag_single & read_valid) != '0);
     o_dec.st_wr = i_op_valid && (o_st_new != st_read || i_st_single || i_st_double ||
                                  tag_lost != '0);
-    o_dec.evt.inval = o_dec.evt.inval || (i_op_valid && tag_lost != '0);
     o_dec.evt.ecc_corr = i_op_valid &&
         ((i_op_tag_rd && (i_tag_single & read_valid) != '0) || i_st_single);
     o_dec.ecc_corr = o_dec.evt.ecc_corr;
@@ -482,6 +494,7 @@ module hly_slice_decide
       o_dec.fixable = 1'b1;
     end
     o_dec.evt.ecc_uncorr = i_op_valid && (tag_lost != '0 || i_st_double);
+    o_dec.evt.lost       = i_op_valid ? lost_count : '0;
   end
 
 endmodule

@@ -74,6 +74,9 @@ module tb_events_check #(
         evt[s].evict_part = part_t'($urandom);
         evt[s].consume    = ($urandom_range(15) == 0);
         evt[s].inval      = ($urandom_range(15) == 0);
+        if ($urandom_range(7) == 0) begin
+          for (int p = 0; p < PARTS; p++) evt[s].lost[p] = lost_count_t'($urandom_range(WAYS));
+        end
       end
     end
   endtask
@@ -87,6 +90,7 @@ module tb_events_check #(
       if (evt[s].evict) occ[evt[s].evict_part]--;
       if (evt[s].consume) occ[evt[s].part]--;
       if (evt[s].inval) occ[evt[s].part]--;
+      for (int p = 0; p < PARTS; p++) occ[p] -= evt[s].lost[p];
     end
   endtask
 

@@ -96,7 +96,7 @@ Every item below is open in this release.
 | Target 4 shows isolation, not what the non-temporal hint is worth | the 1 MiB working set fits its 12 ways and the masks are disjoint, so all three hit rates are 100% |
 | Some races are not predicted by the model and not tested at the top | a commit that changes a ring window's REMAP with bursts in flight, channel enable or resync racing bursts, a ring disabled and re-enabled with bursts in flight (the ring manager's unit tests cover the last) |
 | The refusal of a consumer-pointer write in the cycle of an overwrite move has no test | found by reading the register block (review row WK-6); the fix is in, the race is not provoked by any test |
-| A walk that drops a line and an uncorrectable tag error in the same visit count one drop | PART_OCC can be off by one after that double event |
+| Lines lost to an uncorrectable state entry stay in PART_OCC | the set's valid bits are unknown after such an error, so the count keeps those lines (section 16.3 of the specification) |
 | The slice model's progress argument is not checked by the tool | the checker's liveness pass ran past five minutes |
 | The pipeline model of the slice holds one correction and no uncorrectable error | slice_pipe.m does not cover the eight-entry correction queue with its reservation at issue, nor the poison kept by a write merge that meets an uncorrectable word; unit tests cover both |
 | Mutants M016 and M022 survive | waived, with their reasons in the table |

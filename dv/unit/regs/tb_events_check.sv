@@ -79,6 +79,21 @@ module tb_events_check #(
         end
       end
     end
+
+    // Now and then every slice takes the most lines a cycle can take off one
+    // partition, which is the widest delta the counter must hold
+    if ($urandom_range(63) == 0) begin
+      part_t target = part_t'($urandom);
+      for (int s = 0; s < SLICES; s++) begin
+        evt[s]              = '0;
+        evt[s].part         = target;
+        evt[s].miss         = 1'b1;
+        evt[s].evict        = 1'b1;
+        evt[s].evict_part   = target;
+        evt[s].inval        = 1'b1;
+        evt[s].lost[target] = lost_count_t'(WAYS);
+      end
+    end
   endtask
 
   // Model of one cycle, written from the event rules

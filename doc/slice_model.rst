@@ -72,8 +72,11 @@ line and leaves a masked write-back entry.
 
 slice_pipe.m runs one clock rule per cycle. An op issues into stage 1, reads
 tag and state in stages 1 and 2, decides and updates every table in stage 3
-(compare), and leaves after the data stages 4 and 5 and the check stage 6.
-With one set, the set interlock admits exactly one op at a time. Memory, the
+(compare), and leaves after the data stages 4 and 5 and the check stage 6,
+where it pushes its correction write into the queue. Set 0 holds both lines.
+A second set holds nothing and is visited by one scrub op in some runs with
+a data error, which may find a word to correct. The set interlock admits
+one op of each set at a time, so two ops can be in flight. Memory, the
 write-back buffer, responses and the arrival of requests run between clock
 rules in any order.
 
@@ -83,20 +86,36 @@ op reserves at issue.
 ====================  =======================================================
 op                    needs at issue
 ====================  =======================================================
-correction write      nothing, and no other op issues while it waits
+correction write      the head of the queue, with its set free in the pipeline
 fill                  a response slot, a write-back entry when it installs,
                       and an unlocked way in its partition
 replay                a response slot, and a write-back entry for a write
 request, host class   an MSHR, a pending entry, a response slot, and a
                       write-back entry for a write
 request, stash class  as the host class, leaving one MSHR for host reads
+scrub of set 1        nothing beyond the queue entry
 ====================  =======================================================
 
-The two request classes take turns. The stash class issues full-line writes
-only. A read hit on a way with a flipped bit returns corrected data and
-schedules a correction write of the line. The response queue holds two
-responses and drains at any time. Every need at the compare stage must have
-been reserved at issue, and a stall after issue is reported as an error.
+Every op but a correction write also needs a queue entry beyond those
+reserved by the ops in flight, and waits while a correction of its set is
+queued. The two request classes take turns. The stash class issues
+full-line writes only. The response queue holds two responses and drains at
+any time. Every need at the compare stage must have been reserved at issue,
+and a stall after issue or a push into a full queue is reported as an
+error.
+
+A data error strikes one valid way per run, either a flipped bit or an
+uncorrectable word. A read hit on a flipped bit returns corrected data and
+pushes a correction write of the line. A read hit on an uncorrectable word
+answers SLVERR, loses the line's dirty bytes and pushes a correction write
+that poisons the way. A partial write that hits such a word is not merged.
+Its bytes go to the buffer over the bytes of an older entry of the line in
+flight, the line loses its dirty bytes, and a correction write poisons it.
+A consume-read of the word answers SLVERR and drops the line, and a dirty
+victim with the word is dropped without a write-back. An error strikes only
+while stages 1 and 2 are empty. Issue reads no error state, so an error
+that strikes between issue and compare acts as one that struck before the
+issue.
 
 3 Size
 ======
@@ -109,15 +128,20 @@ item                         size   note
 ===========================  =====  ==================================================
 sets                         1
 ways                         2
-lines                        2      both in the one set
+lines                        2      both in set 0
+sets without lines           1      one scrub visit, in runs that choose it
+correction queue             1      eight entries in the slice
 MSHRs                        2
 pending entries              2
 write-back entries           2
 requesters                   2      two requests outstanding each
 bytes per line               2      enough for partial writes and overlays
-requests per run             3      any mix of kinds, lines and requesters
+requests per run             3      any mix of kinds, lines and requesters, 2
+                                    in runs with an uncorrectable word or a
+                                    scrub visit
 failed memory reads per run  1
-data bit flips per run       1      pipeline model only
+data errors per run          1      pipeline model only, a flipped bit or an
+                                    uncorrectable word
 response queue               2      pipeline model only
 ===========================  =====  ==================================================
 
@@ -147,6 +171,7 @@ models.
 * At most one MSHR and one way hold each line, and at most one entry of a
   line is in flight and one waiting.
 * Poisoned lines are never dirty, and pending entries belong to live MSHRs.
+* No correction write is pushed into a full queue (pipeline model).
 * No reachable state is without a move (the checker's deadlock check).
 
 Every change of state except the end of a run makes progress (a request
@@ -164,7 +189,7 @@ with its load. Both models found no error.
 model           states      rules fired  run time
 ==============  ==========  ===========  ==============
 slice_msg.m     1,658,065   5,410,865    86 s to 163 s
-slice_pipe.m    1,585,585   5,814,258    28 s to 52 s
+slice_pipe.m    1,682,449   4,519,713    88 s
 ==============  ==========  ===========  ==============
 
 5 What the models leave out
@@ -172,11 +197,18 @@ slice_pipe.m    1,585,585   5,814,258    28 s to 52 s
 
 The models leave out the following, which the slice testbench must cover.
 
-* more than one set, so the reservation table never refuses an op and the
-  bypass of empty queues does not occur
+* more than one set of lines, so the reservation table never refuses an op
+  of set 0 for want of an MSHR or buffer entry, and the bypass of empty
+  queues does not occur
 * more than three requests in a run, and more than two outstanding per
   requester
-* tag and state ECC, scrub and the maintenance walker
+* a correction queue of more than one entry. With one entry a queued
+  correction stops every other op for want of a queue entry, so the set
+  hold is never what stops an op, and the model with ECC_HOLD false finds
+  no error (the case of section 6.3 needs a second entry)
+* a flipped bit and an uncorrectable word in one run, and three requests
+  beside a scrub visit or an uncorrectable word
+* tag and state ECC, the maintenance walker, and scrub of the lines' own set
 * write-back errors (a B response with SLVERR)
 * RRIP, which is replaced by a free choice among the legal victims
 * the non-temporal hint, isochronous priority and aging
@@ -246,6 +278,44 @@ correction writes last and without the set hold.
 
 The fix gives correction writes the top priority and holds the set until the
 correction write issues.
+
+6.4 Correction pushed without a reserved entry
+-----------------------------------------------
+
+The case was found with FIX_RESERVE set to false in slice_pipe.m, which lets
+an op issue without a queue entry for the correction it may push.
+
+1. A read of line L1 misses and arms an MSHR. A second read of L1 arrives.
+2. The fill returns SLVERR and installs L1 poisoned in way 1. A bit of
+   way 1 flips.
+3. A scrub op of the second set issues while the fill is still in the
+   pipeline, and the second read issues two cycles after it.
+4. The scrub finds a word to correct and pushes it into the one entry.
+5. The second read hits way 1, answers SLVERR for the poison and pushes a
+   correction of the flipped bit into the full queue.
+
+The slice reserves an entry for every op but a correction at issue, as
+section 16.3 of the specification states.
+
+6.5 Merge over an uncorrectable word
+------------------------------------
+
+The case was found with MERGE_OVER_BAD set to true in slice_pipe.m, which
+merges a partial write into a line whose word is uncorrectable and clears
+its poison, as for a good line.
+
+1. A read of line L1 misses and arms an MSHR, and a write of byte 0 of L1
+   parks behind it.
+2. The fill installs L1 clean in way 1. A word of way 1 becomes
+   uncorrectable.
+3. The write replays and hits way 1. The merge writes the line back with new
+   check bits, so the corrupt byte 1 becomes good data of a dirty line.
+4. At the end of the run the cache holds the corrupt byte, where the
+   reference holds memory's value.
+
+The slice cancels the merge, poisons the line with a correction write and
+sends the written bytes to memory as a masked entry (section 6.3 of the
+specification).
 
 7 Decisions
 ===========

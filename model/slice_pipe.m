@@ -15,12 +15,22 @@ const
   PENDS    : 2;
   WBBS     : 2;
   BYTES    : 2;
+  -- A run with the scrub visit of set 1 has one request fewer
   OPS      : 3;
-  EVENTS   : OPS+1;
+  EVENTS   : OPS+2;
   UNDEF    : EVENTS+1;
   MEM_ERRS : 1;
-  FLIPS    : 1;
+  ERRS     : 1;
   RSPQ     : 2;
+
+  -- Correction queue (eight entries in the slice), which one scrub visit
+  -- of a second set competes for in runs with an uncorrectable word, and in
+  -- some runs with a flipped bit
+  FIXQ     : 1;
+
+  -- Data left in a byte by a merge over an uncorrectable word, which no
+  -- write ever takes (writes take 1 to OPS)
+  GARBAGE  : EVENTS;
 
   -- Pipeline stages: tag read 1-2, compare 3, data 4-5, check 6
   STAGE_CMP  : 3;
@@ -33,8 +43,16 @@ const
   -- Set to false to issue correction writes last, without the set hold
   ECC_HOLD        : true;
 
+  -- Set to false to push corrections without an entry reserved at issue
+  FIX_RESERVE     : true;
+
+  -- Set to true to merge a partial write into a line whose data word is
+  -- uncorrectable and clear its poison, as for a good line
+  MERGE_OVER_BAD  : false;
+
 type
   ReqId   : 0..REQS-1;
+  SetId   : 0..1;
   SlotId  : 0..SLOTS-1;
   LineId  : scalarset(LINES);
   WayId   : 0..WAYS-1;
@@ -83,6 +101,7 @@ type
     dirty  : boolean;
     poison : boolean;
     flip   : boolean;
+    bad    : boolean;
     data   : Data;
   end;
 
@@ -138,30 +157,42 @@ type
     data  : Data;
   end;
 
-  -- Op in the pipeline (the set interlock admits one at a time)
-  Kind : enum { K_REQ, K_REPLAY, K_FILL, K_FIX };
+  -- Correction write: corrected data, or poison for the way
+  Fix : record
+    set    : SetId;
+    way    : WayId;
+    poison : boolean;
+    data   : Data;
+  end;
+
+  -- Op in one pipeline stage. Set 0 holds the lines, and set 1 is only
+  -- visited by scrub ops (K_BG) that may find a correctable word. The set
+  -- interlock admits one op of each set at a time.
+  Kind : enum { K_REQ, K_REPLAY, K_FILL, K_FIX, K_BG };
 
   PipeOp : record
-    valid : boolean;
-    kind  : Kind;
-    stage : 1..STAGE_LAST;
-    req   : ReqId;
-    slot  : SlotId;
-    mshr  : MshrId;
+    valid  : boolean;
+    kind   : Kind;
+    set    : SetId;
+    req    : ReqId;
+    slot   : SlotId;
+    mshr   : MshrId;
+    push   : boolean;
+    fix    : Fix;
   end;
 
-  Fix : record
-    pending : boolean;
-    way     : WayId;
-    data    : Data;
-  end;
 
 var
-  -- Pipeline
-  pipe      : PipeOp;
-  fix       : Fix;
+  -- Pipeline, correction queue and the scrub visits of set 1
+  pipe      : array [1..STAGE_LAST] of PipeOp;
+  fixq      : array [0..FIXQ-1] of Fix;
+  fixn      : 0..FIXQ;
+  fix_busy  : boolean;
+  bg_want   : boolean;
+  bg_done   : boolean;
   rspq      : 0..RSPQ;
-  flips     : 0..FLIPS;
+  errs      : 0..ERRS;
+  spent     : 0..1;
   turn      : ReqId;
 
   -- Requesters
@@ -401,13 +432,39 @@ begin
   end;
 end;
 
+-- Bytes of a write that the line cannot take, over the bytes of an older
+-- entry of the line in flight
+procedure PutMasked(l : LineId; m : Mask; v : Val);
+var e : WbbId; pm : Mask; d : Data;
+begin
+  for b : ByteId do
+    pm[b] := m[b];
+    d[b] := v;
+  end;
+  if !HasEntry(l, E_WAIT) & HasEntry(l, E_FLIGHT) then
+    e := EntryOf(l, E_FLIGHT);
+    for b : ByteId do
+      if !m[b] & wbb[e].mask[b] then
+        pm[b] := true;
+        d[b] := wbb[e].data[b];
+      endif;
+    end;
+  endif;
+  WbbWrite(l, pm, d);
+end;
+
 procedure Evict(w : WayId);
 var full : Mask;
 begin
   if way[w].valid & way[w].dirty then
     assert !way[w].poison "dirty poisoned line";
-    for b : ByteId do full[b] := true; end;
-    WbbWrite(way[w].line, full, way[w].data);
+    if way[w].bad then
+      -- The victim read finds the word, and the dirty bytes are lost
+      Perform(way[w].line, UNDEF);
+    else
+      for b : ByteId do full[b] := true; end;
+      WbbWrite(way[w].line, full, way[w].data);
+    endif;
   endif;
   undefine way[w];
   way[w].valid := false;
@@ -484,6 +541,28 @@ end;
 -- Lookup: new requests and replays
 -- ============================================================================
 
+-- Correction of the op at the compare stage, pushed at its last stage
+procedure Schedule(w : WayId; poison : boolean; d : Data);
+begin
+  pipe[STAGE_CMP].push := true;
+  pipe[STAGE_CMP].fix.set := 0;
+  pipe[STAGE_CMP].fix.way := w;
+  pipe[STAGE_CMP].fix.poison := poison;
+  pipe[STAGE_CMP].fix.data := d;
+end;
+
+-- A read finds the uncorrectable word: dirty bytes are lost, and the line
+-- is poisoned by a correction write
+procedure Spoil(w : WayId);
+begin
+  if way[w].dirty then
+    Perform(way[w].line, UNDEF);
+  endif;
+  way[w].dirty := false;
+  poisoned[way[w].line] := true;
+  Schedule(w, true, way[w].data);
+end;
+
 function Decide(r : ReqId; s : SlotId; own : Owner; v : WayId) : Plan;
 var q : Request; w : WayId;
 begin
@@ -503,6 +582,9 @@ begin
     else
       if way[w].poison & !Full(q.mask) then
         return WbbRoom(q.line) ? P_HIT_DROP : P_STALL;
+      endif;
+      if way[w].bad & !Full(q.mask) & !MERGE_OVER_BAD then
+        return WbbRoom(q.line) ? P_HIT_WRITE : P_STALL;
       endif;
       return P_HIT_WRITE;
     endswitch;
@@ -536,6 +618,7 @@ begin
   way[w].data := d;
   way[w].poison := poison;
   way[w].flip := false;
+  way[w].bad := false;
   way[w].dirty := dirty;
 end;
 
@@ -576,37 +659,57 @@ begin
 
   case P_HIT_READ:
     w := HitWay(q.line);
-    Answer(r, s, way[w].data, way[w].poison);
-    if way[w].flip then
+    if way[w].bad & !way[w].poison then
+      Spoil(w);
+    endif;
+    Answer(r, s, way[w].data, way[w].poison | way[w].bad);
+    if way[w].flip & !way[w].bad then
       -- Corrected data was returned, so the line is rewritten in place
-      fix.pending := true;
-      fix.way := w;
-      fix.data := way[w].data;
+      Schedule(w, false, way[w].data);
     endif;
 
   case P_HIT_CONS:
     w := HitWay(q.line);
     d := way[w].data;
-    Answer(r, s, d, way[w].poison);
+    if way[w].bad then
+      poisoned[q.line] := true;
+    endif;
+    Answer(r, s, d, way[w].poison | way[w].bad);
     undefine way[w];
     way[w].valid := false;
 
   case P_HIT_WRITE:
     w := HitWay(q.line);
-    for b : ByteId do
-      if q.mask[b] then way[w].data[b] := q.value; endif;
-    end;
-    way[w].dirty := true;
-    way[w].poison := false;
-    way[w].flip := false;
-    AnswerWrite(r, s);
+    if way[w].bad & !Full(q.mask) & !MERGE_OVER_BAD then
+      -- No merge: the line is poisoned, and the write's bytes go to memory
+      if way[w].dirty then
+        Perform(q.line, UNDEF);
+      endif;
+      way[w].dirty := false;
+      Schedule(w, true, way[w].data);
+      PutMasked(q.line, q.mask, q.value);
+      AnswerWrite(r, s);
+      poisoned[q.line] := true;
+    else
+      for b : ByteId do
+        if q.mask[b] then
+          way[w].data[b] := q.value;
+        elsif way[w].bad then
+          way[w].data[b] := GARBAGE;
+        endif;
+      end;
+      way[w].dirty := true;
+      way[w].poison := false;
+      way[w].flip := false;
+      way[w].bad := false;
+      AnswerWrite(r, s);
+    endif;
 
   case P_HIT_DROP:
     w := HitWay(q.line);
     undefine way[w];
     way[w].valid := false;
-    for b : ByteId do d[b] := q.value; end;
-    WbbWrite(q.line, q.mask, d);
+    PutMasked(q.line, q.mask, q.value);
     AnswerWrite(r, s);
 
   case P_BUF_READ:
@@ -697,12 +800,18 @@ begin
   issued := 0;
   writes := 0;
   mem_errs := 0;
-  undefine pipe;
-  pipe.valid := false;
-  undefine fix;
-  fix.pending := false;
+  for st : 1..STAGE_LAST do
+    undefine pipe[st];
+    pipe[st].valid := false;
+  end;
+  undefine fixq;
+  fixn := 0;
+  fix_busy := false;
+  bg_want := false;
+  bg_done := false;
   rspq := 0;
-  flips := 0;
+  errs := 0;
+  spent := 0;
   turn := 0;
   for w : WayId do
     undefine way[w];
@@ -743,7 +852,7 @@ end;
 
 ruleset r : ReqId; a : Ask; l : LineId do
   rule "issue"
-    issued < OPS & (!req[r][0].valid | !req[r][1].valid) &
+    issued + spent < OPS & (!req[r][0].valid | !req[r][1].valid) &
     (r = 0 ? (a != A_BWR_LINE & a != A_BWR_BYTE) : a = A_WR_LINE)
   ==>
   var s : SlotId; o : Op;
@@ -847,13 +956,45 @@ begin
   rspq := rspq - 1;
 end;
 
-ruleset w : WayId do
+-- Issue ignores data errors, so an error that strikes between issue and
+-- compare acts as one that struck before the issue
+function QuietStages() : boolean;
+begin
+  return !pipe[1].valid & !pipe[2].valid;
+end;
+
+rule "scrub visit of set 1"
+  spent = 1 & !bg_done
+==>
+begin
+  bg_want := true;
+  bg_done := true;
+end;
+
+ruleset w : WayId; visit : boolean do
   rule "data bit flip"
-    way[w].valid & !way[w].flip & flips < FLIPS
+    way[w].valid & !way[w].flip & errs < ERRS & QuietStages() &
+    (!visit | issued < OPS)
   ==>
   begin
     way[w].flip := true;
-    flips := flips + 1;
+    errs := errs + 1;
+    if visit then
+      spent := 1;
+    endif;
+  end;
+end;
+
+ruleset w : WayId do
+
+  rule "data word lost"
+    way[w].valid & !way[w].bad & !way[w].poison & errs < ERRS &
+    issued < OPS & QuietStages()
+  ==>
+  begin
+    way[w].bad := true;
+    errs := errs + 1;
+    spent := 1;
   end;
 end;
 
@@ -948,21 +1089,64 @@ begin
   return exists s : SlotId do RequestReady(r, s) end;
 end;
 
-procedure Start(k : Kind);
+procedure Start(k : Kind; t : SetId);
 begin
-  undefine pipe;
-  pipe.valid := true;
-  pipe.kind := k;
-  pipe.stage := 1;
+  undefine pipe[1];
+  pipe[1].valid := true;
+  pipe[1].kind := k;
+  pipe[1].set := t;
+  pipe[1].push := false;
+end;
+
+-- ============================================================================
+-- Set interlock and the correction queue
+-- ============================================================================
+
+function SetBusy(t : SetId) : boolean;
+begin
+  return exists st : 1..STAGE_LAST do pipe[st].valid & pipe[st].set = t end;
+end;
+
+-- Sets with a correction queued are held until it issues
+function Held(t : SetId) : boolean;
+begin
+  return ECC_HOLD & exists i : 0..FIXQ-1 do i < fixn & fixq[i].set = t end;
+end;
+
+-- Every op but a correction reserves a queue entry at issue and keeps it
+-- until its last stage
+function FixRoom() : boolean;
+var n : 0..STAGE_LAST;
+begin
+  if !FIX_RESERVE then
+    return true;
+  endif;
+  n := 0;
+  for st : 1..STAGE_LAST do
+    if pipe[st].valid & pipe[st].kind != K_FIX then
+      n := n + 1;
+    endif;
+  end;
+  return FIXQ - fixn > n;
+end;
+
+function FixReady() : boolean;
+begin
+  return fixn > 0 & !fix_busy & !SetBusy(fixq[0].set);
+end;
+
+function SetReady(t : SetId) : boolean;
+begin
+  return !SetBusy(t) & !Held(t) & FixRoom();
 end;
 
 procedure StartRequest(r : ReqId);
 begin
   for s : SlotId do
     if RequestReady(r, s) then
-      Start(K_REQ);
-      pipe.req := r;
-      pipe.slot := s;
+      Start(K_REQ, 0);
+      pipe[1].req := r;
+      pipe[1].slot := s;
       req[r][s].taken := true;
       turn := 1-r;
       return;
@@ -970,33 +1154,44 @@ begin
   end;
 end;
 
--- Priority: correction write, fills, replays, then the two classes in turn
+-- Priority: correction write, fills, replays, the two classes in turn,
+-- then the scrub of set 1
 procedure IssueOne();
 begin
-  if fix.pending & ECC_HOLD then
-    Start(K_FIX);
+  if FixReady() & ECC_HOLD then
+    Start(K_FIX, fixq[0].set);
+    fix_busy := true;
     return;
   endif;
-  for m : MshrId do
-    if FillReady(m) then
-      Start(K_FILL);
-      pipe.mshr := m;
+  if SetReady(0) then
+    for m : MshrId do
+      if FillReady(m) then
+        Start(K_FILL, 0);
+        pipe[1].mshr := m;
+        return;
+      endif;
+    end;
+    for m : MshrId do
+      if ReplayReady(m) then
+        Start(K_REPLAY, 0);
+        pipe[1].mshr := m;
+        return;
+      endif;
+    end;
+    if ClassReady(turn) then
+      StartRequest(turn);
+      return;
+    elsif ClassReady(1-turn) then
+      StartRequest(1-turn);
       return;
     endif;
-  end;
-  for m : MshrId do
-    if ReplayReady(m) then
-      Start(K_REPLAY);
-      pipe.mshr := m;
-      return;
-    endif;
-  end;
-  if ClassReady(turn) then
-    StartRequest(turn);
-  elsif ClassReady(1-turn) then
-    StartRequest(1-turn);
-  elsif fix.pending then
-    Start(K_FIX);
+  endif;
+  if bg_want & SetReady(1) then
+    Start(K_BG, 1);
+    bg_want := false;
+  elsif FixReady() then
+    Start(K_FIX, fixq[0].set);
+    fix_busy := true;
   endif;
 end;
 
@@ -1015,28 +1210,29 @@ end;
 
 -- The victim v is usable, or no victim would be, which the stage reports
 function CompareOk(v : WayId) : boolean;
-var p : PendId;
+var p : PendId; o : PipeOp;
 begin
-  if !pipe.valid | pipe.stage != STAGE_CMP then
+  o := pipe[STAGE_CMP];
+  if !o.valid then
     return true;
   endif;
-  switch pipe.kind
+  switch o.kind
   case K_REQ:
-    return Decide(pipe.req, pipe.slot, NoOwner(), v) != P_STALL |
+    return Decide(o.req, o.slot, NoOwner(), v) != P_STALL |
            forall u : WayId do
-             Decide(pipe.req, pipe.slot, NoOwner(), u) = P_STALL end;
+             Decide(o.req, o.slot, NoOwner(), u) = P_STALL end;
   case K_REPLAY:
-    if ReplayServed(pipe.mshr) then
+    if ReplayServed(o.mshr) then
       return true;
     endif;
-    p := HeadPend(pipe.mshr);
-    return Decide(pend[p].req, pend[p].slot, OwnerOf(pipe.mshr), v) != P_STALL |
+    p := HeadPend(o.mshr);
+    return Decide(pend[p].req, pend[p].slot, OwnerOf(o.mshr), v) != P_STALL |
            forall u : WayId do
-             Decide(pend[p].req, pend[p].slot, OwnerOf(pipe.mshr), u) = P_STALL
+             Decide(pend[p].req, pend[p].slot, OwnerOf(o.mshr), u) = P_STALL
            end;
   case K_FILL:
-    return FillOk(pipe.mshr, v) |
-           forall u : WayId do !FillOk(pipe.mshr, u) end;
+    return FillOk(o.mshr, v) |
+           forall u : WayId do !FillOk(o.mshr, u) end;
   else
     return true;
   endswitch;
@@ -1130,49 +1326,92 @@ begin
 end;
 
 procedure Compare(v : WayId);
+var o : PipeOp; f : Fix;
 begin
-  switch pipe.kind
+  o := pipe[STAGE_CMP];
+  switch o.kind
   case K_REQ:
-    assert Decide(pipe.req, pipe.slot, NoOwner(), v) != P_STALL
+    assert Decide(o.req, o.slot, NoOwner(), v) != P_STALL
       "request stalled after issue";
-    Lookup(pipe.req, pipe.slot, NoOwner(), v);
+    Lookup(o.req, o.slot, NoOwner(), v);
   case K_REPLAY:
-    DoReplay(pipe.mshr, v);
+    DoReplay(o.mshr, v);
   case K_FILL:
-    DoFill(pipe.mshr, v);
+    DoFill(o.mshr, v);
   case K_FIX:
-    if way[fix.way].valid then
-      way[fix.way].data := fix.data;
-      way[fix.way].flip := false;
+    f := fixq[0];
+    if f.set = 0 & way[f.way].valid then
+      if f.poison then
+        way[f.way].poison := true;
+        way[f.way].dirty := false;
+      else
+        way[f.way].data := f.data;
+        way[f.way].flip := false;
+        way[f.way].bad := false;
+      endif;
     endif;
-    undefine fix;
-    fix.pending := false;
+    for i : 0..FIXQ-1 do
+      if i < FIXQ-1 then
+        fixq[i] := fixq[i+1];
+      endif;
+    end;
+    undefine fixq[FIXQ-1];
+    fixn := fixn - 1;
+    fix_busy := false;
+  case K_BG:
   endswitch;
+end;
+
+-- The op at the last stage pushes its correction, or the scrub of set 1
+-- pushes one when it found a word to correct
+procedure Push(found : boolean);
+var o : PipeOp;
+begin
+  o := pipe[STAGE_LAST];
+  if (o.kind = K_BG & found) | (o.kind != K_BG & o.kind != K_FIX & o.push) then
+    assert fixn < FIXQ "correction dropped, queue full";
+    if o.kind = K_BG then
+      undefine fixq[fixn];
+      fixq[fixn].set := 1;
+      fixq[fixn].way := 0;
+      fixq[fixn].poison := false;
+      for b : ByteId do fixq[fixn].data[b] := 0; end;
+    else
+      fixq[fixn] := o.fix;
+    endif;
+    fixn := fixn + 1;
+  endif;
+end;
+
+function ScrubAtEnd() : boolean;
+begin
+  return pipe[STAGE_LAST].valid & pipe[STAGE_LAST].kind = K_BG;
 end;
 
 -- ============================================================================
 -- Clock: advance the pipeline, then issue into the empty stage
 -- ============================================================================
 
-ruleset v : WayId do
+ruleset v : WayId; found : boolean do
   rule "clock"
-    CompareOk(v)
+    CompareOk(v) & (!found | ScrubAtEnd()) & (v = 0 | pipe[STAGE_CMP].valid)
   ==>
+  var st : 0..STAGE_LAST;
   begin
-    if pipe.valid then
-      if pipe.stage = STAGE_CMP then
-        Compare(v);
-      endif;
-      if pipe.stage = STAGE_LAST then
-        undefine pipe;
-        pipe.valid := false;
-      else
-        pipe.stage := pipe.stage + 1;
-      endif;
+    if pipe[STAGE_LAST].valid then
+      Push(found);
     endif;
-    if !pipe.valid then
-      IssueOne();
+    if pipe[STAGE_CMP].valid then
+      Compare(v);
     endif;
+    st := STAGE_LAST;
+    while st > 1 do
+      pipe[st] := pipe[st-1];
+      st := st - 1;
+    end;
+    undefine pipe[1];
+    pipe[1].valid := false;
+    IssueOne();
   end;
 end;
 
@@ -1186,11 +1425,12 @@ begin
          (forall m : MshrId do mshr[m].state = M_FREE & rd[m].state = R_NONE end) &
          (forall p : PendId do !pend[p].valid end) &
          (forall e : WbbId do wbb[e].state = E_FREE & wr[e].state = W_NONE end) &
-         !pipe.valid & !fix.pending & rspq = 0;
+         (forall st : 1..STAGE_LAST do !pipe[st].valid end) &
+         fixn = 0 & !bg_want & rspq = 0;
 end;
 
 rule "finish"
-  issued = OPS & Idle()
+  issued + spent = OPS & Idle()
 ==>
 var g : Mark; have : Val;
 begin
@@ -1239,8 +1479,9 @@ invariant "replaying MSHRs have a pending list"
 invariant "every request held exactly once"
   forall r : ReqId do forall s : SlotId do
     (req[r][s].valid & req[r][s].taken &
-     !(pipe.valid & pipe.kind = K_REQ & pipe.req = r & pipe.slot = s &
-       pipe.stage <= STAGE_CMP)) ->
+     !(exists st : 1..STAGE_CMP do
+         pipe[st].valid & pipe[st].kind = K_REQ & pipe[st].req = r &
+         pipe[st].slot = s end)) ->
       ((exists m : MshrId do mshr[m].state = M_WAIT & mshr[m].req = r &
                              mshr[m].slot = s end) !=
        (exists p : PendId do pend[p].valid & pend[p].req = r &

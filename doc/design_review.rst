@@ -281,3 +281,12 @@ and what became of each. Each row's test failed before its fix.
      - The write is refused with PSLVERR and logged as ERR_CONS_REFUSED, so
        software retries it.
      - none, found by reading the register block
+   * - WK-7
+     - A walk visit that drops a line and loses another to an uncorrectable
+       tag counts one drop, and a lookup takes the lines lost to tag errors
+       off its own partition, so PART_OCC drifts.
+     - lesser
+     - The slice event carries a count of lost lines per partition, read
+       from each lost entry's PART field, and the event unit subtracts it
+       beside the other events.
+     - top_maint_tag_drop

@@ -54,7 +54,8 @@ top_partition_masks                   random traffic through partitions with dis
 top_maint_*                           every maintenance operation and scope under traffic and on known
                                       lines, a full set cleaned (DR-01), a window made non-cacheable
                                       while dirty (DR-04), the whole-cache clean time at full size, a
-                                      reset during a walk
+                                      reset during a walk, PART_OCC after tags lost beside a walk drop
+                                      and beside a lookup from another partition (WK-7)
 host_*                                the host port alone: bursts of every type and size, ID order, full
                                       reorder buffer, errors, line ops, uncached pieces, commit hold, reset
 xbar_smoke                            crossbar hash, per-path order, both classes, two-cycle latency

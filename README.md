@@ -79,7 +79,7 @@ The following figures were measured on this release. Each names the make target 
 | cells, area and flops of the full-size design | none | 1,963,979 cells, 285,064 um2 of logic and 1,769,145 um2 of macros, 467,749 flops | `make synth` |
 | flops by unit | none | slices 257,440 (8), memory ports 75,912 (2), host ports 63,336 (4), crossbar 38,148, stash 22,609, registers 4,854, events 2,824, ring manager 2,431, maintenance 195 | `make synth` |
 | message model of the slice miss handling | no error | no error, 1,658,065 states | `make model` |
-| pipeline model of the slice | no error | no error, 1,585,585 states | `make model` |
+| pipeline model of the slice, with the correction queue and uncorrectable words | no error | no error, 1,682,449 states | `make model` |
 
 ## Known issues
 
@@ -98,5 +98,5 @@ Every item below is open in this release.
 | The refusal of a consumer-pointer write in the cycle of an overwrite move has no test | found by reading the register block (review row WK-6); the fix is in, the race is not provoked by any test |
 | Lines lost to an uncorrectable state entry stay in PART_OCC | the set's valid bits are unknown after such an error, so the count keeps those lines (section 16.3 of the specification) |
 | The slice model's progress argument is not checked by the tool | the checker's liveness pass ran past five minutes |
-| The pipeline model of the slice holds one correction and no uncorrectable error | slice_pipe.m does not cover the eight-entry correction queue with its reservation at issue, nor the poison kept by a write merge that meets an uncorrectable word; unit tests cover both |
+| The pipeline model of the slice holds a one-entry correction queue | at that size a queued correction stops every other op for want of an entry, so the set hold is not what stops an op (doc/slice_model.rst section 5); unit tests cover the eight-entry queue |
 | Mutants M016 and M022 survive | waived, with their reasons in the table |

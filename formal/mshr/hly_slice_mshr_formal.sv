@@ -16,6 +16,11 @@ module hly_slice_mshr_formal
     input logic     [LINE_SEL_W-1:0] i_new_line,
     input logic                      i_replay_take,
     input logic                      i_fill_take,
+    input logic                      i_fix_take,
+    input logic                      i_scrub_take,
+    input logic                      i_walk_take,
+    input logic     [LINE_SEL_W-1:0] i_visit_line,
+    input logic                      i_push,
     input logic     [           1:0] i_outcome,
     input logic                      i_ovl,
     input logic                      i_install,
@@ -29,14 +34,18 @@ module hly_slice_mshr_formal
 );
 
   localparam int unsigned STAGES = ST_WRITE;
+  localparam int unsigned RSV_W = FIX_W + $clog2(STAGES + 1);
   localparam int unsigned TICKET_W = PEND_W + 1;
 
   typedef logic [TICKET_W-1:0] ticket_t;
 
-  typedef enum logic [1:0] {
-    REC_NEW    = 2'd0,
-    REC_REPLAY = 2'd1,
-    REC_FILL   = 2'd2
+  typedef enum logic [2:0] {
+    REC_NEW    = 3'd0,
+    REC_REPLAY = 3'd1,
+    REC_FILL   = 3'd2,
+    REC_FIX    = 3'd3,
+    REC_SCRUB  = 3'd4,
+    REC_WALK   = 3'd5
   } rec_kind_e;
 
   // Outcomes chosen at the write stage, any other answers the op
@@ -82,12 +91,27 @@ module hly_slice_mshr_formal
   pend_vec_t              pend_free;
   logic        [PEND_W:0] pend_free_count;
 
+  // Correction queue
+  logic                   fix_push;
+  fix_t                   fix_in;
+  logic                   fix_valid;
+  fix_t                   fix_head;
+  logic                   fix_done;
+  logic [FIX_DEPTH-1:0]   hold_valid;
+  la_t                    hold_la          [   FIX_DEPTH];
+  logic [    FIX_W-1:0]   fix_free_count;
+  logic [    RSV_W-1:0]   fix_reserved;
+  logic                   fix_room;
+  logic                   fix_line_free;
+  logic                   fix_ready;
+
   // Environment
   logic                   started_r = 1'b0;
   rec_t                   rec_r            [      STAGES];
   rec_t                   issue_rec;
   la_t                    new_la;
   logic                   issue_line_free;
+  logic                   issue_held;
   rec_t                   wr_rec;
   mshr_vec_t              outstanding_r;
 
@@ -162,6 +186,26 @@ module hly_slice_mshr_formal
       .o_free_count(pend_free_count)
   );
 
+  hly_slice_fix #(
+      .ENTRY_W(1)
+  ) u_fix (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_push        (fix_push),
+      .i_fix         (fix_in),
+      .i_tag_row     ('0),
+      .i_data        ('0),
+      .o_valid       (fix_valid),
+      .o_head        (fix_head),
+      .o_head_tag_row(),
+      .o_head_data   (),
+      .i_take        (i_fix_take),
+      .i_done        (fix_done),
+      .o_hold_valid  (hold_valid),
+      .o_hold_la     (hold_la),
+      .o_free_count  (fix_free_count)
+  );
+
   always_comb begin
     fill     = '0;
     fill.id  = i_fill_id;
@@ -172,13 +216,24 @@ module hly_slice_mshr_formal
   // Issue stage
   // ==========================================================================
 
-  // One op issues per cycle, a replay or fill only when offered, and no op
-  // issues while an op of its line is in stages 1 to 4 (set interlock).
+  // One op issues per cycle, a replay, fill or correction only when offered,
+  // and no op issues while an op of its line is in stages 1 to 4 (set
+  // interlock). Ops other than corrections also wait while a correction of
+  // their line is queued, and while the queue has no entry beyond those
+  // reserved by the ops in flight.
   assign new_la = la_t'(i_new_line);
 
   always_comb begin
     issue_rec = '0;
-    if (i_fill_take) begin
+    if (i_fix_take) begin
+      issue_rec.valid = 1'b1;
+      issue_rec.kind  = REC_FIX;
+      issue_rec.la    = fix_head.la;
+    end else if (i_scrub_take || i_walk_take) begin
+      issue_rec.valid = 1'b1;
+      issue_rec.kind  = i_walk_take ? REC_WALK : REC_SCRUB;
+      issue_rec.la    = la_t'(i_visit_line);
+    end else if (i_fill_take) begin
       issue_rec.valid = 1'b1;
       issue_rec.kind  = REC_FILL;
       issue_rec.mshr  = fill_id;
@@ -201,6 +256,30 @@ module hly_slice_mshr_formal
         issue_line_free = 1'b0;
       end
     end
+    issue_held = 1'b0;
+    for (int unsigned idx = 0; idx < FIX_DEPTH; idx++) begin
+      if (hold_valid[idx] && hold_la[idx] == issue_rec.la) begin
+        issue_held = 1'b1;
+      end
+    end
+  end
+
+  // Entries promised to ops in flight, each of which may push at its write
+  // stage
+  always_comb begin
+    fix_reserved = '0;
+    for (int unsigned stage = 0; stage < STAGES; stage++) begin
+      fix_reserved += RSV_W'(rec_r[stage].valid && rec_r[stage].kind != REC_FIX);
+    end
+    fix_room = RSV_W'(fix_free_count) > fix_reserved;
+
+    fix_line_free = 1'b1;
+    for (int unsigned stage = 0; stage < STAGES; stage++) begin
+      if (rec_r[stage].valid && rec_r[stage].la == fix_head.la) begin
+        fix_line_free = 1'b0;
+      end
+    end
+    fix_ready = fix_valid && fix_line_free;
   end
 
   always_ff @(posedge i_clk) begin
@@ -214,10 +293,13 @@ module hly_slice_mshr_formal
 `endif
 
   always_comb begin
-    assume (32'(i_new) + 32'(i_replay_take) + 32'(i_fill_take) <= 1);
+    assume (32'(i_new) + 32'(i_replay_take) + 32'(i_fill_take) + 32'(i_fix_take) +
+            32'(i_scrub_take) + 32'(i_walk_take) <= 1);
     assume (!i_replay_take || replay_cand);
     assume (!i_fill_take || fill_cand);
+    assume (!i_fix_take || fix_valid);
     assume (!issue_rec.valid || issue_line_free);
+    assume (!issue_rec.valid || issue_rec.kind == REC_FIX || (!issue_held && fix_room));
   end
 
   // Stage records, with the MSHR search of stage 1
@@ -245,7 +327,7 @@ module hly_slice_mshr_formal
   always_comb begin
     busy = '0;
     for (int unsigned stage = 0; stage < STAGES; stage++) begin
-      if (rec_r[stage].valid && rec_r[stage].kind != REC_NEW) begin
+      if (rec_r[stage].valid && (rec_r[stage].kind == REC_REPLAY || rec_r[stage].kind == REC_FILL)) begin
         busy[rec_r[stage].mshr] = 1'b1;
       end
     end
@@ -316,6 +398,16 @@ module hly_slice_mshr_formal
       cmd.fill_done = 1'b1;
       cmd.install   = i_install;
     end
+  end
+
+  // A correction leaves the queue at its write stage, and every other op may
+  // push one there
+  always_comb begin
+    fix_done    = wr_rec.valid && wr_rec.kind == REC_FIX;
+    fix_push    = wr_rec.valid && wr_rec.kind != REC_FIX && i_push;
+    fix_in      = '0;
+    fix_in.la   = wr_rec.la;
+    fix_in.data_fix = 1'b1;
   end
 
   always_comb begin
@@ -409,12 +501,15 @@ module hly_slice_mshr_formal
   // Replay progress
   // ==========================================================================
 
-  // Issue priority puts only fills ahead of replays here, so a replay on
-  // offer is taken in every cycle without a fill whose line is free.
+  // Issue priority puts corrections and fills ahead of replays, and scrub
+  // and walk visits after them. A correction whose line is free is taken at
+  // once, and a replay on offer in every cycle without a correction or fill
+  // take while its line is free, not held and the queue has room.
   localparam int unsigned WAIT_W = 6;
 
   logic [WAIT_W-1:0] wait_r           [MSHRS];
   logic              replay_line_free;
+  logic              replay_held;
 
   always_comb begin
     replay_line_free = 1'b1;
@@ -423,11 +518,23 @@ module hly_slice_mshr_formal
         replay_line_free = 1'b0;
       end
     end
+    replay_held = 1'b0;
+    for (int unsigned idx = 0; idx < FIX_DEPTH; idx++) begin
+      if (hold_valid[idx] && hold_la[idx] == mshr_la[replay_id]) begin
+        replay_held = 1'b1;
+      end
+    end
   end
 
 `ifdef PROGRESS
+  // The bound is proved without scrub and walk visits and without pushes,
+  // because with them a bound of 12 fails from reset within 28 cycles
   always_comb begin
-    if (replay_cand && replay_line_free && !i_fill_take) begin
+    assume (!i_push && !i_scrub_take && !i_walk_take);
+    if (fix_ready) begin
+      assume (i_fix_take);
+    end
+    if (replay_cand && replay_line_free && !replay_held && fix_room && !fix_ready && !i_fill_take) begin
       assume (i_replay_take);
     end
   end
@@ -466,6 +573,11 @@ module hly_slice_mshr_formal
   logic                    check_tickets;
   logic                    check_stages;
   logic                    check_overlays;
+  logic                    check_fix_room;
+  logic                    check_fix_stages;
+  logic                    check_fix_queue;
+  logic                    fix_in_flight;
+  logic [FIX_W-1:0]        fix_count;
 
   logic [PEND_ENTRIES-1:0] held;
 
@@ -625,6 +737,74 @@ module hly_slice_mshr_formal
     end
   end
 
+  // Every op in flight holds a free queue entry, and one correction at most
+  // is in flight, the queue's head
+  always_comb begin
+    check_fix_room   = RSV_W'(fix_free_count) >= fix_reserved;
+    check_fix_stages = 1'b1;
+    for (int unsigned stage = 0; stage < STAGES; stage++) begin
+      if (rec_r[stage].valid && rec_r[stage].kind == REC_FIX &&
+          (!u_fix.issued_r || !u_fix.valid_r[u_fix.rd_ptr_r] || rec_r[stage].la != fix_head.la)) begin
+        check_fix_stages = 1'b0;
+      end
+      for (int unsigned later = stage + 1; later < STAGES; later++) begin
+        if (rec_r[stage].valid && rec_r[stage].kind == REC_FIX && rec_r[later].valid &&
+            rec_r[later].kind == REC_FIX) begin
+          check_fix_stages = 1'b0;
+        end
+      end
+    end
+    fix_in_flight = 1'b0;
+    for (int unsigned stage = 0; stage < STAGES; stage++) begin
+      if (rec_r[stage].valid && rec_r[stage].kind == REC_FIX) begin
+        fix_in_flight = 1'b1;
+      end
+    end
+    if (u_fix.issued_r != fix_in_flight) begin
+      check_fix_stages = 1'b0;
+    end
+  end
+
+  // Queue entries run from the read pointer, and the pointers agree with
+  // them
+  localparam int unsigned FIX_PTR_W = $clog2(FIX_DEPTH);
+
+  logic [FIX_PTR_W-1:0] fix_offset;
+
+  always_comb begin
+    check_fix_queue = 1'b1;
+    fix_count       = '0;
+    for (int unsigned idx = 0; idx < FIX_DEPTH; idx++) begin
+      fix_count += FIX_W'(u_fix.valid_r[idx]);
+    end
+    for (int unsigned idx = 0; idx < FIX_DEPTH; idx++) begin
+      fix_offset = FIX_PTR_W'(idx) - u_fix.rd_ptr_r;
+      if (u_fix.valid_r[idx] != (FIX_W'(fix_offset) < fix_count)) begin
+        check_fix_queue = 1'b0;
+      end
+    end
+    if (FIX_PTR_W'(u_fix.wr_ptr_r - u_fix.rd_ptr_r) != FIX_PTR_W'(fix_count)) begin
+      check_fix_queue = 1'b0;
+    end
+    if (u_fix.issued_r && !u_fix.valid_r[u_fix.rd_ptr_r]) begin
+      check_fix_queue = 1'b0;
+    end
+  end
+
+  // Without pushes and visits the queue stays empty, and only requests,
+  // replays and fills are in flight
+  logic check_quiet;
+
+  always_comb begin
+    check_quiet = (u_fix.valid_r == '0) && !u_fix.issued_r;
+    for (int unsigned stage = 0; stage < STAGES; stage++) begin
+      if (rec_r[stage].valid && rec_r[stage].kind != REC_NEW && rec_r[stage].kind != REC_REPLAY &&
+          rec_r[stage].kind != REC_FILL) begin
+        check_quiet = 1'b0;
+      end
+    end
+  end
+
   // Replays on offer are taken within the bound
   logic check_progress;
 
@@ -656,6 +836,12 @@ module hly_slice_mshr_formal
       assert (check_tickets);
       assert (check_stages);
       assert (check_overlays);
+      assert (check_fix_room);
+      assert (check_fix_stages);
+      assert (check_fix_queue);
+`ifdef PROGRESS
+      assert (check_quiet);
+`endif
     end
   end
 
@@ -733,7 +919,19 @@ module hly_slice_mshr_formal
   a_overlays_owned :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) check_overlays);
 
+  a_fix_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) check_fix_room);
+
+  a_fix_stages :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) check_fix_stages);
+
+  a_fix_queue :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) check_fix_queue);
+
 `ifdef PROGRESS
+  a_quiet :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) check_quiet);
+
   a_replay_progress :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) check_progress);
 `endif

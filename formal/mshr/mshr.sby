@@ -32,11 +32,13 @@ full: smtbmc --nomem bitwuzla
 [script]
 plugin -i slang
 ~full: exec -- sed -f small.sed hly_pkg.sv > hly_pkg_small.sv
+~full: exec -- sed -f small.sed hly_slice_pipe_pkg.sv > hly_slice_pipe_pkg_small.sv
 ~small: exec -- sed -f tiny.sed hly_pkg.sv > hly_pkg_tiny.sv
-small: read_slang -D SYNTHESIS -D FORMAL --top hly_slice_mshr_formal hly_pkg_small.sv hly_slice_pipe_pkg.sv hly_arb.sv hly_rf_1r1w.sv fakeregfile_32x46.sv fakeregfile_64x64.sv fakeregfile_128x64.sv hly_slice_mshr.sv hly_slice_pend.sv hly_slice_mshr_formal.sv
-reach: read_slang -D SYNTHESIS -D FORMAL --top hly_slice_mshr_formal -G LINE_SEL_W=1 hly_pkg_tiny.sv hly_slice_pipe_pkg.sv hly_arb.sv hly_rf_1r1w.sv fakeregfile_32x46.sv fakeregfile_64x64.sv fakeregfile_128x64.sv hly_slice_mshr.sv hly_slice_pend.sv hly_slice_mshr_formal.sv
-progress: read_slang -D SYNTHESIS -D FORMAL -D PROGRESS --top hly_slice_mshr_formal hly_pkg_tiny.sv hly_slice_pipe_pkg.sv hly_arb.sv hly_rf_1r1w.sv fakeregfile_32x46.sv fakeregfile_64x64.sv fakeregfile_128x64.sv hly_slice_mshr.sv hly_slice_pend.sv hly_slice_mshr_formal.sv
-full: read_slang -D SYNTHESIS -D FORMAL --top hly_slice_mshr_formal hly_pkg.sv hly_slice_pipe_pkg.sv hly_arb.sv hly_rf_1r1w.sv fakeregfile_32x46.sv fakeregfile_64x64.sv fakeregfile_128x64.sv hly_slice_mshr.sv hly_slice_pend.sv hly_slice_mshr_formal.sv
+~small: exec -- sed -f tiny.sed hly_slice_pipe_pkg.sv > hly_slice_pipe_pkg_tiny.sv
+small: read_slang -D SYNTHESIS -D FORMAL --top hly_slice_mshr_formal hly_pkg_small.sv hly_slice_pipe_pkg_small.sv hly_arb.sv hly_rf_1r1w.sv fakeregfile_32x46.sv fakeregfile_64x64.sv fakeregfile_128x64.sv hly_slice_mshr.sv hly_slice_pend.sv hly_slice_fix.sv hly_slice_mshr_formal.sv
+reach: read_slang -D SYNTHESIS -D FORMAL --top hly_slice_mshr_formal -G LINE_SEL_W=1 hly_pkg_tiny.sv hly_slice_pipe_pkg_tiny.sv hly_arb.sv hly_rf_1r1w.sv fakeregfile_32x46.sv fakeregfile_64x64.sv fakeregfile_128x64.sv hly_slice_mshr.sv hly_slice_pend.sv hly_slice_fix.sv hly_slice_mshr_formal.sv
+progress: read_slang -D SYNTHESIS -D FORMAL -D PROGRESS --top hly_slice_mshr_formal hly_pkg_tiny.sv hly_slice_pipe_pkg.sv hly_arb.sv hly_rf_1r1w.sv fakeregfile_32x46.sv fakeregfile_64x64.sv fakeregfile_128x64.sv hly_slice_mshr.sv hly_slice_pend.sv hly_slice_fix.sv hly_slice_mshr_formal.sv
+full: read_slang -D SYNTHESIS -D FORMAL --top hly_slice_mshr_formal hly_pkg.sv hly_slice_pipe_pkg.sv hly_arb.sv hly_rf_1r1w.sv fakeregfile_32x46.sv fakeregfile_64x64.sv fakeregfile_128x64.sv hly_slice_mshr.sv hly_slice_pend.sv hly_slice_fix.sv hly_slice_mshr_formal.sv
 prep -top hly_slice_mshr_formal
 
 [files]
@@ -49,6 +51,7 @@ prep -top hly_slice_mshr_formal
 ../../rtl/common/macros/fakeregfile_128x64.sv
 ../../rtl/slice/hly_slice_mshr.sv
 ../../rtl/slice/hly_slice_pend.sv
+../../rtl/slice/hly_slice_fix.sv
 hly_slice_mshr_formal.sv
 small.sed
 tiny.sed

@@ -189,7 +189,7 @@ with its load. Both models found no error.
 model           states      rules fired  run time
 ==============  ==========  ===========  ==============
 slice_msg.m     1,658,065   5,410,865    86 s to 163 s
-slice_pipe.m    1,682,449   4,519,713    88 s
+slice_pipe.m    1,682,449   4,519,713    87 s to 88 s
 ==============  ==========  ===========  ==============
 
 5 What the models leave out

@@ -281,6 +281,15 @@ and what became of each. Each row's test failed before its fix.
      - The write is refused with PSLVERR and logged as ERR_CONS_REFUSED, so
        software retries it.
      - regs_unit
+   * - WK-7
+     - A walk visit that drops a line and loses another to an uncorrectable
+       tag counts one drop, and a lookup takes the lines lost to tag errors
+       off its own partition, so PART_OCC drifts.
+     - lesser
+     - The slice event carries a count of lost lines per partition, read
+       from each lost entry's PART field, and the event unit subtracts it
+       beside the other events.
+     - top_maint_tag_drop
 
 6 Register races
 ================
@@ -288,8 +297,7 @@ and what became of each. Each row's test failed before its fix.
 The following table gives the races between register writes and stash
 traffic, which were worked through cycle by cycle on the register block, the
 ring manager and the stash. Each rule is stated in sections 10.7 and 10.8 of
-the specification. The top-level tests named here are not yet written, and
-top_race_random mixes every race under random traffic.
+the specification, and top_race_random mixes every race under random traffic.
 
 .. list-table::
    :header-rows: 1

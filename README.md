@@ -85,14 +85,14 @@ The following figures were measured on this release. Each names the make target 
 | W beats of write-back bursts with memory always ready | one beat per cycle inside a burst | 192 beats of 48 four-line bursts in 206 cycles from the first beat, no idle W cycle inside a burst | `make test` (mem_port_wrate) |
 | self-checking tests passing | all but the known issues | 173 of 173 | `make test` |
 | planted faults killed, proved equivalent or waived | every row, at most 2 waived | 37 of 37 rows: 33 killed, 2 proved equivalent, 2 waived | `make mutants` |
-| formal proofs (sequence tracker, ring pointers, MSHR lists) | every task proved | every task proved: tracker (k-induction, depth 8, windows of 4 and 8), ring pointers (complete), MSHR lists (k-induction at 4 MSHRs, bounded depth 8 at 32) | `make formal` |
+| formal proofs (sequence tracker, ring pointers, MSHR lists and correction queue) | every task proved | every task proved: tracker (k-induction, depth 8, windows of 4 and 8), ring pointers (complete), MSHR lists and correction queue (k-induction at 4 MSHRs and 2 queue entries, bounded depth 8 at 32 MSHRs and 8 entries) | `make formal` |
 | line and branch coverage of rtl/ in Verilator | 90% each | 98.5% of lines (3,531 of 3,583) and 97.2% of branches (1,202 of 1,236) over 37 top-level tests; 24 of 36 cover points hit | `make coverage` |
 | worst setup slack at the slow corner before layout, full size, 450 MHz | 0 ps or more | -55.1 ps on six host-port address paths (-488 ps when this release began) | `make synth` |
 | cells, area and flops of the full-size design | none | 1,963,979 cells, 285,064 um2 of logic and 1,769,145 um2 of macros, 467,749 flops | `make synth` |
 | flops by unit | none | slices 257,440 (8), memory ports 75,912 (2), host ports 63,336 (4), crossbar 38,148, stash 22,609, registers 4,854, events 2,824, ring manager 2,431, maintenance 195 | `make synth` |
 | flops of the memory ports and the stash with slot lines and the stash line queue in register files | none | memory ports 40,230 (2, from 75,912), stash 18,166 (from 22,609), 428,708 flops in all, no flop memory over 4,096 bits | `make synth` (synthesis only, on the tree that merges these changes with the host-port timing work) |
 | message model of the slice miss handling | no error | no error, 1,658,065 states | `make model` |
-| pipeline model of the slice | no error | no error, 1,585,585 states | `make model` |
+| pipeline model of the slice, with the correction queue and uncorrectable words | no error | no error, 1,682,449 states | `make model` |
 
 ## Known issues
 
@@ -113,7 +113,13 @@ Every item below is open in this release.
 | A consumer write taken in the cycle of an overwrite move would pass the model | taking it before or after the move ends in the same pointer and loss, so only top_race_cons_overwrite's demand for at least one refusal in that cycle shows that the check exists |
 | The first error-log entry of two sources that log close together is not predicted | top_race_random checks the count exactly and the first entry's cause against the causes logged in the episode |
 | A walk that drops a line and an uncorrectable tag error in the same visit count one drop | PART_OCC can be off by one after that double event |
+| 12 of the 36 cover points are not hit by the coverage run | the corrupt class and the drop reasons of CRC, header, partial beat, truncation, overlong, no ring and no window, the backpressure and drop-newest shortfalls and a host with all 64 reads open are reached by tests outside dv/coverage.list (top_stash_faults, top_stash_policy_*), whose Verilator runs are too long for CI; Verilator counts only the lines it instruments |
+| The MSHR proof is bounded at full size, and its progress bound leaves out scrub and walk visits | it is unbounded at 4 MSHRs and 4 pending entries, bounded at depth 8 with 32 MSHRs, and its progress bound is proved at 2 MSHRs only and without scrub and walk visits or correction pushes, for which a bound of 12 cycles fails within 28 cycles of reset (formal/README.rst) |
+| Target 4 shows isolation, not what the non-temporal hint is worth | the 1 MiB working set fits its 12 ways and the masks are disjoint, so all three hit rates are 100% |
+| Some races are not predicted by the model and not tested at the top | a commit that changes a ring window's REMAP with bursts in flight, channel enable or resync racing bursts, a ring disabled and re-enabled with bursts in flight (the ring manager's unit tests cover the last) |
+| The refusal of a consumer-pointer write in the cycle of an overwrite move has no test | found by reading the register block (review row WK-6); the fix is in, the race is not provoked by any test |
+| Lines lost to an uncorrectable state entry stay in PART_OCC | the set's valid bits are unknown after such an error, so the count keeps those lines (section 16.3 of the specification) |
 | The slice model's progress argument is not checked by the tool | the checker's liveness pass ran past five minutes |
-| The pipeline model of the slice holds one correction and no uncorrectable error | slice_pipe.m does not cover the eight-entry correction queue with its reservation at issue, nor the poison kept by a write merge that meets an uncorrectable word; unit tests cover both |
+| The pipeline model of the slice holds a one-entry correction queue | at that size a queued correction stops every other op for want of an entry, so the set hold is not what stops an op (doc/slice_model.rst section 5); unit tests cover the eight-entry queue |
 | Mutants M016 and M022 survive | waived, with their reasons in the table |
 | Mutant M045 survives, so `make mutants` fails | a slot that leaves the host reorder buffer keeps its done bit until it is allocated again, and nothing reads that bit while the slot is free; no test can show it and no equivalence proof has finished |

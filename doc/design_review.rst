@@ -171,8 +171,8 @@ each.
        a commit of that window holds the consumer's read that would free it.
      - hang
      - A record slot is reserved before a burst is granted ring space, and
-       records are written to untranslated addresses that a commit never
-       holds.
+       records go to REC_BASE, a translated address that no window decodes,
+       so a commit never holds them.
      - top_stash_rec_full
    * - SR-5
      - A channel's first two bursts arrive swapped, and the first valid burst
@@ -224,12 +224,12 @@ The following table gives the counterexamples of the slice models
      - As DR-08.
      - slice_corr_race
 
-5 Weaknesses of the cache release
-=================================
+5 Weaknesses found in the RTL
+=============================
 
-The following table gives the weaknesses that the first release listed
-after its own reading of the slice, the memory port and the register block,
-and what became of each. Each row's test failed before its fix.
+The following table gives the weaknesses found by reading the slice, the
+memory port and the register block, and what became of each. Each row's test
+failed before its fix.
 
 .. list-table::
    :header-rows: 1

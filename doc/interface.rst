@@ -21,7 +21,7 @@ reset.
 
    host 0..3 AXI4 256b --> hly_host_port x4 --+---------------+----> hly_slice x8 --> hly_mem_port x2 --> AXI4 512b x2
                            uncached pieces ---|---------------|---------------------------^
-   stash AXIS 512b ---> hly_stash_ingress ----+-- hly_xbar ---+
+   stash AXIS 512b ---> hly_stash ------------+-- hly_xbar ---+
                         hly_ring_mgr
    APB4 --> hly_regs (windows, partitions, rings, channels, error log) --> o_irq
 
@@ -160,10 +160,11 @@ Cached lines leave as whole-line write-backs (AxSIZE 6) with the line's byte
 mask as strobes. Write-backs of lines of one aligned 256-byte block that reach
 a memory port within COALESCE_WAIT cycles of the first are sent as INCR bursts
 of up to 4 beats, one burst for each run of consecutive lines. A B response
-acknowledges every line of its burst, and an error response is logged once
-for each of those lines. Fills are single-beat reads with IDs 0 to 63, and the
-uncached stream of host 2p+s uses ID 64+s on memory port p. Memory port 0 serves slices 0 to SLICES/2-1 and the uncached pieces of
-hosts 0 and 1. Memory port 1 serves the other slices and hosts 2 and 3.
+acknowledges every line of its burst, and an error response is logged once for
+each of those lines. Fills are single-beat reads with IDs 0 to 63, and the
+uncached stream of host 2p+s uses ID 64+s on memory port p. Memory port 0
+serves slices 0 to SLICES/2-1 and the uncached pieces of hosts 0 and 1. Memory
+port 1 serves the other slices and hosts 2 and 3.
 
 2.5 APB
 -------
@@ -406,8 +407,8 @@ error answers SLVERR without installing.
 
 A write-back answered SLVERR or DECERR loses its bytes, and the error is
 logged with the line's address. When the write-back was part of a coalesced
-burst, every line of that burst is lost and logged. Reads of those bytes afterwards return
-undefined values.
+burst, every line of that burst is lost and logged. Reads of those bytes
+afterwards return undefined values.
 
 A partial write that hits a line with an uncorrectable data word is not
 merged into the line. The line is poisoned and ERR_ECC_UNCORR is logged, as
@@ -453,12 +454,12 @@ Requests belong to the host class (host ports) or the stash class (stash
 port). Each slice has an input queue and credits per class, so a full stash
 queue never blocks host requests. Beside each input queue a write-data queue
 of two lines holds the data and byte mask of writes, with credits of its own.
-A read reaches the slice with every mask bit set and no data. A request is isochronous when its window's
-ISO bit is set. Every arbiter of the block uses one rule. Isochronous
-requests, and requests that have waited AGE_LIMIT cycles or more, form the
-upper group, and the rest form the lower group. The upper group is served
-round robin ahead of the lower, which is served round robin. A request
-therefore waits at most a bounded time in every arbiter.
+A read reaches the slice with every mask bit set and no data. A request is
+isochronous when its window's ISO bit is set. Every arbiter of the block uses
+one rule. Isochronous requests, and requests that have waited AGE_LIMIT cycles
+or more, form the upper group, and the rest form the lower group. The upper
+group is served round robin ahead of the lower, which is served round robin. A
+request therefore waits at most a bounded time in every arbiter.
 
 9 Errors
 ========
@@ -566,11 +567,11 @@ with a valid header and sequence S is classified as follows.
 =================================  ================================================
 condition                          class and effect
 =================================  ================================================
-d < 64, not received               good; mark it, then advance E over received bursts
+d < 64, not received               good, marked, then E advances over received bursts
 d < 64, received                   duplicate
 -64 <= d < 0, received in history  duplicate
 -64 <= d < 0, not received         late
-64 <= d < 2^31                     gap; E moves to S-63, the unreceived sequences
+64 <= d < 2^31                     gap, E moves to S-63, the unreceived sequences
                                    passed over are lost and counted, S is marked,
                                    then E advances over received bursts
 otherwise (older)                  late
@@ -584,11 +585,12 @@ once sent as a duplicate. Because map bit 0 is clear after every update, a gap
 always loses at least one sequence, and its lost count is (d - 63) minus the
 marked map bits that were passed over.
 
-Good and gap bursts are stored. Late, duplicate and corrupt bursts are
-dropped and counted. Corrupt bursts do not change the tracker. Section 10.7
-gives the bursts that a channel's enable or resync applies to. The tracker classifies one burst every two cycles. It does not read CH_CTRL.EN
-when it classifies, because the receiver already gives a burst of a disabled
-channel a header fault.
+Good and gap bursts are stored. Late, duplicate and corrupt bursts are dropped
+and counted. Corrupt bursts do not change the tracker. Section 10.7 gives the
+bursts that a channel's enable or resync applies to. The tracker classifies
+one burst every two cycles. It does not read CH_CTRL.EN when it classifies,
+because the receiver already gives a burst of a disabled channel a header
+fault.
 
 10.3 Rings
 ----------
@@ -597,14 +599,15 @@ Each of the eight rings is a whole number of MiB at RING_BASE with producer
 and consumer pointers in lines, each with a wrap bit. A burst of channel c is
 stored in the lowest-numbered enabled ring whose CHANNEL_MAP has bit c, or
 dropped with reason no-ring when there is none. The ring must lie in one
-window: its first and its last MiB must hit the same window under the active
+window. Its first and its last MiB must hit the same window under the active
 table, and that window must be enabled, cacheable, in ring mode and have RING
 equal to the ring's number, or the burst is dropped with reason no-window and
 ERR_STASH_NOWIN is logged with the untranslated address of the ring line the
 burst would have taken first. Ring lines are written with the window's
 partition, ISO and NT bits, through its translation. Data lands at the
 producer pointer in arrival order and wraps at the ring end. When a burst does
-not fit the free space, the ring's policy applies.
+not fit the free space, the ring's policy applies. The following table gives
+the policies.
 
 ===============  ===================================================================
 policy           action when the burst does not fit
@@ -862,48 +865,48 @@ bytes, as for any poisoned line. Clean then keeps the line poisoned, and
 clean-invalidate drops it.
 
 The engine starts every slice's walker, which visits every set through the
-slice's issue stage at background priority, promoted after AGE_LIMIT cycles
-of waiting, so neither traffic nor the walk starves. A walker keeps four sets
-in flight, and visits of one set are kept apart by the set interlock. On its first visit of a
-set the walker records the matching dirty ways in a 16-bit mask, and it
-revisits the set, one write-back per visit, until the mask is empty, so a set
-takes at most 17 visits. A line that is held by an MSHR fill in progress or
-locked for replays is visited again later. The operation completes, MAINT_DONE
-is set and MAINT_STATUS.BUSY clears when every slice has walked all its sets
-and every write-back that the walk caused has its B response. A slice
-reports done when every write-back entry that its buffer holds after the
-last visit has its B response, which includes the write-backs of traffic in
-that buffer. A fully dirty full-size cache is cleaned within 50,000 cycles
-with no other traffic. A START written while the engine is busy is refused.
-STATUS.MAINT_BUSY and MAINT_STATUS.BUSY read 1 from the cycle after the
-START write until MAINT_DONE is set, and while a commit's clean runs. The
-engine takes OP, SCOPE, PART and the range at the START write. Writes to the
-range registers and MAINT_CMD writes without START are accepted while it is
-busy and change only the registers, never the running operation.
+slice's issue stage at background priority, promoted after AGE_LIMIT cycles of
+waiting, so neither traffic nor the walk starves. A walker keeps four sets in
+flight, and visits of one set are kept apart by the set interlock. On its
+first visit of a set the walker records the matching dirty ways in a 16-bit
+mask, and it revisits the set, one write-back per visit, until the mask is
+empty, so a set takes at most 17 visits. A line that is held by an MSHR fill
+in progress or locked for replays is visited again later. The operation
+completes, MAINT_DONE is set and MAINT_STATUS.BUSY clears when every slice has
+walked all its sets and every write-back that the walk caused has its B
+response. A slice reports done when every write-back entry that its buffer
+holds after the last visit has its B response, which includes the write-backs
+of traffic in that buffer. A fully dirty full-size cache is cleaned within
+50,000 cycles with no other traffic. A START written while the engine is busy
+is refused. STATUS.MAINT_BUSY and MAINT_STATUS.BUSY read 1 from the cycle
+after the START write until MAINT_DONE is set, and while a commit's clean
+runs. The engine takes OP, SCOPE, PART and the range at the START write.
+Writes to the range registers and MAINT_CMD writes without START are accepted
+while it is busy and change only the registers, never the running operation.
 
 A commit runs a clean-invalidate over the new translated range of every
 changed window that is enabled and non-cacheable in the shadow table, from
 REMAP to REMAP + LIMIT - BASE (modulo 2^20, so the range may wrap) in MiB,
 after the drain and before the swap, while the hold is on. The windows are
-cleaned one after another, lowest number first, and a window whose LIMIT
-lies below its BASE hits no address and is skipped. The commit's clean waits
-for a user operation that is running, and the engine is busy
-(STATUS.MAINT_BUSY) while it runs. A START accepted in the cycle in which the
-engine takes a commit's range runs after that range. MAINT_DONE and
-MAINT_KEPT belong to user operations only. A commit that changes the base, limit or remap of a
-cacheable window cleans nothing, because the cache holds translated
-addresses, so lines stay valid for the memory they belong to.
+cleaned one after another, lowest number first, and a window whose LIMIT lies
+below its BASE hits no address and is skipped. The commit's clean waits for a
+user operation that is running, and the engine is busy (STATUS.MAINT_BUSY)
+while it runs. A START accepted in the cycle in which the engine takes a
+commit's range runs after that range. MAINT_DONE and MAINT_KEPT belong to user
+operations only. A commit that changes the base, limit or remap of a cacheable
+window cleans nothing, because the cache holds translated addresses, so lines
+stay valid for the memory they belong to.
 
 12 Events and interrupts
 ========================
 
-Per-partition occupancy, hit and miss counters, per-channel class counters
-and per-ring loss counters are 64 bits wide and are read through a snapshot
-taken by writing EVT_SNAPSHOT. The class counters count from reset, and enabling
-a channel does not clear them. INT_CAUSE bits are set by events and cleared
-by writing 1. A cause whose condition still holds is set again in the next
-cycle. o_irq is the registered OR of the causes enabled by INT_ENABLE. The
-following table lists the cause bits.
+Per-partition occupancy, hit and miss counters, per-channel class counters and
+per-ring loss counters are 64 bits wide and are read through a snapshot taken
+by writing EVT_SNAPSHOT. The class counters count from reset, and enabling a
+channel does not clear them. INT_CAUSE bits are set by events and cleared by
+writing 1. A cause whose condition still holds is set again in the next cycle.
+o_irq is the registered OR of the causes enabled by INT_ENABLE. The following
+table lists the cause bits.
 
 =====  ================  ==================================================
 bit    name              set by
@@ -923,24 +926,24 @@ and refused writes answer PSLVERR and change nothing. Reads of write-only
 bits and of bits outside the listed fields return 0, and writes to those bits
 are ignored. The following table gives the global registers.
 
-=======  ================  ====  ==========  ===========================================
-offset   name              type  reset       fields
-=======  ================  ====  ==========  ===========================================
-0x000    ID                RO    0x484C5901  block identifier
-0x004    CONFIG            RO    by build    3:0 log2 SLICES, 7:4 log2 SETS, 15:8 ways
-0x008    STATUS            RO    0           0 INIT_DONE, 1 COMMIT_PENDING, 2 MAINT_BUSY
-0x00C    COMMIT            WO    -           0 write 1 to commit; refused while pending
-0x010    AGE_LIMIT         RW    64          7:0 arbiter age limit in cycles
-0x014    COALESCE_WAIT     RW    8           7:0 write-back coalescing wait in cycles
-0x018    SCRUB_INTERVAL    RW    0           23:0 cycles between scrub visits, 0 off
-0x020    INT_CAUSE         W1C   0           causes of section 12
-0x024    INT_ENABLE        RW    0           enables of the same bits
-0x030    ERRLOG_INFO       RO    0           4:0 cause, 11:8 source, 31 valid
-0x034    ERRLOG_ADDR_LO    RO    0           address 31:0
-0x038    ERRLOG_ADDR_HI    RO    0           7:0 address 39:32
-0x03C    ERRLOG_COUNT      RW    0           30:0 count (saturating), 31 overflow; any write clears the log
-0x040    PART_MASK[p]      RW    0xFFFF      15:0 way mask of partition p, at 0x040 + 4p
-=======  ================  ====  ==========  ===========================================
+=======  ================  ==========  ====  ===========================================
+offset   name              reset       type  fields
+=======  ================  ==========  ====  ===========================================
+0x000    ID                0x484C5901  RO    block identifier
+0x004    CONFIG            by build    RO    3:0 log2 SLICES, 7:4 log2 SETS, 15:8 ways
+0x008    STATUS            0           RO    0 INIT_DONE, 1 COMMIT_PENDING, 2 MAINT_BUSY
+0x00C    COMMIT            -           WO    0 write 1 to commit, refused while pending
+0x010    AGE_LIMIT         64          RW    7:0 arbiter age limit in cycles
+0x014    COALESCE_WAIT     8           RW    7:0 write-back coalescing wait in cycles
+0x018    SCRUB_INTERVAL    0           RW    23:0 cycles between scrub visits, 0 off
+0x020    INT_CAUSE         0           W1C   causes of section 12
+0x024    INT_ENABLE        0           RW    enables of the same bits
+0x030    ERRLOG_INFO       0           RO    4:0 cause, 11:8 source, 31 valid
+0x034    ERRLOG_ADDR_LO    0           RO    address 31:0
+0x038    ERRLOG_ADDR_HI    0           RO    7:0 address 39:32
+0x03C    ERRLOG_COUNT      0           RW    30:0 count (saturating), 31 overflow, any write clears the log
+0x040    PART_MASK[p]      0xFFFF      RW    15:0 way mask of partition p, at 0x040 + 4p
+=======  ================  ==========  ====  ===========================================
 
 The window registers repeat every 16 bytes, shadow copies at 0x100 + 16w
 (RW) and active copies at 0x200 + 16w (RO). The following table gives one
@@ -957,8 +960,9 @@ offset   name        reset   fields
 
 A WIN_CTRL write with MODE 3 is refused. The ring registers repeat every 32
 bytes at 0x400 + 32r. Registers other than RING_CONS and RING_WMARK are
-writable only while the ring is disabled, except that a write that only
-clears EN is accepted. Enabling a ring sets both pointers to 0.
+writable only while the ring is disabled, except that a write that only clears
+EN is accepted. Enabling a ring sets both pointers to 0. The following table
+gives one ring.
 
 =======  ============  ======  ====  =======================================================
 offset   name          reset   type  fields
@@ -967,7 +971,7 @@ offset   name          reset   type  fields
 +0x04    RING_BASE     0       RW    19:0 PA[39:20]
 +0x08    RING_SIZE     1       RW    7:0 size in MiB, 1 to 255
 +0x0C    RING_PROD     0       RO    23:0 line offset, 31 wrap
-+0x10    RING_CONS     0       RW    23:0 line offset, 31 wrap; refused outside the ring order
++0x10    RING_CONS     0       RW    23:0 line offset, 31 wrap, refused outside the ring order
 +0x14    RING_WMARK    0       RW    23:0 fill level in lines
 +0x18    RING_LOSS_LO  0       RO    lines lost, bits 31:0
 +0x1C    RING_LOSS_HI  0       RO    lines lost, bits 63:32
@@ -975,8 +979,8 @@ offset   name          reset   type  fields
 
 The record ring registers are at 0x500. REC_CTRL, REC_BASE and REC_SIZE are
 writable only while REC_CTRL.EN is 0, except that a write that only clears EN
-is accepted. While it is 0, the stash port
-holds TREADY low.
+is accepted. While it is 0, the stash port holds TREADY low. The following
+table lists the registers.
 
 =======  ============  ======  ====  =======================================================
 offset   name          reset   type  fields
@@ -985,11 +989,12 @@ offset   name          reset   type  fields
 0x504    REC_BASE      0       RW    19:0 translated PA[39:20]
 0x508    REC_SIZE      1       RW    7:0 size in MiB
 0x50C    REC_PROD      0       RO    23:0 record offset, 31 wrap
-0x510    REC_CONS      0       RW    23:0 record offset, 31 wrap; refused outside the ring order
+0x510    REC_CONS      0       RW    23:0 record offset, 31 wrap, refused outside the ring order
 0x514    REC_WMARK     0       RW    23:0 fill level in records
 =======  ============  ======  ====  =======================================================
 
-The channel registers repeat every 16 bytes at 0x600 + 16c.
+The channel registers repeat every 16 bytes at 0x600 + 16c. The following
+table gives one channel.
 
 =======  =============  ======  ====  ===============================================
 offset   name           reset   type  fields
@@ -999,8 +1004,8 @@ offset   name           reset   type  fields
 +0x8     CH_EXPECT      0       RO    31:0 current E
 =======  =============  ======  ====  ===============================================
 
-The maintenance registers are at 0x700. A MAINT_CMD write with START set
-while the engine is busy is refused.
+The maintenance registers are at 0x700. A MAINT_CMD write with START set while
+the engine is busy is refused. The following table lists the registers.
 
 =======  ===============  ======  ====  ===============================================
 offset   name             reset   type  fields
@@ -1016,7 +1021,8 @@ offset   name             reset   type  fields
 0x718    MAINT_KEPT       0       RO    dirty lines kept by the last invalidate
 =======  ===============  ======  ====  ===============================================
 
-The event registers are at 0x800. Counter registers read the snapshot.
+The event registers are at 0x800, and the counter registers read the
+snapshot. The following table lists them.
 
 ==================  ==================  ====  ==========================================
 offset              name                type  fields
@@ -1120,13 +1126,12 @@ total                                             15
 16.3 Slice rules
 ----------------
 
-The slice answers every request once, in any order across lines. A source
-may have several requests with one tag open in a slice at a time (the line
+The slice answers every request once, in any order across lines. A source may
+have several requests with one tag open in a slice at a time (the line
 accesses of a FIXED burst, for example), so the tag is not an identifier of
-the request. A write is
-answered when its data is in the cache or in the write-back buffer, where
-every later lookup sees it. The following rules settle cases inside the
-slice that reach the ports.
+the request. A write is answered when its data is in the cache or in the
+write-back buffer, where every later lookup sees it. The following rules
+settle cases inside the slice that reach the ports.
 
 * A superseded write-back entry stays visible to lookups until its B
   response, unless the newer entry covers the whole line. A read that hits
@@ -1251,14 +1256,14 @@ the window, ISO, NT and partition that the ring lines use. A request with
 store clear reserves a record slot only and is granted with DROP_NONE.
 
 The ring manager registers each decision and grants it in the next cycle, so
-o_space_ready rises no sooner than the second cycle of a request, and
-requests presented back to back are granted every second cycle. A decision
-that meets a change of any ring's enable or of REC_CTRL.EN, or a full-ring
-decision that meets a move of the ring's consumer pointer, is made again. The manager counts each ring's
-stored bursts in flight when the ring is enabled and lets that many
-retirements pass without moving the new producer pointer, so the epoch bit of
-the grant and of the retirement serves only as a check. An overwrite move is
-given on o_ring_cons_set in the grant cycle.
+o_space_ready rises no sooner than the second cycle of a request, and requests
+presented back to back are granted every second cycle. A decision that meets a
+change of any ring's enable or of REC_CTRL.EN, or a full-ring decision that
+meets a move of the ring's consumer pointer, is made again. The manager counts
+each ring's stored bursts in flight when the ring is enabled and lets that
+many retirements pass without moving the new producer pointer, so the epoch
+bit of the grant and of the retirement serves only as a check. An overwrite
+move is given on o_ring_cons_set in the grant cycle.
 
 Stash requests are full-line OP_WRITE requests of source SRC_STASH. The tag
 holds the burst's retirement slot (STASH_SLOTS of them), and a burst's record

@@ -320,8 +320,8 @@ specification).
 7 Decisions
 ===========
 
-The plan left the following points open, and the models take them as
-listed. The slice design should follow them or report where it differs.
+The specification's rules leave the following points open, and the models
+take them as listed.
 
 1. A normal write that misses on a line with buffer entries allocates. It
    takes its fill from the entries when together they cover the line, and

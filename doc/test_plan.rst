@@ -1,5 +1,5 @@
 .. ===========================================================================
-.. test_plan.rst : tests of the block and the cases still to be written
+.. test_plan.rst : tests, corner cases and coverage of the block
 .. ===========================================================================
 
 =========================
@@ -48,7 +48,8 @@ top_commit_wait, top_recommit_misses  a commit held by a transaction in flight, 
                                       misses in flight
 top_random_*                          random traffic on all four host ports against the model, in normal,
                                       bypass and non-cacheable windows, with remap, aliasing windows,
-                                      DECERR, memory errors, late W data and backpressure; every slice reached
+                                      DECERR, memory errors, late W data and backpressure, reaching every
+                                      slice
 top_target2                           first R beat of an idle read hit, at most 16 cycles
 top_wlast*, top_unc_*                 early and late WLAST, uncached stream order, uncached copy with W data
                                       held for the read
@@ -60,8 +61,8 @@ top_target4, top_target4_shared       target 4 at full size: the working set's h
                                       in top_target4_shared, where only the hint keeps the working set
 top_target4_shared_small              top_target4_shared at test size, with a 128 KiB working set and a
                                       2 MiB stream
-top_partition_masks                   random traffic through partitions with disjoint and empty masks:
-                                      occupancy within the mask's ways, none for an empty mask
+top_partition_masks                   random traffic through partitions with disjoint and empty masks,
+                                      with occupancy only in the mask's ways and none for an empty mask
 top_maint_*                           every maintenance operation and scope under traffic and on known
                                       lines, a full set cleaned (DR-01), a window made non-cacheable
                                       while dirty (DR-04), the whole-cache clean time at full size, a
@@ -99,10 +100,12 @@ _full_rate, _long_burst, _tracker     backpressure space while its window is com
                                       (DR-13), received-length saturation, the tracker's corner cases
                                       through the port (SR-5)
 top_stash_target1, top_stash_target3  target 1 at full size (TREADY never low for 200,000 cycles beside
-                                      host reads at 40%, every record against the model) and target 3 (the fault mix with SRAM bit
-                                      errors, every record against the model, host latency)
-top_stash_random_*, top_stash_reset   random rings, policies, channels, faults and host traffic; reset
+                                      host reads at 40%, every record against the model) and target 3
+                                      (the fault mix with SRAM bit errors, every record against the
+                                      model, host latency)
+top_stash_random_*, top_stash_reset   random rings, policies, channels, faults and host traffic, a reset
                                       in the middle of stash traffic and a burst in the first cycle after
+                                      it
 top_race_*                            register writes that meet stash bursts in flight beside host
                                       traffic (sections 10.7 and 10.8): window commits that remap or
                                       drop a ring, channel enable, disable and resync, a ring disabled

@@ -40,11 +40,11 @@ The following table lists the features of the specification and their state in t
 
 ## Use
 
-The specification is doc/interface.rst, the review findings and their tests are in doc/design_review.rst, the
-tests, cover points and open cases are in doc/test_plan.rst, the protocol models of the slice are described in
-doc/slice_model.rst, and the formal proofs in formal/README.rst. Software sees the registers through
-sw/hly_regs.h. The top is hly_llc (rtl/top/hly_llc.sv) with the parameters SLICES and SETS, and its file list is
-rtl/hly_llc.f. Simulation also needs the macro models of rtl/common/macros/macros.f.
+The specification is doc/interface.rst. The review findings and their tests are kept in doc/design_review.rst, and
+the tests and cover points in doc/test_plan.rst. The protocol models of the slice are described in
+doc/slice_model.rst and the formal proofs in formal/README.rst. Software sees the registers through sw/hly_regs.h.
+The top is hly_llc (rtl/top/hly_llc.sv) with the parameters SLICES and SETS, and its file list is rtl/hly_llc.f.
+Simulation also needs the macro models of rtl/common/macros/macros.f. The following table lists the make targets.
 
 | command | what it runs |
 | --- | --- |
@@ -56,6 +56,7 @@ rtl/hly_llc.f. Simulation also needs the macro models of rtl/common/macros/macro
 | `make coverage` | the top-level tests of dv/coverage.list in Verilator, line and branch coverage of rtl/ against 90% and the cover points of doc/test_plan.rst section 4 |
 | `make model` | the two Murphi models of the slice (outside CI, needs the Debian package rumur) |
 | `make synth` | synthesis and static timing of the full build at 450 MHz (outside CI, see syn/README.rst) |
+| `make sim` | one simulation, for example `make sim SIM_F=dv/unit/xbar/xbar_tb.f SIM_TOP=xbar_tb SEED=3` |
 
 The CI test command is `make lint test elab mutants formal coverage`. The tools behind each step and their versions
 are listed in tools/README.rst.

@@ -2,11 +2,11 @@
 # Makefile : lint, tests, elaboration, models and sign-off runs
 # =============================================================================
 
-BUILD   ?= build
-SEED    ?= 1
-TESTS   ?= *
-TOP     := hly_llc
-FLIST   := rtl/hly_llc.f
+BUILD       ?= build
+SEED        ?= 1
+TESTS       ?= *
+TOP         := hly_llc
+FLIST       := rtl/hly_llc.f
 MACRO_FLIST := rtl/common/macros/macros.f
 MACRO_FILES  = $(shell grep -v '^\s*\(#\|//\|$$\)' $(MACRO_FLIST) 2>/dev/null)
 
@@ -15,7 +15,7 @@ MACRO_FILES  = $(shell grep -v '^\s*\(#\|//\|$$\)' $(MACRO_FLIST) 2>/dev/null)
 include tools/tools.mk
 
 # Shipped builds: name and top parameters
-BUILDS  := full:-GSLICES=8:-GSETS=512 test:-GSLICES=8:-GSETS=64 layout:-GSLICES=2:-GSETS=64
+BUILDS      := full:-GSLICES=8:-GSETS=512 test:-GSLICES=8:-GSETS=64 layout:-GSLICES=2:-GSETS=64
 
 .PHONY: all lint test elab formal model sim mutants coverage synth clean
 

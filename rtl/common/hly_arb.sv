@@ -41,14 +41,14 @@ module hly_arb
     return bits & (~bits + vec_t'(1));
   endfunction
 
-  // Lowest request at or after the pointer, else the lowest request
+  // Round-robin pick
   function automatic vec_t rr_pick(vec_t req, vec_t mask);
     vec_t masked;
     masked = req & mask;
     return (masked != '0) ? lowest_one(masked) : lowest_one(req);
   endfunction
 
-  // Positions strictly above a one-hot winner
+  // Positions above the winner
   function automatic vec_t above(vec_t gnt);
     return ~(gnt | (gnt - vec_t'(1)));
   endfunction

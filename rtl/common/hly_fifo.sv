@@ -105,7 +105,7 @@ module hly_fifo #(
     end
   end
 
-  // Storage
+  // Entry storage
   always_ff @(posedge i_clk) begin
     if (store) begin
       storage_r[wr_ptr_r] <= i_push_data;
@@ -135,7 +135,6 @@ module hly_fifo #(
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (int'(wr_ptr_r) < int'(DEPTH)) && (int'(rd_ptr_r) < int'(DEPTH)));
 
-  // Stored entries stay at the pop side until taken
   a_pop_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       !empty && !i_pop_ready |=> o_pop_valid && $stable(

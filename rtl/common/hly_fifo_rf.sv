@@ -47,9 +47,9 @@ module hly_fifo_rf #(
   // ==========================================================================
 
   // The head is the register file's own read register, which holds between
-  // reads. A read refills it whenever it is empty or being taken, so entries
-  // leave at one a cycle. An entry written in cycle t can be read in t+1,
-  // so a queue needs three entries to pass one entry a cycle.
+  // reads, and a read refills it whenever it is empty or being taken. An entry
+  // written in cycle t can be read in t+1, so a queue needs three entries to
+  // pass one entry a cycle.
   assign o_push_ready = (count_r != cnt_t'(DEPTH));
   assign push         = i_push_valid && o_push_ready;
   assign pop          = head_valid_r && i_pop_ready;

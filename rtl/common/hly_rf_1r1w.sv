@@ -62,7 +62,7 @@ module hly_rf_1r1w #(
         ((WIDTH + macro_width(kind) - 1) / macro_width(kind));
   endfunction
 
-  // Smallest total footprint, fewer macros on a tie
+  // Smallest footprint, fewest macros
   function automatic int unsigned best_kind();
     int unsigned best;
     longint unsigned best_cost;
@@ -247,7 +247,7 @@ module hly_rf_1r1w #(
       end
     end
 
-    // The row select follows the macro output within the read cycle
+    // Row of the read
     always_ff @(posedge i_clk) begin
       if (i_re) begin
         read_row_r <= read_row;
@@ -272,8 +272,8 @@ module hly_rf_1r1w #(
   // Read latency
   // ==========================================================================
 
-  // No reset reaches the read pipe: its valid bit follows i_re after one
-  // cycle, and o_rdata is undefined until the first read completes anyway
+  // The read pipe has no reset, because its valid bit follows i_re after one
+  // cycle and o_rdata is undefined until the first read.
   if (READ_LAT == 2) begin : g_lat2
     logic             read_valid_r;
     logic [WIDTH-1:0] rdata_r;

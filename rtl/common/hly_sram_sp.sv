@@ -5,6 +5,8 @@
 module hly_sram_sp #(
     parameter int unsigned WIDTH   = 64,
     parameter int unsigned DEPTH   = 256,
+    // The command register replaces the read register, so the read latency
+    // stays two cycles and the read data is valid only in the cycle after it.
     parameter bit          CMD_REG = 1'b0
 ) (
     input  logic                     i_clk,
@@ -76,7 +78,7 @@ module hly_sram_sp #(
         ((WIDTH + macro_width(kind) - 1) / macro_width(kind));
   endfunction
 
-  // Smallest total footprint, fewer macros on a tie
+  // Smallest footprint, fewest macros
   function automatic int unsigned best_kind();
     int unsigned best;
     longint unsigned best_cost;
@@ -101,10 +103,6 @@ module hly_sram_sp #(
   localparam int unsigned ROWS = (DEPTH + MACRO_D - 1) / MACRO_D;
   localparam int unsigned COLS = (WIDTH + MACRO_W - 1) / MACRO_W;
   localparam int unsigned ROW_W = (ROWS > 1) ? $clog2(ROWS) : 1;
-
-  // With CMD_REG the command is registered beside the storage in place of
-  // the read data, so the read latency stays two cycles. The read data is then
-  // valid only in the cycle after the access.
 
 `ifndef SYNTHESIS
   // Every flip is kept in a log that each tile walks from its own position,
@@ -145,7 +143,7 @@ module hly_sram_sp #(
       logic [ADDR_W-1:0] addr_r;
       logic [ WIDTH-1:0] wdata_r;
 
-      // No reset: en_r follows i_en after one clock, as the read pipe does
+      // No reset, as for the read pipe
       always_ff @(posedge i_clk) begin
         en_r <= i_en;
         if (i_en) begin
@@ -170,8 +168,8 @@ module hly_sram_sp #(
       assign access_wdata = i_wdata;
       assign o_rdata      = rdata_r;
 
-      // No reset reaches the read pipe: its valid bit follows i_en after one
-      // cycle, and o_rdata is undefined until the first read completes anyway
+      // The read pipe has no reset, because its valid bit follows i_en after
+      // one cycle and o_rdata is undefined until the first read.
       always_ff @(posedge i_clk) begin
         read_valid_r <= i_en && !i_we;
         if (read_valid_r) begin
@@ -266,8 +264,8 @@ module hly_sram_sp #(
         logic               we_r;
         logic [MACRO_A-1:0] addr_r;
 
-        // No reset: the enable copy follows i_en after one clock, and the
-        // wrapper's users start no access before their own reset ends
+        // The enable copies have no reset, because users start no access before
+        // their own reset ends.
         always_ff @(posedge i_clk) begin
           en_r <= i_en && (row == ROW_W'(r));
           if (i_en) begin
@@ -405,8 +403,8 @@ module hly_sram_sp #(
       logic             read_valid_r;
       logic [WIDTH-1:0] rdata_r;
 
-      // No reset reaches the read pipe: its valid bit follows i_en after one
-      // cycle, and o_rdata is undefined until the first read completes anyway
+      // The read pipe has no reset, because its valid bit follows i_en after
+      // one cycle and o_rdata is undefined until the first read.
       always_ff @(posedge i_clk) begin
         read_valid_r <= i_en && !i_we;
         if (read_valid_r) begin

@@ -22,7 +22,7 @@ module hly_win_decode
 
   assign pa_mb = i_pa[PA_W-1:OFFSET_W];
 
-  // Per-window match and translation offset, in parallel
+  // Match and offset per window
   always_comb begin
     for (int unsigned w = 0; w < WINDOWS; w++) begin
       hits[w]  = i_table[w].en && (i_table[w].base <= pa_mb) && (pa_mb <= i_table[w].limit);

@@ -1,5 +1,5 @@
 // ============================================================================
-// fakeregfile_128x64.sv : simulation model of the 128 by 64 register file macro
+// fakeregfile_128x64.sv : simulation model of the 128 by 64 register file
 // ============================================================================
 
 module fakeregfile_128x64 (

@@ -1,5 +1,5 @@
 // ============================================================================
-// fakeregfile_32x46.sv : simulation model of the 32 by 46 register file macro
+// fakeregfile_32x46.sv : simulation model of the 32 by 46 register file
 // ============================================================================
 
 module fakeregfile_32x46 (

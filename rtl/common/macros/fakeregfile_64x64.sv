@@ -1,5 +1,5 @@
 // ============================================================================
-// fakeregfile_64x64.sv : simulation model of the 64 by 64 register file macro
+// fakeregfile_64x64.sv : simulation model of the 64 by 64 register file
 // ============================================================================
 
 module fakeregfile_64x64 (

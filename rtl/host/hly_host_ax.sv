@@ -29,7 +29,7 @@ module hly_host_ax
     input logic                         i_commit_pending,
     input logic           [  RINGS-1:0] i_ring_overwrite,
 
-    // Uncached stream position taken at the handshake
+    // Uncached stream position
     input  unc_seq_t i_mark,
     output unc_seq_t o_mark,
     output ax_wait_t o_unc_waiting,
@@ -75,8 +75,8 @@ module hly_host_ax
   assign o_ready = i_enable && skid_ready && (!i_commit_pending || (seen_r && clear_r));
   assign take    = i_valid && o_ready;
 
-  // Burst errors are found here, so that the stream class of a read is final
-  // before it enters the slice
+  // Burst errors are found at the port, so the stream class of a read is final
+  // before it enters the register slice.
   span_t in_bytes;
   span_t in_end;
   logic  in_wrap_ok;
@@ -141,7 +141,7 @@ module hly_host_ax
   logic                              unc_r;
   unc_seq_t                          mark_r;
 
-  // Burst shape, worked out at capture
+  // Burst shape at capture
   logic                              burst_err_r;
   page_off_t                         first_off_r;
   logic        [        VISIT_W-1:0] visits_r;
@@ -277,7 +277,7 @@ module hly_host_ax
         end
       end
 
-      // FIXED: every beat is its own line access
+      // FIXED, one line per beat
       default: begin
         visits    = VISIT_W'(head.len) + VISIT_W'(1);
         mid_beats = PIECE_BEATS_W'(1);
@@ -304,12 +304,10 @@ module hly_host_ax
   // Commit hold and stream class at the port
   // ==========================================================================
 
-  // The presented address is decoded every cycle. While a commit is pending,
-  // an address that hits a changed window under either table gets no ready.
-  // The check uses the previous cycle's decode, which AXI keeps valid because
-  // the address cannot change before its handshake, so only the cycle after a
-  // COMMIT write can take such an address. The winner of the active table
-  // also gives a read its uncached stream class at the handshake.
+  // While a commit is pending, an address that hits a changed window under
+  // either table gets no ready. The check uses the previous cycle's decode,
+  // which AXI keeps valid, so only the cycle after a COMMIT write can take such
+  // an address.
   localparam int unsigned OFFSET_W = PA_W - MB_W;
 
   hly_decode_t               dec_port;

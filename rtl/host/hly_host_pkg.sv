@@ -100,7 +100,7 @@ package hly_host_pkg;
     unc_seq_t               mark;
   } hly_host_ax_t;
 
-  // Write transaction attributes, kept in a register file by index
+  // Write attributes by index
   typedef struct packed {
     pa_t               addr;
     logic [7:0]        len;
@@ -116,7 +116,7 @@ package hly_host_pkg;
     page_off_t         first_off;
   } hly_host_wattr_t;
 
-  // One line of read data on its way to R
+  // Read line toward R
   typedef struct packed {
     line_t      data;
     logic [1:0] resp;
@@ -145,7 +145,7 @@ package hly_host_pkg;
     endcase
   endfunction
 
-  // Byte lanes of one beat on the 256-bit bus
+  // Byte lanes of a beat
   function automatic logic [HOST_STRB_W-1:0] beat_lanes(logic [LANE_W-1:0] addr, logic [2:0] size);
     logic [LANE_W-1:0] last;
     logic [HOST_STRB_W-1:0] lanes;
@@ -156,7 +156,7 @@ package hly_host_pkg;
     return lanes;
   endfunction
 
-  // Worst of two responses, DECERR above SLVERR above OKAY
+  // Worst response, DECERR first
   function automatic logic [1:0] worst_resp(logic [1:0] a, logic [1:0] b);
     if ((a == RESP_DECERR) || (b == RESP_DECERR)) begin
       return RESP_DECERR;
@@ -167,7 +167,7 @@ package hly_host_pkg;
     return RESP_OKAY;
   endfunction
 
-  // Lowest request of a vector, or 0 when there is none
+  // Lowest request, else 0
   function automatic logic [TXN_W-1:0] first_req(logic [HOST_TXNS-1:0] req);
     logic [TXN_W-1:0] pick;
     pick = '0;

@@ -88,7 +88,7 @@ module hly_host_port
     output hly_err_t o_err
 );
 
-  // Exclusive, cache, protection and QoS attributes do not change the access
+  // Unused attributes
   logic unused_attr;
   assign unused_attr = ^{i_awlock, i_awcache, i_awprot, i_awqos,
                          i_arlock, i_arcache, i_arprot, i_arqos,
@@ -336,11 +336,9 @@ module hly_host_port
   // ==========================================================================
 
   // A read takes its stream place at the AR handshake and a write piece when
-  // its data is in. Each side counts the other's entries ahead of it, and a
-  // write piece whose data completes in the cycle of an AR handshake goes
-  // first. Reads wait in the address channel after their handshake, so each
-  // carries the write count of its handshake, and the write side counts the
-  // uncached reads still waiting there.
+  // its data is in, and a write piece that completes in an AR handshake cycle
+  // goes first. Each side counts the other's entries ahead of it, including the
+  // uncached reads still waiting in the address channel.
   logic rd_unc_accept;
   logic unused_aw_stream;
 
@@ -384,7 +382,7 @@ module hly_host_port
       .i_ready  (i_req_ready)
   );
 
-  // Read pieces join the stream at their split, write pieces once their data is in
+  // Uncached stream entry
   hly_host_mux #(
       .T(hly_unc_req_t)
   ) u_unc_mux (

@@ -16,7 +16,7 @@ module hly_host_rd
     input  hly_host_txn_t i_txn,
     output logic          o_txn_ready,
 
-    // Read transaction entry of the reorder buffer
+    // Reorder buffer entry
     input logic     i_rtxn_ok,
     input txn_idx_t i_rtxn_idx,
 
@@ -134,6 +134,7 @@ module hly_host_rd
 
   // Uncached pieces go to the ordered stream, the rest to the crossbar
   assign o_req_valid = src_vld && slot_ok && !src.uncached;
+
   // A read piece waits for the write pieces that were ahead of its AR
   assign o_unc_valid = src_vld && slot_ok && src.uncached && (i_unc_wr_sent == src.unc_mark);
   assign o_unc_done  = o_unc_valid && i_unc_ready && last;

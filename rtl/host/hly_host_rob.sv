@@ -38,7 +38,7 @@ module hly_host_rob
     output logic    [            1:0] o_rresp,
     output logic                      o_rlast,
 
-    // Read finished, for the window counts
+    // Finished reads
     output logic     o_done_valid,
     output win_idx_t o_done_win
 );
@@ -51,7 +51,7 @@ module hly_host_rob
   // Read transactions
   // ==========================================================================
 
-  // Attributes, beat position and same-ID order of every open read
+  // Open read state
   logic      [HOST_TXNS-1:0]      txn_vld_r;
   logic      [HOST_TXNS-1:0]      txn_vld_nxt;
   axi_id_t   [HOST_TXNS-1:0]      txn_id_r;
@@ -77,7 +77,7 @@ module hly_host_rob
   logic      [HOST_TXNS-1:0]      refused_r;
   logic      [HOST_TXNS-1:0]      refused_nxt;
 
-  // Last slot of each read and whether it is still held
+  // Last slot per read
   slot_t     [HOST_TXNS-1:0]      last_slot_r;
   logic      [HOST_TXNS-1:0]      last_open_r;
   logic      [HOST_TXNS-1:0]      last_open_nxt;
@@ -111,9 +111,9 @@ module hly_host_rob
   logic     [ROB_LINES-1:0]      uncached_r;
   logic     [ROB_LINES-1:0][1:0] resp_r;
 
-  // Head lines whose response may skip the register file. A line that takes
-  // the head from the one leaving now is ready at once, so a read's second
-  // line can go straight to R. A newly released read waits one cycle.
+  // A head line can skip the register file, and a line that takes the head from
+  // the one leaving now is ready at once. A newly released read waits one
+  // cycle.
   logic     [ROB_LINES-1:0]      ready_r;
   logic     [ROB_LINES-1:0]      ready_nxt;
 
@@ -226,10 +226,9 @@ module hly_host_rob
   hly_host_line_t                  line_head;
   logic                            line_pop;
 
-  // Stored lines are picked a cycle ahead, so the register file address
-  // comes from flops. The pick sees the lines that are done and ready now,
-  // less the one read now, so a response reaches it a cycle later. A line
-  // that is picked stays done and ready until it is read.
+  // Stored lines are picked a cycle ahead, so the register file address comes
+  // from flops. A response therefore reaches the pick a cycle later, and a
+  // picked line stays ready until it is read.
   always_comb begin
     for (int unsigned slot = 0; slot < ROB_LINES; slot++) begin
       cand_nxt[slot] = done_r[slot] && ready_r[slot] && !(read && (read_slot == slot_t'(slot)));
@@ -249,6 +248,7 @@ module hly_host_rob
   // for a ready head line, which skips the register file
   assign take_refused = space && !inflight_r && (refused_cand != '0) &&
                         (!pick_vld_r || prefer_refused_r);
+
   // When it is the refused reads' turn, stored lines pause so the read pipe empties
   assign read = space && pick_vld_r && !take_refused && !(prefer_refused_r && (refused_cand != '0));
   assign bypass_line = line_rsp && ready_r[line_slot];
@@ -397,7 +397,7 @@ module hly_host_rob
     refused_nxt   = refused_r;
     last_open_nxt = last_open_r;
 
-    // Responses
+    // Line responses
     if (line_rsp && !(bypass && bypass_line)) begin
       done_nxt[line_slot] = 1'b1;
     end
@@ -420,7 +420,7 @@ module hly_host_rob
       refused_nxt[refused_pick] = 1'b0;
     end
 
-    // Release of the next read of the same ID
+    // Same-ID release
     if (release_vld_r) begin
       for (int unsigned txn = 0; txn < HOST_TXNS; txn++) begin
         if (dep_vld_r[txn] && (dep_idx_r[txn] == release_txn_r)) begin

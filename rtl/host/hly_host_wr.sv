@@ -43,7 +43,7 @@ module hly_host_wr
     input  unc_seq_t     i_unc_rd_count,
     input  unc_seq_t     i_unc_rd_sent,
 
-    // Acknowledgements
+    // Line and piece responses
     input logic         i_rsp_valid,
     input hly_rsp_t     i_rsp,
     input logic         i_unc_rsp_valid,
@@ -54,7 +54,7 @@ module hly_host_wr
     output hly_err_t o_err,
     input  logic     i_err_taken,
 
-    // Write finished, for the window counts
+    // Finished writes
     output logic     o_done_valid,
     output win_idx_t o_done_win
 );
@@ -63,7 +63,7 @@ module hly_host_wr
 
   typedef logic [PEND_W-1:0] pend_t;
 
-  // A write piece with the count of uncached reads ahead of it in the stream
+  // Write piece with read count
   typedef struct packed {
     hly_unc_req_t req;
     unc_seq_t     mark;
@@ -98,7 +98,7 @@ module hly_host_wr
   logic            [     HOST_TXNS-1:0]      hit_r;
   win_idx_t        [     HOST_TXNS-1:0]      win_r;
 
-  // Youngest open write of every AXI ID
+  // Youngest write per ID
   logic            [(1<<HOST_ID_W)-1:0]      tail_vld_r;
   logic            [(1<<HOST_ID_W)-1:0]      tail_vld_nxt;
   txn_idx_t        [(1<<HOST_ID_W)-1:0]      tail_idx_r;
@@ -243,7 +243,7 @@ module hly_host_wr
                        (addr_next[PAGE_OFF_W-1:LINE_OFF_W] != addr[PAGE_OFF_W-1:LINE_OFF_W]);
   assign lanes = beat_lanes(addr[LANE_W-1:0], wt.size) & i_wstrb;
 
-  // Merge the beat into its half of the line
+  // Merge beat into line half
   always_comb begin
     merged_data = lb_data_r;
     merged_mask = lb_vld_r ? lb_mask_r : '0;
@@ -420,11 +420,10 @@ module hly_host_wr
     end
   end
 
-  // The B pick is made a cycle ahead from the eligible set and registered,
-  // so the clears below start at flops. An eligible write stays eligible
-  // until its B is loaded, so the registered pick is still good. Both picks,
-  // with and without a load, are made before BREADY chooses between them,
-  // so the port reaches only the last multiplexer.
+  // The B pick is registered a cycle ahead, which holds because an eligible
+  // write stays eligible until its B is loaded. Both picks, with and without a
+  // load, are made before BREADY chooses, so the port reaches only the last
+  // multiplexer.
   assign b_load    = (!bvalid_r || i_bready) && b_pick_vld_r;
   assign b_ptr_nxt = b_load ? b_pick_r + txn_idx_t'(1) : b_ptr_r;
 

@@ -20,10 +20,10 @@ module hly_mem_coal
     input  hly_mem_wr_t [NS-1:0] i_wr,
     output logic        [NS-1:0] o_wr_ready,
 
-    // Closed slots with lines still to send
+    // Closed slots to send
     output logic [SLOTS-1:0] o_ready,
 
-    // Next run of the issued slot
+    // Run of the issued slot
     input  logic                                  i_issue,
     input  logic     [     SLOT_W-1:0]            i_issue_slot,
     output pos_vec_t                              o_issue_run,
@@ -50,7 +50,7 @@ module hly_mem_coal
     line_t data;
   } slot_line_t;
 
-  // A closed slot sends its lines as runs of consecutive lines
+  // Slot states
   typedef enum logic [1:0] {
     SLOT_FREE   = 2'd0,
     SLOT_OPEN   = 2'd1,
@@ -127,7 +127,7 @@ module hly_mem_coal
   assign in_block = in_wr.la[LA_W-1:2];
   assign in_pos   = in_wr.la[1:0];
 
-  // A line joins the open slot of its block
+  // Join the open slot
   always_comb begin
     for (int unsigned slot = 0; slot < SLOTS; slot++) begin
       merge_hit[slot] = (slot_state_r[slot] == SLOT_OPEN) && (slot_block_r[slot] == in_block) &&
@@ -234,7 +234,7 @@ module hly_mem_coal
     end
   end
 
-  // Slot contents are qualified by the valid positions
+  // Valid slot contents
   always_ff @(posedge i_clk) begin
     for (int unsigned slot = 0; slot < SLOTS; slot++) begin
       if (slot_state_r[slot] == SLOT_OPEN && slot_timer_r[slot] != '1) begin

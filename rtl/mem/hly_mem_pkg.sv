@@ -20,7 +20,7 @@ package hly_mem_pkg;
   typedef logic [BLOCK_LINES-1:0] pos_vec_t;
   typedef logic [BLOCK_W-1:0] block_t;
 
-  // One address request, AR or AW
+  // AR or AW request
   typedef struct packed {
     mem_id_t    id;
     pa_t        addr;
@@ -70,7 +70,7 @@ package hly_mem_pkg;
     return '0;
   endfunction
 
-  // Lowest run of consecutive set positions
+  // Lowest run of set positions
   function automatic pos_vec_t first_run(pos_vec_t lines);
     pos_vec_t run;
     logic     started;

@@ -21,7 +21,7 @@ module hly_mem_rd
     output logic        [NS-1:0] o_fill_valid,
     output hly_fill_t   [NS-1:0] o_fill,
 
-    // Uncached read pieces, already cleared for issue
+    // Cleared uncached read pieces
     input  logic         [UNC_STREAMS-1:0] i_unc_valid,
     input  hly_unc_req_t [UNC_STREAMS-1:0] i_unc,
     output logic         [UNC_STREAMS-1:0] o_unc_take,
@@ -57,7 +57,7 @@ module hly_mem_rd
   typedef logic [SL_W-1:0] slice_idx_t;
   typedef logic [MEM_FILL_IDS-1:0] id_vec_t;
 
-  // A read piece waiting for its beats
+  // Read piece awaiting beats
   typedef struct packed {
     pa_t        addr;
     logic [2:0] size;
@@ -364,7 +364,7 @@ module hly_mem_rd
       end
     end
 
-    // Gather the beat's lanes into the line
+    // Gather beat lanes into line
     always_ff @(posedge i_clk) begin
       if (beat_here) begin
         for (int unsigned byte_idx = 0; byte_idx < MASK_W; byte_idx++) begin

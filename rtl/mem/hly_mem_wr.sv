@@ -66,7 +66,7 @@ module hly_mem_wr
   typedef logic [MEM_WR_IDS-1:0] id_vec_t;
   typedef logic [W_CNT_W:0] w_sum_t;
 
-  // Work for the W channel, in AW order
+  // W work in AW order
   typedef struct packed {
     logic                                             stream;
     logic [((SLOT_W > STRM_W) ? SLOT_W : STRM_W)-1:0] idx;
@@ -74,7 +74,7 @@ module hly_mem_wr
     beat_t                                            last;
   } wjob_t;
 
-  // Write-back burst waiting for its B
+  // Write-back burst awaiting B
   typedef struct packed {
     pos_vec_t                    valid;
     slice_idx_t [LINES-1:0]      slice;
@@ -82,7 +82,7 @@ module hly_mem_wr
     la_t                         la;
   } wctx_t;
 
-  // Uncached write piece waiting for its B
+  // Uncached piece awaiting B
   typedef struct packed {
     tag_t tag;
     pa_t  addr;
@@ -448,7 +448,7 @@ module hly_mem_wr
   logic     [MEM_WR_IDS-1:0] log_busy;
   hly_err_t                  unc_err;
 
-  // Write IDs and writes in flight
+  // Write IDs in flight
   always_comb begin
     free_nxt = free_r;
     if (issue_slot) begin

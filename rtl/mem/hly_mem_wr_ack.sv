@@ -12,7 +12,7 @@ module hly_mem_wr_ack
     input logic i_clk,
     input logic i_rst_n,
 
-    // B of a write-back burst and the lines it carried
+    // Write-back burst B
     input logic                                  i_b_valid,
     input logic                                  i_b_err,
     input pos_vec_t                              i_b_lines,

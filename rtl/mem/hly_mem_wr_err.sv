@@ -14,23 +14,23 @@ module hly_mem_wr_err
     input logic i_clk,
     input logic i_rst_n,
 
-    // Failed B of a write-back burst
+    // Failed write-back B
     input logic                   i_wb_fail,
     input logic     [WR_ID_W-1:0] i_wb_id,
     input pos_vec_t               i_wb_lines,
 
-    // Failed B of an uncached write, and the errors waiting
+    // Failed uncached write B
     input  logic                              i_unc_fail,
     input  hly_err_t                          i_unc_err,
     output logic     [$clog2(UNC_ERRS+1)-1:0] o_unc_count,
 
-    // Line being logged and its burst context
+    // Line being logged
     output logic   [WR_ID_W-1:0] o_log_id,
     output logic   [        1:0] o_log_pos,
     input  logic   [   SL_W-1:0] i_log_slice,
     input  block_t               i_log_block,
 
-    // Write ID free once its last line is logged
+    // Write ID release
     output logic                  o_log_free,
     output logic [MEM_WR_IDS-1:0] o_log_busy,
 

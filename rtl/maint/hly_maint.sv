@@ -8,24 +8,27 @@ module hly_maint
 #(
     parameter int unsigned SLICES = FULL_SLICES
 ) (
-    input  logic                                         i_clk,
-    input  logic                                         i_rst_n,
+    input logic i_clk,
+    input logic i_rst_n,
+
     // Register unit
-    input  hly_maint_cmd_t                               i_cmd,
-    output logic                                         o_busy,
-    output logic                                         o_done,
-    output logic           [      31:0]                  o_kept,
+    input  hly_maint_cmd_t                  i_cmd,
+    output logic                            o_busy,
+    output logic                            o_done,
+    output logic           [APB_DATA_W-1:0] o_kept,
+
     // Commit clean-invalidate
-    input  logic                                         i_cc_valid,
-    input  la_t                                          i_cc_first,
-    input  la_t                                          i_cc_last,
-    output logic                                         o_cc_ready,
-    output logic                                         o_cc_done,
+    input  logic i_cc_valid,
+    input  la_t  i_cc_first,
+    input  la_t  i_cc_last,
+    output logic o_cc_ready,
+    output logic o_cc_done,
+
     // Slice walkers
-    output logic                                         o_walk_start,
-    output hly_walk_cmd_t                                o_walk,
-    input  logic           [SLICES-1:0]                  i_walk_done,
-    input  logic           [SLICES-1:0][WALK_KEPT_W-1:0] i_walk_kept
+    output logic                                        o_walk_start,
+    output hly_walk_cmd_t                               o_walk,
+    input  logic          [SLICES-1:0]                  i_walk_done,
+    input  logic          [SLICES-1:0][WALK_KEPT_W-1:0] i_walk_kept
 );
 
   localparam int unsigned SUM_W = WALK_KEPT_W + $clog2(SLICES + 1);
@@ -36,28 +39,28 @@ module hly_maint
     ST_COMMIT = 2'd2
   } state_e;
 
-  state_e                     state_r;
-  state_e                     state_nxt;
-  logic                       start_r;
-  logic                       start_nxt;
-  hly_walk_cmd_t              walk_r;
-  hly_walk_cmd_t              walk_nxt;
-  logic                       done_r;
-  logic                       done_nxt;
-  logic                       cc_done_r;
-  logic                       cc_done_nxt;
-  logic           [     31:0] kept_r;
-  logic           [     31:0] kept_nxt;
-  logic           [SUM_W-1:0] sum_r;
-  logic           [SUM_W-1:0] sum;
-  logic                       user_valid;
-  logic                       all_done;
-  logic                       queued_r;
-  logic                       queued_nxt;
-  hly_maint_cmd_t             queue_r;
-  hly_maint_cmd_t             queue_nxt;
-  hly_maint_cmd_t             user;
-  logic                       user_start;
+  state_e                          state_r;
+  state_e                          state_nxt;
+  logic                            start_r;
+  logic                            start_nxt;
+  hly_walk_cmd_t                   walk_r;
+  hly_walk_cmd_t                   walk_nxt;
+  logic                            done_r;
+  logic                            done_nxt;
+  logic                            cc_done_r;
+  logic                            cc_done_nxt;
+  logic           [APB_DATA_W-1:0] kept_r;
+  logic           [APB_DATA_W-1:0] kept_nxt;
+  logic           [     SUM_W-1:0] sum_r;
+  logic           [     SUM_W-1:0] sum;
+  logic                            user_valid;
+  logic                            all_done;
+  logic                            queued_r;
+  logic                            queued_nxt;
+  hly_maint_cmd_t                  queue_r;
+  hly_maint_cmd_t                  queue_nxt;
+  hly_maint_cmd_t                  user;
+  logic                            user_start;
 
   // ==========================================================================
   // Kept count
@@ -138,7 +141,7 @@ module hly_maint
         if (all_done) begin
           state_nxt = ST_IDLE;
           done_nxt  = 1'b1;
-          kept_nxt  = 32'(sum_r);
+          kept_nxt  = APB_DATA_W'(sum_r);
         end
       end
       ST_COMMIT: begin

@@ -8,81 +8,83 @@ package hly_pkg;
   // Sizes
   // ==========================================================================
 
-  localparam int unsigned PA_W          = 40;
-  localparam int unsigned LINE_BYTES    = 64;
-  localparam int unsigned LINE_OFF_W    = 6;
-  localparam int unsigned LA_W          = PA_W - LINE_OFF_W;
-  localparam int unsigned LINE_W        = 512;
-  localparam int unsigned MASK_W        = LINE_W / 8;
-  localparam int unsigned WAYS          = 16;
-  localparam int unsigned WAY_W         = 4;
-  localparam int unsigned MB_W          = 20;
+  localparam int unsigned PA_W = 40;
+  localparam int unsigned LINE_BYTES = 64;
+  localparam int unsigned LINE_OFF_W = 6;
+  localparam int unsigned LA_W = PA_W - LINE_OFF_W;
+  localparam int unsigned LINE_W = 512;
+  localparam int unsigned MASK_W = LINE_W / 8;
+  localparam int unsigned WAYS = 16;
+  localparam int unsigned WAY_W = 4;
+  localparam int unsigned MB_W = 20;
 
   // Named configurations
-  localparam int unsigned FULL_SLICES   = 8;
-  localparam int unsigned FULL_SETS     = 512;
-  localparam int unsigned TEST_SLICES   = 8;
-  localparam int unsigned TEST_SETS     = 64;
+  localparam int unsigned FULL_SLICES = 8;
+  localparam int unsigned FULL_SETS = 512;
+  localparam int unsigned TEST_SLICES = 8;
+  localparam int unsigned TEST_SETS = 64;
   localparam int unsigned LAYOUT_SLICES = 2;
-  localparam int unsigned LAYOUT_SETS   = 64;
+  localparam int unsigned LAYOUT_SETS = 64;
 
-  // Sources
-  localparam int unsigned HOSTS         = 4;
-  localparam int unsigned SOURCES       = 5;
-  localparam int unsigned SRC_W         = 3;
-  localparam int unsigned SRC_STASH     = 4;
-  localparam int unsigned TAG_W         = 8;
+  // Request sources
+  localparam int unsigned HOSTS = 4;
+  localparam int unsigned SOURCES = 5;
+  localparam int unsigned SRC_W = 3;
+  localparam int unsigned SRC_STASH = 4;
+  localparam int unsigned TAG_W = 8;
 
   // Windows, partitions, rings, channels
-  localparam int unsigned WINDOWS       = 16;
-  localparam int unsigned WIN_W         = 4;
-  localparam int unsigned PARTS         = 8;
-  localparam int unsigned PART_W        = 3;
-  localparam int unsigned RINGS         = 8;
-  localparam int unsigned RING_W        = 3;
-  localparam int unsigned CHANNELS      = 8;
-  localparam int unsigned CHAN_W        = 3;
+  localparam int unsigned WINDOWS = 16;
+  localparam int unsigned WIN_W = 4;
+  localparam int unsigned PARTS = 8;
+  localparam int unsigned PART_W = 3;
+  localparam int unsigned RINGS = 8;
+  localparam int unsigned RING_W = 3;
+  localparam int unsigned CHANNELS = 8;
+  localparam int unsigned CHAN_W = 3;
 
   // Host ports
-  localparam int unsigned HOST_DATA_W   = 256;
-  localparam int unsigned HOST_STRB_W   = HOST_DATA_W / 8;
-  localparam int unsigned HOST_ID_W     = 6;
-  localparam int unsigned HOST_USER_W   = 2;
-  localparam int unsigned HOST_TXNS     = 64;
-  localparam int unsigned ROB_LINES     = 64;
+  localparam int unsigned HOST_DATA_W = 256;
+  localparam int unsigned HOST_STRB_W = HOST_DATA_W / 8;
+  localparam int unsigned HOST_ID_W = 6;
+  localparam int unsigned HOST_USER_W = 2;
+  localparam int unsigned HOST_TXNS = 64;
+  localparam int unsigned ROB_LINES = 64;
 
   // Stash port
-  localparam int unsigned STASH_DATA_W  = 512;
-  localparam int unsigned STASH_KEEP_W  = STASH_DATA_W / 8;
-  localparam int unsigned STASH_USER_W  = 160;
+  localparam int unsigned STASH_DATA_W = 512;
+  localparam int unsigned STASH_KEEP_W = STASH_DATA_W / 8;
+  localparam int unsigned STASH_USER_W = 160;
 
   // Memory ports
-  localparam int unsigned MEM_PORTS     = 2;
-  localparam int unsigned MEM_DATA_W    = 512;
-  localparam int unsigned MEM_STRB_W    = MEM_DATA_W / 8;
-  localparam int unsigned MEM_ID_W      = 7;
-  localparam int unsigned MEM_FILL_IDS  = 64;
-  localparam int unsigned MEM_WR_IDS    = 64;
-  localparam int unsigned UNC_STREAMS   = 2;
+  localparam int unsigned MEM_PORTS = 2;
+  localparam int unsigned MEM_DATA_W = 512;
+  localparam int unsigned MEM_STRB_W = MEM_DATA_W / 8;
+  localparam int unsigned MEM_ID_W = 7;
+  localparam int unsigned MEM_FILL_IDS = 64;
+  localparam int unsigned MEM_WR_IDS = 64;
+  localparam int unsigned UNC_STREAMS = 2;
 
   // Slice resources
-  localparam int unsigned MSHRS         = 32;
-  localparam int unsigned MSHR_W        = 5;
+  localparam int unsigned MSHRS = 32;
+  localparam int unsigned MSHR_W = 5;
   localparam int unsigned HOST_RD_MSHRS = 8;
-  localparam int unsigned PEND_ENTRIES  = 16;
-  localparam int unsigned WBB_ENTRIES   = 16;
-  localparam int unsigned WBB_W         = 4;
-  localparam int unsigned RRPV_W        = 2;
+  localparam int unsigned PEND_ENTRIES = 16;
+  localparam int unsigned WBB_ENTRIES = 16;
+  localparam int unsigned WBB_W = 4;
+  localparam int unsigned RRPV_W = 2;
 
-  // Registers
-  localparam int unsigned APB_ADDR_W    = 16;
-  localparam int unsigned APB_DATA_W    = 32;
-  localparam int unsigned AGE_W         = 8;
+  // Register settings
+  localparam int unsigned APB_ADDR_W = 16;
+  localparam int unsigned APB_DATA_W = 32;
+  localparam int unsigned AGE_W = 8;
+  localparam int unsigned COALESCE_W = 8;
+  localparam int unsigned SCRUB_W = 24;
 
   // Error sources
-  localparam int unsigned ERR_SRC_W     = 4;
+  localparam int unsigned ERR_SRC_W = 4;
   localparam int unsigned ERR_SRC_STASH = 4;
-  localparam int unsigned ERR_SRC_REGS  = 5;
+  localparam int unsigned ERR_SRC_REGS = 5;
   localparam int unsigned ERR_SRC_MAINT = 6;
   localparam int unsigned ERR_SRC_SLICE = 8;
 
@@ -90,18 +92,18 @@ package hly_pkg;
   // Scalar types
   // ==========================================================================
 
-  typedef logic [PA_W-1:0]     pa_t;
-  typedef logic [LA_W-1:0]     la_t;
-  typedef logic [LINE_W-1:0]   line_t;
-  typedef logic [MASK_W-1:0]   mask_t;
-  typedef logic [SRC_W-1:0]    src_t;
-  typedef logic [TAG_W-1:0]    tag_t;
-  typedef logic [PART_W-1:0]   part_t;
-  typedef logic [RING_W-1:0]   ring_t;
-  typedef logic [WIN_W-1:0]    win_idx_t;
-  typedef logic [MB_W-1:0]     mb_t;
-  typedef logic [WAYS-1:0]     way_mask_t;
-  typedef logic [AGE_W-1:0]    age_t;
+  typedef logic [PA_W-1:0] pa_t;
+  typedef logic [LA_W-1:0] la_t;
+  typedef logic [LINE_W-1:0] line_t;
+  typedef logic [MASK_W-1:0] mask_t;
+  typedef logic [SRC_W-1:0] src_t;
+  typedef logic [TAG_W-1:0] tag_t;
+  typedef logic [PART_W-1:0] part_t;
+  typedef logic [RING_W-1:0] ring_t;
+  typedef logic [WIN_W-1:0] win_idx_t;
+  typedef logic [MB_W-1:0] mb_t;
+  typedef logic [WAYS-1:0] way_mask_t;
+  typedef logic [AGE_W-1:0] age_t;
 
   // ==========================================================================
   // Windows
@@ -161,8 +163,8 @@ package hly_pkg;
     way_mask_t [PARTS-1:0] part_mask;
     logic [RINGS-1:0]      ring_overwrite;
     age_t                  age_limit;
-    logic [7:0]            coalesce_wait;
-    logic [23:0]           scrub_interval;
+    logic [COALESCE_W-1:0] coalesce_wait;
+    logic [SCRUB_W-1:0]    scrub_interval;
   } hly_cfg_t;
 
   // ==========================================================================
@@ -201,26 +203,26 @@ package hly_pkg;
   // ==========================================================================
 
   typedef struct packed {
-    la_t                la;
-    logic [MSHR_W-1:0]  id;
+    la_t               la;
+    logic [MSHR_W-1:0] id;
   } hly_mem_rd_t;
 
   typedef struct packed {
-    logic [MSHR_W-1:0]  id;
-    line_t              data;
-    logic               err;
+    logic [MSHR_W-1:0] id;
+    line_t             data;
+    logic              err;
   } hly_fill_t;
 
   typedef struct packed {
-    la_t                la;
-    logic [WBB_W-1:0]   id;
-    line_t              data;
-    mask_t              mask;
+    la_t              la;
+    logic [WBB_W-1:0] id;
+    line_t            data;
+    mask_t            mask;
   } hly_mem_wr_t;
 
   typedef struct packed {
-    logic [WBB_W-1:0]   id;
-    logic               err;
+    logic [WBB_W-1:0] id;
+    logic             err;
   } hly_wr_ack_t;
 
   // ==========================================================================
@@ -228,20 +230,20 @@ package hly_pkg;
   // ==========================================================================
 
   typedef struct packed {
-    logic        write;
-    pa_t         addr;
-    logic [2:0]  size;
-    logic [5:0]  len;
-    tag_t        tag;
-    line_t       data;
-    mask_t       strb;
+    logic       write;
+    pa_t        addr;
+    logic [2:0] size;
+    logic [5:0] len;
+    tag_t       tag;
+    line_t      data;
+    mask_t      strb;
   } hly_unc_req_t;
 
   typedef struct packed {
-    logic        write;
-    tag_t        tag;
-    line_t       data;
-    logic [1:0]  resp;
+    logic       write;
+    tag_t       tag;
+    line_t      data;
+    logic [1:0] resp;
   } hly_unc_rsp_t;
 
   // ==========================================================================
@@ -265,35 +267,35 @@ package hly_pkg;
 
   localparam int unsigned ERR_CAUSES = 12;
 
-  // Interrupt cause bits above the error causes
+  // Interrupt-only cause bits
   localparam int unsigned INT_COMMIT_DONE = 16;
-  localparam int unsigned INT_MAINT_DONE  = 17;
-  localparam int unsigned INT_RING_WMARK  = 18;
-  localparam int unsigned INT_REC_WMARK   = 19;
-  localparam int unsigned INT_CAUSES      = 20;
+  localparam int unsigned INT_MAINT_DONE = 17;
+  localparam int unsigned INT_RING_WMARK = 18;
+  localparam int unsigned INT_REC_WMARK = 19;
+  localparam int unsigned INT_CAUSES = 20;
 
   typedef struct packed {
-    hly_err_cause_e         cause;
-    logic [ERR_SRC_W-1:0]   src;
-    pa_t                    addr;
+    hly_err_cause_e       cause;
+    logic [ERR_SRC_W-1:0] src;
+    pa_t                  addr;
   } hly_err_t;
 
-  // Lines of each partition lost to uncorrectable tag entries in one visit
+  // Lost lines per partition
   localparam int unsigned LOST_W = $clog2(WAYS + 1);
   typedef logic [LOST_W-1:0] lost_count_t;
 
   typedef struct packed {
-    logic  hit;
-    logic  miss;
-    logic  fill;
-    logic  evict;
-    logic  consume;
-    logic  inval;
+    logic hit;
+    logic miss;
+    logic fill;
+    logic evict;
+    logic consume;
+    logic inval;
     part_t part;
     part_t fill_part;
     part_t evict_part;
-    logic  ecc_corr;
-    logic  ecc_uncorr;
+    logic ecc_corr;
+    logic ecc_uncorr;
     lost_count_t [PARTS-1:0] lost;
   } hly_slice_evt_t;
 
@@ -314,21 +316,21 @@ package hly_pkg;
   // Stash ingress
   // ==========================================================================
 
-  localparam int unsigned STAGE_LINES     = 256;
-  localparam int unsigned STAGE_W         = 8;
-  localparam int unsigned STAGE_BANKS     = 4;
-  localparam int unsigned STAGE_RD_LAT    = 2;
-  localparam int unsigned BURST_LINES     = 64;
-  localparam int unsigned BURST_LINES_W   = 7;
-  localparam int unsigned BEATS_W         = 16;
-  localparam int unsigned STASH_SLOTS     = 32;
-  localparam int unsigned STASH_SLOT_W    = 5;
-  localparam int unsigned SEQ_BITS        = 32;
-  localparam int unsigned RING_OFF_W      = 24;
+  localparam int unsigned STAGE_LINES = 256;
+  localparam int unsigned STAGE_W = 8;
+  localparam int unsigned STAGE_BANKS = 4;
+  localparam int unsigned STAGE_RD_LAT = 2;
+  localparam int unsigned BURST_LINES = 64;
+  localparam int unsigned BURST_LINES_W = 7;
+  localparam int unsigned BEATS_W = 16;
+  localparam int unsigned STASH_SLOTS = 32;
+  localparam int unsigned STASH_SLOT_W = 5;
+  localparam int unsigned SEQ_BITS = 32;
+  localparam int unsigned RING_OFF_W = 24;
 
-  typedef logic [STAGE_W-1:0]       stage_idx_t;
+  typedef logic [STAGE_W-1:0] stage_idx_t;
   typedef logic [BURST_LINES_W-1:0] burst_lines_t;
-  typedef logic [RING_OFF_W-1:0]    ring_off_t;
+  typedef logic [RING_OFF_W-1:0] ring_off_t;
 
   typedef enum logic [2:0] {
     CLASS_GOOD    = 3'd0,
@@ -352,14 +354,14 @@ package hly_pkg;
     DROP_FULL     = 4'd10
   } hly_drop_e;
 
-  // One burst as the receiver closes it, after its CRC is known
+  // Closed burst with its CRC
   typedef struct packed {
-    hly_stash_hdr_t hdr;
+    hly_stash_hdr_t     hdr;
     logic [BEATS_W-1:0] beats;
-    stage_idx_t     first;
-    burst_lines_t   lines;
-    hly_drop_e      fault;
-    logic [31:0]    crc_calc;
+    stage_idx_t         first;
+    burst_lines_t       lines;
+    hly_drop_e          fault;
+    logic [31:0]        crc_calc;
   } hly_burst_t;
 
   // Tracker input and result
@@ -383,21 +385,21 @@ package hly_pkg;
   } hly_space_req_t;
 
   typedef struct packed {
-    hly_drop_e    drop;
-    ring_t        ring;
-    logic         epoch;
-    win_idx_t     win;
-    logic         iso;
-    logic         nt;
-    part_t        part;
-    ring_off_t    off;
-    ring_off_t    entries;
-    la_t          ring_la;
-    la_t          rec_la;
-    part_t        rec_part;
+    hly_drop_e drop;
+    ring_t     ring;
+    logic      epoch;
+    win_idx_t  win;
+    logic      iso;
+    logic      nt;
+    part_t     part;
+    ring_off_t off;
+    ring_off_t entries;
+    la_t       ring_la;
+    la_t       rec_la;
+    part_t     rec_part;
   } hly_space_gnt_t;
 
-  // Retirement of the oldest granted burst, after its record is acknowledged
+  // Oldest burst's retirement
   typedef struct packed {
     logic         stored;
     ring_t        ring;
@@ -445,7 +447,7 @@ package hly_pkg;
     low  = '0;
     for (int unsigned bit_idx = sb + xb; bit_idx < LA_W; bit_idx++) begin
       if (sb != 0) begin
-        fold[(bit_idx - sb - xb) % sb] ^= la[bit_idx];
+        fold[(bit_idx-sb-xb)%sb] ^= la[bit_idx];
       end
     end
     for (int unsigned bit_idx = 0; bit_idx < sb; bit_idx++) begin

@@ -43,7 +43,7 @@ module hly_events
   num_t            [ PARTS-1:0] misses;
   delta_t          [ PARTS-1:0] occ_delta;
 
-  // Counters: the low part carries into the high part a cycle later
+  // Each counter's low part carries into its high part a cycle later.
   low_t            [ PARTS-1:0] hit_low_r;
   high_t           [ PARTS-1:0] hit_high_r;
   logic            [ PARTS-1:0] hit_carry_r;

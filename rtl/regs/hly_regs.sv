@@ -14,7 +14,7 @@ module hly_regs
     input logic i_clk,
     input logic i_rst_n,
 
-    // APB
+    // APB completer
     input  logic                    i_apb_psel,
     input  logic                    i_apb_penable,
     input  logic                    i_apb_pwrite,
@@ -50,23 +50,23 @@ module hly_regs
     output hly_rec_cfg_t                           o_rec,
     input  hly_ring_ptr_t                          i_rec_prod,
 
-    // Channels
+    // Channel settings
     output hly_chan_cfg_t [CHANNELS-1:0]                           o_chan,
     input  logic          [CHANNELS-1:0][  SEQ_W-1:0]              i_ch_expect,
     input  logic          [CHANNELS-1:0][CLASSES-1:0][COUNT_W-1:0] i_ch_class,
 
-    // Maintenance
-    output hly_maint_cmd_t        o_maint,
-    input  logic                  i_maint_busy,
-    input  logic                  i_maint_done,
-    input  logic           [31:0] i_maint_kept,
-    output logic                  o_cc_valid,
-    output la_t                   o_cc_first,
-    output la_t                   o_cc_last,
-    input  logic                  i_cc_ready,
-    input  logic                  i_cc_done,
+    // Maintenance engine
+    output hly_maint_cmd_t                  o_maint,
+    input  logic                            i_maint_busy,
+    input  logic                            i_maint_done,
+    input  logic           [APB_DATA_W-1:0] i_maint_kept,
+    output logic                            o_cc_valid,
+    output la_t                             o_cc_first,
+    output la_t                             o_cc_last,
+    input  logic                            i_cc_ready,
+    input  logic                            i_cc_done,
 
-    // Events
+    // Event counters
     output logic                        o_evt_snapshot,
     input  hly_part_count_t [PARTS-1:0] i_part_count,
 
@@ -84,7 +84,7 @@ module hly_regs
   // State
   // ==========================================================================
 
-  // APB
+  // APB state
   reg_sel_t                         sel_r;
   reg_sel_t                         sel;
   reg_word_t                        rdata_r;
@@ -121,7 +121,7 @@ module hly_regs
   logic                             snapshot_nxt;
   logic                             maint_busy;
 
-  // Watermarks
+  // Watermark causes
   logic                             ring_wmark;
   logic                             rec_wmark;
 
@@ -138,7 +138,7 @@ module hly_regs
   hly_err_t       [        N_ERR:0] errors;
   logic           [        N_ERR:0] error_valid;
 
-  // Write checks, set up a cycle ahead of the access
+  // Setup-phase write checks
   logic           [            2:0] setup_unit;
   reg_word_t                        setup_ring_ctrl;
   reg_word_t                        setup_rec_ctrl;
@@ -302,18 +302,17 @@ module hly_regs
     end
   end
 
-  // Address, data and strobes hold from setup to access, so the checks are
-  // made on the state the access will see and registered, which keeps the
-  // strobes off PSLVERR. A consumer pointer moved by hardware in the setup
-  // cycle is taken at its new value. A producer pointer only moves ahead, so
-  // a pointer that is in order at setup is still in order at access. Commit
-  // pending and maintenance busy stay live at access.
+  // Address, data and strobes hold from setup to access, so the checks are made
+  // at setup and registered, which keeps the strobes off PSLVERR. A consumer
+  // pointer moved in the setup cycle is taken at its new value, and a producer
+  // pointer only moves ahead, so a value in order at setup stays in order.
   assign setup_unit = sel.unit[2:0];
   assign setup_ring_ctrl = ring_ctrl_word(
       ring_r[setup_unit].en, ring_r[setup_unit].policy, ring_r[setup_unit].channel_map
   );
   assign setup_rec_ctrl = rec_ctrl_word(rec_r.en, rec_r.part);
   assign setup_win_ctrl = win_word(shadow_r[sel.unit], WIN_CTRL);
+
   // Consumer pointer order, checked on every ring at once and registered per
   // ring. The access phase picks the ring, so the address decode stays off
   // the comparators and they cannot be shared behind a ring mux.
@@ -443,6 +442,7 @@ module hly_regs
   );
 
   assign read_only = read_only_r;
+
   // A consumer write that meets the overwrite policy's move of the same
   // pointer is refused, so that neither update is lost without a trace
   assign cons_race = ring_cons_check_r && i_ring_cons_set[unit];
@@ -479,8 +479,8 @@ module hly_regs
     if (accept) begin
       case (sel_r.kind)
         K_AGE_LIMIT:  cfg_nxt.age_limit = value[AGE_W-1:0];
-        K_COALESCE:   cfg_nxt.coalesce_wait = value[7:0];
-        K_SCRUB:      cfg_nxt.scrub_interval = value[23:0];
+        K_COALESCE:   cfg_nxt.coalesce_wait = value[COALESCE_W-1:0];
+        K_SCRUB:      cfg_nxt.scrub_interval = value[SCRUB_W-1:0];
         K_INT_ENABLE: int_enable_nxt = value & INT_MASK;
         K_ERR_COUNT:  log_clear = 1'b1;
         K_PART_MASK:  cfg_nxt.part_mask[unit] = value[WAYS-1:0];
@@ -548,7 +548,7 @@ module hly_regs
       endcase
     end
 
-    // The ring manager moves a consumer pointer under the overwrite policy
+    // Overwrite moves of RING_CONS
     for (int unsigned r = 0; r < RINGS; r++) begin
       if (i_ring_cons_set[r]) begin
         ring_nxt[r].cons = i_ring_cons[r];
@@ -565,8 +565,8 @@ module hly_regs
       maint_r <= '0;
       snapshot_r <= 1'b0;
       cfg_r.ring_overwrite <= '0;
-      cfg_r.age_limit <= age_t'(64);
-      cfg_r.coalesce_wait <= 8'd8;
+      cfg_r.age_limit <= AGE_LIMIT_RESET;
+      cfg_r.coalesce_wait <= COALESCE_WAIT_RESET;
       cfg_r.scrub_interval <= '0;
       for (int unsigned p = 0; p < PARTS; p++) begin
         cfg_r.part_mask[p] <= '1;
@@ -721,7 +721,7 @@ module hly_regs
     end
   end
 
-  // Span form of the consumer order check against its direct form
+  // Span check against direct check
   logic [RINGS-1:0] ring_in_order;
   logic             rec_in_order;
 

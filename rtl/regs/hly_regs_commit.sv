@@ -16,19 +16,19 @@ module hly_regs_commit
     output logic           [WINDOWS-1:0] o_changed,
     output logic                         o_pending,
     output logic                         o_done,
-    // Clean-invalidate of the windows made non-cacheable
-    output logic                         o_cc_valid,
-    output la_t                          o_cc_first,
-    output la_t                          o_cc_last,
-    input  logic                         i_cc_ready,
-    input  logic                         i_cc_done
+
+    // Commit clean-invalidate
+    output logic o_cc_valid,
+    output la_t  o_cc_first,
+    output la_t  o_cc_last,
+    input  logic i_cc_ready,
+    input  logic i_cc_done
 );
 
   localparam int unsigned HOLD_W = $clog2(COMMIT_HOLD + 1);
-  localparam int unsigned MB_LINES_W = 20 - LINE_OFF_W;
+  localparam int unsigned MB_LINES_W = PA_W - MB_W - LINE_OFF_W;
 
-  // Drain, then clean one window at a time: pick it, compute its range,
-  // hand the range to the engine and wait for the walk
+  // Phases, window by window
   typedef enum logic [2:0] {
     PH_DRAIN = 3'd0,
     PH_PICK  = 3'd1,

@@ -28,7 +28,7 @@ module hly_regs_errlog
   logic     [    N_ERR-1:0] valid_r;
   hly_err_t [    N_ERR-1:0] err_r;
 
-  // Log
+  // Log contents
   logic                     log_valid_r;
   logic                     log_valid_nxt;
   hly_err_t                 log_r;

@@ -18,13 +18,16 @@ package hly_regs_pkg;
   localparam int unsigned SEQ_W = 32;
   localparam int unsigned ERR_COUNT_W = 31;
 
+  localparam age_t AGE_LIMIT_RESET = age_t'(64);
+  localparam logic [COALESCE_W-1:0] COALESCE_WAIT_RESET = COALESCE_W'(8);
+
   localparam logic [31:0] ID_VALUE = 32'h484C_5901;
 
   // ==========================================================================
   // Register map
   // ==========================================================================
 
-  // Word offsets inside a window, ring, record ring, channel and maintenance block
+  // Word offsets inside each block
   localparam logic [1:0] WIN_CTRL = 2'd0;
   localparam logic [1:0] WIN_BASE = 2'd1;
   localparam logic [1:0] WIN_LIMIT = 2'd2;
@@ -76,7 +79,7 @@ package hly_regs_pkg;
     return PTR_OFF_W'({size_mb, {LINES_MB_W{1'b0}}});
   endfunction
 
-  // Distance from one pointer forward to another, in entries
+  // Forward pointer distance
   function automatic logic [PTR_OFF_W:0] ring_distance(hly_ring_ptr_t from, hly_ring_ptr_t to,
                                                        logic [PTR_OFF_W-1:0] entries);
     if (from.wrap == to.wrap) begin
@@ -180,7 +183,7 @@ package hly_regs_pkg;
     K_CH_CLASS
   } reg_kind_e;
 
-  // Decoded register: kind, block number and word inside the block
+  // Decoded register
   typedef struct packed {
     reg_kind_e  kind;
     logic [3:0] unit;
@@ -337,11 +340,10 @@ package hly_regs_pkg;
     return (value.off < entries) && (step <= fill);
   endfunction
 
-  // The same check as bounds on the written offset, one per wrap case (the
-  // value's wrap bit equal to or differing from the consumer's). The bounds
-  // depend on the ring alone, so they are ready before the write data, and
-  // the data meets only comparators. Past the modulus the span wraps round,
-  // and the offset then needs to pass only one of its two bounds.
+  // The same check as bounds on the written offset, one per wrap case of the
+  // value. The bounds depend on the ring alone, so the write data meets only
+  // comparators, and past the modulus the span wraps round and the offset need
+  // pass only one bound.
   typedef struct packed {
     logic [PTR_OFF_W:0] first;
     logic [PTR_OFF_W:0] last;

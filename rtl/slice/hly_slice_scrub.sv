@@ -10,7 +10,7 @@ module hly_slice_scrub
     input  logic                    i_clk,
     input  logic                    i_rst_n,
     input  logic                    i_enable,
-    input  logic [            23:0] i_interval,
+    input  logic [     SCRUB_W-1:0] i_interval,
     input  age_t                    i_age_limit,
     output logic                    o_valid,
     output logic                    o_aged,
@@ -21,11 +21,11 @@ module hly_slice_scrub
 
   localparam int unsigned XB = $clog2(SETS);
 
-  logic [     23:0] wait_r;
-  logic             due_r;
-  age_t             age_r;
-  logic [   XB-1:0] set_r;
-  logic [WAY_W-1:0] way_r;
+  logic [SCRUB_W-1:0] wait_r;
+  logic               due_r;
+  age_t               age_r;
+  logic [     XB-1:0] set_r;
+  logic [  WAY_W-1:0] way_r;
 
   // A visit falls due every interval cycles and waits for an issue slot
   always_ff @(posedge i_clk) begin
@@ -50,11 +50,11 @@ module hly_slice_scrub
       if (!i_enable || i_interval == '0) begin
         wait_r <= '0;
       end else if (!due_r && !i_take) begin
-        if (wait_r + 24'd1 >= i_interval) begin
+        if (wait_r + SCRUB_W'(1) >= i_interval) begin
           wait_r <= '0;
           due_r  <= 1'b1;
         end else begin
-          wait_r <= wait_r + 24'd1;
+          wait_r <= wait_r + SCRUB_W'(1);
         end
       end
     end

@@ -91,7 +91,7 @@ module hly_llc
     input  logic [MEM_PORTS-1:0][           1:0] i_mem_rresp,
     input  logic [MEM_PORTS-1:0]                 i_mem_rlast,
 
-    // Registers
+    // Register port
     input  logic                    i_apb_psel,
     input  logic                    i_apb_penable,
     input  logic                    i_apb_pwrite,
@@ -138,11 +138,11 @@ module hly_llc
 
   assign init_done = &slice_init_done;
 
-  // Maintenance
+  // Maintenance signals
   hly_regs_pkg::hly_maint_cmd_t maint_cmd;
   logic maint_busy;
   logic maint_done;
-  logic [31:0] maint_kept;
+  logic [APB_DATA_W-1:0] maint_kept;
   logic cc_valid;
   la_t cc_first;
   la_t cc_last;
@@ -581,7 +581,7 @@ module hly_llc
   // ==========================================================================
 
 `ifndef SYNTHESIS
-  // Host ports: valid held with a stable payload until taken
+  // Host port handshakes
   for (genvar h = 0; h < HOSTS; h++) begin : g_host_check
     a_host_aw_held :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -654,7 +654,7 @@ module hly_llc
     ));
   end
 
-  // APB: access follows setup, address and data hold, ready in every access
+  // APB protocol
   a_apb_access_after_setup :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_apb_psel && i_apb_penable |-> $past(
       i_apb_psel && !i_apb_penable

@@ -2,9 +2,6 @@
 // hly_secded_dec.sv : Hsiao SECDED decoder and corrector
 // ============================================================================
 
-// Code word layout as hly_secded_enc: data in the low DATA_W bits, check
-// bits above. A syndrome that matches no column (three or more flipped bits)
-// is reported as double.
 module hly_secded_dec #(
     parameter  int unsigned DATA_W = 64,
     localparam int unsigned P      = hly_slice_pkg::secded_bits(DATA_W)
@@ -39,7 +36,7 @@ module hly_secded_dec #(
   assign data  = i_code[DATA_W-1:0];
   assign check = i_code[DATA_W+:P];
 
-  // Syndrome
+  // Syndrome bits
   always_comb begin
     for (int unsigned check_idx = 0; check_idx < P; check_idx++) begin
       syndrome[check_idx] = check[check_idx] ^ (^(data & ROWS[check_idx]));
@@ -58,6 +55,8 @@ module hly_secded_dec #(
 
   assign o_data   = data ^ flip;
   assign o_single = (|flip) | (|check_hit);
+  // A syndrome that matches no column (three or more flipped bits) is
+  // reported as double.
   assign o_double = (|syndrome) & ~o_single;
 
   // ==========================================================================

@@ -2,9 +2,6 @@
 // hly_secded_enc.sv : Hsiao SECDED encoder
 // ============================================================================
 
-// Code word layout: o_code[DATA_W-1:0] is the data unchanged and
-// o_code[DATA_W+j] is check bit j. Columns come from
-// hly_slice_pkg::secded_columns.
 module hly_secded_enc #(
     parameter  int unsigned DATA_W = 64,
     localparam int unsigned P      = hly_slice_pkg::secded_bits(DATA_W)
@@ -15,7 +12,7 @@ module hly_secded_enc #(
 
   localparam hly_slice_pkg::secded_table_t COLUMNS = hly_slice_pkg::secded_columns(P);
 
-  // Row masks of the check matrix
+  // Check matrix rows
   function automatic logic [P-1:0][DATA_W-1:0] row_masks();
     logic [P-1:0][DATA_W-1:0] rows;
     rows = '0;
@@ -37,6 +34,7 @@ module hly_secded_enc #(
     end
   end
 
+  // Data unchanged, check bits above
   assign o_code = {check, i_data};
 
   // ==========================================================================

@@ -672,7 +672,6 @@ module hly_slice
     end
   end
 
-  // A queued request is offered to issue
   a_queued_offered :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (host_count == '0 || host_valid) && (stash_count == '0 || stash_valid));

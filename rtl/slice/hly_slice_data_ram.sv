@@ -2,9 +2,6 @@
 // hly_slice_data_ram.sv : line data array with SECDED per 64-bit word
 // ============================================================================
 
-// Stored word layout: bits [511:0] hold the line data (word w at
-// [64w +: 64]) and bits [575:512] the check bytes (word w at [512+8w +: 8]),
-// so a flip of bit b below 512 hits data bit b.
 module hly_slice_data_ram #(
     parameter int unsigned SETS = 512
 ) (
@@ -69,8 +66,10 @@ module hly_slice_data_ram #(
     );
   end
 
-  // The wrapper registers the command beside each row of macros in place of
-  // its read register, so the decode below starts at the macro outputs
+  // Data words sit in bits [511:0] and check byte w at [512+8w +: 8], so a
+  // test flip of bit b below 512 hits data bit b. The wrapper registers the
+  // command in place of its read register, so the decode starts at the macro
+  // outputs.
   hly_sram_sp #(
       .WIDTH  (STORE_W),
       .DEPTH  (DEPTH),

@@ -66,7 +66,7 @@ module hly_slice_decide
   // Helpers
   // ==========================================================================
 
-  // Line address of a stored tag in this slice
+  // Stored tag's line address
   function automatic la_t line_of(ltag_t tag, set_t set);
     la_t        la;
     logic [7:0] low;
@@ -95,37 +95,37 @@ module hly_slice_decide
   // Compare and victim choice
   // ==========================================================================
 
-  set_t                     set3;
-  hly_set_state_t           st_read;
-  hly_set_state_t           st_base;
-  hly_set_state_t           st_aged;
-  way_mask_t                tag_lost;
-  lost_count_t [ PARTS-1:0] lost_count;
-  way_mask_t                read_valid;
-  way_mask_t                match;
-  logic                     hit;
-  way_t                     hit_way;
-  way_mask_t                part_mask;
-  way_mask_t                allowed;
-  logic                     victim_found;
-  way_t                     victim_way;
-  way_t                     la_way;
-  logic                     victim_dirty;
-  logic                     sec_miss;
-  wbb_vec_t                 wlive;
-  logic                     newest_ok;
-  logic                     newest_full;
-  logic                     newest_flight;
-  logic                     serve_fill;
-  logic                     lost_dirty;
-  way_mask_t                walk_match;
-  way_mask_t                walk_dirty;
-  way_mask_t                walk_act;
-  way_mask_t                walk_todo;
-  way_mask_t                walk_cand;
-  logic                     walk_found;
-  way_t                     walk_way;
-  logic           [WAY_W:0] walk_kept;
+  set_t                       set3;
+  hly_set_state_t             st_read;
+  hly_set_state_t             st_base;
+  hly_set_state_t             st_aged;
+  way_mask_t                  tag_lost;
+  lost_count_t    [PARTS-1:0] lost_count;
+  way_mask_t                  read_valid;
+  way_mask_t                  match;
+  logic                       hit;
+  way_t                       hit_way;
+  way_mask_t                  part_mask;
+  way_mask_t                  allowed;
+  logic                       victim_found;
+  way_t                       victim_way;
+  way_t                       la_way;
+  logic                       victim_dirty;
+  logic                       sec_miss;
+  wbb_vec_t                   wlive;
+  logic                       newest_ok;
+  logic                       newest_full;
+  logic                       newest_flight;
+  logic                       serve_fill;
+  logic                       lost_dirty;
+  way_mask_t                  walk_match;
+  way_mask_t                  walk_dirty;
+  way_mask_t                  walk_act;
+  way_mask_t                  walk_todo;
+  way_mask_t                  walk_cand;
+  logic                       walk_found;
+  way_t                       walk_way;
+  logic           [  WAY_W:0] walk_kept;
 
   assign set3 = i_op_la[SB+XB-1:SB];
   assign la_way = (i_op_kind == KIND_SCRUB) ? i_op_way :
@@ -253,7 +253,7 @@ module hly_slice_decide
     newest_flight = newest_ok && i_wbb_flight[i_newest];
   end
 
-  // Decision
+  // Op decision
   always_comb begin
     o_dec           = '0;
     o_dec.wmatch    = wlive;
@@ -277,7 +277,7 @@ module hly_slice_decide
       end
 
       if (sec_miss) begin
-        // Secondary miss parks behind the line's MSHR
+        // Secondary miss, park behind MSHR
         o_park     = 1'b1;
         o_cmd.park = 1'b1;
         o_cmd.id   = i_mshr_hit_id;
@@ -360,6 +360,7 @@ module hly_slice_decide
           o_cmd.pop        = i_op_replay;
           o_cmd.prim_valid = 1'b1;
           o_cmd.install    = (i_op_hdr.op == OP_READ) && (part_mask != '0);
+
           // Partial entries of the line overlay their bytes on the fill
           if (newest_ok) begin
             o_dec.wbb_load = 1'b1;
@@ -370,7 +371,7 @@ module hly_slice_decide
           end
         end
       end else if (i_op_hdr.op == OP_WRITE && i_op_hdr.full && victim_found) begin
-        // Full-line write miss installs at once
+        // Full-line write miss
         o_dec.rsp = 1'b1;
         o_dec.way = victim_way;
         o_dec.tag_wr = 1'b1;
@@ -405,7 +406,7 @@ module hly_slice_decide
         o_dec.wbb_older = newest_ok;
         o_dec.ovl_park  = newest_ok && i_op_replay;
       end else begin
-        // Bypass write, or a write with no way to allocate
+        // Bypass or unallocated write
         o_dec.rsp       = 1'b1;
         o_dec.put_req   = 1'b1;
         o_dec.wbb_load  = newest_flight;
@@ -445,7 +446,7 @@ module hly_slice_decide
       end
     end
 
-    // Walker visit: write the way back, drop it, or both
+    // Walker visit
     if (i_op_valid && i_op_kind == KIND_WALK && walk_found) begin
       o_dec.way = walk_way;
       if (walk_dirty[walk_way] && i_walk_cmd.op != WALK_INVAL) begin
@@ -464,7 +465,7 @@ module hly_slice_decide
       end
     end
 
-    // Scrub visit: read a valid way so that its check bits are examined
+    // Scrub visit
     if (i_op_valid && i_op_kind == KIND_SCRUB && st_base[i_op_way].valid) begin
       o_dec.way        = i_op_way;
       o_dec.data_rd    = 1'b1;

@@ -317,7 +317,7 @@ module hly_slice_issue
     cand_res = 1'b0;
     cand_ok = '0;
     for (int unsigned idx = 0; idx < CANDS; idx++) begin
-      // Set interlock, and the sets held for their correction writes
+      // Set interlock and correction holds
       cand_set  = cand[idx].la[SB+XB-1:SB];
       cand_busy = 1'b0;
       for (int unsigned stage = 1; stage < ST_LAST; stage++) begin
@@ -411,6 +411,7 @@ module hly_slice_issue
         o_host_take = 1'b1;
         o_payload   = '{mask: i_host_req.mask, data: i_host_req.data};
       end
+
       // Host reads take the reserved pool first and leave the rest to others
       use_host           = issue_op.rsv_mshr && issue_op.host_pool && host_pool_ok;
       use_gen            = issue_op.rsv_mshr && !use_host;
@@ -424,11 +425,10 @@ module hly_slice_issue
     end
   end
 
-  // Pending buffer read: a replay's own payload, or the overlay of its line.
-  // The address is picked by the fill's readiness alone, not by the takes,
-  // to keep the priority chain off the read address. It matters only when a
-  // fill or replay is taken, and a fill that is ready is taken unless a fix
-  // goes first, which reads nothing.
+  // Pending buffer read, a replay's own payload or the overlay of its line. The
+  // address follows the fill's readiness alone to keep the priority chain off
+  // it, which is safe because a ready fill is taken unless a fix, which reads
+  // nothing, goes first.
   always_comb begin
     o_pend_rd = 1'b0;
     if (o_replay_take) begin

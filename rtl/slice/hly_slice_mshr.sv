@@ -278,7 +278,7 @@ module hly_slice_mshr
       end
     end
 
-    // A parked request joins the tail
+    // Park at the tail
     if (i_cmd.park) begin
       tail_nxt[i_cmd.id]   = i_cmd.pend;
       listed_nxt[i_cmd.id] = 1'b1;
@@ -320,7 +320,7 @@ module hly_slice_mshr
     end
   end
 
-  // Line address, primary request, installed way, list links
+  // Entry fields
   always_ff @(posedge i_clk) begin
     if (i_cmd.alloc) begin
       la_r[i_cmd.id] <= i_cmd.la;

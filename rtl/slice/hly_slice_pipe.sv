@@ -15,95 +15,105 @@ module hly_slice_pipe
     localparam int unsigned TAG_BITS = LA_W - SB - XB,
     localparam int unsigned ENTRY_W  = TAG_BITS + PART_W
 ) (
-    input  logic                                         i_clk,
-    input  logic                                         i_rst_n,
-    input  way_mask_t                                    i_part_mask      [      PARTS],
-    // Issue
-    input  op_t                                          i_op,
-    input  payload_t                                     i_payload,
-    input  payload_t                                     i_pend_payload,
+    input logic      i_clk,
+    input logic      i_rst_n,
+    input way_mask_t i_part_mask[PARTS],
+
+    // Issue stage
+    input op_t      i_op,
+    input payload_t i_payload,
+    input payload_t i_pend_payload,
+
     // Tag RAM
-    output logic                                         o_tag_en,
-    output logic                                         o_tag_we,
-    output logic           [        XB-1:0]              o_tag_set,
-    output logic           [      WAYS-1:0][ENTRY_W-1:0] o_tag_wdata,
-    input  logic           [      WAYS-1:0][ENTRY_W-1:0] i_tag_rdata,
-    input  logic           [      WAYS-1:0]              i_tag_single,
-    input  logic           [      WAYS-1:0]              i_tag_double,
+    output logic                         o_tag_en,
+    output logic                         o_tag_we,
+    output logic [  XB-1:0]              o_tag_set,
+    output logic [WAYS-1:0][ENTRY_W-1:0] o_tag_wdata,
+    input  logic [WAYS-1:0][ENTRY_W-1:0] i_tag_rdata,
+    input  logic [WAYS-1:0]              i_tag_single,
+    input  logic [WAYS-1:0]              i_tag_double,
+
     // State array
-    output logic                                         o_st_re,
-    output logic           [        XB-1:0]              o_st_rset,
-    output logic                                         o_st_we,
-    output logic           [        XB-1:0]              o_st_wset,
-    output hly_set_state_t                               o_st_wdata,
-    input  hly_set_state_t                               i_st_rdata,
-    input  logic                                         i_st_single,
-    input  logic                                         i_st_double,
+    output logic                    o_st_re,
+    output logic           [XB-1:0] o_st_rset,
+    output logic                    o_st_we,
+    output logic           [XB-1:0] o_st_wset,
+    output hly_set_state_t          o_st_wdata,
+    input  hly_set_state_t          i_st_rdata,
+    input  logic                    i_st_single,
+    input  logic                    i_st_double,
+
     // Data RAM
-    output logic                                         o_data_en,
-    output logic                                         o_data_we,
-    output logic           [  XB+WAY_W-1:0]              o_data_addr,
-    output line_t                                        o_data_wdata,
-    input  line_t                                        i_data_rdata,
-    input  logic           [           7:0]              i_data_single,
-    input  logic           [           7:0]              i_data_double,
+    output logic                 o_data_en,
+    output logic                 o_data_we,
+    output logic  [XB+WAY_W-1:0] o_data_addr,
+    output line_t                o_data_wdata,
+    input  line_t                i_data_rdata,
+    input  logic  [         7:0] i_data_single,
+    input  logic  [         7:0] i_data_double,
+
     // MSHRs and fill buffer
-    input  mshr_vec_t                                    i_mshr_valid,
-    input  la_t                                          i_mshr_la        [      MSHRS],
-    input  mshr_vec_t                                    i_mshr_locked,
-    input  way_t                                         i_mshr_lock_way  [      MSHRS],
-    input  mshr_vec_t                                    i_mshr_serve_fill,
-    input  mshr_vec_t                                    i_mshr_fill_err,
-    input  mshr_vec_t                                    i_mshr_install,
-    input  mshr_vec_t                                    i_mshr_prim_valid,
-    input  mshr_id_t                                     i_free_gen_id,
-    input  mshr_id_t                                     i_free_host_id,
-    output mshr_cmd_t                                    o_mshr_cmd,
-    output logic                                         o_fb_rd,
-    output mshr_id_t                                     o_fb_rd_id,
-    input  line_t                                        i_fb_data,
+    input  mshr_vec_t i_mshr_valid,
+    input  la_t       i_mshr_la        [MSHRS],
+    input  mshr_vec_t i_mshr_locked,
+    input  way_t      i_mshr_lock_way  [MSHRS],
+    input  mshr_vec_t i_mshr_serve_fill,
+    input  mshr_vec_t i_mshr_fill_err,
+    input  mshr_vec_t i_mshr_install,
+    input  mshr_vec_t i_mshr_prim_valid,
+    input  mshr_id_t  i_free_gen_id,
+    input  mshr_id_t  i_free_host_id,
+    output mshr_cmd_t o_mshr_cmd,
+    output logic      o_fb_rd,
+    output mshr_id_t  o_fb_rd_id,
+    input  line_t     i_fb_data,
+
     // Pending buffer
-    output logic                                         o_park,
-    output req_hdr_t                                     o_park_hdr,
-    output logic                                         o_pend_wr,
-    output pend_id_t                                     o_pend_wr_id,
-    output payload_t                                     o_pend_wr_payload,
-    input  pend_id_t                                     i_park_id,
-    output pend_vec_t                                    o_pend_free,
+    output logic      o_park,
+    output req_hdr_t  o_park_hdr,
+    output logic      o_pend_wr,
+    output pend_id_t  o_pend_wr_id,
+    output payload_t  o_pend_wr_payload,
+    input  pend_id_t  i_park_id,
+    output pend_vec_t o_pend_free,
+
     // Write-back buffer
-    input  wbb_vec_t                                     i_wbb_valid,
-    input  wbb_vec_t                                     i_wbb_flight,
-    input  wbb_vec_t                                     i_wbb_full,
-    input  la_t                                          i_wbb_la         [WBB_ENTRIES],
-    output wbb_put_t                                     o_wbb_put,
-    output line_t                                        o_wbb_put_data,
-    output wbb_vec_t                                     o_wbb_pin_send,
-    output wbb_vec_t                                     o_wbb_pin_reuse,
-    output logic                                         o_wbb_rd,
-    output wbb_id_t                                      o_wbb_rd_id,
-    input  line_t                                        i_wbb_rd_data,
-    input  mask_t                                        i_wbb_mask       [WBB_ENTRIES],
-    // Corrections
-    output logic                                         o_fix_push,
-    output fix_t                                         o_fix,
-    output logic           [      WAYS-1:0][ENTRY_W-1:0] o_fix_tag_row,
-    output line_t                                        o_fix_data,
-    input  logic                                         i_fix_poison,
-    input  way_t                                         i_fix_way,
-    input  logic           [      WAYS-1:0][ENTRY_W-1:0] i_fix_tag_row,
-    input  line_t                                        i_fix_data,
+    input  wbb_vec_t i_wbb_valid,
+    input  wbb_vec_t i_wbb_flight,
+    input  wbb_vec_t i_wbb_full,
+    input  la_t      i_wbb_la       [WBB_ENTRIES],
+    output wbb_put_t o_wbb_put,
+    output line_t    o_wbb_put_data,
+    output wbb_vec_t o_wbb_pin_send,
+    output wbb_vec_t o_wbb_pin_reuse,
+    output logic     o_wbb_rd,
+    output wbb_id_t  o_wbb_rd_id,
+    input  line_t    i_wbb_rd_data,
+    input  mask_t    i_wbb_mask     [WBB_ENTRIES],
+
+    // Correction queue
+    output logic                          o_fix_push,
+    output fix_t                          o_fix,
+    output logic  [WAYS-1:0][ENTRY_W-1:0] o_fix_tag_row,
+    output line_t                         o_fix_data,
+    input  logic                          i_fix_poison,
+    input  way_t                          i_fix_way,
+    input  logic  [WAYS-1:0][ENTRY_W-1:0] i_fix_tag_row,
+    input  line_t                         i_fix_data,
+
     // Maintenance walker
-    input  hly_walk_cmd_t                                i_walk_cmd,
-    input  logic           [WALK_SLOTS-1:0]              i_walk_first,
-    input  way_mask_t                                    i_walk_mask      [ WALK_SLOTS],
-    output walk_res_t                                    o_walk_res,
-    // Results
-    output logic                                         o_rsp_push,
-    output hly_rsp_t                                     o_rsp,
-    output logic                                         o_err_valid,
-    output hly_err_t                                     o_err,
-    output logic                                         o_fix_done,
-    output hly_slice_evt_t                               o_evt
+    input  hly_walk_cmd_t                  i_walk_cmd,
+    input  logic          [WALK_SLOTS-1:0] i_walk_first,
+    input  way_mask_t                      i_walk_mask [WALK_SLOTS],
+    output walk_res_t                      o_walk_res,
+
+    // Responses and errors
+    output logic           o_rsp_push,
+    output hly_rsp_t       o_rsp,
+    output logic           o_err_valid,
+    output hly_err_t       o_err,
+    output logic           o_fix_done,
+    output hly_slice_evt_t o_evt
 );
 
   typedef logic [XB-1:0] set_t;
@@ -212,6 +222,7 @@ module hly_slice_pipe
     for (int unsigned idx = 0; idx < WBB_ENTRIES; idx++) begin
       wmatch_s2[idx] = i_wbb_valid[idx] && (i_wbb_la[idx] == op_r[2].la);
     end
+
     // A replay may take the way its own MSHR locks, or a one-way partition
     // could never install its parked full-line write
     locked_s2 = '0;
@@ -399,7 +410,7 @@ module hly_slice_pipe
   assign o_st_wset  = op_r[ST_WRITE].la[SB+XB-1:SB];
   assign o_st_wdata = st_new4_r;
 
-  // Victim line in the write-back buffer
+  // Victim in write-back buffer
   always_ff @(posedge i_clk) begin
     for (int unsigned idx = 0; idx < WBB_ENTRIES; idx++) begin
       vmatch_r[ST_BUF_RD][idx] <= dec_r[ST_WRITE].evict && i_wbb_valid[idx] &&
@@ -428,6 +439,7 @@ module hly_slice_pipe
 
   assign o_fb_rd = op_r[ST_BUF_RD].valid && dec_r[ST_BUF_RD].fb_rd;
   assign o_fb_rd_id = op_r[ST_BUF_RD].mshr;
+
   // Newest entry of the line, read in stage 3 and used in stage 5
   assign o_wbb_rd    = op_r[ST_DECIDE].valid && op_r[ST_DECIDE].kind == KIND_LOOKUP &&
       (wmatch3_r != '0);
@@ -497,7 +509,7 @@ module hly_slice_pipe
     wr_cancel_r <= ecc_bad && dec_r[ST_RSP].wr_src == WR_MERGE;
   end
 
-  // Response
+  // Response stage
   always_comb begin
     o_rsp_push = op_r[ST_RSP].valid && dec_r[ST_RSP].rsp;
     o_rsp.src  = op_r[ST_RSP].hdr.src;
@@ -535,6 +547,7 @@ module hly_slice_pipe
       o_wbb_put.la   = op_r[ST_RSP].la;
       o_wbb_put_data = pay7.data;
     end
+
     // An entry matched earlier may have been freed and taken by another line
     for (int unsigned idx = 0; idx < WBB_ENTRIES; idx++) begin
       put_same[idx] = i_wbb_valid[idx] && (i_wbb_la[idx] == o_wbb_put.la);
@@ -600,7 +613,7 @@ module hly_slice_pipe
     o_fix_data = i_data_rdata;
   end
 
-  // Errors
+  // Error reports
   always_comb begin
     o_err_valid = 1'b0;
     o_err       = '0;
@@ -709,7 +722,7 @@ module hly_slice_pipe
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       install4 |-> (match4_r & ~(way_mask_t'(1) << dec_r[ST_WRITE].way)) == '0);
 
-  // No partition allocates outside its mask at issue
+  // Mask invariant at issue
   a_install_in_mask :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       install4 |-> part_mask4_r[dec_r[ST_WRITE].way]);

@@ -18,7 +18,7 @@ package hly_slice_pipe_pkg;
   localparam int unsigned WALK_SLOTS = 4;
   localparam int unsigned WALK_SLOT_W = 2;
 
-  // Stage numbers counted from the issue cycle
+  // Stages from the issue cycle
   localparam int unsigned ST_DECIDE = 3;
   localparam int unsigned ST_WRITE = 4;
   localparam int unsigned ST_BUF_RD = 5;
@@ -90,7 +90,7 @@ package hly_slice_pipe_pkg;
   // Commands from the decide stage
   // ==========================================================================
 
-  // MSHR update, applied in the write stage
+  // MSHR update, write stage
   typedef struct packed {
     logic     alloc;
     logic     arm;
@@ -110,7 +110,7 @@ package hly_slice_pipe_pkg;
     pend_id_t pend;
   } mshr_cmd_t;
 
-  // Write-back buffer put, applied in the response stage
+  // Buffer put, response stage
   typedef struct packed {
     logic    valid;
     logic    merge;
@@ -121,7 +121,7 @@ package hly_slice_pipe_pkg;
     mask_t   mask;
   } wbb_put_t;
 
-  // Correction write queued behind a lookup
+  // Queued correction write
   typedef struct packed {
     logic tag_fix;
     logic data_fix;

@@ -2,8 +2,6 @@
 // hly_slice_state_rf.sv : way state array with SECDED per set
 // ============================================================================
 
-// Word layout: the hly_set_state_t in the low bits, check bits above. The
-// all-invalid state codes to all zeros.
 module hly_slice_state_rf #(
     parameter int unsigned SETS = 512
 ) (
@@ -74,6 +72,7 @@ module hly_slice_state_rf #(
   // Write port
   // ==========================================================================
 
+  // The walk writes zero data, whose code word is all zeros (every way invalid).
   always_comb begin
     if (init_done_r) begin
       write_en   = i_we;

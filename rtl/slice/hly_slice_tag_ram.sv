@@ -2,8 +2,6 @@
 // hly_slice_tag_ram.sv : tag array with SECDED per way entry
 // ============================================================================
 
-// Row layout: way w occupies bits [w*CODE_W +: CODE_W], each way entry coded
-// as hly_secded_enc (entry in the low ENTRY_W bits, check bits above).
 module hly_slice_tag_ram #(
     parameter int unsigned SETS    = 512,
     parameter int unsigned ENTRY_W = 25
@@ -30,6 +28,7 @@ module hly_slice_tag_ram #(
   // Encode, store, decode
   // ==========================================================================
 
+  // Way w at bits [w*CODE_W +: CODE_W]
   for (genvar way = 0; way < WAYS; way++) begin : g_way
     hly_secded_enc #(
         .DATA_W(ENTRY_W)

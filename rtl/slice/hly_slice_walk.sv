@@ -9,30 +9,35 @@ module hly_slice_walk
     parameter int unsigned SLICES = 8,
     parameter int unsigned SETS   = 512
 ) (
-    input  logic                             i_clk,
-    input  logic                             i_rst_n,
-    input  age_t                             i_age_limit,
-    // Command
-    input  logic                             i_start,
-    input  hly_walk_cmd_t                    i_cmd,
-    output hly_walk_cmd_t                    o_cmd,
-    // Visit offered to the issue stage
-    output logic                             o_valid,
-    output logic                             o_aged,
-    output logic          [$clog2(SETS)-1:0] o_set,
-    output walk_slot_t                       o_slot,
-    input  logic                             i_take,
-    // Slot state read by the compare stage
-    output logic          [  WALK_SLOTS-1:0] o_first,
-    output way_mask_t                        o_mask       [WALK_SLOTS],
+    input logic i_clk,
+    input logic i_rst_n,
+    input age_t i_age_limit,
+
+    // Walk command
+    input  logic          i_start,
+    input  hly_walk_cmd_t i_cmd,
+    output hly_walk_cmd_t o_cmd,
+
+    // Visit to the issue stage
+    output logic                          o_valid,
+    output logic                          o_aged,
+    output logic       [$clog2(SETS)-1:0] o_set,
+    output walk_slot_t                    o_slot,
+    input  logic                          i_take,
+
+    // Slot state for compare
+    output logic      [WALK_SLOTS-1:0] o_first,
+    output way_mask_t                  o_mask [WALK_SLOTS],
+
     // Outcome of each visit
-    input  walk_res_t                        i_res,
-    // Way locks, and write-back entries still owed to memory
-    input  mshr_vec_t                        i_mshr_locked,
-    input  la_t                              i_mshr_la    [     MSHRS],
-    input  wbb_vec_t                         i_wbb_valid,
-    output logic                             o_done,
-    output logic          [ WALK_KEPT_W-1:0] o_kept
+    input walk_res_t i_res,
+
+    // Way locks and owed write-backs
+    input  mshr_vec_t                   i_mshr_locked,
+    input  la_t                         i_mshr_la    [MSHRS],
+    input  wbb_vec_t                    i_wbb_valid,
+    output logic                        o_done,
+    output logic      [WALK_KEPT_W-1:0] o_kept
 );
 
   localparam int unsigned SB = $clog2(SLICES);
@@ -170,7 +175,7 @@ module hly_slice_walk
       kept_nxt                   = kept_r + WALK_KEPT_W'(i_res.kept);
     end
 
-    // Next set into a free slot
+    // Next set into free slot
     if (phase_r == PH_VISIT && free_found && next_set_r != (XB + 1)'(SETS)) begin
       slot_valid_nxt[free_slot] = 1'b1;
       slot_first_nxt[free_slot] = 1'b1;

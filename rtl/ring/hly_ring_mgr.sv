@@ -11,7 +11,7 @@ module hly_ring_mgr
     input logic i_clk,
     input logic i_rst_n,
 
-    // Rings
+    // Ring settings and pointers
     input  hly_ring_cfg_t [RINGS-1:0]              i_ring,
     output hly_ring_ptr_t [RINGS-1:0]              o_ring_prod,
     output logic          [RINGS-1:0]              o_ring_cons_set,
@@ -36,11 +36,11 @@ module hly_ring_mgr
     output logic           o_space_ready,
     output hly_space_gnt_t o_space_gnt,
 
-    // Retirement
+    // Burst retirement
     input logic        i_retire_valid,
     input hly_retire_t i_retire,
 
-    // Errors
+    // Error report
     output logic     o_err_valid,
     output hly_err_t o_err
 );
@@ -51,7 +51,7 @@ module hly_ring_mgr
   typedef logic [CNT_W-1:0] cnt_t;
   typedef logic [PTR_OFF_W:0] wide_t;
 
-  // Ring chosen for a channel, with the MiB span it covers
+  // Channel route
   typedef struct packed {
     logic                   found;
     ring_t                  ring;
@@ -62,7 +62,7 @@ module hly_ring_mgr
     logic [RING_SIZE_W-1:0] size;
   } route_t;
 
-  // Decision registered for the grant cycle
+  // Registered decision
   typedef struct packed {
     hly_space_gnt_t gnt;
     logic           stored;
@@ -113,7 +113,7 @@ module hly_ring_mgr
   cnt_t          [ WINDOWS-1:0]              win_cnt_r;
   cnt_t          [ WINDOWS-1:0]              win_cnt_nxt;
 
-  // Decision
+  // Space decision
   route_t        [CHANNELS-1:0]              route_r;
   route_t        [CHANNELS-1:0]              route_nxt;
   decision_t                                 dec_r;
@@ -122,7 +122,7 @@ module hly_ring_mgr
   logic                                      grant_r;
   logic                                      grant_nxt;
 
-  // Loss added a cycle after the grant
+  // Loss, a cycle after grant
   logic                                      loss_add_r;
   ring_t                                     loss_ring_r;
   burst_lines_t                              loss_lines_r;
@@ -426,8 +426,8 @@ module hly_ring_mgr
   // Sizes of the enabled period. A ring's size can be rewritten while it is
   // disabled, but bursts granted before the disable still advance its
   // visible pointer in the geometry they were granted with.
-  logic [RINGS-1:0][RING_SIZE_W-1:0] size_r;
-  logic [RING_SIZE_W-1:0]            rec_size_r;
+  logic [      RINGS-1:0][RING_SIZE_W-1:0] size_r;
+  logic [RING_SIZE_W-1:0]                  rec_size_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -522,7 +522,7 @@ module hly_ring_mgr
     rec_stale_nxt    = rec_stale_r;
     win_cnt_nxt      = win_cnt_r;
 
-    // Grant
+    // Grant update
     if (handshake) begin
       rec_rsv_nxt      = dec_r.rec_next;
       rec_inflight_nxt = rec_inflight_nxt + cnt_t'(1);
@@ -533,7 +533,7 @@ module hly_ring_mgr
       win_cnt_nxt[dec_r.gnt.win]   = win_cnt_nxt[dec_r.gnt.win] + cnt_t'(1);
     end
 
-    // Retirement
+    // Retirement update
     if (i_retire_valid) begin
       rec_inflight_nxt = rec_inflight_nxt - cnt_t'(1);
       if (rec_stale_r != '0) begin
@@ -552,7 +552,7 @@ module hly_ring_mgr
       end
     end
 
-    // Enable
+    // Enable edges
     for (int unsigned r = 0; r < RINGS; r++) begin
       if (ring_rise[r]) begin
         rsv_nxt[r]   = '0;

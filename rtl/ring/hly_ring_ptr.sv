@@ -59,7 +59,7 @@ module hly_ring_ptr #(
   assign o_fill = (cons_wrap == prod_wrap) ? prod_off - cons_off : entries_wide - cons_off + prod_off;
   assign o_free = (cons_wrap == prod_wrap) ? entries_wide - prod_off + cons_off : cons_off - prod_off;
 
-  // Burst of i_lines against the free space
+  // Burst against free space
   assign o_fits = (o_free >= lines_wide);
   assign o_short = o_fits ? '0 : i_lines - o_free[N_W-1:0];
 

@@ -34,14 +34,14 @@ module hly_stash
     output logic        o_retire_valid,
     output hly_retire_t o_retire,
 
-    // Crossbar
+    // Crossbar port
     output logic     o_req_valid,
     output hly_req_t o_req,
     input  logic     i_req_ready,
     input  logic     i_rsp_valid,
     input  hly_rsp_t i_rsp,
 
-    // Errors
+    // Error report
     output logic     o_err_valid,
     output hly_err_t o_err
 );
@@ -173,7 +173,7 @@ module hly_stash
   // ==========================================================================
 
 `ifndef SYNTHESIS
-  // Staging lines held: written and not yet released
+  // Staging lines held
   int unsigned held;
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin

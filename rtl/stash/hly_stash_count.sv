@@ -14,7 +14,7 @@ module hly_stash_count
     input logic       [CHAN_W-1:0] i_channel,
     input hly_class_e              i_class,
 
-    // Snapshot
+    // Counter snapshot
     input  logic                                          i_snapshot,
     output logic [CHANNELS-1:0][CLASSES-1:0][COUNT_W-1:0] o_ch_class
 );

@@ -9,7 +9,7 @@ module hly_stash_crc
     input logic i_clk,
     input logic i_rst_n,
 
-    // Beats
+    // Payload beats
     input logic                    i_valid,
     input logic                    i_first,
     input logic                    i_last,

@@ -44,7 +44,7 @@ module hly_stash_issue
     output logic       [CHAN_W-1:0] o_count_channel,
     output hly_class_e              o_count_class,
 
-    // Staging read port and line release
+    // Staging reads and release
     output logic         o_rd_valid,
     output stage_idx_t   o_rd_line,
     input  logic         i_rd_ready,
@@ -203,7 +203,7 @@ module hly_stash_issue
   burst_lines_t    line_idx_r;
   ring_off_t       ring_idx_r;
   ring_off_t       ring_idx;
-  ring_off_t       ring_idx_next;
+  ring_off_t       ring_idx_nxt;
   logic            last_line;
   logic            line_credit;
   logic            read;
@@ -237,9 +237,9 @@ module hly_stash_issue
   assign last_line = (line_idx_r + burst_lines_t'(1)) == work_head.lines;
   assign work_pop = skip || (read && last_line);
 
-  // Ring position of the line, wrapping at the ring end
+  // Ring position, wrapping
   assign ring_idx = (line_idx_r == '0) ? work_head.off : ring_idx_r;
-  assign ring_idx_next = (ring_idx + ring_off_t'(1) == work_head.entries) ? '0 :
+  assign ring_idx_nxt = (ring_idx + ring_off_t'(1) == work_head.entries) ? '0 :
       ring_idx + ring_off_t'(1);
 
   always_ff @(posedge i_clk) begin
@@ -252,7 +252,7 @@ module hly_stash_issue
 
   always_ff @(posedge i_clk) begin
     if (read) begin
-      ring_idx_r <= ring_idx_next;
+      ring_idx_r <= ring_idx_nxt;
     end
   end
 

@@ -33,7 +33,7 @@ module hly_stash_rec
     input  logic           i_space_ready,
     input  hly_space_gnt_t i_space_gnt,
 
-    // Staging read port and line release
+    // Staging reads and release
     output logic         o_rd_valid,
     output stage_idx_t   o_rd_line,
     input  logic         i_rd_ready,
@@ -41,14 +41,14 @@ module hly_stash_rec
     input  line_t        i_rd_data,
     output burst_lines_t o_release,
 
-    // Crossbar
+    // Crossbar port
     output logic     o_req_valid,
     output hly_req_t o_req,
     input  logic     i_req_ready,
     input  logic     i_rsp_valid,
     input  hly_rsp_t i_rsp,
 
-    // Retirement
+    // Burst retirement
     output logic        o_retire_valid,
     output hly_retire_t o_retire
 );

@@ -11,18 +11,18 @@ module hly_stash_retire
     input logic i_clk,
     input logic i_rst_n,
 
-    // Slot allocation at the ring decision
+    // Slot allocation
     output logic            o_alloc_ready,
     output slot_t           o_alloc_slot,
     input  logic            i_alloc_valid,
     input  hly_rec_fields_t i_alloc_rec,
     input  hly_retire_t     i_alloc_ret,
 
-    // Acknowledgements from the crossbar, no ready
+    // Crossbar acknowledgements, no ready
     input logic     i_rsp_valid,
     input hly_rsp_t i_rsp,
 
-    // Records
+    // Record requests
     output logic     o_rec_valid,
     output hly_req_t o_rec,
     input  logic     i_rec_ready,
@@ -168,6 +168,7 @@ module hly_stash_retire
         live_r[ret_slot] <= 1'b0;
         ret_ptr_r        <= ret_ptr_r + slot_ptr_t'(1);
       end
+
       // An allocated slot has no request open, so nothing above touches it
       if (alloc) begin
         live_r[alloc_slot] <= 1'b1;

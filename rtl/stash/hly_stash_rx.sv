@@ -10,7 +10,7 @@ module hly_stash_rx
     input logic                i_enable,
     input logic [CHANNELS-1:0] i_chan_en,
 
-    // AXI4-Stream
+    // AXI4-Stream subordinate
     input  logic                    i_tvalid,
     output logic                    o_tready,
     input  logic [STASH_DATA_W-1:0] i_tdata,
@@ -18,13 +18,13 @@ module hly_stash_rx
     input  logic                    i_tlast,
     input  logic [STASH_USER_W-1:0] i_tuser,
 
-    // Staging
+    // Staging writes
     output logic                            o_wr_valid,
     output stage_idx_t                      o_wr_line,
     output logic         [STASH_DATA_W-1:0] o_wr_data,
     input  burst_lines_t                    i_release,
 
-    // Bursts
+    // Closed bursts
     output logic       o_burst_valid,
     output hly_burst_t o_burst,
     input  logic       i_burst_ready,

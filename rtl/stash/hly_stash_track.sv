@@ -110,7 +110,7 @@ module hly_stash_track
   seq_t                               d_lost;
   hly_track_res_t                     d_res;
 
-  // Results
+  // Result queue
   hly_track_res_t [ RESULT_DEPTH-1:0] result_r;
   result_ptr_t                        result_wr_r;
   result_ptr_t                        result_rd_r;
@@ -139,7 +139,7 @@ module hly_stash_track
     return found[0] ? {1'b0, index[0]} : step_t'(WINDOW);
   endfunction
 
-  // Map positions above the given one
+  // Map positions above
   function automatic map_t above(logic [POS_W-1:0] pos);
     return (map_t'('1) << pos) << 1;
   endfunction
@@ -287,7 +287,7 @@ module hly_stash_track
   assign b_expect_nxt  = b_far ? b_rebase_r : b_expect_r + seq_t'(b_advance);
   assign b_seen_nxt    = (b_clear ? '0 : (b_seen_r >> b_advance)) | (span_t'(1) << b_mark);
 
-  // Marked map positions passed over by a gap
+  // Marked positions a gap passes
   assign b_passed_mask = b_far ? '1 : ~above(b_diff_r[POS_W-1:0]);
   assign b_passed_seen = b_gap ? (b_seen_r[SPAN-1:WINDOW] & b_passed_mask) : '0;
 

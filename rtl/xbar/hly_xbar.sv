@@ -16,7 +16,7 @@ module hly_xbar
     input logic     i_rst_n,
     input hly_cfg_t i_cfg,
 
-    // Sources
+    // Source requests
     input  logic     [SOURCES-1:0] i_req_valid,
     input  hly_req_t [SOURCES-1:0] i_req,
     output logic     [SOURCES-1:0] o_req_ready,

@@ -11,7 +11,7 @@ module hly_xbar_queue #(
     input logic i_clk,
     input logic i_rst_n,
 
-    // Push, with the line of a write
+    // Push, with write line
     input  logic   i_push,
     input  logic   i_push_data,
     input  CMD_T   i_cmd,
@@ -19,7 +19,7 @@ module hly_xbar_queue #(
     output logic   o_avail,
     output logic   o_data_avail,
 
-    // Head; o_wdata belongs to a write at the head
+    // Head, with write line
     output logic   o_valid,
     output CMD_T   o_cmd,
     output WDATA_T o_wdata,

@@ -68,15 +68,18 @@ task automatic rc_round(int round, logic [19:0] old_remap, logic [19:0] new_rema
   int new_count = 0;
   bit old_ok;
   bit new_ok;
+  int offset;
 
   // Reads of random lines of window 0, some of them cached from earlier rounds
   for (int i = 0; i < before_count; i++) begin
     pa  = {BASE, 14'($urandom_range(255)), 6'd0};
     txn = make_burst(1'b0, pa, 8'($urandom_range(1)), 3'd5, BURST_INCR, 6'($urandom_range(63)));
-    if ($urandom_range(3) == 0)
-      txn = make_burst(
-          1'b0, pa + 40'($urandom_range(15) * 4), 8'd3, 3'd2, BURST_INCR, 6'($urandom_range(63))
-      );
+    // A 16-byte INCR read may cross into the next line, never into the next 4 KiB page
+    if ($urandom_range(3) == 0) begin
+      offset = $urandom_range(15);
+      if (pa[11:6] == '1) offset = offset % 13;
+      txn = make_burst(1'b0, pa + 40'(offset * 4), 8'd3, 3'd2, BURST_INCR, 6'($urandom_range(63)));
+    end
     txn.model_on = 1'b0;
     host_push(i % HOSTS, txn);
     early.push_back(txn);

@@ -1170,10 +1170,12 @@ W beats are read from the register file one cycle before they enter the W
 queue. A beat is fetched only while the queue, counted with the fetch in
 flight, has room, so WREADY never reaches the register file and the queue
 needs three entries to keep one beat per cycle. A burst therefore has no
-idle cycle on W while WREADY is high. The first beat of a burst enters the
-queue two cycles after its AW. An uncached write piece takes the same path,
-with its data read from the stream, and leaves its stream when its last beat
-enters the W queue.
+idle cycle on W while WREADY is high. The beat position and a flag for the
+last beat of the burst are registers, loaded from the next entry of the burst
+queue, so the fetch and the pop of a finished burst start at flops. The first
+beat of a burst enters the queue two cycles after its AW. An uncached write
+piece takes the same path, with its data read from the stream, and leaves its
+stream when its last beat enters the W queue.
 
 The following table lists the storage of one memory port that is larger
 than a few registers.

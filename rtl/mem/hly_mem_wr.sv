@@ -72,6 +72,7 @@ module hly_mem_wr
     logic [((SLOT_W > STRM_W) ? SLOT_W : STRM_W)-1:0] idx;
     beat_t                                            first;
     beat_t                                            last;
+    logic                                             single;
   } wjob_t;
 
   // Write-back burst waiting for its B
@@ -177,15 +178,16 @@ module hly_mem_wr
   assign wait_push   = issue ? aw_gnt[AW_SRCS-1:SLOTS] : '0;
 
   always_comb begin
-    aw_entry        = '0;
-    aw_entry.id     = mem_id_t'(alloc_id);
-    aw_entry.addr   = {issue_block, issue_first, {LINE_OFF_W{1'b0}}};
-    aw_entry.len    = 8'(issue_last - issue_first);
-    aw_entry.size   = SIZE_LINE;
-    job_entry       = '0;
-    job_entry.idx   = $bits(job_entry.idx)'(issue_slot_idx);
-    job_entry.first = beat_t'(issue_first);
-    job_entry.last  = beat_t'(issue_last);
+    aw_entry         = '0;
+    aw_entry.id      = mem_id_t'(alloc_id);
+    aw_entry.addr    = {issue_block, issue_first, {LINE_OFF_W{1'b0}}};
+    aw_entry.len     = 8'(issue_last - issue_first);
+    aw_entry.size    = SIZE_LINE;
+    job_entry        = '0;
+    job_entry.idx    = $bits(job_entry.idx)'(issue_slot_idx);
+    job_entry.first  = beat_t'(issue_first);
+    job_entry.last   = beat_t'(issue_last);
+    job_entry.single = (issue_first == issue_last);
     for (int unsigned stream = 0; stream < UNC_STREAMS; stream++) begin
       if (aw_gnt[SLOTS+stream]) begin
         aw_entry.id      = unc_id(stream);
@@ -196,6 +198,7 @@ module hly_mem_wr
         job_entry.idx    = $bits(job_entry.idx)'(stream);
         job_entry.first  = '0;
         job_entry.last   = beat_t'(i_unc[stream].len);
+        job_entry.single = (beat_t'(i_unc[stream].len) == '0);
       end
     end
   end
@@ -241,8 +244,14 @@ module hly_mem_wr
   logic                         job_valid;
   wjob_t                        job_head;
   logic                         job_pop;
+  logic                         job_load;
+  logic                         job_next_valid;
+  wjob_t                        job_next;
   beat_t                        wbeat_r;
   beat_t                        wbeat_nxt;
+  logic                         wlast_r;
+  logic                         wlast_nxt;
+  logic                         unused_job;
   logic                         w_push_ready;
   logic                         w_push;
   logic           [W_CNT_W-1:0] w_count;
@@ -250,7 +259,6 @@ module hly_mem_wr
   hly_mem_wbeat_t               w_head;
   logic           [ SLOT_W-1:0] job_slot;
   logic           [ STRM_W-1:0] job_stream;
-  beat_t                        job_beat;
   logic           [        1:0] job_pos;
   logic                         w_room;
   logic                         beat_go;
@@ -273,8 +281,8 @@ module hly_mem_wr
       .o_pop_valid (job_valid),
       .o_pop_data  (job_head),
       .i_pop_ready (job_pop),
-      .o_next_valid(),
-      .o_next_data (),
+      .o_next_valid(job_next_valid),
+      .o_next_data (job_next),
       .o_count     ()
   );
 
@@ -285,12 +293,30 @@ module hly_mem_wr
   assign w_room     = (w_sum_t'(w_count) + w_sum_t'(fetch_valid_r)) < w_sum_t'(W_DEPTH);
   assign job_slot   = SLOT_W'(job_head.idx);
   assign job_stream = STRM_W'(job_head.idx);
-  assign job_beat   = job_head.first + wbeat_r;
-  assign job_pos    = 2'(job_beat);
+  assign job_pos    = 2'(wbeat_r);
   assign beat_go    = job_valid && w_room;
   assign slot_beat  = beat_go && !job_head.stream;
-  assign job_pop    = beat_go && (job_beat == job_head.last);
-  assign wbeat_nxt  = job_pop ? '0 : (beat_go ? wbeat_r + beat_t'(1) : wbeat_r);
+  assign job_pop    = beat_go && wlast_r;
+  assign job_load   = (!job_valid || job_pop) && job_next_valid;
+
+  // Only the start of the next job is read, and the head's own flag was used
+  // when it was loaded
+  assign unused_job = ^{job_head.single, job_next.stream, job_next.idx, job_next.last};
+
+  // The beat position and its last flag are kept in flops and loaded from the
+  // queue's next head, because the head fans out to the register file of every
+  // slot and an adder behind it missed the clock.
+  always_comb begin
+    wbeat_nxt = wbeat_r;
+    wlast_nxt = wlast_r;
+    if (job_load) begin
+      wbeat_nxt = job_next.first;
+      wlast_nxt = job_next.single;
+    end else if (beat_go && !job_pop) begin
+      wbeat_nxt = wbeat_r + beat_t'(1);
+      wlast_nxt = (wbeat_nxt == job_head.last);
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -305,7 +331,7 @@ module hly_mem_wr
       fetch_stream_r <= job_head.stream;
       fetch_idx_r    <= job_stream;
       fetch_beat_r   <= wbeat_r;
-      fetch_last_r   <= (job_beat == job_head.last);
+      fetch_last_r   <= wlast_r;
     end
   end
 
@@ -474,11 +500,13 @@ module hly_mem_wr
       inflight_r <= '0;
       aw_sent_r  <= '0;
       wbeat_r    <= '0;
+      wlast_r    <= 1'b0;
     end else begin
       free_r     <= free_nxt;
       inflight_r <= inflight_nxt;
       aw_sent_r  <= aw_sent_nxt;
       wbeat_r    <= wbeat_nxt;
+      wlast_r    <= wlast_nxt;
     end
   end
 
@@ -608,6 +636,14 @@ module hly_mem_wr
 
   a_w_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) w_push |-> w_push_ready);
+
+  a_wbeat_in_job :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      job_valid |-> (wbeat_r >= job_head.first) && (wbeat_r <= job_head.last));
+
+  a_wlast_exact :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      job_valid |-> wlast_r == (wbeat_r == job_head.last));
 
   a_fetch_source_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -342,8 +342,8 @@ package hly_regs_pkg;
 
   // The same check as bounds on the written offset, one per wrap case of the
   // value. The bounds depend on the ring alone, so the write data meets only
-  // comparators, and past the modulus the span wraps round and the offset need
-  // pass only one bound.
+  // comparators. Past the modulus the span wraps round, and the offset then
+  // has to pass only one of its bounds.
   typedef struct packed {
     logic [PTR_OFF_W:0] first;
     logic [PTR_OFF_W:0] last;

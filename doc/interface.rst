@@ -21,7 +21,7 @@ reset.
 
    host 0..3 AXI4 256b --> hly_host_port x4 --+---------------+----> hly_slice x8 --> hly_mem_port x2 --> AXI4 512b x2
                            uncached pieces ---|---------------|---------------------------^
-   stash AXIS 512b ---> hly_stash_ingress ----+-- hly_xbar ---+
+   stash AXIS 512b ---> hly_stash ------------+-- hly_xbar ---+
                         hly_ring_mgr
    APB4 --> hly_regs (windows, partitions, rings, channels, error log) --> o_irq
 
@@ -160,10 +160,11 @@ Cached lines leave as whole-line write-backs (AxSIZE 6) with the line's byte
 mask as strobes. Write-backs of lines of one aligned 256-byte block that reach
 a memory port within COALESCE_WAIT cycles of the first are sent as INCR bursts
 of up to 4 beats, one burst for each run of consecutive lines. A B response
-acknowledges every line of its burst, and an error response is logged once
-for each of those lines. Fills are single-beat reads with IDs 0 to 63, and the
-uncached stream of host 2p+s uses ID 64+s on memory port p. Memory port 0 serves slices 0 to SLICES/2-1 and the uncached pieces of
-hosts 0 and 1. Memory port 1 serves the other slices and hosts 2 and 3.
+acknowledges every line of its burst, and an error response is logged once for
+each of those lines. Fills are single-beat reads with IDs 0 to 63, and the
+uncached stream of host 2p+s uses ID 64+s on memory port p. Memory port 0
+serves slices 0 to SLICES/2-1 and the uncached pieces of hosts 0 and 1. Memory
+port 1 serves the other slices and hosts 2 and 3.
 
 2.5 APB
 -------
@@ -259,12 +260,17 @@ hits a changed window under the active or the shadow table, and such a
 transaction waits at its port. Transactions already accepted complete with
 the attributes they decoded with. Each source counts its transactions in
 flight per window, from acceptance to the last R beat or the B response (for
-the stash, from the ring decision to the burst record). When the counts of
-every changed window are zero in every source, the active table takes the
-shadow in one cycle, the pending bit clears and the COMMIT_DONE interrupt
-cause is set. A transaction accepted in the cycle of the COMMIT write decodes under the
-active table, and one accepted in the cycle after it may still do so. It is counted, so the swap waits for it. A commit with
-no changed window completes in a few cycles.
+the stash, from the ring decision to the burst record, section 10.7). When
+the counts of every changed window are zero in every source, the active
+table takes the shadow in one cycle, the pending bit clears and the
+COMMIT_DONE interrupt cause is set. A transaction accepted in the cycle of the
+COMMIT write decodes under the active table, and one accepted in the cycle
+after it may still do so. It is counted, so the swap waits for it. A host
+port registers each address in a two-entry slice ahead of its decode,
+together with the window it hits at the handshake, and reports that window
+busy while the address waits there. A transaction therefore decodes as under
+the table of its handshake. A commit with no changed window completes in a
+few cycles.
 
 A write to a shadow window register or to COMMIT while a commit is pending
 is refused with PSLVERR. A commit that makes a window non-cacheable cleans
@@ -401,8 +407,8 @@ error answers SLVERR without installing.
 
 A write-back answered SLVERR or DECERR loses its bytes, and the error is
 logged with the line's address. When the write-back was part of a coalesced
-burst, every line of that burst is lost and logged. Reads of those bytes afterwards return
-undefined values.
+burst, every line of that burst is lost and logged. Reads of those bytes
+afterwards return undefined values.
 
 A partial write that hits a line with an uncorrectable data word is not
 merged into the line. The line is poisoned and ERR_ECC_UNCORR is logged, as
@@ -448,12 +454,12 @@ Requests belong to the host class (host ports) or the stash class (stash
 port). Each slice has an input queue and credits per class, so a full stash
 queue never blocks host requests. Beside each input queue a write-data queue
 of two lines holds the data and byte mask of writes, with credits of its own.
-A read reaches the slice with every mask bit set and no data. A request is isochronous when its window's
-ISO bit is set. Every arbiter of the block uses one rule. Isochronous
-requests, and requests that have waited AGE_LIMIT cycles or more, form the
-upper group, and the rest form the lower group. The upper group is served
-round robin ahead of the lower, which is served round robin. A request
-therefore waits at most a bounded time in every arbiter.
+A read reaches the slice with every mask bit set and no data. A request is
+isochronous when its window's ISO bit is set. Every arbiter of the block uses
+one rule. Isochronous requests, and requests that have waited AGE_LIMIT cycles
+or more, form the upper group, and the rest form the lower group. The upper
+group is served round robin ahead of the lower, which is served round robin. A
+request therefore waits at most a bounded time in every arbiter.
 
 9 Errors
 ========
@@ -478,7 +484,7 @@ write-back answered with an error                         none       ERR_MEM_WR
 uncorrectable tag or state entry losing a dirty line      none       ERR_TAG_UNCORR
 single-bit error corrected                                none       ERR_ECC_CORR (cause only)
 ring address in no ring window of its ring                record     ERR_STASH_NOWIN
-consumer pointer write out of range                       PSLVERR    ERR_CONS_REFUSED
+consumer pointer write refused (section 10.8)             PSLVERR    ERR_CONS_REFUSED
 stash protocol fault (partial beat, early or late TLAST)  record     ERR_STASH_PROTO
 unmapped register, write to a read-only register          PSLVERR    none
 refused register write (section 13)                       PSLVERR    none
@@ -553,18 +559,19 @@ bursts received in [E, E+63] and a 64-bit history of the bursts received in
 [E-64, E-1]. Map bit i stands for E+i and history bit i for E-64+i. E is
 loaded from CH_START_SEQ when the channel is enabled or resynchronized, with
 the map and history cleared, and CH_EXPECT reads E. A resync of a disabled
-channel loads E as well, and E is held while the channel is disabled. After
-reset every E is 0. Differences are taken modulo 2^32 with d = S - E. A burst
+channel loads E as well. While a channel is disabled, E changes only through
+bursts whose first beat was taken while it was enabled. After reset every E
+is 0. Differences are taken modulo 2^32 with d = S - E. A burst
 with a valid header and sequence S is classified as follows.
 
 =================================  ================================================
 condition                          class and effect
 =================================  ================================================
-d < 64, not received               good; mark it, then advance E over received bursts
+d < 64, not received               good, marked, then E advances over received bursts
 d < 64, received                   duplicate
 -64 <= d < 0, received in history  duplicate
 -64 <= d < 0, not received         late
-64 <= d < 2^31                     gap; E moves to S-63, the unreceived sequences
+64 <= d < 2^31                     gap, E moves to S-63, the unreceived sequences
                                    passed over are lost and counted, S is marked,
                                    then E advances over received bursts
 otherwise (older)                  late
@@ -578,12 +585,12 @@ once sent as a duplicate. Because map bit 0 is clear after every update, a gap
 always loses at least one sequence, and its lost count is (d - 63) minus the
 marked map bits that were passed over.
 
-Good and gap bursts are stored. Late, duplicate and corrupt bursts are
-dropped and counted. Corrupt bursts do not change the tracker. A channel's
-enable or resync takes effect for bursts classified after the register write.
-The tracker classifies one burst every two cycles. It does not read CH_CTRL.EN
-when it classifies, because the receiver already gives a burst of a disabled
-channel a header fault.
+Good and gap bursts are stored. Late, duplicate and corrupt bursts are dropped
+and counted. Corrupt bursts do not change the tracker. Section 10.7 gives the
+bursts that a channel's enable or resync applies to. The tracker classifies
+one burst every two cycles. It does not read CH_CTRL.EN when it classifies,
+because the receiver already gives a burst of a disabled channel a header
+fault.
 
 10.3 Rings
 ----------
@@ -592,14 +599,15 @@ Each of the eight rings is a whole number of MiB at RING_BASE with producer
 and consumer pointers in lines, each with a wrap bit. A burst of channel c is
 stored in the lowest-numbered enabled ring whose CHANNEL_MAP has bit c, or
 dropped with reason no-ring when there is none. The ring must lie in one
-window: its first and its last MiB must hit the same window under the active
+window. Its first and its last MiB must hit the same window under the active
 table, and that window must be enabled, cacheable, in ring mode and have RING
 equal to the ring's number, or the burst is dropped with reason no-window and
 ERR_STASH_NOWIN is logged with the untranslated address of the ring line the
 burst would have taken first. Ring lines are written with the window's
 partition, ISO and NT bits, through its translation. Data lands at the
 producer pointer in arrival order and wraps at the ring end. When a burst does
-not fit the free space, the ring's policy applies.
+not fit the free space, the ring's policy applies. The following table gives
+the policies.
 
 ===============  ===================================================================
 policy           action when the burst does not fit
@@ -619,11 +627,9 @@ moves when a stored burst retires (section 10.4). A ring is at least 16,384
 lines and the staging buffer holds 256, so the consumer pointer moved by the
 overwrite policy never passes the visible producer pointer. A
 consumer-pointer write is accepted only when the new value lies between the
-consumer and visible producer pointers in ring order, and a write in the
-cycle that the overwrite policy moves the same consumer pointer is refused
-(PSLVERR and ERR_CONS_REFUSED), so software retries it. Enabling a ring sets
-both pointers to 0, and a burst granted before that enable retires without
-moving the new producer pointer. Policy 3 acts as drop-newest.
+consumer and visible producer pointers in ring order (section 10.8).
+Enabling a ring sets both pointers to 0, and a burst granted before that
+enable retires without moving the new producer pointer.
 
 A ring of size 0, or one whose last MiB would lie above PA[39:20] = 0xFFFFF,
 lies in no window, and its bursts are dropped with reason no-window. RING_LOSS
@@ -703,6 +709,127 @@ one line per cycle (ring line and record), so a cycle in which the port is
 idle is never made up, and a long run of it fills the queues ahead of the
 ring decision until TREADY falls.
 
+10.7 Register writes during traffic
+-----------------------------------
+
+A burst meets the register settings at four points, always in burst order.
+The receiver reads CH_CTRL.EN when it takes the first beat, the tracker reads
+the channel's E, map and history when it classifies, the ring manager reads
+the rings, the record ring and the window table at the ring decision, and the
+ring pointers move when the burst retires. A register write reaches each
+point in one cycle. At each point the bursts handled under the old setting
+therefore come before those handled under the new one, and no burst mixes
+the two. The first beat is seen at the port, but classification and the ring
+decision are not. For a write whose APB access phase is in cycle T, the
+following table gives the setting that each burst is handled under.
+
+=======================================  ==================================================
+burst                                    setting
+=======================================  ==================================================
+first beat taken in cycle T or before    old CH_CTRL.EN at the receiver
+first beat taken after cycle T           new CH_CTRL.EN at the receiver
+already counted in REC_PROD by a read    old setting at the tracker and the ring decision
+whose setup phase precedes cycle T
+last beat taken after cycle T            new setting at the tracker and the ring decision
+any other burst                          either, but every burst after one that is handled
+                                         under the new setting is also handled under it
+=======================================  ==================================================
+
+**Window commit.** From cycle T+1 of a COMMIT write until the swap, the ring
+decision of a stored burst waits when its ring's first or last MiB hits a
+changed window under the active or the shadow table, and every later burst
+waits behind it (section 4). The bursts of such a ring are split at one
+burst. Those before it were granted by cycle T+1 and write every line with
+the translation, partition, ISO and NT bits of the old table. Those from it
+on are decided after the swap, under the new table. A burst that sits in
+staging or waits for backpressure space when COMMIT is written waits in the
+same way. It counts against no window while it waits, so the swap does not
+wait for it. The swap does wait for the records of the bursts granted under
+the old table into a changed window, so once STATUS.COMMIT_PENDING reads 0
+they are counted in REC_PROD. A commit moves no ring pointer, and ring
+offsets continue across the swap. When the new table does not hold the ring
+in one ring window of its own ring, the bursts decided after the swap are
+dropped with reason no-window and each logs ERR_STASH_NOWIN. Only the first
+and last MiB of a ring are decoded. A lower-numbered window that covers MiBs
+in the middle of a ring is seen by neither the wait nor the window check,
+and ring lines keep the translation of the window of the ring's first MiB.
+Records are never decoded, so a commit does not move them.
+
+**Channel enable, disable and resync.** A CH_CTRL write that sets EN on a
+disabled channel, or writes RESYNC, loads E from CH_START_SEQ and clears the
+map and history in cycle T+1. A burst classified in that cycle or later is
+classified against the loaded state, and the load replaces the update of
+every burst classified before it. A burst classified before the load keeps
+its class, which its record and CH_CLASS show. Clearing EN loads nothing. A
+burst whose first beat saw the channel disabled is corrupt with reason
+header and changes no tracker state. A burst whose first beat saw the
+channel enabled is classified and stored as usual, also when the channel is
+disabled, or disabled and enabled again, before it is classified. The ring
+decision does not read CH_CTRL.
+
+**Ring enable and disable.** A RING_CTRL write that clears EN stops grants
+to the ring from cycle T+1. A burst granted before keeps the ring, offset
+and translation of its grant, writes its lines and retires, and RING_PROD
+advances over it at its retirement, in the ring size that the ring had at
+the grant. A burst decided after the write goes to the lowest-numbered other
+enabled ring that maps its channel, or is dropped with reason no-ring. A
+burst that waits for backpressure space in the ring is decided again in the
+same way, so disabling a ring releases the stash from a ring that is not
+consumed. Enabling a ring sets RING_CONS and RING_PROD to 0 in cycle T+1, so
+the next transfer reads and checks both at 0. The bursts decided from cycle
+T+2 on see the ring. Every burst granted before the enable, also one granted
+before an earlier disable, retires without moving the new RING_PROD, and its
+lines are written at their old offsets through the old translation. Those
+lines are issued ahead of the lines of every burst granted after the enable,
+so a later burst that writes the same line overwrites them, and a consumer
+that reads only from RING_CONS to RING_PROD never sees them. RING_LOSS keeps
+counting across both edges.
+
+**Record ring enable.** Clearing REC_CTRL.EN lowers TREADY from cycle T+1
+and stops every ring decision, so bursts already taken wait. Bursts granted
+before the write write their records at the slots of their grant and retire,
+and REC_PROD advances over them in the record-ring size of the grant.
+Setting EN sets REC_PROD and REC_CONS to 0 in cycle T+1. Records of bursts
+granted before it go to their old slots without moving the new REC_PROD, and
+the waiting bursts take the new slots from 0.
+
+10.8 Consumer pointer writes
+----------------------------
+
+A RING_CONS write is checked in its setup phase against RING_PROD and the
+consumer pointer of that cycle, after any overwrite move in it, and bytes
+not written by the strobes keep that pointer's value. The write is accepted
+when the new value lies from the consumer pointer to RING_PROD in ring
+order. The overwrite policy moves the consumer pointer in the cycle in which
+it grants a burst with a shortfall, and a write to the same ring whose
+access phase falls in that cycle is refused, because the move and the write
+cannot both take effect. An accepted write takes effect in the cycle after
+its access phase. A full-ring decision that read the pointer before then is
+made again, so a move always starts from the written value. Neither update
+is lost, and the outcomes are:
+
+* the write is accepted, and RING_CONS holds its value until a later write
+  or move;
+* the write is refused, and RING_CONS holds the value that the move gave it.
+
+A refused write leaves the pointer as it is, answers PSLVERR and logs
+ERR_CONS_REFUSED with source 5 and the APB address of the register written.
+A write whose value was in order when software last read RING_CONS and
+RING_PROD is refused only when the overwrite policy has moved that ring's
+consumer pointer since software read RING_CONS, so the ring's RING_LOSS has
+grown. Software then reads RING_CONS again and retries. A REC_CONS write, or
+a RING_CONS write to a ring with another policy, is refused only for its
+value.
+
+The log entry of a write refused in access cycle T sets INT_CAUSE bit 10 in
+cycle T+2 and is in ERRLOG_INFO, ERRLOG_ADDR_LO, ERRLOG_ADDR_HI and
+ERRLOG_COUNT from cycle T+3. A read samples its register in the setup phase,
+so with back-to-back transfers the second transfer after the refused write is
+the first that reads the entry. A write to ERRLOG_COUNT whose access phase is
+in cycle T+2 or before leaves the entry in the log, and one in cycle T+3 or
+later clears it. Every refusal is counted once. When another error reaches
+the log in the same cycle, the other error is the one kept in ERRLOG_INFO.
+
 11 Maintenance
 ==============
 
@@ -738,48 +865,48 @@ bytes, as for any poisoned line. Clean then keeps the line poisoned, and
 clean-invalidate drops it.
 
 The engine starts every slice's walker, which visits every set through the
-slice's issue stage at background priority, promoted after AGE_LIMIT cycles
-of waiting, so neither traffic nor the walk starves. A walker keeps four sets
-in flight, and visits of one set are kept apart by the set interlock. On its first visit of a
-set the walker records the matching dirty ways in a 16-bit mask, and it
-revisits the set, one write-back per visit, until the mask is empty, so a set
-takes at most 17 visits. A line that is held by an MSHR fill in progress or
-locked for replays is visited again later. The operation completes, MAINT_DONE
-is set and MAINT_STATUS.BUSY clears when every slice has walked all its sets
-and every write-back that the walk caused has its B response. A slice
-reports done when every write-back entry that its buffer holds after the
-last visit has its B response, which includes the write-backs of traffic in
-that buffer. A fully dirty full-size cache is cleaned within 50,000 cycles
-with no other traffic. A START written while the engine is busy is refused.
-STATUS.MAINT_BUSY and MAINT_STATUS.BUSY read 1 from the cycle after the
-START write until MAINT_DONE is set, and while a commit's clean runs. The
-engine takes OP, SCOPE, PART and the range at the START write. Writes to the
-range registers and MAINT_CMD writes without START are accepted while it is
-busy and change only the registers, never the running operation.
+slice's issue stage at background priority, promoted after AGE_LIMIT cycles of
+waiting, so neither traffic nor the walk starves. A walker keeps four sets in
+flight, and visits of one set are kept apart by the set interlock. On its
+first visit of a set the walker records the matching dirty ways in a 16-bit
+mask, and it revisits the set, one write-back per visit, until the mask is
+empty, so a set takes at most 17 visits. A line that is held by an MSHR fill
+in progress or locked for replays is visited again later. The operation
+completes, MAINT_DONE is set and MAINT_STATUS.BUSY clears when every slice has
+walked all its sets and every write-back that the walk caused has its B
+response. A slice reports done when every write-back entry that its buffer
+holds after the last visit has its B response, which includes the write-backs
+of traffic in that buffer. A fully dirty full-size cache is cleaned within
+50,000 cycles with no other traffic. A START written while the engine is busy
+is refused. STATUS.MAINT_BUSY and MAINT_STATUS.BUSY read 1 from the cycle
+after the START write until MAINT_DONE is set, and while a commit's clean
+runs. The engine takes OP, SCOPE, PART and the range at the START write.
+Writes to the range registers and MAINT_CMD writes without START are accepted
+while it is busy and change only the registers, never the running operation.
 
 A commit runs a clean-invalidate over the new translated range of every
 changed window that is enabled and non-cacheable in the shadow table, from
 REMAP to REMAP + LIMIT - BASE (modulo 2^20, so the range may wrap) in MiB,
 after the drain and before the swap, while the hold is on. The windows are
-cleaned one after another, lowest number first, and a window whose LIMIT
-lies below its BASE hits no address and is skipped. The commit's clean waits
-for a user operation that is running, and the engine is busy
-(STATUS.MAINT_BUSY) while it runs. A START accepted in the cycle in which the
-engine takes a commit's range runs after that range. MAINT_DONE and
-MAINT_KEPT belong to user operations only. A commit that changes the base, limit or remap of a
-cacheable window cleans nothing, because the cache holds translated
-addresses, so lines stay valid for the memory they belong to.
+cleaned one after another, lowest number first, and a window whose LIMIT lies
+below its BASE hits no address and is skipped. The commit's clean waits for a
+user operation that is running, and the engine is busy (STATUS.MAINT_BUSY)
+while it runs. A START accepted in the cycle in which the engine takes a
+commit's range runs after that range. MAINT_DONE and MAINT_KEPT belong to user
+operations only. A commit that changes the base, limit or remap of a cacheable
+window cleans nothing, because the cache holds translated addresses, so lines
+stay valid for the memory they belong to.
 
 12 Events and interrupts
 ========================
 
-Per-partition occupancy, hit and miss counters, per-channel class counters
-and per-ring loss counters are 64 bits wide and are read through a snapshot
-taken by writing EVT_SNAPSHOT. The class counters count from reset, and enabling
-a channel does not clear them. INT_CAUSE bits are set by events and cleared
-by writing 1. A cause whose condition still holds is set again in the next
-cycle. o_irq is the registered OR of the causes enabled by INT_ENABLE. The
-following table lists the cause bits.
+Per-partition occupancy, hit and miss counters, per-channel class counters and
+per-ring loss counters are 64 bits wide and are read through a snapshot taken
+by writing EVT_SNAPSHOT. The class counters count from reset, and enabling a
+channel does not clear them. INT_CAUSE bits are set by events and cleared by
+writing 1. A cause whose condition still holds is set again in the next cycle.
+o_irq is the registered OR of the causes enabled by INT_ENABLE. The following
+table lists the cause bits.
 
 =====  ================  ==================================================
 bit    name              set by
@@ -799,24 +926,24 @@ and refused writes answer PSLVERR and change nothing. Reads of write-only
 bits and of bits outside the listed fields return 0, and writes to those bits
 are ignored. The following table gives the global registers.
 
-=======  ================  ====  ==========  ===========================================
-offset   name              type  reset       fields
-=======  ================  ====  ==========  ===========================================
-0x000    ID                RO    0x484C5901  block identifier
-0x004    CONFIG            RO    by build    3:0 log2 SLICES, 7:4 log2 SETS, 15:8 ways
-0x008    STATUS            RO    0           0 INIT_DONE, 1 COMMIT_PENDING, 2 MAINT_BUSY
-0x00C    COMMIT            WO    -           0 write 1 to commit; refused while pending
-0x010    AGE_LIMIT         RW    64          7:0 arbiter age limit in cycles
-0x014    COALESCE_WAIT     RW    8           7:0 write-back coalescing wait in cycles
-0x018    SCRUB_INTERVAL    RW    0           23:0 cycles between scrub visits, 0 off
-0x020    INT_CAUSE         W1C   0           causes of section 12
-0x024    INT_ENABLE        RW    0           enables of the same bits
-0x030    ERRLOG_INFO       RO    0           4:0 cause, 11:8 source, 31 valid
-0x034    ERRLOG_ADDR_LO    RO    0           address 31:0
-0x038    ERRLOG_ADDR_HI    RO    0           7:0 address 39:32
-0x03C    ERRLOG_COUNT      RW    0           30:0 count (saturating), 31 overflow; any write clears the log
-0x040    PART_MASK[p]      RW    0xFFFF      15:0 way mask of partition p, at 0x040 + 4p
-=======  ================  ====  ==========  ===========================================
+=======  ================  ==========  ====  ===========================================
+offset   name              reset       type  fields
+=======  ================  ==========  ====  ===========================================
+0x000    ID                0x484C5901  RO    block identifier
+0x004    CONFIG            by build    RO    3:0 log2 SLICES, 7:4 log2 SETS, 15:8 ways
+0x008    STATUS            0           RO    0 INIT_DONE, 1 COMMIT_PENDING, 2 MAINT_BUSY
+0x00C    COMMIT            -           WO    0 write 1 to commit, refused while pending
+0x010    AGE_LIMIT         64          RW    7:0 arbiter age limit in cycles
+0x014    COALESCE_WAIT     8           RW    7:0 write-back coalescing wait in cycles
+0x018    SCRUB_INTERVAL    0           RW    23:0 cycles between scrub visits, 0 off
+0x020    INT_CAUSE         0           W1C   causes of section 12
+0x024    INT_ENABLE        0           RW    enables of the same bits
+0x030    ERRLOG_INFO       0           RO    4:0 cause, 11:8 source, 31 valid
+0x034    ERRLOG_ADDR_LO    0           RO    address 31:0
+0x038    ERRLOG_ADDR_HI    0           RO    7:0 address 39:32
+0x03C    ERRLOG_COUNT      0           RW    30:0 count (saturating), 31 overflow, any write clears the log
+0x040    PART_MASK[p]      0xFFFF      RW    15:0 way mask of partition p, at 0x040 + 4p
+=======  ================  ==========  ====  ===========================================
 
 The window registers repeat every 16 bytes, shadow copies at 0x100 + 16w
 (RW) and active copies at 0x200 + 16w (RO). The following table gives one
@@ -833,8 +960,9 @@ offset   name        reset   fields
 
 A WIN_CTRL write with MODE 3 is refused. The ring registers repeat every 32
 bytes at 0x400 + 32r. Registers other than RING_CONS and RING_WMARK are
-writable only while the ring is disabled, except that a write that only
-clears EN is accepted. Enabling a ring sets both pointers to 0.
+writable only while the ring is disabled, except that a write that only clears
+EN is accepted. Enabling a ring sets both pointers to 0. The following table
+gives one ring.
 
 =======  ============  ======  ====  =======================================================
 offset   name          reset   type  fields
@@ -843,7 +971,7 @@ offset   name          reset   type  fields
 +0x04    RING_BASE     0       RW    19:0 PA[39:20]
 +0x08    RING_SIZE     1       RW    7:0 size in MiB, 1 to 255
 +0x0C    RING_PROD     0       RO    23:0 line offset, 31 wrap
-+0x10    RING_CONS     0       RW    23:0 line offset, 31 wrap; refused outside the ring order
++0x10    RING_CONS     0       RW    23:0 line offset, 31 wrap, refused outside the ring order
 +0x14    RING_WMARK    0       RW    23:0 fill level in lines
 +0x18    RING_LOSS_LO  0       RO    lines lost, bits 31:0
 +0x1C    RING_LOSS_HI  0       RO    lines lost, bits 63:32
@@ -851,8 +979,8 @@ offset   name          reset   type  fields
 
 The record ring registers are at 0x500. REC_CTRL, REC_BASE and REC_SIZE are
 writable only while REC_CTRL.EN is 0, except that a write that only clears EN
-is accepted. While it is 0, the stash port
-holds TREADY low.
+is accepted. While it is 0, the stash port holds TREADY low. The following
+table lists the registers.
 
 =======  ============  ======  ====  =======================================================
 offset   name          reset   type  fields
@@ -861,11 +989,12 @@ offset   name          reset   type  fields
 0x504    REC_BASE      0       RW    19:0 translated PA[39:20]
 0x508    REC_SIZE      1       RW    7:0 size in MiB
 0x50C    REC_PROD      0       RO    23:0 record offset, 31 wrap
-0x510    REC_CONS      0       RW    23:0 record offset, 31 wrap; refused outside the ring order
+0x510    REC_CONS      0       RW    23:0 record offset, 31 wrap, refused outside the ring order
 0x514    REC_WMARK     0       RW    23:0 fill level in records
 =======  ============  ======  ====  =======================================================
 
-The channel registers repeat every 16 bytes at 0x600 + 16c.
+The channel registers repeat every 16 bytes at 0x600 + 16c. The following
+table gives one channel.
 
 =======  =============  ======  ====  ===============================================
 offset   name           reset   type  fields
@@ -875,8 +1004,8 @@ offset   name           reset   type  fields
 +0x8     CH_EXPECT      0       RO    31:0 current E
 =======  =============  ======  ====  ===============================================
 
-The maintenance registers are at 0x700. A MAINT_CMD write with START set
-while the engine is busy is refused.
+The maintenance registers are at 0x700. A MAINT_CMD write with START set while
+the engine is busy is refused. The following table lists the registers.
 
 =======  ===============  ======  ====  ===============================================
 offset   name             reset   type  fields
@@ -892,7 +1021,8 @@ offset   name             reset   type  fields
 0x718    MAINT_KEPT       0       RO    dirty lines kept by the last invalidate
 =======  ===============  ======  ====  ===============================================
 
-The event registers are at 0x800. Counter registers read the snapshot.
+The event registers are at 0x800, and the counter registers read the
+snapshot. The following table lists them.
 
 ==================  ==================  ====  ==========================================
 offset              name                type  fields
@@ -985,24 +1115,23 @@ with empty queues.
 ================================================  ======
 step                                              cycles
 ================================================  ======
-host port, AR handshake to o_req_valid            2
+host port, AR handshake to o_req_valid            3
 crossbar, i_req_valid to slice input valid        2
 slice, request taken to o_rsp_valid (read hit)    7
 crossbar, slice o_rsp_valid to o_rsp_valid        2
 host port, i_rsp_valid to RVALID                  1
-total                                             14
+total                                             15
 ================================================  ======
 
 16.3 Slice rules
 ----------------
 
-The slice answers every request once, in any order across lines. A source
-may have several requests with one tag open in a slice at a time (the line
+The slice answers every request once, in any order across lines. A source may
+have several requests with one tag open in a slice at a time (the line
 accesses of a FIXED burst, for example), so the tag is not an identifier of
-the request. A write is
-answered when its data is in the cache or in the write-back buffer, where
-every later lookup sees it. The following rules settle cases inside the
-slice that reach the ports.
+the request. A write is answered when its data is in the cache or in the
+write-back buffer, where every later lookup sees it. The following rules
+settle cases inside the slice that reach the ports.
 
 * A superseded write-back entry stays visible to lookups until its B
   response, unless the newer entry covers the whole line. A read that hits
@@ -1019,6 +1148,12 @@ slice that reach the ports.
   for a fill that does not install, and the parked requests follow the rule
   above, so a parked write re-arms the MSHR and fetches the line again.
 * Stash requests never take the last HOST_RD_MSHRS (8) MSHRs.
+* A line lost to an uncorrectable tag entry is taken off the occupancy count
+  (PART_OCC) of the partition that the entry's PART field reads, in the same
+  cycle as any line that the visit drops, consumes or evicts. A flipped bit
+  in that field moves the decrement to another partition. Lines lost to an
+  uncorrectable state entry stay in PART_OCC, because the set's valid bits
+  are unknown.
 
 The slice queues its correction writes in eight entries. Every op other than
 a correction takes an entry when it issues and returns it unless it finds an
@@ -1026,6 +1161,45 @@ error, so an op waits at issue while no entry is free and no correction is
 ever dropped. The write-back buffer sends one line every two cycles while
 the memory port is ready and no lookup reads the buffer, which is well above
 the stash write-back load of target 1 (about 0.11 line per cycle per slice).
+
+16.4 Memory port
+----------------
+
+Write-backs reach the coalescing slots of a memory port through a two-entry
+queue per served slice. Each port has eight slots, and a slot holds one
+aligned 256-byte block. The slot state (free, open or closed), the block
+address, the wait timer, a valid and a pending bit per line, and each line's
+slice and write-back buffer index are flops, so the search for the open slot
+of a block and the choice of a free slot take one cycle. The line data and
+byte masks are held in a register file with one entry per slot line. A line
+enters a slot only at a position that is still empty, so a write-back is
+written whole in the cycle it is taken and the register file needs no
+read-modify-write.
+
+A closed slot asks for AW with one burst per run of consecutive lines. Its
+W beats are read from the register file one cycle before they enter the W
+queue. A beat is fetched only while the queue, counted with the fetch in
+flight, has room, so WREADY never reaches the register file and the queue
+needs three entries to keep one beat per cycle. A burst therefore has no
+idle cycle on W while WREADY is high. The beat position and a flag for the
+last beat of the burst are registers, loaded from the next entry of the burst
+queue, so the fetch and the pop of a finished burst start at flops. The first
+beat of a burst enters the queue two cycles after its AW. An uncached write
+piece takes the same path, with its data read from the stream, and leaves its
+stream when its last beat enters the W queue.
+
+The following table lists the storage of one memory port that is larger
+than a few registers.
+
+====================================  =======  =====  ==============================
+array                                 entries  bits   held in
+====================================  =======  =====  ==============================
+slot line data and byte mask          32       576    register file (hly_rf_1r1w)
+slice input queues (4 slices)         2 each   614    flops
+W queue                               3        577    flops
+write burst context by write ID       64       62     flops
+fill context by fill ID               64       41     flops
+====================================  =======  =====  ==============================
 
 16.5 Stash, ring and maintenance units
 --------------------------------------
@@ -1084,19 +1258,25 @@ the window, ISO, NT and partition that the ring lines use. A request with
 store clear reserves a record slot only and is granted with DROP_NONE.
 
 The ring manager registers each decision and grants it in the next cycle, so
-o_space_ready rises no sooner than the second cycle of a request, and
-requests presented back to back are granted every second cycle. A decision
-that meets a change of any ring's enable or of REC_CTRL.EN, or a full-ring
-decision that meets a move of the ring's consumer pointer, is made again. The manager counts each ring's
-stored bursts in flight when the ring is enabled and lets that many
-retirements pass without moving the new producer pointer, so the epoch bit of
-the grant and of the retirement serves only as a check. An overwrite move is
-given on o_ring_cons_set in the grant cycle.
+o_space_ready rises no sooner than the second cycle of a request, and requests
+presented back to back are granted every second cycle. A decision that meets a
+change of any ring's enable or of REC_CTRL.EN, or a full-ring decision that
+meets a move of the ring's consumer pointer, is made again. The manager counts
+each ring's stored bursts in flight when the ring is enabled and lets that
+many retirements pass without moving the new producer pointer, so the epoch
+bit of the grant and of the retirement serves only as a check. An overwrite
+move is given on o_ring_cons_set in the grant cycle.
 
 Stash requests are full-line OP_WRITE requests of source SRC_STASH. The tag
 holds the burst's retirement slot (STASH_SLOTS of them), and a burst's record
 is sent with the same tag after its last data line is acknowledged, so the
 next acknowledgement of that slot is the record's.
+
+Ring lines wait for the request port in an eight-entry queue of 556-bit
+entries (line data and request fields) held in a register file. The head of
+the queue is the register file's read register, so a line can reach the
+request port two cycles after its staging data arrives, and the queue passes
+one line per cycle while the port is ready.
 
 16.6 Test hooks
 ---------------

@@ -693,6 +693,7 @@ module hly_tb;
 `endif
 `ifndef HLY_TB_SKIP_REGS
   `include "tests/regs.svh"
+  `include "tests/regs_header.svh"
   `include "tests/commit_wait.svh"
   `include "tests/recommit_misses.svh"
 `endif
@@ -707,6 +708,7 @@ module hly_tb;
 `endif
 `ifndef HLY_TB_SKIP_STASH
   `include "tests/stash_common.svh"
+  `include "tests/race_common.svh"
   `include "tests/stash_basic.svh"
   `include "tests/stash_faults.svh"
   `include "tests/stash_policy.svh"
@@ -715,6 +717,8 @@ module hly_tb;
   `include "tests/stash_reset.svh"
   `include "tests/stash_random.svh"
   `include "tests/stash_corner.svh"
+  `include "tests/race_tests.svh"
+  `include "tests/race_random.svh"
 `endif
 `ifndef HLY_TB_SKIP_DIRECTED
   `include "tests/wlast.svh"
@@ -724,6 +728,7 @@ module hly_tb;
   `include "tests/first_cycle.svh"
   `include "tests/maint_speed.svh"
   `include "tests/commit_clean.svh"
+  `include "tests/rob_full.svh"
 `endif
 `ifndef HLY_TB_SKIP_MAINT
   `include "tests/target4.svh"

@@ -22,6 +22,7 @@ package hly_host_pkg;
   localparam int unsigned LANE_W = $clog2(HOST_STRB_W);
   localparam int unsigned MAX_SIZE = $clog2(HOST_STRB_W);
   localparam int unsigned UNC_SEQ_W = 8;
+  localparam int unsigned AX_WAIT_W = 2;
 
   // Tag layout: top bit marks a write, low bits hold the slot or index
   localparam int unsigned TAG_WRITE = TAG_W - 1;
@@ -32,6 +33,8 @@ package hly_host_pkg;
   typedef logic [LINE_IDX_W-1:0] line_idx_t;
   typedef logic [HOST_ID_W-1:0] axi_id_t;
   typedef logic [UNC_SEQ_W-1:0] unc_seq_t;
+  typedef logic [AX_WAIT_W-1:0] ax_wait_t;
+  typedef logic [WINDOWS-1:0] win_mask_t;
 
   // ==========================================================================
   // AXI encodings
@@ -81,7 +84,23 @@ package hly_host_pkg;
     txn_idx_t                 rtxn;
   } hly_host_txn_t;
 
-  // Write transaction attributes, kept in a register file by index
+  // Address phase as taken at the port. win_hot is the winning window of the
+  // active table at the handshake, unc marks a read that will join the
+  // uncached stream, and mark counts the write pieces ahead of it.
+  typedef struct packed {
+    axi_id_t                id;
+    pa_t                    addr;
+    logic [7:0]             len;
+    logic [2:0]             size;
+    logic [1:0]             burst;
+    logic [HOST_USER_W-1:0] user;
+    logic                   burst_err;
+    win_mask_t              win_hot;
+    logic                   unc;
+    unc_seq_t               mark;
+  } hly_host_ax_t;
+
+  // Write attributes by index
   typedef struct packed {
     pa_t               addr;
     logic [7:0]        len;
@@ -97,7 +116,7 @@ package hly_host_pkg;
     page_off_t         first_off;
   } hly_host_wattr_t;
 
-  // One line of read data on its way to R
+  // Read line toward R
   typedef struct packed {
     line_t      data;
     logic [1:0] resp;
@@ -126,7 +145,7 @@ package hly_host_pkg;
     endcase
   endfunction
 
-  // Byte lanes of one beat on the 256-bit bus
+  // Byte lanes of a beat
   function automatic logic [HOST_STRB_W-1:0] beat_lanes(logic [LANE_W-1:0] addr, logic [2:0] size);
     logic [LANE_W-1:0] last;
     logic [HOST_STRB_W-1:0] lanes;
@@ -137,7 +156,7 @@ package hly_host_pkg;
     return lanes;
   endfunction
 
-  // Worst of two responses, DECERR above SLVERR above OKAY
+  // Worst response, DECERR first
   function automatic logic [1:0] worst_resp(logic [1:0] a, logic [1:0] b);
     if ((a == RESP_DECERR) || (b == RESP_DECERR)) begin
       return RESP_DECERR;
@@ -148,7 +167,7 @@ package hly_host_pkg;
     return RESP_OKAY;
   endfunction
 
-  // Lowest request of a vector, or 0 when there is none
+  // Lowest request, else 0
   function automatic logic [TXN_W-1:0] first_req(logic [HOST_TXNS-1:0] req);
     logic [TXN_W-1:0] pick;
     pick = '0;

@@ -74,6 +74,24 @@ module tb_events_check #(
         evt[s].evict_part = part_t'($urandom);
         evt[s].consume    = ($urandom_range(15) == 0);
         evt[s].inval      = ($urandom_range(15) == 0);
+        if ($urandom_range(7) == 0) begin
+          for (int p = 0; p < PARTS; p++) evt[s].lost[p] = lost_count_t'($urandom_range(WAYS));
+        end
+      end
+    end
+
+    // Now and then every slice takes the most lines a cycle can take off one
+    // partition, which is the widest delta the counter must hold
+    if ($urandom_range(63) == 0) begin
+      part_t target = part_t'($urandom);
+      for (int s = 0; s < SLICES; s++) begin
+        evt[s]              = '0;
+        evt[s].part         = target;
+        evt[s].miss         = 1'b1;
+        evt[s].evict        = 1'b1;
+        evt[s].evict_part   = target;
+        evt[s].inval        = 1'b1;
+        evt[s].lost[target] = lost_count_t'(WAYS);
       end
     end
   endtask
@@ -87,6 +105,7 @@ module tb_events_check #(
       if (evt[s].evict) occ[evt[s].evict_part]--;
       if (evt[s].consume) occ[evt[s].part]--;
       if (evt[s].inval) occ[evt[s].part]--;
+      for (int p = 0; p < PARTS; p++) occ[p] -= evt[s].lost[p];
     end
   endtask
 

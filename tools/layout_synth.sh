@@ -48,7 +48,7 @@ start=$(date +%s)
   gatesyn --top "$top" "${param_flags[@]}" "${cell_libs[@]}" "${macro_libs[@]}" \
   --lef "$lef_dir/asap7_tech_1x_201209.lef" --lef "$lef_dir/asap7sc7p5t_28_R_1x_220121a.lef" \
   --dont-use '*x1p*_ASAP7*' --dont-use '*xp*_ASAP7*' --dont-use 'SDF*' --dont-use 'ICG*' \
-  --sdc "$sdc" --same-polarity --mem-max-bits 8192 --threads "$threads" \
+  --sdc "$sdc" --same-polarity --threads "$threads" \
   --stages "$out/stages" --stat "$out/cells.txt" -o "$out/$top.v" \
   -f "$flist" >"$out/synth.log" 2>&1 \
   || { tail -n 20 "$out/synth.log"; echo "layout synthesis failed" >&2; exit 1; }

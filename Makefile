@@ -17,7 +17,7 @@ include tools/tools.mk
 # Shipped builds: name and top parameters
 BUILDS      := full:-GSLICES=8:-GSETS=512 test:-GSLICES=8:-GSETS=64 layout:-GSLICES=2:-GSETS=64
 
-.PHONY: all lint test elab formal model sim mutants coverage synth pnr eqcheck gls clean
+.PHONY: all lint test elab formal model sim mutants coverage synth pnr equiv gls clean
 
 all: lint test elab
 
@@ -120,8 +120,8 @@ pnr:
 
 EQ_NETLIST ?= $(PNR_RESULTS)/6_final.v
 
-eqcheck:
-	@$(EQ_RUN) $(BUILD)/eqcheck $(PNR_DIR)/synth $(EQ_NETLIST) $(TOP)
+equiv:
+	@$(EQ_RUN) $(BUILD)/equiv $(PNR_DIR)/synth $(EQ_NETLIST) $(TOP)
 
 GLS_TESTS       ?= top_target2 top_random_1 top_stash_basic
 GLS_NETLIST     ?= $(PNR_RESULTS)/6_final.v

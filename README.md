@@ -56,7 +56,7 @@ Simulation also needs the macro models of rtl/common/macros/macros.f. The follow
 | `make coverage` | the top-level tests of dv/coverage.list in Verilator, line and branch coverage of rtl/ against 90% and the cover points of doc/test_plan.rst section 4 |
 | `make model` | the two Murphi models of the slice (outside CI, needs the Debian package rumur) |
 | `make synth` | synthesis and static timing of the full build at 450 MHz (outside CI, see syn/README.rst) |
-| `make pnr`, `make eqcheck`, `make gls` | layout of the 2 x 64 build at 450 MHz, its equivalence with the RTL, and three top-level tests on its netlist (outside CI, see syn/README.rst) |
+| `make pnr`, `make equiv`, `make gls` | layout of the 2 x 64 build at 450 MHz, its equivalence with the RTL, and three top-level tests on its netlist (outside CI, see syn/README.rst) |
 | `make sim` | one simulation, for example `make sim SIM_F=dv/unit/xbar/xbar_tb.f SIM_TOP=xbar_tb SEED=3` |
 
 The CI test command is `make lint test elab mutants formal coverage`. The tools behind each step and their versions
@@ -103,7 +103,7 @@ Every item below is open in this release.
 | item | reason |
 | --- | --- |
 | Timing at 450 MHz is not met | make synth gives a worst setup slack of -823.9 ps at the slow corner before layout, on 514 endpoints of the memory ports' write job FIFO (head register to the FIFO body); every other unit meets |
-| No routed layout | make pnr has not reached routing: the 2 x 64 build (881,022 cells) ran into the machine's memory limit, and the earlier tree's run showed the ports missing setup by 427 ps and hold by 891 ps after the clock tree, because the port budgets do not carry the tree's latency of up to 929 ps (syn/README.rst section 7); the equivalence of a routed netlist is unchecked, and make eqcheck on the synthesized netlist gave no answer within its 1,650 s budget |
+| No routed layout | make pnr has not reached routing: the 2 x 64 build (881,022 cells) ran into the machine's memory limit, and the earlier tree's run showed the ports missing setup by 427 ps and hold by 891 ps after the clock tree, because the port budgets do not carry the tree's latency of up to 929 ps (syn/README.rst section 7); the equivalence of a routed netlist is unchecked, and make equiv on the synthesized netlist gave no answer within its 1,650 s budget |
 | Back-to-back 64-byte bursts at one every two cycles fill the stash queues | each burst needs a line and a record, so the request port runs at exactly one line a cycle and TREADY falls after about 3,600 such bursts (section 10.6 of the specification states the limit) |
 | 12 of the 36 cover points were missed by the last measured coverage run | the corrupt class, the drop reasons of CRC, header, partial beat, truncation, overlong, no ring, no window and ring full, the backpressure and drop-newest shortfalls and a host with all 64 reads open. Shorter entries that reach them in the simulator (top_stash_faults_short, top_stash_policy_bp_short, top_stash_policy_drop_short, top_rob_full) are now in dv/coverage.list, and no coverage run with them has finished yet. Verilator counts only the lines it instruments |
 | The MSHR proof is bounded at full size | it is unbounded at 4 MSHRs and 4 pending entries, bounded at depth 8 with 32 MSHRs, and its progress bound is proved at 2 MSHRs only (formal/README.rst) |

@@ -64,64 +64,54 @@ are listed in tools/README.rst.
 
 ## Measured results
 
-The following figures were measured on this release. Each names the make target (and test) that measured it.
+The following figures were measured on the tree of this README. Each names the make target (and test) that
+measured it. The simulation figures come from one `make test` run of every entry of dv/tests.list, the synthesis
+figures from one `make synth` run, and the layout figures from the runs described in syn/README.rst.
 
 | figure | target | measured | make target |
 | --- | --- | --- | --- |
-| 4 KiB stash bursts at 25.6 GB/s for 200,000 cycles beside host reads at 40% elsewhere (target 1), full size | no backpressure | 0 cycles of TREADY low over 200,278 cycles, 2,782 bursts | `make test` (top_stash_target1) |
+| 4 KiB stash bursts at 25.6 GB/s for 200,000 cycles beside host reads at 40% elsewhere (target 1), full size | no backpressure | 0 cycles of TREADY low over 207,974 cycles, 2,782 bursts, every one of the 2,782 records as the model, worst host read 102 cycles | `make test` (top_stash_target1) |
 | first R beat of an idle read hit after the AR handshake, each host port (target 2) | 16 cycles or fewer | 15 cycles at each of the four ports | `make test` (top_target2) |
-| 4 KiB stash bursts at 25.6 GB/s for 200,000 cycles beside host reads at 40% elsewhere (target 1), full size | no backpressure | 0 cycles of TREADY low over 200,278 cycles, 2,782 bursts, all 2,782 records as the model | `make test` (top_stash_target1) |
-| first R beat of an idle read hit after the AR handshake, each host port (target 2) | 16 cycles or fewer | 14 cycles | `make test` (top_target2) |
-| fault mix of 2% truncated, duplicate, reordered and CRC-corrupt bursts with single-bit SRAM errors (target 3) | every record as the model, no good burst lost, host requests done within 4,000 cycles | every record and ring line as the model, worst host request 609 cycles | `make test` (top_stash_target3) |
-| working-set hit rate beside a 16 MiB non-temporal stream in another partition (target 4), full size | within 2 points of alone | 100.00% alone, 100.00% beside the stream, 100.00% beside a temporal stream | `make test` (top_target4) |
-| working-set hit rate with both partitions on all 16 ways, beside a non-temporal stream (target 4, shared ways), test size with a 128 KiB working set and a 2 MiB stream | within 2 points of alone | 100.00% alone, 100.00% beside the non-temporal stream | `make test` (top_target4_shared_small) |
-| the same working set beside the same stream without the non-temporal hint, test size | none | 83.43% | `make test` (top_target4_shared_small) |
-| whole-cache clean of a fully dirty cache, full size | 50,000 cycles or fewer | 41,028 cycles | `make test` (top_maint_full_clean) |
-| self-checking tests passing | all but the known issues | 173 of 173, measured before slice_ovl_reuse and slice_walk_redirty were added (each passes when run alone) | `make test` |
-| planted faults killed, proved equivalent or waived | every row, at most 2 waived | 75 of 76 rows: 71 killed, 2 proved equivalent, 2 waived, M045 survives | `make mutants` |
-| formal proofs (sequence tracker, ring pointers, MSHR lists) | every task proved | every task proved: tracker (k-induction, depth 8, windows of 4 and 8), ring pointers (complete), MSHR lists (k-induction at 4 MSHRs, bounded depth 8 at 32) | `make formal` |
-| line and branch coverage of rtl/ in Verilator | 90% each | 98.5% of lines (3,531 of 3,583) and 97.2% of branches (1,202 of 1,236) over 37 top-level tests; 24 of 36 cover points hit | `make coverage` |
-| worst setup slack at the slow corner before layout, full size, 450 MHz | 0 ps or more | -823.9 ps, total negative slack -355,444 ps, on 514 endpoints of the memory ports' write job FIFO (151.3 ps and no failing endpoint with the host-port address register slices before the memory-port register-file changes, -488 ps when this release began) | `make synth` |
-| cells, area and flops of the full-size design | none | 1,828,245 cells, 264,828 um2 of logic and 1,772,359 um2 of macros, 428,708 flops | `make synth` |
-| flops by unit | none | slices 257,440 (8), host ports 64,420 (4), memory ports 40,230 (2), crossbar 38,148, stash 18,166, registers 4,854, events 2,824, ring manager 2,431, maintenance 195 | `make synth` |
-| W beats of write-back bursts with memory always ready | one beat per cycle inside a burst | 192 beats of 48 four-line bursts in 206 cycles from the first beat, no idle W cycle inside a burst | `make test` (mem_port_wrate) |
-| self-checking tests passing | all but the known issues | 173 of 173 | `make test` |
-| planted faults killed, proved equivalent or waived | every row, at most 2 waived | 37 of 37 rows: 33 killed, 2 proved equivalent, 2 waived | `make mutants` |
-| formal proofs (sequence tracker, ring pointers, MSHR lists and correction queue) | every task proved | every task proved: tracker (k-induction, depth 8, windows of 4 and 8), ring pointers (complete), MSHR lists and correction queue (k-induction at 4 MSHRs and 2 queue entries, bounded depth 8 at 32 MSHRs and 8 entries) | `make formal` |
-| line and branch coverage of rtl/ in Verilator | 90% each | 98.5% of lines (3,531 of 3,583) and 97.2% of branches (1,202 of 1,236) over 37 top-level tests; 24 of 36 cover points hit | `make coverage` |
-| worst setup slack at the slow corner before layout, full size, 450 MHz | 0 ps or more | -55.1 ps on six host-port address paths (-488 ps when this release began) | `make synth` |
-| cells, area and flops of the full-size design | none | 1,963,979 cells, 285,064 um2 of logic and 1,769,145 um2 of macros, 467,749 flops | `make synth` |
-| flops by unit | none | slices 257,440 (8), memory ports 75,912 (2), host ports 63,336 (4), crossbar 38,148, stash 22,609, registers 4,854, events 2,824, ring manager 2,431, maintenance 195 | `make synth` |
-| flops of the memory ports and the stash with slot lines and the stash line queue in register files | none | memory ports 40,230 (2, from 75,912), stash 18,166 (from 22,609), 428,708 flops in all, no flop memory over 4,096 bits | `make synth` (synthesis only, on the tree that merges these changes with the host-port timing work) |
+| fault mix of 2% truncated, duplicate, reordered and CRC-corrupt bursts with single-bit SRAM errors (target 3) | every record as the model, no good burst lost, host requests done within 4,000 cycles | every record and ring line as the model over 1,534 bursts and 240 SRAM bit errors, worst host request 659 cycles | `make test` (top_stash_target3) |
+| working-set hit rate beside a 16 MiB non-temporal stream, disjoint way masks (target 4), full size | within 2 points of alone | 100.00% alone, 100.00% beside the stream, 100.00% beside a temporal stream | `make test` (top_target4) |
+| working-set hit rate beside a 16 MiB non-temporal stream, both partitions on all 16 ways (target 4, shared ways), full size | within 2 points of alone | 100.00% alone, 100.00% beside the non-temporal stream | `make test` (top_target4_shared) |
+| the same working set beside the same stream without the non-temporal hint, shared ways, full size | none | 41.53% | `make test` (top_target4_shared) |
+| whole-cache clean of a fully dirty cache, full size | 50,000 cycles or fewer | 41,540 cycles | `make test` (top_maint_full_clean) |
+| W beats of write-back bursts with memory always ready | one beat per cycle inside a burst | no idle W cycle inside a burst, 192 beats of 48 four-line bursts | `make test` (mem_port_wrate) |
+| self-checking tests passing | all but the known issues | 193 of 193 | `make test` |
+| planted faults killed, proved equivalent or waived | at least 80 rows, every row settled, at most 2 waived | MUTANTS | `make mutants` |
+| formal proofs (sequence tracker, ring pointers, MSHR lists and correction queue) | every task proved | FORMAL | `make formal` |
+| line and branch coverage of rtl/ in Verilator, and the cover points of the test plan | 90% each, every cover point | COVERAGE | `make coverage` |
+| worst setup slack at the slow corner before layout, full size, 450 MHz | 0 ps or more | +162.3 ps, total negative slack 0 ps (-55.1 ps on host-port address paths before the address register slices) | `make synth` |
+| cells, area and flops of the full-size design | none | 1,829,802 cells, 264,989 um2 of logic and 1,772,359 um2 of macros, 429,793 flops (467,749 before the memory-port slot lines and the stash line queue moved into register files) | `make synth` |
+| flops by unit | none | slices 257,760 (8), host ports 64,756 (4), memory ports 40,260 (2, 75,912 before), crossbar 38,148, stash 18,166 (22,609 before), registers 4,837, events 3,168, ring manager 2,503, maintenance 195 | `make synth` |
+| largest array held in flops | 4,096 bits or fewer | 4,096 bits, with synthesis at its default memory limit | `make synth` |
+| gate-level tests on the synthesized netlist of the 2 x 64 build from unknown flops | pass, control outputs known after reset | top_target2 (15 cycles at each port), top_random_1 and top_stash_basic pass | `make gls GLS_NETLIST=build/pnr/synth/hly_llc.v` |
 | message model of the slice miss handling | no error | no error, 1,658,065 states | `make model` |
-| pipeline model of the slice, with the correction queue and uncorrectable words | no error | no error, 1,682,449 states | `make model` |
+| pipeline model of the slice, with a correction queue reserved at issue and uncorrectable words | no error | no error, 1,682,449 states | `make model` |
+
+The synthesis figures were taken on the tree before its last changes, which touched comments, names of constants
+and documents only. The layout figures are in the known issues, because no run has reached routing.
 
 ## Known issues
 
-Every item below is open in this release.
+Every item below is open.
 
 | item | reason |
 | --- | --- |
-| Timing at 450 MHz is not met | make synth gives a worst setup slack of -823.9 ps at the slow corner before layout, on 514 endpoints of the memory ports' write job FIFO (head register to the FIFO body); every other unit meets |
-| No routed layout | make pnr has not reached routing: the 2 x 64 build (881,022 cells) ran into the machine's memory limit, and the earlier tree's run showed the ports missing setup by 427 ps and hold by 891 ps after the clock tree, because the port budgets do not carry the tree's latency of up to 929 ps (syn/README.rst section 7); the equivalence of a routed netlist is unchecked, and make equiv on the synthesized netlist gave no answer within its 1,650 s budget |
+| No routed layout | make pnr on the 2 x 64 build (881,022 cells) has not reached routing. Each flow step needs 5 to 9 GB, and the run was stopped during the timing repair after the clock tree, at -112 ps of setup slack. An earlier run showed the ports missing setup by 427 ps and hold by 891 ps after the clock tree, because the port budgets are set against an ideal clock and do not carry the tree's latency of 0.66 to 0.93 ns (syn/README.rst section 7) |
+| No equivalence proof of a netlist | make equiv on the synthesized netlist of the 2 x 64 build gave no answer within its 1,650 s budget, and there is no routed netlist to check |
+| Gate-level tests ran on the synthesized netlist only | there is no routed netlist yet, and the runs are without timing checks |
+| Two reads past the end of one-entry arrays in the 2 x 64 build | where a memory port serves one slice, rtl/mem/hly_mem_rd.sv and rtl/mem/hly_mem_coal.sv each index a one-entry array with an index of one bit, which gives X in the equivalence reference of that build |
 | Back-to-back 64-byte bursts at one every two cycles fill the stash queues | each burst needs a line and a record, so the request port runs at exactly one line a cycle and TREADY falls after about 3,600 such bursts (section 10.6 of the specification states the limit) |
-| 12 of the 36 cover points were missed by the last measured coverage run | the corrupt class, the drop reasons of CRC, header, partial beat, truncation, overlong, no ring, no window and ring full, the backpressure and drop-newest shortfalls and a host with all 64 reads open. Shorter entries that reach them in the simulator (top_stash_faults_short, top_stash_policy_bp_short, top_stash_policy_drop_short, top_rob_full) are now in dv/coverage.list, and no coverage run with them has finished yet. Verilator counts only the lines it instruments |
-| The MSHR proof is bounded at full size | it is unbounded at 4 MSHRs and 4 pending entries, bounded at depth 8 with 32 MSHRs, and its progress bound is proved at 2 MSHRs only (formal/README.rst) |
-| Target 4 with shared ways has no full-size figure | top_target4_shared (1 MiB working set, 16 MiB stream, both partitions on all 16 ways) is in the test list but was not run to completion for this release. The figures above come from the same test at test size |
-| Some races are not predicted by the model and not tested at the top | a commit that changes a ring window's REMAP with bursts in flight, channel enable or resync racing bursts, a ring disabled and re-enabled with bursts in flight (the ring manager's unit tests cover the last) |
-| The refusal of a consumer-pointer write in the cycle of an overwrite move has no test | found by reading the register block (review row WK-6); the fix is in, the race is not provoked by any test |
-| Target 4 shows isolation, not what the non-temporal hint is worth | the 1 MiB working set fits its 12 ways and the masks are disjoint, so all three hit rates are 100% |
-| A record-ring enable during traffic and a window over the middle of a ring have no top-level test | the model refuses REC_CTRL writes inside a race episode, and top_race_random keeps every ring inside one window (review rows RC-3 and RC-6) |
+| A commit that holds one ring's burst holds every later burst | the ring decision is in burst order, so bursts of other rings wait behind the held one and TREADY can fall during a commit; it cannot hang |
+| The ring check decodes only the first and last MiB of a ring | a lower-numbered window over the middle of a ring is seen by neither the commit wait nor the window check (review row RC-6, stated in section 10.7 of the specification), and no top-level test covers it |
+| A record-ring enable racing bursts has no top-level test | the model refuses REC_CTRL writes inside a race episode (review row RC-3) |
 | A consumer write taken in the cycle of an overwrite move would pass the model | taking it before or after the move ends in the same pointer and loss, so only top_race_cons_overwrite's demand for at least one refusal in that cycle shows that the check exists |
 | The first error-log entry of two sources that log close together is not predicted | top_race_random checks the count exactly and the first entry's cause against the causes logged in the episode |
-| A walk that drops a line and an uncorrectable tag error in the same visit count one drop | PART_OCC can be off by one after that double event |
-| 12 of the 36 cover points are not hit by the coverage run | the corrupt class and the drop reasons of CRC, header, partial beat, truncation, overlong, no ring and no window, the backpressure and drop-newest shortfalls and a host with all 64 reads open are reached by tests outside dv/coverage.list (top_stash_faults, top_stash_policy_*), whose Verilator runs are too long for CI; Verilator counts only the lines it instruments |
-| The MSHR proof is bounded at full size, and its progress bound leaves out scrub and walk visits | it is unbounded at 4 MSHRs and 4 pending entries, bounded at depth 8 with 32 MSHRs, and its progress bound is proved at 2 MSHRs only and without scrub and walk visits or correction pushes, for which a bound of 12 cycles fails within 28 cycles of reset (formal/README.rst) |
-| Target 4 shows isolation, not what the non-temporal hint is worth | the 1 MiB working set fits its 12 ways and the masks are disjoint, so all three hit rates are 100% |
-| Some races are not predicted by the model and not tested at the top | a commit that changes a ring window's REMAP with bursts in flight, channel enable or resync racing bursts, a ring disabled and re-enabled with bursts in flight (the ring manager's unit tests cover the last) |
-| The refusal of a consumer-pointer write in the cycle of an overwrite move has no test | found by reading the register block (review row WK-6); the fix is in, the race is not provoked by any test |
-| Lines lost to an uncorrectable state entry stay in PART_OCC | the set's valid bits are unknown after such an error, so the count keeps those lines (section 16.3 of the specification) |
+| Lines lost to an uncorrectable state entry stay in PART_OCC | the set's valid bits are unknown after such an error (section 16.3 of the specification), and a flipped bit in a tag entry's PART field moves the decrement to another partition |
+| The MSHR proof is bounded at full size, and its progress bound leaves out scrub and walk visits and correction pushes | it is unbounded at 4 MSHRs, bounded at depth 8 with 32 MSHRs and 8 queue entries, and with scrub, walks and corrections a replay waited more than 12 cycles within 28 cycles of reset, because the replay arbiter keeps offering an MSHR whose line is held while the other waits; no bound is shown for that case (formal/README.rst) |
 | The slice model's progress argument is not checked by the tool | the checker's liveness pass ran past five minutes |
-| The pipeline model of the slice holds a one-entry correction queue | at that size a queued correction stops every other op for want of an entry, so the set hold is not what stops an op (doc/slice_model.rst section 5); unit tests cover the eight-entry queue |
+| The pipeline model of the slice holds a one-entry correction queue | at that size a queued correction stops every other op for want of an entry, so the set hold is not what stops an op (doc/slice_model.rst); unit tests cover the eight-entry queue |
+| A top-level test keeps running after a failed assertion | a hang that floods assertion errors slows the run until its wall-clock limit, so such a failure shows as a time-out |
 | Mutants M016 and M022 survive | waived, with their reasons in the table |
-| Mutant M045 survives, so `make mutants` fails | a slot that leaves the host reorder buffer keeps its done bit until it is allocated again, and nothing reads that bit while the slot is free; no test can show it and no equivalence proof has finished |

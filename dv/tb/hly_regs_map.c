@@ -7,6 +7,11 @@
 
 #include "../../sw/hly_regs.h"
 
+// The simulator may build this file as C++, so the DPI entries keep C names
+#ifdef __cplusplus
+extern "C" {
+#endif
+
 // ============================================================================
 // Table
 // ============================================================================
@@ -310,3 +315,7 @@ int hly_regs_header_check(void) {
   }
   return wrong;
 }
+
+#ifdef __cplusplus
+}
+#endif

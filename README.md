@@ -79,8 +79,8 @@ figures from one `make synth` run, and the layout figures from the runs describe
 | whole-cache clean of a fully dirty cache, full size | 50,000 cycles or fewer | 41,540 cycles | `make test` (top_maint_full_clean) |
 | W beats of write-back bursts with memory always ready | one beat per cycle inside a burst | no idle W cycle inside a burst, 192 beats of 48 four-line bursts | `make test` (mem_port_wrate) |
 | self-checking tests passing | all but the known issues | 193 of 193 | `make test` |
-| planted faults killed, proved equivalent or waived | at least 80 rows, every row settled, at most 2 waived | MUTANTS | `make mutants` |
-| formal proofs (sequence tracker, ring pointers, MSHR lists and correction queue) | every task proved | FORMAL | `make formal` |
+| planted faults killed, proved equivalent or waived | at least 80 rows, every row settled, at most 2 waived | 111 of 111 rows: 107 killed, 2 proved equivalent, 2 waived | `make mutants` |
+| formal proofs (sequence tracker, ring pointers, MSHR lists and correction queue) | every task proved | every task proved: tracker (k-induction, depth 8, windows of 4 and 8), ring pointers (complete), MSHR lists and correction queue (k-induction at 4 MSHRs and 2 queue entries, bounded depth 8 at 32 MSHRs and 8 entries), progress of replays with fills only (k-induction, depth 12) | `make formal` |
 | line and branch coverage of rtl/ in Verilator, and the cover points of the test plan | 90% each, every cover point | COVERAGE | `make coverage` |
 | worst setup slack at the slow corner before layout, full size, 450 MHz | 0 ps or more | +162.3 ps, total negative slack 0 ps (-55.1 ps on host-port address paths before the address register slices) | `make synth` |
 | cells, area and flops of the full-size design | none | 1,829,802 cells, 264,989 um2 of logic and 1,772,359 um2 of macros, 429,793 flops (467,749 before the memory-port slot lines and the stash line queue moved into register files) | `make synth` |

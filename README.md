@@ -78,7 +78,7 @@ figures from one `make synth` run, and the layout figures from the runs describe
 | the same working set beside the same stream without the non-temporal hint, shared ways, full size | none | 41.53% | `make test` (top_target4_shared) |
 | whole-cache clean of a fully dirty cache, full size | 50,000 cycles or fewer | 41,540 cycles | `make test` (top_maint_full_clean) |
 | W beats of write-back bursts with memory always ready | one beat per cycle inside a burst | no idle W cycle inside a burst, 192 beats of 48 four-line bursts | `make test` (mem_port_wrate) |
-| self-checking tests passing | all but the known issues | 193 of 193 | `make test` |
+| self-checking tests passing | all but the known issues | 193 of 193 on the tree before the testbench's check of control outputs after reset was added; with it, top_race_random_1 fails (a known issue) and the other 80 top-level entries pass | `make test` |
 | planted faults killed, proved equivalent or waived | at least 80 rows, every row settled, at most 2 waived | 111 of 111 rows: 107 killed, 2 proved equivalent, 2 waived | `make mutants` |
 | formal proofs (sequence tracker, ring pointers, MSHR lists and correction queue) | every task proved | every task proved: tracker (k-induction, depth 8, windows of 4 and 8), ring pointers (complete), MSHR lists and correction queue (k-induction at 4 MSHRs and 2 queue entries, bounded depth 8 at 32 MSHRs and 8 entries), progress of replays with fills only (k-induction, depth 12) | `make formal` |
 | line and branch coverage of rtl/ in Verilator, and the cover points of the test plan | 90% each, every cover point | COVERAGE | `make coverage` |
@@ -114,4 +114,5 @@ Every item below is open.
 | The slice model's progress argument is not checked by the tool | the checker's liveness pass ran past five minutes |
 | The pipeline model of the slice holds a one-entry correction queue | at that size a queued correction stops every other op for want of an entry, so the set hold is not what stops an op (doc/slice_model.rst); unit tests cover the eight-entry queue |
 | A top-level test keeps running after a failed assertion | a hang that floods assertion errors slows the run until its wall-clock limit, so such a failure shows as a time-out |
+| top_race_random_1 fails | in episode 6 no cut of the ten register writes explains the 40 records read back (cycle 23,861). The entry passed before the testbench's reset check was added, which changed its random stimulus; whether the design or the model is at fault has not been analysed |
 | Mutants M016 and M022 survive | waived, with their reasons in the table |

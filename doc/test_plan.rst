@@ -182,9 +182,9 @@ which the top-level testbench instantiates and which reaches the design
 through hierarchical names. The stash points decode the records that the stash
 source sends to the crossbar (an OP_WRITE into the record ring, class and drop
 reason from word 1), so they need no names inside the stash units. The
-following table lists the points, whether the last measured coverage run
-(section 4.3) hit them, and the entry of dv/coverage.list added for those it
-missed.
+following table lists the points, whether the coverage run before the last
+entries were added to dv/coverage.list hit them, and the entry added for those
+it missed. The run of section 4.3 hits every point.
 
 =============================  =====================================================  ======================  ============================
 point                          condition                                              measured run            added entry
@@ -233,48 +233,25 @@ taken by each of hosts 0 and 3 with RREADY low.
 4.3 Results
 -----------
 
-The figures below were measured by ``make coverage`` with the 37 entries that
-dv/coverage.list held before top_regs_header, top_rob_full and the three short
-stash entries were added, and all 37 passed. No coverage run with the 42
-entries of the list has finished yet, so the points that the added entries
-reach are not counted below. The following table gives the figures per
-folder.
+The figures below were measured by ``make coverage`` with the 42 entries of
+dv/coverage.list, all of which passed. The following table gives the figures
+per folder.
 
 ===========  =================  =================
 folder       lines              branches
 ===========  =================  =================
-rtl/common   154/158 (97.5%)    60/65 (92.3%)
-rtl/host     614/614 (100%)     224/224 (100%)
+rtl/common   183/188 (97.3%)    73/79 (92.4%)
+rtl/host     649/649 (100%)     230/230 (100%)
 rtl/maint    73/74 (98.6%)      17/18 (94.4%)
-rtl/mem      360/360 (100%)     156/158 (98.7%)
+rtl/mem      381/381 (100%)     160/161 (99.4%)
 rtl/pkg      11/11 (100%)       1/2 (50.0%)
-rtl/regs     481/485 (99.2%)    187/190 (98.4%)
-rtl/ring     170/181 (93.9%)    52/56 (92.9%)
-rtl/slice    1178/1206 (97.7%)  333/346 (96.2%)
-rtl/stash    437/441 (99.1%)    163/167 (97.6%)
+rtl/regs     476/480 (99.2%)    185/188 (98.4%)
+rtl/ring     195/195 (100%)     65/66 (98.5%)
+rtl/slice    1183/1211 (97.7%)  335/348 (96.3%)
+rtl/stash    441/441 (100%)     166/167 (99.4%)
 rtl/top      4/4 (100%)         0/0
 rtl/xbar     49/49 (100%)       9/10 (90.0%)
-total        3531/3583 (98.5%)  1202/1236 (97.2%)
+total        3645/3683 (99.0%)  1241/1269 (97.8%)
 ===========  =================  =================
 
-Both totals meet the target. 24 of the 36 cover points were hit, and the 12
-missed points are those of section 4.2 with an added entry.
-
-The two short policy entries were also run on their own in the Verilator
-coverage build of the stash tests, outside ``make coverage``, and both
-passed. The following table gives the previously missed points that they hit,
-with the cycles counted over both runs.
-
-===================  ===========================  ======
-point                entry                        cycles
-===================  ===========================  ======
-c_ring_backpressure  top_stash_policy_bp_short    9,048
-c_drop_ring_full     top_stash_policy_drop_short  54
-c_ring_drop_newest   top_stash_policy_drop_short  54
-===================  ===========================  ======
-
-Under Verilator the CRC fault of the stash BFM left some bursts unchanged,
-because a compound assignment evaluated its random bit index twice. The BFM
-now draws the index first, and the Verilator run of top_stash_faults_short
-with that change has not finished yet. top_rob_full has not been run in
-Verilator.
+Both totals meet the target, and all 36 cover points of section 4.2 are hit.

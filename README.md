@@ -81,7 +81,7 @@ figures from one `make synth` run, and the layout figures from the runs describe
 | self-checking tests passing | all but the known issues | 193 of 193 on the tree before the testbench's check of control outputs after reset was added; with it, top_race_random_1 fails (a known issue) and the other 80 top-level entries pass | `make test` |
 | planted faults killed, proved equivalent or waived | at least 80 rows, every row settled, at most 2 waived | 111 of 111 rows: 107 killed, 2 proved equivalent, 2 waived | `make mutants` |
 | formal proofs (sequence tracker, ring pointers, MSHR lists and correction queue) | every task proved | every task proved: tracker (k-induction, depth 8, windows of 4 and 8), ring pointers (complete), MSHR lists and correction queue (k-induction at 4 MSHRs and 2 queue entries, bounded depth 8 at 32 MSHRs and 8 entries), progress of replays with fills only (k-induction, depth 12) | `make formal` |
-| line and branch coverage of rtl/ in Verilator, and the cover points of the test plan | 90% each, every cover point | COVERAGE | `make coverage` |
+| line and branch coverage of rtl/ in Verilator, and the cover points of the test plan | 90% each, every cover point | 99.0% of lines (3,645 of 3,683) and 97.8% of branches (1,241 of 1,269) over the 42 entries of dv/coverage.list, 36 of 36 cover points hit | `make coverage` |
 | worst setup slack at the slow corner before layout, full size, 450 MHz | 0 ps or more | +162.3 ps, total negative slack 0 ps (-55.1 ps on host-port address paths before the address register slices) | `make synth` |
 | cells, area and flops of the full-size design | none | 1,829,802 cells, 264,989 um2 of logic and 1,772,359 um2 of macros, 429,793 flops (467,749 before the memory-port slot lines and the stash line queue moved into register files) | `make synth` |
 | flops by unit | none | slices 257,760 (8), host ports 64,756 (4), memory ports 40,260 (2, 75,912 before), crossbar 38,148, stash 18,166 (22,609 before), registers 4,837, events 3,168, ring manager 2,503, maintenance 195 | `make synth` |

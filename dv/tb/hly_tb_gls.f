@@ -1,15 +1,5 @@
 rtl/pkg/hly_pkg.sv
 -f rtl/common/macros/macros.f
-dv/bfm/hly_mem_img_pkg.sv
-dv/bfm/hly_mem_bfm.sv
-dv/bfm/hly_apb_bfm.sv
-dv/model/hly_model_pkg.sv
-dv/model/hly_model.c
-dv/tb/hly_regs_map.c
-dv/bfm/hly_axi_host_pkg.sv
-dv/bfm/hly_axi_host_bfm.sv
-dv/bfm/hly_stash_pkg.sv
-dv/bfm/hly_stash_bfm.sv
-+incdir+dv/tb
+-f dv/tb/hly_tb_bench.f
 +define+HLY_TB_NETLIST
 dv/tb/hly_tb.sv

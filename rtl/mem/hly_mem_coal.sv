@@ -122,7 +122,7 @@ module hly_mem_coal
       .o_gnt_idx  (in_idx)
   );
 
-  assign in_slice = slice_idx_t'(in_idx);
+  assign in_slice = (NS > 1) ? slice_idx_t'(in_idx) : '0;
   assign in_wr    = in_head[in_slice];
   assign in_block = in_wr.la[LA_W-1:2];
   assign in_pos   = in_wr.la[1:0];

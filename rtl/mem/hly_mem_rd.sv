@@ -131,7 +131,9 @@ module hly_mem_rd
 
   assign issue      = (|arb_req) && ar_push_ready && (inflight_r < INFLIGHT_W'(MEM_FILL_IDS));
   assign issue_fill = issue && (|arb_gnt[NS-1:0]);
-  assign gnt_slice  = SL_W'(arb_idx);
+  // With one slice the index is the constant 0: an uncached grant's index
+  // would otherwise select past the end of i_rd
+  assign gnt_slice  = (NS > 1) ? SL_W'(arb_idx) : '0;
   assign o_rd_ready = issue ? arb_gnt[NS-1:0] : '0;
   assign o_unc_take = issue ? arb_gnt[SRCS-1:NS] : '0;
   assign desc_push  = o_unc_take;

@@ -13,14 +13,14 @@ module hly_host_ax
     input logic i_enable,
 
     // AXI address channel
-    input  logic                      i_valid,
-    output logic                      o_ready,
-    input  axi_id_t                   i_id,
-    input  pa_t                       i_addr,
-    input  logic    [            7:0] i_len,
-    input  logic    [            2:0] i_size,
-    input  logic    [            1:0] i_burst,
-    input  logic    [HOST_USER_W-1:0] i_user,
+    input  logic                         i_valid,
+    output logic                         o_ready,
+    input  axi_id_t                      i_id,
+    input  pa_t                          i_addr,
+    input  axi_len_t                     i_len,
+    input  axi_size_t                    i_size,
+    input  axi_burst_t                   i_burst,
+    input  logic       [HOST_USER_W-1:0] i_user,
 
     // Windows and settings
     input hly_win_table_t               i_win_active,
@@ -83,12 +83,11 @@ module hly_host_ax
 
   always_comb begin
     in_bytes = span_t'(1) << i_size;
-    in_end     = (span_t'(i_addr[PAGE_OFF_W-1:0]) & ~(in_bytes - span_t'(1))) +
-                 ((span_t'(i_len) + span_t'(1)) << i_size);
+    in_end = (span_t'(i_addr[PAGE_OFF_W-1:0]) & ~(in_bytes - span_t'(1))) + ((span_t'(i_len) + span_t'(1)) << i_size);
     in_wrap_ok = ((i_len == 8'd1) || (i_len == 8'd3) || (i_len == 8'd7) || (i_len == 8'd15)) &&
                  ((span_t'(i_addr[PAGE_OFF_W-1:0]) & (in_bytes - span_t'(1))) == '0);
 
-    in_burst_err = (i_size > 3'(MAX_SIZE));
+    in_burst_err = (i_size > AXI_SIZE_W'(MAX_SIZE));
     case (i_burst)
       BURST_INCR:  in_burst_err = in_burst_err || (in_end > span_t'(1 << PAGE_OFF_W));
       BURST_WRAP:  in_burst_err = in_burst_err || !in_wrap_ok;
@@ -134,9 +133,9 @@ module hly_host_ax
   logic                              vld_nxt;
   axi_id_t                           id_r;
   pa_t                               addr_r;
-  logic        [                7:0] len_r;
-  logic        [                2:0] size_r;
-  logic        [                1:0] burst_r;
+  axi_len_t                          len_r;
+  axi_size_t                         size_r;
+  axi_burst_t                        burst_r;
   logic        [    HOST_USER_W-1:0] user_r;
   logic                              unc_r;
   unc_seq_t                          mark_r;
@@ -272,7 +271,7 @@ module hly_host_ax
             last_beats  = mid_beats;
           end else begin
             first_beats = PIECE_BEATS_W'((span_t'(LINE_BYTES) - span_t'(head.addr[LINE_OFF_W-1:0])) >> head.size);
-            last_beats = PIECE_BEATS_W'(span_t'(head.addr[LINE_OFF_W-1:0]) >> head.size);
+            last_beats  = PIECE_BEATS_W'(span_t'(head.addr[LINE_OFF_W-1:0]) >> head.size);
           end
         end
       end
@@ -335,17 +334,13 @@ module hly_host_ax
 
   always_comb begin
     for (int unsigned w = 0; w < WINDOWS; w++) begin
-      in_hits_active[w] = i_win_active[w].en && (i_win_active[w].base <= in_mb) &&
-          (in_mb <= i_win_active[w].limit);
-      in_hits_shadow[w] = i_win_shadow[w].en && (i_win_shadow[w].base <= in_mb) &&
-          (in_mb <= i_win_shadow[w].limit);
+      in_hits_active[w]  = i_win_active[w].en && (i_win_active[w].base <= in_mb) && (in_mb <= i_win_active[w].limit);
+      in_hits_shadow[w]  = i_win_shadow[w].en && (i_win_shadow[w].base <= in_mb) && (in_mb <= i_win_shadow[w].limit);
       cacheable_flags[w] = i_win_active[w].cacheable;
     end
     for (int unsigned w = 0; w < WINDOWS; w++) begin
-      in_first_active[w] = in_hits_active[w] &&
-          ((in_hits_active & ((WINDOWS'(1) << w) - WINDOWS'(1))) == '0);
-      in_first_shadow[w] = in_hits_shadow[w] &&
-          ((in_hits_shadow & ((WINDOWS'(1) << w) - WINDOWS'(1))) == '0);
+      in_first_active[w] = in_hits_active[w] && ((in_hits_active & ((WINDOWS'(1) << w) - WINDOWS'(1))) == '0);
+      in_first_shadow[w] = in_hits_shadow[w] && ((in_hits_shadow & ((WINDOWS'(1) << w) - WINDOWS'(1))) == '0);
     end
   end
 

@@ -40,13 +40,13 @@ package hly_host_pkg;
   // AXI encodings
   // ==========================================================================
 
-  localparam logic [1:0] BURST_FIXED = 2'd0;
-  localparam logic [1:0] BURST_INCR = 2'd1;
-  localparam logic [1:0] BURST_WRAP = 2'd2;
+  localparam axi_burst_t BURST_FIXED = 2'd0;
+  localparam axi_burst_t BURST_INCR = 2'd1;
+  localparam axi_burst_t BURST_WRAP = 2'd2;
 
-  localparam logic [1:0] RESP_OKAY = 2'd0;
-  localparam logic [1:0] RESP_SLVERR = 2'd2;
-  localparam logic [1:0] RESP_DECERR = 2'd3;
+  localparam axi_resp_t RESP_OKAY = 2'd0;
+  localparam axi_resp_t RESP_SLVERR = 2'd2;
+  localparam axi_resp_t RESP_DECERR = 2'd3;
 
   // ==========================================================================
   // Accepted transaction
@@ -58,10 +58,10 @@ package hly_host_pkg;
   typedef struct packed {
     axi_id_t                  id;
     pa_t                      addr;
-    logic [7:0]               len;
-    logic [2:0]               size;
-    logic [1:0]               burst;
-    logic [1:0]               err;
+    axi_len_t                 len;
+    axi_size_t                size;
+    axi_burst_t               burst;
+    axi_resp_t                err;
     logic                     hit;
     win_idx_t                 win;
     logic                     uncached;
@@ -90,9 +90,9 @@ package hly_host_pkg;
   typedef struct packed {
     axi_id_t                id;
     pa_t                    addr;
-    logic [7:0]             len;
-    logic [2:0]             size;
-    logic [1:0]             burst;
+    axi_len_t               len;
+    axi_size_t              size;
+    axi_burst_t             burst;
     logic [HOST_USER_W-1:0] user;
     logic                   burst_err;
     win_mask_t              win_hot;
@@ -103,10 +103,10 @@ package hly_host_pkg;
   // Write attributes by index
   typedef struct packed {
     pa_t               addr;
-    logic [7:0]        len;
-    logic [2:0]        size;
-    logic [1:0]        burst;
-    logic [1:0]        err;
+    axi_len_t          len;
+    axi_size_t         size;
+    axi_burst_t        burst;
+    axi_resp_t         err;
     logic              uncached;
     logic              bypass;
     logic              nt;
@@ -118,10 +118,10 @@ package hly_host_pkg;
 
   // Read line toward R
   typedef struct packed {
-    line_t      data;
-    logic [1:0] resp;
-    txn_idx_t   txn;
-    logic       refused;
+    line_t     data;
+    axi_resp_t resp;
+    txn_idx_t  txn;
+    logic      refused;
   } hly_host_line_t;
 
   // ==========================================================================
@@ -129,8 +129,7 @@ package hly_host_pkg;
   // ==========================================================================
 
   // Address of the beat after the one at addr, inside its 4 KiB page
-  function automatic page_off_t next_beat_addr(page_off_t addr, logic [2:0] size, logic [1:0] burst,
-                                               logic [7:0] len);
+  function automatic page_off_t next_beat_addr(page_off_t addr, axi_size_t size, axi_burst_t burst, axi_len_t len);
     page_off_t bytes;
     page_off_t incr;
     page_off_t wrap;
@@ -146,7 +145,7 @@ package hly_host_pkg;
   endfunction
 
   // Byte lanes of a beat
-  function automatic logic [HOST_STRB_W-1:0] beat_lanes(logic [LANE_W-1:0] addr, logic [2:0] size);
+  function automatic logic [HOST_STRB_W-1:0] beat_lanes(logic [LANE_W-1:0] addr, axi_size_t size);
     logic [LANE_W-1:0] last;
     logic [HOST_STRB_W-1:0] lanes;
     last = addr | LANE_W'((1 << size) - 1);
@@ -157,7 +156,7 @@ package hly_host_pkg;
   endfunction
 
   // Worst response, DECERR first
-  function automatic logic [1:0] worst_resp(logic [1:0] a, logic [1:0] b);
+  function automatic axi_resp_t worst_resp(axi_resp_t a, axi_resp_t b);
     if ((a == RESP_DECERR) || (b == RESP_DECERR)) begin
       return RESP_DECERR;
     end

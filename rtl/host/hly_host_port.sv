@@ -13,18 +13,18 @@ module hly_host_port
     input logic i_enable,
 
     // AXI AW
-    input  logic                   i_awvalid,
-    output logic                   o_awready,
-    input  logic [  HOST_ID_W-1:0] i_awid,
-    input  logic [       PA_W-1:0] i_awaddr,
-    input  logic [            7:0] i_awlen,
-    input  logic [            2:0] i_awsize,
-    input  logic [            1:0] i_awburst,
-    input  logic                   i_awlock,
-    input  logic [            3:0] i_awcache,
-    input  logic [            2:0] i_awprot,
-    input  logic [            3:0] i_awqos,
-    input  logic [HOST_USER_W-1:0] i_awuser,
+    input  logic                         i_awvalid,
+    output logic                         o_awready,
+    input  logic       [  HOST_ID_W-1:0] i_awid,
+    input  logic       [       PA_W-1:0] i_awaddr,
+    input  axi_len_t                     i_awlen,
+    input  axi_size_t                    i_awsize,
+    input  axi_burst_t                   i_awburst,
+    input  logic                         i_awlock,
+    input  logic       [AXI_CACHE_W-1:0] i_awcache,
+    input  logic       [ AXI_PROT_W-1:0] i_awprot,
+    input  logic       [  AXI_QOS_W-1:0] i_awqos,
+    input  logic       [HOST_USER_W-1:0] i_awuser,
 
     // AXI W
     input  logic                   i_wvalid,
@@ -34,32 +34,32 @@ module hly_host_port
     input  logic                   i_wlast,
 
     // AXI B
-    output logic                 o_bvalid,
-    input  logic                 i_bready,
-    output logic [HOST_ID_W-1:0] o_bid,
-    output logic [          1:0] o_bresp,
+    output logic                      o_bvalid,
+    input  logic                      i_bready,
+    output logic      [HOST_ID_W-1:0] o_bid,
+    output axi_resp_t                 o_bresp,
 
     // AXI AR
-    input  logic                   i_arvalid,
-    output logic                   o_arready,
-    input  logic [  HOST_ID_W-1:0] i_arid,
-    input  logic [       PA_W-1:0] i_araddr,
-    input  logic [            7:0] i_arlen,
-    input  logic [            2:0] i_arsize,
-    input  logic [            1:0] i_arburst,
-    input  logic                   i_arlock,
-    input  logic [            3:0] i_arcache,
-    input  logic [            2:0] i_arprot,
-    input  logic [            3:0] i_arqos,
-    input  logic [HOST_USER_W-1:0] i_aruser,
+    input  logic                         i_arvalid,
+    output logic                         o_arready,
+    input  logic       [  HOST_ID_W-1:0] i_arid,
+    input  logic       [       PA_W-1:0] i_araddr,
+    input  axi_len_t                     i_arlen,
+    input  axi_size_t                    i_arsize,
+    input  axi_burst_t                   i_arburst,
+    input  logic                         i_arlock,
+    input  logic       [AXI_CACHE_W-1:0] i_arcache,
+    input  logic       [ AXI_PROT_W-1:0] i_arprot,
+    input  logic       [  AXI_QOS_W-1:0] i_arqos,
+    input  logic       [HOST_USER_W-1:0] i_aruser,
 
     // AXI R
-    output logic                   o_rvalid,
-    input  logic                   i_rready,
-    output logic [  HOST_ID_W-1:0] o_rid,
-    output logic [HOST_DATA_W-1:0] o_rdata,
-    output logic [            1:0] o_rresp,
-    output logic                   o_rlast,
+    output logic                        o_rvalid,
+    input  logic                        i_rready,
+    output logic      [  HOST_ID_W-1:0] o_rid,
+    output logic      [HOST_DATA_W-1:0] o_rdata,
+    output axi_resp_t                   o_rresp,
+    output logic                        o_rlast,
 
     // Windows and settings
     input  hly_win_table_t               i_win_active,
@@ -473,14 +473,12 @@ module hly_host_port
 
 `ifndef SYNTHESIS
   a_req_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_req_valid && !i_req_ready |=> o_req_valid && $stable(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_req_valid && !i_req_ready |=> o_req_valid && $stable(
       o_req
   ));
 
   a_unc_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_unc_valid && !i_unc_ready |=> o_unc_valid && $stable(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_unc_valid && !i_unc_ready |=> o_unc_valid && $stable(
       o_unc
   ));
 
@@ -491,8 +489,7 @@ module hly_host_port
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rsp_valid |-> i_rsp.src == src_t'(HOST_ID));
 
   a_no_ready_before_enable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      !i_enable |-> !o_awready && !o_arready && !o_wready);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_enable |-> !o_awready && !o_arready && !o_wready);
 
   a_unc_sent_behind_count :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -162,7 +162,7 @@ module hly_host_rd
     o_unc.write = 1'b0;
     o_unc.addr  = {src.page, offset};
     o_unc.size  = src.size;
-    o_unc.len   = 6'(beats - PIECE_BEATS_W'(1));
+    o_unc.len   = UNC_LEN_W'(beats - PIECE_BEATS_W'(1));
     o_unc.tag   = tag_t'(i_slot);
   end
 
@@ -206,14 +206,12 @@ module hly_host_rd
 
 `ifndef SYNTHESIS
   a_req_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_req_valid && !i_req_ready |=> o_req_valid && $stable(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_req_valid && !i_req_ready |=> o_req_valid && $stable(
       o_req
   ));
 
   a_unc_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_unc_valid && !i_unc_ready |=> o_unc_valid && $stable(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_unc_valid && !i_unc_ready |=> o_unc_valid && $stable(
       o_unc
   ));
 

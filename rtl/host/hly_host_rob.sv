@@ -31,12 +31,12 @@ module hly_host_rob
     input hly_unc_rsp_t i_unc_rsp,
 
     // AXI R
-    output logic                      o_rvalid,
-    input  logic                      i_rready,
-    output axi_id_t                   o_rid,
-    output logic    [HOST_DATA_W-1:0] o_rdata,
-    output logic    [            1:0] o_rresp,
-    output logic                      o_rlast,
+    output logic                        o_rvalid,
+    input  logic                        i_rready,
+    output axi_id_t                     o_rid,
+    output logic      [HOST_DATA_W-1:0] o_rdata,
+    output axi_resp_t                   o_rresp,
+    output logic                        o_rlast,
 
     // Finished reads
     output logic     o_done_valid,
@@ -52,35 +52,35 @@ module hly_host_rob
   // ==========================================================================
 
   // Open read state
-  logic      [HOST_TXNS-1:0]      txn_vld_r;
-  logic      [HOST_TXNS-1:0]      txn_vld_nxt;
-  axi_id_t   [HOST_TXNS-1:0]      txn_id_r;
-  logic      [HOST_TXNS-1:0][7:0] txn_len_r;
-  logic      [HOST_TXNS-1:0][2:0] txn_size_r;
-  logic      [HOST_TXNS-1:0][1:0] txn_burst_r;
-  logic      [HOST_TXNS-1:0][1:0] txn_err_r;
-  logic      [HOST_TXNS-1:0]      txn_hit_r;
-  win_idx_t  [HOST_TXNS-1:0]      txn_win_r;
-  page_off_t [HOST_TXNS-1:0]      txn_addr_r;
-  logic      [HOST_TXNS-1:0][7:0] txn_beat_r;
+  logic       [HOST_TXNS-1:0] txn_vld_r;
+  logic       [HOST_TXNS-1:0] txn_vld_nxt;
+  axi_id_t    [HOST_TXNS-1:0] txn_id_r;
+  axi_len_t   [HOST_TXNS-1:0] txn_len_r;
+  axi_size_t  [HOST_TXNS-1:0] txn_size_r;
+  axi_burst_t [HOST_TXNS-1:0] txn_burst_r;
+  axi_resp_t  [HOST_TXNS-1:0] txn_err_r;
+  logic       [HOST_TXNS-1:0] txn_hit_r;
+  win_idx_t   [HOST_TXNS-1:0] txn_win_r;
+  page_off_t  [HOST_TXNS-1:0] txn_addr_r;
+  axi_len_t   [HOST_TXNS-1:0] txn_beat_r;
 
   // An entry waits for the older read of its ID until that read's last line
   // has left the slots, because lines reach R in the order they leave.
-  logic      [HOST_TXNS-1:0]      dep_vld_r;
-  logic      [HOST_TXNS-1:0]      dep_vld_nxt;
-  txn_idx_t  [HOST_TXNS-1:0]      dep_idx_r;
-  logic      [      IDS-1:0]      tail_vld_r;
-  logic      [      IDS-1:0]      tail_vld_nxt;
-  txn_idx_t  [      IDS-1:0]      tail_idx_r;
+  logic       [HOST_TXNS-1:0] dep_vld_r;
+  logic       [HOST_TXNS-1:0] dep_vld_nxt;
+  txn_idx_t   [HOST_TXNS-1:0] dep_idx_r;
+  logic       [      IDS-1:0] tail_vld_r;
+  logic       [      IDS-1:0] tail_vld_nxt;
+  txn_idx_t   [      IDS-1:0] tail_idx_r;
 
   // Refused reads still owe their beats, with no slot behind them
-  logic      [HOST_TXNS-1:0]      refused_r;
-  logic      [HOST_TXNS-1:0]      refused_nxt;
+  logic       [HOST_TXNS-1:0] refused_r;
+  logic       [HOST_TXNS-1:0] refused_nxt;
 
   // Last slot per read
-  slot_t     [HOST_TXNS-1:0]      last_slot_r;
-  logic      [HOST_TXNS-1:0]      last_open_r;
-  logic      [HOST_TXNS-1:0]      last_open_nxt;
+  slot_t      [HOST_TXNS-1:0] last_slot_r;
+  logic       [HOST_TXNS-1:0] last_open_r;
+  logic       [HOST_TXNS-1:0] last_open_nxt;
 
   always_comb begin
     o_txn_idx = '0;
@@ -97,37 +97,37 @@ module hly_host_rob
   // Slots
   // ==========================================================================
 
-  logic     [ROB_LINES-1:0]      busy_r;
-  logic     [ROB_LINES-1:0]      busy_nxt;
-  logic     [ROB_LINES-1:0]      done_r;
-  logic     [ROB_LINES-1:0]      done_nxt;
-  logic     [ROB_LINES-1:0]      head_r;
-  logic     [ROB_LINES-1:0]      head_nxt;
-  logic     [ROB_LINES-1:0]      next_vld_r;
-  logic     [ROB_LINES-1:0]      next_vld_nxt;
-  slot_t    [ROB_LINES-1:0]      next_r;
-  txn_idx_t [ROB_LINES-1:0]      owner_r;
-  logic     [ROB_LINES-1:0]      last_line_r;
-  logic     [ROB_LINES-1:0]      uncached_r;
-  logic     [ROB_LINES-1:0][1:0] resp_r;
+  logic      [ROB_LINES-1:0] busy_r;
+  logic      [ROB_LINES-1:0] busy_nxt;
+  logic      [ROB_LINES-1:0] done_r;
+  logic      [ROB_LINES-1:0] done_nxt;
+  logic      [ROB_LINES-1:0] head_r;
+  logic      [ROB_LINES-1:0] head_nxt;
+  logic      [ROB_LINES-1:0] next_vld_r;
+  logic      [ROB_LINES-1:0] next_vld_nxt;
+  slot_t     [ROB_LINES-1:0] next_r;
+  txn_idx_t  [ROB_LINES-1:0] owner_r;
+  logic      [ROB_LINES-1:0] last_line_r;
+  logic      [ROB_LINES-1:0] uncached_r;
+  axi_resp_t [ROB_LINES-1:0] resp_r;
 
   // A head line can skip the register file, and a line that takes the head from
   // the one leaving now is ready at once. A newly released read waits one
   // cycle.
-  logic     [ROB_LINES-1:0]      ready_r;
-  logic     [ROB_LINES-1:0]      ready_nxt;
+  logic      [ROB_LINES-1:0] ready_r;
+  logic      [ROB_LINES-1:0] ready_nxt;
 
   // The split gets a spare slot picked ahead, so its request never changes tag
-  logic                          spare_vld_r;
-  slot_t                         spare_r;
+  logic                      spare_vld_r;
+  slot_t                     spare_r;
 
-  logic                          line_rsp;
-  slot_t                         line_slot;
-  logic                          piece_rsp;
-  slot_t                         piece_slot;
-  logic     [          1:0]      line_resp;
-  logic                          line_push_ready;
-  logic                          unused_rsp;
+  logic                      line_rsp;
+  slot_t                     line_slot;
+  logic                      piece_rsp;
+  slot_t                     piece_slot;
+  axi_resp_t                 line_resp;
+  logic                      line_push_ready;
+  logic                      unused_rsp;
 
   assign unused_rsp = ^{i_rsp.src, line_push_ready};
 
@@ -218,7 +218,7 @@ module hly_host_rob
   logic                            inflight_r;
   txn_idx_t                        inflight_txn_r;
   logic                            inflight_uncached_r;
-  logic           [           1:0] inflight_resp_r;
+  axi_resp_t                       inflight_resp_r;
 
   logic                            line_push;
   hly_host_line_t                  line_in;
@@ -241,19 +241,16 @@ module hly_host_rob
   assign refused_cand = refused_r & ~dep_vld_r;
   assign refused_pick = rr_pick(refused_cand, refused_ptr_r);
   assign read_slot = pick_r;
-  assign space = ({1'b0, line_count} + (LINE_CNT_W + 1)'(inflight_r)) <
-                 (LINE_CNT_W + 1)'(LINE_DEPTH);
+  assign space = ({1'b0, line_count} + (LINE_CNT_W + 1)'(inflight_r)) < (LINE_CNT_W + 1)'(LINE_DEPTH);
 
   // One line leaves per cycle: a stored line, a refused read, or a response
   // for a ready head line, which skips the register file
-  assign take_refused = space && !inflight_r && (refused_cand != '0) &&
-                        (!pick_vld_r || prefer_refused_r);
+  assign take_refused = space && !inflight_r && (refused_cand != '0) && (!pick_vld_r || prefer_refused_r);
 
   // When it is the refused reads' turn, stored lines pause so the read pipe empties
   assign read = space && pick_vld_r && !take_refused && !(prefer_refused_r && (refused_cand != '0));
   assign bypass_line = line_rsp && ready_r[line_slot];
-  assign bypass = space && !inflight_r && !read && !take_refused &&
-                  (bypass_line || (piece_rsp && ready_r[piece_slot]));
+  assign bypass = space && !inflight_r && !read && !take_refused && (bypass_line || (piece_rsp && ready_r[piece_slot]));
 
   assign leave = read || bypass;
   always_comb begin
@@ -383,8 +380,7 @@ module hly_host_rob
 
   // A new line is linked behind its read's previous one unless that one leaves now
   assign link_slot = last_slot_r[i_alloc_txn];
-  assign link = i_alloc_valid && !i_alloc_first && last_open_r[i_alloc_txn] &&
-                !(leave && (leave_slot == link_slot));
+  assign link = i_alloc_valid && !i_alloc_first && last_open_r[i_alloc_txn] && !(leave && (leave_slot == link_slot));
 
   always_comb begin
     busy_nxt      = busy_r;
@@ -435,12 +431,11 @@ module hly_host_rob
     // Acceptance, ahead of allocation because the split can take a read in
     // the cycle it is accepted
     if (i_accept) begin
-      txn_vld_nxt[o_txn_idx] = 1'b1;
-      refused_nxt[o_txn_idx] = (i_txn.err != RESP_OKAY);
+      txn_vld_nxt[o_txn_idx]   = 1'b1;
+      refused_nxt[o_txn_idx]   = (i_txn.err != RESP_OKAY);
       last_open_nxt[o_txn_idx] = 1'b0;
-      dep_vld_nxt[o_txn_idx]   = tail_vld_r[i_txn.id] &&
-                                 !(release_vld_r && (tail_idx_r[i_txn.id] == release_txn_r));
-      tail_vld_nxt[i_txn.id] = 1'b1;
+      dep_vld_nxt[o_txn_idx]   = tail_vld_r[i_txn.id] && !(release_vld_r && (tail_idx_r[i_txn.id] == release_txn_r));
+      tail_vld_nxt[i_txn.id]   = 1'b1;
     end
 
     // Allocation by the split
@@ -548,18 +543,18 @@ module hly_host_rob
 
   // The beat position lives in the transaction entry, so a read picks up where
   // it stopped when its next line comes after lines of other IDs.
-  txn_idx_t        txn;
-  page_off_t       addr;
-  page_off_t       addr_next;
-  logic      [7:0] beat;
-  logic      [7:0] len;
-  logic      [2:0] size;
-  logic      [1:0] burst;
-  logic            line_end;
+  txn_idx_t   txn;
+  page_off_t  addr;
+  page_off_t  addr_next;
+  axi_len_t   beat;
+  axi_len_t   len;
+  axi_size_t  size;
+  axi_burst_t burst;
+  logic       line_end;
 
-  logic            rvalid_r;
-  logic            rhit_r;
-  win_idx_t        rwin_r;
+  logic       rvalid_r;
+  logic       rhit_r;
+  win_idx_t   rwin_r;
 
   assign txn = line_head.txn;
   assign addr = txn_addr_r[txn];
@@ -591,13 +586,12 @@ module hly_host_rob
     if (beat_fire) begin
       txn_addr_r[txn] <= addr_next;
       txn_beat_r[txn] <= beat + 8'd1;
-      o_rid <= txn_id_r[txn];
-      o_rdata         <= addr[LINE_OFF_W-1] ? line_head.data[LINE_W-1:HOST_DATA_W]
-                                            : line_head.data[HOST_DATA_W-1:0];
-      o_rresp <= line_head.refused ? txn_err_r[txn] : line_head.resp;
-      o_rlast <= beat_last;
-      rhit_r <= txn_hit_r[txn];
-      rwin_r <= txn_win_r[txn];
+      o_rid           <= txn_id_r[txn];
+      o_rdata         <= addr[LINE_OFF_W-1] ? line_head.data[LINE_W-1:HOST_DATA_W] : line_head.data[HOST_DATA_W-1:0];
+      o_rresp         <= line_head.refused ? txn_err_r[txn] : line_head.resp;
+      o_rlast         <= beat_last;
+      rhit_r          <= txn_hit_r[txn];
+      rwin_r          <= txn_win_r[txn];
     end
   end
 
@@ -611,8 +605,7 @@ module hly_host_rob
 
 `ifndef SYNTHESIS
   a_r_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_rvalid && !i_rready |=> o_rvalid && $stable(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_rvalid && !i_rready |=> o_rvalid && $stable(
       {o_rid, o_rdata, o_rresp, o_rlast}
   ));
 
@@ -628,12 +621,10 @@ module hly_host_rob
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (done_r & ~busy_r) == '0);
 
   a_rsp_slots_differ :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      line_rsp && piece_rsp |-> line_slot != piece_slot);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) line_rsp && piece_rsp |-> line_slot != piece_slot);
 
   a_alloc_free_slot :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_alloc_valid |-> spare_vld_r && !busy_r[o_slot]);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_alloc_valid |-> spare_vld_r && !busy_r[o_slot]);
 
   a_alloc_open_txn :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -644,8 +635,7 @@ module hly_host_rob
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_accept |-> !txn_vld_r[o_txn_idx]);
 
   a_line_fifo_no_overflow :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      line_push |-> line_count < LINE_CNT_W'(LINE_DEPTH));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) line_push |-> line_count < LINE_CNT_W'(LINE_DEPTH));
 
   a_refused_served :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -666,9 +656,7 @@ module hly_host_rob
   end
 
   a_read_addr_copy :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
-      i_rst_n
-  ) |-> read_addr_r == pick_r);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(i_rst_n) |-> read_addr_r == pick_r);
 
   a_pick_is_candidate :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) pick_vld_r |-> slot_cand[pick_r]);

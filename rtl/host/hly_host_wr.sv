@@ -25,10 +25,10 @@ module hly_host_wr
     input  logic                   i_wlast,
 
     // AXI B
-    output logic          o_bvalid,
-    input  logic          i_bready,
-    output axi_id_t       o_bid,
-    output logic    [1:0] o_bresp,
+    output logic      o_bvalid,
+    input  logic      i_bready,
+    output axi_id_t   o_bid,
+    output axi_resp_t o_bresp,
 
     // Line writes
     output logic     o_req_valid,
@@ -83,31 +83,31 @@ module hly_host_wr
   // Transaction table
   // ==========================================================================
 
-  logic            [     HOST_TXNS-1:0]      valid_r;
-  logic            [     HOST_TXNS-1:0]      valid_nxt;
-  axi_id_t         [     HOST_TXNS-1:0]      id_r;
-  pend_t           [     HOST_TXNS-1:0]      pend_r;
-  pend_t           [     HOST_TXNS-1:0]      pend_nxt;
-  logic            [     HOST_TXNS-1:0]      data_done_r;
-  logic            [     HOST_TXNS-1:0]      data_done_nxt;
-  logic            [     HOST_TXNS-1:0][1:0] resp_r;
-  logic            [     HOST_TXNS-1:0][1:0] resp_nxt;
-  logic            [     HOST_TXNS-1:0]      dep_vld_r;
-  logic            [     HOST_TXNS-1:0]      dep_vld_nxt;
-  txn_idx_t        [     HOST_TXNS-1:0]      dep_idx_r;
-  logic            [     HOST_TXNS-1:0]      hit_r;
-  win_idx_t        [     HOST_TXNS-1:0]      win_r;
+  logic            [     HOST_TXNS-1:0] valid_r;
+  logic            [     HOST_TXNS-1:0] valid_nxt;
+  axi_id_t         [     HOST_TXNS-1:0] id_r;
+  pend_t           [     HOST_TXNS-1:0] pend_r;
+  pend_t           [     HOST_TXNS-1:0] pend_nxt;
+  logic            [     HOST_TXNS-1:0] data_done_r;
+  logic            [     HOST_TXNS-1:0] data_done_nxt;
+  axi_resp_t       [     HOST_TXNS-1:0] resp_r;
+  axi_resp_t       [     HOST_TXNS-1:0] resp_nxt;
+  logic            [     HOST_TXNS-1:0] dep_vld_r;
+  logic            [     HOST_TXNS-1:0] dep_vld_nxt;
+  txn_idx_t        [     HOST_TXNS-1:0] dep_idx_r;
+  logic            [     HOST_TXNS-1:0] hit_r;
+  win_idx_t        [     HOST_TXNS-1:0] win_r;
 
   // Youngest write per ID
-  logic            [(1<<HOST_ID_W)-1:0]      tail_vld_r;
-  logic            [(1<<HOST_ID_W)-1:0]      tail_vld_nxt;
-  txn_idx_t        [(1<<HOST_ID_W)-1:0]      tail_idx_r;
+  logic            [(1<<HOST_ID_W)-1:0] tail_vld_r;
+  logic            [(1<<HOST_ID_W)-1:0] tail_vld_nxt;
+  txn_idx_t        [(1<<HOST_ID_W)-1:0] tail_idx_r;
 
-  txn_idx_t                                  alloc_idx;
-  logic                                      alloc_ok;
-  logic                                      order_push_ready;
-  logic                                      accept;
-  hly_host_wattr_t                           wattr;
+  txn_idx_t                             alloc_idx;
+  logic                                 alloc_ok;
+  logic                                 order_push_ready;
+  logic                                 accept;
+  hly_host_wattr_t                      wattr;
 
   always_comb begin
     alloc_idx = '0;
@@ -201,7 +201,7 @@ module hly_host_wr
 
   logic                          g_act_r;
   page_off_t                     g_addr_r;
-  logic      [              7:0] g_idx_r;
+  axi_len_t                      g_idx_r;
   logic                          g_discard_r;
 
   logic                          lb_vld_r;
@@ -218,7 +218,7 @@ module hly_host_wr
   logic                          beat;
   page_off_t                     addr;
   page_off_t                     addr_next;
-  logic      [              7:0] idx;
+  axi_len_t                      idx;
   logic                          drop;
   logic                          last_by_len;
   logic                          visit_end;
@@ -235,7 +235,7 @@ module hly_host_wr
   assign beat = i_wvalid && o_wready;
 
   assign addr = g_act_r ? g_addr_r : wt.addr[PAGE_OFF_W-1:0];
-  assign idx = g_act_r ? g_idx_r : 8'd0;
+  assign idx = g_act_r ? g_idx_r : '0;
   assign drop = (wt.err != RESP_OKAY) || g_discard_r;
   assign last_by_len = (idx == wt.len);
   assign addr_next = next_beat_addr(addr, wt.size, wt.burst, wt.len);
@@ -311,7 +311,7 @@ module hly_host_wr
     piece_req.write = 1'b1;
     piece_req.addr  = {wt.page, piece_addr};
     piece_req.size  = wt.size;
-    piece_req.len   = 6'(piece_beats - PIECE_BEATS_W'(1));
+    piece_req.len   = UNC_LEN_W'(piece_beats - PIECE_BEATS_W'(1));
     piece_req.tag   = line_req.tag;
     piece_req.data  = merged_data;
     piece_req.strb  = merged_mask;
@@ -478,8 +478,7 @@ module hly_host_wr
       pend_nxt[alloc_idx] = '0;
       data_done_nxt[alloc_idx] = 1'b0;
       resp_nxt[alloc_idx] = i_txn.err;
-      dep_vld_nxt[alloc_idx]   = tail_vld_r[alloc_id] &&
-                                 !(b_load && (tail_idx_r[alloc_id] == b_pick_r));
+      dep_vld_nxt[alloc_idx] = tail_vld_r[alloc_id] && !(b_load && (tail_idx_r[alloc_id] == b_pick_r));
       tail_vld_nxt[alloc_id] = 1'b1;
     end
   end
@@ -535,8 +534,7 @@ module hly_host_wr
 
 `ifndef SYNTHESIS
   a_b_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_bvalid && !i_bready |=> o_bvalid && $stable(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_bvalid && !i_bready |=> o_bvalid && $stable(
       {o_bid, o_bresp}
   ));
 
@@ -555,15 +553,13 @@ module hly_host_wr
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_wready |-> wt_valid);
 
   a_gather_owner_open :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      wt_valid |-> valid_r[wt_idx] && !data_done_r[wt_idx]);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) wt_valid |-> valid_r[wt_idx] && !data_done_r[wt_idx]);
 
   a_alloc_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) accept |-> !valid_r[alloc_idx]);
 
   a_emit_has_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      emit |-> (wt.uncached ? piece_push_ready : line_push_ready));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) emit |-> (wt.uncached ? piece_push_ready : line_push_ready));
 
   a_pend_no_wrap :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) emit |-> pend_r[wt_idx] != '1);

@@ -35,7 +35,7 @@ module hly_mem_coal
     // follow in the next cycle and hold until the next beat.
     input  logic               i_beat,
     input  logic  [SLOT_W-1:0] i_beat_slot,
-    input  logic  [       1:0] i_beat_pos,
+    input  pos_t               i_beat_pos,
     output line_t              o_beat_data,
     output mask_t              o_beat_mask
 );
@@ -61,34 +61,34 @@ module hly_mem_coal
   // Write-back intake
   // ==========================================================================
 
-  slot_state_e                         slot_state_r  [SLOTS];
-  slot_state_e                         slot_state_nxt[SLOTS];
-  block_t                              slot_block_r  [SLOTS];
-  pos_vec_t                            slot_valid_r  [SLOTS];
-  pos_vec_t                            slot_pend_r   [SLOTS];
-  pos_vec_t                            slot_valid_nxt[SLOTS];
-  pos_vec_t                            slot_pend_nxt [SLOTS];
-  logic        [       7:0]            slot_timer_r  [SLOTS];
-  slice_idx_t  [ LINES-1:0]            slot_slice_r  [SLOTS];
-  logic        [ LINES-1:0][WBB_W-1:0] slot_wbb_r    [SLOTS];
+  slot_state_e                             slot_state_r  [SLOTS];
+  slot_state_e                             slot_state_nxt[SLOTS];
+  block_t                                  slot_block_r  [SLOTS];
+  pos_vec_t                                slot_valid_r  [SLOTS];
+  pos_vec_t                                slot_pend_r   [SLOTS];
+  pos_vec_t                                slot_valid_nxt[SLOTS];
+  pos_vec_t                                slot_pend_nxt [SLOTS];
+  logic        [COALESCE_W-1:0]            slot_timer_r  [SLOTS];
+  slice_idx_t  [     LINES-1:0]            slot_slice_r  [SLOTS];
+  logic        [     LINES-1:0][WBB_W-1:0] slot_wbb_r    [SLOTS];
 
-  logic        [    NS-1:0]            in_valid;
-  hly_mem_wr_t [    NS-1:0]            in_head;
-  logic        [    NS-1:0]            in_pop;
-  logic        [    NS-1:0]            in_gnt;
-  logic        [  NS_W-1:0]            in_idx;
-  slice_idx_t                          in_slice;
-  hly_mem_wr_t                         in_wr;
-  block_t                              in_block;
-  logic        [       1:0]            in_pos;
-  logic        [ SLOTS-1:0]            merge_hit;
-  logic        [ SLOTS-1:0]            slot_free;
-  logic        [SLOT_W-1:0]            merge_slot;
-  logic        [SLOT_W-1:0]            new_slot;
-  logic                                accept;
-  logic                                merge;
-  logic                                alloc;
-  logic        [SLOT_W-1:0]            fill_slot;
+  logic        [        NS-1:0]            in_valid;
+  hly_mem_wr_t [        NS-1:0]            in_head;
+  logic        [        NS-1:0]            in_pop;
+  logic        [        NS-1:0]            in_gnt;
+  logic        [      NS_W-1:0]            in_idx;
+  slice_idx_t                              in_slice;
+  hly_mem_wr_t                             in_wr;
+  block_t                                  in_block;
+  pos_t                                    in_pos;
+  logic        [     SLOTS-1:0]            merge_hit;
+  logic        [     SLOTS-1:0]            slot_free;
+  logic        [    SLOT_W-1:0]            merge_slot;
+  logic        [    SLOT_W-1:0]            new_slot;
+  logic                                    accept;
+  logic                                    merge;
+  logic                                    alloc;
+  logic        [    SLOT_W-1:0]            fill_slot;
 
   // Input registers, so the ready of each slice comes from a count alone
   for (genvar slc = 0; slc < NS; slc++) begin : g_in
@@ -125,7 +125,7 @@ module hly_mem_coal
   assign in_slice = (NS > 1) ? slice_idx_t'(in_idx) : '0;
   assign in_wr    = in_head[in_slice];
   assign in_block = in_wr.la[LA_W-1:2];
-  assign in_pos   = in_wr.la[1:0];
+  assign in_pos   = in_wr.la[POS_W-1:0];
 
   // Join the open slot
   always_comb begin
@@ -238,12 +238,12 @@ module hly_mem_coal
   always_ff @(posedge i_clk) begin
     for (int unsigned slot = 0; slot < SLOTS; slot++) begin
       if (slot_state_r[slot] == SLOT_OPEN && slot_timer_r[slot] != '1) begin
-        slot_timer_r[slot] <= slot_timer_r[slot] + 8'd1;
+        slot_timer_r[slot] <= slot_timer_r[slot] + COALESCE_W'(1);
       end
       if (accept && (fill_slot == SLOT_W'(slot))) begin
         if (alloc) begin
           slot_block_r[slot] <= in_block;
-          slot_timer_r[slot] <= 8'd1;
+          slot_timer_r[slot] <= COALESCE_W'(1);
         end
         slot_slice_r[slot][in_pos] <= in_slice;
         slot_wbb_r[slot][in_pos]   <= in_wr.id;
@@ -287,29 +287,24 @@ module hly_mem_coal
 
 `ifndef SYNTHESIS
   a_issue_pending :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_issue |-> o_ready[i_issue_slot] && issue_run != '0);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_issue |-> o_ready[i_issue_slot] && issue_run != '0);
 
   a_beat_valid :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_beat |-> slot_state_r[i_beat_slot] == SLOT_CLOSED && slot_valid_r[i_beat_slot][i_beat_pos]);
 
   a_beat_issued :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_beat |-> !slot_pend_r[i_beat_slot][i_beat_pos]);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_beat |-> !slot_pend_r[i_beat_slot][i_beat_pos]);
 
   a_write_not_closed :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      accept |-> slot_state_r[fill_slot] != SLOT_CLOSED);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) accept |-> slot_state_r[fill_slot] != SLOT_CLOSED);
 
   a_read_write_apart :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      accept && w_beat |-> fill_slot != i_beat_slot);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) accept && w_beat |-> fill_slot != i_beat_slot);
 
   for (genvar slot = 0; slot < SLOTS; slot++) begin : g_slot_check
     a_pend_held :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        (slot_pend_r[slot] & ~slot_valid_r[slot]) == '0);
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) (slot_pend_r[slot] & ~slot_valid_r[slot]) == '0);
 
     a_free_empty :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)

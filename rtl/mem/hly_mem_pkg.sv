@@ -11,21 +11,24 @@ package hly_mem_pkg;
   localparam int unsigned BEAT_W = 6;
   localparam int unsigned BLOCK_W = LA_W - 2;
   localparam int unsigned BLOCK_LINES = 4;
+  localparam int unsigned POS_W = $clog2(BLOCK_LINES);
+  localparam int unsigned LANE_SUM_W = LINE_OFF_W + 1;
 
-  localparam logic [1:0] BURST_INCR = 2'b01;
-  localparam logic [2:0] SIZE_LINE = 3'd6;
+  localparam axi_burst_t BURST_INCR = 2'b01;
+  localparam axi_size_t SIZE_LINE = 3'd6;
 
   typedef logic [MEM_ID_W-1:0] mem_id_t;
   typedef logic [BEAT_W-1:0] beat_t;
   typedef logic [BLOCK_LINES-1:0] pos_vec_t;
+  typedef logic [POS_W-1:0] pos_t;
   typedef logic [BLOCK_W-1:0] block_t;
 
   // AR or AW request
   typedef struct packed {
-    mem_id_t    id;
-    pa_t        addr;
-    logic [7:0] len;
-    logic [2:0] size;
+    mem_id_t   id;
+    pa_t       addr;
+    axi_len_t  len;
+    axi_size_t size;
   } hly_mem_addr_t;
 
   typedef struct packed {
@@ -40,31 +43,31 @@ package hly_mem_pkg;
   endfunction
 
   // Byte lanes of beat number beat of an INCR burst that starts at addr
-  function automatic mask_t beat_lanes(logic [5:0] addr, logic [2:0] size, beat_t beat);
-    logic  [6:0] start;
-    logic  [6:0] lane;
-    mask_t       lanes;
-    start = ((7'(addr) >> size) << size) + 7'(7'(beat) << size);
+  function automatic mask_t beat_lanes(logic [LINE_OFF_W-1:0] addr, axi_size_t size, beat_t beat);
+    logic  [LANE_SUM_W-1:0] start;
+    logic  [LANE_SUM_W-1:0] lane;
+    mask_t                  lanes;
+    start = ((LANE_SUM_W'(addr) >> size) << size) + LANE_SUM_W'(LANE_SUM_W'(beat) << size);
     for (int unsigned byte_idx = 0; byte_idx < MASK_W; byte_idx++) begin
-      lane = 7'(byte_idx);
+      lane = LANE_SUM_W'(byte_idx);
       lanes[byte_idx] = ((lane >> size) == (start >> size));
     end
     return lanes;
   endfunction
 
-  function automatic logic [1:0] first_pos(pos_vec_t lines);
+  function automatic pos_t first_pos(pos_vec_t lines);
     for (int pos = 0; pos < int'(BLOCK_LINES); pos++) begin
       if (lines[pos]) begin
-        return 2'(pos);
+        return POS_W'(pos);
       end
     end
     return '0;
   endfunction
 
-  function automatic logic [1:0] last_pos(pos_vec_t lines);
+  function automatic pos_t last_pos(pos_vec_t lines);
     for (int pos = int'(BLOCK_LINES) - 1; pos >= 0; pos--) begin
       if (lines[pos]) begin
-        return 2'(pos);
+        return POS_W'(pos);
       end
     end
     return '0;
@@ -90,7 +93,7 @@ package hly_mem_pkg;
   endfunction
 
   // DECERR above SLVERR above OKAY
-  function automatic logic [1:0] worst_resp(logic [1:0] resp_a, logic [1:0] resp_b);
+  function automatic axi_resp_t worst_resp(axi_resp_t resp_a, axi_resp_t resp_b);
     return (resp_a > resp_b) ? resp_a : resp_b;
   endfunction
 

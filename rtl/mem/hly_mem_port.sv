@@ -35,35 +35,35 @@ module hly_mem_port
     output hly_unc_rsp_t [UNC_STREAMS-1:0] o_unc_rsp,
 
     // AXI4 manager
-    output logic                 o_awvalid,
-    input  logic                 i_awready,
-    output logic  [MEM_ID_W-1:0] o_awid,
-    output pa_t                  o_awaddr,
-    output logic  [         7:0] o_awlen,
-    output logic  [         2:0] o_awsize,
-    output logic  [         1:0] o_awburst,
-    output logic                 o_wvalid,
-    input  logic                 i_wready,
-    output line_t                o_wdata,
-    output mask_t                o_wstrb,
-    output logic                 o_wlast,
-    input  logic                 i_bvalid,
-    output logic                 o_bready,
-    input  logic  [MEM_ID_W-1:0] i_bid,
-    input  logic  [         1:0] i_bresp,
-    output logic                 o_arvalid,
-    input  logic                 i_arready,
-    output logic  [MEM_ID_W-1:0] o_arid,
-    output pa_t                  o_araddr,
-    output logic  [         7:0] o_arlen,
-    output logic  [         2:0] o_arsize,
-    output logic  [         1:0] o_arburst,
-    input  logic                 i_rvalid,
-    output logic                 o_rready,
-    input  logic  [MEM_ID_W-1:0] i_rid,
-    input  line_t                i_rdata,
-    input  logic  [         1:0] i_rresp,
-    input  logic                 i_rlast,
+    output logic                      o_awvalid,
+    input  logic                      i_awready,
+    output logic       [MEM_ID_W-1:0] o_awid,
+    output pa_t                       o_awaddr,
+    output axi_len_t                  o_awlen,
+    output axi_size_t                 o_awsize,
+    output axi_burst_t                o_awburst,
+    output logic                      o_wvalid,
+    input  logic                      i_wready,
+    output line_t                     o_wdata,
+    output mask_t                     o_wstrb,
+    output logic                      o_wlast,
+    input  logic                      i_bvalid,
+    output logic                      o_bready,
+    input  logic       [MEM_ID_W-1:0] i_bid,
+    input  axi_resp_t                 i_bresp,
+    output logic                      o_arvalid,
+    input  logic                      i_arready,
+    output logic       [MEM_ID_W-1:0] o_arid,
+    output pa_t                       o_araddr,
+    output axi_len_t                  o_arlen,
+    output axi_size_t                 o_arsize,
+    output axi_burst_t                o_arburst,
+    input  logic                      i_rvalid,
+    output logic                      o_rready,
+    input  logic       [MEM_ID_W-1:0] i_rid,
+    input  line_t                     i_rdata,
+    input  axi_resp_t                 i_rresp,
+    input  logic                      i_rlast,
 
     output logic     o_err_valid,
     output hly_err_t o_err
@@ -231,17 +231,14 @@ module hly_mem_port
     ));
 
     a_unc_one_rsp :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        !(unc_rd_rsp_valid[stream] && unc_wr_rsp_valid[stream]));
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) !(unc_rd_rsp_valid[stream] && unc_wr_rsp_valid[stream]));
 
     // Reads and writes of one stream are never in flight together
     a_unc_one_direction :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        !(unc_rd_busy[stream] && unc_wr_busy[stream]));
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) !(unc_rd_busy[stream] && unc_wr_busy[stream]));
 
     a_unc_one_take :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        !(unc_rd_take[stream] && unc_wr_take[stream]));
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) !(unc_rd_take[stream] && unc_wr_take[stream]));
   end
 `endif
 

@@ -30,19 +30,19 @@ module hly_mem_rd
     output hly_unc_rsp_t [UNC_STREAMS-1:0] o_unc_rsp,
 
     // AXI4 read channels
-    output logic                 o_arvalid,
-    input  logic                 i_arready,
-    output logic  [MEM_ID_W-1:0] o_arid,
-    output pa_t                  o_araddr,
-    output logic  [         7:0] o_arlen,
-    output logic  [         2:0] o_arsize,
-    output logic  [         1:0] o_arburst,
-    input  logic                 i_rvalid,
-    output logic                 o_rready,
-    input  logic  [MEM_ID_W-1:0] i_rid,
-    input  line_t                i_rdata,
-    input  logic  [         1:0] i_rresp,
-    input  logic                 i_rlast,
+    output logic                      o_arvalid,
+    input  logic                      i_arready,
+    output logic       [MEM_ID_W-1:0] o_arid,
+    output pa_t                       o_araddr,
+    output axi_len_t                  o_arlen,
+    output axi_size_t                 o_arsize,
+    output axi_burst_t                o_arburst,
+    input  logic                      i_rvalid,
+    output logic                      o_rready,
+    input  logic       [MEM_ID_W-1:0] i_rid,
+    input  line_t                     i_rdata,
+    input  axi_resp_t                 i_rresp,
+    input  logic                      i_rlast,
 
     output logic     o_err_valid,
     output hly_err_t o_err
@@ -59,10 +59,10 @@ module hly_mem_rd
 
   // Read piece awaiting beats
   typedef struct packed {
-    pa_t        addr;
-    logic [2:0] size;
-    logic [5:0] len;
-    tag_t       tag;
+    pa_t       addr;
+    axi_size_t size;
+    unc_len_t  len;
+    tag_t      tag;
   } unc_desc_t;
 
   // ==========================================================================
@@ -150,7 +150,7 @@ module hly_mem_rd
       if (arb_gnt[NS+stream]) begin
         ar_entry.id   = unc_id(stream);
         ar_entry.addr = i_unc[stream].addr;
-        ar_entry.len  = 8'(i_unc[stream].len);
+        ar_entry.len  = AXI_LEN_W'(i_unc[stream].len);
         ar_entry.size = i_unc[stream].size;
       end
     end
@@ -190,18 +190,18 @@ module hly_mem_rd
   // R capture
   // ==========================================================================
 
-  logic                  r_valid_r;
-  logic  [ MEM_ID_W-1:0] r_id_r;
-  line_t                 r_data_r;
-  logic  [          1:0] r_resp_r;
-  logic                  r_last_r;
-  logic                  r_fill;
-  logic                  r_unc;
-  logic  [FILL_ID_W-1:0] r_fill_id;
-  logic  [   STRM_W-1:0] r_stream;
+  logic                      r_valid_r;
+  logic      [ MEM_ID_W-1:0] r_id_r;
+  line_t                     r_data_r;
+  axi_resp_t                 r_resp_r;
+  logic                      r_last_r;
+  logic                      r_fill;
+  logic                      r_unc;
+  logic      [FILL_ID_W-1:0] r_fill_id;
+  logic      [   STRM_W-1:0] r_stream;
 
   // Every fill and ack has room reserved, so R and B are always taken once out of reset
-  logic                  rready_r;
+  logic                      rready_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -273,14 +273,14 @@ module hly_mem_rd
   // Uncached read pieces
   // ==========================================================================
 
-  beat_t [UNC_STREAMS-1:0]      beat_r;
-  beat_t [UNC_STREAMS-1:0]      beat_nxt;
-  line_t [UNC_STREAMS-1:0]      gather_r;
-  logic  [UNC_STREAMS-1:0][1:0] resp_r;
-  logic  [UNC_STREAMS-1:0][1:0] resp_nxt;
-  logic  [UNC_STREAMS-1:0]      done_r;
-  tag_t  [UNC_STREAMS-1:0]      done_tag_r;
-  logic  [UNC_STREAMS-1:0][1:0] done_resp_r;
+  beat_t     [UNC_STREAMS-1:0] beat_r;
+  beat_t     [UNC_STREAMS-1:0] beat_nxt;
+  line_t     [UNC_STREAMS-1:0] gather_r;
+  axi_resp_t [UNC_STREAMS-1:0] resp_r;
+  axi_resp_t [UNC_STREAMS-1:0] resp_nxt;
+  logic      [UNC_STREAMS-1:0] done_r;
+  tag_t      [UNC_STREAMS-1:0] done_tag_r;
+  axi_resp_t [UNC_STREAMS-1:0] done_resp_r;
 
   for (genvar stream = 0; stream < UNC_STREAMS; stream++) begin : g_unc
     unc_desc_t desc_in;
@@ -346,10 +346,10 @@ module hly_mem_rd
     always_comb begin
       lanes_nxt = lanes_r;
       if (head_load && next_valid) begin
-        lanes_nxt = beat_lanes(next_head.addr[5:0], next_head.size, '0);
+        lanes_nxt = beat_lanes(next_head.addr[LINE_OFF_W-1:0], next_head.size, '0);
       end else if (beat_here) begin
-        lanes_nxt = beat_lanes(desc_head[stream].addr[5:0], desc_head[stream].size,
-                               beat_r[stream] + beat_t'(1));
+        lanes_nxt =
+            beat_lanes(desc_head[stream].addr[LINE_OFF_W-1:0], desc_head[stream].size, beat_r[stream] + beat_t'(1));
       end
     end
 
@@ -405,7 +405,7 @@ module hly_mem_rd
 
     a_lanes_match_beat :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) beat_here |-> lanes_r == beat_lanes(
-        desc_head[stream].addr[5:0], desc_head[stream].size, beat_r[stream]
+        desc_head[stream].addr[LINE_OFF_W-1:0], desc_head[stream].size, beat_r[stream]
     ));
 
     a_last_matches_len :
@@ -478,18 +478,14 @@ module hly_mem_rd
   end
 
   a_ar_held :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_arvalid && !i_arready |=> o_arvalid && $stable(
-      ar_head
-  ));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_arvalid && !i_arready |=> o_arvalid && $stable(ar_head));
 
   a_inflight_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) inflight_r <= INFLIGHT_W'(MEM_FILL_IDS));
 
   // Every read in flight holds exactly one fill ID or one piece descriptor
   a_free_list_count :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      busy_fills + busy_pieces == (INFLIGHT_W + 1)'(inflight_r));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) busy_fills + busy_pieces == (INFLIGHT_W + 1)'(inflight_r));
 
   a_alloc_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) issue_fill |-> free_r[alloc_id]);
@@ -501,8 +497,7 @@ module hly_mem_rd
   assert property (@(posedge i_clk) disable iff (!i_rst_n) r_fill |-> r_last_r);
 
   a_unc_id_known :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      r_unc |-> int'(r_id_r) < MEM_FILL_IDS + UNC_STREAMS);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) r_unc |-> int'(r_id_r) < MEM_FILL_IDS + UNC_STREAMS);
 
   a_fill_slice_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) r_fill |-> int'(ctx_slice_r[r_fill_id]) < NS);

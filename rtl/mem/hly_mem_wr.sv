@@ -31,22 +31,22 @@ module hly_mem_wr
     output hly_unc_rsp_t [UNC_STREAMS-1:0] o_unc_rsp,
 
     // AXI4 write channels
-    output logic                 o_awvalid,
-    input  logic                 i_awready,
-    output logic  [MEM_ID_W-1:0] o_awid,
-    output pa_t                  o_awaddr,
-    output logic  [         7:0] o_awlen,
-    output logic  [         2:0] o_awsize,
-    output logic  [         1:0] o_awburst,
-    output logic                 o_wvalid,
-    input  logic                 i_wready,
-    output line_t                o_wdata,
-    output mask_t                o_wstrb,
-    output logic                 o_wlast,
-    input  logic                 i_bvalid,
-    output logic                 o_bready,
-    input  logic  [MEM_ID_W-1:0] i_bid,
-    input  logic  [         1:0] i_bresp,
+    output logic                      o_awvalid,
+    input  logic                      i_awready,
+    output logic       [MEM_ID_W-1:0] o_awid,
+    output pa_t                       o_awaddr,
+    output axi_len_t                  o_awlen,
+    output axi_size_t                 o_awsize,
+    output axi_burst_t                o_awburst,
+    output logic                      o_wvalid,
+    input  logic                      i_wready,
+    output line_t                     o_wdata,
+    output mask_t                     o_wstrb,
+    output logic                      o_wlast,
+    input  logic                      i_bvalid,
+    output logic                      o_bready,
+    input  logic       [MEM_ID_W-1:0] i_bid,
+    input  axi_resp_t                 i_bresp,
 
     output logic     o_err_valid,
     input  logic     i_err_ready,
@@ -125,8 +125,8 @@ module hly_mem_wr
   logic          [    WR_ID_W-1:0]            alloc_id;
   logic          [ INFLIGHT_W-1:0]            inflight_r;
   logic          [ INFLIGHT_W-1:0]            inflight_nxt;
-  logic          [            1:0]            issue_first;
-  logic          [            1:0]            issue_last;
+  pos_t                                       issue_first;
+  pos_t                                       issue_last;
   logic                                       id_avail;
 
   always_comb begin
@@ -161,8 +161,7 @@ module hly_mem_wr
   end
 
   assign id_avail = (free_r != '0);
-  assign issue = (|aw_req) && aw_push_ready && job_push_ready &&
-      (inflight_r < INFLIGHT_W'(MEM_WR_IDS));
+  assign issue = (|aw_req) && aw_push_ready && job_push_ready && (inflight_r < INFLIGHT_W'(MEM_WR_IDS));
   assign issue_slot = issue && (|aw_gnt[SLOTS-1:0]);
   always_comb begin
     issue_slot_idx = '0;
@@ -181,7 +180,7 @@ module hly_mem_wr
     aw_entry         = '0;
     aw_entry.id      = mem_id_t'(alloc_id);
     aw_entry.addr    = {issue_block, issue_first, {LINE_OFF_W{1'b0}}};
-    aw_entry.len     = 8'(issue_last - issue_first);
+    aw_entry.len     = AXI_LEN_W'(issue_last - issue_first);
     aw_entry.size    = SIZE_LINE;
     job_entry        = '0;
     job_entry.idx    = $bits(job_entry.idx)'(issue_slot_idx);
@@ -192,7 +191,7 @@ module hly_mem_wr
       if (aw_gnt[SLOTS+stream]) begin
         aw_entry.id      = unc_id(stream);
         aw_entry.addr    = i_unc[stream].addr;
-        aw_entry.len     = 8'(i_unc[stream].len);
+        aw_entry.len     = AXI_LEN_W'(i_unc[stream].len);
         aw_entry.size    = i_unc[stream].size;
         job_entry.stream = 1'b1;
         job_entry.idx    = $bits(job_entry.idx)'(stream);
@@ -259,7 +258,7 @@ module hly_mem_wr
   hly_mem_wbeat_t               w_head;
   logic           [ SLOT_W-1:0] job_slot;
   logic           [ STRM_W-1:0] job_stream;
-  logic           [        1:0] job_pos;
+  pos_t                         job_pos;
   logic                         w_room;
   logic                         beat_go;
   logic                         fetch_valid_r;
@@ -293,7 +292,7 @@ module hly_mem_wr
   assign w_room     = (w_sum_t'(w_count) + w_sum_t'(fetch_valid_r)) < w_sum_t'(W_DEPTH);
   assign job_slot   = SLOT_W'(job_head.idx);
   assign job_stream = STRM_W'(job_head.idx);
-  assign job_pos    = 2'(wbeat_r);
+  assign job_pos    = POS_W'(wbeat_r);
   assign beat_go    = job_valid && w_room;
   assign slot_beat  = beat_go && !job_head.stream;
   assign job_pop    = beat_go && wlast_r;
@@ -343,7 +342,7 @@ module hly_mem_wr
     if (fetch_stream_r) begin
       w_entry.data = i_unc[fetch_idx_r].data;
       w_entry.strb = i_unc[fetch_idx_r].strb &
-          beat_lanes(i_unc[fetch_idx_r].addr[5:0], i_unc[fetch_idx_r].size, fetch_beat_r);
+          beat_lanes(i_unc[fetch_idx_r].addr[LINE_OFF_W-1:0], i_unc[fetch_idx_r].size, fetch_beat_r);
     end else begin
       w_entry.data = beat_data;
       w_entry.strb = beat_mask;
@@ -412,7 +411,7 @@ module hly_mem_wr
 
   logic                                                 b_valid_r;
   logic      [   MEM_ID_W-1:0]                          b_id_r;
-  logic      [            1:0]                          b_resp_r;
+  axi_resp_t                                            b_resp_r;
   logic                                                 b_wb;
   logic                                                 b_unc;
   logic      [    WR_ID_W-1:0]                          b_wr_id;
@@ -434,8 +433,7 @@ module hly_mem_wr
   logic [$clog2(UNC_ERRS+1)-1:0] unc_err_count;
   logic [           AHEAD_W-1:0] unc_err_ahead;
 
-  assign unc_err_ahead = AHEAD_W'(unc_err_count) + AHEAD_W'(unc_err_push) +
-                         AHEAD_W'(i_bvalid && bready_r);
+  assign unc_err_ahead = AHEAD_W'(unc_err_count) + AHEAD_W'(unc_err_push) + AHEAD_W'(i_bvalid && bready_r);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -469,7 +467,7 @@ module hly_mem_wr
   assign b_ctx    = ctx_r[b_wr_id];
 
   logic     [   WR_ID_W-1:0] log_id;
-  logic     [           1:0] log_pos;
+  pos_t                      log_pos;
   logic                      log_free;
   logic     [MEM_WR_IDS-1:0] log_busy;
   hly_err_t                  unc_err;
@@ -530,7 +528,7 @@ module hly_mem_wr
 
   logic [UNC_STREAMS-1:0] done_r;
   tag_t [UNC_STREAMS-1:0] done_tag_r;
-  logic [UNC_STREAMS-1:0][1:0] done_resp_r;
+  axi_resp_t [UNC_STREAMS-1:0] done_resp_r;
 
   for (genvar stream = 0; stream < UNC_STREAMS; stream++) begin : g_unc
     unc_wait_t wait_in;
@@ -623,16 +621,10 @@ module hly_mem_wr
 
 `ifndef SYNTHESIS
   a_aw_held :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_awvalid && !i_awready |=> o_awvalid && $stable(
-      aw_head
-  ));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_awvalid && !i_awready |=> o_awvalid && $stable(aw_head));
 
   a_w_held :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_wvalid && !i_wready |=> o_wvalid && $stable(
-      w_head
-  ));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_wvalid && !i_wready |=> o_wvalid && $stable(w_head));
 
   a_w_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) w_push |-> w_push_ready);
@@ -642,8 +634,7 @@ module hly_mem_wr
       job_valid |-> (wbeat_r >= job_head.first) && (wbeat_r <= job_head.last));
 
   a_wlast_exact :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      job_valid |-> wlast_r == (wbeat_r == job_head.last));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) job_valid |-> wlast_r == (wbeat_r == job_head.last));
 
   a_fetch_source_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -659,8 +650,7 @@ module hly_mem_wr
   assert property (@(posedge i_clk) disable iff (!i_rst_n) b_wb |-> !free_r[b_wr_id]);
 
   a_unc_id_known :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      b_unc |-> int'(b_id_r) < MEM_WR_IDS + UNC_STREAMS);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) b_unc |-> int'(b_id_r) < MEM_WR_IDS + UNC_STREAMS);
 
   // Every busy write ID is a write-back burst before its B or a failed one being logged
   logic [INFLIGHT_W:0] busy_ids;
@@ -699,8 +689,7 @@ module hly_mem_wr
         for (int unsigned pos = 0; pos < LINES; pos++) begin
           if (b_ctx.valid[pos]) begin
             int found[$];
-            found =
-                lines_in_flight.find_first_index(line) with (line == {b_ctx.la[LA_W-1:2], 2'(pos)});
+            found = lines_in_flight.find_first_index(line) with (line == {b_ctx.la[LA_W-1:POS_W], POS_W'(pos)});
             if (found.size() != 0) begin
               lines_in_flight.delete(found[0]);
             end

@@ -26,7 +26,7 @@ module hly_mem_wr_err
 
     // Line being logged
     output logic   [WR_ID_W-1:0] o_log_id,
-    output logic   [        1:0] o_log_pos,
+    output pos_t                 o_log_pos,
     input  logic   [   SL_W-1:0] i_log_slice,
     input  block_t               i_log_block,
 
@@ -43,7 +43,7 @@ module hly_mem_wr_err
   logic     [MEM_WR_IDS-1:0][BLOCK_LINES-1:0] log_pend_r;
   logic     [MEM_WR_IDS-1:0][BLOCK_LINES-1:0] log_pend_nxt;
   logic     [   WR_ID_W-1:0]                  log_id;
-  logic     [           1:0]                  log_pos;
+  pos_t                                       log_pos;
   logic                                       log_any;
   logic                                       log_take;
   logic                                       log_last;
@@ -153,8 +153,7 @@ module hly_mem_wr_err
 
 `ifndef SYNTHESIS
   a_err_held :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_err_valid && !i_err_ready |=> o_err_valid && $stable(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_err_valid && !i_err_ready |=> o_err_valid && $stable(
       o_err
   ));
 

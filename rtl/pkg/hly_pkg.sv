@@ -77,9 +77,24 @@ package hly_pkg;
   // Register settings
   localparam int unsigned APB_ADDR_W = 16;
   localparam int unsigned APB_DATA_W = 32;
+  localparam int unsigned APB_PROT_W = 3;
   localparam int unsigned AGE_W = 8;
   localparam int unsigned COALESCE_W = 8;
   localparam int unsigned SCRUB_W = 24;
+
+  // AXI4 fields
+  localparam int unsigned AXI_LEN_W = 8;  // AxLEN, beats minus one
+  localparam int unsigned AXI_SIZE_W = 3;  // AxSIZE, log2 of bytes per beat
+  localparam int unsigned AXI_BURST_W = 2;  // AxBURST, FIXED INCR WRAP
+  localparam int unsigned AXI_RESP_W = 2;  // xRESP, OKAY EXOKAY SLVERR DECERR
+  localparam int unsigned AXI_CACHE_W = 4;
+  localparam int unsigned AXI_PROT_W = 3;
+  localparam int unsigned AXI_QOS_W = 4;
+  localparam int unsigned UNC_LEN_W = LINE_OFF_W;  // one line at one byte a beat
+
+  // Data array ECC words
+  localparam int unsigned DATA_WORD_W = 64;
+  localparam int unsigned DATA_WORDS = LINE_W / DATA_WORD_W;
 
   // Error sources
   localparam int unsigned ERR_SRC_W = 4;
@@ -104,6 +119,12 @@ package hly_pkg;
   typedef logic [MB_W-1:0] mb_t;
   typedef logic [WAYS-1:0] way_mask_t;
   typedef logic [AGE_W-1:0] age_t;
+
+  typedef logic [AXI_LEN_W-1:0] axi_len_t;
+  typedef logic [AXI_SIZE_W-1:0] axi_size_t;
+  typedef logic [AXI_BURST_W-1:0] axi_burst_t;
+  typedef logic [AXI_RESP_W-1:0] axi_resp_t;
+  typedef logic [UNC_LEN_W-1:0] unc_len_t;
 
   // ==========================================================================
   // Windows
@@ -230,20 +251,20 @@ package hly_pkg;
   // ==========================================================================
 
   typedef struct packed {
-    logic       write;
-    pa_t        addr;
-    logic [2:0] size;
-    logic [5:0] len;
-    tag_t       tag;
-    line_t      data;
-    mask_t      strb;
+    logic      write;
+    pa_t       addr;
+    axi_size_t size;
+    unc_len_t  len;
+    tag_t      tag;
+    line_t     data;
+    mask_t     strb;
   } hly_unc_req_t;
 
   typedef struct packed {
-    logic       write;
-    tag_t       tag;
-    line_t      data;
-    logic [1:0] resp;
+    logic      write;
+    tag_t      tag;
+    line_t     data;
+    axi_resp_t resp;
   } hly_unc_rsp_t;
 
   // ==========================================================================

@@ -75,8 +75,7 @@ module hly_host_ax
   assign o_ready = i_enable && skid_ready && (!i_commit_pending || (seen_r && clear_r));
   assign take    = i_valid && o_ready;
 
-  // Burst errors are found at the port, so the stream class of a read is final
-  // before it enters the register slice.
+  // Burst checks ahead of the slice
   span_t in_bytes;
   span_t in_end;
   logic  in_wrap_ok;
@@ -300,13 +299,11 @@ module hly_host_ax
   end
 
   // ==========================================================================
-  // Commit hold and stream class at the port
+  // Commit hold and stream class
   // ==========================================================================
 
-  // While a commit is pending, an address that hits a changed window under
-  // either table gets no ready. The check uses the previous cycle's decode,
-  // which AXI keeps valid, so only the cycle after a COMMIT write can take such
-  // an address.
+  // While a commit is pending, an address that hits a changed window in either
+  // table gets no ready. The check uses the previous cycle's decode, which AXI holds.
   localparam int unsigned OFFSET_W = PA_W - MB_W;
 
   hly_decode_t               dec_port;
@@ -374,9 +371,8 @@ module hly_host_ax
   pa_t                       pa;
   logic        [WINDOWS-1:0] ring_flags;
 
-  // Every window's translation is summed beside the pick, so no adder
-  // follows it. The sums are kept, because synthesis would otherwise share
-  // one adder behind the pick.
+  // Every window's sum is formed beside the pick and kept, so no adder follows the
+  // pick. Synthesis would otherwise share one adder behind it.
   assign addr_mb = head.addr[PA_W-1:OFFSET_W];
 
   always_comb begin
@@ -492,7 +488,7 @@ module hly_host_ax
   a_accept_has_entry :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) accept |-> vld_r);
 
-  // Past the first pending cycle, nothing that hits a changed window is taken
+  // Commit hold
   a_no_take_on_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_commit_pending && $past(
       i_commit_pending
@@ -509,7 +505,7 @@ module hly_host_ax
       in_first_active == (dec_port.hit ? (WINDOWS'(1) << dec_port.idx) : '0) &&
       in_first_shadow == (dec_shadow.hit ? (WINDOWS'(1) << dec_shadow.idx) : '0));
 
-  // A window may not change while the slice holds an address in it
+  // Busy windows unchanged
   a_class_kept :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) capture |->
       head.unc == (dec_pick.hit && !dec_pick.win.cacheable && !head.burst_err));

@@ -61,10 +61,7 @@ module hly_host_mux #(
 
 `ifndef SYNTHESIS
   a_out_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_valid && !i_ready |=> o_valid && $stable(
-      o_data
-  ));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_valid && !i_ready |=> o_valid && $stable(o_data));
 
   a_one_grant :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(o_a_ready && o_b_ready));

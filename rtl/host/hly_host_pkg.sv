@@ -24,7 +24,7 @@ package hly_host_pkg;
   localparam int unsigned UNC_SEQ_W = 8;
   localparam int unsigned AX_WAIT_W = 2;
 
-  // Tag layout: top bit marks a write, low bits hold the slot or index
+  // Write bit of a tag
   localparam int unsigned TAG_WRITE = TAG_W - 1;
 
   typedef logic [SLOT_W-1:0] slot_t;
@@ -52,9 +52,7 @@ package hly_host_pkg;
   // Accepted transaction
   // ==========================================================================
 
-  // Decoded once at acceptance, with the line visits of the burst worked out.
-  // unc_mark is the count of uncached write pieces ahead in the stream, and
-  // rtxn the reorder buffer entry of a read.
+  // Transaction decoded at acceptance
   typedef struct packed {
     axi_id_t                  id;
     pa_t                      addr;
@@ -80,13 +78,11 @@ package hly_host_pkg;
     logic [PIECE_BEATS_W-1:0] first_beats;
     logic [PIECE_BEATS_W-1:0] mid_beats;
     logic [PIECE_BEATS_W-1:0] last_beats;
-    unc_seq_t                 unc_mark;
-    txn_idx_t                 rtxn;
+    unc_seq_t                 unc_mark;     // write pieces ahead
+    txn_idx_t                 rtxn;         // reorder entry of a read
   } hly_host_txn_t;
 
-  // Address phase as taken at the port. win_hot is the winning window of the
-  // active table at the handshake, unc marks a read that will join the
-  // uncached stream, and mark counts the write pieces ahead of it.
+  // Address phase at the port
   typedef struct packed {
     axi_id_t                id;
     pa_t                    addr;
@@ -95,9 +91,9 @@ package hly_host_pkg;
     axi_burst_t             burst;
     logic [HOST_USER_W-1:0] user;
     logic                   burst_err;
-    win_mask_t              win_hot;
-    logic                   unc;
-    unc_seq_t               mark;
+    win_mask_t              win_hot;    // winner in the active table
+    logic                   unc;        // joins the uncached stream
+    unc_seq_t               mark;       // write pieces ahead
   } hly_host_ax_t;
 
   // Write attributes by index
@@ -128,7 +124,7 @@ package hly_host_pkg;
   // Helpers
   // ==========================================================================
 
-  // Address of the beat after the one at addr, inside its 4 KiB page
+  // Next beat address in page
   function automatic page_off_t next_beat_addr(page_off_t addr, axi_size_t size, axi_burst_t burst, axi_len_t len);
     page_off_t bytes;
     page_off_t incr;
@@ -178,9 +174,8 @@ package hly_host_pkg;
     return pick;
   endfunction
 
-  // Round-robin pick of the first request at or above the pointer, wrapping
-  // to the lowest. The requests at or above the pointer are masked, and both
-  // searches run side by side, so no shifter or adder lies on the path.
+  // Round-robin pick from pointer
+  // Both halves are searched side by side to keep a shifter and adder off the path.
   function automatic logic [TXN_W-1:0] rr_pick(logic [HOST_TXNS-1:0] req, logic [TXN_W-1:0] ptr);
     logic [HOST_TXNS-1:0] upper;
     upper = req & ({HOST_TXNS{1'b1}} << ptr);

@@ -335,10 +335,8 @@ module hly_host_port
   // Uncached stream order
   // ==========================================================================
 
-  // A read takes its stream place at the AR handshake and a write piece when
-  // its data is in, and a write piece that completes in an AR handshake cycle
-  // goes first. Each side counts the other's entries ahead of it, including the
-  // uncached reads still waiting in the address channel.
+  // A read joins the stream at its AR handshake and a write piece once its data is
+  // in. A write piece that completes in an AR handshake cycle goes first.
   logic rd_unc_accept;
   logic unused_aw_stream;
 

@@ -66,7 +66,7 @@ module hly_host_rd
     split_in.rtxn     = i_rtxn_idx;
   end
 
-  // Refused reads skip the split and go straight to the R walker
+  // Refused reads bypass the split
   hly_fifo #(
       .T     (hly_host_txn_t),
       .DEPTH (2),
@@ -132,10 +132,10 @@ module hly_host_rd
     end
   end
 
-  // Uncached pieces go to the ordered stream, the rest to the crossbar
+  // Uncached pieces or crossbar
   assign o_req_valid = src_vld && slot_ok && !src.uncached;
 
-  // A read piece waits for the write pieces that were ahead of its AR
+  // Wait for earlier write pieces
   assign o_unc_valid = src_vld && slot_ok && src.uncached && (i_unc_wr_sent == src.unc_mark);
   assign o_unc_done  = o_unc_valid && i_unc_ready && last;
   assign fire        = (o_req_valid && i_req_ready) || (o_unc_valid && i_unc_ready);

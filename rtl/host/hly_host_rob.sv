@@ -73,7 +73,7 @@ module hly_host_rob
   logic       [      IDS-1:0] tail_vld_nxt;
   txn_idx_t   [      IDS-1:0] tail_idx_r;
 
-  // Refused reads still owe their beats, with no slot behind them
+  // Refused reads without slots
   logic       [HOST_TXNS-1:0] refused_r;
   logic       [HOST_TXNS-1:0] refused_nxt;
 
@@ -111,9 +111,8 @@ module hly_host_rob
   logic      [ROB_LINES-1:0] uncached_r;
   axi_resp_t [ROB_LINES-1:0] resp_r;
 
-  // A head line can skip the register file, and a line that takes the head from
-  // the one leaving now is ready at once. A newly released read waits one
-  // cycle.
+  // A head line can skip the register file, and a line that takes the head from the
+  // one leaving is ready at once. A newly released read waits one cycle.
   logic      [ROB_LINES-1:0] ready_r;
   logic      [ROB_LINES-1:0] ready_nxt;
 
@@ -226,9 +225,8 @@ module hly_host_rob
   hly_host_line_t                  line_head;
   logic                            line_pop;
 
-  // Stored lines are picked a cycle ahead, so the register file address comes
-  // from flops. A response therefore reaches the pick a cycle later, and a
-  // picked line stays ready until it is read.
+  // Stored lines are picked a cycle ahead so the register file address comes from
+  // flops. A response therefore reaches the pick a cycle later.
   always_comb begin
     for (int unsigned slot = 0; slot < ROB_LINES; slot++) begin
       cand_nxt[slot] = done_r[slot] && ready_r[slot] && !(read && (read_slot == slot_t'(slot)));
@@ -243,8 +241,7 @@ module hly_host_rob
   assign read_slot = pick_r;
   assign space = ({1'b0, line_count} + (LINE_CNT_W + 1)'(inflight_r)) < (LINE_CNT_W + 1)'(LINE_DEPTH);
 
-  // One line leaves per cycle: a stored line, a refused read, or a response
-  // for a ready head line, which skips the register file
+  // One line leaves per cycle
   assign take_refused = space && !inflight_r && (refused_cand != '0) && (!pick_vld_r || prefer_refused_r);
 
   // When it is the refused reads' turn, stored lines pause so the read pipe empties
@@ -314,8 +311,8 @@ module hly_host_rob
     end
   end
 
-  // A copy of the pick drives the register file address, so the macro pins
-  // stay off the selection logic
+  // A copy of the pick drives the register file address to keep the macro pins off
+  // the selection logic.
   always_ff @(posedge i_clk) begin
     read_addr_r <= pick_nxt;
   end
@@ -328,10 +325,8 @@ module hly_host_rob
     end
   end
 
-  // Every line is stored, and one pushed into an empty queue is also shown at
-  // once, so the store never waits on the beat logic. A line that is shown
-  // this way and ends in the same cycle leaves its stored copy, the only
-  // entry, which is dropped in the next cycle while a new push is shown.
+  // Every line is stored, and a push into an empty queue is also shown at once. A
+  // shown line that ends in the same cycle leaves its stored copy, dropped next cycle.
   logic           line_fifo_valid;
   hly_host_line_t line_fifo_head;
   logic           line_fifo_pop;
@@ -378,7 +373,7 @@ module hly_host_rob
   logic  beat_fire;
   logic  beat_last;
 
-  // A new line is linked behind its read's previous one unless that one leaves now
+  // Link behind previous line
   assign link_slot = last_slot_r[i_alloc_txn];
   assign link = i_alloc_valid && !i_alloc_first && last_open_r[i_alloc_txn] && !(leave && (leave_slot == link_slot));
 
@@ -401,7 +396,7 @@ module hly_host_rob
       done_nxt[piece_slot] = 1'b1;
     end
 
-    // A line leaves and hands the head to the next line of its read
+    // Hand head to next line
     if (leave) begin
       busy_nxt[leave_slot] = 1'b0;
       done_nxt[leave_slot] = 1'b0;
@@ -428,8 +423,7 @@ module hly_host_rob
       end
     end
 
-    // Acceptance, ahead of allocation because the split can take a read in
-    // the cycle it is accepted
+    // Acceptance comes first because the split can take a read in its accept cycle.
     if (i_accept) begin
       txn_vld_nxt[o_txn_idx]   = 1'b1;
       refused_nxt[o_txn_idx]   = (i_txn.err != RESP_OKAY);

@@ -73,10 +73,7 @@ module hly_host_skid #(
 
 `ifndef SYNTHESIS
   a_out_held :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_valid && !i_ready |=> o_valid && $stable(
-      o_data
-  ));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_valid && !i_ready |=> o_valid && $stable(o_data));
 
   a_spare_behind_head :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_spare_valid |-> o_valid);
@@ -85,8 +82,7 @@ module hly_host_skid #(
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_spare_valid |-> !take);
 
   a_spare_moves_up :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_spare_valid && i_ready |=> o_valid && (o_data == $past(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_spare_valid && i_ready |=> o_valid && (o_data == $past(
       o_spare_data
   )));
 `endif

@@ -257,7 +257,7 @@ module hly_host_wr
     piece_beats = (lb_vld_r ? lb_beats_r : '0) + PIECE_BEATS_W'(1);
   end
 
-  // Lines with no byte enabled write nothing and are not sent
+  // Drop lines with no bytes
   assign emit      = beat && !drop && visit_end && (merged_mask != '0);
   assign complete  = beat && i_wlast;
   assign wlast_err = beat && !drop && (i_wlast != last_by_len);
@@ -356,7 +356,7 @@ module hly_host_wr
       .o_count     (piece_count)
   );
 
-  // A write piece waits for the reads that were accepted before its data was in
+  // Wait for earlier reads
   assign o_unc_valid = piece_valid && (i_unc_rd_sent == piece_head.mark);
   assign o_unc       = piece_head.req;
   assign o_unc_emit  = emit && wt.uncached;
@@ -420,10 +420,8 @@ module hly_host_wr
     end
   end
 
-  // The B pick is registered a cycle ahead, which holds because an eligible
-  // write stays eligible until its B is loaded. Both picks, with and without a
-  // load, are made before BREADY chooses, so the port reaches only the last
-  // multiplexer.
+  // The B pick is registered a cycle ahead, which holds because an eligible write
+  // stays eligible until its B is loaded. BREADY reaches only the last multiplexer.
   assign b_load    = (!bvalid_r || i_bready) && b_pick_vld_r;
   assign b_ptr_nxt = b_load ? b_pick_r + txn_idx_t'(1) : b_ptr_r;
 

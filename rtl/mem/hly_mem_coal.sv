@@ -31,8 +31,8 @@ module hly_mem_coal
     output logic     [BLOCK_LINES-1:0][ SL_W-1:0] o_issue_slice,
     output logic     [BLOCK_LINES-1:0][WBB_W-1:0] o_issue_wbb,
 
-    // W beat of a slot line, which leaves the slot. The data and mask
-    // follow in the next cycle and hold until the next beat.
+    // W beat of a slot line
+    // The data and mask follow a cycle later and hold until the next beat.
     input  logic               i_beat,
     input  logic  [SLOT_W-1:0] i_beat_slot,
     input  pos_t               i_beat_pos,
@@ -90,7 +90,7 @@ module hly_mem_coal
   logic                                    alloc;
   logic        [    SLOT_W-1:0]            fill_slot;
 
-  // Input registers, so the ready of each slice comes from a count alone
+  // Input registers, so the ready of each slice comes from a count alone.
   for (genvar slc = 0; slc < NS; slc++) begin : g_in
     hly_fifo #(
         .T     (hly_mem_wr_t),
@@ -255,9 +255,8 @@ module hly_mem_coal
   // Slot lines
   // ==========================================================================
 
-  // A closed slot is never written, and a slot is refilled at least two
-  // cycles after its last beat read, so reads and writes of one entry never
-  // meet in a cycle
+  // A closed slot is never written and is refilled two cycles after its last beat
+  // read, so a read and a write of one entry never meet.
   slot_line_t in_line;
   slot_line_t beat_line;
 

@@ -37,12 +37,12 @@ package hly_mem_pkg;
     logic  last;
   } hly_mem_wbeat_t;
 
-  // Uncached ID of a stream: the fill and write-back IDs sit below it
+  // Uncached ID above the rest
   function automatic mem_id_t unc_id(int unsigned stream);
     return mem_id_t'(MEM_FILL_IDS + stream);
   endfunction
 
-  // Byte lanes of beat number beat of an INCR burst that starts at addr
+  // Byte lanes of INCR beat
   function automatic mask_t beat_lanes(logic [LINE_OFF_W-1:0] addr, axi_size_t size, beat_t beat);
     logic  [LANE_SUM_W-1:0] start;
     logic  [LANE_SUM_W-1:0] lane;

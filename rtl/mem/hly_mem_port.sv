@@ -73,7 +73,7 @@ module hly_mem_port
   // Stream order
   // ==========================================================================
 
-  // A read waits for the stream's earlier writes to be answered, and a write for its reads
+  // Read and write stream order
   logic [UNC_STREAMS-1:0] unc_rd_valid;
   logic [UNC_STREAMS-1:0] unc_wr_valid;
   logic [UNC_STREAMS-1:0] unc_rd_take;
@@ -187,7 +187,7 @@ module hly_mem_port
   // Error merge
   // ==========================================================================
 
-  // Read errors come at most one a cycle and go first, write errors wait
+  // Read errors go first
   logic     err_valid_r;
   hly_err_t err_r;
 
@@ -233,7 +233,7 @@ module hly_mem_port
     a_unc_one_rsp :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) !(unc_rd_rsp_valid[stream] && unc_wr_rsp_valid[stream]));
 
-    // Reads and writes of one stream are never in flight together
+    // One direction per stream
     a_unc_one_direction :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) !(unc_rd_busy[stream] && unc_wr_busy[stream]));
 

@@ -66,7 +66,7 @@ module hly_mem_rd
   } unc_desc_t;
 
   // ==========================================================================
-  // Fill ID free list and reads in flight
+  // Fill IDs and reads
   // ==========================================================================
 
   id_vec_t                  free_r;
@@ -131,8 +131,8 @@ module hly_mem_rd
 
   assign issue      = (|arb_req) && ar_push_ready && (inflight_r < INFLIGHT_W'(MEM_FILL_IDS));
   assign issue_fill = issue && (|arb_gnt[NS-1:0]);
-  // With one slice the index is the constant 0: an uncached grant's index
-  // would otherwise select past the end of i_rd
+  // With one slice the index is the constant 0, because an uncached grant would
+  // otherwise select past the end of i_rd.
   assign gnt_slice  = (NS > 1) ? SL_W'(arb_idx) : '0;
   assign o_rd_ready = issue ? arb_gnt[NS-1:0] : '0;
   assign o_unc_take = issue ? arb_gnt[SRCS-1:NS] : '0;
@@ -200,7 +200,7 @@ module hly_mem_rd
   logic      [FILL_ID_W-1:0] r_fill_id;
   logic      [   STRM_W-1:0] r_stream;
 
-  // Every fill and ack has room reserved, so R and B are always taken once out of reset
+  // R and B always taken
   logic                      rready_r;
 
   always_ff @(posedge i_clk) begin
@@ -298,9 +298,8 @@ module hly_mem_rd
     assign desc_in.len  = i_unc[stream].len;
     assign desc_in.tag  = i_unc[stream].tag;
 
-    // A taken piece enters its queue a cycle later, so the arbitration does not
-    // reach the lanes register. Its first beat comes two cycles after the AR at
-    // the earliest, by which time the queue holds it.
+    // A taken piece enters its queue a cycle later to keep the arbitration off the
+    // lanes register. Its first beat comes at least two cycles after the AR.
     always_ff @(posedge i_clk) begin
       if (!i_rst_n) begin
         desc_push_r[stream] <= 1'b0;
@@ -318,8 +317,7 @@ module hly_mem_rd
     assign desc_room[stream] = desc_push_ready[stream] &&
         !(desc_push_r[stream] && (desc_count[stream] == DCNT_W'(UNC_DEPTH - 1)));
 
-    // The piece queue has a registered head, and the lanes of the head's next
-    // beat are registered beside it, so a beat gathers from flops alone.
+    // Head and next lanes registered
     hly_fifo_reg #(
         .T    (unc_desc_t),
         .DEPTH(UNC_DEPTH)
@@ -392,7 +390,7 @@ module hly_mem_rd
       end
     end
 
-    // The line register holds the answer for the one cycle it is valid
+    // Line register valid one cycle
     assign o_unc_rsp_valid[stream] = done_r[stream];
     assign o_unc_rsp[stream].write = 1'b0;
     assign o_unc_rsp[stream].tag   = done_tag_r[stream];
@@ -483,7 +481,7 @@ module hly_mem_rd
   a_inflight_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) inflight_r <= INFLIGHT_W'(MEM_FILL_IDS));
 
-  // Every read in flight holds exactly one fill ID or one piece descriptor
+  // One fill ID or descriptor
   a_free_list_count :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) busy_fills + busy_pieces == (INFLIGHT_W + 1)'(inflight_r));
 

@@ -22,7 +22,7 @@ module hly_mem_wr
     output logic        [NS-1:0] o_wr_ack_valid,
     output hly_wr_ack_t [NS-1:0] o_wr_ack,
 
-    // Uncached write pieces, taken after their last W beat
+    // Uncached write pieces
     input  logic         [UNC_STREAMS-1:0] i_unc_valid,
     input  hly_unc_req_t [UNC_STREAMS-1:0] i_unc,
     output logic         [UNC_STREAMS-1:0] o_unc_take,
@@ -267,7 +267,7 @@ module hly_mem_wr
   beat_t                        fetch_beat_r;
   logic                         fetch_last_r;
 
-  // The job queue head is a register, so the W path starts at flops
+  // Registered job queue head
   hly_fifo_reg #(
       .T    (wjob_t),
       .DEPTH(JOBS)
@@ -285,10 +285,8 @@ module hly_mem_wr
       .o_count     ()
   );
 
-  // A beat is fetched a cycle before it enters the W queue, because slot
-  // lines come from a register file. The room check counts the fetch in
-  // flight and leaves WREADY out, so the queue is three deep to keep one
-  // beat a cycle.
+  // A beat is fetched a cycle before it enters the W queue, because slot lines come
+  // from a register file. The queue is three deep to keep one beat a cycle.
   assign w_room     = (w_sum_t'(w_count) + w_sum_t'(fetch_valid_r)) < w_sum_t'(W_DEPTH);
   assign job_slot   = SLOT_W'(job_head.idx);
   assign job_stream = STRM_W'(job_head.idx);
@@ -298,13 +296,11 @@ module hly_mem_wr
   assign job_pop    = beat_go && wlast_r;
   assign job_load   = (!job_valid || job_pop) && job_next_valid;
 
-  // Only the start of the next job is read, and the head's own flag was used
-  // when it was loaded
+  // Start of the next job
   assign unused_job = ^{job_head.single, job_next.stream, job_next.idx, job_next.last};
 
-  // The beat position and its last flag are kept in flops and loaded from the
-  // queue's next head, because the head fans out to the register file of every
-  // slot and an adder behind it missed the clock.
+  // The beat position and last flag are loaded from the next head into flops, because
+  // the head fans out to every slot and an adder behind it missed the clock.
   always_comb begin
     wbeat_nxt = wbeat_r;
     wlast_nxt = wlast_r;
@@ -334,7 +330,7 @@ module hly_mem_wr
     end
   end
 
-  // Stream data stays at its source until the last beat is queued
+  // Stream data held at source
   assign w_push = fetch_valid_r;
 
   always_comb begin
@@ -369,7 +365,7 @@ module hly_mem_wr
   assign o_wstrb = w_head.strb;
   assign o_wlast = w_head.last;
 
-  // A stream piece leaves its source once its data is in the W queue
+  // Stream piece leaves source
   always_comb begin
     o_unc_take  = '0;
     aw_sent_nxt = aw_sent_r | wait_push;
@@ -422,9 +418,9 @@ module hly_mem_wr
   logic      [UNC_STREAMS-1:0]                          wait_pop;
   logic      [UNC_STREAMS-1:0][$clog2(UNC_DEPTH+1)-1:0] wait_count;
 
-  // Every ack has room reserved, so B is taken once out of reset unless the
-  // uncached error queue could fill. Read errors go to the log first, so under
-  // a run of them B stops with room left for the two responses already taken.
+  // Every ack has room reserved, so B stops only when the uncached error queue could
+  // fill. Read errors are logged first, so under a run of them B stops with room left
+  // for the two responses already taken.
   localparam int unsigned UNC_ERRS = 4;
   localparam int unsigned AHEAD_W = $clog2(UNC_ERRS + 1) + 2;
 
@@ -523,7 +519,7 @@ module hly_mem_wr
   );
 
   // ==========================================================================
-  // Uncached write pieces waiting for B
+  // Pieces waiting for B
   // ==========================================================================
 
   logic [UNC_STREAMS-1:0] done_r;
@@ -652,7 +648,7 @@ module hly_mem_wr
   a_unc_id_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) b_unc |-> int'(b_id_r) < MEM_WR_IDS + UNC_STREAMS);
 
-  // Every busy write ID is a write-back burst before its B or a failed one being logged
+  // Busy write IDs accounted
   logic [INFLIGHT_W:0] busy_ids;
   logic [INFLIGHT_W:0] logging_ids;
   logic [INFLIGHT_W:0] unc_writes;
@@ -678,7 +674,7 @@ module hly_mem_wr
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (log_busy != '0) |-> !free_r[log_id]);
 
 
-  // Lines between intake and B, to catch two writes of one line in flight
+  // Lines between intake and B
   la_t lines_in_flight[$];
 
   always @(posedge i_clk) begin

@@ -24,7 +24,7 @@ module hly_mem_wr_ack
     output hly_wr_ack_t [NS-1:0] o_wr_ack
 );
 
-  // Acks wait as one bit per write-back entry, so a burst never overflows them
+  // One ack bit per entry
   logic        [NS-1:0][WBB_ENTRIES-1:0] ack_pend_r;
   logic        [NS-1:0][WBB_ENTRIES-1:0] ack_pend_nxt;
   logic        [NS-1:0][WBB_ENTRIES-1:0] ack_err_r;
@@ -95,8 +95,7 @@ module hly_mem_wr_ack
 
   for (genvar pos = 0; pos < BLOCK_LINES; pos++) begin : g_line_check
     a_slice_range :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        i_b_valid && i_b_lines[pos] |-> int'(i_b_slice[pos]) < NS);
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) i_b_valid && i_b_lines[pos] |-> int'(i_b_slice[pos]) < NS);
   end
 `endif
 

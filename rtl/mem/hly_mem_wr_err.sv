@@ -39,7 +39,7 @@ module hly_mem_wr_err
     output hly_err_t o_err
 );
 
-  // A failed burst keeps its write ID until each of its lines is logged
+  // Failed burst keeps its ID
   logic     [MEM_WR_IDS-1:0][BLOCK_LINES-1:0] log_pend_r;
   logic     [MEM_WR_IDS-1:0][BLOCK_LINES-1:0] log_pend_nxt;
   logic     [   WR_ID_W-1:0]                  log_id;
@@ -97,7 +97,7 @@ module hly_mem_wr_err
   // Uncached write errors
   // ==========================================================================
 
-  // The write side stops taking B before this queue can fill, so no error is dropped
+  // No error dropped
   hly_fifo #(
       .T     (hly_err_t),
       .DEPTH (UNC_ERRS),

@@ -54,7 +54,7 @@ module hly_xbar
     hly_req_t req;
   } src_entry_t;
 
-  // A slice queue entry without its line, which writes keep beside it
+  // Slice queue entry
   typedef struct packed {
     src_t    src;
     tag_t    tag;
@@ -74,7 +74,7 @@ module hly_xbar
     return (op == OP_WRITE) || (op == OP_BYP_WRITE);
   endfunction
 
-  // Reads leave with every mask bit set and no data
+  // Reads carry a full mask
   function automatic hly_req_t req_of(cmd_t cmd, wdata_t wdata);
     hly_req_t req;
     req.src  = cmd.src;
@@ -89,7 +89,7 @@ module hly_xbar
     return req;
   endfunction
 
-  // Slice of a line: low line bits XOR the fold of the tag
+  // Slice of a line
   function automatic slice_t slice_hash(la_t la);
     slice_t hash;
     hash = '0;
@@ -164,7 +164,7 @@ module hly_xbar
     cmd_t                  stash_cmd;
     wdata_t                stash_wdata;
 
-    // Host class: a write also needs a write-data credit
+    // Host writes need data credit
     always_comb begin
       for (int unsigned host = 0; host < HOSTS; host++) begin
         host_req[host] = src_valid[host] && (src_head[host].slice == slice_t'(slc)) &&
@@ -266,7 +266,7 @@ module hly_xbar
     assign o_stash_req[slc] = req_of(stash_cmd, stash_wdata);
   end
 
-  // A source head leaves when its slice queue takes it
+  // Source head leaves
   always_comb begin
     src_pop = '0;
     for (int unsigned slc = 0; slc < SLICES; slc++) begin
@@ -386,8 +386,7 @@ module hly_xbar
     ));
 
     a_req_source :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        i_req_valid[src] |-> i_req[src].src == src_t'(src));
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) i_req_valid[src] |-> i_req[src].src == src_t'(src));
 
     a_rsp_one_hot :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(rsp_gnt[src]));
@@ -419,15 +418,14 @@ module hly_xbar
         i_slc_rsp_valid[slc] |-> int'(i_slc_rsp[slc].src) < SOURCES);
 
     a_host_class :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        o_host_valid[slc] |-> int'(o_host_req[slc].src) < HOSTS);
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) o_host_valid[slc] |-> int'(o_host_req[slc].src) < HOSTS);
 
     a_stash_class :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         o_stash_valid[slc] |-> o_stash_req[slc].src == src_t'(SRC_STASH));
   end
 
-  // Order per source-slice path, kept by a shadow list of the requests sent
+  // Order per source and slice
   typedef struct packed {
     tag_t    tag;
     hly_op_e op;
@@ -457,8 +455,7 @@ module hly_xbar
       for (int slc = 0; slc < SLICES; slc++) begin
         if (o_host_valid[slc] && i_host_ready[slc]) begin
           a_host_order :
-          assert (order_q[o_host_req[slc].src][slc].size() != 0 &&
-                  order_q[o_host_req[slc].src][slc][0] == key_of(
+          assert (order_q[o_host_req[slc].src][slc].size() != 0 && order_q[o_host_req[slc].src][slc][0] == key_of(
               o_host_req[slc].tag, o_host_req[slc].op, o_host_req[slc].la
           ))
           else $error("hly_xbar: host request out of order at slice %0d", slc);

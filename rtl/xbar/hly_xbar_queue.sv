@@ -74,8 +74,7 @@ module hly_xbar_queue #(
   // Write data
   // ==========================================================================
 
-  // Two entries cover the credit loop: a credit given back at the pop is
-  // usable the cycle after, so writes to one slice still go one a cycle
+  // Two entries cover the credit loop, so writes to one slice still go one a cycle.
   hly_credit #(
       .MAX(WDATA_DEPTH)
   ) u_data_credit (
@@ -108,7 +107,7 @@ module hly_xbar_queue #(
   // ==========================================================================
 
 `ifndef SYNTHESIS
-  // Credits mirror the queues, so a granted push always finds room
+  // Credits mirror the queues
   a_cmd_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_push |-> cmd_push_ready);
 
@@ -116,14 +115,12 @@ module hly_xbar_queue #(
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_push_data |-> data_push_ready && i_push);
 
   a_cmd_credit_sum :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      32'(cmd_credits) + 32'(cmd_count) == QUEUE_DEPTH);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(cmd_credits) + 32'(cmd_count) == QUEUE_DEPTH);
 
   a_data_credit_sum :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      32'(data_credits) + 32'(data_count) == WDATA_DEPTH);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(data_credits) + 32'(data_count) == WDATA_DEPTH);
 
-  // A write at the head finds its line at the head of the data queue
+  // Write data at the head
   a_data_with_write :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_pop_data |-> i_pop && data_valid);
 

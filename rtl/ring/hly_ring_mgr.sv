@@ -135,8 +135,8 @@ module hly_ring_mgr
   // Enable edges
   // ==========================================================================
 
-  // Grants wait out any enable change, so a decision never mixes settings or
-  // pointers from both sides of an enable edge.
+  // Grants wait out any enable change, so no decision mixes settings from both sides
+  // of an enable edge.
   logic          [   RINGS-1:0]              ring_en;
   logic          [   RINGS-1:0]              ring_rise;
   logic                                      rec_rise;
@@ -166,8 +166,7 @@ module hly_ring_mgr
   // Route of each channel
   // ==========================================================================
 
-  // Settings of an enabled ring only change at an enable edge, so the route
-  // table is registered from them a cycle ahead.
+  // Route table a cycle ahead
   logic [RINGS-1:0][MB_W:0] span_end;
 
   always_comb begin
@@ -322,8 +321,8 @@ module hly_ring_mgr
   // Decision
   // ==========================================================================
 
-  // The decision is made from registered state in one cycle and granted from
-  // its register in the next, so one burst is decided every two cycles.
+  // A burst is decided in one cycle and granted in the next, so one is decided every
+  // two cycles.
   always_comb begin
     dec_nxt              = '0;
     go                   = 1'b0;
@@ -375,8 +374,7 @@ module hly_ring_mgr
     end
   end
 
-  // A grant whose decision read a consumer pointer that has moved since, or
-  // that meets an enable edge, is decided again.
+  // Decide stale grants again
   logic cons_moved;
   logic handshake;
 
@@ -423,9 +421,8 @@ module hly_ring_mgr
 
   assign retire_vis = vis_r[i_retire.ring];
 
-  // Sizes of the enabled period. A ring's size can be rewritten while it is
-  // disabled, but bursts granted before the disable still advance its
-  // visible pointer in the geometry they were granted with.
+  // A ring can be resized while disabled, but bursts granted before the disable
+  // still advance its visible pointer in their own geometry.
   logic [      RINGS-1:0][RING_SIZE_W-1:0] size_r;
   logic [RING_SIZE_W-1:0]                  rec_size_r;
 
@@ -501,10 +498,8 @@ module hly_ring_mgr
   // Pointer and count updates
   // ==========================================================================
 
-  // Retirements are in grant order, so the first stale_r retirements of a
-  // ring after its enable belong to bursts granted before it. They leave the
-  // new producer pointer alone, which the epoch bit alone cannot ensure once
-  // a ring is enabled twice while a burst is in flight.
+  // The first stale_r retirements after an enable belong to earlier bursts and leave
+  // the new producer alone. The epoch bit alone fails once a ring is enabled twice.
   logic ring_retire;
   logic ring_grant;
 
@@ -608,7 +603,7 @@ module hly_ring_mgr
   // Loss counts
   // ==========================================================================
 
-  // The 64-bit add is kept a cycle behind the grant, off the decision path
+  // The 64-bit add is kept a cycle behind the grant, off the decision path.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       loss_add_r <= 1'b0;
@@ -664,9 +659,8 @@ module hly_ring_mgr
     end
   end
 
-  // The visible pointers are reset a cycle after the enable reaches the
-  // registers. Show them as 0 in that cycle, so the consumer-pointer check
-  // and the watermarks never pair the new consumer with the old producer.
+  // The visible pointers read 0 in the cycle before their reset, so no check pairs
+  // the new consumer with the old producer.
   always_comb begin
     for (int unsigned r = 0; r < RINGS; r++) begin
       o_ring_prod[r] = ring_rise[r] ? '0 : vis_r[r];
@@ -690,8 +684,7 @@ module hly_ring_mgr
   always_comb begin
     for (int unsigned r = 0; r < RINGS; r++) begin
       ring_ordered[r] = !(en_r[r] && i_ring[r].en) || (stale_r[r] != '0) ||
-          (ring_distance(vis_r[r], rsv_r[r], ring_entries(i_ring[r].size)) <=
-           {1'b0, ring_entries(i_ring[r].size)});
+          (ring_distance(vis_r[r], rsv_r[r], ring_entries(i_ring[r].size)) <= {1'b0, ring_entries(i_ring[r].size)});
       ring_fill_ok[r] = !(en_r[r] && i_ring[r].en) ||
           (ring_distance(i_ring[r].cons, rsv_r[r], ring_entries(i_ring[r].size)) <=
            {1'b0, ring_entries(i_ring[r].size)});
@@ -713,8 +706,7 @@ module hly_ring_mgr
   )});
 
   a_space_held :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_space_valid && !o_space_ready |=> i_space_valid && $stable(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_space_valid && !o_space_ready |=> i_space_valid && $stable(
       i_space
   ));
 
@@ -725,15 +717,13 @@ module hly_ring_mgr
   assert property (@(posedge i_clk) disable iff (!i_rst_n) handshake |-> i_rec.en);
 
   a_win_count_no_underflow :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      ring_retire |-> win_cnt_r[i_retire.win] != '0);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) ring_retire |-> win_cnt_r[i_retire.win] != '0);
 
   a_win_count_no_overflow :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) win_cnt_ok == '1);
 
   a_ring_count_no_underflow :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      ring_retire |-> inflight_r[i_retire.ring] != '0);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) ring_retire |-> inflight_r[i_retire.ring] != '0);
 
   a_rec_count_no_underflow :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_retire_valid |-> rec_inflight_r != '0);

@@ -23,9 +23,8 @@ module hly_ring_ptr #(
     output logic              o_order_ok
 );
 
-  // Pointers carry the wrap bit above the offset. Every result assumes both
-  // offsets lie below the entries, the fill is at most the entries and a
-  // burst is no longer than the ring.
+  // Pointers carry the wrap bit above the offset. Both offsets must lie below the
+  // entries, the fill at most the entries and a burst no longer than the ring.
   typedef logic [OFF_W:0] wide_t;
 
   if (SIZE_W + UNIT_W > OFF_W) begin : g_width_check
@@ -55,7 +54,7 @@ module hly_ring_ptr #(
   assign prod_off = {1'b0, i_prod[OFF_W-1:0]};
   assign value_off = {1'b0, i_value[OFF_W-1:0]};
 
-  // Fill and free space, each in one three-input sum
+  // Fill and free space
   assign o_fill = (cons_wrap == prod_wrap) ? prod_off - cons_off : entries_wide - cons_off + prod_off;
   assign o_free = (cons_wrap == prod_wrap) ? entries_wide - prod_off + cons_off : cons_off - prod_off;
 
@@ -68,10 +67,10 @@ module hly_ring_ptr #(
   assign over = (sum >= entries_wide);
   assign o_next = {prod_wrap ^ over, over ? OFF_W'(sum - entries_wide) : OFF_W'(sum)};
 
-  // Consumer advanced by the shortfall lands one ring behind the new producer
+  // Consumer one ring behind
   assign o_cons_next = (o_short != '0) ? {~o_next[OFF_W], o_next[OFF_W-1:0]} : i_cons;
 
-  // A new consumer pointer must lie from the consumer to the producer
+  // New consumer within the fill
   assign step = (cons_wrap == value_wrap) ? value_off - cons_off : entries_wide - cons_off + value_off;
   assign o_order_ok = (value_off < entries_wide) && (step <= o_fill);
 

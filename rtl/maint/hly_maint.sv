@@ -66,8 +66,8 @@ module hly_maint
   // Kept count
   // ==========================================================================
 
-  // The slices' counts are final once their walks are done, long before the
-  // last write-back is acknowledged, so a registered sum is taken at the end
+  // The slice counts are final long before the last write-back is acknowledged, so a
+  // registered sum is taken at the end.
   always_comb begin
     sum = '0;
     for (int unsigned s = 0; s < SLICES; s++) begin
@@ -83,12 +83,11 @@ module hly_maint
   // Sequencer
   // ==========================================================================
 
-  // A START accepted in the cycle in which a commit's range is taken arrives
-  // while the engine is busy, so it waits for the commit's walk
+  // A START taken in the cycle of a commit range waits for the commit walk.
   assign user       = queued_r ? queue_r : i_cmd;
   assign user_start = user.start;
 
-  // A command with OP 0 or SCOPE 3 walks nothing and completes at once
+  // Empty command completes at once
   assign user_valid = (user.op != MAINT_OP_NONE) && (user.scope != MAINT_SCOPE_RSVD);
   assign all_done   = (i_walk_done == '1) && !start_r;
 
@@ -126,15 +125,9 @@ module hly_maint
           };
         end else if (i_cc_valid) begin
           o_cc_ready = 1'b1;
-          state_nxt = ST_COMMIT;
-          start_nxt = 1'b1;
-          walk_nxt = '{
-              op: WALK_CLEAN_INV,
-              scope: WALK_RANGE,
-              part: '0,
-              first: i_cc_first,
-              last: i_cc_last
-          };
+          state_nxt  = ST_COMMIT;
+          start_nxt  = 1'b1;
+          walk_nxt   = '{op: WALK_CLEAN_INV, scope: WALK_RANGE, part: '0, first: i_cc_first, last: i_cc_last};
         end
       end
       ST_USER: begin
@@ -202,8 +195,7 @@ module hly_maint
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_done |=> !o_done);
 
   a_cc_held :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_cc_valid && !o_cc_ready |=> i_cc_valid && $stable(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_cc_valid && !o_cc_ready |=> i_cc_valid && $stable(
       {i_cc_first, i_cc_last}
   ));
 `endif

@@ -88,9 +88,8 @@ module hly_arb
     end
   end
 
-  // An age restarts when its request is taken or withdrawn. The aged flags
-  // are compared on the next age and registered, so the limit stays off the
-  // grant path and a new limit takes effect one cycle later.
+  // An age restarts when its request is taken or withdrawn. The aged flags are
+  // registered to keep the limit off the grant path, so a new limit acts a cycle later.
   always_comb begin
     for (int unsigned idx = 0; idx < N; idx++) begin
       age_step[idx] = (age_r[idx] == '1) ? age_r[idx] : age_r[idx] + age_t'(1);

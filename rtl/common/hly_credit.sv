@@ -49,8 +49,7 @@ module hly_credit #(
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_take |-> o_avail);
 
   a_no_give_past_max :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_give && !i_take |-> count_r != cnt_t'(MAX));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_give && !i_take |-> count_r != cnt_t'(MAX));
 
   a_count_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(count_r) <= int'(MAX));

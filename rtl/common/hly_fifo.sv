@@ -55,7 +55,7 @@ module hly_fifo #(
   assign empty        = (count_r == '0);
   assign o_push_ready = (count_r != cnt_t'(DEPTH));
 
-  // Head select over the entries only, so odd depths have no out-of-range read
+  // Head select within depth
   always_comb begin
     head = storage_r[0];
     for (int unsigned idx = 1; idx < DEPTH; idx++) begin
@@ -73,7 +73,7 @@ module hly_fifo #(
     assign o_pop_data  = head;
   end
 
-  // A bypassed entry goes straight to the pop side and never takes a slot
+  // Bypass to the pop side
   assign bypass_pop = BYPASS && empty && i_push_valid && i_pop_ready;
   assign store      = i_push_valid && o_push_ready && !bypass_pop;
   assign unload     = !empty && i_pop_ready;
@@ -128,16 +128,14 @@ module hly_fifo #(
   assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(count_r) <= int'(DEPTH));
 
   a_ready_is_not_full :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_push_ready == (count_r < cnt_t'(DEPTH)));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_push_ready == (count_r < cnt_t'(DEPTH)));
 
   a_pointer_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (int'(wr_ptr_r) < int'(DEPTH)) && (int'(rd_ptr_r) < int'(DEPTH)));
 
   a_pop_held :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      !empty && !i_pop_ready |=> o_pop_valid && $stable(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !empty && !i_pop_ready |=> o_pop_valid && $stable(
       o_pop_data
   ));
 

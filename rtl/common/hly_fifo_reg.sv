@@ -41,8 +41,7 @@ module hly_fifo_reg #(
   // Head register
   // ==========================================================================
 
-  // The head loads from the body first, so order holds, and takes a push
-  // directly only when the body is empty.
+  // Head loads from body first
   assign o_push_ready = (o_count != cnt_t'(DEPTH));
   assign head_load    = !head_valid_r || i_pop_ready;
   assign body_pop     = head_load && body_valid;
@@ -117,8 +116,7 @@ module hly_fifo_reg #(
   assert property (@(posedge i_clk) disable iff (!i_rst_n) body_push |-> body_push_ready);
 
   a_head_held :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_pop_valid && !i_pop_ready |=> o_pop_valid && $stable(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_pop_valid && !i_pop_ready |=> o_pop_valid && $stable(
       o_pop_data
   ));
 `endif

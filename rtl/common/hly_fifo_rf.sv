@@ -46,10 +46,8 @@ module hly_fifo_rf #(
   // Handshakes
   // ==========================================================================
 
-  // The head is the register file's own read register, which holds between
-  // reads, and a read refills it whenever it is empty or being taken. An entry
-  // written in cycle t can be read in t+1, so a queue needs three entries to
-  // pass one entry a cycle.
+  // The head is the register file's own read register. An entry written in cycle t
+  // can be read in t+1, so a queue needs three entries to pass one a cycle.
   assign o_push_ready = (count_r != cnt_t'(DEPTH));
   assign push         = i_push_valid && o_push_ready;
   assign pop          = head_valid_r && i_pop_ready;
@@ -61,8 +59,7 @@ module hly_fifo_rf #(
   // Pointers and counts
   // ==========================================================================
 
-  // count_r holds every entry, the head included, and stored_r only those
-  // not yet read, so a slot is free again once its entry is in the head
+  // Entries counted and stored
   always_comb begin
     count_nxt  = count_r;
     stored_nxt = stored_r;
@@ -131,8 +128,7 @@ module hly_fifo_rf #(
   assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(count_r) <= int'(DEPTH));
 
   a_count_split :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      int'(count_r) == int'(stored_r) + int'(head_valid_r));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(count_r) == int'(stored_r) + int'(head_valid_r));
 
   a_pointer_gap :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -143,8 +139,7 @@ module hly_fifo_rf #(
       (int'(wr_ptr_r) < int'(DEPTH)) && (int'(rd_ptr_r) < int'(DEPTH)));
 
   a_pop_held :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_pop_valid && !i_pop_ready |=> o_pop_valid && $stable(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_pop_valid && !i_pop_ready |=> o_pop_valid && $stable(
       o_pop_data
   ));
 `endif

@@ -24,7 +24,7 @@ module hly_rf_1r1w #(
   // Macro choice
   // ==========================================================================
 
-  // Footprint is the macro area with its 2 um placement halo, in um2
+  // Footprint in um2, 2 um halo
   localparam int unsigned KINDS = 3;
   localparam int unsigned K_64X64 = 0;
   localparam int unsigned K_128X64 = 1;
@@ -91,8 +91,7 @@ module hly_rf_1r1w #(
   logic [WIDTH-1:0] read_data;
 
 `ifndef SYNTHESIS
-  // Every flip is kept in a log that each tile walks from its own position,
-  // so that several flips in one time step are all applied.
+  // Flip log per tile
   int unsigned flip_addr_log[$];
   int unsigned flip_bit_log [$];
   event        flip_request;
@@ -113,7 +112,7 @@ module hly_rf_1r1w #(
       end
     end
 
-    // Plain always, because the test hook also writes the array
+    // Plain always, because the test hook also writes the array.
     always @(posedge i_clk) begin
       if (i_we) begin
         storage_r[i_waddr] <= (storage_r[i_waddr] & ~i_wmask) | (i_wdata & i_wmask);
@@ -128,8 +127,7 @@ module hly_rf_1r1w #(
     always @(flip_request) begin
       while (flips_done < flip_addr_log.size()) begin
         if (flip_addr_log[flips_done] < DEPTH && flip_bit_log[flips_done] < WIDTH) begin
-          storage_r[ADDR_W'(flip_addr_log[flips_done])][$clog2(WIDTH)'(flip_bit_log[flips_done])] ^=
-              1'b1;
+          storage_r[ADDR_W'(flip_addr_log[flips_done])][$clog2(WIDTH)'(flip_bit_log[flips_done])] ^= 1'b1;
         end
         flips_done++;
       end
@@ -235,8 +233,7 @@ module hly_rf_1r1w #(
 
         always @(flip_request) begin
           while (flips_done < flip_addr_log.size()) begin
-            if (flip_addr_log[flips_done] / MACRO_D == r && flip_bit_log[flips_done] / MACRO_W == c)
-            begin
+            if (flip_addr_log[flips_done] / MACRO_D == r && flip_bit_log[flips_done] / MACRO_W == c) begin
               g_macro.u_macro.flip(MACRO_A'(flip_addr_log[flips_done] % MACRO_D), $clog2(MACRO_W
                                    )'(flip_bit_log[flips_done] % MACRO_W));
             end
@@ -254,7 +251,7 @@ module hly_rf_1r1w #(
       end
     end
 
-    // Row select over the rows only, so odd row counts have no out-of-range read
+    // Row select within row count
     always_comb begin
       row_rdata = tile_rdata[0][WIDTH-1:0];
       for (int unsigned r = 1; r < ROWS; r++) begin
@@ -272,8 +269,7 @@ module hly_rf_1r1w #(
   // Read latency
   // ==========================================================================
 
-  // The read pipe has no reset, because its valid bit follows i_re after one
-  // cycle and o_rdata is undefined until the first read.
+  // Read pipe without reset
   if (READ_LAT == 2) begin : g_lat2
     logic             read_valid_r;
     logic [WIDTH-1:0] rdata_r;
@@ -314,9 +310,8 @@ module hly_rf_1r1w #(
   a_write_address_range :
   assert property (@(posedge i_clk) i_we |-> int'(i_waddr) < int'(DEPTH));
 
-  // The wrapper has no reset, and its controls come from registers that are
-  // unknown until the first clock edge of the owner's reset. The check starts
-  // at the second edge, because disable iff reads the current value.
+  // The wrapper has no reset and its controls are unknown until the owner's first
+  // reset edge. The check starts at the second edge because disable iff reads the current value.
   bit [1:0] clocked;
   always @(posedge i_clk) clocked <= {clocked[0], 1'b1};
 

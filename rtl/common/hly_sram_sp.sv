@@ -5,9 +5,7 @@
 module hly_sram_sp #(
     parameter int unsigned WIDTH   = 64,
     parameter int unsigned DEPTH   = 256,
-    // The command register replaces the read register, so the read latency
-    // stays two cycles and the read data is valid only in the cycle after it.
-    parameter bit          CMD_REG = 1'b0
+    parameter bit          CMD_REG = 1'b0  // replaces the read register, data valid one cycle
 ) (
     input  logic                     i_clk,
     input  logic                     i_en,
@@ -24,7 +22,7 @@ module hly_sram_sp #(
   // Macro choice
   // ==========================================================================
 
-  // Footprint is the macro area with its 2 um placement halo, in um2
+  // Footprint in um2, 2 um halo
   localparam int unsigned KINDS = 7;
   localparam int unsigned K_256X256 = 0;
   localparam int unsigned K_64X256 = 1;
@@ -105,10 +103,8 @@ module hly_sram_sp #(
   localparam int unsigned ROW_W = (ROWS > 1) ? $clog2(ROWS) : 1;
 
 `ifndef SYNTHESIS
-  // Every flip is kept in a log that each tile walks from its own position,
-  // so that several flips in one time step are all applied. With CMD_REG a
-  // flip waits until the second falling edge, so it meets the accesses it
-  // would meet without the command register.
+  // Every flip is logged per tile. With CMD_REG a flip waits for the second falling
+  // edge to meet the accesses it would meet without the command register.
   int unsigned flip_addr_log [$];
   int unsigned flip_bit_log  [$];
   int unsigned flip_due_log  [$];
@@ -143,7 +139,7 @@ module hly_sram_sp #(
       logic [ADDR_W-1:0] addr_r;
       logic [ WIDTH-1:0] wdata_r;
 
-      // No reset, as for the read pipe
+      // Enable copy without reset
       always_ff @(posedge i_clk) begin
         en_r <= i_en;
         if (i_en) begin
@@ -168,8 +164,7 @@ module hly_sram_sp #(
       assign access_wdata = i_wdata;
       assign o_rdata      = rdata_r;
 
-      // The read pipe has no reset, because its valid bit follows i_en after
-      // one cycle and o_rdata is undefined until the first read.
+      // Read pipe without reset
       always_ff @(posedge i_clk) begin
         read_valid_r <= i_en && !i_we;
         if (read_valid_r) begin
@@ -178,7 +173,7 @@ module hly_sram_sp #(
       end
     end
 
-    // Plain always, because the test hook also writes the array
+    // Plain always, because the test hook also writes the array.
     always @(posedge i_clk) begin
       if (access_en && access_we) begin
         storage_r[access_addr] <= access_wdata;
@@ -197,8 +192,7 @@ module hly_sram_sp #(
     always @(flip_request) begin
       while (flips_done < flip_addr_log.size() && flip_due_log[flips_done] <= falling_edges) begin
         if (flip_addr_log[flips_done] < DEPTH && flip_bit_log[flips_done] < WIDTH) begin
-          storage_r[ADDR_W'(flip_addr_log[flips_done])][$clog2(WIDTH)'(flip_bit_log[flips_done])] ^=
-              1'b1;
+          storage_r[ADDR_W'(flip_addr_log[flips_done])][$clog2(WIDTH)'(flip_bit_log[flips_done])] ^= 1'b1;
         end
         flips_done++;
       end
@@ -257,15 +251,14 @@ module hly_sram_sp #(
       logic               row_we;
       logic [MACRO_A-1:0] row_addr;
 
-      // Each row of tiles gets its own copy of the command registers, so no
-      // flop drives the pins of every macro
+      // Command registers per row
       if (CMD_REG) begin : g_cmd_reg
         logic               en_r;
         logic               we_r;
         logic [MACRO_A-1:0] addr_r;
 
-        // The enable copies have no reset, because users start no access before
-        // their own reset ends.
+        // The enable copies have no reset, because users start no access before their own
+        // reset ends.
         always_ff @(posedge i_clk) begin
           en_r <= i_en && (row == ROW_W'(r));
           if (i_en) begin
@@ -369,8 +362,7 @@ module hly_sram_sp #(
 
         always @(flip_request) begin
           while (flips_done < flip_addr_log.size() && flip_due_log[flips_done] <= falling_edges) begin
-            if (flip_addr_log[flips_done] / MACRO_D == r && flip_bit_log[flips_done] / MACRO_W == c)
-            begin
+            if (flip_addr_log[flips_done] / MACRO_D == r && flip_bit_log[flips_done] / MACRO_W == c) begin
               g_macro.u_macro.flip(MACRO_A'(flip_addr_log[flips_done] % MACRO_D), $clog2(MACRO_W
                                    )'(flip_bit_log[flips_done] % MACRO_W));
             end
@@ -381,7 +373,7 @@ module hly_sram_sp #(
       end
     end
 
-    // Row select over the rows only, so odd row counts have no out-of-range read
+    // Row select within row count
     always_comb begin
       row_rdata = tile_rdata[0][WIDTH-1:0];
       for (int unsigned r = 1; r < ROWS; r++) begin
@@ -391,8 +383,7 @@ module hly_sram_sp #(
       end
     end
 
-    // Row of the access, then the row select straight to o_rdata or to an
-    // output register
+    // Row select to output
     always_ff @(posedge i_clk) begin
       read_row_r <= access_row;
     end
@@ -403,8 +394,7 @@ module hly_sram_sp #(
       logic             read_valid_r;
       logic [WIDTH-1:0] rdata_r;
 
-      // The read pipe has no reset, because its valid bit follows i_en after
-      // one cycle and o_rdata is undefined until the first read.
+      // Read pipe without reset
       always_ff @(posedge i_clk) begin
         read_valid_r <= i_en && !i_we;
         if (read_valid_r) begin
@@ -439,9 +429,8 @@ module hly_sram_sp #(
   a_address_range :
   assert property (@(posedge i_clk) i_en |-> int'(i_addr) < int'(DEPTH));
 
-  // The wrapper has no reset, and its controls come from registers that are
-  // unknown until the first clock edge of the owner's reset. The check starts
-  // at the second edge, because disable iff reads the current value.
+  // The wrapper has no reset and its controls are unknown until the owner's first
+  // reset edge. The check starts at the second edge because disable iff reads the current value.
   bit [1:0] clocked;
   always @(posedge i_clk) clocked <= {clocked[0], 1'b1};
 

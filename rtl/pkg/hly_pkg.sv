@@ -137,7 +137,7 @@ package hly_pkg;
     MODE_RSVD   = 2'd3
   } hly_mode_e;
 
-  // Ring overrun policy, reserved value 3 acts as drop-newest
+  // Reserved value 3 drops newest
   typedef enum logic [1:0] {
     POLICY_BACKPRESSURE = 2'd0,
     POLICY_OVERWRITE    = 2'd1,
@@ -189,7 +189,7 @@ package hly_pkg;
   } hly_cfg_t;
 
   // ==========================================================================
-  // Line requests and responses (sources, crossbar, slices)
+  // Line requests and responses
   // ==========================================================================
 
   typedef enum logic [2:0] {
@@ -247,7 +247,7 @@ package hly_pkg;
   } hly_wr_ack_t;
 
   // ==========================================================================
-  // Host port uncached stream to memory port
+  // Host uncached stream
   // ==========================================================================
 
   typedef struct packed {
@@ -460,7 +460,7 @@ package hly_pkg;
   // Address helpers
   // ==========================================================================
 
-  // Slice index of a line: low line bits XOR the fold of the tag
+  // Slice index of a line
   function automatic logic [7:0] slice_of(la_t la, int unsigned sb, int unsigned xb);
     logic [7:0] fold;
     logic [7:0] low;

@@ -346,7 +346,7 @@ module hly_llc
   logic           retire_valid;
   hly_retire_t    retire;
 
-  // The port takes beats only once the slices are initialized and the record ring is enabled
+  // Stash port waits for init
   assign stash_enable = init_done && rec_cfg.en;
 
   hly_stash u_stash (
@@ -668,7 +668,7 @@ module hly_llc
   a_apb_ready :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_apb_psel && i_apb_penable |-> o_apb_pready);
 
-  // No ready and no memory request while the slices initialize
+  // Quiet while slices initialize
   a_quiet_until_init :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       !init_done |-> (o_host_awready == '0) && (o_host_arready == '0) && (o_host_wready == '0)

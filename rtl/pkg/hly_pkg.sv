@@ -324,13 +324,19 @@ package hly_pkg;
   // Stash header on TUSER
   // ==========================================================================
 
+  localparam int unsigned HDR_RSVD_W = 16;
+  localparam int unsigned HDR_LEN_W = 13;
+  localparam int unsigned HDR_CRC_W = 32;
+  localparam int unsigned HDR_TIME_W = 64;
+  localparam int unsigned SEQ_BITS = 32;
+
   typedef struct packed {
-    logic [15:0] rsvd;
-    logic [2:0]  channel;
-    logic [12:0] length;
-    logic [31:0] crc;
-    logic [63:0] timestamp;
-    logic [31:0] seq;
+    logic [HDR_RSVD_W-1:0] rsvd;
+    logic [CHAN_W-1:0]     channel;
+    logic [HDR_LEN_W-1:0]  length;
+    logic [HDR_CRC_W-1:0]  crc;
+    logic [HDR_TIME_W-1:0] timestamp;
+    logic [SEQ_BITS-1:0]   seq;
   } hly_stash_hdr_t;
 
   // ==========================================================================
@@ -346,7 +352,6 @@ package hly_pkg;
   localparam int unsigned BEATS_W = 16;
   localparam int unsigned STASH_SLOTS = 32;
   localparam int unsigned STASH_SLOT_W = 5;
-  localparam int unsigned SEQ_BITS = 32;
   localparam int unsigned RING_OFF_W = 24;
 
   typedef logic [STAGE_W-1:0] stage_idx_t;
@@ -377,12 +382,12 @@ package hly_pkg;
 
   // Closed burst with its CRC
   typedef struct packed {
-    hly_stash_hdr_t     hdr;
-    logic [BEATS_W-1:0] beats;
-    stage_idx_t         first;
-    burst_lines_t       lines;
-    hly_drop_e          fault;
-    logic [31:0]        crc_calc;
+    hly_stash_hdr_t       hdr;
+    logic [BEATS_W-1:0]   beats;
+    stage_idx_t           first;
+    burst_lines_t         lines;
+    hly_drop_e            fault;
+    logic [HDR_CRC_W-1:0] crc_calc;
   } hly_burst_t;
 
   // Tracker input and result
@@ -393,9 +398,9 @@ package hly_pkg;
   } hly_track_req_t;
 
   typedef struct packed {
-    hly_class_e  cls;
-    hly_drop_e   drop;
-    logic [31:0] lost;
+    hly_class_e          cls;
+    hly_drop_e           drop;
+    logic [SEQ_BITS-1:0] lost;
   } hly_track_res_t;
 
   // Ring decision: request and grant

@@ -47,14 +47,17 @@ module hly_host_rd
   // Acceptance
   // ==========================================================================
 
-  logic                split_push_ready;
-  logic                split_valid;
-  hly_host_txn_t       split_head;
-  hly_host_txn_t       split_in;
-  logic                split_pop;
-  logic                accept;
-  logic          [1:0] split_count;
-  logic                unused_count;
+  localparam int unsigned SPLIT_DEPTH = 2;
+  localparam int unsigned SPLIT_CNT_W = $clog2(SPLIT_DEPTH + 1);
+
+  logic                            split_push_ready;
+  logic                            split_valid;
+  hly_host_txn_t                   split_head;
+  hly_host_txn_t                   split_in;
+  logic                            split_pop;
+  logic                            accept;
+  logic          [SPLIT_CNT_W-1:0] split_count;
+  logic                            unused_count;
 
   assign unused_count = ^split_count;
   assign o_txn_ready  = i_rtxn_ok && split_push_ready;
@@ -69,7 +72,7 @@ module hly_host_rd
   // Refused reads bypass the split
   hly_fifo #(
       .T     (hly_host_txn_t),
-      .DEPTH (2),
+      .DEPTH (SPLIT_DEPTH),
       .BYPASS(1'b1)
   ) u_split_fifo (
       .i_clk       (i_clk),

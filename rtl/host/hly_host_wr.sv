@@ -60,6 +60,8 @@ module hly_host_wr
 );
 
   localparam int unsigned HALF_BYTES = HOST_STRB_W;
+  localparam int unsigned OUT_DEPTH = 2;
+  localparam int unsigned OUT_CNT_W = $clog2(OUT_DEPTH + 1);
 
   typedef logic [PEND_W-1:0] pend_t;
 
@@ -69,10 +71,10 @@ module hly_host_wr
     unc_seq_t     mark;
   } piece_t;
 
-  logic [TXN_W:0] order_count;
-  logic [    1:0] line_count;
-  logic [    1:0] piece_count;
-  logic           unused_inputs;
+  logic [      TXN_W:0] order_count;
+  logic [OUT_CNT_W-1:0] line_count;
+  logic [OUT_CNT_W-1:0] piece_count;
+  logic                 unused_inputs;
 
   assign unused_inputs = ^{i_txn.consume, i_txn.visits, i_txn.line_mask, i_txn.first_full,
                            i_txn.last_full, i_txn.mid_full, i_txn.first_beats, i_txn.mid_beats,
@@ -319,7 +321,7 @@ module hly_host_wr
 
   hly_fifo #(
       .T     (hly_req_t),
-      .DEPTH (2),
+      .DEPTH (OUT_DEPTH),
       .BYPASS(1'b0)
   ) u_line_fifo (
       .i_clk       (i_clk),
@@ -342,7 +344,7 @@ module hly_host_wr
 
   hly_fifo #(
       .T     (piece_t),
-      .DEPTH (2),
+      .DEPTH (OUT_DEPTH),
       .BYPASS(1'b0)
   ) u_piece_fifo (
       .i_clk       (i_clk),

@@ -24,7 +24,7 @@ module hly_rf_1r1w #(
   // Macro choice
   // ==========================================================================
 
-  // Footprint in um2, 2 um halo
+  // Area with 2 um halo
   localparam int unsigned KINDS = 3;
   localparam int unsigned K_64X64 = 0;
   localparam int unsigned K_128X64 = 1;
@@ -311,7 +311,8 @@ module hly_rf_1r1w #(
   assert property (@(posedge i_clk) i_we |-> int'(i_waddr) < int'(DEPTH));
 
   // The wrapper has no reset and its controls are unknown until the owner's first
-  // reset edge. The check starts at the second edge because disable iff reads the current value.
+  // reset edge. The check starts at the second edge, because disable iff reads the
+  // current value.
   bit [1:0] clocked;
   always @(posedge i_clk) clocked <= {clocked[0], 1'b1};
 

@@ -22,7 +22,7 @@ module hly_sram_sp #(
   // Macro choice
   // ==========================================================================
 
-  // Footprint in um2, 2 um halo
+  // Area with 2 um halo
   localparam int unsigned KINDS = 7;
   localparam int unsigned K_256X256 = 0;
   localparam int unsigned K_64X256 = 1;
@@ -430,7 +430,8 @@ module hly_sram_sp #(
   assert property (@(posedge i_clk) i_en |-> int'(i_addr) < int'(DEPTH));
 
   // The wrapper has no reset and its controls are unknown until the owner's first
-  // reset edge. The check starts at the second edge because disable iff reads the current value.
+  // reset edge. The check starts at the second edge, because disable iff reads the
+  // current value.
   bit [1:0] clocked;
   always @(posedge i_clk) clocked <= {clocked[0], 1'b1};
 

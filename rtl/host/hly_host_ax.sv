@@ -75,7 +75,7 @@ module hly_host_ax
   assign o_ready = i_enable && skid_ready && (!i_commit_pending || (seen_r && clear_r));
   assign take    = i_valid && o_ready;
 
-  // Burst checks ahead of the slice
+  // Burst checks before the slice
   span_t in_bytes;
   span_t in_end;
   logic  in_wrap_ok;
@@ -359,10 +359,8 @@ module hly_host_ax
   // Window decode and translation
   // ==========================================================================
 
-  // The winner found at the handshake travels with the address, and a
-  // window stays busy while the slice holds an address in it. A swap between
-  // the handshake and the decode only changes windows that hold nothing in
-  // the slice, so the decode is that of the handshake's table.
+  // The winner found at the handshake travels with the address. A swap before the
+  // decode only changes windows with nothing in the slice, so the decode matches.
   hly_decode_t               dec_pick;
   mb_t                       addr_mb;
   (* keep *)

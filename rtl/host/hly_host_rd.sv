@@ -135,7 +135,7 @@ module hly_host_rd
     end
   end
 
-  // Uncached pieces or crossbar
+  // Route to stream or crossbar
   assign o_req_valid = src_vld && slot_ok && !src.uncached;
 
   // Wait for earlier write pieces

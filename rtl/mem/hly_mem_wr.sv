@@ -648,7 +648,7 @@ module hly_mem_wr
   a_unc_id_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) b_unc |-> int'(b_id_r) < MEM_WR_IDS + UNC_STREAMS);
 
-  // Busy write IDs accounted
+  // Busy write ID accounting
   logic [INFLIGHT_W:0] busy_ids;
   logic [INFLIGHT_W:0] logging_ids;
   logic [INFLIGHT_W:0] unc_writes;

@@ -75,9 +75,6 @@ module hly_regs
 
   localparam int unsigned SLICE_BITS = $clog2(SLICES);
   localparam int unsigned SET_BITS = $clog2(SETS);
-  localparam reg_word_t WIN_MODE_BITS = reg_word_t'(12);
-  localparam reg_word_t RING_CTRL_FIELDS = ring_ctrl_word(1'b1, '1, '1);
-  localparam reg_word_t REC_CTRL_FIELDS = rec_ctrl_word(1'b1, '1);
   localparam reg_word_t CONFIG_VALUE = {16'd0, 8'(WAYS), 4'(SET_BITS), 4'(SLICE_BITS)};
 
   // ==========================================================================
@@ -138,39 +135,16 @@ module hly_regs
   hly_err_t       [        N_ERR:0] errors;
   logic           [        N_ERR:0] error_valid;
 
-  // Setup-phase write checks
-  logic           [            2:0] setup_unit;
-  reg_word_t                        setup_ring_ctrl;
-  reg_word_t                        setup_rec_ctrl;
-  reg_word_t                        setup_win_ctrl;
-  reg_word_t                        setup_win_value;
-  reg_word_t                        setup_ring_word;
-  reg_word_t                        setup_rec_word;
-  hly_ring_ptr_t  [      RINGS-1:0] setup_ring_cons;
-  hly_ring_ptr_t  [      RINGS-1:0] setup_ring_value;
-  hly_cons_span_t [      RINGS-1:0] setup_ring_span;
-  logic           [      RINGS-1:0] setup_ring_fits;
-  hly_ring_ptr_t                    setup_rec_value;
-  hly_cons_span_t                   setup_rec_span;
-  logic                             rec_cons_ok;
-  logic                             ring_clears_en;
-  logic                             rec_clears_en;
-  logic                             mode_three_write;
+  // Write checks made at setup
   logic                             read_only_r;
-  logic                             read_only_nxt;
   logic                             refused_r;
-  logic                             refused_nxt;
   logic                             ring_cons_check_r;
-  logic                             ring_cons_check_nxt;
   logic                             rec_cons_check_r;
-  logic                             rec_cons_check_nxt;
+  logic                             pend_check_r;
+  logic                             maint_check_r;
   logic           [      RINGS-1:0] ring_fits_r;
   logic                             rec_fits_r;
   logic                             cons_bad;
-  logic                             pend_check_r;
-  logic                             pend_check_nxt;
-  logic                             maint_check_r;
-  logic                             maint_check_nxt;
 
   // Access phase
   logic                             setup;
@@ -302,127 +276,33 @@ module hly_regs
     end
   end
 
-  // Address, data and strobes hold from setup to access, so the checks are made
-  // at setup and registered, which keeps the strobes off PSLVERR. A consumer
-  // pointer moved in the setup cycle is taken at its new value, and a producer
-  // pointer only moves ahead, so a value in order at setup stays in order.
-  assign setup_unit = sel.unit[2:0];
-  assign setup_ring_ctrl = ring_ctrl_word(
-      ring_r[setup_unit].en, ring_r[setup_unit].policy, ring_r[setup_unit].channel_map
+  hly_regs_check u_check (
+      .i_clk            (i_clk),
+      .i_rst_n          (i_rst_n),
+      .i_setup          (setup),
+      .i_sel            (sel),
+      .i_apb_pwdata     (i_apb_pwdata),
+      .i_apb_pstrb      (i_apb_pstrb),
+      .i_byte_mask      (byte_mask),
+      .i_shadow         (shadow_r),
+      .i_ring           (ring_r),
+      .i_rec_en         (rec_r.en),
+      .i_rec_part       (rec_r.part),
+      .i_rec_size       (rec_r.size),
+      .i_rec_cons       (rec_r.cons),
+      .i_ring_cons_set  (i_ring_cons_set),
+      .i_ring_cons      (i_ring_cons),
+      .i_ring_prod      (i_ring_prod),
+      .i_rec_prod       (i_rec_prod),
+      .o_read_only      (read_only_r),
+      .o_refused        (refused_r),
+      .o_pend_check     (pend_check_r),
+      .o_maint_check    (maint_check_r),
+      .o_ring_cons_check(ring_cons_check_r),
+      .o_rec_cons_check (rec_cons_check_r),
+      .o_ring_fits      (ring_fits_r),
+      .o_rec_fits       (rec_fits_r)
   );
-  assign setup_rec_ctrl = rec_ctrl_word(rec_r.en, rec_r.part);
-  assign setup_win_ctrl = win_word(shadow_r[sel.unit], WIN_CTRL);
-
-  // Consumer pointer order, checked on every ring at once and registered per
-  // ring. The access phase picks the ring, so the address decode stays off
-  // the comparators and they cannot be shared behind a ring mux.
-  always_comb begin
-    for (int unsigned r = 0; r < RINGS; r++) begin
-      hly_cons_span_t [1:0] spans;
-      setup_ring_cons[r] = i_ring_cons_set[r] ? i_ring_cons[r] : ring_r[r].cons;
-      setup_ring_value[r] =
-          merge_ptr(setup_ring_cons[r], i_apb_pwdata[31], i_apb_pwdata[PTR_OFF_W-1:0], i_apb_pstrb);
-      spans = cons_spans(setup_ring_cons[r], i_ring_prod[r], ring_r[r].size);
-      setup_ring_span[r] = spans[setup_ring_value[r].wrap!=setup_ring_cons[r].wrap];
-      setup_ring_fits[r] =
-          cons_in_span(setup_ring_span[r], setup_ring_value[r].off, ring_r[r].size);
-    end
-  end
-
-  always_comb begin
-    hly_cons_span_t [1:0] spans;
-    setup_rec_value =
-        merge_ptr(rec_r.cons, i_apb_pwdata[31], i_apb_pwdata[PTR_OFF_W-1:0], i_apb_pstrb);
-    spans = cons_spans(rec_r.cons, i_rec_prod, rec_r.size);
-    setup_rec_span = spans[setup_rec_value.wrap!=rec_r.cons.wrap];
-  end
-
-  assign rec_cons_ok = cons_in_span(setup_rec_span, setup_rec_value.off, rec_r.size);
-  assign setup_win_value = merge(setup_win_ctrl, i_apb_pwdata, byte_mask);
-  assign mode_three_write = ((setup_win_value & WIN_MODE_BITS) == WIN_MODE_BITS);
-
-  // Only a write that clears EN alone, fields compared, reaches an enabled ring
-  assign setup_ring_word = merge(setup_ring_ctrl, i_apb_pwdata, byte_mask);
-  assign setup_rec_word = merge(setup_rec_ctrl, i_apb_pwdata, byte_mask);
-  assign ring_clears_en = ((setup_ring_word & RING_CTRL_FIELDS)
-                           == (setup_ring_ctrl & ~reg_word_t'(1)));
-  assign rec_clears_en = ((setup_rec_word & REC_CTRL_FIELDS) == (setup_rec_ctrl & ~reg_word_t'(1)));
-
-  always_comb begin
-    read_only_nxt       = 1'b0;
-    refused_nxt         = 1'b0;
-    ring_cons_check_nxt = 1'b0;
-    rec_cons_check_nxt  = 1'b0;
-    pend_check_nxt      = 1'b0;
-    maint_check_nxt     = 1'b0;
-    case (sel.kind)
-      K_ID, K_CONFIG, K_STATUS, K_ERR_INFO, K_ERR_ADDR_LO, K_ERR_ADDR_HI, K_WIN_ACTIVE,
-      K_PART_COUNT, K_CH_CLASS: begin
-        read_only_nxt = 1'b1;
-      end
-      K_COMMIT: pend_check_nxt = 1'b1;
-      K_WIN_SHADOW: begin
-        pend_check_nxt = 1'b1;
-        refused_nxt    = (sel.word[1:0] == WIN_CTRL) && mode_three_write;
-      end
-      K_RING: begin
-        case (sel.word[2:0])
-          RING_PROD, RING_LOSS_LO, RING_LOSS_HI: read_only_nxt = 1'b1;
-          RING_CONS: ring_cons_check_nxt = 1'b1;
-          RING_WMARK: refused_nxt = 1'b0;
-          RING_CTRL: refused_nxt = ring_r[setup_unit].en && !ring_clears_en;
-          default: refused_nxt = ring_r[setup_unit].en;
-        endcase
-      end
-      K_REC: begin
-        case (sel.word[2:0])
-          REC_PROD:  read_only_nxt = 1'b1;
-          REC_CONS:  rec_cons_check_nxt = 1'b1;
-          REC_WMARK: refused_nxt = 1'b0;
-          REC_CTRL:  refused_nxt = rec_r.en && !rec_clears_en;
-          default:   refused_nxt = rec_r.en;
-        endcase
-      end
-      K_CHAN:   read_only_nxt = (sel.word[1:0] == CH_EXPECT);
-      K_MAINT: begin
-        case (sel.word[2:0])
-          MAINT_STATUS, MAINT_KEPT: read_only_nxt = 1'b1;
-          // The command word reads bit 31 as zero
-          MAINT_CMD: maint_check_nxt = i_apb_pstrb[3] && i_apb_pwdata[31];
-          default: refused_nxt = 1'b0;
-        endcase
-      end
-      default:  refused_nxt = 1'b0;
-    endcase
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      read_only_r       <= 1'b0;
-      refused_r         <= 1'b0;
-      ring_cons_check_r <= 1'b0;
-      rec_cons_check_r  <= 1'b0;
-      pend_check_r      <= 1'b0;
-      maint_check_r     <= 1'b0;
-    end else if (setup) begin
-      read_only_r       <= read_only_nxt;
-      refused_r         <= refused_nxt;
-      ring_cons_check_r <= ring_cons_check_nxt;
-      rec_cons_check_r  <= rec_cons_check_nxt;
-      pend_check_r      <= pend_check_nxt;
-      maint_check_r     <= maint_check_nxt;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      ring_fits_r <= '0;
-      rec_fits_r  <= 1'b0;
-    end else if (setup) begin
-      ring_fits_r <= setup_ring_fits;
-      rec_fits_r  <= rec_cons_ok;
-    end
-  end
 
   // ==========================================================================
   // Access phase
@@ -720,22 +600,6 @@ module hly_regs
       mode_three[w] = (shadow_r[w].mode == MODE_RSVD) || (active[w].mode == MODE_RSVD);
     end
   end
-
-  // Span check against direct check
-  logic [RINGS-1:0] ring_in_order;
-  logic             rec_in_order;
-
-  always_comb begin
-    for (int unsigned r = 0; r < RINGS; r++) begin
-      ring_in_order[r] =
-          cons_in_order(setup_ring_cons[r], i_ring_prod[r], setup_ring_value[r], ring_r[r].size);
-    end
-    rec_in_order = cons_in_order(rec_r.cons, i_rec_prod, setup_rec_value, rec_r.size);
-  end
-
-  a_cons_span_matches :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      setup |-> (setup_ring_fits == ring_in_order) && (rec_cons_ok == rec_in_order));
 
   a_access_after_setup :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) access |-> $past(setup));

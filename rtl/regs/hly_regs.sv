@@ -84,6 +84,7 @@ module hly_regs
   // APB state
   reg_sel_t                         sel_r;
   reg_sel_t                         sel;
+  unit_idx_t                        read_unit;
   reg_word_t                        rdata_r;
   reg_word_t                        rdata_nxt;
 
@@ -154,7 +155,7 @@ module hly_regs
   logic                             read_only;
   logic                             refused;
   logic                             accept;
-  logic           [            2:0] unit;
+  unit_idx_t                        unit;
   reg_word_t                        value;
   hly_ring_ptr_t                    ring_cons;
   hly_ring_ptr_t                    cons_value;
@@ -172,6 +173,7 @@ module hly_regs
   assign access = i_apb_psel && i_apb_penable;
   assign write  = access && i_apb_pwrite;
   assign sel    = decode(i_apb_paddr[APB_ADDR_W-1:2]);
+  assign read_unit = sel.unit[UNIT_IDX_W-1:0];
 
   always_comb begin
     rdata_nxt = '0;
@@ -190,24 +192,21 @@ module hly_regs
       K_ERR_ADDR_LO: rdata_nxt = log_entry.addr[31:0];
       K_ERR_ADDR_HI: rdata_nxt = reg_word_t'(log_entry.addr[PA_W-1:32]);
       K_ERR_COUNT:   rdata_nxt = {log_overflow, log_count};
-      K_PART_MASK:   rdata_nxt = reg_word_t'(cfg_r.part_mask[sel.unit[2:0]]);
+      K_PART_MASK:   rdata_nxt = reg_word_t'(cfg_r.part_mask[read_unit]);
       K_WIN_SHADOW:  rdata_nxt = win_word(shadow_r[sel.unit], sel.word[1:0]);
       K_WIN_ACTIVE:  rdata_nxt = win_word(active[sel.unit], sel.word[1:0]);
       K_RING: begin
         case (sel.word[2:0])
           RING_CTRL:
-          rdata_nxt = ring_ctrl_word(
-            ring_r[sel.unit[2:0]].en,
-            ring_r[sel.unit[2:0]].policy,
-            ring_r[sel.unit[2:0]].channel_map
-          );
-          RING_BASE: rdata_nxt = reg_word_t'(ring_r[sel.unit[2:0]].base);
-          RING_SIZE: rdata_nxt = reg_word_t'(ring_r[sel.unit[2:0]].size);
-          RING_PROD: rdata_nxt = ptr_word(i_ring_prod[sel.unit[2:0]]);
-          RING_CONS: rdata_nxt = ptr_word(ring_r[sel.unit[2:0]].cons);
-          RING_WMARK: rdata_nxt = reg_word_t'(ring_r[sel.unit[2:0]].wmark);
-          RING_LOSS_LO: rdata_nxt = count_word(i_ring_loss[sel.unit[2:0]], 1'b0);
-          default: rdata_nxt = count_word(i_ring_loss[sel.unit[2:0]], 1'b1);
+          rdata_nxt = ring_ctrl_word(ring_r[read_unit].en, ring_r[read_unit].policy,
+                                     ring_r[read_unit].channel_map);
+          RING_BASE: rdata_nxt = reg_word_t'(ring_r[read_unit].base);
+          RING_SIZE: rdata_nxt = reg_word_t'(ring_r[read_unit].size);
+          RING_PROD: rdata_nxt = ptr_word(i_ring_prod[read_unit]);
+          RING_CONS: rdata_nxt = ptr_word(ring_r[read_unit].cons);
+          RING_WMARK: rdata_nxt = reg_word_t'(ring_r[read_unit].wmark);
+          RING_LOSS_LO: rdata_nxt = count_word(i_ring_loss[read_unit], 1'b0);
+          default: rdata_nxt = count_word(i_ring_loss[read_unit], 1'b1);
         endcase
       end
       K_REC: begin
@@ -222,9 +221,9 @@ module hly_regs
       end
       K_CHAN: begin
         case (sel.word[1:0])
-          CH_CTRL:      rdata_nxt = reg_word_t'(chan_r[sel.unit[2:0]].en);
-          CH_START_SEQ: rdata_nxt = chan_r[sel.unit[2:0]].start_seq;
-          default:      rdata_nxt = i_ch_expect[sel.unit[2:0]];
+          CH_CTRL:      rdata_nxt = reg_word_t'(chan_r[read_unit].en);
+          CH_START_SEQ: rdata_nxt = chan_r[read_unit].start_seq;
+          default:      rdata_nxt = i_ch_expect[read_unit];
         endcase
       end
       K_MAINT: begin
@@ -240,15 +239,15 @@ module hly_regs
       end
       K_PART_COUNT: begin
         case (sel.word[2:1])
-          2'd0:    rdata_nxt = count_word(i_part_count[sel.unit[2:0]].occ, sel.word[0]);
-          2'd1:    rdata_nxt = count_word(i_part_count[sel.unit[2:0]].hit, sel.word[0]);
-          default: rdata_nxt = count_word(i_part_count[sel.unit[2:0]].miss, sel.word[0]);
+          2'd0:    rdata_nxt = count_word(i_part_count[read_unit].occ, sel.word[0]);
+          2'd1:    rdata_nxt = count_word(i_part_count[read_unit].hit, sel.word[0]);
+          default: rdata_nxt = count_word(i_part_count[read_unit].miss, sel.word[0]);
         endcase
       end
       K_CH_CLASS: begin
         for (int unsigned k = 0; k < CLASSES; k++) begin
           if (sel.word[3:1] == 3'(k)) begin
-            rdata_nxt = count_word(i_ch_class[sel.unit[2:0]][k], sel.word[0]);
+            rdata_nxt = count_word(i_ch_class[read_unit][k], sel.word[0]);
           end
         end
       end
@@ -311,7 +310,7 @@ module hly_regs
   // Every writable register reads back what it holds, so the word captured in
   // the setup phase is the base that the strobes merge into. Consumer pointers
   // also move by hardware and merge into their live value.
-  assign unit = sel_r.unit[2:0];
+  assign unit = sel_r.unit[UNIT_IDX_W-1:0];
   assign value = merge(rdata_r, i_apb_pwdata, byte_mask);
   assign ring_cons = ring_r[unit].cons;
   assign cons_value = merge_ptr(

@@ -38,7 +38,7 @@ module hly_regs_check
   localparam reg_word_t REC_CTRL_FIELDS = rec_ctrl_word(1'b1, '1);
 
   // Current values under the setup address
-  logic           [      2:0] setup_unit;
+  unit_idx_t                  setup_unit;
   reg_word_t                  setup_ring_ctrl;
   reg_word_t                  setup_rec_ctrl;
   reg_word_t                  setup_win_ctrl;
@@ -86,7 +86,7 @@ module hly_regs_check
   // at setup and registered, which keeps the strobes off PSLVERR. A consumer
   // pointer moved in the setup cycle is taken at its new value, and a producer
   // pointer only moves ahead, so a value in order at setup stays in order.
-  assign setup_unit = i_sel.unit[2:0];
+  assign setup_unit = i_sel.unit[UNIT_IDX_W-1:0];
   assign setup_ring_ctrl = ring_ctrl_word(
       i_ring[setup_unit].en, i_ring[setup_unit].policy, i_ring[setup_unit].channel_map
   );

@@ -183,6 +183,11 @@ package hly_regs_pkg;
     K_CH_CLASS
   } reg_kind_e;
 
+  // Ring, channel or partition number of a register group
+  localparam int unsigned UNIT_IDX_W = 3;
+
+  typedef logic [UNIT_IDX_W-1:0] unit_idx_t;
+
   // Decoded register
   typedef struct packed {
     reg_kind_e  kind;

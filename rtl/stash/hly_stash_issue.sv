@@ -7,6 +7,7 @@ module hly_stash_issue
   import hly_stash_rec_pkg::*;
 #(
     parameter int unsigned BURST_DEPTH = 8,
+    parameter int unsigned DEC_DEPTH   = 4,
     parameter int unsigned WORK_DEPTH  = 8,
     parameter int unsigned LINE_DEPTH  = 8
 ) (
@@ -121,7 +122,7 @@ module hly_stash_issue
 
   hly_fifo #(
       .T     (joined_t),
-      .DEPTH (4),
+      .DEPTH (DEC_DEPTH),
       .BYPASS(1'b0)
   ) u_dec_fifo (
       .i_clk       (i_clk),

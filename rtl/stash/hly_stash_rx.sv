@@ -4,6 +4,7 @@
 
 module hly_stash_rx
   import hly_pkg::*;
+  import hly_stash_crc_pkg::*;
 (
     input logic                i_clk,
     input logic                i_rst_n,
@@ -225,8 +226,8 @@ module hly_stash_rx
   // CRC
   // ==========================================================================
 
-  logic        crc_valid;
-  logic [31:0] crc;
+  logic             crc_valid;
+  logic [CRC_W-1:0] crc;
 
   hly_stash_crc u_crc (
       .i_clk  (i_clk),
@@ -315,11 +316,11 @@ module hly_stash_rx
   // Descriptor FIFO
   // ==========================================================================
 
-  logic                                  desc_push_ready;
-  logic                                  desc_next_valid;
-  hly_burst_t                            desc_next;
-  logic       [$clog2(DESC_DEPTH+1)-1:0] desc_count;
-  logic                                  unused_fifo;
+  logic       desc_push_ready;
+  logic       desc_next_valid;
+  hly_burst_t desc_next;
+  pend_t      desc_count;
+  logic       unused_fifo;
 
   hly_fifo_reg #(
       .T    (hly_burst_t),

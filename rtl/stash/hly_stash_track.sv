@@ -31,6 +31,7 @@ module hly_stash_track
   localparam int unsigned RESULT_DEPTH = 4;
   localparam int unsigned RESULT_PTR_W = $clog2(RESULT_DEPTH);
   localparam int unsigned FILL_W = $clog2(RESULT_DEPTH + 1);
+  localparam int unsigned HELD_W = $clog2(RESULT_DEPTH + 4 + 1);
 
   typedef logic [SEQ_WIDTH-1:0] seq_t;
   typedef logic [WINDOW-1:0] map_t;
@@ -40,6 +41,7 @@ module hly_stash_track
   typedef logic [GROUP_W-1:0] group_count_t;
   typedef logic [RESULT_PTR_W-1:0] result_ptr_t;
   typedef logic [FILL_W-1:0] fill_t;
+  typedef logic [HELD_W-1:0] held_t;
 
   // Map bit i stands for E+i and history bit i for E-WINDOW+i. Both halves
   // are kept as one vector, history low, so an advance is one right shift.
@@ -116,7 +118,7 @@ module hly_stash_track
   result_ptr_t                        result_rd_r;
   fill_t                              result_fill_r;
   logic                               result_pop;
-  logic           [              2:0] in_flight;
+  held_t                              in_flight;
 
   // ==========================================================================
   // Helpers
@@ -179,8 +181,8 @@ module hly_stash_track
 
   // A request is taken only while the request stage is empty, so the update
   // of one request is written before the next one reads its channel.
-  assign in_flight = 3'(b_valid_r) + 3'(c_valid_r) + 3'(d_valid_r);
-  assign o_ready   = !a_valid_r && (4'(in_flight) + 4'(result_fill_r) < 4'(RESULT_DEPTH));
+  assign in_flight = held_t'(b_valid_r) + held_t'(c_valid_r) + held_t'(d_valid_r);
+  assign o_ready   = !a_valid_r && (in_flight + held_t'(result_fill_r) < held_t'(RESULT_DEPTH));
   assign take      = i_valid && o_ready;
 
   always_ff @(posedge i_clk) begin
@@ -420,13 +422,13 @@ module hly_stash_track
   // ==========================================================================
 
 `ifndef SYNTHESIS
-  logic [3:0] outstanding_r;
+  held_t outstanding_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       outstanding_r <= '0;
     end else begin
-      outstanding_r <= outstanding_r + 4'(take) - 4'(o_valid && i_ready);
+      outstanding_r <= outstanding_r + held_t'(take) - held_t'(o_valid && i_ready);
     end
   end
 
@@ -457,7 +459,7 @@ module hly_stash_track
 
   a_one_result_per_request :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      outstanding_r == 4'(a_valid_r) + 4'(in_flight) + 4'(result_fill_r));
+      outstanding_r == held_t'(a_valid_r) + in_flight + held_t'(result_fill_r));
 
   a_result_requested :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_valid |-> outstanding_r != '0);

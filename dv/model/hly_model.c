@@ -2341,9 +2341,26 @@ void hly_model_race_begin(int slack, int64_t cycle) {
   memcpy(race.s0.table, m.active, sizeof(race.s0.table));
 }
 
+/* Whether a later stored burst of the episode wrote over the first ring line
+ * of burst k, as after a ring enable that sets the pointers back to 0 */
+static int race_line_rewritten(int k, uint64_t entries) {
+  uint32_t ring = (race.seen[k][1] >> 16) & 7;
+  uint64_t line = race.seen[k][7];
+  for (int j = k + 1; j < race.npend; j++) {
+    uint32_t word1 = race.seen[j][1];
+    uint64_t first = race.seen[j][7];
+    uint64_t lines = race.seen[j][4] / LINE_BYTES;
+    if (((word1 >> 8) & 0xFF) != DROP_NONE || ((word1 >> 4) & 7) > CLASS_GAP) continue;
+    if (((word1 >> 16) & 7) != ring) continue;
+    if (line >= first && line < first + lines) return 1;
+    if (entries != 0 && first + lines > entries && line < first + lines - entries) return 1;
+  }
+  return 0;
+}
+
 /* Host address of the first ring line of a burst that its record gives as
  * stored, or -1. Reading it through the final windows tells which table the
- * burst was decided under. */
+ * burst was decided under, unless a later burst wrote the same line. */
 int64_t hly_model_race_probe(int index) {
   int k = index - race.base;
   uint32_t word1;
@@ -2354,6 +2371,7 @@ int64_t hly_model_race_probe(int index) {
   word1 = race.seen[k][1];
   if (((word1 >> 8) & 0xFF) != DROP_NONE || ((word1 >> 4) & 7) > CLASS_GAP) return -1;
   r = &st.ring[(word1 >> 16) & 7];
+  if (race_line_rewritten(k, ring_entries(r->held))) return -1;
   mb = r->base & MB_MASK;
   w = lowest_hit(m.active, mb);
   if (w < 0 || m.commit_pending) return -1;

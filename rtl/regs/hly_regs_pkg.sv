@@ -390,7 +390,7 @@ package hly_regs_pkg;
     return (old & ~mask) | (value & mask);
   endfunction
 
-  // Pointer write with byte strobes: offset in bytes 0 to 2, wrap in byte 3
+  // Pointer write with byte strobes, offset in bytes 0 to 2 and wrap in byte 3
   function automatic hly_ring_ptr_t merge_ptr(hly_ring_ptr_t ptr, logic wrap,
                                               logic [PTR_OFF_W-1:0] off, logic [3:0] strb);
     hly_ring_ptr_t result;

@@ -379,7 +379,7 @@ module hly_stash_rx
   a_desc_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) close_valid_r2 |-> desc_push_ready);
 
-  // The joined CRC is this burst's: none of a later burst is final yet
+  // The joined CRC is this burst's, because no later burst's CRC is final yet
   logic crc_pending_r;
 
   always_ff @(posedge i_clk) begin

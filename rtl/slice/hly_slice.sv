@@ -107,6 +107,7 @@ module hly_slice
   payload_t                                   issue_payload;
   payload_t                                   pend_payload;
   mshr_vec_t                                  mshr_busy;
+  mshr_vec_t                                  mshr_blocked;
 
   logic                                       tag_en;
   logic                                       tag_we;
@@ -297,7 +298,8 @@ module hly_slice
       .i_rsp_count      (rsp_count),
       .o_op             (issue_op),
       .o_payload        (issue_payload),
-      .o_mshr_busy      (mshr_busy)
+      .o_mshr_busy      (mshr_busy),
+      .o_mshr_blocked   (mshr_blocked)
   );
 
   // ==========================================================================
@@ -449,6 +451,7 @@ module hly_slice
       .i_age_limit      (i_cfg.age_limit),
       .i_cmd            (mshr_cmd),
       .i_busy           (mshr_busy),
+      .i_blocked        (mshr_blocked),
       .o_valid          (mshr_valid),
       .o_la             (mshr_la),
       .o_locked         (mshr_locked),

@@ -62,7 +62,8 @@ module hly_slice_issue
     input  logic       [$clog2(RSP_DEPTH+1)-1:0] i_rsp_count,
     output op_t                                  o_op,
     output payload_t                             o_payload,
-    output mshr_vec_t                            o_mshr_busy
+    output mshr_vec_t                            o_mshr_busy,
+    output mshr_vec_t                            o_mshr_blocked
 );
 
   localparam int unsigned SB = $clog2(SLICES);
@@ -118,6 +119,7 @@ module hly_slice_issue
   op_t          walk_op;
   logic         fill_ok;
   logic         replay_ok;
+  logic         mshr_offer;
   logic         host_ok;
   logic         stash_ok;
   logic   [1:0] new_req;
@@ -291,6 +293,7 @@ module hly_slice_issue
   logic [CANDS-1:0] cand_ok;
   set_t             cand_set;
   logic             cand_busy;
+  logic [CANDS-1:0] cand_set_busy;
   logic             cand_slots;
   logic             cand_res;
 
@@ -316,6 +319,7 @@ module hly_slice_issue
     cand_slots = 1'b0;
     cand_res = 1'b0;
     cand_ok = '0;
+    cand_set_busy = '0;
     for (int unsigned idx = 0; idx < CANDS; idx++) begin
       // Set interlock and correction holds
       cand_set  = cand[idx].la[SB+XB-1:SB];
@@ -330,6 +334,7 @@ module hly_slice_issue
           cand_busy = 1'b1;
         end
       end
+      cand_set_busy[idx] = cand_busy;
 
       // Port slots and reservations
       cand_slots = !(cand[idx].tag_rd && tag_busy_r[1]) &&
@@ -344,10 +349,15 @@ module hly_slice_issue
   assign fix_ok = cand_ok[C_FIX];
   assign fill_ok = cand_ok[C_FILL];
   assign replay_ok = cand_ok[C_REPL];
-  assign host_ok = cand_ok[C_HOST];
-  assign stash_ok = cand_ok[C_STASH];
-  assign scrub_ok = cand_ok[C_SCRUB];
-  assign walk_ok = cand_ok[C_WALK];
+
+  // Requests and visits wait while a fill or replay is on offer. An offer can
+  // be turned away for its set in the cycle after an op of that set issues,
+  // and no op of lower priority may take the set of a waiting MSHR then.
+  assign mshr_offer = i_fill_cand || i_replay_cand;
+  assign host_ok = cand_ok[C_HOST] && !mshr_offer;
+  assign stash_ok = cand_ok[C_STASH] && !mshr_offer;
+  assign scrub_ok = cand_ok[C_SCRUB] && !mshr_offer;
+  assign walk_ok = cand_ok[C_WALK] && !mshr_offer;
 
   // ==========================================================================
   // Priority and the host/stash arbiter
@@ -500,6 +510,46 @@ module hly_slice_issue
   end
 
   // ==========================================================================
+  // MSHR sets under interlock or hold
+  // ==========================================================================
+
+  // The vector is registered to keep the set compares off the grant path.
+  // Stages 1 to ST_LAST-2 now are stages 2 to ST_LAST-1 in the next cycle,
+  // so only the op issued now and a hold pushed now are seen a cycle late,
+  // and such an entry is offered for one cycle and declined.
+  mshr_vec_t blocked_nxt;
+  mshr_vec_t blocked_r;
+  set_t      mshr_set;
+
+  always_comb begin
+    blocked_nxt = '0;
+    mshr_set    = '0;
+    for (int unsigned idx = 0; idx < MSHRS; idx++) begin
+      mshr_set = i_mshr_la[idx][SB+XB-1:SB];
+      for (int unsigned stage = 1; stage < ST_LAST - 1; stage++) begin
+        if (track_r[stage].valid && track_r[stage].set == mshr_set) begin
+          blocked_nxt[idx] = 1'b1;
+        end
+      end
+      for (int unsigned hold = 0; hold < FIX_DEPTH; hold++) begin
+        if (i_hold_valid[hold] && i_hold_la[hold][SB+XB-1:SB] == mshr_set) begin
+          blocked_nxt[idx] = 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      blocked_r <= '0;
+    end else begin
+      blocked_r <= blocked_nxt;
+    end
+  end
+
+  assign o_mshr_blocked = blocked_r;
+
+  // ==========================================================================
   // Assertions
   // ==========================================================================
 
@@ -537,6 +587,20 @@ module hly_slice_issue
   a_data_port_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       issue_op.valid && issue_op.data_early |-> !data_busy_r[4]);
+
+  // A fill or replay turned away for its set is offered again at most once,
+  // when a correction of that set is queued in the same cycle
+  a_replay_offer_moves :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_replay_cand && cand_set_busy[C_REPL] ##1
+      i_replay_cand && cand_set_busy[C_REPL] && $stable(i_replay_id) |=>
+      !(i_replay_cand && cand_set_busy[C_REPL] && $stable(i_replay_id)));
+
+  a_fill_offer_moves :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_fill_cand && cand_set_busy[C_FILL] ##1
+      i_fill_cand && cand_set_busy[C_FILL] && $stable(i_fill_id) |=>
+      !(i_fill_cand && cand_set_busy[C_FILL] && $stable(i_fill_id)));
 
   a_no_issue_before_init :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_enable |-> !issue_op.valid);

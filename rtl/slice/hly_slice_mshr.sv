@@ -11,6 +11,7 @@ module hly_slice_mshr
     input  age_t                   i_age_limit,
     input  mshr_cmd_t              i_cmd,
     input  mshr_vec_t              i_busy,
+    input  mshr_vec_t              i_blocked,
     output mshr_vec_t              o_valid,
     output la_t                    o_la             [MSHRS],
     output mshr_vec_t              o_locked,
@@ -123,12 +124,15 @@ module hly_slice_mshr
   // Candidates
   // ==========================================================================
 
+  // An entry whose set is interlocked or held leaves the request vectors, so
+  // the round-robin pointer passes it and the others are offered.
   always_comb begin
     for (int unsigned idx = 0; idx < MSHRS; idx++) begin
       send_req[idx] = valid_r[idx] && (state_r[idx] == MS_SEND);
-      fill_req[idx] = valid_r[idx] && (state_r[idx] == MS_FILLED) && !i_busy[idx];
+      fill_req[idx] = valid_r[idx] && (state_r[idx] == MS_FILLED) && !i_busy[idx] &&
+          !i_blocked[idx];
       replay_req[idx] = valid_r[idx] && (state_r[idx] == MS_REPLAY) && listed_r[idx] &&
-          !i_busy[idx];
+          !i_busy[idx] && !i_blocked[idx];
     end
   end
 

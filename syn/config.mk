@@ -59,6 +59,12 @@ export SKIP_LAST_GASP         = 1
 # floorplan only takes out its buffers instead of a full timing repair
 export REMOVE_ABC_BUFFERS     = 1
 
+# The units stay modules with the ports of the text from synthesis to the
+# routed netlist, so that the equivalence check can prove them one by one.
+# The hook keeps the flow's buffers and rebuilt logic off the unit ports.
+export OPENROAD_HIERARCHICAL = 1
+export PRE_FLOORPLAN_TCL     = $(SYN_DIR)/../tools/keep_modules.tcl
+
 # The reset is timed from clock tree synthesis on, after placement has
 # buffered its fan-out
 export PRE_CTS_TCL = $(SYN_DIR)/reset_delay.tcl

@@ -118,6 +118,8 @@ for unit in $units; do
   fi
 done
 while read -r name module values; do
+  rest=$(echo "$values" | sed -E "s/\.[A-Za-z_0-9]+\([0-9]+'s?h[0-9a-f]+\)//g; s/[ ,]//g")
+  [[ -z $rest ]] || { echo "parameters of $name not read: $rest" >&2; exit 1; }
   flags=""
   for pair in $(echo "$values" | grep -oE '\.[A-Za-z_0-9]+\([0-9]+'"'"'s?h[0-9a-f]+\)'); do
     [[ $pair =~ ^\.([A-Za-z_0-9]+)\([0-9]+\'s?h([0-9a-f]+)\)$ ]] \

@@ -48,10 +48,11 @@ export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN       = 2
 export PLACE_DENSITY     = 0.60
 
-# The build has about a million cells. Timing- and routability-driven global
-# placement are left off to keep the run within an hour and the memory of a
-# shared machine; timing is repaired after placement and after the clock tree.
-export GPL_TIMING_DRIVEN      = 0
+# The build has about a million cells. Routability-driven global placement is
+# left off to keep the run within the time and memory of a shared machine.
+# Placement is timing-driven because the long paths of the build are wires
+# between units that lie far apart on the die.
+export GPL_TIMING_DRIVEN      = 1
 export GPL_ROUTABILITY_DRIVEN = 0
 export SKIP_LAST_GASP         = 1
 

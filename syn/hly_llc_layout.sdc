@@ -15,11 +15,12 @@ set output_max  [expr {0.30 * $period}]
 set output_min  0
 
 # Insertion delay of the block's clock tree, from the clock input to the
-# flops. The layout build's tree is 11 buffers deep, about 660 to 690 ps at
-# the slow corner (make pnr, clock tree step). The SoC's tree reaches the
+# flops. The layout build's tree is 11 buffers deep and reaches the flops at
+# about 740 to 830 ps at the slow corner once timing and hold are repaired
+# (make pnr, clock tree and global route steps). The SoC's tree reaches the
 # flops beside the ports with the same delay, because the two trees are
 # balanced at their common root.
-set tree_latency 660
+set tree_latency 780
 
 create_clock -name clk -period $period [get_ports i_clk]
 

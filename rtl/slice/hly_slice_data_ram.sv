@@ -5,31 +5,32 @@
 module hly_slice_data_ram #(
     parameter int unsigned SETS = 512
 ) (
-    input  logic                              i_clk,
-    input  logic                              i_rst_n,
-    input  logic                              i_en,
-    input  logic                              i_we,
-    input  logic           [$clog2(SETS)+3:0] i_addr,
-    input  hly_pkg::line_t                    i_wdata,
-    output logic                              o_rvalid,
-    output hly_pkg::line_t                    o_rdata,
-    output logic           [             7:0] o_single,
-    output logic           [             7:0] o_double
+    input  logic                                     i_clk,
+    input  logic                                     i_rst_n,
+    input  logic                                     i_en,
+    input  logic                                     i_we,
+    input  logic           [       $clog2(SETS)+3:0] i_addr,
+    input  hly_pkg::line_t                           i_wdata,
+    output logic                                     o_rvalid,
+    output hly_pkg::line_t                           o_rdata,
+    output logic           [hly_pkg::DATA_WORDS-1:0] o_single,
+    output logic           [hly_pkg::DATA_WORDS-1:0] o_double
 );
 
-  localparam int unsigned WORDS = hly_pkg::LINE_W / 64;
-  localparam int unsigned CHECK_W = hly_slice_pkg::secded_bits(64);
-  localparam int unsigned CODE_W = 64 + CHECK_W;
+  localparam int unsigned WORD_W = hly_pkg::DATA_WORD_W;
+  localparam int unsigned WORDS = hly_pkg::DATA_WORDS;
+  localparam int unsigned CHECK_W = hly_slice_pkg::secded_bits(WORD_W);
+  localparam int unsigned CODE_W = WORD_W + CHECK_W;
   localparam int unsigned STORE_W = WORDS * CODE_W;
   localparam int unsigned DEPTH = SETS * hly_pkg::WAYS;
   localparam int unsigned ADDR_W = $clog2(DEPTH);
 
-  logic           [WORDS-1:0][       63:0] write_data;
+  logic           [WORDS-1:0][ WORD_W-1:0] write_data;
   logic           [WORDS-1:0][ CODE_W-1:0] write_code;
   logic           [WORDS-1:0][CHECK_W-1:0] write_check;
-  logic           [WORDS-1:0][       63:0] read_data;
+  logic           [WORDS-1:0][ WORD_W-1:0] read_data;
   logic           [WORDS-1:0][CHECK_W-1:0] read_check;
-  logic           [WORDS-1:0][       63:0] fixed_data;
+  logic           [WORDS-1:0][ WORD_W-1:0] fixed_data;
   logic           [WORDS-1:0]              word_single;
   logic           [WORDS-1:0]              word_double;
 
@@ -48,16 +49,16 @@ module hly_slice_data_ram #(
 
   for (genvar word = 0; word < WORDS; word++) begin : g_word
     hly_secded_enc #(
-        .DATA_W(64)
+        .DATA_W(WORD_W)
     ) u_enc (
         .i_data(write_data[word]),
         .o_code(write_code[word])
     );
 
-    assign write_check[word] = write_code[word][64+:CHECK_W];
+    assign write_check[word] = write_code[word][WORD_W+:CHECK_W];
 
     hly_secded_dec #(
-        .DATA_W(64)
+        .DATA_W(WORD_W)
     ) u_dec (
         .i_code  ({read_check[word], read_data[word]}),
         .o_data  (fixed_data[word]),
@@ -121,8 +122,7 @@ module hly_slice_data_ram #(
   // ==========================================================================
 
 `ifndef SYNTHESIS
-  task automatic inject_flip(input int unsigned set, input int unsigned way,
-                             input int unsigned bit_idx);
+  task automatic inject_flip(input int unsigned set, input int unsigned way, input int unsigned bit_idx);
     assert (set < SETS && way < hly_pkg::WAYS && bit_idx < STORE_W)
     else $error("hly_slice_data_ram: flip (%0d, %0d, %0d) out of range", set, way, bit_idx);
     u_sram.inject_flip(set * hly_pkg::WAYS + way, bit_idx);

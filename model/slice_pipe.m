@@ -15,7 +15,7 @@ const
   PENDS    : 2;
   WBBS     : 2;
   BYTES    : 2;
-  -- A run with the scrub visit of set 1 has one request fewer
+  -- Requests of set 0 in a run, one fewer with an uncorrectable word
   OPS      : 3;
   EVENTS   : OPS+2;
   UNDEF    : EVENTS+1;
@@ -23,10 +23,14 @@ const
   ERRS     : 1;
   RSPQ     : 2;
 
-  -- Correction queue (eight entries in the slice), which one scrub visit
-  -- of a second set competes for in runs with an uncorrectable word, and in
-  -- some runs with a flipped bit
-  FIXQ     : 1;
+  -- Correction queue of the slice
+  FIXQ     : 8;
+
+  -- Runs: plan 0 has OPS requests of set 0 and no op of another set. Plan
+  -- 1 has OPS-1 host requests, any data error and a burst of OTHERS ops of
+  -- other sets, enough to fill the queue and to meet its reservation limit.
+  PLANS    : 2;
+  OTHERS   : 8;
 
   -- Data left in a byte by a merge over an uncorrectable word, which no
   -- write ever takes (writes take 1 to OPS)
@@ -102,6 +106,7 @@ type
     poison : boolean;
     flip   : boolean;
     bad    : boolean;
+    found  : boolean;
     data   : Data;
   end;
 
@@ -163,12 +168,14 @@ type
     way    : WayId;
     poison : boolean;
     data   : Data;
+    line   : LineId;
   end;
 
-  -- Op in one pipeline stage. Set 0 holds the lines, and set 1 is only
-  -- visited by scrub ops (K_BG) that may find a correctable word. The set
-  -- interlock admits one op of each set at a time.
-  Kind : enum { K_REQ, K_REPLAY, K_FILL, K_FIX, K_BG };
+  -- Op in one pipeline stage. Set 0 holds the lines. Set 1 stands for every
+  -- other set, each op of which (K_OTHER) visits a set of its own with no op
+  -- in flight and no correction queued, and finds a word to correct. The set
+  -- interlock admits one op of set 0 at a time.
+  Kind : enum { K_REQ, K_REPLAY, K_FILL, K_FIX, K_OTHER };
 
   PipeOp : record
     valid  : boolean;
@@ -183,13 +190,13 @@ type
 
 
 var
-  -- Pipeline, correction queue and the scrub visits of set 1
+  -- Pipeline, correction queue and the ops of other sets
   pipe      : array [1..STAGE_LAST] of PipeOp;
   fixq      : array [0..FIXQ-1] of Fix;
   fixn      : 0..FIXQ;
   fix_busy  : boolean;
-  bg_want   : boolean;
-  bg_done   : boolean;
+  plan      : 0..PLANS-1;
+  others    : 0..OTHERS;
   rspq      : 0..RSPQ;
   errs      : 0..ERRS;
   spent     : 0..1;
@@ -549,6 +556,7 @@ begin
   pipe[STAGE_CMP].fix.way := w;
   pipe[STAGE_CMP].fix.poison := poison;
   pipe[STAGE_CMP].fix.data := d;
+  pipe[STAGE_CMP].fix.line := way[w].line;
 end;
 
 -- A read finds the uncorrectable word: dirty bytes are lost, and the line
@@ -559,6 +567,7 @@ begin
     Perform(way[w].line, UNDEF);
   endif;
   way[w].dirty := false;
+  way[w].found := true;
   poisoned[way[w].line] := true;
   Schedule(w, true, way[w].data);
 end;
@@ -619,6 +628,7 @@ begin
   way[w].poison := poison;
   way[w].flip := false;
   way[w].bad := false;
+  way[w].found := false;
   way[w].dirty := dirty;
 end;
 
@@ -686,6 +696,7 @@ begin
         Perform(q.line, UNDEF);
       endif;
       way[w].dirty := false;
+      way[w].found := true;
       Schedule(w, true, way[w].data);
       PutMasked(q.line, q.mask, q.value);
       AnswerWrite(r, s);
@@ -702,6 +713,7 @@ begin
       way[w].poison := false;
       way[w].flip := false;
       way[w].bad := false;
+      way[w].found := false;
       AnswerWrite(r, s);
     endif;
 
@@ -788,8 +800,10 @@ end;
 -- Start state
 -- ============================================================================
 
-procedure Reset();
+procedure Reset(next : 0..PLANS-1);
 begin
+  plan := next;
+  others := 0;
   for r : ReqId do
     for s : SlotId do
       undefine req[r][s];
@@ -807,8 +821,6 @@ begin
   undefine fixq;
   fixn := 0;
   fix_busy := false;
-  bg_want := false;
-  bg_done := false;
   rspq := 0;
   errs := 0;
   spent := 0;
@@ -842,18 +854,48 @@ begin
   undefine wmask;
 end;
 
-startstate "empty"
-  Reset();
+ruleset next : 0..PLANS-1 do
+  startstate "empty"
+    Reset(next);
+  end;
+end;
+
+function RequestRoom() : boolean;
+begin
+  return plan = 0 ? issued + spent < OPS : issued < OPS-1;
+end;
+
+function ErrorRoom() : boolean;
+begin
+  return plan = 1 | issued < OPS;
+end;
+
+function RequestsDone() : boolean;
+begin
+  return plan = 0 ? issued + spent = OPS : issued = OPS-1;
+end;
+
+function RunOthers() : 0..OTHERS;
+begin
+  return plan = 0 ? 0 : OTHERS;
 end;
 
 -- ============================================================================
 -- Requesters: 0 is the host class, 1 the stash class (full-line writes)
 -- ============================================================================
 
+-- Plan 1 keeps the host reads and writes that meet a data error
+function AskOk(r : ReqId; a : Ask) : boolean;
+begin
+  if plan = 1 then
+    return r = 0 & (a = A_RD | a = A_WR_LINE | a = A_WR_BYTE);
+  endif;
+  return r = 0 ? (a != A_BWR_LINE & a != A_BWR_BYTE) : a = A_WR_LINE;
+end;
+
 ruleset r : ReqId; a : Ask; l : LineId do
   rule "issue"
-    issued + spent < OPS & (!req[r][0].valid | !req[r][1].valid) &
-    (r = 0 ? (a != A_BWR_LINE & a != A_BWR_BYTE) : a = A_WR_LINE)
+    RequestRoom() & (!req[r][0].valid | !req[r][1].valid) & AskOk(r, a)
   ==>
   var s : SlotId; o : Op;
   begin
@@ -899,7 +941,7 @@ end;
 
 ruleset m : MshrId; e : boolean do
   rule "memory read"
-    rd[m].state = R_REQ & (!e | mem_errs < MEM_ERRS)
+    rd[m].state = R_REQ & (!e | (mem_errs < MEM_ERRS & plan = 0))
   ==>
   begin
     rd[m].state := R_RESP;
@@ -963,33 +1005,18 @@ begin
   return !pipe[1].valid & !pipe[2].valid;
 end;
 
-rule "scrub visit of set 1"
-  spent = 1 & !bg_done
-==>
-begin
-  bg_want := true;
-  bg_done := true;
-end;
-
-ruleset w : WayId; visit : boolean do
+ruleset w : WayId do
   rule "data bit flip"
-    way[w].valid & !way[w].flip & errs < ERRS & QuietStages() &
-    (!visit | issued < OPS)
+    way[w].valid & !way[w].flip & errs < ERRS & QuietStages()
   ==>
   begin
     way[w].flip := true;
     errs := errs + 1;
-    if visit then
-      spent := 1;
-    endif;
   end;
-end;
-
-ruleset w : WayId do
 
   rule "data word lost"
     way[w].valid & !way[w].bad & !way[w].poison & errs < ERRS &
-    issued < OPS & QuietStages()
+    ErrorRoom() & QuietStages()
   ==>
   begin
     way[w].bad := true;
@@ -1102,9 +1129,11 @@ end;
 -- Set interlock and the correction queue
 -- ============================================================================
 
+-- Only set 0 can be busy, because every op of set 1 visits a set of its own
 function SetBusy(t : SetId) : boolean;
 begin
-  return exists st : 1..STAGE_LAST do pipe[st].valid & pipe[st].set = t end;
+  return t = 0 &
+         exists st : 1..STAGE_LAST do pipe[st].valid & pipe[st].set = 0 end;
 end;
 
 -- Sets with a correction queued are held until it issues
@@ -1113,21 +1142,24 @@ begin
   return ECC_HOLD & exists i : 0..FIXQ-1 do i < fixn & fixq[i].set = t end;
 end;
 
--- Every op but a correction reserves a queue entry at issue and keeps it
--- until its last stage
-function FixRoom() : boolean;
+-- Queue entries reserved by the ops in flight
+function Reserved() : 0..STAGE_LAST;
 var n : 0..STAGE_LAST;
 begin
-  if !FIX_RESERVE then
-    return true;
-  endif;
   n := 0;
   for st : 1..STAGE_LAST do
     if pipe[st].valid & pipe[st].kind != K_FIX then
       n := n + 1;
     endif;
   end;
-  return FIXQ - fixn > n;
+  return n;
+end;
+
+-- Every op but a correction reserves a queue entry at issue and keeps it
+-- until its last stage
+function FixRoom() : boolean;
+begin
+  return !FIX_RESERVE | FIXQ - fixn > Reserved();
 end;
 
 function FixReady() : boolean;
@@ -1154,13 +1186,24 @@ begin
   end;
 end;
 
--- Priority: correction write, fills, replays, the two classes in turn,
--- then the scrub of set 1
-procedure IssueOne();
+function OtherReady() : boolean;
 begin
-  if FixReady() & ECC_HOLD then
+  return others < RunOthers() & FixRoom();
+end;
+
+-- Priority: correction write, fills, replays, the two classes in turn. An
+-- op of another set may take the slot of any op of set 0, as the op of any
+-- class and priority that it stands for.
+procedure IssueOne(other : boolean; defer : boolean);
+begin
+  if FixReady() & ECC_HOLD & !defer then
     Start(K_FIX, fixq[0].set);
     fix_busy := true;
+    return;
+  endif;
+  if other & OtherReady() then
+    Start(K_OTHER, 1);
+    others := others + 1;
     return;
   endif;
   if SetReady(0) then
@@ -1186,10 +1229,7 @@ begin
       return;
     endif;
   endif;
-  if bg_want & SetReady(1) then
-    Start(K_BG, 1);
-    bg_want := false;
-  elsif FixReady() then
+  if FixReady() & !defer then
     Start(K_FIX, fixq[0].set);
     fix_busy := true;
   endif;
@@ -1340,14 +1380,19 @@ begin
     DoFill(o.mshr, v);
   case K_FIX:
     f := fixq[0];
-    if f.set = 0 & way[f.way].valid then
+    if f.set = 0 then
+      assert way[f.way].valid & way[f.way].line = f.line
+        "correction lost, its way holds another line";
       if f.poison then
+        assert way[f.way].bad & !way[f.way].poison
+          "poison correction without an uncorrectable word";
         way[f.way].poison := true;
         way[f.way].dirty := false;
       else
+        assert way[f.way].flip & !way[f.way].bad
+          "data correction without a flipped bit";
         way[f.way].data := f.data;
         way[f.way].flip := false;
-        way[f.way].bad := false;
       endif;
     endif;
     for i : 0..FIXQ-1 do
@@ -1358,48 +1403,49 @@ begin
     undefine fixq[FIXQ-1];
     fixn := fixn - 1;
     fix_busy := false;
-  case K_BG:
+  case K_OTHER:
   endswitch;
 end;
 
--- The op at the last stage pushes its correction, or the scrub of set 1
--- pushes one when it found a word to correct
-procedure Push(found : boolean);
+-- The op at the last stage pushes its correction. An op of another set
+-- always has one.
+procedure Push();
 var o : PipeOp;
 begin
   o := pipe[STAGE_LAST];
-  if (o.kind = K_BG & found) | (o.kind != K_BG & o.kind != K_FIX & o.push) then
+  if o.kind = K_OTHER | (o.kind != K_FIX & o.push) then
     assert fixn < FIXQ "correction dropped, queue full";
-    if o.kind = K_BG then
+    if o.kind = K_OTHER then
       undefine fixq[fixn];
       fixq[fixn].set := 1;
-      fixq[fixn].way := 0;
-      fixq[fixn].poison := false;
-      for b : ByteId do fixq[fixn].data[b] := 0; end;
     else
+      assert !exists i : 0..FIXQ-1 do
+                i < fixn & fixq[i].set = 0 & fixq[i].way = o.fix.way end
+        "second correction of a way queued";
       fixq[fixn] := o.fix;
     endif;
     fixn := fixn + 1;
   endif;
 end;
 
-function ScrubAtEnd() : boolean;
-begin
-  return pipe[STAGE_LAST].valid & pipe[STAGE_LAST].kind = K_BG;
-end;
-
 -- ============================================================================
 -- Clock: advance the pipeline, then issue into the empty stage
 -- ============================================================================
 
-ruleset v : WayId; found : boolean do
+-- The ops of other sets come as one burst that starts in any cycle, and
+-- take every issue slot that a correction leaves until the burst ends. In
+-- plan 1 the head correction may also wait, as it does in the slice while
+-- its data port slot is taken, so that the queue can fill.
+ruleset v : WayId; other : boolean; defer : boolean do
   rule "clock"
-    CompareOk(v) & (!found | ScrubAtEnd()) & (v = 0 | pipe[STAGE_CMP].valid)
+    CompareOk(v) & (v = 0 | pipe[STAGE_CMP].valid) &
+    (other ? others < RunOthers() : others = 0 | others = RunOthers()) &
+    (!defer | (plan = 1 & (fixn > 0 | pipe[STAGE_LAST].valid)))
   ==>
   var st : 0..STAGE_LAST;
   begin
     if pipe[STAGE_LAST].valid then
-      Push(found);
+      Push();
     endif;
     if pipe[STAGE_CMP].valid then
       Compare(v);
@@ -1411,7 +1457,7 @@ ruleset v : WayId; found : boolean do
     end;
     undefine pipe[1];
     pipe[1].valid := false;
-    IssueOne();
+    IssueOne(other, defer);
   end;
 end;
 
@@ -1426,11 +1472,12 @@ begin
          (forall p : PendId do !pend[p].valid end) &
          (forall e : WbbId do wbb[e].state = E_FREE & wr[e].state = W_NONE end) &
          (forall st : 1..STAGE_LAST do !pipe[st].valid end) &
-         fixn = 0 & !bg_want & rspq = 0;
+         fixn = 0 & rspq = 0;
 end;
 
+ruleset next : 0..PLANS-1 do
 rule "finish"
-  issued + spent = OPS & Idle()
+  RequestsDone() & others = RunOthers() & Idle()
 ==>
 var g : Mark; have : Val;
 begin
@@ -1445,7 +1492,8 @@ begin
       assert g = UNDEF | g = have "final contents differ from the reference";
     end;
   end;
-  Reset();
+  Reset(next);
+end;
 end;
 
 -- ============================================================================
@@ -1487,3 +1535,36 @@ invariant "every request held exactly once"
        (exists p : PendId do pend[p].valid & pend[p].req = r &
                              pend[p].slot = s end))
   end end;
+
+invariant "reservations within the queue"
+  FIX_RESERVE -> fixn + Reserved() <= FIXQ;
+
+invariant "found uncorrectable word poisoned"
+  forall w : WayId do
+    (way[w].valid & way[w].found) ->
+      (way[w].poison |
+       (exists i : 0..FIXQ-1 do
+          i < fixn & fixq[i].set = 0 & fixq[i].way = w & fixq[i].poison end) |
+       (exists st : STAGE_CMP+1..STAGE_LAST do
+          pipe[st].valid & pipe[st].kind != K_FIX & pipe[st].push &
+          pipe[st].fix.poison & pipe[st].fix.way = w end))
+  end;
+
+-- ============================================================================
+-- Reached states
+-- ============================================================================
+
+cover "queue full"
+  fixn = FIXQ;
+
+cover "request refused for want of a queue entry"
+  !FixRoom() & !SetBusy(0) & !Held(0) &
+  exists r : ReqId do exists s : SlotId do RequestReady(r, s) end end;
+
+cover "poison correction behind other sets"
+  exists i : 1..FIXQ-1 do
+    i < fixn & fixq[i].set = 0 & fixq[i].poison & fixq[0].set = 1 end;
+
+cover "data correction behind other sets"
+  exists i : 1..FIXQ-1 do
+    i < fixn & fixq[i].set = 0 & !fixq[i].poison & fixq[0].set = 1 end;

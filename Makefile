@@ -149,14 +149,40 @@ gls:
 # Protocol models (outside CI)
 # -----------------------------------------------------------------------------
 
+# Each model runs on one thread, with a time limit in seconds and a memory
+# limit in KiB. MODEL_SET sets constants of the models the other way, for
+# example MODEL_SET='ECC_HOLD=false', in a copy under $(BUILD)/model.
+MODELS      ?= $(wildcard model/*.m)
+MODEL_TIME  ?= 300
+MODEL_MEM   ?= 4194304
+MODEL_SET   ?=
+
 model:
 	@mkdir -p $(BUILD)/model
-	@set -e; for m in model/*.m; do \
+	@command -v rumur >/dev/null || { echo "model: rumur not found"; exit 1; }
+	@set -e; for m in $(MODELS); do \
 	  n=$$(basename $$m .m); \
-	  rumur --output $(BUILD)/model/$$n.c $$m; \
+	  log=$(BUILD)/model/$$n.log; \
+	  src=$(BUILD)/model/$$n.m; \
+	  cp $$m $$src; \
+	  for set in $(MODEL_SET); do \
+	    key=$${set%%=*}; value=$${set#*=}; \
+	    grep -q "^ *$$key *: .*;" $$src || { echo "model $$n: no constant $$key"; exit 1; }; \
+	    sed -i "s/^\( *$$key *: *\)[^;]*;/\1$$value;/" $$src; \
+	    echo "model $$n: $$key set to $$value"; \
+	  done; \
+	  rumur --threads 1 --output $(BUILD)/model/$$n.c $$src; \
 	  cc -std=c11 -O2 -mcx16 -o $(BUILD)/model/$$n $(BUILD)/model/$$n.c -lpthread; \
 	  echo "model $$n"; \
-	  timeout 300 $(BUILD)/model/$$n; \
+	  rc=0; start=$$(date +%s); \
+	  ( ulimit -v $(MODEL_MEM); exec timeout $(MODEL_TIME) $(BUILD)/model/$$n ) >$$log 2>&1 || rc=$$?; \
+	  grep -E 'failed|deadlock|cover "' $$log || true; \
+	  sed -n '/^Status:/,$$p' $$log; \
+	  echo "model $$n: exit $$rc after $$(( $$(date +%s) - start )) s"; \
+	  if [ $$rc -eq 124 ]; then echo "model $$n: time-out"; exit 1; fi; \
+	  if [ $$rc -ne 0 ] || ! grep -q 'No error found' $$log; then \
+	    echo "model $$n: failed, see $$log"; exit 1; \
+	  fi; \
 	done
 
 clean:

@@ -15,8 +15,11 @@ pending list, the write-back buffer and memory, with no notion of time.
 slice_pipe.m describes the tag pipeline cycle by cycle, with its set
 interlock, issue priority, reservations at issue, replays, way locks and ECC
 correction writes, and keeps the same tables and data rules. ``make model``
-translates both with rumur, compiles them and runs each with a limit of 300
-seconds. The models are not part of CI.
+translates both with rumur, compiles them and runs each on one thread with
+limits of 300 seconds and 4 GiB. The search is exact, with the symmetry of
+lines and write-back entries and no hash compaction. The target fails on a
+property violation, a deadlock, a cover point not reached, a time-out, a
+memory limit or a missing tool. The models are not part of CI.
 
 Both models carry data. Every write takes a value that no other write has,
 and a reference list per line records the writes and consumes in the order
@@ -74,11 +77,12 @@ slice_pipe.m runs one clock rule per cycle. An op issues into stage 1, reads
 tag and state in stages 1 and 2, decides and updates every table in stage 3
 (compare), and leaves after the data stages 4 and 5 and the check stage 6,
 where it pushes its correction write into the queue. Set 0 holds both lines.
-A second set holds nothing and is visited by one scrub op in some runs with
-a data error, which may find a word to correct. The set interlock admits
-one op of each set at a time, so two ops can be in flight. Memory, the
-write-back buffer, responses and the arrival of requests run between clock
-rules in any order.
+Set 1 stands for every other set of the slice. Each op of set 1 visits a set
+of its own, with no op in flight and no correction queued, and finds a word
+to correct there, so it holds a queue entry from issue and leaves a
+correction behind. The set interlock admits one op of set 0 at a time.
+Memory, the write-back buffer, responses and the arrival of requests run
+between clock rules in any order.
 
 The following table gives the issue priority, highest first, and what each
 op reserves at issue.
@@ -87,22 +91,24 @@ op reserves at issue.
 op                    needs at issue
 ====================  =======================================================
 correction write      the head of the queue, with its set free in the pipeline
+op of set 1           a queue entry, and it takes the slot of any op of set 0
 fill                  a response slot, a write-back entry when it installs,
                       and an unlocked way in its partition
 replay                a response slot, and a write-back entry for a write
 request, host class   an MSHR, a pending entry, a response slot, and a
                       write-back entry for a write
 request, stash class  as the host class, leaving one MSHR for host reads
-scrub of set 1        nothing beyond the queue entry
 ====================  =======================================================
 
 Every op but a correction write also needs a queue entry beyond those
-reserved by the ops in flight, and waits while a correction of its set is
-queued. The two request classes take turns. The stash class issues
-full-line writes only. The response queue holds two responses and drains at
-any time. Every need at the compare stage must have been reserved at issue,
-and a stall after issue or a push into a full queue is reported as an
-error.
+reserved by the ops in flight, and ops of set 0 wait while a correction of
+set 0 is queued. The queue holds eight corrections and issues one at a time.
+The next one issues after the previous one has passed its compare stage, so
+a stream of corrections drains at one every three cycles. The two request
+classes take turns. The stash class issues full-line writes only. The
+response queue holds two responses and drains at any time. Every need at the
+compare stage must have been reserved at issue, and a stall after issue or a
+push into a full queue is reported as an error.
 
 A data error strikes one valid way per run, either a flipped bit or an
 uncorrectable word. A read hit on a flipped bit returns corrected data and
@@ -117,6 +123,19 @@ while stages 1 and 2 are empty. Issue reads no error state, so an error
 that strikes between issue and compare acts as one that struck before the
 issue.
 
+Each run follows one of two plans, chosen at its start.
+
+* Plan 0 checks the data rules with a queue that never fills. It has three
+  requests of set 0 of any kind, line and requester (two in runs with an
+  uncorrectable word), one failed memory read and no op of set 1.
+* Plan 1 checks the queue at its limit. It has two host requests of set 0
+  (reads, full-line writes and byte writes), any data error, no failed
+  memory read, and eight ops of set 1. The ops of set 1 come as one burst
+  that starts in any cycle and takes every issue slot that a correction
+  leaves until it ends. The head correction may also wait any number of
+  cycles before it issues, as it does in the slice while its data port slot
+  is taken, so that the queue can fill.
+
 3 Size
 ======
 
@@ -126,24 +145,28 @@ table gives it.
 ===========================  =====  ==================================================
 item                         size   note
 ===========================  =====  ==================================================
-sets                         1
+sets with lines              1
 ways                         2
 lines                        2      both in set 0
-sets without lines           1      one scrub visit, in runs that choose it
-correction queue             1      eight entries in the slice
+other sets                   8      pipeline model, plan 1 only, one op each
+correction queue             8      as in the slice
 MSHRs                        2
 pending entries              2
 write-back entries           2
 requesters                   2      two requests outstanding each
 bytes per line               2      enough for partial writes and overlays
 requests per run             3      any mix of kinds, lines and requesters, 2
-                                    in runs with an uncorrectable word or a
-                                    scrub visit
-failed memory reads per run  1
+                                    in runs with an uncorrectable word, and 2
+                                    host reads and writes in plan 1
+failed memory reads per run  1      none in plan 1
 data errors per run          1      pipeline model only, a flipped bit or an
                                     uncorrectable word
 response queue               2      pipeline model only
 ===========================  =====  ==================================================
+
+Eight ops of other sets fill the queue by themselves. With six stages, the
+reservation limit is met as soon as two corrections are queued behind six
+ops in flight.
 
 A run ends when every request is answered and every table and channel is
 empty. The model then compares the cache and memory with the reference and
@@ -171,25 +194,55 @@ models.
 * At most one MSHR and one way hold each line, and at most one entry of a
   line is in flight and one waiting.
 * Poisoned lines are never dirty, and pending entries belong to live MSHRs.
-* No correction write is pushed into a full queue (pipeline model).
 * No reachable state is without a move (the checker's deadlock check).
+
+The pipeline model also checks the correction queue.
+
+* No correction write is pushed into a full queue, and the corrections
+  queued and the entries reserved by ops in flight never exceed eight.
+* No correction is lost or duplicated. A correction of set 0 finds its way
+  still holding the line it was made for, a data correction finds the
+  flipped bit and a poison correction the uncorrectable word, and no way
+  has two corrections queued.
+* The poison is kept through a write merge. A way whose uncorrectable word
+  has been found by a read or a partial write is poisoned, or its poison
+  correction is in the pipeline after compare or in the queue. Reads of the
+  line must answer SLVERR by the rule of section 1, and the check at the end
+  of the run finds the written bytes in memory.
 
 Every change of state except the end of a run makes progress (a request
 issued, taken or answered, a message sent or consumed, or a pipeline stage
-advanced), so the state graph has no cycle except through the end of a run.
-With the deadlock check, every run therefore reaches its end, where every
-request has been answered. This argument is not checked by the tool. Its
-own liveness check was tried and its proof pass ran past five minutes.
+advanced), so the state graph has no cycle except through the end of a run
+and clock cycles that change nothing. With the deadlock check, every run
+therefore reaches its end, where every request has been answered. This
+argument is not checked by the tool. Its own liveness check was tried and
+its proof pass ran past five minutes.
+
+The pipeline model must also reach each of the following states, or the run
+fails.
+
+==============================================  ==============================
+cover point                                     state
+==============================================  ==============================
+queue full                                      eight corrections queued
+request refused for want of a queue entry       a request of set 0 ready at
+                                                issue in every other way
+poison correction behind other sets             a poison correction of set 0
+                                                queued behind one of set 1
+data correction behind other sets               a data correction of set 0
+                                                queued behind one of set 1
+==============================================  ==============================
 
 The following table gives the results of ``make model``. The run times were
-measured on an eight-thread machine shared with other jobs, and they varied
-with its load. Both models found no error.
+measured on one thread of an eight-thread machine shared with other jobs,
+and they varied with its load. Both models found no error within the limits
+of the target, and every cover point of the pipeline model was reached.
 
 ==============  ==========  ===========  ==============
 model           states      rules fired  run time
 ==============  ==========  ===========  ==============
-slice_msg.m     1,658,065   5,410,865    86 s to 163 s
-slice_pipe.m    1,682,449   4,519,713    87 s to 88 s
+slice_msg.m     1,658,065   5,410,865    96 s to 115 s
+slice_pipe.m    2,556,036   7,676,125    142 s to 143 s
 ==============  ==========  ===========  ==============
 
 5 What the models leave out
@@ -202,12 +255,8 @@ The models leave out the following, which the slice testbench must cover.
   queues does not occur
 * more than three requests in a run, and more than two outstanding per
   requester
-* a correction queue of more than one entry. With one entry a queued
-  correction stops every other op for want of a queue entry, so the set
-  hold is never what stops an op, and the model with ECC_HOLD false finds
-  no error (the case of section 6.3 needs a second entry)
 * a flipped bit and an uncorrectable word in one run, and three requests
-  beside a scrub visit or an uncorrectable word
+  beside an uncorrectable word
 * tag and state ECC, the maintenance walker, and scrub of the lines' own set
 * write-back errors (a B response with SLVERR)
 * RRIP, which is replaced by a free choice among the legal victims
@@ -217,11 +266,51 @@ The models leave out the following, which the slice testbench must cover.
 * reset in mid-operation
 * bypass writes in the pipeline model (they are in the message model)
 
+The ops of set 1 are reduced to what the queue sees, and the following is
+left out of them for the reasons given.
+
+* They hold no MSHR, pending entry, buffer entry or response slot. Each of
+  these is a count that the issue stage compares with the reservations of
+  the ops in flight, as it does for the queue, so other sets can only make
+  an op of set 0 wait at issue, which plan 1 shows through the queue.
+* They always find a word to correct. An op that finds none returns its
+  entry at its last stage, which leaves more room than the modelled op.
+* They never visit a held set or one with an op in flight. Such an op waits
+  at issue until the set's correction issues, which needs no reservation,
+  so it only delays the requests behind it, and requests of set 0 arrive
+  in the model at any time.
+* They come as one burst, and no op of set 0 issues inside it. The burst
+  can start in any cycle, so an op of set 0 can be in flight while the
+  queue fills, can meet the limit after the burst, and can push its
+  correction behind every correction of the burst.
+
+Plan 1 leaves out consume-reads, bypass reads, the stash class and failed
+memory reads. None of them pushes a correction that a host read or write
+cannot push, and plan 0 checks them with the queue below its limit.
+
+The slice has eight stages, pushes its correction in stage 7 and frees the
+entry of a correction write in stage 4. The model has six stages, pushes in
+stage 6 and frees the entry at compare. Both count every op between issue
+and its push against the queue, so the bound on the queued and reserved
+entries is the same, and the waits of the head correction in plan 1 cover
+the slower drain.
+
 6 Counterexamples
 =================
 
 Each counterexample below was found with one constant of a model set the
-other way. The models now hold the fix.
+other way. The models now hold the fix. The following table gives the first
+error that the pipeline model now reports with each of its constants set the
+other way, from ``make model MODELS=model/slice_pipe.m MODEL_SET=...``.
+
+======================  ===========================================  ========
+MODEL_SET               first error                                  states
+======================  ===========================================  ========
+ECC_HOLD=false          second correction of a way queued (6.3)      523,524
+FIX_RESERVE=false       correction dropped, queue full (6.4)         272,182
+MERGE_OVER_BAD=true     final contents differ from the reference     221,005
+                        (6.5)
+======================  ===========================================  ========
 
 6.1 Superseded entry hidden from lookups
 ----------------------------------------
@@ -260,11 +349,27 @@ The fix lets a replay choose the way locked by its own MSHR. The lock keeps
 other ops from evicting the line while its list replays, and the replays
 themselves need no such protection.
 
-6.3 Correction write overtaken
-------------------------------
+6.3 Correction write without the set hold
+-----------------------------------------
 
-The case was found with ECC_HOLD set to false in slice_pipe.m, which issues
-correction writes last and without the set hold.
+The cases were found with ECC_HOLD set to false in slice_pipe.m, which issues
+correction writes last and without the set hold. The first error that the
+model reports is a second correction of one way.
+
+1. A full-line write of line L1 installs L1, dirty, in way 0. Two reads of
+   L1 follow it.
+2. A bit of way 0 flips.
+3. The first read hits way 0, returns corrected data and schedules a
+   correction write.
+4. The second read issues before the correction write, finds the same
+   flipped bit and pushes a second correction of way 0, so the one error
+   is corrected twice.
+
+With the check of duplicate corrections removed, the model reports a lost
+correction instead. A consume-read of L1 takes the place of the second read,
+issues before the correction write and drops L1, and the correction write
+then finds way 0 without its line. An op that installs another line in the
+way is worse, because the correction write puts the old data over it.
 
 1. A host write of byte 0 of line L1 misses and arms an MSHR. A host read
    of L1 parks behind it. A stash full-line write of line L0 waits, because
@@ -283,16 +388,17 @@ correction write issues.
 -----------------------------------------------
 
 The case was found with FIX_RESERVE set to false in slice_pipe.m, which lets
-an op issue without a queue entry for the correction it may push.
+an op issue without a queue entry for the correction it may push. It needs
+the eight entries and the burst of plan 1.
 
-1. A read of line L1 misses and arms an MSHR. A second read of L1 arrives.
-2. The fill returns SLVERR and installs L1 poisoned in way 1. A bit of
-   way 1 flips.
-3. A scrub op of the second set issues while the fill is still in the
-   pipeline, and the second read issues two cycles after it.
-4. The scrub finds a word to correct and pushes it into the one entry.
-5. The second read hits way 1, answers SLVERR for the poison and pushes a
-   correction of the flipped bit into the full queue.
+1. A full-line write of line L1 issues and installs L1, dirty, in way 0. A
+   read of L1 waits behind it.
+2. Eight ops of other sets issue in the next eight cycles.
+3. The read issues right after them. The head correction waits for its port
+   slot for a few cycles, and a bit of way 0 flips.
+4. The read hits way 0, returns corrected data and schedules a correction.
+5. When the read reaches its last stage, the eight corrections of the burst
+   fill the queue, and the read pushes its correction into the full queue.
 
 The slice reserves an entry for every op but a correction at issue, as
 section 16.3 of the specification states.
@@ -304,14 +410,13 @@ The case was found with MERGE_OVER_BAD set to true in slice_pipe.m, which
 merges a partial write into a line whose word is uncorrectable and clears
 its poison, as for a good line.
 
-1. A read of line L1 misses and arms an MSHR, and a write of byte 0 of L1
-   parks behind it.
-2. The fill installs L1 clean in way 1. A word of way 1 becomes
-   uncorrectable.
-3. The write replays and hits way 1. The merge writes the line back with new
-   check bits, so the corrupt byte 1 becomes good data of a dirty line.
-4. At the end of the run the cache holds the corrupt byte, where the
-   reference holds memory's value.
+1. A full-line write of line L1 installs L1, dirty, in way 0, and a write
+   of byte 0 of L1 follows it.
+2. A word of way 0 becomes uncorrectable.
+3. The byte write hits way 0. The merge writes the line back with new check
+   bits, so the corrupt byte 1 becomes good data of a dirty line.
+4. At the end of the run the cache holds the corrupt byte, which no write
+   has written.
 
 The slice cancels the merge, poisons the line with a correction write and
 sends the written bytes to memory as a masked entry (section 6.3 of the

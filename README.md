@@ -88,7 +88,7 @@ figures from one `make synth` run, and the layout figures from the runs describe
 | largest array held in flops | 4,096 bits or fewer | 4,096 bits, with synthesis at its default memory limit | `make synth` |
 | gate-level tests on the synthesized netlist of the 2 x 64 build from unknown flops | pass, control outputs known after reset | top_target2 (15 cycles at each port), top_random_1 and top_stash_basic pass | `make gls GLS_NETLIST=build/pnr/synth/hly_llc.v` |
 | message model of the slice miss handling | no error | no error, 1,658,065 states | `make model` |
-| pipeline model of the slice, with a correction queue reserved at issue and uncorrectable words | no error | no error, 1,682,449 states | `make model` |
+| pipeline model of the slice, with the eight-entry correction queue reserved at issue, a burst of eight ops of other sets and uncorrectable words | no error | no error, 2,556,036 states, the queue full and a request refused for want of an entry reached | `make model` |
 
 The synthesis figures were taken on the tree before its last changes, which touched comments, names of constants
 and documents only. The layout figures are in the known issues, because no run has reached routing.

@@ -26,6 +26,10 @@ const
   -- Set to true to let a way lock block the replays of its own MSHR
   OWN_LOCK_BLOCKS : false;
 
+  -- Set to true to check that every reachable state can end its run, in a
+  -- pass that needs more than the usual time limit
+  CHECK_ENDS      : false;
+
 type
   ReqId   : 0..REQS-1;
   SlotId  : 0..SLOTS-1;
@@ -1022,3 +1026,6 @@ invariant "no request parked twice"
     (p != q & pend[p].valid & pend[q].valid) ->
       !(pend[p].req = pend[q].req & pend[p].slot = pend[q].slot)
   end end;
+
+liveness "every run can end"
+  !CHECK_ENDS | (issued = OPS & Idle());

@@ -44,6 +44,10 @@ const
   HIDE_SUPERSEDED : false;
   OWN_LOCK_BLOCKS : false;
 
+  -- Set to true to check that every reachable state can end its run, in a
+  -- pass that needs more than the usual time limit
+  CHECK_ENDS      : false;
+
   -- Set to false to issue correction writes last, without the set hold
   ECC_HOLD        : true;
 
@@ -1549,6 +1553,9 @@ invariant "found uncorrectable word poisoned"
           pipe[st].valid & pipe[st].kind != K_FIX & pipe[st].push &
           pipe[st].fix.poison & pipe[st].fix.way = w end))
   end;
+
+liveness "every run can end"
+  !CHECK_ENDS | (RequestsDone() & others = RunOthers() & Idle());
 
 -- ============================================================================
 -- Reached states

@@ -16,8 +16,9 @@ slice_pipe.m describes the tag pipeline cycle by cycle, with its set
 interlock, issue priority, reservations at issue, replays, way locks and ECC
 correction writes, and keeps the same tables and data rules. ``make model``
 translates both with rumur, compiles them and runs each on one thread with
-limits of 300 seconds and 4 GiB. The search is exact, with the symmetry of
-lines and write-back entries and no hash compaction. The target fails on a
+limits of 300 seconds and 4 GiB. The search is exact. It uses the symmetry
+of lines, write-back entries and (in the message model) MSHRs, and no hash
+compaction. The target fails on a
 property violation, a deadlock, a cover point not reached, a time-out, a
 memory limit or a missing tool. The models are not part of CI.
 
@@ -215,8 +216,18 @@ issued, taken or answered, a message sent or consumed, or a pipeline stage
 advanced), so the state graph has no cycle except through the end of a run
 and clock cycles that change nothing. With the deadlock check, every run
 therefore reaches its end, where every request has been answered. This
-argument is not checked by the tool. Its own liveness check was tried and
-its proof pass ran past five minutes.
+argument is not checked by the tool. The checker's liveness pass checks a
+weaker property, that every reachable state can still reach the end of its
+run. It needs more than the time limit of ``make model``, so the property
+holds trivially unless CHECK_ENDS is set to true. The following table gives
+the results of ``make model MODEL_SET=CHECK_ENDS=true MODEL_TIME=1200``.
+
+==============  ==========  ========  ========
+model           states      error     run time
+==============  ==========  ========  ========
+slice_msg.m     1,658,065   none      161 s
+slice_pipe.m    2,556,036   none      302 s
+==============  ==========  ========  ========
 
 The pipeline model must also reach each of the following states, or the run
 fails.
@@ -241,8 +252,8 @@ of the target, and every cover point of the pipeline model was reached.
 ==============  ==========  ===========  ==============
 model           states      rules fired  run time
 ==============  ==========  ===========  ==============
-slice_msg.m     1,658,065   5,410,865    96 s to 115 s
-slice_pipe.m    2,556,036   7,676,125    142 s to 143 s
+slice_msg.m     1,658,065   5,410,865    94 s to 115 s
+slice_pipe.m    2,556,036   7,676,125    142 s to 152 s
 ==============  ==========  ===========  ==============
 
 5 What the models leave out
@@ -300,17 +311,22 @@ the slower drain.
 
 Each counterexample below was found with one constant of a model set the
 other way. The models now hold the fix. The following table gives the first
-error that the pipeline model now reports with each of its constants set the
-other way, from ``make model MODELS=model/slice_pipe.m MODEL_SET=...``.
+error that each model now reports with each of its constants set the other
+way, from ``make model MODELS=model/NAME.m MODEL_SET=...``.
 
-======================  ===========================================  ========
-MODEL_SET               first error                                  states
-======================  ===========================================  ========
-ECC_HOLD=false          second correction of a way queued (6.3)      523,524
-FIX_RESERVE=false       correction dropped, queue full (6.4)         272,182
-MERGE_OVER_BAD=true     final contents differ from the reference     221,005
-                        (6.5)
-======================  ===========================================  ========
+===========  =====================  ===================================  =========
+model        MODEL_SET              first error                          states
+===========  =====================  ===================================  =========
+slice_msg    HIDE_SUPERSEDED=true   read returned a value that was       908,654
+                                    never the latest (6.1)
+slice_msg    OWN_LOCK_BLOCKS=true   deadlock (6.2)                       1,151,246
+slice_pipe   ECC_HOLD=false         second correction of a way queued    523,524
+                                    (6.3)
+slice_pipe   FIX_RESERVE=false      correction dropped, queue full       272,182
+                                    (6.4)
+slice_pipe   MERGE_OVER_BAD=true    final contents differ from the       221,005
+                                    reference (6.5)
+===========  =====================  ===================================  =========
 
 6.1 Superseded entry hidden from lookups
 ----------------------------------------

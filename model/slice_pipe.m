@@ -26,9 +26,9 @@ const
   -- Correction queue of the slice
   FIXQ     : 8;
 
-  -- Runs: plan 0 has OPS requests of set 0 and no op of another set. Plan
-  -- 1 has OPS-1 host requests, any data error and a burst of OTHERS ops of
-  -- other sets, enough to fill the queue and to meet its reservation limit.
+  -- Plan 0 runs have OPS requests of set 0 and no op of another set. Plan 1
+  -- runs have OPS-1 host requests, any data error and a burst of OTHERS ops
+  -- of other sets, enough to fill the queue and meet its reservation limit.
   PLANS    : 2;
   OTHERS   : 8;
 

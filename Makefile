@@ -132,7 +132,8 @@ GLS_DEFINES      = $(foreach p,$(subst $(comma), ,$(PNR_PARAMS)),+define+HLY_TB_
 comma           := ,
 
 # The listed tests run from dv/tests.list with the netlist in place of the
-# RTL, from unknown flop and RAM contents
+# RTL, from unknown flop and RAM contents. The known issues of the RTL runs
+# excuse no failure here.
 gls:
 	@mkdir -p $(BUILD)/gls
 	@test -f $(GLS_NETLIST) || { echo "no netlist $(GLS_NETLIST)"; exit 1; }
@@ -142,7 +143,7 @@ gls:
 	     END { if (!found) { print "no test " name > "/dev/stderr"; exit 1 } }' dv/tests.list \
 	    || exit 1; \
 	done >$(BUILD)/gls/tests.list
-	@SIM_CMD="$(GLS_SIM_CMD) $(GLS_DEFINES) $(GLS_NETLIST)" SIM_RANDOM="" \
+	@SIM_CMD="$(GLS_SIM_CMD) $(GLS_DEFINES) $(GLS_NETLIST)" SIM_RANDOM="" KNOWN_ISSUES="" \
 	  dv/scripts/run_tests.sh $(BUILD)/gls/tests.list $(BUILD)/gls
 
 # -----------------------------------------------------------------------------

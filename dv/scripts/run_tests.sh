@@ -3,15 +3,16 @@
 # run_tests.sh : run the test list in parallel and count the results
 # =============================================================================
 # A list entry's @random=MODULE is replaced by the simulator's option that
-# starts that module's registers from random values. Tests named in
-# dv/known_issues.list are reported and do not fail the run.
+# starts that module's registers from random values. Tests named in the list
+# of known issues (KNOWN_ISSUES, default dv/known_issues.list) are reported and
+# do not fail the run. An empty KNOWN_ISSUES excuses no failure.
 set -u
 list=$1
 build=$2
 filter=${3:-}
 jobs=${JOBS:-$(nproc)}
 mkdir -p "$build/tests"
-known=$(dirname "$0")/../known_issues.list
+known=${KNOWN_ISSUES-$(dirname "$0")/../known_issues.list}
 
 run_one() {
   local name=$1 flist=$2 top=$3 seed=$4 limit=$5
@@ -60,7 +61,7 @@ for name in "${names[@]}"; do
   if [[ $rc -eq 0 ]] && grep -q "^TEST PASSED" "$log"; then
     printf '%-32s pass  %4ds\n' "$name" "$took"
     passed=$((passed + 1))
-  elif awk '!/^#/ {print $1}' "$known" 2>/dev/null | grep -qx "$name"; then
+  elif [[ -n "$known" ]] && awk '!/^#/ {print $1}' "$known" 2>/dev/null | grep -qx "$name"; then
     printf '%-32s FAIL  %4ds (known issue, rc %d)\n' "$name" "$took" "$rc"
     known_failed=$((known_failed + 1))
   else

@@ -5,6 +5,7 @@
 BUILD       ?= build
 SEED        ?= 1
 TESTS       ?= *
+ERROR_LIMIT ?= 10
 TOP         := hly_llc
 FLIST       := rtl/hly_llc.f
 MACRO_FLIST := rtl/common/macros/macros.f

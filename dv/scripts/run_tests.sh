@@ -65,8 +65,14 @@ for name in "${names[@]}"; do
     printf '%-32s FAIL  %4ds (known issue, rc %d)\n' "$name" "$took" "$rc"
     known_failed=$((known_failed + 1))
   else
-    printf '%-32s FAIL  %4ds (rc %d, log %s)\n' "$name" "$took" "$rc" "$log"
-    tail -n 15 "$log" | sed 's/^/    /'
+    why="rc $rc"
+    [[ $rc -eq 124 ]] && why="time-out"
+    printf '%-32s FAIL  %4ds (%s, log %s)\n' "$name" "$took" "$why" "$log"
+
+    # First errors, then the end of the log
+    grep -i -w -m 4 -E 'error|fatal' "$log" | sed 's/^/    /'
+    echo "    ..."
+    tail -n 8 "$log" | sed 's/^/    /'
     failed=$((failed + 1))
   fi
 done

@@ -378,6 +378,7 @@ module hly_tb;
   string test_name = "";
   int    tests_claimed = 0;
   bit    tb_ready = 1'b0;
+  bit    test_ended = 1'b0;
 
   function automatic void tb_fail(string msg);
     tb_errors++;
@@ -591,8 +592,19 @@ module hly_tb;
     errors = tb_errors + host_errors();
     $display("%s: %0d errors after %0d cycles", test_name, errors, cycle);
     if (errors == 0) $display("TEST PASSED");
+    test_ended = 1'b1;
     $finish;
   endtask
+
+  // A run stopped by the simulator's error limit, a fatal error or the
+  // watchdog never reaches the end of its test. This is a final block because
+  // a new process would take a seed and change every test's random stimulus.
+  final begin
+    if (!test_ended) begin
+      $display("TEST FAILED: %s stopped at cycle %0d before its end, %0d testbench errors",
+               test_name, cycle, tb_errors + host_errors());
+    end
+  end
 
   initial begin
     logic   [31:0] value;

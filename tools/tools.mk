@@ -2,8 +2,8 @@
 # tools.mk : commands of the team's synthesis, layout and simulation tools
 # =============================================================================
 
-# Simulator
-SIM_CMD      := poppy sim --cache $(abspath $(BUILD))/sim-cache
+# Simulator: a run ends at its ERROR_LIMIT-th error or failed assertion
+SIM_CMD      := poppy sim --cache $(abspath $(BUILD))/sim-cache --stop-after-errors $(ERROR_LIMIT)
 SIM_RANDOM   := --two-state=random:RANDOM_SEED --two-state-module RANDOM_MODULE
 
 # Synthesis read-in check

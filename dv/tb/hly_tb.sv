@@ -638,17 +638,45 @@ module hly_tb;
 
   // Checked from the second edge with reset released, so a netlist that
   // starts from unknown flops must have cleared every handshake by then
-  logic [1:0] rst_history = 2'b00;
-  bit         unknown_seen = 1'b0;
-  logic       control_unknown;
+  localparam int unsigned CONTROL_W = 5 * HOSTS + 5 * MEM_PORTS + 3;
 
-  assign control_unknown = $isunknown(
-      {host_awready, host_wready, host_bvalid, host_arready, host_rvalid, mem_awvalid,
-       mem_wvalid, mem_bready, mem_arvalid, mem_rready, stash_tready, apb_pready, irq}
-  );
+  logic [          1:0] rst_history = 2'b00;
+  bit                   unknown_seen = 1'b0;
+  logic [CONTROL_W-1:0] control_outputs;
+  logic                 control_unknown;
+
+  assign control_outputs = {
+    host_awready,
+    host_wready,
+    host_bvalid,
+    host_arready,
+    host_rvalid,
+    mem_awvalid,
+    mem_wvalid,
+    mem_bready,
+    mem_arvalid,
+    mem_rready,
+    stash_tready,
+    apb_pready,
+    irq
+  };
+  assign control_unknown = $isunknown(control_outputs);
 
   always @(posedge clk) begin
     rst_history <= {rst_history[0], rst_n};
+
+`ifdef HLY_TB_NETLIST
+    // A netlist must start from unknown flops, or the check below proves
+    // nothing. The values are sampled ahead of the first edge, which applies
+    // reset, and no delay is added because that would move the start of the
+    // test by a cycle against the RTL run.
+    if (cycle == 0) begin
+      $display("control outputs unknown before the first clock edge: %0d of %0d bits",
+               $countbits($sampled(control_outputs), 1'bx, 1'bz), CONTROL_W);
+      if (!$sampled(control_unknown)) tb_fail("every control output known before reset");
+    end
+`endif
+
     if (rst_history == 2'b11 && control_unknown && !unknown_seen) begin
       unknown_seen = 1'b1;
       tb_fail("X on a valid, ready or interrupt output after reset");

@@ -18,7 +18,10 @@ concurrent assertions stay on. Most entries start the design's registers from
 random values. Entries without that option start from unknown values, so that
 a control path that reads state not set by reset shows up as an assertion
 failure. A test passes when the simulator exits 0 and the log holds
-"TEST PASSED".
+"TEST PASSED". A run ends at its tenth error or failed assertion
+(``ERROR_LIMIT`` of the Makefile), so a hang that floods assertions fails at
+once instead of at its time limit. The top-level testbench then prints
+"TEST FAILED" with the test's name and the cycle.
 
 2 Tests of this release
 =======================

@@ -86,7 +86,7 @@ figures from one `make synth` run, and the layout figures from the runs describe
 | cells, area and flops of the full-size design | none | 1,829,802 cells, 264,989 um2 of logic and 1,772,359 um2 of macros, 429,793 flops (467,749 before the memory-port slot lines and the stash line queue moved into register files) | `make synth` |
 | flops by unit | none | slices 257,760 (8), host ports 64,756 (4), memory ports 40,260 (2, 75,912 before), crossbar 38,148, stash 18,166 (22,609 before), registers 4,837, events 3,168, ring manager 2,503, maintenance 195 | `make synth` |
 | largest array held in flops | 4,096 bits or fewer | 4,096 bits, with synthesis at its default memory limit | `make synth` |
-| gate-level tests on the synthesized netlist of the 2 x 64 build from unknown flops | pass, control outputs known after reset | top_target2 (15 cycles at each port), top_random_1 and top_stash_basic pass | `make gls GLS_NETLIST=build/pnr/synth/hly_llc.v` |
+| gate-level tests on the synthesized netlist of the 2 x 64 build from unknown flops | pass, control outputs unknown before reset and known after it | top_target2 (15 cycles at each port), top_random_1 and top_stash_basic pass, 32 of 33 control output bits unknown before reset, logs the same as the RTL's | `make gls GLS_NETLIST=build/pnr/synth/hly_llc.v` |
 | message model of the slice miss handling | no error | no error, 1,658,065 states | `make model` |
 | pipeline model of the slice, with a correction queue reserved at issue and uncorrectable words | no error | no error, 1,682,449 states | `make model` |
 
@@ -113,6 +113,5 @@ Every item below is open.
 | The MSHR proof is bounded at full size, and its progress bound leaves out scrub and walk visits and correction pushes | it is unbounded at 4 MSHRs, bounded at depth 8 with 32 MSHRs and 8 queue entries, and with scrub, walks and corrections a replay waited more than 12 cycles within 28 cycles of reset, because the replay arbiter keeps offering an MSHR whose line is held while the other waits; no bound is shown for that case (formal/README.rst) |
 | The slice model's progress argument is not checked by the tool | the checker's liveness pass ran past five minutes |
 | The pipeline model of the slice holds a one-entry correction queue | at that size a queued correction stops every other op for want of an entry, so the set hold is not what stops an op (doc/slice_model.rst); unit tests cover the eight-entry queue |
-| A top-level test keeps running after a failed assertion | a hang that floods assertion errors slows the run until its wall-clock limit, so such a failure shows as a time-out |
 | top_race_random_1 fails | in episode 6 no cut of the ten register writes explains the 40 records read back (cycle 23,861). The entry passed before the testbench's reset check was added, which changed its random stimulus; whether the design or the model is at fault has not been analysed |
 | Mutants M016 and M022 survive | waived, with their reasons in the table |

@@ -662,17 +662,22 @@ module hly_tb;
   };
   assign control_unknown = $isunknown(control_outputs);
 
+  function automatic int unsigned unknown_bits(logic [CONTROL_W-1:0] value);
+    unknown_bits = 0;
+    for (int i = 0; i < CONTROL_W; i++) unknown_bits += int'($isunknown(value[i]));
+  endfunction
+
   always @(posedge clk) begin
     rst_history <= {rst_history[0], rst_n};
 
 `ifdef HLY_TB_NETLIST
     // A netlist must start from unknown flops, or the check below proves
-    // nothing. The values are sampled ahead of the first edge, which applies
-    // reset, and no delay is added because that would move the start of the
-    // test by a cycle against the RTL run.
+    // nothing. The outputs are sampled ahead of the first edge, which applies
+    // reset. A delay in the main process instead would reorder the processes
+    // at later edges and start the test a cycle later than on RTL.
     if (cycle == 0) begin
       $display("control outputs unknown before the first clock edge: %0d of %0d bits",
-               $countbits($sampled(control_outputs), 1'bx, 1'bz), CONTROL_W);
+               unknown_bits($sampled(control_outputs)), CONTROL_W);
       if (!$sampled(control_unknown)) tb_fail("every control output known before reset");
     end
 `endif

@@ -86,7 +86,7 @@ figures from one `make synth` run, and the layout figures from the runs describe
 | cells, area and flops of the full-size design | none | 1,829,802 cells, 264,989 um2 of logic and 1,772,359 um2 of macros, 429,793 flops (467,749 before the memory-port slot lines and the stash line queue moved into register files) | `make synth` |
 | flops by unit | none | slices 257,760 (8), host ports 64,756 (4), memory ports 40,260 (2, 75,912 before), crossbar 38,148, stash 18,166 (22,609 before), registers 4,837, events 3,168, ring manager 2,503, maintenance 195 | `make synth` |
 | largest array held in flops | 4,096 bits or fewer | 4,096 bits, with synthesis at its default memory limit | `make synth` |
-| gate-level tests on the synthesized netlist of the 2 x 64 build from unknown flops | pass, control outputs unknown before reset and known after it | top_target2 (15 cycles at each port), top_random_1 and top_stash_basic pass, 32 of 33 control output bits unknown before reset, logs the same as the RTL's | `make gls GLS_NETLIST=build/pnr/synth/hly_llc.v` |
+| gate-level tests of the 2 x 64 build from unknown flops, on the synthesized netlist and on two netlists written from the layout after clock tree synthesis (with and without filler and decap cells) | pass, control outputs unknown before reset and known after it | top_target2 (15 cycles at each port), top_random_1 and top_stash_basic pass on each netlist, 32 of 33 control output bits unknown before reset, logs the same as the RTL's (syn/README.rst section 6) | `make gls GLS_NETLIST=...` |
 | message model of the slice miss handling | no error | no error, 1,658,065 states | `make model` |
 | pipeline model of the slice, with a correction queue reserved at issue and uncorrectable words | no error | no error, 1,682,449 states | `make model` |
 
@@ -101,7 +101,7 @@ Every item below is open.
 | --- | --- |
 | No routed layout | make pnr on the 2 x 64 build (881,022 cells) has not reached routing. Each flow step needs 5 to 9 GB, and the run was stopped during the timing repair after the clock tree, at -112 ps of setup slack. An earlier run showed the ports missing setup by 427 ps and hold by 891 ps after the clock tree, because the port budgets are set against an ideal clock and do not carry the tree's latency of 0.66 to 0.93 ns (syn/README.rst section 7) |
 | No equivalence proof of a netlist | make equiv on the synthesized netlist of the 2 x 64 build gave no answer within its 1,650 s budget, and there is no routed netlist to check |
-| Gate-level tests ran on the synthesized netlist only | there is no routed netlist yet, and the runs are without timing checks |
+| Gate-level tests have not run on a routed netlist | the layout run of this tree was stopped in global routing, so the runs used the synthesized netlist and netlists written from the layout after clock tree synthesis, and every run is without timing checks |
 | Two reads past the end of one-entry arrays in the 2 x 64 build | where a memory port serves one slice, rtl/mem/hly_mem_rd.sv and rtl/mem/hly_mem_coal.sv each index a one-entry array with an index of one bit, which gives X in the equivalence reference of that build |
 | Back-to-back 64-byte bursts at one every two cycles fill the stash queues | each burst needs a line and a record, so the request port runs at exactly one line a cycle and TREADY falls after about 3,600 such bursts (section 10.6 of the specification states the limit) |
 | A commit that holds one ring's burst holds every later burst | the ring decision is in burst order, so bursts of other rings wait behind the held one and TREADY can fall during a commit; it cannot hang |

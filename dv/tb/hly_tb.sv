@@ -378,6 +378,7 @@ module hly_tb;
   string test_name = "";
   int    tests_claimed = 0;
   bit    tb_ready = 1'b0;
+  bit    test_ended = 1'b0;
 
   function automatic void tb_fail(string msg);
     tb_errors++;
@@ -591,8 +592,19 @@ module hly_tb;
     errors = tb_errors + host_errors();
     $display("%s: %0d errors after %0d cycles", test_name, errors, cycle);
     if (errors == 0) $display("TEST PASSED");
+    test_ended = 1'b1;
     $finish;
   endtask
+
+  // A run stopped by the simulator's error limit, a fatal error or the
+  // watchdog never reaches the end of its test. This is a final block because
+  // a new process would take a seed and change every test's random stimulus.
+  final begin
+    if (!test_ended) begin
+      $display("TEST FAILED: %s stopped at cycle %0d before its end, %0d testbench errors",
+               test_name, cycle, tb_errors + host_errors());
+    end
+  end
 
   initial begin
     logic   [31:0] value;
@@ -626,17 +638,50 @@ module hly_tb;
 
   // Checked from the second edge with reset released, so a netlist that
   // starts from unknown flops must have cleared every handshake by then
-  logic [1:0] rst_history = 2'b00;
-  bit         unknown_seen = 1'b0;
-  logic       control_unknown;
+  localparam int unsigned CONTROL_W = 5 * HOSTS + 5 * MEM_PORTS + 3;
 
-  assign control_unknown = $isunknown(
-      {host_awready, host_wready, host_bvalid, host_arready, host_rvalid, mem_awvalid,
-       mem_wvalid, mem_bready, mem_arvalid, mem_rready, stash_tready, apb_pready, irq}
-  );
+  logic [          1:0] rst_history = 2'b00;
+  bit                   unknown_seen = 1'b0;
+  logic [CONTROL_W-1:0] control_outputs;
+  logic                 control_unknown;
+
+  assign control_outputs = {
+    host_awready,
+    host_wready,
+    host_bvalid,
+    host_arready,
+    host_rvalid,
+    mem_awvalid,
+    mem_wvalid,
+    mem_bready,
+    mem_arvalid,
+    mem_rready,
+    stash_tready,
+    apb_pready,
+    irq
+  };
+  assign control_unknown = $isunknown(control_outputs);
+
+  function automatic int unsigned unknown_bits(logic [CONTROL_W-1:0] value);
+    unknown_bits = 0;
+    for (int i = 0; i < CONTROL_W; i++) unknown_bits += int'($isunknown(value[i]));
+  endfunction
 
   always @(posedge clk) begin
     rst_history <= {rst_history[0], rst_n};
+
+`ifdef HLY_TB_NETLIST
+    // A netlist must start from unknown flops, or the check below proves
+    // nothing. The outputs are sampled ahead of the first edge, which applies
+    // reset. A delay in the main process instead would reorder the processes
+    // at later edges and start the test a cycle later than on RTL.
+    if (cycle == 0) begin
+      $display("control outputs unknown before the first clock edge: %0d of %0d bits",
+               unknown_bits($sampled(control_outputs)), CONTROL_W);
+      if (!$sampled(control_unknown)) tb_fail("every control output known before reset");
+    end
+`endif
+
     if (rst_history == 2'b11 && control_unknown && !unknown_seen) begin
       unknown_seen = 1'b1;
       tb_fail("X on a valid, ready or interrupt output after reset");

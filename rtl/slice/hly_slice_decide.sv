@@ -475,8 +475,11 @@ module hly_slice_decide
       o_dec.poisoned   = st_base[i_op_way].poison;
     end
 
+    // A partial write sets dirty before its read is checked, so the poison
+    // correction clears it to keep poisoned lines clean
     if (i_op_valid && i_op_kind == KIND_FIX && i_fix_poison) begin
       o_st_new[i_fix_way].poison = o_st_new[i_fix_way].valid;
+      o_st_new[i_fix_way].dirty  = 1'b0;
     end
 
     o_cmd.stop_fill = i_op_valid && i_op_kind == KIND_LOOKUP &&

@@ -1911,6 +1911,42 @@ task automatic test_wb_rate();
     fail($sformatf("%0d lines took %0d cycles, at most 3 a line expected", 2 * SETS * WAYS, took));
 endtask
 
+// A partial write that meets an uncorrectable word poisons its line, and a
+// poisoned line is never dirty, so a tag error that drops it logs nothing
+task automatic test_poison_tag_lost();
+  la_t         la;
+  int unsigned set;
+  mask_t       mask;
+  allow_any_err_log = 1'b1;
+  host_valid_pct    = 100;
+  for (int unsigned round = 0; round < 6; round++) begin
+    set = fresh_set();
+    la  = fresh_line(set);
+    send(la, OP_READ);
+    drain();
+
+    flip_word_all_ways(set, round % 8, 3);
+    flip_word_all_ways(set, round % 8, 40);
+    err_log.delete();
+    mask = random_mask();
+    mask[0] = 1'b0;
+    send(la, OP_WRITE, mask, random_line(), EXPECT_OKAY, 1'b0);
+    drain();
+    if (!logged(ERR_ECC_UNCORR, la))
+      fail($sformatf("line %h: uncorrectable word not logged", la));
+
+    // Two flips in every tag entry of the set
+    for (int unsigned way = 0; way < WAYS; way++) begin
+      u_dut.inject_tag_flip(set, way, (round + way) % (LTAG_W + PART_W));
+      u_dut.inject_tag_flip(set, way, (round + way + 7) % (LTAG_W + PART_W));
+    end
+    send(la, OP_READ, '1, '0, EXPECT_OKAY, 1'b0);
+    drain();
+    if (logged(ERR_TAG_UNCORR, la))
+      fail($sformatf("line %h: poisoned line logged as a lost dirty line", la));
+  end
+endtask
+
 // ============================================================================
 // Selection
 // ============================================================================
@@ -1952,6 +1988,7 @@ task automatic run_test(input string name);
     "wr_uncorr_flight": test_wr_uncorr_flight();
     "fill_locked":      test_fill_locked();
     "wb_rate":          test_wb_rate();
+    "poison_tag_lost":  test_poison_tag_lost();
     default:            $fatal(1, "unknown test %s", name);
   endcase
 endtask

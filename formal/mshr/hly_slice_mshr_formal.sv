@@ -7,7 +7,7 @@ module hly_slice_mshr_formal
   import hly_slice_pipe_pkg::*;
 #(
     parameter int unsigned LINE_SEL_W   = 2,
-    parameter int unsigned REPLAY_BOUND = 1
+    parameter int unsigned SERVE_BOUND = 1
 ) (
     input logic                      i_clk,
     input logic                      i_rst_n,
@@ -36,6 +36,7 @@ module hly_slice_mshr_formal
   localparam int unsigned STAGES = ST_WRITE;
   localparam int unsigned RSV_W = FIX_W + $clog2(STAGES + 1);
   localparam int unsigned TICKET_W = PEND_W + 1;
+  localparam int unsigned FIX_PTR_W = $clog2(FIX_DEPTH);
 
   typedef logic [TICKET_W-1:0] ticket_t;
 
@@ -69,6 +70,8 @@ module hly_slice_mshr_formal
   // MSHR file and pending buffer
   mshr_cmd_t              cmd;
   mshr_vec_t              busy;
+  mshr_vec_t              blocked_r;
+  mshr_vec_t              blocked_nxt;
   mshr_vec_t              mshr_valid;
   la_t                    mshr_la          [       MSHRS];
   mshr_vec_t              mshr_ovl;
@@ -134,6 +137,7 @@ module hly_slice_mshr_formal
       .i_age_limit      (i_age_limit),
       .i_cmd            (cmd),
       .i_busy           (busy),
+      .i_blocked        (blocked_r),
       .o_valid          (mshr_valid),
       .o_la             (mshr_la),
       .o_locked         (),
@@ -333,6 +337,35 @@ module hly_slice_mshr_formal
     end
   end
 
+  // Lines under interlock or hold, registered as the issue stage does, so
+  // an op issued now or a hold pushed now is seen a cycle late. The entry
+  // that retires now is left out, because here a correction retires in the
+  // last interlock stage, where in the slice the stages still cover its set.
+  always_comb begin
+    blocked_nxt = '0;
+    for (int unsigned idx = 0; idx < MSHRS; idx++) begin
+      for (int unsigned stage = 0; stage < STAGES - 1; stage++) begin
+        if (rec_r[stage].valid && rec_r[stage].la == mshr_la[idx]) begin
+          blocked_nxt[idx] = 1'b1;
+        end
+      end
+      for (int unsigned idx_hold = 0; idx_hold < FIX_DEPTH; idx_hold++) begin
+        if (hold_valid[idx_hold] && hold_la[idx_hold] == mshr_la[idx] &&
+            !(fix_done && FIX_PTR_W'(idx_hold) == u_fix.rd_ptr_r)) begin
+          blocked_nxt[idx] = 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      blocked_r <= '0;
+    end else begin
+      blocked_r <= blocked_nxt;
+    end
+  end
+
   // ==========================================================================
   // Write stage
   // ==========================================================================
@@ -498,47 +531,78 @@ module hly_slice_mshr_formal
   end
 
   // ==========================================================================
-  // Replay progress
+  // Service progress
   // ==========================================================================
 
-  // Issue priority puts corrections and fills ahead of replays, and scrub
-  // and walk visits after them. A correction whose line is free is taken at
-  // once, and a replay on offer in every cycle without a correction or fill
-  // take while its line is free, not held and the queue has room.
+  // The issue priority of the slice is assumed: a correction whose line is
+  // free goes first, then a fill and then a replay whose line is free, not
+  // held and has queue room. Requests and visits issue only when no
+  // correction can and no fill or replay is on offer. Port slots, the
+  // response queue and the write-back buffer are taken to be free.
   localparam int unsigned WAIT_W = 6;
 
   logic [WAIT_W-1:0] wait_r           [MSHRS];
+  mshr_vec_t         waiting;
+  logic              fill_line_free;
+  logic              fill_held;
+  logic              fill_ok;
   logic              replay_line_free;
   logic              replay_held;
+  logic              replay_ok;
 
   always_comb begin
+    fill_line_free   = 1'b1;
     replay_line_free = 1'b1;
     for (int unsigned stage = 0; stage < STAGES; stage++) begin
+      if (rec_r[stage].valid && rec_r[stage].la == mshr_la[fill_id]) begin
+        fill_line_free = 1'b0;
+      end
       if (rec_r[stage].valid && rec_r[stage].la == mshr_la[replay_id]) begin
         replay_line_free = 1'b0;
       end
     end
+    fill_held   = 1'b0;
     replay_held = 1'b0;
     for (int unsigned idx = 0; idx < FIX_DEPTH; idx++) begin
+      if (hold_valid[idx] && hold_la[idx] == mshr_la[fill_id]) begin
+        fill_held = 1'b1;
+      end
       if (hold_valid[idx] && hold_la[idx] == mshr_la[replay_id]) begin
         replay_held = 1'b1;
       end
     end
+    fill_ok   = fill_cand && fill_line_free && !fill_held && fix_room;
+    replay_ok = replay_cand && replay_line_free && !replay_held && fix_room;
   end
 
 `ifdef PROGRESS
-  // The bound is proved without scrub and walk visits and without pushes,
-  // because with them a bound of 12 fails from reset within 28 cycles
   always_comb begin
+`ifdef QUIET
     assume (!i_push && !i_scrub_take && !i_walk_take);
+`endif
     if (fix_ready) begin
       assume (i_fix_take);
-    end
-    if (replay_cand && replay_line_free && !replay_held && fix_room && !fix_ready && !i_fill_take) begin
+    end else if (fill_ok) begin
+      assume (i_fill_take);
+    end else if (replay_ok) begin
       assume (i_replay_take);
+    end else begin
+      assume (!i_fill_take && !i_replay_take);
+    end
+    if (i_new || i_scrub_take || i_walk_take) begin
+      assume (!fix_ready && !fill_cand && !replay_cand);
     end
   end
 `endif
+
+  // An entry waits while its fill or the head of its list is ready for
+  // issue and none of its ops is in flight, whatever its line is doing
+  always_comb begin
+    for (int unsigned idx = 0; idx < MSHRS; idx++) begin
+      waiting[idx] = mshr_valid[idx] && !busy[idx] && (u_mshr.state_r[idx] == MS_FILLED ||
+          (u_mshr.state_r[idx] == MS_REPLAY && u_mshr.listed_r[idx]));
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -547,7 +611,8 @@ module hly_slice_mshr_formal
       end
     end else begin
       for (int unsigned idx = 0; idx < MSHRS; idx++) begin
-        if (!u_mshr.replay_req[idx] || (i_replay_take && 32'(replay_id) == idx)) begin
+        if (!waiting[idx] || (i_replay_take && 32'(replay_id) == idx) ||
+            (i_fill_take && 32'(fill_id) == idx)) begin
           wait_r[idx] <= '0;
         end else if (wait_r[idx] != '1) begin
           wait_r[idx] <= wait_r[idx] + 1'b1;
@@ -767,8 +832,6 @@ module hly_slice_mshr_formal
 
   // Queue entries run from the read pointer, and the pointers agree with
   // them
-  localparam int unsigned FIX_PTR_W = $clog2(FIX_DEPTH);
-
   logic [FIX_PTR_W-1:0] fix_offset;
 
   always_comb begin
@@ -805,13 +868,13 @@ module hly_slice_mshr_formal
     end
   end
 
-  // Replays on offer are taken within the bound
+  // Waiting fills and replays are taken within the bound
   logic check_progress;
 
   always_comb begin
     check_progress = 1'b1;
     for (int unsigned idx = 0; idx < MSHRS; idx++) begin
-      if (32'(wait_r[idx]) > REPLAY_BOUND) begin
+      if (32'(wait_r[idx]) > SERVE_BOUND) begin
         check_progress = 1'b0;
       end
     end
@@ -823,6 +886,10 @@ module hly_slice_mshr_formal
 `ifdef PROGRESS
       assert (check_progress);
 `endif
+`ifdef QUIET
+      assert (check_quiet);
+`endif
+`ifndef STORM
       assert (check_replay_order);
       assert (check_pop_order);
       assert (check_one_per_line);
@@ -839,8 +906,6 @@ module hly_slice_mshr_formal
       assert (check_fix_room);
       assert (check_fix_stages);
       assert (check_fix_queue);
-`ifdef PROGRESS
-      assert (check_quiet);
 `endif
     end
   end
@@ -928,11 +993,13 @@ module hly_slice_mshr_formal
   a_fix_queue :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) check_fix_queue);
 
-`ifdef PROGRESS
+`ifdef QUIET
   a_quiet :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) check_quiet);
+`endif
 
-  a_replay_progress :
+`ifdef PROGRESS
+  a_service_progress :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) check_progress);
 `endif
 `endif

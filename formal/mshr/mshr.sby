@@ -2,14 +2,16 @@
 # mshr.sby : per-line order of the MSHR lists and pending buffer
 # =============================================================================
 
-# small and progress are proofs by k-induction at four and two MSHRs, reach
-# covers the deep cases at two, and full checks the shipped sizes for eight
+# small and quiet are proofs by k-induction at four and two MSHRs, storm
+# bounds the service wait from reset with every source active, reach covers
+# the deep cases at two MSHRs, and full checks the shipped sizes for eight
 # cycles from reset
 
 [tasks]
 small
 reach
-progress
+quiet
+storm
 full
 
 [options]
@@ -18,14 +20,17 @@ small: depth 8
 reach: mode cover
 reach: depth 22
 reach: vcd off
-progress: mode prove
-progress: depth 12
+quiet: mode prove
+quiet: depth 12
+storm: mode bmc
+storm: depth 28
 full: mode bmc
 full: depth 8
 
 [engines]
 reach: smtbmc --nomem bitwuzla
-progress: smtbmc --nomem bitwuzla
+quiet: smtbmc --nomem yices
+storm: abc bmc3
 small: smtbmc --nomem bitwuzla
 full: smtbmc --nomem bitwuzla
 
@@ -37,7 +42,8 @@ plugin -i slang
 ~small: exec -- sed -f tiny.sed hly_slice_pipe_pkg.sv > hly_slice_pipe_pkg_tiny.sv
 small: read_slang -D SYNTHESIS -D FORMAL --top hly_slice_mshr_formal hly_pkg_small.sv hly_slice_pipe_pkg_small.sv hly_arb.sv hly_rf_1r1w.sv fakeregfile_32x46.sv fakeregfile_64x64.sv fakeregfile_128x64.sv hly_slice_mshr.sv hly_slice_pend.sv hly_slice_fix.sv hly_slice_mshr_formal.sv
 reach: read_slang -D SYNTHESIS -D FORMAL --top hly_slice_mshr_formal -G LINE_SEL_W=1 hly_pkg_tiny.sv hly_slice_pipe_pkg_tiny.sv hly_arb.sv hly_rf_1r1w.sv fakeregfile_32x46.sv fakeregfile_64x64.sv fakeregfile_128x64.sv hly_slice_mshr.sv hly_slice_pend.sv hly_slice_fix.sv hly_slice_mshr_formal.sv
-progress: read_slang -D SYNTHESIS -D FORMAL -D PROGRESS --top hly_slice_mshr_formal hly_pkg_tiny.sv hly_slice_pipe_pkg.sv hly_arb.sv hly_rf_1r1w.sv fakeregfile_32x46.sv fakeregfile_64x64.sv fakeregfile_128x64.sv hly_slice_mshr.sv hly_slice_pend.sv hly_slice_fix.sv hly_slice_mshr_formal.sv
+quiet: read_slang -D SYNTHESIS -D FORMAL -D PROGRESS -D QUIET --top hly_slice_mshr_formal -G LINE_SEL_W=1 -G SERVE_BOUND=5 hly_pkg_tiny.sv hly_slice_pipe_pkg.sv hly_arb.sv hly_rf_1r1w.sv fakeregfile_32x46.sv fakeregfile_64x64.sv fakeregfile_128x64.sv hly_slice_mshr.sv hly_slice_pend.sv hly_slice_fix.sv hly_slice_mshr_formal.sv
+storm: read_slang -D SYNTHESIS -D FORMAL -D PROGRESS -D STORM --top hly_slice_mshr_formal -G LINE_SEL_W=1 -G SERVE_BOUND=14 hly_pkg_tiny.sv hly_slice_pipe_pkg_tiny.sv hly_arb.sv hly_rf_1r1w.sv fakeregfile_32x46.sv fakeregfile_64x64.sv fakeregfile_128x64.sv hly_slice_mshr.sv hly_slice_pend.sv hly_slice_fix.sv hly_slice_mshr_formal.sv
 full: read_slang -D SYNTHESIS -D FORMAL --top hly_slice_mshr_formal hly_pkg.sv hly_slice_pipe_pkg.sv hly_arb.sv hly_rf_1r1w.sv fakeregfile_32x46.sv fakeregfile_64x64.sv fakeregfile_128x64.sv hly_slice_mshr.sv hly_slice_pend.sv hly_slice_fix.sv hly_slice_mshr_formal.sv
 prep -top hly_slice_mshr_formal
 

@@ -1162,6 +1162,17 @@ ever dropped. The write-back buffer sends one line every two cycles while
 the memory port is ready and no lookup reads the buffer, which is well above
 the stash write-back load of target 1 (about 0.11 line per cycle per slice).
 
+A fill or replay is offered only for an MSHR whose set is free of ops in the
+interlock stages and of queued corrections. The test is registered, so an op
+issued or a correction queued in the previous cycle is seen a cycle late and
+the offer is turned away once. Waiting MSHRs are offered in round-robin order,
+and requests and visits wait while a fill or replay is on offer, so an op of
+lower priority never takes the set of a waiting MSHR and an MSHR whose set
+is held never holds back the others. At the reduced sizes of the MSHR proof
+(make formal) a ready fill or replay waits at most 5 cycles without
+corrections and visits, and at most 14 cycles in the first 28 cycles from
+reset with them.
+
 16.4 Memory port
 ----------------
 

@@ -2341,6 +2341,25 @@ void hly_model_race_begin(int slack, int64_t cycle) {
   memcpy(race.s0.table, m.active, sizeof(race.s0.table));
 }
 
+/* Whether a later stored burst of the episode may have written the first ring
+ * line of burst k. A ring enabled again inside the episode restarts at offset
+ * 0, so its new bursts overwrite the old ones, and such a line tells nothing
+ * of the table that burst k was decided under. */
+static int race_line_rewritten(int k) {
+  uint32_t ring = (race.seen[k][1] >> 16) & 7;
+  uint64_t offset = race.seen[k][7];
+  uint64_t entries = ring_entries(st.ring[ring].held);
+  for (int later = k + 1; later < race.npend; later++) {
+    uint32_t word1 = race.seen[later][1];
+    uint64_t start = race.seen[later][7];
+    uint64_t end = start + race.seen[later][4] / LINE_BYTES;
+    if (((word1 >> 8) & 0xFF) != DROP_NONE || ((word1 >> 4) & 7) > CLASS_GAP) continue;
+    if (((word1 >> 16) & 7) != ring) continue;
+    if (start <= offset || (end > entries && end - entries > offset)) return 1;
+  }
+  return 0;
+}
+
 /* Host address of the first ring line of a burst that its record gives as
  * stored, or -1. Reading it through the final windows tells which table the
  * burst was decided under. */
@@ -2354,6 +2373,7 @@ int64_t hly_model_race_probe(int index) {
   word1 = race.seen[k][1];
   if (((word1 >> 8) & 0xFF) != DROP_NONE || ((word1 >> 4) & 7) > CLASS_GAP) return -1;
   r = &st.ring[(word1 >> 16) & 7];
+  if (race_line_rewritten(k)) return -1;
   mb = r->base & MB_MASK;
   w = lowest_hit(m.active, mb);
   if (w < 0 || m.commit_pending) return -1;

@@ -1230,6 +1230,7 @@ typedef struct {
   int moved;
   uint32_t first_mb;
   uint64_t rec_la;
+  int rec_gen;
   txn_t *txn;
 } burst_t;
 
@@ -1244,6 +1245,7 @@ typedef struct {
   uint64_t rec_vis;
   uint64_t rec_cons;
   int rec_first;
+  int rec_gen;
   chan_t ch[CHANNELS];
 
   /* snapshot of the counters, and whether it was taken while quiet */
@@ -1268,6 +1270,8 @@ typedef struct {
   uint32_t log_count;
   int log_over;
   uint32_t log_causes;
+  int64_t log_first_cycle;
+  int log_first_refused;
 
   /* window table of the ring decision while a race is replayed */
   int table_set;
@@ -1334,6 +1338,13 @@ static struct {
   int *evidence;
   uint32_t *final_mb;
   int known_retired;
+
+  /* record ring enabled inside the episode: new slots from 0 at its own base,
+   * starting with burst rec_cut, which its slot 0 tells */
+  int rec_enabled;
+  int rec_cut;
+  uint32_t rec_new_base;
+  uint32_t rec_new_size;
 
   race_ev_t *ev;
   int nev;
@@ -1435,16 +1446,35 @@ static int64_t ptr_count(uint32_t value, uint64_t cons, uint64_t entries) {
   return (int64_t)(cons + (pos + 2 * entries - cons % (2 * entries)) % (2 * entries));
 }
 
-static void stash_log(int cause, int source, uint64_t addr) {
-  if (!st.log_valid) {
+/* An entry whose cycle is known goes ahead of a first entry that reached the
+ * log later. In one cycle a refused consumer write goes behind the other
+ * error. An entry of unknown cycle (-1) is taken in call order. */
+static void stash_log_at(int cause, int source, uint64_t addr, int64_t cycle) {
+  int first = !st.log_valid;
+  if (st.log_valid && cycle >= 0 && st.log_first_cycle >= 0) {
+    first = cycle < st.log_first_cycle ||
+            (cycle == st.log_first_cycle && st.log_first_refused && cause != ERR_CONS_REFUSED);
+  }
+  if (st.log_valid) st.log_over = 1;
+  if (first) {
     st.log_valid = 1;
     st.log_info = (uint32_t)cause | ((uint32_t)source << 8) | 0x80000000u;
     st.log_addr = addr;
-  } else {
-    st.log_over = 1;
+    st.log_first_cycle = cycle;
+    st.log_first_refused = cause == ERR_CONS_REFUSED;
   }
   if (st.log_count < 0x7FFFFFFFu) st.log_count++;
   st.log_causes |= 1u << cause;
+}
+
+static void stash_log(int cause, int source, uint64_t addr) { stash_log_at(cause, source, addr, -1); }
+
+/* Access cycle of the APB write being applied, -1 when not known */
+static int64_t apb_write_cycle = -1;
+
+/* An error of another source, in the cycle in which it set its INT_CAUSE bit */
+void hly_model_errlog_add(int cause, int source, int64_t addr, int64_t cycle) {
+  stash_log_at(cause, source, (uint64_t)addr & 0xFFFFFFFFFFull, cycle);
 }
 
 /* Causes logged since the log was cleared */
@@ -1701,6 +1731,7 @@ static int stash_decide(const pend_t *p, int commit) {
   b->rec[8] = b->hdr[3];
   b->rec[9] = crc;
   b->rec_la = (((uint64_t)(st.rec_base & MB_MASK) << 20) >> 6) + st.rec_resv % ring_entries(st.rec_size);
+  b->rec_gen = st.rec_gen;
   st.rec_resv++;
   if (commit) {
     uint8_t bytes[LINE_BYTES];
@@ -1733,11 +1764,18 @@ void hly_model_stash_record(int index, uint32_t *rec) {
   if (index >= 0 && index < st.count) memcpy(rec, st.bursts[index].rec, 64);
 }
 
-int64_t hly_model_stash_record_la(int index) {
-  if (race.on && index >= race.base && index < race.base + race.npend) {
-    return (int64_t)((((uint64_t)(race.s0.rec_base & MB_MASK) << 20) >> 6) +
-                     (race.s0.rec_resv + (uint64_t)(index - race.base)) % ring_entries(race.s0.rec_size));
+/* Record slot of burst k of the episode, once the record ring's cut is known */
+static int64_t race_record_la(int k) {
+  if (race.rec_enabled && race.rec_cut >= 0 && k >= race.rec_cut) {
+    return (int64_t)((((uint64_t)(race.rec_new_base & MB_MASK) << 20) >> 6) +
+                     (uint64_t)(k - race.rec_cut) % ring_entries(race.rec_new_size));
   }
+  return (int64_t)((((uint64_t)(race.s0.rec_base & MB_MASK) << 20) >> 6) +
+                   (race.s0.rec_resv + (uint64_t)k) % ring_entries(race.s0.rec_size));
+}
+
+int64_t hly_model_stash_record_la(int index) {
+  if (race.on && index >= race.base && index < race.base + race.npend) return race_record_la(index - race.base);
   if (index < 0 || index >= st.count) return -1;
   return (int64_t)st.bursts[index].rec_la;
 }
@@ -1769,6 +1807,25 @@ static int race_retired(int rec_prod, int64_t cycle) {
   uint64_t entries = ring_entries(race.s0.rec_size);
   uint64_t target = race.s0.rec_vis + (uint64_t)race.known_retired;
   uint64_t last = race.s0.rec_resv + (uint64_t)race.npend;
+
+  /* After an enable REC_PROD counts the bursts from the cut on. Those before
+   * it retire unseen, but all of them before the first one after it. */
+  if (race.rec_enabled) {
+    uint64_t fresh = 0;
+    if (race.rec_cut < 0) return 0;
+    entries = ring_entries(race.rec_new_size);
+    while (ptr_value(fresh, entries) != (uint32_t)rec_prod && fresh < (uint64_t)(race.npend - race.rec_cut)) fresh++;
+    if (ptr_value(fresh, entries) != (uint32_t)rec_prod) {
+      snprintf(m.msg, sizeof(m.msg), "REC_PROD 0x%08x after the record ring's enable is outside the %d records sent",
+               (uint32_t)rec_prod, race.npend - race.rec_cut);
+      return 1;
+    }
+    if (fresh > 0) {
+      while (race.known_retired < race.rec_cut + (int)fresh) race.retire_cycle[race.known_retired++] = cycle;
+    }
+    return 0;
+  }
+
   while (ptr_value(target, entries) != (uint32_t)rec_prod && target < last) target++;
   if (ptr_value(target, entries) != (uint32_t)rec_prod) {
     snprintf(m.msg, sizeof(m.msg), "REC_PROD 0x%08x is outside the records sent (0x%08x to 0x%08x)",
@@ -1874,7 +1931,7 @@ static int cons_write(uint64_t *cons, uint64_t vis, uint64_t resv, uint64_t entr
     *cons = (uint64_t)target;
     return 0;
   }
-  stash_log(ERR_CONS_REFUSED, LOG_SRC_REGS, addr);
+  stash_log_at(ERR_CONS_REFUSED, LOG_SRC_REGS, addr, apb_write_cycle < 0 ? -1 : apb_write_cycle + 2);
   return 1;
 }
 
@@ -1940,6 +1997,7 @@ static int stash_reg_write(uint32_t a, uint32_t d, int strb, int outcome) {
           st.rec_vis = 0;
           st.rec_cons = 0;
           st.rec_first = st.count;
+          st.rec_gen++;
         }
         return verdict;
       }
@@ -1997,7 +2055,27 @@ static int race_reg_write(uint32_t a, uint32_t d, int strb, int64_t cycle) {
   int verdict;
   race_write_cycle = cycle;
   if (a == 0x800) race_snapshot = 1;
-  if (a >= 0x500 && a < 0x600) race.bad = "record ring written inside the episode";
+  if (a == 0x500 || a == 0x504 || a == 0x508) {
+    uint32_t old_ctrl = st.rec_ctrl;
+    race_ev_t *e;
+    if (strb != 0xF) race.bad = "record ring written with partial strobes inside the episode";
+    verdict = stash_reg_write(a, d, strb, -1);
+    if (verdict != 0) return verdict;
+    if (a == 0x500) {
+      e = race_event(STAGE_DEC, a, st.rec_ctrl, cycle);
+      e->rising = !(old_ctrl & 1) && (st.rec_ctrl & 1);
+      if (e->rising) {
+        if (race.rec_enabled) race.bad = "record ring enabled twice inside the episode";
+        race.rec_enabled = 1;
+        race.rec_new_base = st.rec_base;
+        race.rec_new_size = st.rec_size;
+      }
+    } else {
+      race_event(STAGE_DEC, a, a == 0x504 ? st.rec_base : st.rec_size, cycle);
+    }
+    return 0;
+  }
+  if (a >= 0x500 && a < 0x600) race.bad = "record ring pointer or watermark written inside the episode";
   if (a == 0x03C) {
     race_event(STAGE_DEC, a, d, cycle);
     return stash_reg_write(a, d, strb, -1);
@@ -2034,6 +2112,7 @@ static int race_reg_write(uint32_t a, uint32_t d, int strb, int64_t cycle) {
 
 static int stash_apb_write(uint32_t a, uint32_t d, int strb, int64_t cycle) {
   int verdict;
+  apb_write_cycle = cycle;
   if (race.on && st.on) return race_reg_write(a, d, strb, cycle);
   verdict = stash_reg_write(a, d, strb, -1);
   if (!st.on) return -1;
@@ -2135,7 +2214,7 @@ static void replay_retire(int upto, int commit) {
       txn_release(b->txn);
       b->txn = NULL;
     }
-    st.rec_vis++;
+    if (b->rec_gen == st.rec_gen) st.rec_vis++;
     st.retired++;
     replay_retired++;
   }
@@ -2156,6 +2235,22 @@ static int race_apply(const race_ev_t *e, int commit, int *need_move, int *racin
     st.log_count = 0;
     st.log_over = 0;
     st.log_causes = 0;
+    return 1;
+  }
+  if (e->addr == 0x500) {
+    st.rec_ctrl = e->value;
+    if (e->rising) {
+      st.rec_resv = 0;
+      st.rec_vis = 0;
+      st.rec_cons = 0;
+      st.rec_first = st.count;
+      st.rec_gen++;
+    }
+    return 1;
+  }
+  if (e->addr == 0x504 || e->addr == 0x508) {
+    if (e->addr == 0x504) st.rec_base = e->value;
+    else st.rec_size = e->value;
     return 1;
   }
   if (e->addr >= 0x600 && e->addr < 0x680) {
@@ -2296,11 +2391,14 @@ static int race_dfs(int i, const int next[STAGES]) {
     }
     if (ok && i == race.npend) {
       result = need_move < 0 && race_final_ok();
+    } else if (ok && !(st.rec_ctrl & 1)) {
+      ok = 0;
     } else if (ok) {
       burst_t *b;
       stash_decide(&race.pend[i], 0);
       b = &st.bursts[race.base + i];
       if (memcmp(b->rec, race.seen[i], sizeof(b->rec)) != 0) ok = 0;
+      if ((int64_t)b->rec_la != race_record_la(i)) ok = 0;
       if (need_move >= 0 && !(b->moved && b->ring == need_move)) ok = 0;
       if (ok && b->stored && race.evidence[i] != 0) {
         int same = b->first_mb == race.final_mb[i];
@@ -2336,6 +2434,8 @@ void hly_model_race_begin(int slack, int64_t cycle) {
   race.nev = 0;
   race.known_retired = 0;
   race.have_final = 0;
+  race.rec_enabled = 0;
+  race.rec_cut = -1;
   race.s0 = st;
   race.s0.table_set = 1;
   memcpy(race.s0.table, m.active, sizeof(race.s0.table));
@@ -2374,11 +2474,14 @@ int64_t hly_model_race_probe(int index) {
   if (((word1 >> 8) & 0xFF) != DROP_NONE || ((word1 >> 4) & 7) > CLASS_GAP) return -1;
   r = &st.ring[(word1 >> 16) & 7];
   if (race_line_rewritten(k)) return -1;
-  mb = r->base & MB_MASK;
+
+  /* The probe reads the line's own MiB, which a host decodes through the
+   * lowest window that holds it, not always the ring's window */
+  mb = ((r->base & MB_MASK) + (uint32_t)(race.seen[k][7] / MB_LINES)) & MB_MASK;
   w = lowest_hit(m.active, mb);
   if (w < 0 || m.commit_pending) return -1;
   race.final_mb[k] = (mb - (m.active[w].base & MB_MASK) + (m.active[w].remap & MB_MASK)) & MB_MASK;
-  return (int64_t)(((uint64_t)mb << 20) + 64 * (uint64_t)race.seen[k][7]);
+  return (int64_t)(((uint64_t)(r->base & MB_MASK) << 20) + 64 * (uint64_t)race.seen[k][7]);
 }
 
 void hly_model_race_line(int index, int matches) {
@@ -2395,6 +2498,28 @@ int hly_model_race_commits(void) {
 void hly_model_race_first(int index, int64_t cycle) {
   int k = index - race.base;
   if (race.on && k >= 0 && k < race.npend) race.pend[k].t_first = cycle;
+}
+
+/* Line address of slot `slot` of the record ring enabled inside the episode,
+ * or -1 when there was no such enable */
+int64_t hly_model_race_rec_slot(int slot) {
+  if (!race.on || !race.rec_enabled) return -1;
+  return (int64_t)((((uint64_t)(race.rec_new_base & MB_MASK) << 20) >> 6) +
+                   (uint64_t)slot % ring_entries(race.rec_new_size));
+}
+
+/* The record found at slot 0 after the enable names the first burst decided
+ * after it. Returns its index in the episode, or -1. */
+int hly_model_race_rec_first(const uint32_t *rec) {
+  if (!race.on || !race.rec_enabled) return -1;
+  for (int k = 0; k < race.npend; k++) {
+    const pend_t *p = &race.pend[k];
+    if (p->hdr[0] == rec[0] && p->hdr[1] == rec[2] && p->hdr[2] == rec[3]) {
+      race.rec_cut = k;
+      return k;
+    }
+  }
+  return -1;
 }
 
 void hly_model_race_seen(int index, const uint32_t *rec) {

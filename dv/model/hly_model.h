@@ -67,6 +67,7 @@ void hly_model_apb_result(int addr, int data, int strb, int err);
 int64_t hly_model_stash_rec(int which);
 int hly_model_stash_ring_wmark(void);
 int hly_model_stash_log_causes(void);
+void hly_model_errlog_add(int cause, int source, int64_t addr, int64_t cycle);
 
 /* Register races: an episode logs bursts and stash register writes, and is
  * resolved against the records read back */
@@ -76,6 +77,8 @@ void hly_model_race_line(int index, int matches);
 int hly_model_race_commits(void);
 void hly_model_race_first(int index, int64_t cycle);
 void hly_model_race_seen(int index, const uint32_t *rec);
+int64_t hly_model_race_rec_slot(int slot);
+int hly_model_race_rec_first(const uint32_t *rec);
 void hly_model_race_final(int ring, int64_t loss, int cons, int expect);
 int hly_model_race_resolve(int64_t cycle);
 int64_t hly_model_race_stat(int which);

@@ -170,6 +170,12 @@ package hly_model_pkg;
   import "DPI-C" function longint hly_model_stash_rec(int which);
   import "DPI-C" function int hly_model_stash_ring_wmark();
   import "DPI-C" function int hly_model_stash_log_causes();
+  import "DPI-C" function void hly_model_errlog_add(
+    int cause,
+    int source,
+    longint addr,
+    longint cycle
+  );
 
   // Register races: bursts and writes are logged, then resolved on the records
   import "DPI-C" function void hly_model_race_begin(
@@ -190,6 +196,8 @@ package hly_model_pkg;
     int index,
     input bit [511:0] rec
   );
+  import "DPI-C" function longint hly_model_race_rec_slot(int slot);
+  import "DPI-C" function int hly_model_race_rec_first(input bit [511:0] rec);
   import "DPI-C" function void hly_model_race_final(
     int ring,
     longint loss,

@@ -719,6 +719,7 @@ module hly_tb;
   `include "tests/stash_corner.svh"
   `include "tests/race_tests.svh"
   `include "tests/race_random.svh"
+  `include "tests/race_directed.svh"
 `endif
 `ifndef HLY_TB_SKIP_DIRECTED
   `include "tests/wlast.svh"

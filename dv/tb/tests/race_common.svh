@@ -134,18 +134,27 @@ longint rc_ambiguous = 0;
 // commit's records do not tell under which table a burst was decided, but
 // whether its line is found at the final translation does.
 task automatic rc_probe_lines(string what);
-  hly_axi_txn txn;
+  hly_axi_txn txns[$];
+  int sent[$];
   longint addr;
   foreach (u_stash.sent[i]) begin
     if (u_stash.sent[i].index < rc_first) continue;
     addr = hly_model_race_probe(u_stash.sent[i].index);
     if (addr < 0) continue;
-    txn = make_burst(1'b0, addr_t'(addr), 8'd1, 3'd5, BURST_INCR, 6'(pick(0, 7)));
-    txn.model_on = 1'b0;
-    host_push(st_reader, txn);
-    dt_wait_done(txn, 20_000, $sformatf("%s: probe of burst %0d", what, u_stash.sent[i].index));
-    if (txn.done && txn.rdata.size() == 2 && txn.resp[0] == 2'b00) begin
-      hly_model_race_line(u_stash.sent[i].index, {txn.rdata[1], txn.rdata[0]} == u_stash.sent[i].data[0]);
+    txns.push_back(make_burst(1'b0, addr_t'(addr), 8'd1, 3'd5, BURST_INCR, 6'(pick(0, 7))));
+    txns[$].model_on = 1'b0;
+    sent.push_back(i);
+  end
+
+  // A few probes in flight at a time
+  for (int first = 0; first < txns.size(); first += RC_RUNS_IN_FLIGHT) begin
+    for (int k = first; k < first + RC_RUNS_IN_FLIGHT && k < txns.size(); k++) host_push(st_reader, txns[k]);
+    for (int k = first; k < first + RC_RUNS_IN_FLIGHT && k < txns.size(); k++) begin
+      dt_wait_done(txns[k], 20_000, $sformatf("%s: probe of burst %0d", what, u_stash.sent[sent[k]].index));
+      if (txns[k].done && txns[k].rdata.size() == 2 && txns[k].resp[0] == 2'b00) begin
+        hly_model_race_line(u_stash.sent[sent[k]].index,
+                            {txns[k].rdata[1], txns[k].rdata[0]} == u_stash.sent[sent[k]].data[0]);
+      end
     end
   end
 endtask

@@ -335,7 +335,7 @@ the specification, and top_race_random mixes every race under random traffic.
      - lesser
      - The ring manager keeps each ring's size, and the record ring's, from
        its enabled period and advances the visible pointers with it.
-     - top_race_ring_enable, ring_mgr_size_hold
+     - top_race_ring_enable, top_race_record_enable, ring_mgr_size_hold
    * - RC-4
      - A RING_CONS write meets an overwrite move of the same pointer in its
        setup or access cycle (WK-6). The specification did not say what
@@ -344,7 +344,7 @@ the specification, and top_race_random mixes every race under random traffic.
      - None in the RTL. Stated that one of the two updates is kept whole,
        and that a write in order is refused only after an overwrite move
        since software read the pointers.
-     - top_race_cons_overwrite, regs_unit
+     - top_race_cons_overwrite, top_race_cons_move, regs_unit
    * - RC-5
      - The ERR_CONS_REFUSED entry reached the log four cycles after
        PSLVERR, so a read of ERRLOG_INFO in the second back-to-back
@@ -362,8 +362,7 @@ the specification, and top_race_random mixes every race under random traffic.
      - None. Decoding every MiB of a ring of up to 255 MiB at each decision
        would be a search. The rule is stated, and software must keep a
        ring inside one window.
-     - none at the top level, because top_race_random keeps every ring
-       inside one window
+     - top_race_window_mid
    * - RC-7
      - A RING_CONS write follows the RING_CTRL write that enables its ring.
        Its setup phase sees the consumer pointer at 0 but RING_PROD still at

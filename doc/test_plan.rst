@@ -109,9 +109,13 @@ top_stash_random_*, top_stash_reset   random rings, policies, channels, faults a
 top_race_*                            register writes that meet stash bursts in flight beside host
                                       traffic (sections 10.7 and 10.8): window commits that remap or
                                       drop a ring, channel enable, disable and resync, a ring disabled
-                                      and enabled again, consumer writes timed into the cycle of an
-                                      overwrite move, the refused write's log entry and its delay, and
-                                      a random mix of them under the target-3 fault mix
+                                      and enabled again, the record ring disabled, moved and enabled
+                                      again with TREADY low in between, commits of a window over the
+                                      middle MiB of a 3 MiB ring, consumer writes swept over an
+                                      overwrite move and aimed at its cycle and at both neighbours, the
+                                      refused write's log entry and its delay, a refusal and a DECERR
+                                      that set their causes within three cycles of each other, and a
+                                      random mix under the target-3 fault mix
 stash_rx_*, stash_rec_*               the receiver with CRC and staging, and the back end with stand-in
                                       tracker, ring manager and crossbar, each against a plain model
 ring_ptr, ring_mgr_*                  ring pointer arithmetic and the ring manager's decisions, pointers,

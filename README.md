@@ -105,14 +105,11 @@ Every item below is open.
 | Two reads past the end of one-entry arrays in the 2 x 64 build | where a memory port serves one slice, rtl/mem/hly_mem_rd.sv and rtl/mem/hly_mem_coal.sv each index a one-entry array with an index of one bit, which gives X in the equivalence reference of that build |
 | Back-to-back 64-byte bursts at one every two cycles fill the stash queues | each burst needs a line and a record, so the request port runs at exactly one line a cycle and TREADY falls after about 3,600 such bursts (section 10.6 of the specification states the limit) |
 | A commit that holds one ring's burst holds every later burst | the ring decision is in burst order, so bursts of other rings wait behind the held one and TREADY can fall during a commit; it cannot hang |
-| The ring check decodes only the first and last MiB of a ring | a lower-numbered window over the middle of a ring is seen by neither the commit wait nor the window check (review row RC-6, stated in section 10.7 of the specification), and no top-level test covers it |
-| A record-ring enable racing bursts has no top-level test | the model refuses REC_CTRL writes inside a race episode (review row RC-3) |
-| A consumer write taken in the cycle of an overwrite move would pass the model | taking it before or after the move ends in the same pointer and loss, so only top_race_cons_overwrite's demand for at least one refusal in that cycle shows that the check exists |
-| The first error-log entry of two sources that log close together is not predicted | top_race_random checks the count exactly and the first entry's cause against the causes logged in the episode |
+| The ring check decodes only the first and last MiB of a ring | a lower-numbered window over the middle of a ring is seen by neither the commit wait nor the window check (review row RC-6, stated in section 10.7 of the specification), which top_race_window_mid checks |
+| The first error-log entry of two sources that log close together is predicted only for a refused consumer write beside another error | the specification orders only that pair within one cycle, and the model knows the cycle of host errors only where top_race_errlog_two reads it from the interrupt. top_race_random checks the count exactly and the first entry's cause against the causes logged in the episode |
 | Lines lost to an uncorrectable state entry stay in PART_OCC | the set's valid bits are unknown after such an error (section 16.3 of the specification), and a flipped bit in a tag entry's PART field moves the decrement to another partition |
 | The MSHR proof is bounded at full size, and its progress bound leaves out scrub and walk visits and correction pushes | it is unbounded at 4 MSHRs, bounded at depth 8 with 32 MSHRs and 8 queue entries, and with scrub, walks and corrections a replay waited more than 12 cycles within 28 cycles of reset, because the replay arbiter keeps offering an MSHR whose line is held while the other waits; no bound is shown for that case (formal/README.rst) |
 | The slice model's progress argument is not checked by the tool | the checker's liveness pass ran past five minutes |
 | The pipeline model of the slice holds a one-entry correction queue | at that size a queued correction stops every other op for want of an entry, so the set hold is not what stops an op (doc/slice_model.rst); unit tests cover the eight-entry queue |
 | A top-level test keeps running after a failed assertion | a hang that floods assertion errors slows the run until its wall-clock limit, so such a failure shows as a time-out |
-| top_race_random_1 fails | in episode 6 no cut of the ten register writes explains the 40 records read back (cycle 23,861). The entry passed before the testbench's reset check was added, which changed its random stimulus; whether the design or the model is at fault has not been analysed |
 | Mutants M016 and M022 survive | waived, with their reasons in the table |

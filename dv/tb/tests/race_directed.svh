@@ -3,6 +3,33 @@
 // ============================================================================
 
 // ----------------------------------------------------------------------------
+// Checks after an episode
+// ----------------------------------------------------------------------------
+
+// As rt_settle, with up to 2,048 unread lines of each ring read back
+task automatic rd_settle(string what, int rings);
+  logic [31:0] value;
+  rc_resolve(what);
+  for (int ring = 0; ring < rings; ring++) begin
+    reg_read(16'h400 + 16'(32 * ring), value);
+    if (value[0]) st_consume(ring, 2048, what);
+  end
+  st_check_regs(what);
+  st_check_errlog(what);
+  st_errlog_clear();
+endtask
+
+// Ring 0 lines from `first` up to the visible producer, which the overwrite
+// policy keeps readable
+task automatic rd_check_written(longint first, string what);
+  longint vis;
+  longint entries;
+  entries = hly_model_stash_ring(0, RING_ENTRIES);
+  vis = hly_model_stash_ring(0, RING_VISIBLE) & 'hFF_FFFF;
+  st_check_ring(0, int'(first), int'((vis - first + entries) % entries), what);
+endtask
+
+// ----------------------------------------------------------------------------
 // Consumer write in the cycle of an overwrite move
 // ----------------------------------------------------------------------------
 
@@ -117,6 +144,7 @@ task automatic test_race_cons_move();
   int deltas[$] = '{-1, 0, 1};
   int actual;
   int refused = 0;
+  longint start_line;
   rd_outcome_e expected;
   rd_outcome_e outcome;
   void'($value$plusargs("ROUNDS=%d", rounds));
@@ -124,9 +152,11 @@ task automatic test_race_cons_move();
   rt_overwrite_setup();
   rt_hosts_start();
 
+  start_line = hly_model_stash_ring(0, RING_VISIBLE) & 'hFF_FFFF;
   rc_begin();
   rd_find_move(move);
   rt_settle_full("cons move search");
+  rd_check_written(start_line, "cons move search");
   if (move < 0) begin
     rt_hosts_stop();
     return;
@@ -135,6 +165,7 @@ task automatic test_race_cons_move();
 
   // The move cycle and its two neighbours, in random order
   for (int round = 0; round < rounds; round++) begin
+    start_line = hly_model_stash_ring(0, RING_VISIBLE) & 'hFF_FFFF;
     rc_begin();
     deltas.shuffle();
     foreach (deltas[k]) begin
@@ -150,6 +181,7 @@ task automatic test_race_cons_move();
       if (outcome == RD_REFUSED) refused++;
     end
     rt_settle_full($sformatf("cons move round %0d", round));
+    rd_check_written(start_line, $sformatf("cons move round %0d", round));
   end
   rt_hosts_stop();
   $display("cons move: %0d of %0d writes in the move cycle refused, %0d refusals explained by a move",
@@ -307,7 +339,7 @@ task automatic test_race_errlog_two();
   st_wait_quiet(100_000, "errlog two");
   rt_hosts_stop();
   rc_check_records(0, hly_model_stash_count() - 1, "errlog two");
-  st_consume(0, 256, "errlog two");
+  st_consume(0, 4096, "errlog two");
   st_check_regs("errlog two");
   rd_check_log("errlog two end");
   foreach (seen[r]) $display("errlog two: %0d pairs with the DECERR cause %0d cycles from the refusal's", seen[r], r);
@@ -422,7 +454,7 @@ task automatic test_race_record_enable();
       end
     join
     rd_rec_find_cut(what);
-    rt_settle(what, 2);
+    rd_settle(what, 2);
   end
   rt_hosts_stop();
   $display("record enable: %s", st_summary(0, hly_model_stash_count() - 1));
@@ -499,17 +531,11 @@ task automatic rd_commit_counting(output int retired, output longint pending);
   hly_model_commit_done();
 endtask
 
-// Ring lines [first, first+count) read through the alias window, at most
-// the first and last 64
+// Ring lines [first, first+count) read through the alias window
 task automatic rd_check_alias(int first, int count, string what);
   hly_axi_txn txn;
   int line;
   int run;
-  if (count > 128) begin
-    rd_check_alias(first, 64, what);
-    rd_check_alias(first + count - 64, 64, what);
-    return;
-  end
   line = first;
   while (count > 0) begin
     line = int'(longint'(line) % hly_model_stash_ring(0, RING_ENTRIES));
@@ -582,7 +608,7 @@ task automatic test_race_window_mid();
         end
       end
     join
-    rt_settle(what, 1);
+    rd_settle(what, 1);
 
     // Every line of the episode, at the ring window's translation
     reached = hly_model_stash_ring(0, RING_VISIBLE) & 'hFF_FFFF;

@@ -1812,12 +1812,14 @@ static int race_retired(int rec_prod, int64_t cycle) {
    * it retire unseen, but all of them before the first one after it. */
   if (race.rec_enabled) {
     uint64_t fresh = 0;
+    uint64_t sent;
     if (race.rec_cut < 0) return 0;
     entries = ring_entries(race.rec_new_size);
-    while (ptr_value(fresh, entries) != (uint32_t)rec_prod && fresh < (uint64_t)(race.npend - race.rec_cut)) fresh++;
+    sent = (uint64_t)(race.npend - race.rec_cut);
+    while (ptr_value(fresh, entries) != (uint32_t)rec_prod && fresh < sent) fresh++;
     if (ptr_value(fresh, entries) != (uint32_t)rec_prod) {
-      snprintf(m.msg, sizeof(m.msg), "REC_PROD 0x%08x after the record ring's enable is outside the %d records sent",
-               (uint32_t)rec_prod, race.npend - race.rec_cut);
+      snprintf(m.msg, sizeof(m.msg), "REC_PROD 0x%08x after the record ring's enable is past the %d records sent",
+               (uint32_t)rec_prod, (int)sent);
       return 1;
     }
     if (fresh > 0) {

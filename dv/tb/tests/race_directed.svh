@@ -220,7 +220,9 @@ task automatic rd_wait_irq(hly_axi_txn txn, string what, output longint cause_cy
   dt_wait_done(txn, 2_000, what);
   cause_cycle = rd_irq_rise < 0 ? -1 : rd_irq_rise - 1;
   if (cause_cycle < 0) tb_fail($sformatf("%s: no INT_CAUSE.DECERR", what));
-  if (txn.done && txn.resp[0] !== 2'b11) tb_fail($sformatf("%s: read answered %0d, expected DECERR", what, txn.resp[0]));
+  if (txn.done && txn.resp[0] !== 2'b11) begin
+    tb_fail($sformatf("%s: read answered %0d, expected DECERR", what, txn.resp[0]));
+  end
 endtask
 
 // The log registers against the model
@@ -342,9 +344,13 @@ task automatic test_race_errlog_two();
   st_consume(0, 4096, "errlog two");
   st_check_regs("errlog two");
   rd_check_log("errlog two end");
-  foreach (seen[r]) $display("errlog two: %0d pairs with the DECERR cause %0d cycles from the refusal's", seen[r], r);
+  foreach (seen[r]) begin
+    $display("errlog two: %0d pairs with the DECERR cause %0d cycles from the refusal's", seen[r], r);
+  end
   if (!seen.exists(0)) tb_fail("errlog two: no DECERR reached the log in the refusal's cycle");
-  if (!seen.exists(-1) || !seen.exists(1)) tb_fail("errlog two: the cycles beside the refusal's were not both met");
+  if (!seen.exists(-1) || !seen.exists(1)) begin
+    tb_fail("errlog two: the cycles beside the refusal's were not both met");
+  end
 endtask
 
 // ----------------------------------------------------------------------------
@@ -429,8 +435,8 @@ task automatic test_race_record_enable();
   void'($value$plusargs("ROUNDS=%d", rounds));
 
   st_setup(1'b0);
-  dt_set_window(ST_WIN_REC, win_ctrl(1'b1, 0, 1'b0, ST_REC_PART, 1'b0, 1'b0), ST_REC_WIN_MB, ST_REC_WIN_MB + 1,
-                ST_REC_MB);
+  dt_set_window(ST_WIN_REC, win_ctrl(1'b1, 0, 1'b0, ST_REC_PART, 1'b0, 1'b0), ST_REC_WIN_MB,
+                ST_REC_WIN_MB + 1, ST_REC_MB);
   commit_windows(10_000);
   st_ring(0, ST_RING0_MB, 1, pick(0, 2), 8'b0000_0011);
   st_ring(1, ST_RING1_MB, 2, pick(0, 2), 8'b0000_1100);
@@ -557,14 +563,15 @@ task automatic test_race_window_mid();
   longint reached;
   longint entries;
   rd_mid_t mid;
+  logic [31:0] mid_ctrl;
   string what;
   void'($value$plusargs("ROUNDS=%d", rounds));
   void'($value$plusargs("FILL=%d", fill));
 
   st_setup(1'b0);
   dt_set_window(RD_WIN_MID, 32'h0, 20'h0, 20'h0, 20'h0);
-  dt_set_window(RD_WIN_RING, st_ring_win_ctrl(0, 1'b0, ST_RING_PART), RD_RING_MB, RD_RING_MB + RD_RING_MIBS - 1,
-                RD_RING_REMAP);
+  dt_set_window(RD_WIN_RING, st_ring_win_ctrl(0, 1'b0, ST_RING_PART), RD_RING_MB,
+                RD_RING_MB + RD_RING_MIBS - 1, RD_RING_REMAP);
   dt_set_window(RD_WIN_ALIAS, win_ctrl(1'b1, 0, 1'b0, ST_RING_PART, 1'b0, 1'b0), RD_ALIAS_MB,
                 RD_ALIAS_MB + RD_RING_MIBS - 1, RD_RING_REMAP);
   commit_windows(10_000);
@@ -598,13 +605,15 @@ task automatic test_race_window_mid();
       rt_bursts(16, 8'b0000_1111, 4096, 6);
       begin
         rt_wait_taken(pick(1, 4));
-        dt_set_window(RD_WIN_MID, mid.enable ? win_ctrl(mid.cacheable, 0, 1'b0, 0, 1'b0, 1'b0) : 32'h0, mid.base,
-                      mid.base, mid.remap);
+        mid_ctrl = mid.enable ? win_ctrl(mid.cacheable, 0, 1'b0, 0, 1'b0, 1'b0) : 32'h0;
+        dt_set_window(RD_WIN_MID, mid_ctrl, mid.base, mid.base, mid.remap);
         rd_commit_counting(retired, pending);
         $display("%s: commit pending %0d cycles, %0d records retired meanwhile", what, pending, retired);
         if (!mid.cacheable && u_stash.pending() != 0) begin
           moving++;
-          if (retired == 0) tb_fail($sformatf("%s: no record retired in %0d cycles of a pending commit", what, pending));
+          if (retired == 0) begin
+            tb_fail($sformatf("%s: no record retired in %0d cycles of a pending commit", what, pending));
+          end
         end
       end
     join

@@ -13,14 +13,14 @@ module hly_host_ax
     input logic i_enable,
 
     // AXI address channel
-    input  logic                      i_valid,
-    output logic                      o_ready,
-    input  axi_id_t                   i_id,
-    input  pa_t                       i_addr,
-    input  logic    [            7:0] i_len,
-    input  logic    [            2:0] i_size,
-    input  logic    [            1:0] i_burst,
-    input  logic    [HOST_USER_W-1:0] i_user,
+    input  logic                         i_valid,
+    output logic                         o_ready,
+    input  axi_id_t                      i_id,
+    input  pa_t                          i_addr,
+    input  axi_len_t                     i_len,
+    input  axi_size_t                    i_size,
+    input  axi_burst_t                   i_burst,
+    input  logic       [HOST_USER_W-1:0] i_user,
 
     // Windows and settings
     input hly_win_table_t               i_win_active,
@@ -75,20 +75,18 @@ module hly_host_ax
   assign o_ready = i_enable && skid_ready && (!i_commit_pending || (seen_r && clear_r));
   assign take    = i_valid && o_ready;
 
-  // Burst errors are found at the port, so the stream class of a read is final
-  // before it enters the register slice.
+  // Burst checks before the slice
   span_t in_bytes;
   span_t in_end;
   logic  in_wrap_ok;
 
   always_comb begin
     in_bytes = span_t'(1) << i_size;
-    in_end     = (span_t'(i_addr[PAGE_OFF_W-1:0]) & ~(in_bytes - span_t'(1))) +
-                 ((span_t'(i_len) + span_t'(1)) << i_size);
+    in_end = (span_t'(i_addr[PAGE_OFF_W-1:0]) & ~(in_bytes - span_t'(1))) + ((span_t'(i_len) + span_t'(1)) << i_size);
     in_wrap_ok = ((i_len == 8'd1) || (i_len == 8'd3) || (i_len == 8'd7) || (i_len == 8'd15)) &&
                  ((span_t'(i_addr[PAGE_OFF_W-1:0]) & (in_bytes - span_t'(1))) == '0);
 
-    in_burst_err = (i_size > 3'(MAX_SIZE));
+    in_burst_err = (i_size > AXI_SIZE_W'(MAX_SIZE));
     case (i_burst)
       BURST_INCR:  in_burst_err = in_burst_err || (in_end > span_t'(1 << PAGE_OFF_W));
       BURST_WRAP:  in_burst_err = in_burst_err || !in_wrap_ok;
@@ -134,9 +132,9 @@ module hly_host_ax
   logic                              vld_nxt;
   axi_id_t                           id_r;
   pa_t                               addr_r;
-  logic        [                7:0] len_r;
-  logic        [                2:0] size_r;
-  logic        [                1:0] burst_r;
+  axi_len_t                          len_r;
+  axi_size_t                         size_r;
+  axi_burst_t                        burst_r;
   logic        [    HOST_USER_W-1:0] user_r;
   logic                              unc_r;
   unc_seq_t                          mark_r;
@@ -272,7 +270,7 @@ module hly_host_ax
             last_beats  = mid_beats;
           end else begin
             first_beats = PIECE_BEATS_W'((span_t'(LINE_BYTES) - span_t'(head.addr[LINE_OFF_W-1:0])) >> head.size);
-            last_beats = PIECE_BEATS_W'(span_t'(head.addr[LINE_OFF_W-1:0]) >> head.size);
+            last_beats  = PIECE_BEATS_W'(span_t'(head.addr[LINE_OFF_W-1:0]) >> head.size);
           end
         end
       end
@@ -301,13 +299,11 @@ module hly_host_ax
   end
 
   // ==========================================================================
-  // Commit hold and stream class at the port
+  // Commit hold and stream class
   // ==========================================================================
 
-  // While a commit is pending, an address that hits a changed window under
-  // either table gets no ready. The check uses the previous cycle's decode,
-  // which AXI keeps valid, so only the cycle after a COMMIT write can take such
-  // an address.
+  // While a commit is pending, an address that hits a changed window in either
+  // table gets no ready. The check uses the previous cycle's decode, which AXI holds.
   localparam int unsigned OFFSET_W = PA_W - MB_W;
 
   hly_decode_t               dec_port;
@@ -335,17 +331,13 @@ module hly_host_ax
 
   always_comb begin
     for (int unsigned w = 0; w < WINDOWS; w++) begin
-      in_hits_active[w] = i_win_active[w].en && (i_win_active[w].base <= in_mb) &&
-          (in_mb <= i_win_active[w].limit);
-      in_hits_shadow[w] = i_win_shadow[w].en && (i_win_shadow[w].base <= in_mb) &&
-          (in_mb <= i_win_shadow[w].limit);
+      in_hits_active[w]  = i_win_active[w].en && (i_win_active[w].base <= in_mb) && (in_mb <= i_win_active[w].limit);
+      in_hits_shadow[w]  = i_win_shadow[w].en && (i_win_shadow[w].base <= in_mb) && (in_mb <= i_win_shadow[w].limit);
       cacheable_flags[w] = i_win_active[w].cacheable;
     end
     for (int unsigned w = 0; w < WINDOWS; w++) begin
-      in_first_active[w] = in_hits_active[w] &&
-          ((in_hits_active & ((WINDOWS'(1) << w) - WINDOWS'(1))) == '0);
-      in_first_shadow[w] = in_hits_shadow[w] &&
-          ((in_hits_shadow & ((WINDOWS'(1) << w) - WINDOWS'(1))) == '0);
+      in_first_active[w] = in_hits_active[w] && ((in_hits_active & ((WINDOWS'(1) << w) - WINDOWS'(1))) == '0);
+      in_first_shadow[w] = in_hits_shadow[w] && ((in_hits_shadow & ((WINDOWS'(1) << w) - WINDOWS'(1))) == '0);
     end
   end
 
@@ -367,10 +359,8 @@ module hly_host_ax
   // Window decode and translation
   // ==========================================================================
 
-  // The winner found at the handshake travels with the address, and a
-  // window stays busy while the slice holds an address in it. A swap between
-  // the handshake and the decode only changes windows that hold nothing in
-  // the slice, so the decode is that of the handshake's table.
+  // The winner found at the handshake travels with the address. A swap before the
+  // decode only changes windows with nothing in the slice, so the decode matches.
   hly_decode_t               dec_pick;
   mb_t                       addr_mb;
   (* keep *)
@@ -379,9 +369,8 @@ module hly_host_ax
   pa_t                       pa;
   logic        [WINDOWS-1:0] ring_flags;
 
-  // Every window's translation is summed beside the pick, so no adder
-  // follows it. The sums are kept, because synthesis would otherwise share
-  // one adder behind the pick.
+  // Every window's sum is formed beside the pick and kept, so no adder follows the
+  // pick. Synthesis would otherwise share one adder behind it.
   assign addr_mb = head.addr[PA_W-1:OFFSET_W];
 
   always_comb begin
@@ -497,7 +486,7 @@ module hly_host_ax
   a_accept_has_entry :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) accept |-> vld_r);
 
-  // Past the first pending cycle, nothing that hits a changed window is taken
+  // Commit hold
   a_no_take_on_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_commit_pending && $past(
       i_commit_pending
@@ -514,7 +503,7 @@ module hly_host_ax
       in_first_active == (dec_port.hit ? (WINDOWS'(1) << dec_port.idx) : '0) &&
       in_first_shadow == (dec_shadow.hit ? (WINDOWS'(1) << dec_shadow.idx) : '0));
 
-  // A window may not change while the slice holds an address in it
+  // Busy windows unchanged
   a_class_kept :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) capture |->
       head.unc == (dec_pick.hit && !dec_pick.win.cacheable && !head.burst_err));

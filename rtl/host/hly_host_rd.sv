@@ -47,14 +47,17 @@ module hly_host_rd
   // Acceptance
   // ==========================================================================
 
-  logic                split_push_ready;
-  logic                split_valid;
-  hly_host_txn_t       split_head;
-  hly_host_txn_t       split_in;
-  logic                split_pop;
-  logic                accept;
-  logic          [1:0] split_count;
-  logic                unused_count;
+  localparam int unsigned SPLIT_DEPTH = 2;
+  localparam int unsigned SPLIT_CNT_W = $clog2(SPLIT_DEPTH + 1);
+
+  logic                            split_push_ready;
+  logic                            split_valid;
+  hly_host_txn_t                   split_head;
+  hly_host_txn_t                   split_in;
+  logic                            split_pop;
+  logic                            accept;
+  logic          [SPLIT_CNT_W-1:0] split_count;
+  logic                            unused_count;
 
   assign unused_count = ^split_count;
   assign o_txn_ready  = i_rtxn_ok && split_push_ready;
@@ -66,10 +69,10 @@ module hly_host_rd
     split_in.rtxn     = i_rtxn_idx;
   end
 
-  // Refused reads skip the split and go straight to the R walker
+  // Refused reads bypass the split
   hly_fifo #(
       .T     (hly_host_txn_t),
-      .DEPTH (2),
+      .DEPTH (SPLIT_DEPTH),
       .BYPASS(1'b1)
   ) u_split_fifo (
       .i_clk       (i_clk),
@@ -132,10 +135,10 @@ module hly_host_rd
     end
   end
 
-  // Uncached pieces go to the ordered stream, the rest to the crossbar
+  // Route to stream or crossbar
   assign o_req_valid = src_vld && slot_ok && !src.uncached;
 
-  // A read piece waits for the write pieces that were ahead of its AR
+  // Wait for earlier write pieces
   assign o_unc_valid = src_vld && slot_ok && src.uncached && (i_unc_wr_sent == src.unc_mark);
   assign o_unc_done  = o_unc_valid && i_unc_ready && last;
   assign fire        = (o_req_valid && i_req_ready) || (o_unc_valid && i_unc_ready);
@@ -162,7 +165,7 @@ module hly_host_rd
     o_unc.write = 1'b0;
     o_unc.addr  = {src.page, offset};
     o_unc.size  = src.size;
-    o_unc.len   = 6'(beats - PIECE_BEATS_W'(1));
+    o_unc.len   = UNC_LEN_W'(beats - PIECE_BEATS_W'(1));
     o_unc.tag   = tag_t'(i_slot);
   end
 
@@ -206,14 +209,12 @@ module hly_host_rd
 
 `ifndef SYNTHESIS
   a_req_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_req_valid && !i_req_ready |=> o_req_valid && $stable(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_req_valid && !i_req_ready |=> o_req_valid && $stable(
       o_req
   ));
 
   a_unc_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_unc_valid && !i_unc_ready |=> o_unc_valid && $stable(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_unc_valid && !i_unc_ready |=> o_unc_valid && $stable(
       o_unc
   ));
 

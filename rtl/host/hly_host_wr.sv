@@ -25,10 +25,10 @@ module hly_host_wr
     input  logic                   i_wlast,
 
     // AXI B
-    output logic          o_bvalid,
-    input  logic          i_bready,
-    output axi_id_t       o_bid,
-    output logic    [1:0] o_bresp,
+    output logic      o_bvalid,
+    input  logic      i_bready,
+    output axi_id_t   o_bid,
+    output axi_resp_t o_bresp,
 
     // Line writes
     output logic     o_req_valid,
@@ -60,6 +60,8 @@ module hly_host_wr
 );
 
   localparam int unsigned HALF_BYTES = HOST_STRB_W;
+  localparam int unsigned OUT_DEPTH = 2;
+  localparam int unsigned OUT_CNT_W = $clog2(OUT_DEPTH + 1);
 
   typedef logic [PEND_W-1:0] pend_t;
 
@@ -69,10 +71,10 @@ module hly_host_wr
     unc_seq_t     mark;
   } piece_t;
 
-  logic [TXN_W:0] order_count;
-  logic [    1:0] line_count;
-  logic [    1:0] piece_count;
-  logic           unused_inputs;
+  logic [      TXN_W:0] order_count;
+  logic [OUT_CNT_W-1:0] line_count;
+  logic [OUT_CNT_W-1:0] piece_count;
+  logic                 unused_inputs;
 
   assign unused_inputs = ^{i_txn.consume, i_txn.visits, i_txn.line_mask, i_txn.first_full,
                            i_txn.last_full, i_txn.mid_full, i_txn.first_beats, i_txn.mid_beats,
@@ -83,31 +85,31 @@ module hly_host_wr
   // Transaction table
   // ==========================================================================
 
-  logic            [     HOST_TXNS-1:0]      valid_r;
-  logic            [     HOST_TXNS-1:0]      valid_nxt;
-  axi_id_t         [     HOST_TXNS-1:0]      id_r;
-  pend_t           [     HOST_TXNS-1:0]      pend_r;
-  pend_t           [     HOST_TXNS-1:0]      pend_nxt;
-  logic            [     HOST_TXNS-1:0]      data_done_r;
-  logic            [     HOST_TXNS-1:0]      data_done_nxt;
-  logic            [     HOST_TXNS-1:0][1:0] resp_r;
-  logic            [     HOST_TXNS-1:0][1:0] resp_nxt;
-  logic            [     HOST_TXNS-1:0]      dep_vld_r;
-  logic            [     HOST_TXNS-1:0]      dep_vld_nxt;
-  txn_idx_t        [     HOST_TXNS-1:0]      dep_idx_r;
-  logic            [     HOST_TXNS-1:0]      hit_r;
-  win_idx_t        [     HOST_TXNS-1:0]      win_r;
+  logic            [     HOST_TXNS-1:0] valid_r;
+  logic            [     HOST_TXNS-1:0] valid_nxt;
+  axi_id_t         [     HOST_TXNS-1:0] id_r;
+  pend_t           [     HOST_TXNS-1:0] pend_r;
+  pend_t           [     HOST_TXNS-1:0] pend_nxt;
+  logic            [     HOST_TXNS-1:0] data_done_r;
+  logic            [     HOST_TXNS-1:0] data_done_nxt;
+  axi_resp_t       [     HOST_TXNS-1:0] resp_r;
+  axi_resp_t       [     HOST_TXNS-1:0] resp_nxt;
+  logic            [     HOST_TXNS-1:0] dep_vld_r;
+  logic            [     HOST_TXNS-1:0] dep_vld_nxt;
+  txn_idx_t        [     HOST_TXNS-1:0] dep_idx_r;
+  logic            [     HOST_TXNS-1:0] hit_r;
+  win_idx_t        [     HOST_TXNS-1:0] win_r;
 
   // Youngest write per ID
-  logic            [(1<<HOST_ID_W)-1:0]      tail_vld_r;
-  logic            [(1<<HOST_ID_W)-1:0]      tail_vld_nxt;
-  txn_idx_t        [(1<<HOST_ID_W)-1:0]      tail_idx_r;
+  logic            [(1<<HOST_ID_W)-1:0] tail_vld_r;
+  logic            [(1<<HOST_ID_W)-1:0] tail_vld_nxt;
+  txn_idx_t        [(1<<HOST_ID_W)-1:0] tail_idx_r;
 
-  txn_idx_t                                  alloc_idx;
-  logic                                      alloc_ok;
-  logic                                      order_push_ready;
-  logic                                      accept;
-  hly_host_wattr_t                           wattr;
+  txn_idx_t                             alloc_idx;
+  logic                                 alloc_ok;
+  logic                                 order_push_ready;
+  logic                                 accept;
+  hly_host_wattr_t                      wattr;
 
   always_comb begin
     alloc_idx = '0;
@@ -201,7 +203,7 @@ module hly_host_wr
 
   logic                          g_act_r;
   page_off_t                     g_addr_r;
-  logic      [              7:0] g_idx_r;
+  axi_len_t                      g_idx_r;
   logic                          g_discard_r;
 
   logic                          lb_vld_r;
@@ -218,7 +220,7 @@ module hly_host_wr
   logic                          beat;
   page_off_t                     addr;
   page_off_t                     addr_next;
-  logic      [              7:0] idx;
+  axi_len_t                      idx;
   logic                          drop;
   logic                          last_by_len;
   logic                          visit_end;
@@ -235,7 +237,7 @@ module hly_host_wr
   assign beat = i_wvalid && o_wready;
 
   assign addr = g_act_r ? g_addr_r : wt.addr[PAGE_OFF_W-1:0];
-  assign idx = g_act_r ? g_idx_r : 8'd0;
+  assign idx = g_act_r ? g_idx_r : '0;
   assign drop = (wt.err != RESP_OKAY) || g_discard_r;
   assign last_by_len = (idx == wt.len);
   assign addr_next = next_beat_addr(addr, wt.size, wt.burst, wt.len);
@@ -257,7 +259,7 @@ module hly_host_wr
     piece_beats = (lb_vld_r ? lb_beats_r : '0) + PIECE_BEATS_W'(1);
   end
 
-  // Lines with no byte enabled write nothing and are not sent
+  // Drop lines with no bytes
   assign emit      = beat && !drop && visit_end && (merged_mask != '0);
   assign complete  = beat && i_wlast;
   assign wlast_err = beat && !drop && (i_wlast != last_by_len);
@@ -311,7 +313,7 @@ module hly_host_wr
     piece_req.write = 1'b1;
     piece_req.addr  = {wt.page, piece_addr};
     piece_req.size  = wt.size;
-    piece_req.len   = 6'(piece_beats - PIECE_BEATS_W'(1));
+    piece_req.len   = UNC_LEN_W'(piece_beats - PIECE_BEATS_W'(1));
     piece_req.tag   = line_req.tag;
     piece_req.data  = merged_data;
     piece_req.strb  = merged_mask;
@@ -319,7 +321,7 @@ module hly_host_wr
 
   hly_fifo #(
       .T     (hly_req_t),
-      .DEPTH (2),
+      .DEPTH (OUT_DEPTH),
       .BYPASS(1'b0)
   ) u_line_fifo (
       .i_clk       (i_clk),
@@ -342,7 +344,7 @@ module hly_host_wr
 
   hly_fifo #(
       .T     (piece_t),
-      .DEPTH (2),
+      .DEPTH (OUT_DEPTH),
       .BYPASS(1'b0)
   ) u_piece_fifo (
       .i_clk       (i_clk),
@@ -356,7 +358,7 @@ module hly_host_wr
       .o_count     (piece_count)
   );
 
-  // A write piece waits for the reads that were accepted before its data was in
+  // Wait for earlier reads
   assign o_unc_valid = piece_valid && (i_unc_rd_sent == piece_head.mark);
   assign o_unc       = piece_head.req;
   assign o_unc_emit  = emit && wt.uncached;
@@ -420,10 +422,8 @@ module hly_host_wr
     end
   end
 
-  // The B pick is registered a cycle ahead, which holds because an eligible
-  // write stays eligible until its B is loaded. Both picks, with and without a
-  // load, are made before BREADY chooses, so the port reaches only the last
-  // multiplexer.
+  // The B pick is registered a cycle ahead, which holds because an eligible write
+  // stays eligible until its B is loaded. BREADY reaches only the last multiplexer.
   assign b_load    = (!bvalid_r || i_bready) && b_pick_vld_r;
   assign b_ptr_nxt = b_load ? b_pick_r + txn_idx_t'(1) : b_ptr_r;
 
@@ -478,8 +478,7 @@ module hly_host_wr
       pend_nxt[alloc_idx] = '0;
       data_done_nxt[alloc_idx] = 1'b0;
       resp_nxt[alloc_idx] = i_txn.err;
-      dep_vld_nxt[alloc_idx]   = tail_vld_r[alloc_id] &&
-                                 !(b_load && (tail_idx_r[alloc_id] == b_pick_r));
+      dep_vld_nxt[alloc_idx] = tail_vld_r[alloc_id] && !(b_load && (tail_idx_r[alloc_id] == b_pick_r));
       tail_vld_nxt[alloc_id] = 1'b1;
     end
   end
@@ -535,8 +534,7 @@ module hly_host_wr
 
 `ifndef SYNTHESIS
   a_b_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_bvalid && !i_bready |=> o_bvalid && $stable(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_bvalid && !i_bready |=> o_bvalid && $stable(
       {o_bid, o_bresp}
   ));
 
@@ -555,15 +553,13 @@ module hly_host_wr
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_wready |-> wt_valid);
 
   a_gather_owner_open :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      wt_valid |-> valid_r[wt_idx] && !data_done_r[wt_idx]);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) wt_valid |-> valid_r[wt_idx] && !data_done_r[wt_idx]);
 
   a_alloc_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) accept |-> !valid_r[alloc_idx]);
 
   a_emit_has_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      emit |-> (wt.uncached ? piece_push_ready : line_push_ready));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) emit |-> (wt.uncached ? piece_push_ready : line_push_ready));
 
   a_pend_no_wrap :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) emit |-> pend_r[wt_idx] != '1);

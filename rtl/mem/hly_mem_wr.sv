@@ -22,7 +22,7 @@ module hly_mem_wr
     output logic        [NS-1:0] o_wr_ack_valid,
     output hly_wr_ack_t [NS-1:0] o_wr_ack,
 
-    // Uncached write pieces, taken after their last W beat
+    // Uncached write pieces
     input  logic         [UNC_STREAMS-1:0] i_unc_valid,
     input  hly_unc_req_t [UNC_STREAMS-1:0] i_unc,
     output logic         [UNC_STREAMS-1:0] o_unc_take,
@@ -31,22 +31,22 @@ module hly_mem_wr
     output hly_unc_rsp_t [UNC_STREAMS-1:0] o_unc_rsp,
 
     // AXI4 write channels
-    output logic                 o_awvalid,
-    input  logic                 i_awready,
-    output logic  [MEM_ID_W-1:0] o_awid,
-    output pa_t                  o_awaddr,
-    output logic  [         7:0] o_awlen,
-    output logic  [         2:0] o_awsize,
-    output logic  [         1:0] o_awburst,
-    output logic                 o_wvalid,
-    input  logic                 i_wready,
-    output line_t                o_wdata,
-    output mask_t                o_wstrb,
-    output logic                 o_wlast,
-    input  logic                 i_bvalid,
-    output logic                 o_bready,
-    input  logic  [MEM_ID_W-1:0] i_bid,
-    input  logic  [         1:0] i_bresp,
+    output logic                      o_awvalid,
+    input  logic                      i_awready,
+    output logic       [MEM_ID_W-1:0] o_awid,
+    output pa_t                       o_awaddr,
+    output axi_len_t                  o_awlen,
+    output axi_size_t                 o_awsize,
+    output axi_burst_t                o_awburst,
+    output logic                      o_wvalid,
+    input  logic                      i_wready,
+    output line_t                     o_wdata,
+    output mask_t                     o_wstrb,
+    output logic                      o_wlast,
+    input  logic                      i_bvalid,
+    output logic                      o_bready,
+    input  logic       [MEM_ID_W-1:0] i_bid,
+    input  axi_resp_t                 i_bresp,
 
     output logic     o_err_valid,
     input  logic     i_err_ready,
@@ -125,8 +125,8 @@ module hly_mem_wr
   logic          [    WR_ID_W-1:0]            alloc_id;
   logic          [ INFLIGHT_W-1:0]            inflight_r;
   logic          [ INFLIGHT_W-1:0]            inflight_nxt;
-  logic          [            1:0]            issue_first;
-  logic          [            1:0]            issue_last;
+  pos_t                                       issue_first;
+  pos_t                                       issue_last;
   logic                                       id_avail;
 
   always_comb begin
@@ -161,8 +161,7 @@ module hly_mem_wr
   end
 
   assign id_avail = (free_r != '0);
-  assign issue = (|aw_req) && aw_push_ready && job_push_ready &&
-      (inflight_r < INFLIGHT_W'(MEM_WR_IDS));
+  assign issue = (|aw_req) && aw_push_ready && job_push_ready && (inflight_r < INFLIGHT_W'(MEM_WR_IDS));
   assign issue_slot = issue && (|aw_gnt[SLOTS-1:0]);
   always_comb begin
     issue_slot_idx = '0;
@@ -181,7 +180,7 @@ module hly_mem_wr
     aw_entry         = '0;
     aw_entry.id      = mem_id_t'(alloc_id);
     aw_entry.addr    = {issue_block, issue_first, {LINE_OFF_W{1'b0}}};
-    aw_entry.len     = 8'(issue_last - issue_first);
+    aw_entry.len     = AXI_LEN_W'(issue_last - issue_first);
     aw_entry.size    = SIZE_LINE;
     job_entry        = '0;
     job_entry.idx    = $bits(job_entry.idx)'(issue_slot_idx);
@@ -192,7 +191,7 @@ module hly_mem_wr
       if (aw_gnt[SLOTS+stream]) begin
         aw_entry.id      = unc_id(stream);
         aw_entry.addr    = i_unc[stream].addr;
-        aw_entry.len     = 8'(i_unc[stream].len);
+        aw_entry.len     = AXI_LEN_W'(i_unc[stream].len);
         aw_entry.size    = i_unc[stream].size;
         job_entry.stream = 1'b1;
         job_entry.idx    = $bits(job_entry.idx)'(stream);
@@ -259,7 +258,7 @@ module hly_mem_wr
   hly_mem_wbeat_t               w_head;
   logic           [ SLOT_W-1:0] job_slot;
   logic           [ STRM_W-1:0] job_stream;
-  logic           [        1:0] job_pos;
+  pos_t                         job_pos;
   logic                         w_room;
   logic                         beat_go;
   logic                         fetch_valid_r;
@@ -268,7 +267,7 @@ module hly_mem_wr
   beat_t                        fetch_beat_r;
   logic                         fetch_last_r;
 
-  // The job queue head is a register, so the W path starts at flops
+  // Registered job queue head
   hly_fifo_reg #(
       .T    (wjob_t),
       .DEPTH(JOBS)
@@ -286,26 +285,22 @@ module hly_mem_wr
       .o_count     ()
   );
 
-  // A beat is fetched a cycle before it enters the W queue, because slot
-  // lines come from a register file. The room check counts the fetch in
-  // flight and leaves WREADY out, so the queue is three deep to keep one
-  // beat a cycle.
+  // A beat is fetched a cycle before it enters the W queue, because slot lines come
+  // from a register file. The queue is three deep to keep one beat a cycle.
   assign w_room     = (w_sum_t'(w_count) + w_sum_t'(fetch_valid_r)) < w_sum_t'(W_DEPTH);
   assign job_slot   = SLOT_W'(job_head.idx);
   assign job_stream = STRM_W'(job_head.idx);
-  assign job_pos    = 2'(wbeat_r);
+  assign job_pos    = POS_W'(wbeat_r);
   assign beat_go    = job_valid && w_room;
   assign slot_beat  = beat_go && !job_head.stream;
   assign job_pop    = beat_go && wlast_r;
   assign job_load   = (!job_valid || job_pop) && job_next_valid;
 
-  // Only the start of the next job is read, and the head's own flag was used
-  // when it was loaded
+  // Start of the next job
   assign unused_job = ^{job_head.single, job_next.stream, job_next.idx, job_next.last};
 
-  // The beat position and its last flag are kept in flops and loaded from the
-  // queue's next head, because the head fans out to the register file of every
-  // slot and an adder behind it missed the clock.
+  // The beat position and last flag are loaded from the next head into flops, because
+  // the head fans out to every slot and an adder behind it missed the clock.
   always_comb begin
     wbeat_nxt = wbeat_r;
     wlast_nxt = wlast_r;
@@ -335,7 +330,7 @@ module hly_mem_wr
     end
   end
 
-  // Stream data stays at its source until the last beat is queued
+  // Stream data held at source
   assign w_push = fetch_valid_r;
 
   always_comb begin
@@ -343,7 +338,7 @@ module hly_mem_wr
     if (fetch_stream_r) begin
       w_entry.data = i_unc[fetch_idx_r].data;
       w_entry.strb = i_unc[fetch_idx_r].strb &
-          beat_lanes(i_unc[fetch_idx_r].addr[5:0], i_unc[fetch_idx_r].size, fetch_beat_r);
+          beat_lanes(i_unc[fetch_idx_r].addr[LINE_OFF_W-1:0], i_unc[fetch_idx_r].size, fetch_beat_r);
     end else begin
       w_entry.data = beat_data;
       w_entry.strb = beat_mask;
@@ -370,7 +365,7 @@ module hly_mem_wr
   assign o_wstrb = w_head.strb;
   assign o_wlast = w_head.last;
 
-  // A stream piece leaves its source once its data is in the W queue
+  // Stream piece leaves source
   always_comb begin
     o_unc_take  = '0;
     aw_sent_nxt = aw_sent_r | wait_push;
@@ -412,7 +407,7 @@ module hly_mem_wr
 
   logic                                                 b_valid_r;
   logic      [   MEM_ID_W-1:0]                          b_id_r;
-  logic      [            1:0]                          b_resp_r;
+  axi_resp_t                                            b_resp_r;
   logic                                                 b_wb;
   logic                                                 b_unc;
   logic      [    WR_ID_W-1:0]                          b_wr_id;
@@ -423,9 +418,9 @@ module hly_mem_wr
   logic      [UNC_STREAMS-1:0]                          wait_pop;
   logic      [UNC_STREAMS-1:0][$clog2(UNC_DEPTH+1)-1:0] wait_count;
 
-  // Every ack has room reserved, so B is taken once out of reset unless the
-  // uncached error queue could fill. Read errors go to the log first, so under
-  // a run of them B stops with room left for the two responses already taken.
+  // Every ack has room reserved, so B stops only when the uncached error queue could
+  // fill. Read errors are logged first, so under a run of them B stops with room left
+  // for the two responses already taken.
   localparam int unsigned UNC_ERRS = 4;
   localparam int unsigned AHEAD_W = $clog2(UNC_ERRS + 1) + 2;
 
@@ -434,8 +429,7 @@ module hly_mem_wr
   logic [$clog2(UNC_ERRS+1)-1:0] unc_err_count;
   logic [           AHEAD_W-1:0] unc_err_ahead;
 
-  assign unc_err_ahead = AHEAD_W'(unc_err_count) + AHEAD_W'(unc_err_push) +
-                         AHEAD_W'(i_bvalid && bready_r);
+  assign unc_err_ahead = AHEAD_W'(unc_err_count) + AHEAD_W'(unc_err_push) + AHEAD_W'(i_bvalid && bready_r);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -469,7 +463,7 @@ module hly_mem_wr
   assign b_ctx    = ctx_r[b_wr_id];
 
   logic     [   WR_ID_W-1:0] log_id;
-  logic     [           1:0] log_pos;
+  pos_t                      log_pos;
   logic                      log_free;
   logic     [MEM_WR_IDS-1:0] log_busy;
   hly_err_t                  unc_err;
@@ -525,12 +519,12 @@ module hly_mem_wr
   );
 
   // ==========================================================================
-  // Uncached write pieces waiting for B
+  // Pieces waiting for B
   // ==========================================================================
 
   logic [UNC_STREAMS-1:0] done_r;
   tag_t [UNC_STREAMS-1:0] done_tag_r;
-  logic [UNC_STREAMS-1:0][1:0] done_resp_r;
+  axi_resp_t [UNC_STREAMS-1:0] done_resp_r;
 
   for (genvar stream = 0; stream < UNC_STREAMS; stream++) begin : g_unc
     unc_wait_t wait_in;
@@ -623,16 +617,10 @@ module hly_mem_wr
 
 `ifndef SYNTHESIS
   a_aw_held :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_awvalid && !i_awready |=> o_awvalid && $stable(
-      aw_head
-  ));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_awvalid && !i_awready |=> o_awvalid && $stable(aw_head));
 
   a_w_held :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_wvalid && !i_wready |=> o_wvalid && $stable(
-      w_head
-  ));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_wvalid && !i_wready |=> o_wvalid && $stable(w_head));
 
   a_w_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) w_push |-> w_push_ready);
@@ -642,8 +630,7 @@ module hly_mem_wr
       job_valid |-> (wbeat_r >= job_head.first) && (wbeat_r <= job_head.last));
 
   a_wlast_exact :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      job_valid |-> wlast_r == (wbeat_r == job_head.last));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) job_valid |-> wlast_r == (wbeat_r == job_head.last));
 
   a_fetch_source_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -659,10 +646,9 @@ module hly_mem_wr
   assert property (@(posedge i_clk) disable iff (!i_rst_n) b_wb |-> !free_r[b_wr_id]);
 
   a_unc_id_known :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      b_unc |-> int'(b_id_r) < MEM_WR_IDS + UNC_STREAMS);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) b_unc |-> int'(b_id_r) < MEM_WR_IDS + UNC_STREAMS);
 
-  // Every busy write ID is a write-back burst before its B or a failed one being logged
+  // Busy write ID accounting
   logic [INFLIGHT_W:0] busy_ids;
   logic [INFLIGHT_W:0] logging_ids;
   logic [INFLIGHT_W:0] unc_writes;
@@ -688,7 +674,7 @@ module hly_mem_wr
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (log_busy != '0) |-> !free_r[log_id]);
 
 
-  // Lines between intake and B, to catch two writes of one line in flight
+  // Lines between intake and B
   la_t lines_in_flight[$];
 
   always @(posedge i_clk) begin
@@ -699,8 +685,7 @@ module hly_mem_wr
         for (int unsigned pos = 0; pos < LINES; pos++) begin
           if (b_ctx.valid[pos]) begin
             int found[$];
-            found =
-                lines_in_flight.find_first_index(line) with (line == {b_ctx.la[LA_W-1:2], 2'(pos)});
+            found = lines_in_flight.find_first_index(line) with (line == {b_ctx.la[LA_W-1:POS_W], POS_W'(pos)});
             if (found.size() != 0) begin
               lines_in_flight.delete(found[0]);
             end

@@ -77,9 +77,24 @@ package hly_pkg;
   // Register settings
   localparam int unsigned APB_ADDR_W = 16;
   localparam int unsigned APB_DATA_W = 32;
+  localparam int unsigned APB_PROT_W = 3;
   localparam int unsigned AGE_W = 8;
   localparam int unsigned COALESCE_W = 8;
   localparam int unsigned SCRUB_W = 24;
+
+  // AXI4 fields
+  localparam int unsigned AXI_LEN_W = 8;  // AxLEN, beats minus one
+  localparam int unsigned AXI_SIZE_W = 3;  // AxSIZE, log2 of bytes per beat
+  localparam int unsigned AXI_BURST_W = 2;  // AxBURST, FIXED INCR WRAP
+  localparam int unsigned AXI_RESP_W = 2;  // xRESP, OKAY EXOKAY SLVERR DECERR
+  localparam int unsigned AXI_CACHE_W = 4;
+  localparam int unsigned AXI_PROT_W = 3;
+  localparam int unsigned AXI_QOS_W = 4;
+  localparam int unsigned UNC_LEN_W = LINE_OFF_W;  // one line at one byte a beat
+
+  // Data array ECC words
+  localparam int unsigned DATA_WORD_W = 64;
+  localparam int unsigned DATA_WORDS = LINE_W / DATA_WORD_W;
 
   // Error sources
   localparam int unsigned ERR_SRC_W = 4;
@@ -105,6 +120,12 @@ package hly_pkg;
   typedef logic [WAYS-1:0] way_mask_t;
   typedef logic [AGE_W-1:0] age_t;
 
+  typedef logic [AXI_LEN_W-1:0] axi_len_t;
+  typedef logic [AXI_SIZE_W-1:0] axi_size_t;
+  typedef logic [AXI_BURST_W-1:0] axi_burst_t;
+  typedef logic [AXI_RESP_W-1:0] axi_resp_t;
+  typedef logic [UNC_LEN_W-1:0] unc_len_t;
+
   // ==========================================================================
   // Windows
   // ==========================================================================
@@ -116,7 +137,7 @@ package hly_pkg;
     MODE_RSVD   = 2'd3
   } hly_mode_e;
 
-  // Ring overrun policy, reserved value 3 acts as drop-newest
+  // Reserved value 3 drops newest
   typedef enum logic [1:0] {
     POLICY_BACKPRESSURE = 2'd0,
     POLICY_OVERWRITE    = 2'd1,
@@ -168,7 +189,7 @@ package hly_pkg;
   } hly_cfg_t;
 
   // ==========================================================================
-  // Line requests and responses (sources, crossbar, slices)
+  // Line requests and responses
   // ==========================================================================
 
   typedef enum logic [2:0] {
@@ -226,24 +247,24 @@ package hly_pkg;
   } hly_wr_ack_t;
 
   // ==========================================================================
-  // Host port uncached stream to memory port
+  // Host uncached stream
   // ==========================================================================
 
   typedef struct packed {
-    logic       write;
-    pa_t        addr;
-    logic [2:0] size;
-    logic [5:0] len;
-    tag_t       tag;
-    line_t      data;
-    mask_t      strb;
+    logic      write;
+    pa_t       addr;
+    axi_size_t size;
+    unc_len_t  len;
+    tag_t      tag;
+    line_t     data;
+    mask_t     strb;
   } hly_unc_req_t;
 
   typedef struct packed {
-    logic       write;
-    tag_t       tag;
-    line_t      data;
-    logic [1:0] resp;
+    logic      write;
+    tag_t      tag;
+    line_t     data;
+    axi_resp_t resp;
   } hly_unc_rsp_t;
 
   // ==========================================================================
@@ -303,13 +324,19 @@ package hly_pkg;
   // Stash header on TUSER
   // ==========================================================================
 
+  localparam int unsigned HDR_RSVD_W = 16;
+  localparam int unsigned HDR_LEN_W = 13;
+  localparam int unsigned HDR_CRC_W = 32;
+  localparam int unsigned HDR_TIME_W = 64;
+  localparam int unsigned SEQ_BITS = 32;
+
   typedef struct packed {
-    logic [15:0] rsvd;
-    logic [2:0]  channel;
-    logic [12:0] length;
-    logic [31:0] crc;
-    logic [63:0] timestamp;
-    logic [31:0] seq;
+    logic [HDR_RSVD_W-1:0] rsvd;
+    logic [CHAN_W-1:0]     channel;
+    logic [HDR_LEN_W-1:0]  length;
+    logic [HDR_CRC_W-1:0]  crc;
+    logic [HDR_TIME_W-1:0] timestamp;
+    logic [SEQ_BITS-1:0]   seq;
   } hly_stash_hdr_t;
 
   // ==========================================================================
@@ -325,7 +352,6 @@ package hly_pkg;
   localparam int unsigned BEATS_W = 16;
   localparam int unsigned STASH_SLOTS = 32;
   localparam int unsigned STASH_SLOT_W = 5;
-  localparam int unsigned SEQ_BITS = 32;
   localparam int unsigned RING_OFF_W = 24;
 
   typedef logic [STAGE_W-1:0] stage_idx_t;
@@ -356,12 +382,12 @@ package hly_pkg;
 
   // Closed burst with its CRC
   typedef struct packed {
-    hly_stash_hdr_t     hdr;
-    logic [BEATS_W-1:0] beats;
-    stage_idx_t         first;
-    burst_lines_t       lines;
-    hly_drop_e          fault;
-    logic [31:0]        crc_calc;
+    hly_stash_hdr_t       hdr;
+    logic [BEATS_W-1:0]   beats;
+    stage_idx_t           first;
+    burst_lines_t         lines;
+    hly_drop_e            fault;
+    logic [HDR_CRC_W-1:0] crc_calc;
   } hly_burst_t;
 
   // Tracker input and result
@@ -372,9 +398,9 @@ package hly_pkg;
   } hly_track_req_t;
 
   typedef struct packed {
-    hly_class_e  cls;
-    hly_drop_e   drop;
-    logic [31:0] lost;
+    hly_class_e          cls;
+    hly_drop_e           drop;
+    logic [SEQ_BITS-1:0] lost;
   } hly_track_res_t;
 
   // Ring decision: request and grant
@@ -439,7 +465,7 @@ package hly_pkg;
   // Address helpers
   // ==========================================================================
 
-  // Slice index of a line: low line bits XOR the fold of the tag
+  // Slice index of a line
   function automatic logic [7:0] slice_of(la_t la, int unsigned sb, int unsigned xb);
     logic [7:0] fold;
     logic [7:0] low;

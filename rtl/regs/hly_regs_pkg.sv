@@ -183,6 +183,11 @@ package hly_regs_pkg;
     K_CH_CLASS
   } reg_kind_e;
 
+  // Ring, channel or partition number of a register group
+  localparam int unsigned UNIT_IDX_W = 3;
+
+  typedef logic [UNIT_IDX_W-1:0] unit_idx_t;
+
   // Decoded register
   typedef struct packed {
     reg_kind_e  kind;
@@ -385,7 +390,7 @@ package hly_regs_pkg;
     return (old & ~mask) | (value & mask);
   endfunction
 
-  // Pointer write with byte strobes: offset in bytes 0 to 2, wrap in byte 3
+  // Pointer write with byte strobes, offset in bytes 0 to 2 and wrap in byte 3
   function automatic hly_ring_ptr_t merge_ptr(hly_ring_ptr_t ptr, logic wrap,
                                               logic [PTR_OFF_W-1:0] off, logic [3:0] strb);
     hly_ring_ptr_t result;

@@ -1,3 +1,7 @@
+// ============================================================================
+// hly_llc.f : RTL of the cache
+// ============================================================================
+
 -f rtl/common/common.f
 -f rtl/regs/regs.f
 -f rtl/maint/maint.f

@@ -1,3 +1,7 @@
+// ============================================================================
+// hly_tb.f : top-level testbench on the RTL
+// ============================================================================
+
 -f rtl/hly_llc.f
 -f rtl/common/macros/macros.f
 -f dv/tb/hly_tb_bench.f

@@ -1,3 +1,7 @@
+// ============================================================================
+// hly_tb_bench.f : bench sources shared by the RTL and netlist builds
+// ============================================================================
+
 dv/bfm/hly_mem_img_pkg.sv
 dv/bfm/hly_mem_bfm.sv
 dv/bfm/hly_apb_bfm.sv

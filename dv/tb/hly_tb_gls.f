@@ -1,3 +1,7 @@
+// ============================================================================
+// hly_tb_gls.f : top-level testbench on a gate-level netlist
+// ============================================================================
+
 rtl/pkg/hly_pkg.sv
 -f rtl/common/macros/macros.f
 -f dv/tb/hly_tb_bench.f

@@ -1,3 +1,7 @@
+// ============================================================================
+// common.f : package and shared building blocks
+// ============================================================================
+
 rtl/pkg/hly_pkg.sv
 rtl/common/hly_fifo.sv
 rtl/common/hly_fifo_reg.sv

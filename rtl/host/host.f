@@ -1,3 +1,7 @@
+// ============================================================================
+// host.f : host port
+// ============================================================================
+
 rtl/host/hly_host_pkg.sv
 rtl/host/hly_host_skid.sv
 rtl/host/hly_host_ax.sv

@@ -1,1 +1,5 @@
+// ============================================================================
+// maint.f : maintenance engine
+// ============================================================================
+
 rtl/maint/hly_maint.sv

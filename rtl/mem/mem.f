@@ -1,3 +1,7 @@
+// ============================================================================
+// mem.f : memory port
+// ============================================================================
+
 rtl/mem/hly_mem_pkg.sv
 rtl/mem/hly_mem_coal.sv
 rtl/mem/hly_mem_rd.sv

@@ -1,3 +1,7 @@
+// ============================================================================
+// regs.f : registers and event unit
+// ============================================================================
+
 rtl/regs/hly_regs_pkg.sv
 rtl/regs/hly_regs_errlog.sv
 rtl/regs/hly_regs_commit.sv

@@ -1,3 +1,7 @@
+// ============================================================================
+// slice.f : cache slice
+// ============================================================================
+
 rtl/slice/hly_slice_pkg.sv
 rtl/slice/hly_secded_enc.sv
 rtl/slice/hly_secded_dec.sv

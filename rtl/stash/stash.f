@@ -1,3 +1,7 @@
+// ============================================================================
+// stash.f : stash ingress
+// ============================================================================
+
 rtl/stash/hly_stash_crc_pkg.sv
 rtl/stash/hly_stash_crc.sv
 rtl/stash/hly_stash_stage.sv

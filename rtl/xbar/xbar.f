@@ -1,2 +1,6 @@
+// ============================================================================
+// xbar.f : crossbar
+// ============================================================================
+
 rtl/xbar/hly_xbar_queue.sv
 rtl/xbar/hly_xbar.sv

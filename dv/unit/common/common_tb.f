@@ -1,3 +1,7 @@
+// ============================================================================
+// common_tb.f : FIFO, credit, arbiter and RAM wrapper tests
+// ============================================================================
+
 -f rtl/common/common.f
 -f rtl/common/macros/macros.f
 dv/unit/common/tb_fifo_check.sv

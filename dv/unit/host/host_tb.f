@@ -1,3 +1,7 @@
+// ============================================================================
+// host_tb.f : host port testbench
+// ============================================================================
+
 -f rtl/common/common.f
 -f rtl/common/macros/macros.f
 -f rtl/host/host.f

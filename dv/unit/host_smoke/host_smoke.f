@@ -1,3 +1,7 @@
+// ============================================================================
+// host_smoke.f : host port smoke test
+// ============================================================================
+
 -f rtl/common/common.f
 -f rtl/common/macros/macros.f
 -f rtl/host/host.f

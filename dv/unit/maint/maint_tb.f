@@ -1,3 +1,7 @@
+// ============================================================================
+// maint_tb.f : maintenance engine testbench
+// ============================================================================
+
 -f rtl/common/common.f
 rtl/regs/hly_regs_pkg.sv
 -f rtl/maint/maint.f

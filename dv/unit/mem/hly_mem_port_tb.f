@@ -1,3 +1,7 @@
+// ============================================================================
+// hly_mem_port_tb.f : memory port testbench
+// ============================================================================
+
 -f rtl/common/common.f
 -f rtl/common/macros/macros.f
 -f rtl/mem/mem.f

@@ -1,3 +1,7 @@
+// ============================================================================
+// mem_smoke_tb.f : memory port smoke test
+// ============================================================================
+
 -f rtl/common/common.f
 -f rtl/common/macros/macros.f
 -f rtl/mem/mem.f

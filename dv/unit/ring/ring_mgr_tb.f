@@ -1,3 +1,7 @@
+// ============================================================================
+// ring_mgr_tb.f : ring manager testbench
+// ============================================================================
+
 -f rtl/common/common.f
 -f rtl/common/macros/macros.f
 -f rtl/regs/regs.f

@@ -1,2 +1,6 @@
+// ============================================================================
+// ring_ptr_tb.f : ring pointer arithmetic testbench
+// ============================================================================
+
 rtl/ring/hly_ring_ptr.sv
 dv/unit/ring/tb_ring_ptr.sv

@@ -1,3 +1,7 @@
+// ============================================================================
+// slice_tb.f : slice testbench
+// ============================================================================
+
 -f rtl/common/common.f
 -f rtl/common/macros/macros.f
 -f rtl/slice/slice.f

@@ -1,3 +1,7 @@
+// ============================================================================
+// slice_arrays.f : SECDED codec and slice array tests
+// ============================================================================
+
 -f rtl/common/common.f
 -f rtl/common/macros/macros.f
 rtl/slice/hly_slice_pkg.sv

@@ -1,3 +1,7 @@
+// ============================================================================
+// slice_smoke.f : slice smoke test
+// ============================================================================
+
 -f rtl/common/common.f
 -f rtl/common/macros/macros.f
 -f rtl/slice/slice.f

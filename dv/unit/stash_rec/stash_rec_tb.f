@@ -1,3 +1,7 @@
+// ============================================================================
+// stash_rec_tb.f : stash back end testbench
+// ============================================================================
+
 -f rtl/common/common.f
 -f rtl/common/macros/macros.f
 rtl/regs/hly_regs_pkg.sv

@@ -1,3 +1,7 @@
+// ============================================================================
+// stash_rx_tb.f : stash receiver testbench
+// ============================================================================
+
 -f rtl/common/common.f
 -f rtl/common/macros/macros.f
 rtl/stash/hly_stash_crc_pkg.sv

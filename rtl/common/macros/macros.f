@@ -1,3 +1,7 @@
+// ============================================================================
+// macros.f : simulation models of the ASAP7 RAM macros
+// ============================================================================
+
 rtl/common/macros/fakeram7_256x256.sv
 rtl/common/macros/fakeram7_64x256.sv
 rtl/common/macros/fakeram_256x128.sv

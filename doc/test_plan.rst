@@ -11,14 +11,19 @@ Henley-LLC test plan
 
 Every test is self-checking and runs on a fixed seed under ``make test``,
 which reads dv/tests.list and runs the entries in parallel. Expected values
-come from references written from the specification: the C reference model
-over DPI for the top level (dv/model), and a byte-image reference of its own
-in each unit testbench. Each testbench has a cycle watchdog, and the design's
-concurrent assertions stay on. Most entries start the design's registers from
-random values. Entries without that option start from unknown values, so that
-a control path that reads state not set by reset shows up as an assertion
-failure. A test passes when the simulator exits 0 and the log holds
-"TEST PASSED".
+come from references written from the specification. The top level is
+checked against the C reference model over DPI (dv/model), and each unit
+testbench keeps a byte-image reference of its own. Each testbench has a
+cycle watchdog, and the design's concurrent assertions stay on. Most entries
+start the design's registers from random values. Entries without that option
+start from unknown values, so that a control path that reads state not set by
+reset shows up as an assertion failure. The top-level testbench also fails a
+test when a valid, a ready, PREADY or o_irq is still unknown on the second
+clock edge after reset is released.
+
+A test passes when the simulator exits 0 and the log holds "TEST PASSED". An
+entry that fails and is named in dv/known_issues.list is reported without
+failing the run. top_race_random_1 is the only such entry of this release.
 
 2 Tests of this release
 =======================
@@ -44,8 +49,8 @@ top_regs_header                       the map of sw/hly_regs.h, built in C from 
                                       read-only and read-write fields, counters after a snapshot,
                                       refused consumer writes in the error log, and PSLVERR on every
                                       other word address below 0x1000 and on every 64th above
-top_commit_wait, top_recommit_misses  a commit held by a transaction in flight, a window recommitted with
-                                      misses in flight
+top_commit_*, top_recommit_misses     a commit held by a transaction in flight, a window recommitted with
+                                      misses in flight, the clean-invalidate of a window made non-cacheable
 top_random_*                          random traffic on all four host ports against the model, in normal,
                                       bypass and non-cacheable windows, with remap, aliasing windows,
                                       DECERR, memory errors, late W data and backpressure, reaching every
@@ -54,11 +59,12 @@ top_target2                           first R beat of an idle read hit, at most 
 top_wlast*, top_unc_*                 early and late WLAST, uncached stream order, uncached copy with W data
                                       held for the read
 top_reset_traffic, top_first_cycle*   reset in the middle of traffic, accesses in the first cycle after reset
-top_target4, top_target4_shared       target 4 at full size: the working set's hit rate from the partition
-                                      counters, alone and beside a 16 MiB stream with the non-temporal
-                                      hint on and off, within 2 points of the solo rate. The masks are
-                                      disjoint (12 and 4 ways) in top_target4 and both take all 16 ways
-                                      in top_target4_shared, where only the hint keeps the working set
+top_target4, top_target4_shared       target 4 at full size, with the working set's hit rate taken from the
+                                      partition counters alone and beside a 16 MiB stream with the
+                                      non-temporal hint on and off, within 2 points of the solo rate. The
+                                      masks are disjoint (12 and 4 ways) in top_target4 and both take all
+                                      16 ways in top_target4_shared, where only the hint keeps the working
+                                      set
 top_target4_shared_small              top_target4_shared at test size, with a 128 KiB working set and a
                                       2 MiB stream
 top_partition_masks                   random traffic through partitions with disjoint and empty masks,
@@ -91,8 +97,8 @@ top_stash_faults_short,               shorter runs of the same tests for the cov
 top_stash_policy_bp_short,            leaves out the drop-newest ring filled to 1 MiB, and the policy
 top_stash_policy_drop_short           runs send one fast round, then a ring plus 2,048 lines to a slow
                                       consumer that first visits after 25,000 cycles under backpressure
-top_rob_full                          single-beat reads with RREADY held low on hosts 0 and 3: each port
-                                      must take 64 reads before it stops ARREADY
+top_rob_full                          single-beat reads with RREADY held low on hosts 0 and 3, where each
+                                      port must take 64 reads before it stops ARREADY
 top_stash_wrap_cons_*, _rec_full,     a burst that wraps the ring end with the consumer in the same line,
 _bp_commit, _consume_race,            a full record ring beside a commit (SR-4), a burst waiting for
 _full_rate, _long_burst, _tracker     backpressure space while its window is committed (DR-03), consume

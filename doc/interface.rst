@@ -15,15 +15,22 @@ AXI4-Stream stash port send line requests through a crossbar to the slice
 that owns each line. Four slices share each of the two AXI4 memory ports.
 Registers, the window table, rings, maintenance and events are reached over
 APB4. The whole block runs on one clock with one synchronous active-low
-reset.
+reset. The following diagram shows the units and the buses between them.
+Every unit also reads its settings from hly_regs.
 
 .. code-block:: text
 
-   host 0..3 AXI4 256b --> hly_host_port x4 --+---------------+----> hly_slice x8 --> hly_mem_port x2 --> AXI4 512b x2
-                           uncached pieces ---|---------------|---------------------------^
-   stash AXIS 512b ---> hly_stash ------------+-- hly_xbar ---+
-                        hly_ring_mgr
-   APB4 --> hly_regs (windows, partitions, rings, channels, error log) --> o_irq
+                              +-------------------- uncached pieces ---------------------+
+                              |                                                          |
+                              |                                                          v
+    host 0..3 AXI4 256b --> hly_host_port x4 --+--> hly_xbar <--> hly_slice x8 <--> hly_mem_port x2 --> AXI4 512b x2
+                                               |                   ^        |
+    stash AXIS 512b ------> hly_stash ---------+             walks |        | events
+                              ^                                    |        v
+                         hly_ring_mgr                          hly_maint hly_events
+                                                                   ^        |
+                                                                   |        v
+    APB4 -----------------> hly_regs (windows, partitions, rings, channels, error log) --> o_irq
 
 The size of the block is set by two parameters of the top, hly_llc. The
 following table gives the configurations that are built and tested.
@@ -1069,8 +1076,8 @@ host completion under the target-3 fault mix             within 4,000 cycles
 ----------
 
 The units and the types they exchange are defined in hly_pkg. Every
-valid/ready pair follows the AXI rule: a valid, once asserted, stays with its
-payload until taken. A response path marked "no ready" is never
+valid/ready pair follows the AXI rule, under which a valid, once asserted,
+stays with its payload until taken. A response path marked "no ready" is never
 backpressured, because its sink reserved room before the request left.
 
 =====================  ==========================================================================

@@ -1083,33 +1083,51 @@ backpressured, because its sink reserved room before the request left.
 =====================  ==========================================================================
 unit                   ports (besides i_clk and i_rst_n)
 =====================  ==========================================================================
-hly_regs               APB4; o_win_active, o_win_shadow (hly_win_table_t), o_win_changed,
-                       o_commit_pending; i_win_busy (OR of the sources' busy masks);
-                       o_cfg (hly_cfg_t); i_err_valid[N], i_err[N] (hly_err_t);
-                       i_init_done; ring, record-ring, channel and maintenance settings
-                       out and their pointers and counters in; o_evt_snapshot,
-                       i_part_count; o_irq;
-                       o_cc_valid, o_cc_first, o_cc_last, i_cc_ready, i_cc_done
-                       (the commit's clean-invalidate ranges to hly_maint)
-hly_events             i_evt (one hly_slice_evt_t per slice), i_snapshot, o_part_count
-hly_host_port          AXI4 subordinate s_*; i_win_active, i_win_shadow, i_win_changed,
-                       i_commit_pending, o_win_busy; i_enable (INIT_DONE);
-                       o_req_valid, o_req (hly_req_t), i_req_ready; i_rsp_valid, i_rsp
-                       (no ready); o_unc_valid, o_unc (hly_unc_req_t), i_unc_ready;
-                       i_unc_rsp_valid, i_unc_rsp (no ready); o_err_valid, o_err
-hly_xbar               i_req_valid[SOURCES], i_req, o_req_ready; o_host_valid[SLICES],
-                       o_host_req, i_host_ready; o_stash_valid[SLICES], o_stash_req,
-                       i_stash_ready; i_slc_rsp_valid[SLICES], i_slc_rsp, o_slc_rsp_ready;
-                       o_rsp_valid[SOURCES], o_rsp (no ready); i_cfg
-hly_slice              i_host_valid, i_host_req, o_host_ready; i_stash_valid, i_stash_req,
-                       o_stash_ready; o_rsp_valid, o_rsp, i_rsp_ready; o_mem_rd_valid,
-                       o_mem_rd (hly_mem_rd_t), i_mem_rd_ready; i_fill_valid, i_fill (no ready);
-                       o_mem_wr_valid, o_mem_wr (hly_mem_wr_t), i_mem_wr_ready;
-                       i_wr_ack_valid, i_wr_ack (no ready); i_cfg; o_init_done;
-                       o_err_valid, o_err; o_evt (hly_slice_evt_t)
-hly_mem_port           per served slice the slice's memory ports, mirrored; per uncached
-                       stream i_unc_valid, i_unc, o_unc_ready, o_unc_rsp_valid, o_unc_rsp;
-                       AXI4 manager m_*; i_cfg; o_err_valid, o_err
+hly_regs               * APB4
+                       * o_win_active, o_win_shadow (hly_win_table_t), o_win_changed,
+                         o_commit_pending
+                       * i_win_busy (OR of the sources' busy masks)
+                       * o_cfg (hly_cfg_t)
+                       * i_err_valid[N], i_err[N] (hly_err_t)
+                       * i_init_done
+                       * ring, record-ring, channel and maintenance settings out, and their
+                         pointers and counters in
+                       * o_evt_snapshot, i_part_count
+                       * o_irq
+                       * o_cc_valid, o_cc_first, o_cc_last, i_cc_ready, i_cc_done (the commit's
+                         clean-invalidate ranges to hly_maint)
+hly_events             * i_evt (one hly_slice_evt_t per slice), i_snapshot, o_part_count
+hly_host_port          * AXI4 subordinate s_*
+                       * i_win_active, i_win_shadow, i_win_changed, i_commit_pending,
+                         o_win_busy
+                       * i_enable (INIT_DONE)
+                       * o_req_valid, o_req (hly_req_t), i_req_ready
+                       * i_rsp_valid, i_rsp (no ready)
+                       * o_unc_valid, o_unc (hly_unc_req_t), i_unc_ready
+                       * i_unc_rsp_valid, i_unc_rsp (no ready)
+                       * o_err_valid, o_err
+hly_xbar               * i_req_valid[SOURCES], i_req, o_req_ready
+                       * o_host_valid[SLICES], o_host_req, i_host_ready
+                       * o_stash_valid[SLICES], o_stash_req, i_stash_ready
+                       * i_slc_rsp_valid[SLICES], i_slc_rsp, o_slc_rsp_ready
+                       * o_rsp_valid[SOURCES], o_rsp (no ready)
+                       * i_cfg
+hly_slice              * i_host_valid, i_host_req, o_host_ready
+                       * i_stash_valid, i_stash_req, o_stash_ready
+                       * o_rsp_valid, o_rsp, i_rsp_ready
+                       * o_mem_rd_valid, o_mem_rd (hly_mem_rd_t), i_mem_rd_ready
+                       * i_fill_valid, i_fill (no ready)
+                       * o_mem_wr_valid, o_mem_wr (hly_mem_wr_t), i_mem_wr_ready
+                       * i_wr_ack_valid, i_wr_ack (no ready)
+                       * i_cfg, o_init_done
+                       * o_err_valid, o_err
+                       * o_evt (hly_slice_evt_t)
+hly_mem_port           * the memory ports of each served slice, mirrored
+                       * i_unc_valid, i_unc, o_unc_ready, o_unc_rsp_valid, o_unc_rsp for each
+                         uncached stream
+                       * AXI4 manager m_*
+                       * i_cfg
+                       * o_err_valid, o_err
 =====================  ==========================================================================
 
 16.2 Latency budget
@@ -1219,41 +1237,59 @@ the stash ingress's own parts.
 =====================  ==========================================================================
 unit                   ports (besides i_clk and i_rst_n)
 =====================  ==========================================================================
-hly_stash              AXI4-Stream s_*; i_enable (INIT_DONE and REC_CTRL.EN); i_chan
-                       (hly_chan_cfg_t); o_ch_expect; i_snapshot, o_ch_class (snapshot);
-                       o_space_valid, o_space (hly_space_req_t), i_space_ready, i_space_gnt
-                       (hly_space_gnt_t, valid with the handshake); o_retire_valid,
-                       o_retire (hly_retire_t, no ready); o_req_valid, o_req, i_req_ready;
-                       i_rsp_valid, i_rsp (no ready); o_err_valid, o_err
-hly_stash_rx           AXI4-Stream i_t*, o_tready; i_enable; i_chan_en; o_wr_valid, o_wr_line
-                       (stage_idx_t), o_wr_data (no ready, a write always wins its bank);
-                       i_release (burst_lines_t, lines freed in order this cycle);
-                       o_burst_valid, o_burst (hly_burst_t), i_burst_ready; o_err_valid, o_err
-hly_stash_crc          i_valid, i_first, i_last, i_data (one beat); o_valid, o_crc (final value
-                       of a burst, two cycles after its last beat is given with i_last, held
-                       until two cycles after the next beat); placed inside hly_stash_rx
-hly_stash_stage        i_wr_valid, i_wr_line, i_wr_data; i_rd_valid, i_rd_line, o_rd_ready
-                       (low when the line's bank is written in that cycle); o_rd_valid,
-                       o_rd_data, STAGE_RD_LAT (2) cycles after a taken read, in order
-hly_stash_track        i_chan (hly_chan_cfg_t); i_valid, i_req (hly_track_req_t), o_ready;
-                       o_valid, o_res (hly_track_res_t), i_ready, in request order;
-                       o_expect (E of every channel)
-hly_stash_rec          burst stream from the tracker and the receiver; the ring decision
-                       ports of hly_stash; the stage read port; the crossbar ports; the
-                       retirement port; i_release to the receiver
-hly_ring_mgr           i_ring (hly_ring_cfg_t), o_ring_prod, o_ring_cons_set, o_ring_cons,
-                       i_snapshot, o_ring_loss (snapshot); i_rec (hly_rec_cfg_t),
-                       o_rec_prod; i_win_active, i_win_shadow, i_win_changed,
-                       i_commit_pending, o_win_busy; i_space_valid, i_space, o_space_ready,
-                       o_space_gnt; i_retire_valid, i_retire; o_err_valid, o_err
-hly_maint              i_cmd (hly_maint_cmd_t), o_busy, o_done (one cycle), o_kept;
-                       i_cc_valid, i_cc_first, i_cc_last, o_cc_ready, o_cc_done (the
-                       commit's clean-invalidate, one range at a time); o_walk_start,
-                       o_walk (hly_walk_cmd_t, held until the walk ends);
-                       i_walk_done[SLICES], i_walk_kept[SLICES]
-hly_slice (walker)     i_walk_start (one cycle), i_walk; o_walk_done (low from the start
-                       until the slice's walk and its write-backs are finished),
-                       o_walk_kept (dirty lines kept by an invalidate walk)
+hly_stash              * AXI4-Stream s_*
+                       * i_enable (INIT_DONE and REC_CTRL.EN)
+                       * i_chan (hly_chan_cfg_t), o_ch_expect
+                       * i_snapshot, o_ch_class (snapshot)
+                       * o_space_valid, o_space (hly_space_req_t), i_space_ready, i_space_gnt
+                         (hly_space_gnt_t, valid with the handshake)
+                       * o_retire_valid, o_retire (hly_retire_t, no ready)
+                       * o_req_valid, o_req, i_req_ready
+                       * i_rsp_valid, i_rsp (no ready)
+                       * o_err_valid, o_err
+hly_stash_rx           * AXI4-Stream i_t*, o_tready
+                       * i_enable, i_chan_en
+                       * o_wr_valid, o_wr_line (stage_idx_t), o_wr_data (no ready, a write
+                         always wins its bank)
+                       * i_release (burst_lines_t, lines freed in order this cycle)
+                       * o_burst_valid, o_burst (hly_burst_t), i_burst_ready
+                       * o_err_valid, o_err
+hly_stash_crc          * i_valid, i_first, i_last, i_data (one beat)
+                       * o_valid, o_crc (final value of a burst, two cycles after its last
+                         beat is given with i_last, held until two cycles after the next beat)
+                       * placed inside hly_stash_rx
+hly_stash_stage        * i_wr_valid, i_wr_line, i_wr_data
+                       * i_rd_valid, i_rd_line, o_rd_ready (low when the line's bank is
+                         written in that cycle)
+                       * o_rd_valid, o_rd_data, STAGE_RD_LAT (2) cycles after a taken read,
+                         in order
+hly_stash_track        * i_chan (hly_chan_cfg_t)
+                       * i_valid, i_req (hly_track_req_t), o_ready
+                       * o_valid, o_res (hly_track_res_t), i_ready, in request order
+                       * o_expect (E of every channel)
+hly_stash_rec          * the burst stream from the tracker and the receiver
+                       * the ring decision ports of hly_stash
+                       * the stage read port
+                       * the crossbar ports
+                       * the retirement port
+                       * i_release to the receiver
+hly_ring_mgr           * i_ring (hly_ring_cfg_t), o_ring_prod, o_ring_cons_set, o_ring_cons
+                       * i_snapshot, o_ring_loss (snapshot)
+                       * i_rec (hly_rec_cfg_t), o_rec_prod
+                       * i_win_active, i_win_shadow, i_win_changed, i_commit_pending,
+                         o_win_busy
+                       * i_space_valid, i_space, o_space_ready, o_space_gnt
+                       * i_retire_valid, i_retire
+                       * o_err_valid, o_err
+hly_maint              * i_cmd (hly_maint_cmd_t), o_busy, o_done (one cycle), o_kept
+                       * i_cc_valid, i_cc_first, i_cc_last, o_cc_ready, o_cc_done (the
+                         commit's clean-invalidate, one range at a time)
+                       * o_walk_start, o_walk (hly_walk_cmd_t, held until the walk ends)
+                       * i_walk_done[SLICES], i_walk_kept[SLICES]
+hly_slice (walker)     * i_walk_start (one cycle), i_walk
+                       * o_walk_done (low from the start until the slice's walk and its
+                         write-backs are finished)
+                       * o_walk_kept (dirty lines kept by an invalidate walk)
 =====================  ==========================================================================
 
 A space grant gives the ring's translated line address of ring line 0

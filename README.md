@@ -12,15 +12,15 @@ traffic. Registers, rings and counters are reached over APB4.
 
 The following table lists the ports of the top, hly_llc.
 
-| port      | protocol                 | data   | count | notes                                                  |
-| --------- | ------------------------ | ------ | ----- | ------------------------------------------------------ |
-| host      | AXI4 subordinate         | 256    | 4     | 6-bit IDs, 64 reads and 64 writes outstanding          |
-| stash     | AXI4-Stream subordinate  | 512    | 1     | burst header in the 160-bit TUSER of the first beat    |
-| memory    | AXI4 manager             | 512    | 2     | 7-bit IDs, 64 reads and 64 writes in flight            |
-| registers | APB4 completer           | 32     | 1     | 16-bit byte address                                    |
-| o_irq     | level, active high       | 1      | 1     | registered OR of the enabled interrupt causes          |
-| i_clk     | clock                    | 1      | 1     | 450 MHz, the only clock                                |
-| i_rst_n   | reset                    | 1      | 1     | synchronous, active low, resets the whole block        |
+| port      | protocol                | data | count | notes                                               |
+| --------- | ----------------------- | ---- | ----- | --------------------------------------------------- |
+| host      | AXI4 subordinate        | 256  | 4     | 6-bit IDs, 64 reads and 64 writes outstanding       |
+| stash     | AXI4-Stream subordinate | 512  | 1     | burst header in the 160-bit TUSER of the first beat |
+| memory    | AXI4 manager            | 512  | 2     | 7-bit IDs, 64 reads and 64 writes in flight         |
+| registers | APB4 completer          | 32   | 1     | 16-bit byte address                                 |
+| o_irq     | level, active high      | 1    | 1     | registered OR of the enabled interrupt causes       |
+| i_clk     | clock                   | 1    | 1     | 450 MHz, the only clock                             |
+| i_rst_n   | reset                   | 1    | 1     | synchronous, active low, resets the whole block     |
 
 Addresses are 40 bits. The parameters SLICES and SETS set the size. The full build (8 x 512) is the product, most
 tests run the test build (8 x 64), and the layout runs take the layout build (2 x 64). The block diagram below shows
@@ -45,37 +45,37 @@ the units and the buses between them. hly_regs holds the settings that every uni
 The following table gives every feature of the specification, its state in this release and the tests that check
 it. Each test is an entry of dv/tests.list, and a pattern such as `top_maint_*` stands for every entry it matches.
 
-| feature                                                                                     | state                                  | tests                                                                              |
-| ------------------------------------------------------------------------------------------- | -------------------------------------- | ---------------------------------------------------------------------------------- |
-| Sixteen windows with base, limit and remap, DECERR for an address in no window              | implemented and tested                 | top_regs, top_random_*, top_partition_masks                                        |
-| Shadow window table, commit after the transactions in flight to changed windows drain      | implemented and tested                 | top_commit_wait, top_recommit_misses, host_commit_*, top_race_commit_remap         |
-| Clean-invalidate at commit of every window made non-cacheable                               | implemented and tested                 | top_maint_commit_unc, top_commit_clean, top_maint_commit_multi, top_maint_commit_race* |
-| Normal, ring and bypass modes, uncached strictly ordered pass-through                       | implemented and tested                 | top_random_*, top_unc_order, top_unc_stream, top_unc_dma_copy*, host_uncached_*    |
-| Consume-and-drop of whole-line reads in discard windows                                     | implemented and tested                 | host_ops, top_stash_consume_race, top_stash_consume_slverr                         |
-| Host ports with FIXED, INCR and WRAP bursts, narrow transfers, 64 reads and 64 writes open  | implemented and tested                 | host_bursts_*, top_random_stress, top_rob_full                                     |
-| Reorder buffer, same-ID order across slices, DECERR and SLVERR, early and late WLAST        | implemented and tested                 | host_rob, host_errors_*, top_wlast*, top_random_faults                             |
-| Crossbar with the slice hash and separate queues and credits for host and stash classes     | implemented and tested                 | xbar_smoke, top_random_*                                                           |
-| Isochronous priority with aging in every arbiter                                            | implemented, tested in units only      | common_arb, xbar_smoke (top_random_* send traffic through ISO windows)             |
-| Slices of 512 sets by 16 ways, 2-bit RRIP within the partition's way mask                   | implemented and tested                 | slice_random*, top_partition_masks, top_target4*                                   |
-| Non-temporal hint, insertion at distant re-reference                                        | implemented and tested                 | top_target4_shared, top_target4_shared_small                                       |
-| 32 MSHRs per slice with secondary misses in per-line order, 8 kept for host reads           | implemented and tested                 | slice_collide_*, slice_mshr_full, slice_pend_full, `make formal`                   |
-| 16-entry write-back buffer seen by every read                                               | implemented and tested                 | slice_wbb_*, slice_superseded, slice_evict_twice                                   |
-| SECDED on data, tag and state, correction in place, poison, background scrub                | implemented and tested                 | slice_ecc_*, slice_tagstate_dirty, slice_fix_storm*, top_maint_random_ecc, top_stash_target3 |
-| Two memory ports, 64 reads and 64 writes in flight each, write-back coalescing              | implemented and tested                 | mem_port_*, mem_smoke, top_maint_full_clean                                        |
-| Poison on a failed fill, error responses on write-back                                      | implemented and tested                 | slice_mem_err*, slice_poison_partial, mem_port_errors, top_maint_ops_evict         |
-| Stash header, length, TKEEP, TLAST and CRC-32 checks, 256-line staging buffer               | implemented and tested                 | stash_rx_*, top_stash_faults*, top_stash_long_burst                                |
-| Sequence tracker per channel with a 64-burst window and five classes                        | implemented and tested                 | track_*, top_stash_tracker, `make formal`                                          |
-| One record per burst in the record ring                                                     | implemented and tested                 | top_stash_basic, top_stash_rec_full, top_stash_target3, stash_rec_*                |
-| Eight rings with backpressure, overwrite-oldest and drop-newest policies, loss counts       | implemented and tested                 | top_stash_policy_*, top_stash_wrap_cons_*, ring_mgr_*                              |
-| Ring watermark interrupt                                                                    | implemented and tested                 | top_regs, regs_unit                                                                |
-| Record-ring watermark interrupt                                                             | implemented, not tested at the top     | regs_unit                                                                          |
-| Window, channel, ring and consumer-pointer writes during stash traffic                      | implemented and tested                 | top_race_*, ring_mgr_commit, track_directed                                        |
-| Record-ring enable and disable during stash traffic                                         | implemented, not tested at the top     | ring_mgr_enable, ring_mgr_size_hold                                                |
-| Maintenance by range, partition or whole cache beside traffic                               | implemented and tested                 | top_maint_*, maint_unit, slice_walk_*                                              |
-| Occupancy, hit and miss counters per partition, class counters per channel, snapshot        | implemented and tested                 | regs_events, top_partition_masks, top_target4*, top_stash_faults                   |
-| Error log with exact count, interrupt causes and enables                                    | implemented and tested                 | top_regs, top_race_errlog, mem_port_err_storm, top_maint_ops                       |
-| APB4 register map and the C header sw/hly_regs.h                                            | implemented and tested                 | top_regs, top_regs_channels, top_regs_header                                       |
-| Reset in the middle of traffic, access in the first cycle after reset                       | implemented and tested                 | top_reset_traffic, top_first_cycle*, top_stash_reset, top_maint_reset, host_reset_* |
+| feature                                                                                    | state                              | tests                                                                                        |
+| ------------------------------------------------------------------------------------------ | ---------------------------------- | -------------------------------------------------------------------------------------------- |
+| Sixteen windows with base, limit and remap, DECERR for an address in no window             | implemented and tested             | top_regs, top_random_*, top_partition_masks                                                  |
+| Shadow window table, commit after the transactions in flight to changed windows drain      | implemented and tested             | top_commit_wait, top_recommit_misses, host_commit_*, top_race_commit_remap                   |
+| Clean-invalidate at commit of every window made non-cacheable                              | implemented and tested             | top_maint_commit_unc, top_commit_clean, top_maint_commit_multi, top_maint_commit_race*       |
+| Normal, ring and bypass modes, uncached strictly ordered pass-through                      | implemented and tested             | top_random_*, top_unc_order, top_unc_stream, top_unc_dma_copy*, host_uncached_*              |
+| Consume-and-drop of whole-line reads in discard windows                                    | implemented and tested             | host_ops, top_stash_consume_race, top_stash_consume_slverr                                   |
+| Host ports with FIXED, INCR and WRAP bursts, narrow transfers, 64 reads and 64 writes open | implemented and tested             | host_bursts_*, top_random_stress, top_rob_full                                               |
+| Reorder buffer, same-ID order across slices, DECERR and SLVERR, early and late WLAST       | implemented and tested             | host_rob, host_errors_*, top_wlast*, top_random_faults                                       |
+| Crossbar with the slice hash and separate queues and credits for host and stash classes    | implemented and tested             | xbar_smoke, top_random_*                                                                     |
+| Isochronous priority with aging in every arbiter                                           | implemented, tested in units only  | common_arb, xbar_smoke (top_random_* send traffic through ISO windows)                       |
+| Slices of 512 sets by 16 ways, 2-bit RRIP within the partition's way mask                  | implemented and tested             | slice_random*, top_partition_masks, top_target4*                                             |
+| Non-temporal hint, insertion at distant re-reference                                       | implemented and tested             | top_target4_shared, top_target4_shared_small                                                 |
+| 32 MSHRs per slice with secondary misses in per-line order, 8 kept for host reads          | implemented and tested             | slice_collide_*, slice_mshr_full, slice_pend_full, `make formal`                             |
+| 16-entry write-back buffer seen by every read                                              | implemented and tested             | slice_wbb_*, slice_superseded, slice_evict_twice                                             |
+| SECDED on data, tag and state, correction in place, poison, background scrub               | implemented and tested             | slice_ecc_*, slice_tagstate_dirty, slice_fix_storm*, top_maint_random_ecc, top_stash_target3 |
+| Two memory ports, 64 reads and 64 writes in flight each, write-back coalescing             | implemented and tested             | mem_port_*, mem_smoke, top_maint_full_clean                                                  |
+| Poison on a failed fill, error responses on write-back                                     | implemented and tested             | slice_mem_err*, slice_poison_partial, mem_port_errors, top_maint_ops_evict                   |
+| Stash header, length, TKEEP, TLAST and CRC-32 checks, 256-line staging buffer              | implemented and tested             | stash_rx_*, top_stash_faults*, top_stash_long_burst                                          |
+| Sequence tracker per channel with a 64-burst window and five classes                       | implemented and tested             | track_*, top_stash_tracker, `make formal`                                                    |
+| One record per burst in the record ring                                                    | implemented and tested             | top_stash_basic, top_stash_rec_full, top_stash_target3, stash_rec_*                          |
+| Eight rings with backpressure, overwrite-oldest and drop-newest policies, loss counts      | implemented and tested             | top_stash_policy_*, top_stash_wrap_cons_*, ring_mgr_*                                        |
+| Ring watermark interrupt                                                                   | implemented and tested             | top_regs, regs_unit                                                                          |
+| Record-ring watermark interrupt                                                            | implemented, not tested at the top | regs_unit                                                                                    |
+| Window, channel, ring and consumer-pointer writes during stash traffic                     | implemented and tested             | top_race_*, ring_mgr_commit, track_directed                                                  |
+| Record-ring enable and disable during stash traffic                                        | implemented, not tested at the top | ring_mgr_enable, ring_mgr_size_hold                                                          |
+| Maintenance by range, partition or whole cache beside traffic                              | implemented and tested             | top_maint_*, maint_unit, slice_walk_*                                                        |
+| Occupancy, hit and miss counters per partition, class counters per channel, snapshot       | implemented and tested             | regs_events, top_partition_masks, top_target4*, top_stash_faults                             |
+| Error log with exact count, interrupt causes and enables                                   | implemented and tested             | top_regs, top_race_errlog, mem_port_err_storm, top_maint_ops                                 |
+| APB4 register map and the C header sw/hly_regs.h                                           | implemented and tested             | top_regs, top_regs_channels, top_regs_header                                                 |
+| Reset in the middle of traffic, access in the first cycle after reset                      | implemented and tested             | top_reset_traffic, top_first_cycle*, top_stash_reset, top_maint_reset, host_reset_*          |
 
 ## 3 Use
 
@@ -87,98 +87,142 @@ syn/README.rst. The tools behind each step and their versions are listed in tool
 
 The following table lists the make targets.
 
-| command                              | what it runs                                                                                   |
-| ------------------------------------ | ---------------------------------------------------------------------------------------------- |
-| `make lint`                          | Verilator -Wall and slang on the full, test and layout builds                                  |
-| `make test`                          | every self-checking test of dv/tests.list in the simulator, in parallel (`TESTS`, `JOBS`)      |
-| `make elab`                          | synthesis reads every build and refuses latches, loops, undriven and multiply driven nets      |
-| `make mutants`                       | the planted test faults of dv/mutants/mutants.tsv, each against its test                       |
-| `make formal`                        | every SymbiYosys proof of formal/, each of which must pass                                     |
-| `make coverage`                      | line and branch coverage of rtl/ in Verilator and the cover points of the test plan            |
-| `make model`                         | the two Murphi models of the slice (outside CI, needs the Debian package rumur)                |
-| `make synth`                         | synthesis and static timing of the full build at 450 MHz (outside CI)                          |
+| command                              | what it runs                                                                                                    |
+| ------------------------------------ | --------------------------------------------------------------------------------------------------------------- |
+| `make lint`                          | Verilator -Wall and slang on the full, test and layout builds                                                   |
+| `make test`                          | every self-checking test of dv/tests.list in the simulator, in parallel (`TESTS`, `JOBS`)                       |
+| `make elab`                          | synthesis reads every build and refuses latches, loops, undriven and multiply driven nets                       |
+| `make mutants`                       | the planted test faults of dv/mutants/mutants.tsv, each against its test                                        |
+| `make formal`                        | every SymbiYosys proof of formal/, each of which must pass                                                      |
+| `make coverage`                      | line and branch coverage of rtl/ in Verilator and the cover points of the test plan                             |
+| `make model`                         | the two Murphi models of the slice (outside CI, needs the Debian package rumur)                                 |
+| `make synth`                         | synthesis and static timing of the full build at 450 MHz (outside CI)                                           |
 | `make pnr`, `make equiv`, `make gls` | layout of the layout build, its equivalence with the RTL, and three top-level tests on its netlist (outside CI) |
-| `make sim`                           | one simulation, for example `make sim SIM_F=dv/unit/xbar/xbar_tb.f SIM_TOP=xbar_tb SEED=3`     |
+| `make sim`                           | one simulation, for example `make sim SIM_F=dv/unit/xbar/xbar_tb.f SIM_TOP=xbar_tb SEED=3`                      |
 
 The CI test command is `make lint test elab mutants formal coverage`.
 
 ## 4 Results
 
-The following table gives the figures of this release, each with the make target (and test) that measured it. The
-simulation figures come from one `make test` run of every entry of dv/tests.list, and the synthesis figures from one
-`make synth` run. Rows marked as not yet run have no figure of this tree, and the figure given beside them is from
-the earlier tree named in syn/README.rst section 7.
+### 4.1 Targets
 
-| figure                                                                                     | target                                              | measured                                                                                                   | make target (test)                |
-| ------------------------------------------------------------------------------------------ | --------------------------------------------------- | ---------------------------------------------------------------------------------------------------------- | --------------------------------- |
-| 4 KiB stash bursts at 25.6 GB/s for 200,000 cycles beside host reads at 40% (target 1), full size | no backpressure                              | TREADY never low over 207,974 cycles, 2,782 bursts, every record as the model, worst host read 102 cycles | `make test` (top_stash_target1)   |
-| first R beat of an idle read hit after the AR handshake, each host port (target 2)         | 16 cycles or fewer                                  | 15 cycles at each of the four ports                                                                        | `make test` (top_target2)         |
-| fault mix of 2% truncated, duplicate, reordered and CRC-corrupt bursts with SRAM bit errors (target 3) | every record as the model, no good burst lost, host requests within 4,000 cycles | every record and ring line as the model over 1,534 bursts and 240 SRAM bit errors, worst host request 659 cycles | `make test` (top_stash_target3) |
-| working-set hit rate beside a 16 MiB non-temporal stream, disjoint way masks (target 4), full size | within 2 points of alone                    | 100.00% alone, 100.00% beside the stream, 100.00% beside a temporal stream                                 | `make test` (top_target4)         |
-| the same with both partitions on all 16 ways (target 4), full size                         | within 2 points of alone                            | 100.00% alone, 100.00% beside the non-temporal stream                                                      | `make test` (top_target4_shared)  |
-| the same working set beside the same stream without the non-temporal hint, shared ways     | none                                                | 41.53%                                                                                                     | `make test` (top_target4_shared)  |
-| whole-cache clean of a fully dirty cache, full size                                        | 50,000 cycles or fewer                              | 41,540 cycles                                                                                              | `make test` (top_maint_full_clean) |
-| W beats of write-back bursts with memory always ready                                      | one beat per cycle inside a burst                   | no idle W cycle inside a burst, 192 beats of 48 four-line bursts                                           | `make test` (mem_port_wrate)      |
-| self-checking tests passing                                                                | all but the known issues                            | 193 of 193 before the testbench checked control outputs after reset. With that check, top_race_random_1 fails and the other 80 top-level entries pass | `make test` |
-| planted test faults killed, proved equivalent or waived                                   | at least 80 rows, every row settled, at most 2 waived | 111 of 111 rows: 107 killed, 2 proved equivalent, 2 waived                                               | `make mutants`                    |
-| formal proofs of the tracker, ring pointers, MSHR lists and correction queue               | every task proved                                   | every task proved: tracker (k-induction, depth 8, windows of 4 and 8), ring pointers (complete), MSHR lists and correction queue (k-induction at 4 MSHRs and 2 queue entries, bounded depth 8 at 32 MSHRs and 8 entries), progress of replays with fills only (k-induction, depth 12) | `make formal`                     |
-| line and branch coverage of rtl/, cover points of the test plan                            | 90% each, every cover point                         | 99.0% of lines (3,645 of 3,683), 97.8% of branches (1,241 of 1,269), 36 of 36 cover points, 42 entries     | `make coverage`                   |
-| worst setup slack at the slow corner before layout, full size, 450 MHz                     | 0 ps or more                                        | +162.3 ps, total negative slack 0 ps (-55.1 ps on host-port address paths before the address register slices) | `make synth`                      |
-| cells, area and flops of the full build                                                    | none                                                | 1,829,802 cells, 264,989 um2 of logic and 1,772,359 um2 of macros, 429,793 flops (467,749 before the memory-port slot lines and the stash line queue moved into register files) | `make synth`                      |
-| flops by unit                                                                              | none                                                | slices 257,760 (8), host ports 64,756 (4), memory ports 40,260 (2, 75,912 before), crossbar 38,148, stash 18,166 (22,609 before), registers 4,837, events 3,168, ring manager 2,503, maintenance 195 | `make synth` |
-| largest array held in flops                                                                | 4,096 bits or fewer                                 | 4,096 bits, with synthesis at its default memory limit                                                     | `make synth`                      |
-| routed layout of the layout build at both corners                                          | all nets routed, no DRC violation, setup and hold slack 0 ps or more | not yet run on this tree (the earlier run stopped in the timing repair after the clock tree) | `make pnr`                  |
-| equivalence of the routed netlist with the RTL                                             | proved                                              | not yet run on this tree (the earlier run on the synthesized netlist gave no answer within 1,650 s)        | `make equiv`                      |
-| gate-level tests of the routed netlist from unknown flops                                  | pass, control outputs known after reset             | not yet run on this tree (the earlier tree's synthesized netlist passed top_target2, top_random_1 and top_stash_basic) | `make gls`            |
-| message model of the slice miss handling                                                   | no error                                            | no error, 1,658,065 states                                                                                 | `make model`                      |
-| pipeline model of the slice                                                                | no error                                            | no error, 1,682,449 states                                                                                 | `make model`                      |
+The following table gives the measured figure of each target, with the make target and test that measured it. Each
+figure is read from the log of its test in `make test`.
 
-The synthesis figures were taken before the last changes to the RTL. Those changed comments, the names of constants
-and the slice index of a memory port that serves one slice, which the full build does not have.
+| figure                                                                                        | target                                        | measured                                                                   | make target (test)                 |
+| --------------------------------------------------------------------------------------------- | --------------------------------------------- | -------------------------------------------------------------------------- | ---------------------------------- |
+| target 1, 4 KiB stash bursts at 25.6 GB/s for 200,000 cycles, full size                       | no backpressure                               | TREADY never low over 207,974 cycles and 2,782 bursts                      | `make test` (top_stash_target1)    |
+| target 1, records of the same run                                                             | every record as the model                     | 2,782 of 2,782 records as the model                                        | `make test` (top_stash_target1)    |
+| target 1, host reads at 40% into other partitions during the run                              | none                                          | worst read 102 cycles                                                      | `make test` (top_stash_target1)    |
+| target 2, first R beat of an idle read hit after the AR handshake                             | 16 cycles or fewer                            | 15 cycles at each of the four ports                                        | `make test` (top_target2)          |
+| target 3, records and ring data under the fault mix with SRAM bit errors                      | every record as the model, no good burst lost | every record and ring line as the model, 1,534 bursts, 240 SRAM bit errors | `make test` (top_stash_target3)    |
+| target 3, host requests under the same mix                                                    | within 4,000 cycles                           | worst request 659 cycles                                                   | `make test` (top_stash_target3)    |
+| target 4, working-set hit rate beside a 16 MiB non-temporal stream, disjoint masks, full size | within 2 points of alone                      | 100.00% alone, 100.00% beside the stream, 100.00% beside a temporal stream | `make test` (top_target4)          |
+| target 4, the same with both partitions on all 16 ways, full size                             | within 2 points of alone                      | 100.00% alone, 100.00% beside the non-temporal stream                      | `make test` (top_target4_shared)   |
+| the same working set and stream without the non-temporal hint, shared ways                    | none                                          | 41.53%                                                                     | `make test` (top_target4_shared)   |
+| whole-cache clean of a fully dirty cache, full size                                           | 50,000 cycles or fewer                        | 41,540 cycles                                                              | `make test` (top_maint_full_clean) |
+| W beats of write-back bursts with memory always ready                                         | one beat per cycle inside a burst             | no idle W cycle in 192 beats of 48 four-line bursts                        | `make test` (mem_port_wrate)       |
+
+### 4.2 Verification
+
+The following table gives the results of the checks of CI and of the protocol models.
+
+| figure                                                                       | target                                                | measured                                                              | make target     |
+| ---------------------------------------------------------------------------- | ----------------------------------------------------- | --------------------------------------------------------------------- | --------------- |
+| self-checking tests passing                                                  | all but the known issues                              | 193 of 193 before the reset check, 80 of 81 top-level entries with it | `make test`     |
+| planted test faults killed, proved equivalent or waived                      | at least 80 rows, every row settled, at most 2 waived | 111 of 111 rows, 107 killed, 2 proved equivalent, 2 waived            | `make mutants`  |
+| formal proofs of the tracker, ring pointers, MSHR lists and correction queue | every task proved                                     | every task proved                                                     | `make formal`   |
+| line coverage of rtl/                                                        | 90%                                                   | 99.0% (3,645 of 3,683)                                                | `make coverage` |
+| branch coverage of rtl/                                                      | 90%                                                   | 97.8% (1,241 of 1,269)                                                | `make coverage` |
+| cover points of the test plan                                                | every point                                           | 36 of 36 hit over the 42 entries of dv/coverage.list                  | `make coverage` |
+| message model of the slice miss handling                                     | no error                                              | no error, 1,658,065 states                                            | `make model`    |
+| pipeline model of the slice                                                  | no error                                              | no error, 1,682,449 states                                            | `make model`    |
+
+All 193 entries passed before the testbench began to check the control outputs after reset. With that check, the
+81 top-level entries were run again, and top_race_random_1 fails. The tracker is proved by k-induction at depth 8
+with windows of 4 and 8, and the ring pointers completely. The MSHR lists and the correction queue are proved by
+k-induction at 4 MSHRs and 2 queue entries and bounded to depth 8 at 32 MSHRs and 8 entries. Progress of replays
+with fills only is proved by k-induction at depth 12.
+
+### 4.3 Synthesis and layout
+
+The following table gives the figures of synthesis at full size and of the layout build. The synthesis figures come
+from one `make synth` run. Rows marked as not yet run have no figure of this tree, and the figure beside them is
+from the earlier tree named in syn/README.rst section 7.
+
+| figure                                                      | target                                               | measured                                                                                                        | make target  |
+| ----------------------------------------------------------- | ---------------------------------------------------- | --------------------------------------------------------------------------------------------------------------- | ------------ |
+| worst setup slack at the slow corner before layout, 450 MHz | 0 ps or more                                         | +162.3 ps, total negative slack 0 ps                                                                            | `make synth` |
+| cells                                                       | none                                                 | 1,829,802                                                                                                       | `make synth` |
+| area                                                        | none                                                 | 264,989 um2 of logic and 1,772,359 um2 of macros                                                                | `make synth` |
+| flops                                                       | none                                                 | 429,793                                                                                                         | `make synth` |
+| largest array held in flops                                 | 4,096 bits or fewer                                  | 4,096 bits, with synthesis at its default memory limit                                                          | `make synth` |
+| routed layout of the layout build at both corners           | all nets routed, no DRC violation, no negative slack | not yet run on this tree (the earlier run stopped in the timing repair after the clock tree)                    | `make pnr`   |
+| equivalence of the routed netlist with the RTL              | proved                                               | not yet run on this tree (the earlier run on the synthesized netlist gave no answer in 1,650 s)                 | `make equiv` |
+| gate-level tests of the routed netlist from unknown flops   | pass, control outputs known after reset              | not yet run on this tree (the earlier synthesized netlist passed top_target2, top_random_1 and top_stash_basic) | `make gls`   |
+
+The slack was -55.1 ps on host-port address paths before the address register slices were added. The design had
+467,749 flops before the slot lines of the memory ports and the line queue of the stash moved into register files.
+The synthesis figures were taken before the last changes to the RTL. Those changed comments, the names of
+constants and the slice index of a memory port that serves one slice, which the full build does not have. The
+following table gives the flops of each unit from the same run.
+
+| unit         | instances | flops of all instances | before the register files |
+| ------------ | --------- | ---------------------- | ------------------------- |
+| slice        | 8         | 257,760                |                           |
+| host port    | 4         | 64,756                 |                           |
+| memory port  | 2         | 40,260                 | 75,912                    |
+| crossbar     | 1         | 38,148                 |                           |
+| stash        | 1         | 18,166                 | 22,609                    |
+| registers    | 1         | 4,837                  |                           |
+| events       | 1         | 3,168                  |                           |
+| ring manager | 1         | 2,503                  |                           |
+| maintenance  | 1         | 195                    |                           |
 
 ## 5 Known issues
 
 The following table lists the open issues of this release. Each row has a line of the same name in
 dv/known_issues.list.
 
-| entry             | issue                                                    | reason                                                                                                       |
-| ----------------- | -------------------------------------------------------- | ------------------------------------------------------------------------------------------------------------ |
-| top_race_random_1 | the test fails                                           | In episode 6 no cut of the ten register writes explains the 40 records read back (cycle 23,861). The entry passed before the reset check changed its random stimulus, and whether the design or the model is at fault has not been analysed. |
-| layout            | no routed layout                                         | No run of `make pnr` has reached routing. Each flow step needs 5 to 9 GB. The last run stopped during the timing repair after the clock tree at -112 ps of setup slack, with port budgets that did not yet carry the clock tree's latency. |
-| equivalence       | no netlist proved equal to the RTL                       | `make equiv` on the synthesized netlist of the layout build gave no answer within its budget, and there is no routed netlist to check. |
-| gate_level        | gate-level tests ran on the synthesized netlist only     | There is no routed netlist, and the runs are without timing checks.                                          |
+| entry             | issue                                                | reason                                                                                                                                                                                                                                       |
+| ----------------- | ---------------------------------------------------- | -------------------------------------------------------------------------------------------------------------------------------------------------------------------------------------------------------------------------------------------- |
+| top_race_random_1 | the test fails                                       | In episode 6 no cut of the ten register writes explains the 40 records read back (cycle 23,861). The entry passed before the reset check changed its random stimulus, and whether the design or the model is at fault has not been analysed. |
+| layout            | no routed layout                                     | No run of `make pnr` has reached routing. Each flow step needs 5 to 9 GB. The last run stopped during the timing repair after the clock tree at -112 ps of setup slack, with port budgets that did not yet carry the clock tree's latency.   |
+| equivalence       | no netlist proved equal to the RTL                   | `make equiv` on the synthesized netlist of the layout build gave no answer within its budget, and there is no routed netlist to check.                                                                                                       |
+| gate_level        | gate-level tests ran on the synthesized netlist only | There is no routed netlist, and the runs are without timing checks.                                                                                                                                                                          |
 
 ## 6 Limits and open checks
 
 The design has the following limits, each stated in the specification.
 
-| limit                                                                                 | reason                                                                                                      |
-| ------------------------------------------------------------------------------------- | ----------------------------------------------------------------------------------------------------------- |
-| Back-to-back 64-byte bursts at one every two cycles fill the stash queues             | Each burst needs a ring line and a record, so the request port runs at exactly one line a cycle, and TREADY falls after about 3,600 such bursts (section 10.6). |
-| A commit that holds one ring's burst holds every later burst                          | The ring decision is made in burst order, so bursts of other rings wait behind the held one, and TREADY can fall during a commit. It cannot hang. |
-| The ring check decodes only the first and last MiB of a ring                          | A lower-numbered window over the middle of a ring is seen by neither the commit wait nor the window check (section 10.7, review row RC-6). |
-| Lines lost to an uncorrectable state entry stay in PART_OCC                           | The set's valid bits are unknown after such an error (section 16.3). A flipped bit in a tag entry's PART field moves the decrement to another partition. |
+| limit                                                                     | reason                                                                                                                                                                        |
+| ------------------------------------------------------------------------- | ----------------------------------------------------------------------------------------------------------------------------------------------------------------------------- |
+| Back-to-back 64-byte bursts at one every two cycles fill the stash queues | Each burst needs a ring line and a record, so the request port runs at exactly one line a cycle, and TREADY falls after about 3,600 such bursts (specification section 10.6). |
+| A commit that holds one ring's burst holds every later burst              | The ring decision is made in burst order, so bursts of other rings wait behind the held one, and TREADY can fall during a commit. It cannot hang.                             |
+| The ring check decodes only the first and last MiB of a ring              | A lower-numbered window over the middle of a ring is seen by neither the commit wait nor the window check (specification section 10.7, review row RC-6).                      |
+| Lines lost to an uncorrectable state entry stay in PART_OCC               | The set's valid bits are unknown after such an error (specification section 16.3). A flipped bit in a tag entry's PART field moves the decrement to another partition.        |
 
 The following checks are weaker than the rest of the verification.
 
-| check                                                                                 | what it leaves open                                                                                         |
-| ------------------------------------------------------------------------------------- | ----------------------------------------------------------------------------------------------------------- |
-| Middle MiB of a ring under another window (RC-6)                                      | No top-level test, because top_race_random keeps every ring inside one window.                              |
-| Record-ring enable racing bursts (RC-3)                                               | No top-level test, because the model refuses REC_CTRL writes inside a race episode.                         |
-| Consumer write in the cycle of an overwrite move                                      | Taking it before or after the move ends in the same pointer and loss, so only top_race_cons_overwrite's demand for at least one refusal in that cycle shows that the check exists. |
-| First error-log entry of two sources that log close together                          | top_race_random checks the count exactly and the first entry's cause only against the causes logged in the episode. |
-| MSHR proof                                                                            | It is unbounded at 4 MSHRs and bounded at depth 8 at 32 MSHRs. Its progress bound leaves out scrub and walk visits and correction pushes, with which a replay waited more than 12 cycles (formal/README.rst). |
-| Progress of the slice models                                                          | The argument is not checked by the tool, because the checker's liveness pass ran past five minutes.         |
-| Correction queue of the pipeline model                                                | The model holds one entry, so the set hold is never what stops an op (doc/slice_model.rst). Unit tests cover the eight-entry queue. |
-| Top-level test after a failed assertion                                               | The test keeps running, so a hang that floods assertion errors shows as a time-out.                         |
-| Mutants M016 and M022                                                                 | They survive and are waived, with their reasons in dv/mutants/mutants.tsv.                                  |
+| check                                                        | what it leaves open                                                                                                                                                                                           |
+| ------------------------------------------------------------ | ------------------------------------------------------------------------------------------------------------------------------------------------------------------------------------------------------------- |
+| Middle MiB of a ring under another window (RC-6)             | No top-level test, because top_race_random keeps every ring inside one window.                                                                                                                                |
+| Record-ring enable racing bursts (RC-3)                      | No top-level test, because the model refuses REC_CTRL writes inside a race episode.                                                                                                                           |
+| Consumer write in the cycle of an overwrite move             | Taking it before or after the move ends in the same pointer and loss, so only top_race_cons_overwrite's demand for at least one refusal in that cycle shows that the check exists.                            |
+| First error-log entry of two sources that log close together | top_race_random checks the count exactly and the first entry's cause only against the causes logged in the episode.                                                                                           |
+| MSHR proof                                                   | It is unbounded at 4 MSHRs and bounded at depth 8 at 32 MSHRs. Its progress bound leaves out scrub and walk visits and correction pushes, with which a replay waited more than 12 cycles (formal/README.rst). |
+| Progress of the slice models                                 | The argument is not checked by the tool, because the checker's liveness pass ran past five minutes.                                                                                                           |
+| Correction queue of the pipeline model                       | The model holds one entry, so the set hold is never what stops an op (doc/slice_model.rst). Unit tests cover the eight-entry queue.                                                                           |
+| Top-level test after a failed assertion                      | The test keeps running, so a hang that floods assertion errors shows as a time-out.                                                                                                                           |
+| Mutants M016 and M022                                        | They survive and are waived, with their reasons in dv/mutants/mutants.tsv.                                                                                                                                    |
 
 ## 7 Release
 
 Release 1.0 contains the RTL of every feature in section 2, the testbench with its C reference model and
 bus-functional models, the formal proofs, the protocol models of the slice, the synthesis and layout set-up, and the
 register header. Its sign-off is not complete, because the layout build has not been routed, so neither the
-equivalence proof nor the gate-level tests of a routed netlist exist (section 5).
+equivalence proof nor the gate-level tests of a routed netlist exist (section 5). No data corruption or hang is
+known, but the failure of top_race_random_1 has not been analysed.
 
 The release does not contain per-partition bandwidth regulators on the memory ports, a second stash port, ring
 segments locked for pre- and post-trigger capture, or records that merge timestamps across channels.

@@ -115,8 +115,8 @@ figure is read from the log of its test in `make test`.
 | target 1, records of the same run                                                             | every record as the model                     | 2,782 of 2,782 records as the model                                        | `make test` (top_stash_target1)    |
 | target 1, host reads at 40% into other partitions during the run                              | none                                          | worst read 102 cycles                                                      | `make test` (top_stash_target1)    |
 | target 2, first R beat of an idle read hit after the AR handshake                             | 16 cycles or fewer                            | 15 cycles at each of the four ports                                        | `make test` (top_target2)          |
-| target 3, records and ring data under the fault mix with SRAM bit errors                      | every record as the model, no good burst lost | every record and ring line as the model, 1,534 bursts, 240 SRAM bit errors | `make test` (top_stash_target3)    |
-| target 3, host requests under the same mix                                                    | within 4,000 cycles                           | worst request 659 cycles                                                   | `make test` (top_stash_target3)    |
+| target 3, records and ring data under the fault mix with SRAM bit errors                      | every record as the model, no good burst lost | every record and ring line as the model, 1,529 bursts, 238 SRAM bit errors | `make test` (top_stash_target3)    |
+| target 3, host requests under the same mix                                                    | within 4,000 cycles                           | worst request 590 cycles                                                   | `make test` (top_stash_target3)    |
 | target 4, working-set hit rate beside a 16 MiB non-temporal stream, disjoint masks, full size | within 2 points of alone                      | 100.00% alone, 100.00% beside the stream, 100.00% beside a temporal stream | `make test` (top_target4)          |
 | target 4, the same with both partitions on all 16 ways, full size                             | within 2 points of alone                      | 100.00% alone, 100.00% beside the non-temporal stream                      | `make test` (top_target4_shared)   |
 | the same working set and stream without the non-temporal hint, shared ways                    | none                                          | 41.53%                                                                     | `make test` (top_target4_shared)   |

@@ -28,11 +28,11 @@ failing the run. top_race_random_1 is the only such entry of this release.
 2 Tests of this release
 =======================
 
-The following table groups the entries of dv/tests.list by what they check.
-The top_target4, top_partition_masks and top_maint_* entries also compare
-memory with the model for every written line after a whole-cache clean, and
-check every memory write's bytes against the values the model says were
-written to them.
+The following table groups the 193 entries of dv/tests.list by what they
+check. The top_target4, top_partition_masks and top_maint_* entries also
+compare memory with the model for every written line after a whole-cache
+clean, and check every memory write's bytes against the values the model
+says were written to them.
 
 ====================================  ======================================================================
 entries                               what is checked

@@ -45,37 +45,37 @@ the units and the buses between them. hly_regs holds the settings that every uni
 The following table gives every feature of the specification, its state in this release and the tests that check
 it. Each test is an entry of dv/tests.list, and a pattern such as `top_maint_*` stands for every entry it matches.
 
-| feature                                                                                    | state                              | tests                                                                                        |
-| ------------------------------------------------------------------------------------------ | ---------------------------------- | -------------------------------------------------------------------------------------------- |
-| Sixteen windows with base, limit and remap, DECERR for an address in no window             | implemented and tested             | top_regs, top_random_*, top_partition_masks                                                  |
-| Shadow window table, commit after the transactions in flight to changed windows drain      | implemented and tested             | top_commit_wait, top_recommit_misses, host_commit_*, top_race_commit_remap                   |
-| Clean-invalidate at commit of every window made non-cacheable                              | implemented and tested             | top_maint_commit_unc, top_commit_clean, top_maint_commit_multi, top_maint_commit_race*       |
-| Normal, ring and bypass modes, uncached strictly ordered pass-through                      | implemented and tested             | top_random_*, top_unc_order, top_unc_stream, top_unc_dma_copy*, host_uncached_*              |
-| Consume-and-drop of whole-line reads in discard windows                                    | implemented and tested             | host_ops, top_stash_consume_race, top_stash_consume_slverr                                   |
-| Host ports with FIXED, INCR and WRAP bursts, narrow transfers, 64 reads and 64 writes open | implemented and tested             | host_bursts_*, top_random_stress, top_rob_full                                               |
-| Reorder buffer, same-ID order across slices, DECERR and SLVERR, early and late WLAST       | implemented and tested             | host_rob, host_errors_*, top_wlast*, top_random_faults                                       |
-| Crossbar with the slice hash and separate queues and credits for host and stash classes    | implemented and tested             | xbar_smoke, top_random_*                                                                     |
-| Isochronous priority with aging in every arbiter                                           | implemented, tested in units only  | common_arb, xbar_smoke (top_random_* send traffic through ISO windows)                       |
-| Slices of 512 sets by 16 ways, 2-bit RRIP within the partition's way mask                  | implemented and tested             | slice_random*, top_partition_masks, top_target4*                                             |
-| Non-temporal hint, insertion at distant re-reference                                       | implemented and tested             | top_target4_shared, top_target4_shared_small                                                 |
-| 32 MSHRs per slice with secondary misses in per-line order, 8 kept for host reads          | implemented and tested             | slice_collide_*, slice_mshr_full, slice_pend_full, `make formal`                             |
-| 16-entry write-back buffer seen by every read                                              | implemented and tested             | slice_wbb_*, slice_superseded, slice_evict_twice                                             |
-| SECDED on data, tag and state, correction in place, poison, background scrub               | implemented and tested             | slice_ecc_*, slice_tagstate_dirty, slice_fix_storm*, top_maint_random_ecc, top_stash_target3 |
-| Two memory ports, 64 reads and 64 writes in flight each, write-back coalescing             | implemented and tested             | mem_port_*, mem_smoke, top_maint_full_clean                                                  |
-| Poison on a failed fill, error responses on write-back                                     | implemented and tested             | slice_mem_err*, slice_poison_partial, mem_port_errors, top_maint_ops_evict                   |
-| Stash header, length, TKEEP, TLAST and CRC-32 checks, 256-line staging buffer              | implemented and tested             | stash_rx_*, top_stash_faults*, top_stash_long_burst                                          |
-| Sequence tracker per channel with a 64-burst window and five classes                       | implemented and tested             | track_*, top_stash_tracker, `make formal`                                                    |
-| One record per burst in the record ring                                                    | implemented and tested             | top_stash_basic, top_stash_rec_full, top_stash_target3, stash_rec_*                          |
-| Eight rings with backpressure, overwrite-oldest and drop-newest policies, loss counts      | implemented and tested             | top_stash_policy_*, top_stash_wrap_cons_*, ring_mgr_*                                        |
-| Ring watermark interrupt                                                                   | implemented and tested             | top_regs, regs_unit                                                                          |
-| Record-ring watermark interrupt                                                            | implemented, not tested at the top | regs_unit                                                                                    |
-| Window, channel, ring and consumer-pointer writes during stash traffic                     | implemented and tested             | top_race_*, ring_mgr_commit, track_directed                                                  |
-| Record-ring enable and disable during stash traffic                                        | implemented, not tested at the top | ring_mgr_enable, ring_mgr_size_hold                                                          |
-| Maintenance by range, partition or whole cache beside traffic                              | implemented and tested             | top_maint_*, maint_unit, slice_walk_*                                                        |
-| Occupancy, hit and miss counters per partition, class counters per channel, snapshot       | implemented and tested             | regs_events, top_partition_masks, top_target4*, top_stash_faults                             |
-| Error log with exact count, interrupt causes and enables                                   | implemented and tested             | top_regs, top_race_errlog, mem_port_err_storm, top_maint_ops                                 |
-| APB4 register map and the C header sw/hly_regs.h                                           | implemented and tested             | top_regs, top_regs_channels, top_regs_header                                                 |
-| Reset in the middle of traffic, access in the first cycle after reset                      | implemented and tested             | top_reset_traffic, top_first_cycle*, top_stash_reset, top_maint_reset, host_reset_*          |
+| feature                                                                                         | state                              | tests                                                                                        |
+| ----------------------------------------------------------------------------------------------- | ---------------------------------- | -------------------------------------------------------------------------------------------- |
+| Sixteen windows with base, limit, remap, partition and ring, DECERR for an address in no window | implemented and tested             | top_regs, top_random_*, top_partition_masks                                                  |
+| Shadow window table, commit after the transactions in flight to changed windows drain           | implemented and tested             | top_commit_wait, top_recommit_misses, host_commit_*, top_race_commit_remap                   |
+| Clean-invalidate at commit of every window made non-cacheable                                   | implemented and tested             | top_maint_commit_unc, top_commit_clean, top_maint_commit_multi, top_maint_commit_race*       |
+| Normal, ring and bypass modes, uncached strictly ordered pass-through                           | implemented and tested             | top_random_*, top_unc_order, top_unc_stream, top_unc_dma_copy*, host_uncached_*              |
+| Consume-and-drop of whole-line reads in discard windows                                         | implemented and tested             | host_ops, top_stash_consume_race, top_stash_consume_slverr                                   |
+| Host ports with FIXED, INCR and WRAP bursts, narrow transfers, 64 reads and 64 writes open      | implemented and tested             | host_bursts_*, top_random_stress, top_rob_full                                               |
+| Reorder buffer, same-ID order across slices, DECERR and SLVERR, early and late WLAST            | implemented and tested             | host_rob, host_errors_*, top_wlast*, top_random_faults                                       |
+| Crossbar with the slice hash and separate queues and credits for host and stash classes         | implemented and tested             | xbar_smoke, top_random_*                                                                     |
+| Isochronous priority with aging in every arbiter                                                | implemented, tested in units only  | common_arb, xbar_smoke (top_random_* send traffic through ISO windows)                       |
+| Slices of 512 sets by 16 ways, 2-bit RRIP within the partition's way mask                       | implemented and tested             | slice_random*, top_partition_masks, top_target4*                                             |
+| Non-temporal hint, insertion at distant re-reference                                            | implemented and tested             | top_target4_shared, top_target4_shared_small                                                 |
+| 32 MSHRs per slice with secondary misses in per-line order, 8 kept for host reads               | implemented and tested             | slice_collide_*, slice_mshr_full, slice_pend_full, `make formal`                             |
+| 16-entry write-back buffer seen by every read                                                   | implemented and tested             | slice_wbb_*, slice_superseded, slice_evict_twice                                             |
+| SECDED on data, tag and state, correction in place, poison, background scrub                    | implemented and tested             | slice_ecc_*, slice_tagstate_dirty, slice_fix_storm*, top_maint_random_ecc, top_stash_target3 |
+| Two memory ports, 64 reads and 64 writes in flight each, write-back coalescing                  | implemented and tested             | mem_port_*, mem_smoke, top_maint_full_clean                                                  |
+| Poison on a failed fill, error responses on write-back                                          | implemented and tested             | slice_mem_err*, slice_poison_partial, mem_port_errors, top_maint_ops_evict                   |
+| Stash header, length, TKEEP, TLAST and CRC-32 checks, 256-line staging buffer                   | implemented and tested             | stash_rx_*, top_stash_faults*, top_stash_long_burst                                          |
+| Sequence tracker per channel with a 64-burst window and five classes                            | implemented and tested             | track_*, top_stash_tracker, `make formal`                                                    |
+| One record per burst in the record ring                                                         | implemented and tested             | top_stash_basic, top_stash_rec_full, top_stash_target3, stash_rec_*                          |
+| Eight rings with backpressure, overwrite-oldest and drop-newest policies, loss counts           | implemented and tested             | top_stash_policy_*, top_stash_wrap_cons_*, ring_mgr_*                                        |
+| Ring watermark interrupt                                                                        | implemented and tested             | top_regs, regs_unit                                                                          |
+| Record-ring watermark interrupt                                                                 | implemented, not tested at the top | regs_unit                                                                                    |
+| Window, channel, ring and consumer-pointer writes during stash traffic                          | implemented and tested             | top_race_*, ring_mgr_commit, track_directed                                                  |
+| Record-ring enable and disable during stash traffic                                             | implemented, not tested at the top | ring_mgr_enable, ring_mgr_size_hold                                                          |
+| Maintenance by range, partition or whole cache beside traffic                                   | implemented and tested             | top_maint_*, maint_unit, slice_walk_*                                                        |
+| Occupancy, hit and miss counters per partition, class counters per channel, snapshot            | implemented and tested             | regs_events, top_partition_masks, top_target4*, top_stash_faults                             |
+| Error log with exact count, interrupt causes and enables                                        | implemented and tested             | top_regs, top_race_errlog, mem_port_err_storm, top_maint_ops                                 |
+| APB4 register map and the C header sw/hly_regs.h                                                | implemented and tested             | top_regs, top_regs_channels, top_regs_header                                                 |
+| Reset in the middle of traffic, access in the first cycle after reset                           | implemented and tested             | top_reset_traffic, top_first_cycle*, top_stash_reset, top_maint_reset, host_reset_*          |
 
 ## 3 Use
 

@@ -111,9 +111,9 @@ figure is read from the log of its test in `make test`.
 
 | figure                                                                                        | target                                        | measured                                                                   | make target (test)                 |
 | --------------------------------------------------------------------------------------------- | --------------------------------------------- | -------------------------------------------------------------------------- | ---------------------------------- |
-| target 1, 4 KiB stash bursts at 25.6 GB/s for 200,000 cycles, full size                       | no backpressure                               | TREADY never low over 207,974 cycles and 2,782 bursts                      | `make test` (top_stash_target1)    |
+| target 1, 4 KiB stash bursts at 25.6 GB/s for 200,000 cycles, full size                       | no backpressure                               | TREADY never low in 200,278 cycles of 2,782 bursts (25.60 GB/s)            | `make test` (top_stash_target1)    |
 | target 1, records of the same run                                                             | every record as the model                     | 2,782 of 2,782 records as the model                                        | `make test` (top_stash_target1)    |
-| target 1, host reads at 40% into other partitions during the run                              | none                                          | worst read 102 cycles                                                      | `make test` (top_stash_target1)    |
+| target 1, host reads at 40% into other partitions during the run                              | none                                          | worst read 106 cycles over 159,948 reads                                   | `make test` (top_stash_target1)    |
 | target 2, first R beat of an idle read hit after the AR handshake                             | 16 cycles or fewer                            | 15 cycles at each of the four ports                                        | `make test` (top_target2)          |
 | target 3, records and ring data under the fault mix with SRAM bit errors                      | every record as the model, no good burst lost | every record and ring line as the model, 1,529 bursts, 238 SRAM bit errors | `make test` (top_stash_target3)    |
 | target 3, host requests under the same mix                                                    | within 4,000 cycles                           | worst request 590 cycles                                                   | `make test` (top_stash_target3)    |

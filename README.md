@@ -107,7 +107,7 @@ The CI test command is `make lint test elab mutants formal coverage`.
 ### 4.1 Targets
 
 The following table gives the measured figure of each target, with the make target and test that measured it. Each
-figure is read from the log of its test in `make test`.
+figure is read from the log of its test in a `make test` run of this tree.
 
 | figure                                                                                        | target                                        | measured                                                                   | make target (test)                 |
 | --------------------------------------------------------------------------------------------- | --------------------------------------------- | -------------------------------------------------------------------------- | ---------------------------------- |
@@ -119,7 +119,7 @@ figure is read from the log of its test in `make test`.
 | target 3, host requests under the same mix                                                    | within 4,000 cycles                           | worst request 590 cycles                                                   | `make test` (top_stash_target3)    |
 | target 4, working-set hit rate beside a 16 MiB non-temporal stream, disjoint masks, full size | within 2 points of alone                      | 100.00% alone, 100.00% beside the stream, 100.00% beside a temporal stream | `make test` (top_target4)          |
 | target 4, the same with both partitions on all 16 ways, full size                             | within 2 points of alone                      | 100.00% alone, 100.00% beside the non-temporal stream                      | `make test` (top_target4_shared)   |
-| the same working set and stream without the non-temporal hint, shared ways                    | none                                          | 41.53%                                                                     | `make test` (top_target4_shared)   |
+| the same working set and stream without the non-temporal hint, shared ways                    | none                                          | 40.30%                                                                     | `make test` (top_target4_shared)   |
 | whole-cache clean of a fully dirty cache, full size                                           | 50,000 cycles or fewer                        | 41,540 cycles                                                              | `make test` (top_maint_full_clean) |
 | W beats of write-back bursts with memory always ready                                         | one beat per cycle inside a burst             | no idle W cycle in 192 beats of 48 four-line bursts                        | `make test` (mem_port_wrate)       |
 

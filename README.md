@@ -147,19 +147,19 @@ with fills only is proved by k-induction at depth 12.
 ### 4.3 Synthesis and layout
 
 The following table gives the figures of synthesis at full size and of the layout build. The synthesis figures come
-from one `make synth` run. Rows marked as not yet run have no figure of this tree, and the figure beside them is
-from the earlier tree named in syn/README.rst section 7.
+from one `make synth` run. The layout, equivalence and gate-level rows have no figure of a routed netlist, and the
+earlier runs of these targets are described in syn/README.rst.
 
-| figure                                                      | target                                               | measured                                                                                                        | make target  |
-| ----------------------------------------------------------- | ---------------------------------------------------- | --------------------------------------------------------------------------------------------------------------- | ------------ |
-| worst setup slack at the slow corner before layout, 450 MHz | 0 ps or more                                         | +162.3 ps, total negative slack 0 ps                                                                            | `make synth` |
-| cells                                                       | none                                                 | 1,829,802                                                                                                       | `make synth` |
-| area                                                        | none                                                 | 264,989 um2 of logic and 1,772,359 um2 of macros                                                                | `make synth` |
-| flops                                                       | none                                                 | 429,793                                                                                                         | `make synth` |
-| largest array held in flops                                 | 4,096 bits or fewer                                  | 4,096 bits, with synthesis at its default memory limit                                                          | `make synth` |
-| routed layout of the layout build at both corners           | all nets routed, no DRC violation, no negative slack | not yet run on this tree (the earlier run stopped in the timing repair after the clock tree)                    | `make pnr`   |
-| equivalence of the routed netlist with the RTL              | proved                                               | not yet run on this tree (the earlier run on the synthesized netlist gave no answer in 1,650 s)                 | `make equiv` |
-| gate-level tests of the routed netlist from unknown flops   | pass, control outputs known after reset              | not yet run on this tree (the earlier synthesized netlist passed top_target2, top_random_1 and top_stash_basic) | `make gls`   |
+| figure                                                      | target                                               | measured                                                                        | make target  |
+| ----------------------------------------------------------- | ---------------------------------------------------- | ------------------------------------------------------------------------------- | ------------ |
+| worst setup slack at the slow corner before layout, 450 MHz | 0 ps or more                                         | +162.3 ps, total negative slack 0 ps                                            | `make synth` |
+| cells                                                       | none                                                 | 1,829,802                                                                       | `make synth` |
+| area                                                        | none                                                 | 264,989 um2 of logic and 1,772,359 um2 of macros                                | `make synth` |
+| flops                                                       | none                                                 | 429,793                                                                         | `make synth` |
+| largest array held in flops                                 | 4,096 bits or fewer                                  | 4,096 bits, with synthesis at its default memory limit                          | `make synth` |
+| routed layout of the layout build at both corners           | all nets routed, no DRC violation, no negative slack | not run to the end (every run so far stopped before routing finished)           | `make pnr`   |
+| equivalence of the routed netlist with the RTL              | proved                                               | not run on a routed netlist (no answer in 1,650 s on the synthesized netlist)   | `make equiv` |
+| gate-level tests of the routed netlist from unknown flops   | pass, control outputs known after reset              | not run on a routed netlist (the three tests passed on the synthesized netlist) | `make gls`   |
 
 The slack was -55.1 ps on host-port address paths before the address register slices were added. The design had
 467,749 flops before the slot lines of the memory ports and the line queue of the stash moved into register files.
@@ -184,12 +184,12 @@ following table gives the flops of each unit from the same run.
 The following table lists the open issues of this release. Each row has a line of the same name in
 dv/known_issues.list.
 
-| entry             | issue                                                | reason                                                                                                                                                                                                                                       |
-| ----------------- | ---------------------------------------------------- | -------------------------------------------------------------------------------------------------------------------------------------------------------------------------------------------------------------------------------------------- |
-| top_race_random_1 | the test fails                                       | In episode 6 no cut of the ten register writes explains the 40 records read back (cycle 23,861). The entry passed before the reset check changed its random stimulus, and whether the design or the model is at fault has not been analysed. |
-| layout            | no routed layout                                     | No run of `make pnr` has reached routing. Each flow step needs 5 to 9 GB. The last run stopped during the timing repair after the clock tree at -112 ps of setup slack, with port budgets that did not yet carry the clock tree's latency.   |
-| equivalence       | no netlist proved equal to the RTL                   | `make equiv` on the synthesized netlist of the layout build gave no answer within its budget, and there is no routed netlist to check.                                                                                                       |
-| gate_level        | gate-level tests ran on the synthesized netlist only | There is no routed netlist, and the runs are without timing checks.                                                                                                                                                                          |
+| entry             | issue                                             | reason                                                                                                                                                                                                                                       |
+| ----------------- | ------------------------------------------------- | -------------------------------------------------------------------------------------------------------------------------------------------------------------------------------------------------------------------------------------------- |
+| top_race_random_1 | the test fails                                    | In episode 6 no cut of the ten register writes explains the 40 records read back (cycle 23,861). The entry passed before the reset check changed its random stimulus, and whether the design or the model is at fault has not been analysed. |
+| layout            | no routed layout                                  | No run of `make pnr` has finished routing. Each flow step needs 5 to 9 GB of memory, and the runs so far were stopped before the routed netlist was written (syn/README.rst).                                                                |
+| equivalence       | no netlist proved equal to the RTL                | `make equiv` on the synthesized netlist of the layout build gave no answer within its budget, and there is no routed netlist to check.                                                                                                       |
+| gate_level        | gate-level tests have not run on a routed netlist | There is no routed netlist, so the runs used netlists written before routing, and every run is without timing checks.                                                                                                                        |
 
 ## 6 Limits and open checks
 

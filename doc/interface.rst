@@ -537,14 +537,15 @@ of a burst with an invalid header and beats past the declared length) are
 taken without waiting for staging space. TREADY depends only on the port's own
 state, so the first beat of every burst waits for a free staging line before
 its header is seen, and every beat waits while the receiver holds eight closed
-bursts that the ingress has not taken. A burst is corrupt when:
+bursts that the ingress has not taken. A burst is corrupt in the following
+cases.
 
-* its header is invalid (reserved bits set, length not a multiple of 64 or
-  outside 64 to 4096, or its channel disabled when the first beat is taken);
-* a beat has a TKEEP bit low;
+* Its header is invalid (reserved bits set, length not a multiple of 64 or
+  outside 64 to 4096, or its channel disabled when the first beat is taken).
+* A beat has a TKEEP bit low.
 * TLAST comes before the last payload beat (truncated) or after it
-  (overlong, the beats after the length are discarded up to TLAST);
-* the CRC-32 of the payload (IEEE 802.3, reflected, initial value all ones,
+  (overlong). The beats after the length are discarded up to TLAST.
+* The CRC-32 of the payload (IEEE 802.3, reflected, initial value all ones,
   final complement, bytes in address order) differs from the header.
 
 When several faults meet in one burst, the record gives the first of header,
@@ -659,8 +660,8 @@ reserved at the ring decision, before ring space is granted, so a full record
 ring stops the stash at its ring decision and never holds a burst that is
 counted against a window. A record is sent only after every data line of its
 burst is acknowledged by its slice, and records are sent in burst order. A
-burst retires when its record is acknowledged: REC_PROD advances by one and,
-for a stored burst, its ring's RING_PROD advances over its lines. Enabling the
+burst retires when its record is acknowledged. REC_PROD then advances by one
+and, for a stored burst, its ring's RING_PROD advances over its lines. Enabling the
 record ring sets REC_PROD to 0, and a burst granted before that enable retires
 without moving it. A record ring of size 0 is always full. The
 following table gives the record layout in 32-bit words.
@@ -813,11 +814,11 @@ access phase falls in that cycle is refused, because the move and the write
 cannot both take effect. An accepted write takes effect in the cycle after
 its access phase. A full-ring decision that read the pointer before then is
 made again, so a move always starts from the written value. Neither update
-is lost, and the outcomes are:
+is lost, and one of the following outcomes results.
 
-* the write is accepted, and RING_CONS holds its value until a later write
-  or move;
-* the write is refused, and RING_CONS holds the value that the move gave it.
+* The write is accepted, and RING_CONS holds its value until a later write
+  or move.
+* The write is refused, and RING_CONS holds the value that the move gave it.
 
 A refused write leaves the pointer as it is, answers PSLVERR and logs
 ERR_CONS_REFUSED with source 5 and the APB address of the register written.

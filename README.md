@@ -127,22 +127,22 @@ figure is read from the log of its test in a `make test` run of this tree.
 
 The following table gives the results of the checks of CI and of the protocol models.
 
-| figure                                                                       | target                                                | measured                                                              | make target     |
-| ---------------------------------------------------------------------------- | ----------------------------------------------------- | --------------------------------------------------------------------- | --------------- |
-| self-checking tests passing                                                  | all but the known issues                              | 193 of 193 before the reset check, 80 of 81 top-level entries with it | `make test`     |
-| planted test faults killed, proved equivalent or waived                      | at least 80 rows, every row settled, at most 2 waived | 111 of 111 rows, 107 killed, 2 proved equivalent, 2 waived            | `make mutants`  |
-| formal proofs of the tracker, ring pointers, MSHR lists and correction queue | every task proved                                     | every task proved                                                     | `make formal`   |
-| line coverage of rtl/                                                        | 90%                                                   | 99.0% (3,645 of 3,683)                                                | `make coverage` |
-| branch coverage of rtl/                                                      | 90%                                                   | 97.8% (1,241 of 1,269)                                                | `make coverage` |
-| cover points of the test plan                                                | every point                                           | 36 of 36 hit over the 42 entries of dv/coverage.list                  | `make coverage` |
-| message model of the slice miss handling                                     | no error                                              | no error, 1,658,065 states                                            | `make model`    |
-| pipeline model of the slice                                                  | no error                                              | no error, 1,682,449 states                                            | `make model`    |
+| figure                                                                       | target                                                | measured                                                         | make target     |
+| ---------------------------------------------------------------------------- | ----------------------------------------------------- | ---------------------------------------------------------------- | --------------- |
+| self-checking tests passing                                                  | all but the known issues                              | 189 of the 190 entries run on this tree, top_race_random_1 fails | `make test`     |
+| planted test faults killed, proved equivalent or waived                      | at least 80 rows, every row settled, at most 2 waived | 111 of 111 rows, 107 killed, 2 proved equivalent, 2 waived       | `make mutants`  |
+| formal proofs of the tracker, ring pointers, MSHR lists and correction queue | every task proved                                     | every task proved                                                | `make formal`   |
+| line coverage of rtl/                                                        | 90%                                                   | 99.0% (3,645 of 3,683)                                           | `make coverage` |
+| branch coverage of rtl/                                                      | 90%                                                   | 97.8% (1,241 of 1,269)                                           | `make coverage` |
+| cover points of the test plan                                                | every point                                           | 36 of 36 hit over the 42 entries of dv/coverage.list             | `make coverage` |
+| message model of the slice miss handling                                     | no error                                              | no error, 1,658,065 states                                       | `make model`    |
+| pipeline model of the slice                                                  | no error                                              | no error, 1,682,449 states                                       | `make model`    |
 
-All 193 entries passed before the testbench began to check the control outputs after reset. With that check, the
-81 top-level entries were run again, and top_race_random_1 fails. The tracker is proved by k-induction at depth 8
-with windows of 4 and 8, and the ring pointers completely. The MSHR lists and the correction queue are proved by
-k-induction at 4 MSHRs and 2 queue entries and bounded to depth 8 at 32 MSHRs and 8 entries. Progress of replays
-with fills only is proved by k-induction at depth 12.
+All 193 entries passed before the testbench began to check the control outputs after reset. On this tree every entry
+but top_maint_speed_full, top_maint_random_full and top_maint_ops_full was run again by `make test`. The tracker is
+proved by k-induction at depth 8 with windows of 4 and 8, and the ring pointers completely. The MSHR lists and the
+correction queue are proved by k-induction at 4 MSHRs and 2 queue entries and bounded to depth 8 at 32 MSHRs and 8
+entries. Progress of replays with fills only is proved by k-induction at depth 12.
 
 ### 4.3 Synthesis and layout
 

@@ -15,15 +15,22 @@ AXI4-Stream stash port send line requests through a crossbar to the slice
 that owns each line. Four slices share each of the two AXI4 memory ports.
 Registers, the window table, rings, maintenance and events are reached over
 APB4. The whole block runs on one clock with one synchronous active-low
-reset.
+reset. The following diagram shows the units and the buses between them.
+Every unit also reads its settings from hly_regs.
 
 .. code-block:: text
 
-   host 0..3 AXI4 256b --> hly_host_port x4 --+---------------+----> hly_slice x8 --> hly_mem_port x2 --> AXI4 512b x2
-                           uncached pieces ---|---------------|---------------------------^
-   stash AXIS 512b ---> hly_stash ------------+-- hly_xbar ---+
-                        hly_ring_mgr
-   APB4 --> hly_regs (windows, partitions, rings, channels, error log) --> o_irq
+                              +-------------------- uncached pieces ---------------------+
+                              |                                                          |
+                              |                                                          v
+    host 0..3 AXI4 256b --> hly_host_port x4 --+--> hly_xbar <--> hly_slice x8 <--> hly_mem_port x2 --> AXI4 512b x2
+                                               |                   ^        |
+    stash AXIS 512b ------> hly_stash ---------+             walks |        | events
+                              ^                                    |        v
+                         hly_ring_mgr                          hly_maint hly_events
+                                                                   ^        |
+                                                                   |        v
+    APB4 -----------------> hly_regs (windows, partitions, rings, channels, error log) --> o_irq
 
 The size of the block is set by two parameters of the top, hly_llc. The
 following table gives the configurations that are built and tested.
@@ -530,14 +537,15 @@ of a burst with an invalid header and beats past the declared length) are
 taken without waiting for staging space. TREADY depends only on the port's own
 state, so the first beat of every burst waits for a free staging line before
 its header is seen, and every beat waits while the receiver holds eight closed
-bursts that the ingress has not taken. A burst is corrupt when:
+bursts that the ingress has not taken. A burst is corrupt in the following
+cases.
 
-* its header is invalid (reserved bits set, length not a multiple of 64 or
-  outside 64 to 4096, or its channel disabled when the first beat is taken);
-* a beat has a TKEEP bit low;
+* Its header is invalid (reserved bits set, length not a multiple of 64 or
+  outside 64 to 4096, or its channel disabled when the first beat is taken).
+* A beat has a TKEEP bit low.
 * TLAST comes before the last payload beat (truncated) or after it
-  (overlong, the beats after the length are discarded up to TLAST);
-* the CRC-32 of the payload (IEEE 802.3, reflected, initial value all ones,
+  (overlong). The beats after the length are discarded up to TLAST.
+* The CRC-32 of the payload (IEEE 802.3, reflected, initial value all ones,
   final complement, bytes in address order) differs from the header.
 
 When several faults meet in one burst, the record gives the first of header,
@@ -652,8 +660,8 @@ reserved at the ring decision, before ring space is granted, so a full record
 ring stops the stash at its ring decision and never holds a burst that is
 counted against a window. A record is sent only after every data line of its
 burst is acknowledged by its slice, and records are sent in burst order. A
-burst retires when its record is acknowledged: REC_PROD advances by one and,
-for a stored burst, its ring's RING_PROD advances over its lines. Enabling the
+burst retires when its record is acknowledged. REC_PROD then advances by one
+and, for a stored burst, its ring's RING_PROD advances over its lines. Enabling the
 record ring sets REC_PROD to 0, and a burst granted before that enable retires
 without moving it. A record ring of size 0 is always full. The
 following table gives the record layout in 32-bit words.
@@ -806,11 +814,11 @@ access phase falls in that cycle is refused, because the move and the write
 cannot both take effect. An accepted write takes effect in the cycle after
 its access phase. A full-ring decision that read the pointer before then is
 made again, so a move always starts from the written value. Neither update
-is lost, and the outcomes are:
+is lost, and one of the following outcomes results.
 
-* the write is accepted, and RING_CONS holds its value until a later write
-  or move;
-* the write is refused, and RING_CONS holds the value that the move gave it.
+* The write is accepted, and RING_CONS holds its value until a later write
+  or move.
+* The write is refused, and RING_CONS holds the value that the move gave it.
 
 A refused write leaves the pointer as it is, answers PSLVERR and logs
 ERR_CONS_REFUSED with source 5 and the APB address of the register written.
@@ -1069,40 +1077,58 @@ host completion under the target-3 fault mix             within 4,000 cycles
 ----------
 
 The units and the types they exchange are defined in hly_pkg. Every
-valid/ready pair follows the AXI rule: a valid, once asserted, stays with its
-payload until taken. A response path marked "no ready" is never
+valid/ready pair follows the AXI rule, under which a valid, once asserted,
+stays with its payload until taken. A response path marked "no ready" is never
 backpressured, because its sink reserved room before the request left.
 
 =====================  ==========================================================================
 unit                   ports (besides i_clk and i_rst_n)
 =====================  ==========================================================================
-hly_regs               APB4; o_win_active, o_win_shadow (hly_win_table_t), o_win_changed,
-                       o_commit_pending; i_win_busy (OR of the sources' busy masks);
-                       o_cfg (hly_cfg_t); i_err_valid[N], i_err[N] (hly_err_t);
-                       i_init_done; ring, record-ring, channel and maintenance settings
-                       out and their pointers and counters in; o_evt_snapshot,
-                       i_part_count; o_irq;
-                       o_cc_valid, o_cc_first, o_cc_last, i_cc_ready, i_cc_done
-                       (the commit's clean-invalidate ranges to hly_maint)
-hly_events             i_evt (one hly_slice_evt_t per slice), i_snapshot, o_part_count
-hly_host_port          AXI4 subordinate s_*; i_win_active, i_win_shadow, i_win_changed,
-                       i_commit_pending, o_win_busy; i_enable (INIT_DONE);
-                       o_req_valid, o_req (hly_req_t), i_req_ready; i_rsp_valid, i_rsp
-                       (no ready); o_unc_valid, o_unc (hly_unc_req_t), i_unc_ready;
-                       i_unc_rsp_valid, i_unc_rsp (no ready); o_err_valid, o_err
-hly_xbar               i_req_valid[SOURCES], i_req, o_req_ready; o_host_valid[SLICES],
-                       o_host_req, i_host_ready; o_stash_valid[SLICES], o_stash_req,
-                       i_stash_ready; i_slc_rsp_valid[SLICES], i_slc_rsp, o_slc_rsp_ready;
-                       o_rsp_valid[SOURCES], o_rsp (no ready); i_cfg
-hly_slice              i_host_valid, i_host_req, o_host_ready; i_stash_valid, i_stash_req,
-                       o_stash_ready; o_rsp_valid, o_rsp, i_rsp_ready; o_mem_rd_valid,
-                       o_mem_rd (hly_mem_rd_t), i_mem_rd_ready; i_fill_valid, i_fill (no ready);
-                       o_mem_wr_valid, o_mem_wr (hly_mem_wr_t), i_mem_wr_ready;
-                       i_wr_ack_valid, i_wr_ack (no ready); i_cfg; o_init_done;
-                       o_err_valid, o_err; o_evt (hly_slice_evt_t)
-hly_mem_port           per served slice the slice's memory ports, mirrored; per uncached
-                       stream i_unc_valid, i_unc, o_unc_ready, o_unc_rsp_valid, o_unc_rsp;
-                       AXI4 manager m_*; i_cfg; o_err_valid, o_err
+hly_regs               * APB4
+                       * o_win_active, o_win_shadow (hly_win_table_t), o_win_changed,
+                         o_commit_pending
+                       * i_win_busy (OR of the sources' busy masks)
+                       * o_cfg (hly_cfg_t)
+                       * i_err_valid[N], i_err[N] (hly_err_t)
+                       * i_init_done
+                       * ring, record-ring, channel and maintenance settings out, and their
+                         pointers and counters in
+                       * o_evt_snapshot, i_part_count
+                       * o_irq
+                       * o_cc_valid, o_cc_first, o_cc_last, i_cc_ready, i_cc_done (the commit's
+                         clean-invalidate ranges to hly_maint)
+hly_events             * i_evt (one hly_slice_evt_t per slice), i_snapshot, o_part_count
+hly_host_port          * AXI4 subordinate s_*
+                       * i_win_active, i_win_shadow, i_win_changed, i_commit_pending,
+                         o_win_busy
+                       * i_enable (INIT_DONE)
+                       * o_req_valid, o_req (hly_req_t), i_req_ready
+                       * i_rsp_valid, i_rsp (no ready)
+                       * o_unc_valid, o_unc (hly_unc_req_t), i_unc_ready
+                       * i_unc_rsp_valid, i_unc_rsp (no ready)
+                       * o_err_valid, o_err
+hly_xbar               * i_req_valid[SOURCES], i_req, o_req_ready
+                       * o_host_valid[SLICES], o_host_req, i_host_ready
+                       * o_stash_valid[SLICES], o_stash_req, i_stash_ready
+                       * i_slc_rsp_valid[SLICES], i_slc_rsp, o_slc_rsp_ready
+                       * o_rsp_valid[SOURCES], o_rsp (no ready)
+                       * i_cfg
+hly_slice              * i_host_valid, i_host_req, o_host_ready
+                       * i_stash_valid, i_stash_req, o_stash_ready
+                       * o_rsp_valid, o_rsp, i_rsp_ready
+                       * o_mem_rd_valid, o_mem_rd (hly_mem_rd_t), i_mem_rd_ready
+                       * i_fill_valid, i_fill (no ready)
+                       * o_mem_wr_valid, o_mem_wr (hly_mem_wr_t), i_mem_wr_ready
+                       * i_wr_ack_valid, i_wr_ack (no ready)
+                       * i_cfg, o_init_done
+                       * o_err_valid, o_err
+                       * o_evt (hly_slice_evt_t)
+hly_mem_port           * the memory ports of each served slice, mirrored
+                       * i_unc_valid, i_unc, o_unc_ready, o_unc_rsp_valid, o_unc_rsp for each
+                         uncached stream
+                       * AXI4 manager m_*
+                       * i_cfg
+                       * o_err_valid, o_err
 =====================  ==========================================================================
 
 16.2 Latency budget
@@ -1223,41 +1249,59 @@ the stash ingress's own parts.
 =====================  ==========================================================================
 unit                   ports (besides i_clk and i_rst_n)
 =====================  ==========================================================================
-hly_stash              AXI4-Stream s_*; i_enable (INIT_DONE and REC_CTRL.EN); i_chan
-                       (hly_chan_cfg_t); o_ch_expect; i_snapshot, o_ch_class (snapshot);
-                       o_space_valid, o_space (hly_space_req_t), i_space_ready, i_space_gnt
-                       (hly_space_gnt_t, valid with the handshake); o_retire_valid,
-                       o_retire (hly_retire_t, no ready); o_req_valid, o_req, i_req_ready;
-                       i_rsp_valid, i_rsp (no ready); o_err_valid, o_err
-hly_stash_rx           AXI4-Stream i_t*, o_tready; i_enable; i_chan_en; o_wr_valid, o_wr_line
-                       (stage_idx_t), o_wr_data (no ready, a write always wins its bank);
-                       i_release (burst_lines_t, lines freed in order this cycle);
-                       o_burst_valid, o_burst (hly_burst_t), i_burst_ready; o_err_valid, o_err
-hly_stash_crc          i_valid, i_first, i_last, i_data (one beat); o_valid, o_crc (final value
-                       of a burst, two cycles after its last beat is given with i_last, held
-                       until two cycles after the next beat); placed inside hly_stash_rx
-hly_stash_stage        i_wr_valid, i_wr_line, i_wr_data; i_rd_valid, i_rd_line, o_rd_ready
-                       (low when the line's bank is written in that cycle); o_rd_valid,
-                       o_rd_data, STAGE_RD_LAT (2) cycles after a taken read, in order
-hly_stash_track        i_chan (hly_chan_cfg_t); i_valid, i_req (hly_track_req_t), o_ready;
-                       o_valid, o_res (hly_track_res_t), i_ready, in request order;
-                       o_expect (E of every channel)
-hly_stash_rec          burst stream from the tracker and the receiver; the ring decision
-                       ports of hly_stash; the stage read port; the crossbar ports; the
-                       retirement port; i_release to the receiver
-hly_ring_mgr           i_ring (hly_ring_cfg_t), o_ring_prod, o_ring_cons_set, o_ring_cons,
-                       i_snapshot, o_ring_loss (snapshot); i_rec (hly_rec_cfg_t),
-                       o_rec_prod; i_win_active, i_win_shadow, i_win_changed,
-                       i_commit_pending, o_win_busy; i_space_valid, i_space, o_space_ready,
-                       o_space_gnt; i_retire_valid, i_retire; o_err_valid, o_err
-hly_maint              i_cmd (hly_maint_cmd_t), o_busy, o_done (one cycle), o_kept;
-                       i_cc_valid, i_cc_first, i_cc_last, o_cc_ready, o_cc_done (the
-                       commit's clean-invalidate, one range at a time); o_walk_start,
-                       o_walk (hly_walk_cmd_t, held until the walk ends);
-                       i_walk_done[SLICES], i_walk_kept[SLICES]
-hly_slice (walker)     i_walk_start (one cycle), i_walk; o_walk_done (low from the start
-                       until the slice's walk and its write-backs are finished),
-                       o_walk_kept (dirty lines kept by an invalidate walk)
+hly_stash              * AXI4-Stream s_*
+                       * i_enable (INIT_DONE and REC_CTRL.EN)
+                       * i_chan (hly_chan_cfg_t), o_ch_expect
+                       * i_snapshot, o_ch_class (snapshot)
+                       * o_space_valid, o_space (hly_space_req_t), i_space_ready, i_space_gnt
+                         (hly_space_gnt_t, valid with the handshake)
+                       * o_retire_valid, o_retire (hly_retire_t, no ready)
+                       * o_req_valid, o_req, i_req_ready
+                       * i_rsp_valid, i_rsp (no ready)
+                       * o_err_valid, o_err
+hly_stash_rx           * AXI4-Stream i_t*, o_tready
+                       * i_enable, i_chan_en
+                       * o_wr_valid, o_wr_line (stage_idx_t), o_wr_data (no ready, a write
+                         always wins its bank)
+                       * i_release (burst_lines_t, lines freed in order this cycle)
+                       * o_burst_valid, o_burst (hly_burst_t), i_burst_ready
+                       * o_err_valid, o_err
+hly_stash_crc          * i_valid, i_first, i_last, i_data (one beat)
+                       * o_valid, o_crc (final value of a burst, two cycles after its last
+                         beat is given with i_last, held until two cycles after the next beat)
+                       * placed inside hly_stash_rx
+hly_stash_stage        * i_wr_valid, i_wr_line, i_wr_data
+                       * i_rd_valid, i_rd_line, o_rd_ready (low when the line's bank is
+                         written in that cycle)
+                       * o_rd_valid, o_rd_data, STAGE_RD_LAT (2) cycles after a taken read,
+                         in order
+hly_stash_track        * i_chan (hly_chan_cfg_t)
+                       * i_valid, i_req (hly_track_req_t), o_ready
+                       * o_valid, o_res (hly_track_res_t), i_ready, in request order
+                       * o_expect (E of every channel)
+hly_stash_rec          * the burst stream from the tracker and the receiver
+                       * the ring decision ports of hly_stash
+                       * the stage read port
+                       * the crossbar ports
+                       * the retirement port
+                       * i_release to the receiver
+hly_ring_mgr           * i_ring (hly_ring_cfg_t), o_ring_prod, o_ring_cons_set, o_ring_cons
+                       * i_snapshot, o_ring_loss (snapshot)
+                       * i_rec (hly_rec_cfg_t), o_rec_prod
+                       * i_win_active, i_win_shadow, i_win_changed, i_commit_pending,
+                         o_win_busy
+                       * i_space_valid, i_space, o_space_ready, o_space_gnt
+                       * i_retire_valid, i_retire
+                       * o_err_valid, o_err
+hly_maint              * i_cmd (hly_maint_cmd_t), o_busy, o_done (one cycle), o_kept
+                       * i_cc_valid, i_cc_first, i_cc_last, o_cc_ready, o_cc_done (the
+                         commit's clean-invalidate, one range at a time)
+                       * o_walk_start, o_walk (hly_walk_cmd_t, held until the walk ends)
+                       * i_walk_done[SLICES], i_walk_kept[SLICES]
+hly_slice (walker)     * i_walk_start (one cycle), i_walk
+                       * o_walk_done (low from the start until the slice's walk and its
+                         write-backs are finished)
+                       * o_walk_kept (dirty lines kept by an invalidate walk)
 =====================  ==========================================================================
 
 A space grant gives the ring's translated line address of ring line 0

@@ -30,3 +30,7 @@ tools-check:
 
 # Macro models are trusted and read as black boxes by the elaboration check
 ELAB_MACROS   = $(foreach m,$(MACRO_FILES),--ours $(m))
+
+# The equivalence target under the checker's own name
+.PHONY: eqcheck
+eqcheck: equiv

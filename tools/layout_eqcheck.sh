@@ -89,6 +89,10 @@ done
 # Where a reference's findings name an x (a case without default, an
 # undriven net), that x may take any value in the netlist, as it may in
 # synthesis.
+#
+# Every job starts from two cycles of reset. Without it the checker found no
+# relation between the registers of a slice whose netlist may power up in a
+# state the RTL cannot reach, so the claim is equivalence after reset.
 write_job() {
   local name=$1 ref_top=$2 net_top=$3 candidate=$4
   local golden_x=free
@@ -106,6 +110,8 @@ mode: replace
 golden_x: $golden_x
 coarse_cells: true
 clock: ['i_clk']
+reset: {i_rst_n: 0}
+reset_cycles: 2
 report_json: 'jobs/$name.json'
 log_file: 'jobs/$name.log'
 budget_wall_s: $wall

@@ -70,7 +70,7 @@ it. Each test is an entry of dv/tests.list, and a pattern such as `top_maint_*` 
 | Ring watermark interrupt                                                                        | implemented and tested             | top_regs, regs_unit                                                                          |
 | Record-ring watermark interrupt                                                                 | implemented, not tested at the top | regs_unit                                                                                    |
 | Window, channel, ring and consumer-pointer writes during stash traffic                          | implemented and tested             | top_race_*, ring_mgr_commit, track_directed                                                  |
-| Record-ring enable and disable during stash traffic                                             | implemented, not tested at the top | ring_mgr_enable, ring_mgr_size_hold                                                          |
+| Record-ring enable and disable during stash traffic                                             | implemented and tested             | top_race_record_enable, ring_mgr_enable, ring_mgr_size_hold                                  |
 | Maintenance by range, partition or whole cache beside traffic                                   | implemented and tested             | top_maint_*, maint_unit, slice_walk_*                                                        |
 | Occupancy, hit and miss counters per partition, class counters per channel, snapshot            | implemented and tested             | regs_events, top_partition_masks, top_target4*, top_stash_faults                             |
 | Error log with exact count, interrupt causes and enables                                        | implemented and tested             | top_regs, top_race_errlog, mem_port_err_storm, top_maint_ops                                 |
@@ -204,17 +204,19 @@ The design has the following limits, each stated in the specification.
 
 The following checks are weaker than the rest of the verification.
 
-| check                                                        | what it leaves open                                                                                                                                                                                           |
-| ------------------------------------------------------------ | ------------------------------------------------------------------------------------------------------------------------------------------------------------------------------------------------------------- |
-| Middle MiB of a ring under another window (RC-6)             | No top-level test, because top_race_random keeps every ring inside one window.                                                                                                                                |
-| Record-ring enable racing bursts (RC-3)                      | No top-level test, because the model refuses REC_CTRL writes inside a race episode.                                                                                                                           |
-| Consumer write in the cycle of an overwrite move             | Taking it before or after the move ends in the same pointer and loss, so only top_race_cons_overwrite's demand for at least one refusal in that cycle shows that the check exists.                            |
-| First error-log entry of two sources that log close together | top_race_random checks the count exactly and the first entry's cause only against the causes logged in the episode.                                                                                           |
-| MSHR proof                                                   | It is unbounded at 4 MSHRs and bounded at depth 8 at 32 MSHRs. Its progress bound leaves out scrub and walk visits and correction pushes, with which a replay waited more than 12 cycles (formal/README.rst). |
-| Progress of the slice models                                 | The argument is not checked by the tool, because the checker's liveness pass ran past five minutes.                                                                                                           |
-| Correction queue of the pipeline model                       | The model holds one entry, so the set hold is never what stops an op (doc/slice_model.rst). Unit tests cover the eight-entry queue.                                                                           |
-| Top-level test after a failed assertion                      | The test keeps running, so a hang that floods assertion errors shows as a time-out.                                                                                                                           |
-| Mutants M016 and M022                                        | They survive and are waived, with their reasons in dv/mutants/mutants.tsv.                                                                                                                                    |
+| check                                               | what it leaves open                                                                                                                                                                                                                                   |
+| --------------------------------------------------- | ----------------------------------------------------------------------------------------------------------------------------------------------------------------------------------------------------------------------------------------------------- |
+| Window over a ring's middle MiB (RC-6)              | top_race_window_mid commits such a window while bursts are staged during a clean, but no burst waits for ring space, because filling its 3 MiB ring would take 49,152 lines.                                                                        |
+| Record-ring enable racing bursts (RC-3)             | top_race_record_enable never changes REC_SIZE, so the rule that REC_PROD keeps the size of the grant is checked in ring_mgr_size_hold only.                                                                                                          |
+| Consumer write in the cycle of an overwrite move    | top_race_cons_move finds the move cycle from earlier writes and assumes that identical bursts into an identically full ring move in the same cycle.                                                                                                  |
+| Error-log order of two sources in one cycle         | top_race_errlog_two takes the cycle in which a DECERR sets its INT_CAUSE bit as the cycle it reaches the log, which the specification states for the refused consumer write only.                                                                    |
+| MSHR progress bound                                 | Proved by k-induction (wait of 5 cycles or fewer) without correction pushes and visits, and only bounded (depth 28, wait of 14 cycles or fewer) with them, at 2 MSHRs and 2 queue entries. The proof models the issue stage's offer rule itself (formal/README.rst). |
+| Offer rule of the slice's issue stage               | No test or mutant fails when requests and visits are let through while a fill or replay is on offer, because no test measures a starvation bound. The assertions a_fill_offer_moves and a_replay_offer_moves check the blocked vector.              |
+| Progress of the slice models                        | The liveness pass (`make model MODEL_SET=CHECK_ENDS=true MODEL_TIME=1200`) finds no error but runs outside `make model`, and shows only that every run can end.                                                                                       |
+| Isochronous priority                                | Checked in common_arb and xbar_smoke only. top_random_* send traffic through isochronous windows without checking its priority.                                                                                                                     |
+| Record-ring watermark interrupt                     | Checked in regs_unit only.                                                                                                                                                                                                                          |
+| Two-slice build in the RTL testbench                | The error-injection tasks of the maintenance and stash tests name slices 2 to 7, so the RTL of the layout build is not run by `make test`. `make gls` runs three tests on its netlist.                                                               |
+| Mutants M016 and M022                               | They survive and are waived, with their reasons in dv/mutants/mutants.tsv.                                                                                                                                                                          |
 
 ## 7 Release
 

@@ -47,14 +47,24 @@ def end_slacks(lines):
 
 
 def path_points(lines):
+    """Start and end points of the path with the least slack among the
+    groups of a report_checks -format full section."""
+    paths = []
     start = end = None
     for line in lines:
         match = re.match(r"^Startpoint:\s+(\S+)", line)
-        if match and start is None:
-            start = match.group(1)
+        if match:
+            start, end = match.group(1), None
         match = re.match(r"^Endpoint:\s+(\S+)", line)
-        if match and end is None:
+        if match:
             end = match.group(1)
+        match = re.match(r"^\s*(-?\d+\.\d+)\s+slack\s+\((MET|VIOLATED)\)", line)
+        if match and start is not None:
+            paths.append((float(match.group(1)), start, end))
+            start = end = None
+    if not paths:
+        return None, None
+    _, start, end = min(paths)
     return start, end
 
 

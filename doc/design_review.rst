@@ -229,7 +229,7 @@ The following table gives the counterexamples of the slice models
 
 The following table gives the weaknesses found by reading the slice, the
 memory port and the register block, and what became of each. Each row's test
-failed before its fix.
+failed before its fix, except WK-8, whose fault no simulation showed.
 
 .. list-table::
    :header-rows: 1
@@ -290,6 +290,25 @@ failed before its fix.
        from each lost entry's PART field, and the event unit subtracts it
        beside the other events.
      - top_maint_tag_drop
+   * - WK-8
+     - The fill and replay arbiters keep offering an MSHR whose set is in
+       the pipeline or held by a queued correction, and their round-robin
+       pointers move only on a take, so the other waiting MSHRs can wait
+       without bound.
+     - hang
+     - The issue stage registers per MSHR whether its set is busy or held,
+       such entries leave both request vectors, and requests and visits
+       wait while a fill or replay is on offer.
+     - make formal (MSHR progress tasks), assertions a_fill_offer_moves and
+       a_replay_offer_moves
+   * - WK-9
+     - A partial write that merges into a hit sets dirty before its read is
+       checked, and when the merge is cancelled for an uncorrectable word
+       the line becomes poisoned and dirty, so a later uncorrectable tag
+       error on that way logs a lost dirty line.
+     - lesser
+     - The poison correction clears the dirty bit.
+     - slice_poison_tag_lost
 
 6 Register races
 ================

@@ -146,50 +146,51 @@ entries. Progress of replays with fills only is proved by k-induction at depth 1
 
 ### 4.3 Synthesis and layout
 
-The following table gives the figures of synthesis at full size and of the layout build. The synthesis figures come
-from one `make synth` run. The layout, equivalence and gate-level rows have no figure of a routed netlist, and the
-earlier runs of these targets are described in syn/README.rst.
+The following table gives the figures of synthesis at full size, from one `make synth` run of the release's RTL, and of
+the layout build (SLICES=2, SETS=64), from one `make pnr` run of commit 28b6d38 and the `make equiv` and `make gls`
+runs on its routed netlist. The release differs from commit 28b6d38 in one RTL line, where the slice's poison
+correction clears the dirty bit, and in comments. syn/README.rst gives the details.
 
-| figure                                                      | target                                               | measured                                                                        | make target  |
-| ----------------------------------------------------------- | ---------------------------------------------------- | ------------------------------------------------------------------------------- | ------------ |
-| worst setup slack at the slow corner before layout, 450 MHz | 0 ps or more                                         | +162.3 ps, total negative slack 0 ps                                            | `make synth` |
-| cells                                                       | none                                                 | 1,829,802                                                                       | `make synth` |
-| area                                                        | none                                                 | 264,989 um2 of logic and 1,772,359 um2 of macros                                | `make synth` |
-| flops                                                       | none                                                 | 429,793                                                                         | `make synth` |
-| largest array held in flops                                 | 4,096 bits or fewer                                  | 4,096 bits, with synthesis at its default memory limit                          | `make synth` |
-| routed layout of the layout build at both corners           | all nets routed, no DRC violation, no negative slack | not run to the end (every run so far stopped before routing finished)           | `make pnr`   |
-| equivalence of the routed netlist with the RTL              | proved                                               | not run on a routed netlist (no answer in 1,650 s on the synthesized netlist)   | `make equiv` |
-| gate-level tests of the routed netlist from unknown flops   | pass, control outputs known after reset              | not run on a routed netlist (the three tests passed on the synthesized netlist) | `make gls`   |
+| figure                                                        | target                               | measured                                                                                | make target  |
+| ------------------------------------------------------------- | ------------------------------------ | --------------------------------------------------------------------------------------- | ------------ |
+| worst setup slack at the slow corner before layout, 450 MHz   | 0 ps or more                         | +157.1 ps, total negative slack 0 ps                                                    | `make synth` |
+| cells                                                         | none                                 | 1,872,235                                                                               | `make synth` |
+| area                                                          | none                                 | 269,967 um2 of logic and 1,772,359 um2 of macros                                        | `make synth` |
+| flops                                                         | none                                 | 430,049                                                                                 | `make synth` |
+| largest array held in flops                                   | 4,096 bits or fewer                  | 4,096 bits (the slice's correction data, 8 x 512), synthesis at its default memory limit | `make synth` |
+| routed layout build, worst setup slack at WC                  | 0 ps or more                         | -81.6 ps, total -810.2 ps over 17 input paths                                           | `make pnr`   |
+| routed layout build, worst hold slack at BC                   | 0 ps or more                         | -144.0 ps at outputs, -4.5 ps on one internal path                                      | `make pnr`   |
+| routing DRC violations                                        | 0                                    | 0                                                                                       | `make pnr`   |
+| die area, utilization, cells, flops, macros of the layout build | none                               | 520,699 um2, 47.9%, 1,088,642 cells, 209,642 flops, 296 macros                          | `make pnr`   |
+| routed netlist against the RTL, unit by unit after reset      | proved                               | 14 of 14 units proved from reset (slices in 665 s and 688 s). The top's glue was refused, because the written netlist leaves the ring manager's input i_win_active[888] undriven | `make equiv` |
+| gate-level tests of the routed netlist from unknown flops     | pass, control outputs known after reset | top_target2 (15 cycles at each port), top_random_1 and top_stash_basic pass, 32 of 33 control bits unknown before reset | `make gls`   |
 
-The slack was -55.1 ps on host-port address paths before the address register slices were added. The design had
-467,749 flops before the slot lines of the memory ports and the line queue of the stash moved into register files.
-The synthesis figures were taken before the last changes to the RTL. Those changed comments, the names of
-constants and the slice index of a memory port that serves one slice, which the full build does not have. The
-following table gives the flops of each unit from the same run.
+The following table gives the flops of each unit from the same `make synth` run.
 
-| unit         | instances | flops of all instances | before the register files |
-| ------------ | --------- | ---------------------- | ------------------------- |
-| slice        | 8         | 257,760                |                           |
-| host port    | 4         | 64,756                 |                           |
-| memory port  | 2         | 40,260                 | 75,912                    |
-| crossbar     | 1         | 38,148                 |                           |
-| stash        | 1         | 18,166                 | 22,609                    |
-| registers    | 1         | 4,837                  |                           |
-| events       | 1         | 3,168                  |                           |
-| ring manager | 1         | 2,503                  |                           |
-| maintenance  | 1         | 195                    |                           |
+| unit         | instances | flops of all instances |
+| ------------ | --------- | ---------------------- |
+| slice        | 8         | 258,016                |
+| host port    | 4         | 64,756                 |
+| memory port  | 2         | 40,260                 |
+| crossbar     | 1         | 38,148                 |
+| stash        | 1         | 18,166                 |
+| registers    | 1         | 4,837                  |
+| events       | 1         | 3,168                  |
+| ring manager | 1         | 2,503                  |
+| maintenance  | 1         | 195                    |
 
 ## 5 Known issues
 
-The following table lists the open issues of this release. Each row has a line of the same name in
-dv/known_issues.list.
+The following table lists the open issues of this release. No entry of dv/tests.list fails, so dv/known_issues.list
+names none.
 
-| entry             | issue                                             | reason                                                                                                                                                                                                                                       |
-| ----------------- | ------------------------------------------------- | -------------------------------------------------------------------------------------------------------------------------------------------------------------------------------------------------------------------------------------------- |
-| top_race_random_1 | the test fails                                    | In episode 6 no cut of the ten register writes explains the 40 records read back (cycle 23,861). The entry passed before the reset check changed its random stimulus, and whether the design or the model is at fault has not been analysed. |
-| layout            | no routed layout                                  | No run of `make pnr` has finished routing. Each flow step needs 5 to 9 GB of memory, and the runs so far were stopped before the routed netlist was written (syn/README.rst).                                                                |
-| equivalence       | no netlist proved equal to the RTL                | `make equiv` on the synthesized netlist of the layout build gave no answer within its budget, and there is no routed netlist to check.                                                                                                       |
-| gate_level        | gate-level tests have not run on a routed netlist | There is no routed netlist, so the runs used netlists written before routing, and every run is without timing checks.                                                                                                                        |
+| issue                                                      | reason                                                                                                                                                                                                                                                                              |
+| ---------------------------------------------------------- | ----------------------------------------------------------------------------------------------------------------------------------------------------------------------------------------------------------------------------------------------------------------------------------- |
+| The routed layout build misses setup by 81.6 ps at WC      | The 17 failing paths run from host AR and AW and APB inputs through the window decode into the host ports' address slices and the registers. Hold repair put up to seven buffers on those input nets, because the virtual clock's fixed 780 ps latency is below the tree's 830 to 940 ps at WC. |
+| The routed layout build misses hold by 144.0 ps at BC      | The tree reaches the flops at about 510 to 560 ps at BC while the virtual clock keeps its 780 ps, so registered outputs such as o_mem_wdata change inside the far side's hold window. One internal slice path misses by 4.5 ps. A latency per corner is the likely fix.             |
+| The layout, equivalence and gate-level runs are of commit 28b6d38 | The release adds one RTL line after that commit (the slice's poison correction clears the dirty bit, tested by slice_poison_tag_lost), so the routed netlist lacks it. `make synth` ran on the release's RTL.                                                                   |
+| Equivalence holds after reset only                          | Every unit job starts from two cycles of reset. Without it the checker found no relation between the registers of slice 0, whose netlist may power up in states the RTL cannot reach.                                                                                            |
+| The routed netlist's top is not proved equal to the RTL | In 6_final.v one input bit of the ring manager (i_win_active[888]) is connected to a net that nothing drives, after the router's repair moved the register block's output onto two inverters for the host ports. The DEF of the same layout connects that pin to the register block's driver, so the written hierarchical netlist and the layout differ. Every unit is proved. The gate-level runs used this netlist with the bit undriven. |
 
 ## 6 Limits and open checks
 
@@ -222,9 +223,9 @@ The following checks are weaker than the rest of the verification.
 
 Release 1.0 contains the RTL of every feature in section 2, the testbench with its C reference model and
 bus-functional models, the formal proofs, the protocol models of the slice, the synthesis and layout set-up, and the
-register header. Its sign-off is not complete, because the layout build has not been routed, so neither the
-equivalence proof nor the gate-level tests of a routed netlist exist (section 5). No data corruption or hang is
-known, but the failure of top_race_random_1 has not been analysed.
+register header. Every entry of dv/tests.list passes, and no data corruption or hang is known. Its physical sign-off
+is not complete: the layout build is routed without DRC violations, but it misses setup at WC and hold at BC (section
+5), so the layout constraints and the host port's input path must be reworked before a tape-out.
 
 The release does not contain per-partition bandwidth regulators on the memory ports, a second stash port, ring
 segments locked for pre- and post-trigger capture, or records that merge timestamps across channels.

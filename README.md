@@ -107,19 +107,19 @@ The CI test command is `make lint test elab mutants formal coverage`.
 ### 4.1 Targets
 
 The following table gives the measured figure of each target, with the make target and test that measured it. Each
-figure is read from the log of its test in a `make test` run of this tree.
+figure is read from the log of its test in the `make test` run of the release by `.ci/run`.
 
 | figure                                                                                        | target                                        | measured                                                                   | make target (test)                 |
 | --------------------------------------------------------------------------------------------- | --------------------------------------------- | -------------------------------------------------------------------------- | ---------------------------------- |
 | target 1, 4 KiB stash bursts at 25.6 GB/s for 200,000 cycles, full size                       | no backpressure                               | TREADY never low in 200,278 cycles of 2,782 bursts (25.60 GB/s)            | `make test` (top_stash_target1)    |
 | target 1, records of the same run                                                             | every record as the model                     | 2,782 of 2,782 records as the model                                        | `make test` (top_stash_target1)    |
-| target 1, host reads at 40% into other partitions during the run                              | none                                          | worst read 106 cycles over 159,948 reads                                   | `make test` (top_stash_target1)    |
+| target 1, host reads at 40% into other partitions during the run                              | none                                          | worst read 105 cycles over 159,946 reads                                   | `make test` (top_stash_target1)    |
 | target 2, first R beat of an idle read hit after the AR handshake                             | 16 cycles or fewer                            | 15 cycles at each of the four ports                                        | `make test` (top_target2)          |
 | target 3, records and ring data under the fault mix with SRAM bit errors                      | every record as the model, no good burst lost | every record and ring line as the model, 1,529 bursts, 238 SRAM bit errors | `make test` (top_stash_target3)    |
-| target 3, host requests under the same mix                                                    | within 4,000 cycles                           | worst request 590 cycles                                                   | `make test` (top_stash_target3)    |
+| target 3, host requests under the same mix                                                    | within 4,000 cycles                           | worst request 642 cycles                                                   | `make test` (top_stash_target3)    |
 | target 4, working-set hit rate beside a 16 MiB non-temporal stream, disjoint masks, full size | within 2 points of alone                      | 100.00% alone, 100.00% beside the stream, 100.00% beside a temporal stream | `make test` (top_target4)          |
 | target 4, the same with both partitions on all 16 ways, full size                             | within 2 points of alone                      | 100.00% alone, 100.00% beside the non-temporal stream                      | `make test` (top_target4_shared)   |
-| the same working set and stream without the non-temporal hint, shared ways                    | none                                          | 40.30%                                                                     | `make test` (top_target4_shared)   |
+| the same working set and stream without the non-temporal hint, shared ways                    | none                                          | 40.49%                                                                     | `make test` (top_target4_shared)   |
 | whole-cache clean of a fully dirty cache, full size                                           | 50,000 cycles or fewer                        | 41,540 cycles                                                              | `make test` (top_maint_full_clean) |
 | W beats of write-back bursts with memory always ready                                         | one beat per cycle inside a burst             | no idle W cycle in 192 beats of 48 four-line bursts                        | `make test` (mem_port_wrate)       |
 
@@ -129,27 +129,28 @@ The following table gives the results of the checks of CI and of the protocol mo
 
 | figure                                                                       | target                                                | measured                                                         | make target     |
 | ---------------------------------------------------------------------------- | ----------------------------------------------------- | ---------------------------------------------------------------- | --------------- |
-| self-checking tests passing                                                  | all but the known issues                              | 189 of the 190 entries run on this tree, top_race_random_1 fails | `make test`     |
-| planted test faults killed, proved equivalent or waived                      | at least 80 rows, every row settled, at most 2 waived | 111 of 111 rows, 107 killed, 2 proved equivalent, 2 waived       | `make mutants`  |
-| formal proofs of the tracker, ring pointers, MSHR lists and correction queue | every task proved                                     | every task proved                                                | `make formal`   |
-| line coverage of rtl/                                                        | 90%                                                   | 99.0% (3,645 of 3,683)                                           | `make coverage` |
-| branch coverage of rtl/                                                      | 90%                                                   | 97.8% (1,241 of 1,269)                                           | `make coverage` |
-| cover points of the test plan                                                | every point                                           | 36 of 36 hit over the 42 entries of dv/coverage.list             | `make coverage` |
+| self-checking tests passing                                                  | all but the known issues                              | 198 of 198 entries                                               | `make test`     |
+| planted test faults killed, proved equivalent or waived                      | at least 80 rows, every row settled, at most 2 waived | 119 of 119 rows, 115 killed, 2 proved equivalent, 2 waived       | `make mutants`  |
+| formal proofs of the tracker, ring pointers, MSHR lists and correction queue | every task proved                                     | FORMAL_ROW                                                       | `make formal`   |
+| line coverage of rtl/                                                        | 90%                                                   | LINE_ROW                                                         | `make coverage` |
+| branch coverage of rtl/                                                      | 90%                                                   | BRANCH_ROW                                                       | `make coverage` |
+| cover points of the test plan                                                | every point                                           | COVER_ROW                                                        | `make coverage` |
 | message model of the slice miss handling                                     | no error                                              | no error, 1,658,065 states                                       | `make model`    |
-| pipeline model of the slice                                                  | no error                                              | no error, 1,682,449 states                                       | `make model`    |
+| pipeline model of the slice, eight-entry correction queue                    | no error                                              | no error, 2,556,036 states, every cover point reached            | `make model`    |
 
-All 193 entries passed before the testbench began to check the control outputs after reset. On this tree every entry
-but top_maint_speed_full, top_maint_random_full and top_maint_ops_full was run again by `make test`. The tracker is
-proved by k-induction at depth 8 with windows of 4 and 8, and the ring pointers completely. The MSHR lists and the
-correction queue are proved by k-induction at 4 MSHRs and 2 queue entries and bounded to depth 8 at 32 MSHRs and 8
-entries. Progress of replays with fills only is proved by k-induction at depth 12.
+The figures of tests, mutants, proofs and coverage come from one `.ci/run` of the release. The tracker is proved by
+k-induction at depth 8 with windows of 4 and 8, and the ring pointers completely. The MSHR lists and the correction
+queue are proved by k-induction at 4 MSHRs and 2 queue entries and bounded to depth 8 at 32 MSHRs and 8 entries. At 2
+MSHRs, a fill or replay waits 5 cycles or fewer without correction pushes and visits (k-induction at depth 12), and
+14 cycles or fewer with them (bounded to depth 28, 2 queue entries). The models were run by `make model` on the
+release's model files, outside CI.
 
 ### 4.3 Synthesis and layout
 
 The following table gives the figures of synthesis at full size, from one `make synth` run of the release's RTL, and of
 the layout build (SLICES=2, SETS=64), from one `make pnr` run of commit 28b6d38 and the `make equiv` and `make gls`
 runs on its routed netlist. The release differs from commit 28b6d38 in one RTL line, where the slice's poison
-correction clears the dirty bit, and in comments. syn/README.rst gives the details.
+correction clears the dirty bit, and in comments and file-list banners. syn/README.rst gives the details.
 
 | figure                                                        | target                               | measured                                                                                | make target  |
 | ------------------------------------------------------------- | ------------------------------------ | --------------------------------------------------------------------------------------- | ------------ |

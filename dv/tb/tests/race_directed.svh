@@ -279,7 +279,9 @@ task automatic rd_errlog_pair(int latency, int k, output int relation);
     tb_fail($sformatf("%s: RING_CONS write 0x%08h PSLVERR %b, model %0d", what, value, err, predicted));
   end
 
-  wait (txn != null);
+  // Polled by clock, because a wait on a class handle trips the coverage
+  // build's scheduler before the test starts
+  while (txn == null) @(posedge clk);
   rd_wait_irq(txn, what, cause_cycle);
   rd_irq_watch = 1'b0;
   relation = cause_cycle < 0 ? -99 : int'(cause_cycle - (access + 2));

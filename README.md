@@ -132,13 +132,14 @@ The following table gives the results of the checks of CI and of the protocol mo
 | self-checking tests passing                                                  | all but the known issues                              | 198 of 198 entries                                               | `make test`     |
 | planted test faults killed, proved equivalent or waived                      | at least 80 rows, every row settled, at most 2 waived | 119 of 119 rows, 115 killed, 2 proved equivalent, 2 waived       | `make mutants`  |
 | formal proofs of the tracker, ring pointers, MSHR lists and correction queue | every task proved                                     | every task of the tracker, ring pointer and MSHR jobs proved       | `make formal`   |
-| line coverage of rtl/                                                        | 90%                                                   | LINE_ROW                                                         | `make coverage` |
-| branch coverage of rtl/                                                      | 90%                                                   | BRANCH_ROW                                                       | `make coverage` |
-| cover points of the test plan                                                | every point                                           | COVER_ROW                                                        | `make coverage` |
+| line coverage of rtl/                                                        | 90%                                                   | 98.9% (3,654 of 3,696)                                           | `make coverage` |
+| branch coverage of rtl/                                                      | 90%                                                   | 97.5% (1,247 of 1,279)                                           | `make coverage` |
+| cover points of the test plan                                                | every point                                           | 36 of 36 hit over the 42 entries of dv/coverage.list             | `make coverage` |
 | message model of the slice miss handling                                     | no error                                              | no error, 1,658,065 states                                       | `make model`    |
 | pipeline model of the slice, eight-entry correction queue                    | no error                                              | no error, 2,556,036 states, every cover point reached            | `make model`    |
 
-The figures of tests, mutants, proofs and coverage come from one `.ci/run` of the release. The tracker is proved by
+The figures of tests, mutants and proofs come from one `.ci/run` of the release, and those of coverage from a `make
+coverage` run after the fix of one race test's wait, which had stopped every run of the coverage build's stash group. The tracker is proved by
 k-induction at depth 8 with windows of 4 and 8, and the ring pointers completely. The MSHR lists and the correction
 queue are proved by k-induction at 4 MSHRs and 2 queue entries and bounded to depth 8 at 32 MSHRs and 8 entries. At 2
 MSHRs, a fill or replay waits 5 cycles or fewer without correction pushes and visits (k-induction at depth 12), and

@@ -468,6 +468,37 @@ or more, form the upper group, and the rest form the lower group. The upper
 group is served round robin ahead of the lower, which is served round robin. A
 request therefore waits at most a bounded time in every arbiter.
 
+The class follows a request to memory. An MSHR keeps the partition and ISO
+bit of the request that allocated it, and a re-armed MSHR takes those of its
+new primary. A secondary miss changes neither. A write-back entry keeps the
+partition of the evicted line's tag entry, or of the request for a bypass
+write, with ISO clear, and an entry that a new write merges into keeps its
+own. An uncached piece carries its window's partition and ISO bit. The line
+read and write-back requests of a slice and the uncached pieces carry both
+fields to the memory port. The following table lists the arbiters and what
+sets their upper group.
+
+=================================  ============================================
+arbiter                            isochronous input
+=================================  ============================================
+crossbar, host requests per slice  the request's ISO bit
+crossbar, stash requests           the request's ISO bit (the ring window's)
+slice issue, host and stash queue  the head request's ISO bit
+slice MSHR fill and replay         the MSHR's ISO bit
+slice MSHR send (line reads)       the MSHR's ISO bit
+slice write-back buffer issue      the entry's ISO bit, which is always clear
+memory port read, per slice        the line read's ISO bit
+  and per uncached stream          the head read piece's ISO bit
+memory port write and coalescing   the write-back's or write piece's ISO bit
+crossbar responses                 none, every response is alike
+=================================  ============================================
+
+Correction writes, fills and replays keep their places above requests in the
+slice issue order (section 16.3) whatever their ISO bits, and the ISO bit
+orders only requests of one arbiter. Requests of one source through one
+window all carry the same bit, so the class never reorders them (section 6.1
+gives the case of two windows that alias one address).
+
 9 Errors
 ========
 

@@ -226,6 +226,8 @@ package hly_pkg;
   typedef struct packed {
     la_t               la;
     logic [MSHR_W-1:0] id;
+    part_t             part;
+    logic              iso;
   } hly_mem_rd_t;
 
   typedef struct packed {
@@ -239,6 +241,8 @@ package hly_pkg;
     logic [WBB_W-1:0] id;
     line_t            data;
     mask_t            mask;
+    part_t            part;
+    logic             iso;
   } hly_mem_wr_t;
 
   typedef struct packed {
@@ -258,6 +262,8 @@ package hly_pkg;
     tag_t      tag;
     line_t     data;
     mask_t     strb;
+    part_t     part;
+    logic      iso;
   } hly_unc_req_t;
 
   typedef struct packed {

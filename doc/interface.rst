@@ -470,10 +470,10 @@ request therefore waits at most a bounded time in every arbiter.
 
 The class follows a request to memory. An MSHR keeps the partition and ISO
 bit of the request that allocated it, and a re-armed MSHR takes those of its
-new primary. A secondary miss changes neither. A write-back entry keeps the
-partition of the evicted line's tag entry, or of the request for a bypass
-write, with ISO clear, and an entry that a new write merges into keeps its
-own. An uncached piece carries its window's partition and ISO bit. The line
+new primary. A secondary miss changes neither. A write-back of an evicted,
+cleaned or corrected line carries the partition of the line's tag entry with
+ISO clear. A bypass write carries the partition and ISO bit of its request,
+and an entry that a later write merges into keeps its own. An uncached piece carries its window's partition and ISO bit. The line
 read and write-back requests of a slice and the uncached pieces carry both
 fields to the memory port. The following table lists the arbiters and what
 sets their upper group.
@@ -486,7 +486,7 @@ crossbar, stash requests           the request's ISO bit (the ring window's)
 slice issue, host and stash queue  the head request's ISO bit
 slice MSHR fill and replay         the MSHR's ISO bit
 slice MSHR send (line reads)       the MSHR's ISO bit
-slice write-back buffer issue      the entry's ISO bit, which is always clear
+slice write-back buffer issue      the entry's ISO bit
 memory port read, per slice        the line read's ISO bit
   and per uncached stream          the head read piece's ISO bit
 memory port write and coalescing   the write-back's or write piece's ISO bit

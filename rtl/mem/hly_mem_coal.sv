@@ -22,6 +22,7 @@ module hly_mem_coal
 
     // Closed slots to send
     output logic [SLOTS-1:0] o_ready,
+    output logic [SLOTS-1:0] o_iso,
 
     // Run of the issued slot
     input  logic                                  i_issue,
@@ -68,11 +69,13 @@ module hly_mem_coal
   pos_vec_t                                slot_pend_r   [SLOTS];
   pos_vec_t                                slot_valid_nxt[SLOTS];
   pos_vec_t                                slot_pend_nxt [SLOTS];
+  pos_vec_t                                slot_iso_r    [SLOTS];
   logic        [COALESCE_W-1:0]            slot_timer_r  [SLOTS];
   slice_idx_t  [     LINES-1:0]            slot_slice_r  [SLOTS];
   logic        [     LINES-1:0][WBB_W-1:0] slot_wbb_r    [SLOTS];
 
   logic        [        NS-1:0]            in_valid;
+  logic        [        NS-1:0]            in_iso;
   hly_mem_wr_t [        NS-1:0]            in_head;
   logic        [        NS-1:0]            in_pop;
   logic        [        NS-1:0]            in_gnt;
@@ -109,13 +112,19 @@ module hly_mem_coal
     );
   end
 
+  always_comb begin
+    for (int unsigned slc = 0; slc < NS; slc++) begin
+      in_iso[slc] = in_head[slc].iso;
+    end
+  end
+
   hly_arb #(
       .N(NS)
   ) u_in_arb (
       .i_clk      (i_clk),
       .i_rst_n    (i_rst_n),
       .i_req      (in_valid),
-      .i_iso      ('0),
+      .i_iso      (in_iso),
       .i_age_limit(i_cfg.age_limit),
       .i_take     (accept),
       .o_gnt      (in_gnt),
@@ -126,6 +135,11 @@ module hly_mem_coal
   assign in_wr    = in_head[in_slice];
   assign in_block = in_wr.la[LA_W-1:2];
   assign in_pos   = in_wr.la[POS_W-1:0];
+
+  // Partition not used here
+  logic unused_part;
+
+  assign unused_part = ^in_wr.part;
 
   // Join the open slot
   always_comb begin
@@ -165,6 +179,7 @@ module hly_mem_coal
   always_comb begin
     for (int unsigned slot = 0; slot < SLOTS; slot++) begin
       o_ready[slot] = (slot_state_r[slot] == SLOT_CLOSED) && (slot_pend_r[slot] != '0);
+      o_iso[slot]   = (slot_iso_r[slot] & slot_pend_r[slot]) != '0;
     end
   end
 
@@ -234,7 +249,7 @@ module hly_mem_coal
     end
   end
 
-  // Valid slot contents
+  // Block, timer and line owners
   always_ff @(posedge i_clk) begin
     for (int unsigned slot = 0; slot < SLOTS; slot++) begin
       if (slot_state_r[slot] == SLOT_OPEN && slot_timer_r[slot] != '1) begin
@@ -247,6 +262,7 @@ module hly_mem_coal
         end
         slot_slice_r[slot][in_pos] <= in_slice;
         slot_wbb_r[slot][in_pos]   <= in_wr.id;
+        slot_iso_r[slot][in_pos]   <= in_wr.iso;
       end
     end
   end
@@ -300,6 +316,38 @@ module hly_mem_coal
 
   a_read_write_apart :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) accept && w_beat |-> fill_slot != i_beat_slot);
+
+  // Isochronous write-backs first
+  logic [NS-1:0] in_taken;
+  logic [NS-1:0] in_older;
+  int unsigned   in_wait   [NS];
+
+  assign in_taken = accept ? in_gnt : '0;
+
+  always_ff @(posedge i_clk) begin
+    for (int unsigned slc = 0; slc < NS; slc++) begin
+      if (!i_rst_n || !in_valid[slc] || in_taken[slc]) begin
+        in_wait[slc] <= 0;
+      end else begin
+        in_wait[slc] <= in_wait[slc] + 1;
+      end
+    end
+  end
+
+  always_comb begin
+    for (int unsigned slc = 0; slc < NS; slc++) begin
+      in_older[slc] = in_valid[slc] && !in_iso[slc] && (in_wait[slc] > in_wait[in_slice]);
+    end
+  end
+
+  a_in_iso_first :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      ((in_valid & in_iso) != '0) && ((in_valid & ~in_iso & u_in_arb.aged_r) == '0)
+      |-> (in_gnt & in_iso) != '0);
+
+  c_in_iso_before_older :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      accept && ((in_gnt & in_iso) != '0) && (in_older != '0));
 
   for (genvar slot = 0; slot < SLOTS; slot++) begin : g_slot_check
     a_pend_held :

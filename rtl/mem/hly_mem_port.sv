@@ -73,7 +73,7 @@ module hly_mem_port
   // Stream order
   // ==========================================================================
 
-  // Read and write stream order
+  // One direction in flight
   logic [UNC_STREAMS-1:0] unc_rd_valid;
   logic [UNC_STREAMS-1:0] unc_wr_valid;
   logic [UNC_STREAMS-1:0] unc_rd_take;

@@ -99,6 +99,7 @@ module hly_mem_rd
   // ==========================================================================
 
   logic          [       SRCS-1:0]             arb_req;
+  logic          [       SRCS-1:0]             arb_iso;
   logic          [       SRCS-1:0]             arb_gnt;
   logic          [      ARB_W-1:0]             arb_idx;
   logic                                        ar_push_ready;
@@ -116,13 +117,23 @@ module hly_mem_rd
 
   assign arb_req = {i_unc_valid & desc_room, i_rd_valid};
 
+  // Request classes
+  always_comb begin
+    for (int unsigned slc = 0; slc < NS; slc++) begin
+      arb_iso[slc] = i_rd[slc].iso;
+    end
+    for (int unsigned stream = 0; stream < UNC_STREAMS; stream++) begin
+      arb_iso[NS+stream] = i_unc[stream].iso;
+    end
+  end
+
   hly_arb #(
       .N(SRCS)
   ) u_ar_arb (
       .i_clk      (i_clk),
       .i_rst_n    (i_rst_n),
       .i_req      (arb_req),
-      .i_iso      ('0),
+      .i_iso      (arb_iso),
       .i_age_limit(i_cfg.age_limit),
       .i_take     (issue),
       .o_gnt      (arb_gnt),
@@ -200,7 +211,7 @@ module hly_mem_rd
   logic      [FILL_ID_W-1:0] r_fill_id;
   logic      [   STRM_W-1:0] r_stream;
 
-  // R and B always taken
+  // R always taken
   logic                      rready_r;
 
   always_ff @(posedge i_clk) begin
@@ -502,6 +513,38 @@ module hly_mem_rd
 
   a_one_error :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0({fill_err, unc_err}));
+
+  // Isochronous reads first
+  logic [SRCS-1:0] ar_taken;
+  logic [SRCS-1:0] ar_older;
+  int unsigned     ar_wait   [SRCS];
+
+  assign ar_taken = issue ? arb_gnt : '0;
+
+  always_ff @(posedge i_clk) begin
+    for (int unsigned idx = 0; idx < SRCS; idx++) begin
+      if (!i_rst_n || !arb_req[idx] || ar_taken[idx]) begin
+        ar_wait[idx] <= 0;
+      end else begin
+        ar_wait[idx] <= ar_wait[idx] + 1;
+      end
+    end
+  end
+
+  always_comb begin
+    for (int unsigned idx = 0; idx < SRCS; idx++) begin
+      ar_older[idx] = arb_req[idx] && !arb_iso[idx] && (ar_wait[idx] > ar_wait[arb_idx]);
+    end
+  end
+
+  a_ar_iso_first :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      ((arb_req & arb_iso) != '0) && ((arb_req & ~arb_iso & u_ar_arb.aged_r) == '0)
+      |-> (arb_gnt & arb_iso) != '0);
+
+  c_ar_iso_before_older :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      issue && ((arb_gnt & arb_iso) != '0) && (ar_older != '0));
 
   for (genvar slc = 0; slc < NS; slc++) begin : g_rd_check
     a_rd_held :

@@ -94,6 +94,7 @@ module hly_mem_wr
   // ==========================================================================
 
   logic          [      SLOTS-1:0]            slot_ready;
+  logic          [      SLOTS-1:0]            slot_iso;
   pos_vec_t                                   issue_run;
   block_t                                     issue_block;
   slice_idx_t    [      LINES-1:0]            issue_slice;
@@ -107,6 +108,7 @@ module hly_mem_wr
   // ==========================================================================
 
   logic          [    AW_SRCS-1:0]            aw_req;
+  logic          [    AW_SRCS-1:0]            aw_iso;
   logic          [    AW_SRCS-1:0]            aw_gnt;
   logic                                       aw_push_ready;
   logic                                       job_push_ready;
@@ -132,9 +134,11 @@ module hly_mem_wr
   always_comb begin
     for (int unsigned slot = 0; slot < SLOTS; slot++) begin
       aw_req[slot] = slot_ready[slot] && id_avail;
+      aw_iso[slot] = slot_iso[slot];
     end
     for (int unsigned stream = 0; stream < UNC_STREAMS; stream++) begin
       aw_req[SLOTS+stream] = i_unc_valid[stream] && !aw_sent_r[stream] && wait_push_ready[stream];
+      aw_iso[SLOTS+stream] = i_unc[stream].iso;
     end
   end
 
@@ -144,7 +148,7 @@ module hly_mem_wr
       .i_clk      (i_clk),
       .i_rst_n    (i_rst_n),
       .i_req      (aw_req),
-      .i_iso      ('0),
+      .i_iso      (aw_iso),
       .i_age_limit(i_cfg.age_limit),
       .i_take     (issue),
       .o_gnt      (aw_gnt),
@@ -296,7 +300,7 @@ module hly_mem_wr
   assign job_pop    = beat_go && wlast_r;
   assign job_load   = (!job_valid || job_pop) && job_next_valid;
 
-  // Start of the next job
+  // Job fields left unread
   assign unused_job = ^{job_head.single, job_next.stream, job_next.idx, job_next.last};
 
   // The beat position and last flag are loaded from the next head into flops, because
@@ -388,6 +392,7 @@ module hly_mem_wr
       .i_wr         (i_wr),
       .o_wr_ready   (o_wr_ready),
       .o_ready      (slot_ready),
+      .o_iso        (slot_iso),
       .i_issue      (issue_slot),
       .i_issue_slot (issue_slot_idx),
       .o_issue_run  (issue_run),
@@ -419,8 +424,8 @@ module hly_mem_wr
   logic      [UNC_STREAMS-1:0][$clog2(UNC_DEPTH+1)-1:0] wait_count;
 
   // Every ack has room reserved, so B stops only when the uncached error queue could
-  // fill. Read errors are logged first, so under a run of them B stops with room left
-  // for the two responses already taken.
+  // fill. BREADY counts itself as a taken response, because BVALID must reach its
+  // first flop through nothing but the handshake.
   localparam int unsigned UNC_ERRS = 4;
   localparam int unsigned AHEAD_W = $clog2(UNC_ERRS + 1) + 2;
 
@@ -429,7 +434,7 @@ module hly_mem_wr
   logic [$clog2(UNC_ERRS+1)-1:0] unc_err_count;
   logic [           AHEAD_W-1:0] unc_err_ahead;
 
-  assign unc_err_ahead = AHEAD_W'(unc_err_count) + AHEAD_W'(unc_err_push) + AHEAD_W'(i_bvalid && bready_r);
+  assign unc_err_ahead = AHEAD_W'(unc_err_count) + AHEAD_W'(unc_err_push) + AHEAD_W'(bready_r);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -669,6 +674,45 @@ module hly_mem_wr
   a_free_list_count :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       busy_ids == (INFLIGHT_W + 1)'(inflight_r) - unc_writes + logging_ids);
+
+  // Isochronous writes first
+  logic        [AW_SRCS-1:0] aw_taken;
+  logic        [AW_SRCS-1:0] aw_older;
+  int unsigned               aw_wait      [AW_SRCS];
+  int unsigned               aw_gnt_wait;
+
+  assign aw_taken = issue ? aw_gnt : '0;
+
+  always_ff @(posedge i_clk) begin
+    for (int unsigned idx = 0; idx < AW_SRCS; idx++) begin
+      if (!i_rst_n || !aw_req[idx] || aw_taken[idx]) begin
+        aw_wait[idx] <= 0;
+      end else begin
+        aw_wait[idx] <= aw_wait[idx] + 1;
+      end
+    end
+  end
+
+  always_comb begin
+    aw_gnt_wait = 0;
+    for (int unsigned idx = 0; idx < AW_SRCS; idx++) begin
+      if (aw_gnt[idx]) begin
+        aw_gnt_wait = aw_wait[idx];
+      end
+    end
+    for (int unsigned idx = 0; idx < AW_SRCS; idx++) begin
+      aw_older[idx] = aw_req[idx] && !aw_iso[idx] && (aw_wait[idx] > aw_gnt_wait);
+    end
+  end
+
+  a_aw_iso_first :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      ((aw_req & aw_iso) != '0) && ((aw_req & ~aw_iso & u_aw_arb.aged_r) == '0)
+      |-> (aw_gnt & aw_iso) != '0);
+
+  c_aw_iso_before_older :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      issue && ((aw_gnt & aw_iso) != '0) && (aw_older != '0));
 
   a_log_id_busy :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (log_busy != '0) |-> !free_r[log_id]);

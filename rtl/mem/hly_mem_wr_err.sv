@@ -97,7 +97,6 @@ module hly_mem_wr_err
   // Uncached write errors
   // ==========================================================================
 
-  // No error dropped
   hly_fifo #(
       .T     (hly_err_t),
       .DEPTH (UNC_ERRS),

@@ -370,8 +370,15 @@ module hly_mem_port_tb;
     while (free_wbb[s].size() == 0) @(posedge clk);
   endtask
 
+  // Share of isochronous requests in random traffic, in percent
+  int unsigned iso_rate = 0;
+
+  function automatic bit random_iso();
+    return $urandom_range(99) < iso_rate;
+  endfunction
+
   // Fill request of line la from its slice
-  task automatic send_fill(la_t la);
+  task automatic send_fill(la_t la, bit iso = random_iso());
     int s = local_slice(la);
     int unsigned id;
     line_op_t op;
@@ -396,11 +403,13 @@ module hly_mem_port_tb;
     line_busy[la] = 1'b1;
     req.la = la;
     req.id = MSHR_W'(id);
+    req.part = part_t'($urandom_range(PARTS - 1));
+    req.iso = iso;
     rd_queue[s].push_back(req);
   endtask
 
   // Write-back of line la with a byte mask; a failed write-back leaves memory unchanged
-  task automatic send_wb(la_t la, mask_t mask, line_t data);
+  task automatic send_wb(la_t la, mask_t mask, line_t data, bit iso = random_iso());
     int s = local_slice(la);
     int unsigned id;
     line_op_t op;
@@ -429,6 +438,8 @@ module hly_mem_port_tb;
     req.id = WBB_W'(id);
     req.data = data;
     req.mask = mask;
+    req.part = part_t'($urandom_range(PARTS - 1));
+    req.iso = iso;
     wr_queue[s].push_back(req);
   endtask
 
@@ -444,7 +455,7 @@ module hly_mem_port_tb;
 
   // One uncached piece on stream u, inside one 64-byte block
   task automatic send_unc(int u, bit write, logic [PA_W-1:0] addr, int size, int beats, mask_t strb,
-                          line_t data);
+                          line_t data, bit iso = random_iso());
     unc_op_t op;
     int first;
     int last;
@@ -455,6 +466,8 @@ module hly_mem_port_tb;
     op.req.tag = tag_t'(unc_tag++);
     op.req.data = data;
     op.req.strb = '0;
+    op.req.part = part_t'(u);
+    op.req.iso = iso;
     op.expect_data = '0;
     op.expect_resp = RESP_OKAY;
     if (write && wr_err_block.exists(block_of(addr))) op.expect_resp = wr_err_block[block_of(addr)];
@@ -1191,6 +1204,7 @@ module hly_mem_port_tb;
     la_t lines[4];
     u_mem.set_ready_rate(70);
     u_mem.set_latency_jitter(40);
+    iso_rate = 20;
     for (int i = 0; i < 6 && mem_errors; i++) begin
       void'(pick_block(lines));
       set_err_block({lines[0], 6'd0}, i % 2 == 0, RESP_SLVERR);
@@ -1226,6 +1240,7 @@ module hly_mem_port_tb;
     wait_drained();
     u_mem.set_ready_rate(100);
     u_mem.set_latency_jitter(0);
+    iso_rate = 0;
     clear_err_blocks();
     $display("random: done at cycle %0d", cycle);
   endtask
@@ -1276,6 +1291,98 @@ module hly_mem_port_tb;
     end
     clear_err_blocks();
     $display("storm: done at cycle %0d", cycle);
+  endtask
+
+  // A random line of slice s
+  function automatic la_t pick_line_of(int s);
+    la_t la;
+    for (int tries = 0; tries < 10000; tries++) begin
+      la = pick_line();
+      if (local_slice(la) == s) return la;
+    end
+    $fatal(1, "no free line of slice %0d found", s);
+    return '0;
+  endfunction
+
+  // Read takes while an isochronous read waits: the first must be that read
+  bit          iso_watch = 1'b0;
+  int unsigned iso_taken = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && iso_watch) begin
+      for (int s = 0; s < SERVED; s++) begin
+        if (rd_valid[s] && rd_ready[s]) begin
+          if (rd_req[s].iso) begin
+            iso_watch = 1'b0;
+            iso_taken++;
+          end else begin
+            fail($sformatf(
+                 "iso: normal read of slice %0d taken while an isochronous read waits", s));
+          end
+        end
+      end
+      for (int u = 0; u < UNC_STREAMS; u++) begin
+        if (unc_valid[u] && unc_ready[u] && !unc_req[u].write) begin
+          if (unc_req[u].iso) begin
+            iso_watch = 1'b0;
+            iso_taken++;
+          end else begin
+            fail($sformatf(
+                 "iso: normal read of stream %0d taken while an isochronous read waits", u));
+          end
+        end
+      end
+    end
+  end
+
+  // Reads of every other slice and stream wait while ARREADY is low. An
+  // isochronous read comes last, from a slice in the first rounds and from a
+  // stream in the others, and must be taken before all of them.
+  task automatic phase_iso();
+    int iso_slice;
+    int iso_stream;
+    int waiting;
+    for (int round = 0; round < SERVED + UNC_STREAMS; round++) begin
+      iso_slice  = (round < SERVED) ? round : -1;
+      iso_stream = (round < SERVED) ? -1 : round - SERVED;
+      u_mem.set_ready_rate(0);
+      repeat (4) @(posedge clk);
+      for (int k = 0; k < 2; k++) begin
+        for (int s = 0; s < SERVED; s++) begin
+          if (s != iso_slice) send_fill(pick_line_of(s), 1'b0);
+        end
+        for (int u = 0; u < UNC_STREAMS; u++) begin
+          if (u != iso_stream) begin
+            send_unc(u, 1'b0, UNC_BASE + PA_W'(u) * 40'h100_0000 + PA_W'(64 * k), 5, 2, '0, '0,
+                     1'b0);
+          end
+        end
+      end
+      repeat (20) @(posedge clk);
+      waiting = 0;
+      for (int s = 0; s < SERVED; s++) waiting += int'(rd_valid[s]);
+      for (int u = 0; u < UNC_STREAMS; u++) waiting += int'(unc_valid[u]);
+      if (waiting < SERVED + UNC_STREAMS - 1) begin
+        fail($sformatf("iso: round %0d has only %0d normal reads waiting", round, waiting));
+      end
+      iso_watch = 1'b1;
+      if (iso_slice >= 0) begin
+        send_fill(pick_line_of(iso_slice), 1'b1);
+      end else begin
+        send_unc(iso_stream, 1'b0, UNC_BASE + PA_W'(iso_stream) * 40'h100_0000 + 40'h800, 5, 2, '0,
+                 '0, 1'b1);
+      end
+      repeat (4) @(posedge clk);
+      u_mem.set_ready_rate(100);
+      wait_drained();
+      if (iso_watch) fail($sformatf("iso: round %0d, the isochronous read was never taken", round));
+      iso_watch = 1'b0;
+    end
+    if (iso_taken != SERVED + UNC_STREAMS) begin
+      fail($sformatf("iso: %0d isochronous reads taken, expected %0d", iso_taken,
+                     SERVED + UNC_STREAMS));
+    end
+    $display("iso: done at cycle %0d", cycle);
   endtask
 
   // Phases to run, from +PHASES=name,name (all by default)
@@ -1389,6 +1496,7 @@ module hly_mem_port_tb;
     if (run_phase("uncached")) phase_uncached();
     if (run_phase("random")) phase_random(3000);
     if (run_phase("storm")) phase_storm();
+    if (run_phase("iso")) phase_iso();
 
     check_errors_logged();
     check_image();

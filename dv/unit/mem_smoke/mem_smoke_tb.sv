@@ -267,6 +267,8 @@ module mem_smoke_tb;
           if (id >= 0) begin
             rd[slc].la         = la;
             rd[slc].id         = MSHR_W'(id);
+            rd[slc].part       = part_t'($urandom_range(PARTS - 1, 0));
+            rd[slc].iso        = $urandom_range(3, 0) == 0;
             mshr_la[slc][id]   = la;
             mshr_busy[slc][id] = 1'b1;
             rd_valid[slc]      = 1'b1;
@@ -292,6 +294,8 @@ module mem_smoke_tb;
           if (id >= 0 && !line_busy.exists(la)) begin
             wr[slc].la   = la;
             wr[slc].id   = WBB_W'(id);
+            wr[slc].part = part_t'($urandom_range(PARTS - 1, 0));
+            wr[slc].iso  = $urandom_range(3, 0) == 0;
             wr[slc].mask = (full_mode || $urandom_range(1, 0) == 0) ? '1 : {$urandom, $urandom};
             for (int word = 0; word < 16; word++) begin
               wr[slc].data[word*32+:32] = $urandom;
@@ -427,6 +431,8 @@ module mem_smoke_tb;
           piece.addr = line_pa + pa_t'(offset);
           piece.write = $urandom_range(1, 0);
           piece.tag = next_tag[stream];
+          piece.part = part_t'(stream);
+          piece.iso = $urandom_range(3, 0) == 0;
           for (int word = 0; word < 16; word++) begin
             piece.data[word*32+:32] = $urandom;
           end

@@ -1236,9 +1236,9 @@ reset with them.
 Write-backs reach the coalescing slots of a memory port through a two-entry
 queue per served slice. Each port has eight slots, and a slot holds one
 aligned 256-byte block. The slot state (free, open or closed), the block
-address, the wait timer, a valid and a pending bit per line, and each line's
-slice and write-back buffer index are flops, so the search for the open slot
-of a block and the choice of a free slot take one cycle. The line data and
+address, the wait timer, a valid, a pending and an ISO bit per line, and each
+line's slice and write-back buffer index are flops, so the search for the open
+slot of a block and the choice of a free slot take one cycle. The line data and
 byte masks are held in a register file with one entry per slot line. A line
 enters a slot only at a position that is still empty, so a write-back is
 written whole in the cycle it is taken and the register file needs no
@@ -1255,6 +1255,31 @@ queue, so the fetch and the pop of a finished burst start at flops. The first
 beat of a burst enters the queue two cycles after its AW. An uncached write
 piece takes the same path, with its data read from the stream, and leaves its
 stream when its last beat enters the W queue.
+
+Three arbiters of the port follow the rule of section 8. The read arbiter
+chooses among the line reads of the served slices and the head read piece of
+each uncached stream. The coalescing arbiter chooses among the heads of the
+slice input queues. The write arbiter chooses among the closed slots and the
+write pieces of the streams. A closed slot is isochronous while any line
+that it has not yet sent came from an isochronous write-back.
+
+Every input of the AXI4 manager ends at a flop or at the handshake logic of a
+queue, and the fill ID lookup, the response decode and the routing to slices
+and streams work from the capture registers. BREADY is computed from
+registered counts only, so it is lowered as if a B were taken in every cycle
+in which it is high. The following table gives the first flop of each input.
+
+=========================  ====================================================
+input                      first flop
+=========================  ====================================================
+RVALID                     R capture valid, through an AND with RREADY
+RID, RDATA, RRESP, RLAST   R capture register, loaded on the handshake
+BVALID                     B capture valid, through an AND with BREADY
+BID, BRESP                 B capture register, loaded on the handshake
+ARREADY                    read pointer and count of the two-entry AR queue
+AWREADY                    read pointer and count of the two-entry AW queue
+WREADY                     read pointer and count of the W queue
+=========================  ====================================================
 
 The following table lists the storage of one memory port that is larger
 than a few registers.

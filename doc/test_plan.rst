@@ -81,8 +81,9 @@ host_*                                the host port alone: bursts of every type 
                                       reorder buffer, errors, line ops, uncached pieces, commit hold, reset
 xbar_smoke                            crossbar hash, per-path order, both classes, two-cycle latency
 mem_*                                 memory port: full ID pools, coalescing, read and write errors,
-                                      uncached order, and no idle W cycle inside a burst while WREADY is
-                                      high (every test, with a full-rate run in mem_port_wrate)
+                                      uncached order, isochronous reads taken ahead of waiting normal
+                                      reads (mem_port_iso), and no idle W cycle inside a burst while
+                                      WREADY is high (every test, with a full-rate run in mem_port_wrate)
 slice_*                               the slice alone: random ops, collisions, full MSHR, pending and
                                       write-back pools, ECC in data, tag and state, the review cases
 slice_arrays                          SECDED codecs and the slice arrays against plain models

@@ -982,6 +982,8 @@ offset   name              reset       type  fields
 0x038    ERRLOG_ADDR_HI    0           RO    7:0 address 39:32
 0x03C    ERRLOG_COUNT      0           RW    30:0 count (saturating), 31 overflow, any write clears the log
 0x040    PART_MASK[p]      0xFFFF      RW    15:0 way mask of partition p, at 0x040 + 4p
+0x0C0    BW_CTRL[p]        0           RW    1:0 MODE, 13:2 RATE, 25:16 BURST of partition p,
+                                             at 0x0C0 + 4p (section 17.1)
 =======  ================  ==========  ====  ===========================================
 
 The window registers repeat every 16 bytes, shadow copies at 0x100 + 16w
@@ -1071,6 +1073,10 @@ offset              name                type  fields
 0x900 + 32p + 0x8   PART_HIT_LO/HI      RO    lookups that hit (+0xC high word)
 0x900 + 32p + 0x10  PART_MISS_LO/HI     RO    lookups that missed (+0x14 high word)
 0xA00 + 64c + 8k    CH_CLASS_LO/HI      RO    bursts of class k (0 to 4) on channel c
+0xC00 + 64p + 32m   MEM_RD_LINES_LO/HI  RO    read lines of partition p at memory port m
+                                              (+0x4 high word, section 17.5)
+0xC08 + 64p + 32m   MEM_WR_LINES_LO/HI  RO    write lines of partition p at memory port m
+                                              (+0x4 high word)
 ==================  ==================  ====  ==========================================
 
 14 Reset and initialization
@@ -1372,3 +1378,179 @@ flip one stored bit, so that tests can inject SRAM errors. They are
 ``inject_data_flip(set, way, bit)`` with bit 0 to 575,
 ``inject_tag_flip(set, way, bit)`` and ``inject_state_flip(set, bit)``. In
 hly_llc the slices are reached as ``g_slice[s].u_slice``.
+
+17 Memory bandwidth regulation
+==============================
+
+Each memory port regulates the memory reads and writes of every partition
+with token buckets, so that a partition that misses heavily cannot take the
+memory bandwidth that the other partitions need. Reads of a partition in hard
+mode are held at their sources when its bucket is empty. Writes are never
+held, only ranked, because a held write-back would hold the write-back
+entries that every partition's fills and evictions need, and a regulator must
+never backpressure the stash port.
+
+17.1 Settings
+-------------
+
+Each partition has one BW_CTRL register, and both memory ports apply it, each
+to its own traffic and separately to reads and to writes. The following table
+gives its fields.
+
+=====  =====  ======================================================================
+bits   field  meaning
+=====  =====  ======================================================================
+1:0    MODE   0 off (count only), 1 soft (rank over budget lowest), 2 hard (hold
+              reads over budget, rank writes lowest), 3 reserved
+13:2   RATE   refill of each bucket in 1/4096 line per cycle, 0 to 4095
+25:16  BURST  bucket size in lines, 1 to 1023
+=====  =====  ======================================================================
+
+A BW_CTRL write is checked as a whole and refused with PSLVERR, changing
+nothing, when MODE is 3, when MODE is hard with RATE 0, or when BURST is 0
+with MODE not off, because such a partition would never read again. The reset
+value is 0. Settings may change at any time and act from the cycle after the
+write. A new BURST clamps both buckets at their next update.
+
+17.2 Buckets and charges
+------------------------
+
+Each port keeps a read bucket and a write bucket per partition. A bucket is a
+signed count with 12 fraction bits (BW_COUNT_W = 24 bits in all). Every cycle
+it adds RATE, saturates at BURST, subtracts the lines charged to it in the
+previous cycle, and saturates at a floor of minus (BURST + BW_OVERSHOOT). A
+count may therefore go negative and is repaid by later refill. Buckets count
+in every mode, so a change from off to soft or hard starts from a full or a
+partly used bucket. A partition is over its read (write) budget while its
+read (write) count is zero or below. Reset sets every count to zero.
+
+Charges carry the partition of the traffic they serve. The following table
+gives them.
+
+========================================  ======  =====================================
+event at the port                         bucket  partition
+========================================  ======  =====================================
+AR handshake of a line fill               read    the request that allocated the MSHR
+AR handshake of an uncached read piece    read    the piece's window
+W beat of a write-back (a whole line)     write   the line's tag entry, or the bypass
+                                                  write's request
+AW handshake of an uncached write piece   write   the piece's window, one line whatever
+                                                  its beats and strobes
+========================================  ======  =====================================
+
+Secondary misses merge into their MSHR without a charge. Stash writes
+install into the cache and are not memory requests, and their later
+write-backs are charged to the ring window's partition.
+
+17.3 Holds and ranking
+----------------------
+
+Each port registers three vectors with one bit per partition and sends them
+to the four slices it serves and to its two host ports. The following table
+gives them.
+
+==========  ==============================================================
+vector      bit p is set while
+==========  ==============================================================
+rd_hold     p is in hard mode, over its read budget and no window commit
+            is pending
+rd_low      p is over its read budget and in soft mode, or in hard mode
+            while a commit is pending
+wr_low      p is over its write budget and in soft or hard mode
+==========  ==============================================================
+
+Reads are held at their sources, never at the port. A slice's MSHR send
+arbiter does not select an MSHR while its partition's rd_hold bit is set and
+every request on it, the primary and every parked request, is a host request
+of that partition. An MSHR with a stash request or a request of another
+partition parked on it is exempt, and is sent at once and charged. A host
+port's uncached stream does not send a read piece while the piece's
+partition's rd_hold bit is set, and the stream waits behind it, because
+uncached pieces are strictly ordered. A hard hold outranks the ISO bit. While
+a window commit is pending no read is held, so the commit drain never waits on
+a regulator.
+
+Every other arbiter on the way to memory ranks an over-budget request in a
+lowest group, below the lower group of section 8. This covers rd_low in the
+MSHR send arbiter and the port's read arbiter, and wr_low in the write-back
+buffer's issue and the port's write and coalescing arbiters. A request in
+the lowest group moves to the upper group when it has waited AGE_LIMIT
+cycles, like any other, and an ISO bit does not lift it. Off mode only
+counts.
+
+A request already presented to the port is always taken. The vectors reach
+the sources some cycles after the charge that empties a bucket, so a
+partition can send up to BW_OVERSHOOT (24) lines more than its count allows,
+which the count repays. The bound covers the charge and vector registers and
+the reads that are already past their source's arbiter (the slices' send
+registers, the port's input queues and the uncached piece registers).
+
+17.4 MSHR cap
+-------------
+
+Held fills occupy MSHRs. Each slice counts, per partition, its MSHRs that are
+waiting to send and held, and raises a registered at-cap bit for a partition
+while that count is HOLD_CAP (4) or more. A host port sends no line request
+of that partition to that slice while the bit is set. The port's later
+requests wait behind the held one, as the AXI order of the port requires.
+Other ports and the stash are not held. Requests already past a host port's
+check can still allocate MSHRs: one in each host port's output register, up
+to SRC_DEPTH (2) in each host's crossbar queue, QUEUE_DEPTH (4) in the
+slice's host queue and one in each of the four lookup stages. With one host
+port sending a held partition to a slice, at most HOLD_CAP + 11 = 15 of its
+32 MSHRs are held, which leaves the eight host-reserved MSHRs and nine
+general MSHRs for other traffic. With all four host ports sending one held
+partition to one slice the bound is HOLD_CAP + 20 = 24, which still leaves
+the eight host-reserved MSHRs, and stash requests (full-line writes, which
+take no MSHR when they install) then wait at issue for a general MSHR until
+a held fill is sent.
+
+17.5 Counters
+-------------
+
+Per partition and memory port, the event unit counts the read lines and the
+write lines charged at that port (MEM_RD_LINES and MEM_WR_LINES, 64 bits,
+read through the snapshot of section 12). They count in every mode, exactly
+the charges of section 17.2.
+
+17.6 Progress
+-------------
+
+No write, stash request, commit, maintenance operation or scrub waits on a
+regulator. A held fill of partition p waits at most
+(BURST + BW_OVERSHOOT + F + 1) x 4096 / RATE cycles plus the arbiter bounds,
+where F is the number of held fills of p ahead of it at the port, at most
+four slices times the bound of section 17.4. Host requests of a partition in
+hard mode, and later requests of the same host port, can therefore exceed
+the 4,000-cycle completion bound of section 15, which applies while every
+partition's mode is off or soft. The following table gives the bound for
+some settings, with F at its largest of 96 (four slices with 24 held fills
+each).
+
+======  =====  ==================================
+RATE    BURST  wait of a held fill, in cycles
+======  =====  ==================================
+41      16     13,686 and the arbiter bounds
+410     64     1,848 and the arbiter bounds
+2048    64     370 and the arbiter bounds
+======  =====  ==================================
+
+17.7 Unit ports
+---------------
+
+The following table lists the unit ports that carry the regulation.
+
+==============  ===============================================  ===================================
+unit            port                                             meaning
+==============  ===============================================  ===================================
+hly_mem_port    o_bw_vec (hly_bw_vec_t)                          the three vectors, registered
+hly_mem_port    i_commit_pending                                 a window commit is pending
+hly_mem_port    o_bw_evt (hly_bw_evt_t)                          lines charged this cycle
+hly_slice       i_bw_vec (hly_bw_vec_t)                          vectors of the slice's memory port
+hly_slice       o_at_cap [PARTS]                                 held MSHRs at HOLD_CAP, registered
+hly_host_port   i_at_cap [SLICES][PARTS]                         at-cap bits of every slice
+hly_host_port   i_rd_hold [PARTS]                                rd_hold of the port's memory port
+hly_events      i_bw_evt [MEM_PORTS] (hly_bw_evt_t)              charges of both memory ports
+==============  ===============================================  ===================================
+
+Settings reach every unit in hly_cfg_t.bw.

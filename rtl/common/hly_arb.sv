@@ -11,6 +11,7 @@ module hly_arb
     input  logic                         i_rst_n,
     input  logic [                N-1:0] i_req,
     input  logic [                N-1:0] i_iso,
+    input  logic [                N-1:0] i_low,
     input  age_t                         i_age_limit,
     input  logic                         i_take,
     output logic [                N-1:0] o_gnt,
@@ -28,14 +29,19 @@ module hly_arb
   vec_t upper_mask_nxt;
   vec_t lower_mask_r;
   vec_t lower_mask_nxt;
+  vec_t lowest_mask_r;
+  vec_t lowest_mask_nxt;
   vec_t aged_r;
   vec_t aged_nxt;
 
   vec_t upper_req;
   vec_t lower_req;
+  vec_t lowest_req;
   logic upper_any;
+  logic lower_any;
   vec_t upper_gnt;
   vec_t lower_gnt;
+  vec_t lowest_gnt;
 
   function automatic vec_t lowest_one(vec_t bits);
     return bits & (~bits + vec_t'(1));
@@ -57,12 +63,17 @@ module hly_arb
   // Groups and grant
   // ==========================================================================
 
-  assign upper_req = i_req & (i_iso | aged_r);
-  assign lower_req = i_req & ~upper_req;
-  assign upper_any = (upper_req != '0);
-  assign upper_gnt = rr_pick(upper_req, upper_mask_r);
-  assign lower_gnt = rr_pick(lower_req, lower_mask_r);
-  assign o_gnt     = upper_any ? upper_gnt : lower_gnt;
+  // An over-budget request stays in the lowest group until it ages, even when
+  // it is isochronous
+  assign upper_req  = i_req & ((i_iso & ~i_low) | aged_r);
+  assign lowest_req = i_req & i_low & ~aged_r;
+  assign lower_req  = i_req & ~upper_req & ~lowest_req;
+  assign upper_any  = (upper_req != '0);
+  assign lower_any  = (lower_req != '0);
+  assign upper_gnt  = rr_pick(upper_req, upper_mask_r);
+  assign lower_gnt  = rr_pick(lower_req, lower_mask_r);
+  assign lowest_gnt = rr_pick(lowest_req, lowest_mask_r);
+  assign o_gnt      = upper_any ? upper_gnt : (lower_any ? lower_gnt : lowest_gnt);
 
   always_comb begin
     o_gnt_idx = '0;
@@ -78,13 +89,17 @@ module hly_arb
   // ==========================================================================
 
   always_comb begin
-    upper_mask_nxt = upper_mask_r;
-    lower_mask_nxt = lower_mask_r;
+    upper_mask_nxt  = upper_mask_r;
+    lower_mask_nxt  = lower_mask_r;
+    lowest_mask_nxt = lowest_mask_r;
     if (i_take && upper_any) begin
       upper_mask_nxt = above(o_gnt);
     end
-    if (i_take && !upper_any) begin
+    if (i_take && !upper_any && lower_any) begin
       lower_mask_nxt = above(o_gnt);
+    end
+    if (i_take && !upper_any && !lower_any) begin
+      lowest_mask_nxt = above(o_gnt);
     end
   end
 
@@ -110,16 +125,18 @@ module hly_arb
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      upper_mask_r <= '0;
-      lower_mask_r <= '0;
-      aged_r       <= '0;
+      upper_mask_r  <= '0;
+      lower_mask_r  <= '0;
+      lowest_mask_r <= '0;
+      aged_r        <= '0;
       for (int unsigned idx = 0; idx < N; idx++) begin
         age_r[idx] <= '0;
       end
     end else begin
-      upper_mask_r <= upper_mask_nxt;
-      lower_mask_r <= lower_mask_nxt;
-      aged_r       <= aged_nxt;
+      upper_mask_r  <= upper_mask_nxt;
+      lower_mask_r  <= lower_mask_nxt;
+      lowest_mask_r <= lowest_mask_nxt;
+      aged_r        <= aged_nxt;
       for (int unsigned idx = 0; idx < N; idx++) begin
         age_r[idx] <= age_nxt[idx];
       end
@@ -142,6 +159,10 @@ module hly_arb
 
   a_upper_first :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) upper_any |-> (o_gnt & upper_req) != '0);
+
+  a_lowest_last :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (o_gnt & lowest_req) != '0 |-> !upper_any && !lower_any);
 
   a_take_needs_grant :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_take |-> (o_gnt != '0));

@@ -116,6 +116,7 @@ module hly_mem_coal
       .i_rst_n    (i_rst_n),
       .i_req      (in_valid),
       .i_iso      ('0),
+      .i_low      ('0),
       .i_age_limit(i_cfg.age_limit),
       .i_take     (accept),
       .o_gnt      (in_gnt),

@@ -123,6 +123,7 @@ module hly_mem_rd
       .i_rst_n    (i_rst_n),
       .i_req      (arb_req),
       .i_iso      ('0),
+      .i_low      ('0),
       .i_age_limit(i_cfg.age_limit),
       .i_take     (issue),
       .o_gnt      (arb_gnt),

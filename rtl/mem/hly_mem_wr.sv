@@ -145,6 +145,7 @@ module hly_mem_wr
       .i_rst_n    (i_rst_n),
       .i_req      (aw_req),
       .i_iso      ('0),
+      .i_low      ('0),
       .i_age_limit(i_cfg.age_limit),
       .i_take     (issue),
       .o_gnt      (aw_gnt),

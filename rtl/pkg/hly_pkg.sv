@@ -177,10 +177,51 @@ package hly_pkg;
   } hly_decode_t;
 
   // ==========================================================================
+  // Memory bandwidth regulation
+  // ==========================================================================
+
+  localparam int unsigned BW_RATE_W = 12;  // refill in 1/4096 line per cycle
+  localparam int unsigned BW_BURST_W = 10;  // bucket size in lines
+  localparam int unsigned BW_FRAC_W = 12;
+  localparam int unsigned BW_OVERSHOOT = 24;  // lines, bound of section 17.3
+  localparam int unsigned BW_COUNT_W = 24;  // sign, 11 integer and 12 fraction bits
+  localparam int unsigned BW_WR_CHARGE_W = 2;  // up to two write charges a cycle
+  localparam int unsigned HOLD_CAP = 4;
+
+  typedef enum logic [1:0] {
+    BW_OFF  = 2'd0,
+    BW_SOFT = 2'd1,
+    BW_HARD = 2'd2,
+    BW_RSVD = 2'd3
+  } hly_bw_mode_e;
+
+  typedef struct packed {
+    hly_bw_mode_e            mode;
+    logic [BW_RATE_W-1:0]    rate;
+    logic [BW_BURST_W-1:0]   burst;
+  } hly_bw_cfg_t;
+
+  typedef logic signed [BW_COUNT_W-1:0] bw_count_t;
+
+  // Regulator state sent to the sources, one bit per partition
+  typedef struct packed {
+    logic [PARTS-1:0] rd_hold;
+    logic [PARTS-1:0] rd_low;
+    logic [PARTS-1:0] wr_low;
+  } hly_bw_vec_t;
+
+  // Lines charged in one cycle at one memory port
+  typedef struct packed {
+    logic [PARTS-1:0]                     rd;
+    logic [PARTS-1:0][BW_WR_CHARGE_W-1:0] wr;
+  } hly_bw_evt_t;
+
+  // ==========================================================================
   // Run-time settings from the registers
   // ==========================================================================
 
   typedef struct packed {
+    hly_bw_cfg_t [PARTS-1:0] bw;
     way_mask_t [PARTS-1:0] part_mask;
     logic [RINGS-1:0]      ring_overwrite;
     age_t                  age_limit;

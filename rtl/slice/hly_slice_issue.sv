@@ -376,6 +376,7 @@ module hly_slice_issue
       .i_rst_n    (i_rst_n),
       .i_req      (new_req),
       .i_iso      (new_iso),
+      .i_low      ('0),
       .i_age_limit(i_age_limit),
       .i_take     (new_take),
       .o_gnt      (new_gnt),

@@ -184,6 +184,7 @@ module hly_slice_wbb
       .i_rst_n    (i_rst_n),
       .i_req      (send_req),
       .i_iso      ('0),
+      .i_low      ('0),
       .i_age_limit(i_age_limit),
       .i_take     (send_pick),
       .o_gnt      (send_gnt),

@@ -46,6 +46,7 @@ module tb_arb_check
       .i_rst_n    (i_rst_n),
       .i_req      (req),
       .i_iso      (iso),
+      .i_low      ('0),
       .i_age_limit(age_limit),
       .i_take     (take),
       .o_gnt      (gnt),

@@ -11,9 +11,10 @@ module hly_mem_coal
     localparam int unsigned SL_W   = (NS > 1) ? $clog2(NS) : 1,
     localparam int unsigned SLOT_W = $clog2(SLOTS)
 ) (
-    input logic     i_clk,
-    input logic     i_rst_n,
-    input hly_cfg_t i_cfg,
+    input logic      i_clk,
+    input logic      i_rst_n,
+    input hly_cfg_t  i_cfg,
+    input part_vec_t i_wr_low,
 
     // Slice write-backs
     input  logic        [NS-1:0] i_wr_valid,
@@ -23,6 +24,7 @@ module hly_mem_coal
     // Closed slots to send
     output logic [SLOTS-1:0] o_ready,
     output logic [SLOTS-1:0] o_iso,
+    output logic [SLOTS-1:0] o_low,
 
     // Run of the issued slot
     input  logic                                  i_issue,
@@ -37,6 +39,7 @@ module hly_mem_coal
     input  logic               i_beat,
     input  logic  [SLOT_W-1:0] i_beat_slot,
     input  pos_t               i_beat_pos,
+    output part_t              o_beat_part,
     output line_t              o_beat_data,
     output mask_t              o_beat_mask
 );
@@ -70,12 +73,14 @@ module hly_mem_coal
   pos_vec_t                                slot_valid_nxt[SLOTS];
   pos_vec_t                                slot_pend_nxt [SLOTS];
   pos_vec_t                                slot_iso_r    [SLOTS];
+  part_t       [     LINES-1:0]            slot_part_r   [SLOTS];
   logic        [COALESCE_W-1:0]            slot_timer_r  [SLOTS];
   slice_idx_t  [     LINES-1:0]            slot_slice_r  [SLOTS];
   logic        [     LINES-1:0][WBB_W-1:0] slot_wbb_r    [SLOTS];
 
   logic        [        NS-1:0]            in_valid;
   logic        [        NS-1:0]            in_iso;
+  logic        [        NS-1:0]            in_low;
   hly_mem_wr_t [        NS-1:0]            in_head;
   logic        [        NS-1:0]            in_pop;
   logic        [        NS-1:0]            in_gnt;
@@ -115,6 +120,7 @@ module hly_mem_coal
   always_comb begin
     for (int unsigned slc = 0; slc < NS; slc++) begin
       in_iso[slc] = in_head[slc].iso;
+      in_low[slc] = i_wr_low[in_head[slc].part];
     end
   end
 
@@ -125,7 +131,7 @@ module hly_mem_coal
       .i_rst_n    (i_rst_n),
       .i_req      (in_valid),
       .i_iso      (in_iso),
-      .i_low      ('0),
+      .i_low      (in_low),
       .i_age_limit(i_cfg.age_limit),
       .i_take     (accept),
       .o_gnt      (in_gnt),
@@ -136,11 +142,6 @@ module hly_mem_coal
   assign in_wr    = in_head[in_slice];
   assign in_block = in_wr.la[LA_W-1:2];
   assign in_pos   = in_wr.la[POS_W-1:0];
-
-  // Partition not used here
-  logic unused_part;
-
-  assign unused_part = ^in_wr.part;
 
   // Join the open slot
   always_comb begin
@@ -177,10 +178,17 @@ module hly_mem_coal
   logic                  issue_slot;
   logic                  w_beat;
 
+  // A slot ranks lowest only while every line it has still to send is over budget
+  pos_vec_t line_low[SLOTS];
+
   always_comb begin
     for (int unsigned slot = 0; slot < SLOTS; slot++) begin
+      for (int unsigned pos = 0; pos < LINES; pos++) begin
+        line_low[slot][pos] = i_wr_low[slot_part_r[slot][pos]];
+      end
       o_ready[slot] = (slot_state_r[slot] == SLOT_CLOSED) && (slot_pend_r[slot] != '0);
       o_iso[slot]   = (slot_iso_r[slot] & slot_pend_r[slot]) != '0;
+      o_low[slot]   = (slot_pend_r[slot] & ~line_low[slot]) == '0;
     end
   end
 
@@ -264,6 +272,7 @@ module hly_mem_coal
         slot_slice_r[slot][in_pos] <= in_slice;
         slot_wbb_r[slot][in_pos]   <= in_wr.id;
         slot_iso_r[slot][in_pos]   <= in_wr.iso;
+        slot_part_r[slot][in_pos]  <= in_wr.part;
       end
     end
   end
@@ -294,6 +303,7 @@ module hly_mem_coal
       .i_wmask('1)
   );
 
+  assign o_beat_part = slot_part_r[i_beat_slot][i_beat_pos];
   assign o_beat_data = beat_line.data;
   assign o_beat_mask = beat_line.mask;
 
@@ -318,9 +328,11 @@ module hly_mem_coal
   a_read_write_apart :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) accept && w_beat |-> fill_slot != i_beat_slot);
 
-  // Isochronous write-backs first
+  // Isochronous write-backs first, over-budget ones last
   logic [NS-1:0] in_taken;
   logic [NS-1:0] in_older;
+  logic [NS-1:0] in_up;
+  logic [NS-1:0] in_down;
   int unsigned   in_wait   [NS];
 
   assign in_taken = accept ? in_gnt : '0;
@@ -335,20 +347,27 @@ module hly_mem_coal
     end
   end
 
+  assign in_up   = in_iso & ~in_low;
+  assign in_down = in_low & ~u_in_arb.aged_r;
+
   always_comb begin
     for (int unsigned slc = 0; slc < NS; slc++) begin
-      in_older[slc] = in_valid[slc] && !in_iso[slc] && (in_wait[slc] > in_wait[in_slice]);
+      in_older[slc] = in_valid[slc] && !in_up[slc] && (in_wait[slc] > in_wait[in_slice]);
     end
   end
 
   a_in_iso_first :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      ((in_valid & in_iso) != '0) && ((in_valid & ~in_iso & u_in_arb.aged_r) == '0)
-      |-> (in_gnt & in_iso) != '0);
+      ((in_valid & in_up) != '0) && ((in_valid & ~in_up & u_in_arb.aged_r) == '0)
+      |-> (in_gnt & in_up) != '0);
+
+  a_in_low_last :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (in_gnt & in_down) != '0 |-> (in_valid & ~in_down) == '0);
 
   c_in_iso_before_older :
   cover property (@(posedge i_clk) disable iff (!i_rst_n)
-      accept && ((in_gnt & in_iso) != '0) && (in_older != '0));
+      accept && ((in_gnt & in_up) != '0) && (in_older != '0));
 
   for (genvar slot = 0; slot < SLOTS; slot++) begin : g_slot_check
     a_pend_held :

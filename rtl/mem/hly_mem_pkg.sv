@@ -22,6 +22,7 @@ package hly_mem_pkg;
   typedef logic [BLOCK_LINES-1:0] pos_vec_t;
   typedef logic [POS_W-1:0] pos_t;
   typedef logic [BLOCK_W-1:0] block_t;
+  typedef logic [PARTS-1:0] part_vec_t;
 
   // AR or AW request
   typedef struct packed {
@@ -29,13 +30,19 @@ package hly_mem_pkg;
     pa_t       addr;
     axi_len_t  len;
     axi_size_t size;
+    part_vec_t charge;
   } hly_mem_addr_t;
 
   typedef struct packed {
-    line_t data;
-    mask_t strb;
-    logic  last;
+    line_t     data;
+    mask_t     strb;
+    logic      last;
+    part_vec_t charge;
   } hly_mem_wbeat_t;
+
+  function automatic part_vec_t part_bit(part_t part);
+    return part_vec_t'(1) << part;
+  endfunction
 
   // Uncached ID above the rest
   function automatic mem_id_t unc_id(int unsigned stream);

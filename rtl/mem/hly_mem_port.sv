@@ -14,6 +14,7 @@ module hly_mem_port
     input logic     i_clk,
     input logic     i_rst_n,
     input hly_cfg_t i_cfg,
+    input logic     i_commit_pending,
 
     // Served slices
     input  logic        [NS-1:0] i_rd_valid,
@@ -33,6 +34,10 @@ module hly_mem_port
     output logic         [UNC_STREAMS-1:0] o_unc_ready,
     output logic         [UNC_STREAMS-1:0] o_unc_rsp_valid,
     output hly_unc_rsp_t [UNC_STREAMS-1:0] o_unc_rsp,
+
+    // Bandwidth regulation
+    output hly_bw_vec_t o_bw_vec,
+    output hly_bw_evt_t o_bw_evt,
 
     // AXI4 manager
     output logic                      o_awvalid,
@@ -97,6 +102,29 @@ module hly_mem_port
   assign o_unc_ready = unc_rd_take | unc_wr_take;
 
   // ==========================================================================
+  // Bandwidth regulation
+  // ==========================================================================
+
+  hly_bw_vec_t bw_vec;
+  part_vec_t   rd_charge;
+  part_vec_t   aw_charge;
+  part_vec_t   w_charge;
+
+  hly_mem_bw u_bw (
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_bw            (i_cfg.bw),
+      .i_commit_pending(i_commit_pending),
+      .i_rd_charge     (rd_charge),
+      .i_aw_charge     (aw_charge),
+      .i_w_charge      (w_charge),
+      .o_vec           (bw_vec),
+      .o_evt           (o_bw_evt)
+  );
+
+  assign o_bw_vec = bw_vec;
+
+  // ==========================================================================
   // Read and write halves
   // ==========================================================================
 
@@ -125,6 +153,8 @@ module hly_mem_port
       .o_unc_busy     (unc_rd_busy),
       .o_unc_rsp_valid(unc_rd_rsp_valid),
       .o_unc_rsp      (unc_rd_rsp),
+      .i_rd_low       (bw_vec.rd_low),
+      .o_rd_charge    (rd_charge),
       .o_arvalid      (o_arvalid),
       .i_arready      (i_arready),
       .o_arid         (o_arid),
@@ -162,6 +192,9 @@ module hly_mem_port
       .o_unc_busy     (unc_wr_busy),
       .o_unc_rsp_valid(unc_wr_rsp_valid),
       .o_unc_rsp      (unc_wr_rsp),
+      .i_wr_low       (bw_vec.wr_low),
+      .o_aw_charge    (aw_charge),
+      .o_w_charge     (w_charge),
       .o_awvalid      (o_awvalid),
       .i_awready      (i_awready),
       .o_awid         (o_awid),

@@ -29,6 +29,10 @@ module hly_mem_rd
     output logic         [UNC_STREAMS-1:0] o_unc_rsp_valid,
     output hly_unc_rsp_t [UNC_STREAMS-1:0] o_unc_rsp,
 
+    // Regulation
+    input  part_vec_t i_rd_low,
+    output part_vec_t o_rd_charge,
+
     // AXI4 read channels
     output logic                      o_arvalid,
     input  logic                      i_arready,
@@ -100,6 +104,7 @@ module hly_mem_rd
 
   logic          [       SRCS-1:0]             arb_req;
   logic          [       SRCS-1:0]             arb_iso;
+  logic          [       SRCS-1:0]             arb_low;
   logic          [       SRCS-1:0]             arb_gnt;
   logic          [      ARB_W-1:0]             arb_idx;
   logic                                        ar_push_ready;
@@ -121,9 +126,11 @@ module hly_mem_rd
   always_comb begin
     for (int unsigned slc = 0; slc < NS; slc++) begin
       arb_iso[slc] = i_rd[slc].iso;
+      arb_low[slc] = i_rd_low[i_rd[slc].part];
     end
     for (int unsigned stream = 0; stream < UNC_STREAMS; stream++) begin
       arb_iso[NS+stream] = i_unc[stream].iso;
+      arb_low[NS+stream] = i_rd_low[i_unc[stream].part];
     end
   end
 
@@ -134,7 +141,7 @@ module hly_mem_rd
       .i_rst_n    (i_rst_n),
       .i_req      (arb_req),
       .i_iso      (arb_iso),
-      .i_low      ('0),
+      .i_low      (arb_low),
       .i_age_limit(i_cfg.age_limit),
       .i_take     (issue),
       .o_gnt      (arb_gnt),
@@ -155,15 +162,17 @@ module hly_mem_rd
     ar_entry      = '0;
     ar_entry.size = SIZE_LINE;
     if (int'(arb_idx) < NS) begin
-      ar_entry.id   = mem_id_t'(alloc_id);
-      ar_entry.addr = {i_rd[gnt_slice].la, {LINE_OFF_W{1'b0}}};
+      ar_entry.id     = mem_id_t'(alloc_id);
+      ar_entry.addr   = {i_rd[gnt_slice].la, {LINE_OFF_W{1'b0}}};
+      ar_entry.charge = part_bit(i_rd[gnt_slice].part);
     end
     for (int unsigned stream = 0; stream < UNC_STREAMS; stream++) begin
       if (arb_gnt[NS+stream]) begin
-        ar_entry.id   = unc_id(stream);
-        ar_entry.addr = i_unc[stream].addr;
-        ar_entry.len  = AXI_LEN_W'(i_unc[stream].len);
-        ar_entry.size = i_unc[stream].size;
+        ar_entry.id     = unc_id(stream);
+        ar_entry.addr   = i_unc[stream].addr;
+        ar_entry.len    = AXI_LEN_W'(i_unc[stream].len);
+        ar_entry.size   = i_unc[stream].size;
+        ar_entry.charge = part_bit(i_unc[stream].part);
       end
     end
   end
@@ -189,6 +198,9 @@ module hly_mem_rd
   assign o_arlen   = ar_head.len;
   assign o_arsize  = ar_head.size;
   assign o_arburst = BURST_INCR;
+
+  // One line a read, at AR
+  assign o_rd_charge = (o_arvalid && i_arready) ? ar_head.charge : '0;
 
   always_ff @(posedge i_clk) begin
     if (issue_fill) begin
@@ -515,9 +527,12 @@ module hly_mem_rd
   a_one_error :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0({fill_err, unc_err}));
 
-  // Isochronous reads first
+  // Isochronous reads first, over-budget reads last
   logic [SRCS-1:0] ar_taken;
   logic [SRCS-1:0] ar_older;
+  logic [SRCS-1:0] ar_older_low;
+  logic [SRCS-1:0] ar_up;
+  logic [SRCS-1:0] ar_down;
   int unsigned     ar_wait   [SRCS];
 
   assign ar_taken = issue ? arb_gnt : '0;
@@ -532,20 +547,32 @@ module hly_mem_rd
     end
   end
 
+  assign ar_up   = arb_iso & ~arb_low;
+  assign ar_down = arb_low & ~u_ar_arb.aged_r;
+
   always_comb begin
     for (int unsigned idx = 0; idx < SRCS; idx++) begin
-      ar_older[idx] = arb_req[idx] && !arb_iso[idx] && (ar_wait[idx] > ar_wait[arb_idx]);
+      ar_older[idx]     = arb_req[idx] && !ar_up[idx] && (ar_wait[idx] > ar_wait[arb_idx]);
+      ar_older_low[idx] = arb_req[idx] && ar_down[idx] && (ar_wait[idx] > ar_wait[arb_idx]);
     end
   end
 
   a_ar_iso_first :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      ((arb_req & arb_iso) != '0) && ((arb_req & ~arb_iso & u_ar_arb.aged_r) == '0)
-      |-> (arb_gnt & arb_iso) != '0);
+      ((arb_req & ar_up) != '0) && ((arb_req & ~ar_up & u_ar_arb.aged_r) == '0)
+      |-> (arb_gnt & ar_up) != '0);
+
+  a_ar_low_last :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (arb_gnt & ar_down) != '0 |-> (arb_req & ~ar_down) == '0);
 
   c_ar_iso_before_older :
   cover property (@(posedge i_clk) disable iff (!i_rst_n)
-      issue && ((arb_gnt & arb_iso) != '0) && (ar_older != '0));
+      issue && ((arb_gnt & ar_up) != '0) && (ar_older != '0));
+
+  c_ar_normal_before_older_low :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      issue && ((arb_gnt & ~ar_down) != '0) && (ar_older_low != '0));
 
   for (genvar slc = 0; slc < NS; slc++) begin : g_rd_check
     a_rd_held :

@@ -30,6 +30,11 @@ module hly_mem_wr
     output logic         [UNC_STREAMS-1:0] o_unc_rsp_valid,
     output hly_unc_rsp_t [UNC_STREAMS-1:0] o_unc_rsp,
 
+    // Regulation
+    input  part_vec_t i_wr_low,
+    output part_vec_t o_aw_charge,
+    output part_vec_t o_w_charge,
+
     // AXI4 write channels
     output logic                      o_awvalid,
     input  logic                      i_awready,
@@ -95,6 +100,8 @@ module hly_mem_wr
 
   logic          [      SLOTS-1:0]            slot_ready;
   logic          [      SLOTS-1:0]            slot_iso;
+  logic          [      SLOTS-1:0]            slot_low;
+  part_t                                      beat_part;
   pos_vec_t                                   issue_run;
   block_t                                     issue_block;
   slice_idx_t    [      LINES-1:0]            issue_slice;
@@ -109,6 +116,7 @@ module hly_mem_wr
 
   logic          [    AW_SRCS-1:0]            aw_req;
   logic          [    AW_SRCS-1:0]            aw_iso;
+  logic          [    AW_SRCS-1:0]            aw_low;
   logic          [    AW_SRCS-1:0]            aw_gnt;
   logic                                       aw_push_ready;
   logic                                       job_push_ready;
@@ -135,10 +143,12 @@ module hly_mem_wr
     for (int unsigned slot = 0; slot < SLOTS; slot++) begin
       aw_req[slot] = slot_ready[slot] && id_avail;
       aw_iso[slot] = slot_iso[slot];
+      aw_low[slot] = slot_low[slot];
     end
     for (int unsigned stream = 0; stream < UNC_STREAMS; stream++) begin
       aw_req[SLOTS+stream] = i_unc_valid[stream] && !aw_sent_r[stream] && wait_push_ready[stream];
       aw_iso[SLOTS+stream] = i_unc[stream].iso;
+      aw_low[SLOTS+stream] = i_wr_low[i_unc[stream].part];
     end
   end
 
@@ -149,7 +159,7 @@ module hly_mem_wr
       .i_rst_n    (i_rst_n),
       .i_req      (aw_req),
       .i_iso      (aw_iso),
-      .i_low      ('0),
+      .i_low      (aw_low),
       .i_age_limit(i_cfg.age_limit),
       .i_take     (issue),
       .o_gnt      (aw_gnt),
@@ -198,6 +208,7 @@ module hly_mem_wr
         aw_entry.addr    = i_unc[stream].addr;
         aw_entry.len     = AXI_LEN_W'(i_unc[stream].len);
         aw_entry.size    = i_unc[stream].size;
+        aw_entry.charge  = part_bit(i_unc[stream].part);
         job_entry.stream = 1'b1;
         job_entry.idx    = $bits(job_entry.idx)'(stream);
         job_entry.first  = '0;
@@ -228,6 +239,9 @@ module hly_mem_wr
   assign o_awlen   = aw_head.len;
   assign o_awsize  = aw_head.size;
   assign o_awburst = BURST_INCR;
+
+  // An uncached piece counts one line at AW, whatever its beats
+  assign o_aw_charge = (o_awvalid && i_awready) ? aw_head.charge : '0;
 
   // Burst context by write ID
   wctx_t ctx_r[MEM_WR_IDS];
@@ -271,6 +285,7 @@ module hly_mem_wr
   logic           [ STRM_W-1:0] fetch_idx_r;
   beat_t                        fetch_beat_r;
   logic                         fetch_last_r;
+  part_vec_t                    fetch_charge_r;
 
   // Registered job queue head
   hly_fifo_reg #(
@@ -332,6 +347,7 @@ module hly_mem_wr
       fetch_idx_r    <= job_stream;
       fetch_beat_r   <= wbeat_r;
       fetch_last_r   <= wlast_r;
+      fetch_charge_r <= job_head.stream ? '0 : part_bit(beat_part);
     end
   end
 
@@ -339,7 +355,8 @@ module hly_mem_wr
   assign w_push = fetch_valid_r;
 
   always_comb begin
-    w_entry.last = fetch_last_r;
+    w_entry.last   = fetch_last_r;
+    w_entry.charge = fetch_charge_r;
     if (fetch_stream_r) begin
       w_entry.data = i_unc[fetch_idx_r].data;
       w_entry.strb = i_unc[fetch_idx_r].strb &
@@ -370,6 +387,9 @@ module hly_mem_wr
   assign o_wstrb = w_head.strb;
   assign o_wlast = w_head.last;
 
+  // A write-back counts one line a beat
+  assign o_w_charge = (o_wvalid && i_wready) ? w_head.charge : '0;
+
   // Stream piece leaves source
   always_comb begin
     o_unc_take  = '0;
@@ -389,11 +409,13 @@ module hly_mem_wr
       .i_clk        (i_clk),
       .i_rst_n      (i_rst_n),
       .i_cfg        (i_cfg),
+      .i_wr_low     (i_wr_low),
       .i_wr_valid   (i_wr_valid),
       .i_wr         (i_wr),
       .o_wr_ready   (o_wr_ready),
       .o_ready      (slot_ready),
       .o_iso        (slot_iso),
+      .o_low        (slot_low),
       .i_issue      (issue_slot),
       .i_issue_slot (issue_slot_idx),
       .o_issue_run  (issue_run),
@@ -403,6 +425,7 @@ module hly_mem_wr
       .i_beat       (slot_beat),
       .i_beat_slot  (job_slot),
       .i_beat_pos   (job_pos),
+      .o_beat_part  (beat_part),
       .o_beat_data  (beat_data),
       .o_beat_mask  (beat_mask)
   );
@@ -676,9 +699,11 @@ module hly_mem_wr
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       busy_ids == (INFLIGHT_W + 1)'(inflight_r) - unc_writes + logging_ids);
 
-  // Isochronous writes first
+  // Isochronous writes first, over-budget ones last
   logic        [AW_SRCS-1:0] aw_taken;
   logic        [AW_SRCS-1:0] aw_older;
+  logic        [AW_SRCS-1:0] aw_up;
+  logic        [AW_SRCS-1:0] aw_down;
   int unsigned               aw_wait      [AW_SRCS];
   int unsigned               aw_gnt_wait;
 
@@ -702,18 +727,25 @@ module hly_mem_wr
       end
     end
     for (int unsigned idx = 0; idx < AW_SRCS; idx++) begin
-      aw_older[idx] = aw_req[idx] && !aw_iso[idx] && (aw_wait[idx] > aw_gnt_wait);
+      aw_older[idx] = aw_req[idx] && !aw_up[idx] && (aw_wait[idx] > aw_gnt_wait);
     end
   end
 
+  assign aw_up   = aw_iso & ~aw_low;
+  assign aw_down = aw_low & ~u_aw_arb.aged_r;
+
   a_aw_iso_first :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      ((aw_req & aw_iso) != '0) && ((aw_req & ~aw_iso & u_aw_arb.aged_r) == '0)
-      |-> (aw_gnt & aw_iso) != '0);
+      ((aw_req & aw_up) != '0) && ((aw_req & ~aw_up & u_aw_arb.aged_r) == '0)
+      |-> (aw_gnt & aw_up) != '0);
+
+  a_aw_low_last :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (aw_gnt & aw_down) != '0 |-> (aw_req & ~aw_down) == '0);
 
   c_aw_iso_before_older :
   cover property (@(posedge i_clk) disable iff (!i_rst_n)
-      issue && ((aw_gnt & aw_iso) != '0) && (aw_older != '0));
+      issue && ((aw_gnt & aw_up) != '0) && (aw_older != '0));
 
   a_log_id_busy :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (log_busy != '0) |-> !free_r[log_id]);

@@ -3,6 +3,8 @@
 // ============================================================================
 
 rtl/mem/hly_mem_pkg.sv
+rtl/mem/hly_mem_bw_bucket.sv
+rtl/mem/hly_mem_bw.sv
 rtl/mem/hly_mem_coal.sv
 rtl/mem/hly_mem_rd.sv
 rtl/mem/hly_mem_wr_ack.sv

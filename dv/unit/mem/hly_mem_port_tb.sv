@@ -68,6 +68,9 @@ module hly_mem_port_tb;
   hly_unc_rsp_t [UNC_STREAMS-1:0] unc_rsp;
 
   hly_cfg_t                       cfg;
+  logic                           commit_pending = 1'b0;
+  hly_bw_vec_t                    bw_vec;
+  hly_bw_evt_t                    bw_evt;
   logic                           err_valid;
   hly_err_t                       err;
 
@@ -108,6 +111,7 @@ module hly_mem_port_tb;
       .i_clk          (clk),
       .i_rst_n        (rst_n),
       .i_cfg          (cfg),
+      .i_commit_pending(commit_pending),
       .i_rd_valid     (rd_valid),
       .i_rd           (rd_req),
       .o_rd_ready     (rd_ready),
@@ -123,6 +127,8 @@ module hly_mem_port_tb;
       .o_unc_ready    (unc_ready),
       .o_unc_rsp_valid(unc_rsp_valid),
       .o_unc_rsp      (unc_rsp),
+      .o_bw_vec       (bw_vec),
+      .o_bw_evt       (bw_evt),
       .o_awvalid      (awvalid),
       .i_awready      (awready),
       .o_awid         (awid),
@@ -235,6 +241,7 @@ module hly_mem_port_tb;
     line_t           data;
     mask_t           mask;
     logic            err;
+    part_t           part;
     bit              issued;
     longint unsigned when;
   } line_op_t;
@@ -290,20 +297,25 @@ module hly_mem_port_tb;
       unc_valid <= '0;
     end else begin
       for (int s = 0; s < SERVED; s++) begin
+        bit keep;
+        keep = rd_valid[s] && !rd_ready[s];
         if (rd_valid[s] && rd_ready[s]) begin
           void'(rd_queue[s].pop_front());
         end
         if (wr_valid[s] && wr_ready[s]) begin
           void'(wr_queue[s].pop_front());
         end
-        rd_valid[s] <= rd_queue[s].size() != 0;
+        rd_valid[s] <= keep || (rd_queue[s].size() != 0 && !bw_vec.rd_hold[rd_queue[s][0].part]);
         if (rd_queue[s].size() != 0) rd_req[s] <= rd_queue[s][0];
         wr_valid[s] <= wr_queue[s].size() != 0;
         if (wr_queue[s].size() != 0) wr_req[s] <= wr_queue[s][0];
       end
       for (int u = 0; u < UNC_STREAMS; u++) begin
+        bit keep;
+        keep = unc_valid[u] && !unc_ready[u];
         if (unc_valid[u] && unc_ready[u]) void'(unc_queue[u].pop_front());
-        unc_valid[u] <= unc_queue[u].size() != 0;
+        unc_valid[u] <= keep || (unc_queue[u].size() != 0 &&
+            (unc_queue[u][0].write || !bw_vec.rd_hold[unc_queue[u][0].part]));
         if (unc_queue[u].size() != 0) unc_req[u] <= unc_queue[u][0];
       end
     end
@@ -378,7 +390,7 @@ module hly_mem_port_tb;
   endfunction
 
   // Fill request of line la from its slice
-  task automatic send_fill(la_t la, bit iso = random_iso());
+  task automatic send_fill(la_t la, bit iso = random_iso(), int part = -1);
     int s = local_slice(la);
     int unsigned id;
     line_op_t op;
@@ -391,6 +403,7 @@ module hly_mem_port_tb;
     end
     op.mask = '1;
     op.err = rd_err_block.exists(block_of({la, 6'd0}));
+    op.part = part_t'((part < 0) ? $urandom_range(PARTS - 1) : part);
     op.issued = 1'b0;
     op.when = cycle;
     if (op.err) begin
@@ -403,13 +416,13 @@ module hly_mem_port_tb;
     line_busy[la] = 1'b1;
     req.la = la;
     req.id = MSHR_W'(id);
-    req.part = part_t'($urandom_range(PARTS - 1));
+    req.part = op.part;
     req.iso = iso;
     rd_queue[s].push_back(req);
   endtask
 
   // Write-back of line la with a byte mask; a failed write-back leaves memory unchanged
-  task automatic send_wb(la_t la, mask_t mask, line_t data, bit iso = random_iso());
+  task automatic send_wb(la_t la, mask_t mask, line_t data, bit iso = random_iso(), int part = -1);
     int s = local_slice(la);
     int unsigned id;
     line_op_t op;
@@ -420,6 +433,7 @@ module hly_mem_port_tb;
     op.data = data;
     op.mask = mask;
     op.err = wr_err_block.exists(block_of({la, 6'd0}));
+    op.part = part_t'((part < 0) ? $urandom_range(PARTS - 1) : part);
     op.issued = 1'b0;
     op.when = cycle;
     if (!op.err) begin
@@ -438,7 +452,7 @@ module hly_mem_port_tb;
     req.id = WBB_W'(id);
     req.data = data;
     req.mask = mask;
-    req.part = part_t'($urandom_range(PARTS - 1));
+    req.part = op.part;
     req.iso = iso;
     wr_queue[s].push_back(req);
   endtask
@@ -455,7 +469,7 @@ module hly_mem_port_tb;
 
   // One uncached piece on stream u, inside one 64-byte block
   task automatic send_unc(int u, bit write, logic [PA_W-1:0] addr, int size, int beats, mask_t strb,
-                          line_t data, bit iso = random_iso());
+                          line_t data, bit iso = random_iso(), int part = -1);
     unc_op_t op;
     int first;
     int last;
@@ -466,7 +480,7 @@ module hly_mem_port_tb;
     op.req.tag = tag_t'(unc_tag++);
     op.req.data = data;
     op.req.strb = '0;
-    op.req.part = part_t'(u);
+    op.req.part = part_t'((part < 0) ? $urandom_range(PARTS - 1) : part);
     op.req.iso = iso;
     op.expect_data = '0;
     op.expect_resp = RESP_OKAY;
@@ -643,7 +657,21 @@ module hly_mem_port_tb;
     logic [MEM_STRB_W-1:0] strb;
     logic [MEM_DATA_W-1:0] data;
     bit                    last;
+    int                    part;
   } w_expect_t;
+
+  // Lines charged to each partition: expected from the AXI traffic, and
+  // given by the port's event output
+  longint unsigned exp_rd_lines[PARTS];
+  longint unsigned exp_wr_lines[PARTS];
+  longint unsigned got_rd_lines[PARTS];
+  longint unsigned got_wr_lines[PARTS];
+  logic [PARTS-1:0] rd_evt_expect = '0;
+
+  function automatic void charge_rd(part_t part);
+    exp_rd_lines[part]++;
+    rd_evt_expect[part] = 1'b1;
+  endfunction
 
   axi_txn_t rd_inflight[int][$];
   axi_txn_t wr_inflight[int][$];
@@ -731,6 +759,7 @@ module hly_mem_port_tb;
         end
         note_unc_id(u, int'(arid));
         unc_rd_outstanding[u]++;
+        charge_rd(op.req.part);
         txn.uncached = 1'b1;
         txn.stream   = u;
         rd_inflight[int'(arid)].push_back(txn);
@@ -758,6 +787,7 @@ module hly_mem_port_tb;
       id = fill_line_id[la];
       if (fill_expect[s][id].issued) fail($sformatf("line 0x%0h read twice", la));
       fill_expect[s][id].issued = 1'b1;
+      charge_rd(fill_expect[s][id].part);
     end
     ar_bursts++;
     rd_inflight[int'(arid)].push_back(txn);
@@ -791,8 +821,10 @@ module hly_mem_port_tb;
           for (int lane = first; lane <= last; lane++) beat.strb[lane] = op.req.strb[lane];
           beat.data = op.req.data;
           beat.last = (n == txn.beats - 1);
+          beat.part = -1;
           w_expected.push_back(beat);
         end
+        exp_wr_lines[op.req.part]++;
         note_unc_id(u, int'(awid));
         unc_wr_outstanding[u]++;
         txn.uncached = 1'b1;
@@ -825,6 +857,7 @@ module hly_mem_port_tb;
       beat.strb = '0;
       beat.data = '0;
       beat.last = (n == int'(awlen));
+      beat.part = -1;
       if (wb_line_slice.exists(la)) begin
         s  = wb_line_slice[la];
         id = wb_line_id[la];
@@ -835,6 +868,7 @@ module hly_mem_port_tb;
           beat.hole = 1'b0;
           beat.strb = ack_expect[s][id].mask;
           beat.data = ack_expect[s][id].data;
+          beat.part = int'(ack_expect[s][id].part);
         end
       end
       w_expected.push_back(beat);
@@ -852,6 +886,7 @@ module hly_mem_port_tb;
     while (w_expected.size() != 0 && w_arrived.size() != 0) begin
       expected = w_expected.pop_front();
       seen = w_arrived.pop_front();
+      if (expected.part >= 0) exp_wr_lines[expected.part]++;
       if (seen.last !== expected.last)
         fail($sformatf("WLAST %b, expected %b", seen.last, expected.last));
       if (seen.strb !== expected.strb) begin
@@ -883,7 +918,18 @@ module hly_mem_port_tb;
       wr_inflight.delete();
       w_expected.delete();
       w_arrived.delete();
+      rd_evt_expect = '0;
     end else begin
+      // Read charges one cycle after their AR
+      for (int p = 0; p < PARTS; p++) begin
+        got_rd_lines[p] += longint'(bw_evt.rd[p]);
+        got_wr_lines[p] += longint'(bw_evt.wr[p]);
+      end
+      if (bw_evt.rd !== rd_evt_expect) begin
+        fail($sformatf("read charges %b, expected %b after the last AR", bw_evt.rd, rd_evt_expect));
+      end
+      rd_evt_expect = '0;
+
       // A piece may reach AXI in the cycle it is taken, so take it first
       for (int u = 0; u < UNC_STREAMS; u++) begin
         if (unc_valid[u] && unc_ready[u]) begin
@@ -900,7 +946,7 @@ module hly_mem_port_tb;
         on_aw();
         wr_in_flight++;
       end
-      if (wvalid && wready) w_arrived.push_back('{1'b0, wstrb, wdata, wlast});
+      if (wvalid && wready) w_arrived.push_back('{1'b0, wstrb, wdata, wlast, -1});
       match_w();
       if (rvalid && rready && rlast) begin
         if (rd_inflight.exists(int'(rid)) && rd_inflight[int'(rid)].size() != 0) begin
@@ -1255,10 +1301,14 @@ module hly_mem_port_tb;
     la_t fill_lines  [$];
     int  seen_before;
     int  expected;
+    // Lines are marked busy as they are picked, so that no block is picked twice
     for (int i = 0; i < BLOCKS; i++) begin
       void'(pick_block(lines));
       set_err_block({lines[0], 6'd0}, 1'b1, RESP_SLVERR);
-      for (int k = 0; k < 4; k++) fill_lines.push_back(lines[k]);
+      for (int k = 0; k < 4; k++) begin
+        fill_lines.push_back(lines[k]);
+        line_busy[lines[k]] = 1'b1;
+      end
     end
     for (int u = 0; u < UNC_STREAMS; u++) begin
       for (int block = 0; block < UNC_WRITES / 4; block++) begin
@@ -1385,6 +1435,249 @@ module hly_mem_port_tb;
     $display("iso: done at cycle %0d", cycle);
   endtask
 
+  // ==========================================================================
+  // Regulator model
+  // ==========================================================================
+
+  localparam longint LINE_UNITS = longint'(1) << BW_FRAC_W;
+
+  longint         model_rd        [PARTS];
+  longint         model_wr        [PARTS];
+  longint         lowest_rd       [PARTS];
+  hly_bw_vec_t    model_vec = '0;
+  int unsigned    vec_mismatches = 0;
+  bit [PARTS-1:0] overshoot_watch = '0;
+
+  function automatic longint bucket_step(longint count, int rate, int burst, int lines);
+    longint top = longint'(burst) * LINE_UNITS;
+    longint bottom = -(longint'(burst) + longint'(BW_OVERSHOOT)) * LINE_UNITS;
+    count += longint'(rate);
+    if (count > top) count = top;
+    count -= longint'(lines) * LINE_UNITS;
+    if (count < bottom) count = bottom;
+    return count;
+  endfunction
+
+  // The buckets take the port's own charges, which the AXI monitor checks
+  always @(posedge clk) begin
+    hly_bw_vec_t  next_vec;
+    hly_bw_mode_e mode;
+    bit           rd_over;
+    bit           wr_over;
+    if (!rst_n) begin
+      for (int p = 0; p < PARTS; p++) begin
+        model_rd[p]  = 0;
+        model_wr[p]  = 0;
+        lowest_rd[p] = 0;
+      end
+      model_vec = '0;
+    end else begin
+      if (bw_vec !== model_vec) begin
+        vec_mismatches++;
+        if (vec_mismatches <= 4) begin
+          fail($sformatf(
+               "cycle %0d: rd_hold %b rd_low %b wr_low %b, expected %b %b %b",
+               cycle,
+               bw_vec.rd_hold,
+               bw_vec.rd_low,
+               bw_vec.wr_low,
+               model_vec.rd_hold,
+               model_vec.rd_low,
+               model_vec.wr_low
+               ));
+        end
+      end
+      for (int p = 0; p < PARTS; p++) begin
+        mode    = cfg.bw[p].mode;
+        rd_over = (model_rd[p] <= 0);
+        wr_over = (model_wr[p] <= 0);
+        next_vec.rd_hold[p] = (mode == BW_HARD) && rd_over && !commit_pending;
+        next_vec.rd_low[p] = rd_over && (mode == BW_SOFT || (mode == BW_HARD && commit_pending));
+        next_vec.wr_low[p] = wr_over && (mode == BW_SOFT || mode == BW_HARD);
+        model_rd[p] = bucket_step(model_rd[p], int'(cfg.bw[p].rate), int'(cfg.bw[p].burst),
+                                  int'(bw_evt.rd[p]));
+        model_wr[p] = bucket_step(model_wr[p], int'(cfg.bw[p].rate), int'(cfg.bw[p].burst),
+                                  int'(bw_evt.wr[p]));
+        if (overshoot_watch[p] && model_rd[p] < lowest_rd[p]) lowest_rd[p] = model_rd[p];
+        if (overshoot_watch[p] && model_rd[p] < -longint'(BW_OVERSHOOT) * LINE_UNITS) begin
+          fail($sformatf(
+               "partition %0d: read count %0d/4096 lines, below the overshoot bound",
+               p,
+               model_rd[p]
+               ));
+        end
+      end
+      model_vec = next_vec;
+    end
+  end
+
+  function automatic void check_charges();
+    for (int p = 0; p < PARTS; p++) begin
+      if (got_rd_lines[p] != exp_rd_lines[p] || got_wr_lines[p] != exp_wr_lines[p]) begin
+        fail($sformatf(
+             "partition %0d charged %0d read and %0d write lines, expected %0d and %0d",
+             p,
+             got_rd_lines[p],
+             got_wr_lines[p],
+             exp_rd_lines[p],
+             exp_wr_lines[p]
+             ));
+      end
+    end
+  endfunction
+
+  // Settings change in the cycle after the call, for the port and the model alike
+  task automatic set_bw(int p, hly_bw_mode_e mode, int rate, int burst);
+    hly_bw_cfg_t bw;
+    bw.mode  = mode;
+    bw.rate  = BW_RATE_W'(rate);
+    bw.burst = BW_BURST_W'(burst);
+    cfg.bw[p] <= bw;
+  endtask
+
+  // Read takes while over-budget reads wait beside normal ones
+  bit rank_watch = 1'b0;
+  int unsigned rank_low_taken = 0;
+
+  always @(posedge clk) begin
+    bit normal_waiting;
+    if (rst_n && rank_watch) begin
+      normal_waiting = 1'b0;
+      for (int s = 0; s < SERVED; s++) begin
+        if (rd_valid[s] && !bw_vec.rd_low[rd_req[s].part]) normal_waiting = 1'b1;
+      end
+      for (int u = 0; u < UNC_STREAMS; u++) begin
+        if (unc_valid[u] && !unc_req[u].write && !bw_vec.rd_low[unc_req[u].part])
+          normal_waiting = 1'b1;
+      end
+      for (int s = 0; s < SERVED; s++) begin
+        if (rd_valid[s] && rd_ready[s] && bw_vec.rd_low[rd_req[s].part]) begin
+          rank_low_taken++;
+          if (normal_waiting) begin
+            fail($sformatf("bw: over-budget read of slice %0d taken while a normal read waits", s
+                 ));
+          end
+        end
+      end
+      for (int u = 0; u < UNC_STREAMS; u++) begin
+        if (unc_valid[u] && unc_ready[u] && !unc_req[u].write &&
+            bw_vec.rd_low[unc_req[u].part]) begin
+          rank_low_taken++;
+          if (normal_waiting) begin
+            fail($sformatf(
+                 "bw: over-budget read of stream %0d taken while a normal read waits", u));
+          end
+        end
+      end
+    end
+  end
+
+  // Random fills, write-backs and pieces of every partition
+  task automatic bw_traffic(int count);
+    la_t la;
+    fork
+      begin
+        for (int i = 0; i < count; i++) begin
+          la = pick_line();
+          if ($urandom_range(2) != 0) send_fill(la);
+          else send_wb(la, random_mask(), random_line());
+          if ($urandom_range(2) == 0) @(posedge clk);
+        end
+      end
+      begin
+        for (int i = 0; i < count / 4; i++) begin
+          send_random_unc($urandom_range(UNC_STREAMS - 1), $urandom_range(1));
+          repeat ($urandom_range(3)) @(posedge clk);
+        end
+      end
+    join
+  endtask
+
+  task automatic phase_bw();
+    localparam int unsigned LOW_PART = 4;
+    localparam int unsigned NORMAL_PART = 2;
+    bit done;
+
+    // Steady settings, every hard partition watched for its overshoot
+    u_mem.set_ready_rate(80);
+    u_mem.set_latency_jitter(20);
+    iso_rate = 20;
+    set_bw(0, BW_HARD, 410, 8);
+    set_bw(1, BW_SOFT, 205, 4);
+    set_bw(2, BW_OFF, 1024, 16);
+    set_bw(3, BW_HARD, 2048, 64);
+    set_bw(4, BW_SOFT, 0, 1);
+    set_bw(5, BW_HARD, 100, 2);
+    set_bw(6, BW_OFF, 0, 0);
+    set_bw(7, BW_SOFT, 4095, 1023);
+    overshoot_watch = 8'b0010_1001;
+    bw_traffic(600);
+    wait_drained();
+    overshoot_watch = '0;
+    for (int p = 0; p < PARTS; p++) begin
+      $display("bw: partition %0d read count at least %0d/4096 lines, %0d read and %0d write lines",
+               p, lowest_rd[p], exp_rd_lines[p], exp_wr_lines[p]);
+    end
+
+    // Settings and commits change under traffic
+    done = 1'b0;
+    fork
+      begin
+        bw_traffic(400);
+        done = 1'b1;
+      end
+      begin
+        while (!done) begin
+          int p = $urandom_range(PARTS - 1);
+          case ($urandom_range(3))
+            0: set_bw(p, BW_OFF, $urandom_range(4095), $urandom_range(1023));
+            1: set_bw(p, BW_SOFT, $urandom_range(4095), $urandom_range(1, 16));
+            2: set_bw(p, BW_HARD, $urandom_range(256, 4095), $urandom_range(1, 16));
+            default: commit_pending <= !commit_pending;
+          endcase
+          repeat ($urandom_range(20, 150)) @(posedge clk);
+        end
+      end
+    join
+    for (int p = 0; p < PARTS; p++) set_bw(p, BW_OFF, 0, 0);
+    commit_pending <= 1'b0;
+    wait_drained();
+
+    // Over-budget reads, isochronous and queued first, wait for the normal reads
+    set_bw(LOW_PART, BW_SOFT, 0, 1);
+    iso_rate = 0;
+    u_mem.set_latency_jitter(0);
+    for (int round = 0; round < 2; round++) begin
+      u_mem.set_ready_rate(0);
+      repeat (4) @(posedge clk);
+      for (int k = 0; k < 2; k++) begin
+        for (int s = 0; s < SERVED; s++) begin
+          if (s % 2 == round) send_fill(pick_line_of(s), 1'b1, LOW_PART);
+        end
+        send_unc(round, 1'b0, UNC_BASE + PA_W'(round) * 40'h100_0000 + PA_W'(64 * k), 5, 2, '0, '0,
+                 1'b1, LOW_PART);
+      end
+      repeat (4) @(posedge clk);
+      for (int k = 0; k < 2; k++) begin
+        for (int s = 0; s < SERVED; s++) begin
+          if (s % 2 != round) send_fill(pick_line_of(s), 1'b0, NORMAL_PART);
+        end
+        send_unc(1 - round, 1'b0, UNC_BASE + PA_W'(1 - round) * 40'h100_0000 + PA_W'(64 * k), 5, 2,
+                 '0, '0, 1'b0, NORMAL_PART);
+      end
+      repeat (16) @(posedge clk);
+      rank_watch = 1'b1;
+      u_mem.set_ready_rate(100);
+      wait_drained();
+      rank_watch = 1'b0;
+    end
+    if (rank_low_taken == 0) fail("bw: no over-budget read was taken under the rank check");
+    set_bw(LOW_PART, BW_OFF, 0, 0);
+    repeat (4) @(posedge clk);
+    u_mem.set_ready_rate(100);
+    $display("bw: done at cycle %0d", cycle);
+  endtask
+
   // Phases to run, from +PHASES=name,name (all by default)
   string phases;
   bit mem_errors;
@@ -1497,9 +1790,11 @@ module hly_mem_port_tb;
     if (run_phase("random")) phase_random(3000);
     if (run_phase("storm")) phase_storm();
     if (run_phase("iso")) phase_iso();
+    if (run_phase("bw")) phase_bw();
 
     check_errors_logged();
     check_image();
+    check_charges();
     $display(
         "AXI: %0d read bursts, %0d write bursts of %0d beats, %0d reads and %0d writes at most in flight",
         ar_bursts, aw_bursts, aw_beats_total, ar_max_in_flight, aw_max_in_flight);

@@ -94,6 +94,7 @@ module mem_smoke_tb;
       .i_clk          (clk),
       .i_rst_n        (rst_n),
       .i_cfg          (cfg),
+      .i_commit_pending(1'b0),
       .i_rd_valid     (rd_valid),
       .i_rd           (rd),
       .o_rd_ready     (rd_ready),
@@ -109,6 +110,8 @@ module mem_smoke_tb;
       .o_unc_ready    (unc_ready),
       .o_unc_rsp_valid(unc_rsp_valid),
       .o_unc_rsp      (unc_rsp),
+      .o_bw_vec       (),
+      .o_bw_evt       (),
       .o_awvalid      (awvalid),
       .i_awready      (awready),
       .o_awid         (awid),
@@ -522,6 +525,12 @@ module mem_smoke_tb;
     cfg               = '0;
     cfg.age_limit     = 8'd16;
     cfg.coalesce_wait = 8'd8;
+    // Regulation ranks only, because this bench sends whatever is over budget
+    for (int part = 0; part < PARTS; part++) begin
+      cfg.bw[part].mode  = hly_bw_mode_e'($urandom_range(2, 0));
+      cfg.bw[part].rate  = BW_RATE_W'($urandom_range(2047, 0));
+      cfg.bw[part].burst = BW_BURST_W'($urandom_range(8, 1));
+    end
     rst_n             = 1'b0;
     rd_valid          = '0;
     wr_valid          = '0;

@@ -1269,6 +1269,21 @@ slice input queues. The write arbiter chooses among the closed slots and the
 write pieces of the streams. A closed slot is isochronous while any line
 that it has not yet sent came from an isochronous write-back.
 
+The port's regulator (hly_mem_bw) keeps the buckets of section 17 in
+hly_mem_bw_bucket, one read and one write bucket per partition. Each AR and
+AW queue entry and each W queue entry carries a one-hot partition vector of
+the line it charges, which is zero for write-back bursts at AW and for the
+beats of uncached pieces. The handshake gates that vector into the bucket's
+charge register, so a charge at a handshake in cycle t lowers the count in
+cycle t + 2 and reaches the vectors in cycle t + 3. The charge registers are
+also the event output o_bw_evt, one cycle after the handshake. A slice read
+or uncached read piece is in the lowest group of the read arbiter while
+rd_low is set for its partition. A write-back at the head of a slice input
+queue, and an uncached write piece, are lowest while wr_low is set for
+theirs. A closed slot is lowest only while every line that it has not yet
+sent belongs to a partition with wr_low set, so a line within its budget is
+never held back by the lines it shares a slot with.
+
 Every input of the AXI4 manager ends at a flop or at the handshake logic of a
 queue, and the fill ID lookup, the response decode and the routing to slices
 and streams work from the capture registers. BREADY is computed from
@@ -1282,9 +1297,13 @@ RVALID                     R capture valid, through an AND with RREADY
 RID, RDATA, RRESP, RLAST   R capture register, loaded on the handshake
 BVALID                     B capture valid, through an AND with BREADY
 BID, BRESP                 B capture register, loaded on the handshake
-ARREADY                    read pointer and count of the two-entry AR queue
-AWREADY                    read pointer and count of the two-entry AW queue
-WREADY                     read pointer and count of the W queue
+ARREADY                    read pointer and count of the two-entry AR queue,
+                           and the read charge registers through an AND with
+                           ARVALID and the head entry's partition vector
+AWREADY                    the same for the two-entry AW queue and the write
+                           charge registers
+WREADY                     the same for the W queue and the write charge
+                           registers
 =========================  ====================================================
 
 The following table lists the storage of one memory port that is larger
@@ -1294,8 +1313,8 @@ than a few registers.
 array                                 entries  bits   held in
 ====================================  =======  =====  ==============================
 slot line data and byte mask          32       576    register file (hly_rf_1r1w)
-slice input queues (4 slices)         2 each   614    flops
-W queue                               3        577    flops
+slice input queues (4 slices)         2 each   618    flops
+W queue                               3        585    flops
 write burst context by write ID       64       62     flops
 fill context by fill ID               64       41     flops
 ====================================  =======  =====  ==============================

@@ -1230,6 +1230,23 @@ is held never holds back the others. At the reduced sizes of the MSHR proof
 corrections and visits, and at most 14 cycles in the first 28 cycles from
 reset with them.
 
+A fill or replay is ready while its MSHR holds the fill or a parked request
+and none of its ops is in the pipeline. When the set of a ready MSHR is free
+of ops and corrections, its blocked bit is clear in the same cycle, so a fill
+or replay is on offer and no request or visit can issue. A request or visit
+therefore never enters the set of a ready fill or replay while no correction
+is queued, and the time that such a fill or replay waits behind requests and
+visits is 0 cycles. The test build checks this bound under a request storm
+over two sets with fills returned in bursts (make test, slice_offer_wait).
+
+The line read of an MSHR carries the partition and ISO bit of the MSHR's
+primary request (section 8). A write-back entry that holds a request's own
+bytes carries that request's partition and ISO bit. Such entries come from a
+bypass write, a write in a partition whose mask is empty, a partial write
+over a poisoned line and a write hit whose merge meets an uncorrectable word.
+An entry that holds a line of the data array (an eviction or a clean)
+carries the partition of the line's tag entry with ISO clear.
+
 16.4 Memory port
 ----------------
 

@@ -103,133 +103,126 @@ module hly_slice
   // Interconnect
   // ==========================================================================
 
-  op_t                                        issue_op;
-  payload_t                                   issue_payload;
-  payload_t                                   pend_payload;
-  mshr_vec_t                                  mshr_busy;
-  mshr_vec_t                                  mshr_blocked;
+  op_t                                      issue_op;
+  payload_t                                 issue_payload;
+  payload_t                                 pend_payload;
+  mshr_vec_t                                mshr_busy;
+  mshr_vec_t                                mshr_blocked;
 
-  logic                                       tag_en;
-  logic                                       tag_we;
-  logic           [                   XB-1:0] tag_set;
-  tag_row_t                                   tag_wdata;
-  tag_row_t                                   tag_rdata;
-  logic           [                 WAYS-1:0] tag_single;
-  logic           [                 WAYS-1:0] tag_double;
+  logic                                     tag_en;
+  logic                                     tag_we;
+  logic           [                 XB-1:0] tag_set;
+  tag_row_t                                 tag_wdata;
+  tag_row_t                                 tag_rdata;
+  logic           [               WAYS-1:0] tag_single;
+  logic           [               WAYS-1:0] tag_double;
 
-  logic                                       st_re;
-  logic           [                   XB-1:0] st_rset;
-  logic                                       st_we;
-  logic           [                   XB-1:0] st_wset;
-  hly_set_state_t                             st_wdata;
-  hly_set_state_t                             st_rdata;
-  logic                                       st_single;
-  logic                                       st_double;
+  logic                                     st_re;
+  logic           [                 XB-1:0] st_rset;
+  logic                                     st_we;
+  logic           [                 XB-1:0] st_wset;
+  hly_set_state_t                           st_wdata;
+  hly_set_state_t                           st_rdata;
+  logic                                     st_single;
+  logic                                     st_double;
 
-  logic                                       data_en;
-  logic                                       data_we;
-  logic           [             XB+WAY_W-1:0] data_addr;
-  line_t                                      data_wdata;
-  logic                                       data_rvalid;
-  line_t                                      data_rdata;
-  logic           [                      7:0] data_single;
-  logic           [                      7:0] data_double;
+  logic                                     data_en;
+  logic                                     data_we;
+  logic           [           XB+WAY_W-1:0] data_addr;
+  line_t                                    data_wdata;
+  line_t                                    data_rdata;
+  logic           [         DATA_WORDS-1:0] data_single;
+  logic           [         DATA_WORDS-1:0] data_double;
 
-  mshr_vec_t                                  mshr_valid;
-  la_t                                        mshr_la         [      MSHRS];
-  mshr_vec_t                                  mshr_locked;
-  way_t                                       mshr_lock_way   [      MSHRS];
-  mshr_vec_t                                  mshr_serve_fill;
-  mshr_vec_t                                  mshr_fill_err;
-  mshr_vec_t                                  mshr_install;
-  mshr_vec_t                                  mshr_prim_valid;
-  req_hdr_t                                   mshr_prim       [      MSHRS];
-  mshr_id_t                                   free_gen_id;
-  mshr_id_t                                   free_host_id;
-  logic           [                 MSHR_W:0] free_gen_count;
-  logic           [                 MSHR_W:0] free_host_count;
-  mshr_cmd_t                                  mshr_cmd;
-  logic                                       fill_cand;
-  mshr_id_t                                   fill_id;
-  logic                                       fill_take;
-  logic                                       replay_cand;
-  mshr_id_t                                   replay_id;
-  pend_id_t                                   replay_pend;
-  logic                                       replay_take;
-  req_hdr_t                                   replay_hdr;
-  logic                                       fb_rd;
-  mshr_id_t                                   fb_rd_id;
-  line_t                                      fb_data;
+  mshr_vec_t                                mshr_valid;
+  la_t                                      mshr_la         [      MSHRS];
+  mshr_vec_t                                mshr_locked;
+  way_t                                     mshr_lock_way   [      MSHRS];
+  mshr_vec_t                                mshr_serve_fill;
+  mshr_vec_t                                mshr_fill_err;
+  mshr_vec_t                                mshr_install;
+  mshr_vec_t                                mshr_prim_valid;
+  req_hdr_t                                 mshr_prim       [      MSHRS];
+  mshr_id_t                                 free_gen_id;
+  mshr_id_t                                 free_host_id;
+  logic           [               MSHR_W:0] free_gen_count;
+  logic           [               MSHR_W:0] free_host_count;
+  mshr_cmd_t                                mshr_cmd;
+  logic                                     fill_cand;
+  mshr_id_t                                 fill_id;
+  logic                                     fill_take;
+  logic                                     replay_cand;
+  mshr_id_t                                 replay_id;
+  pend_id_t                                 replay_pend;
+  logic                                     replay_take;
+  req_hdr_t                                 replay_hdr;
+  logic                                     fb_rd;
+  mshr_id_t                                 fb_rd_id;
+  line_t                                    fb_data;
 
-  logic                                       park;
-  req_hdr_t                                   park_hdr;
-  logic                                       pend_wr;
-  pend_id_t                                   pend_wr_id;
-  payload_t                                   pend_wr_payload;
-  pend_id_t                                   park_id;
-  pend_vec_t                                  pend_free;
-  pend_vec_t                                  pend_free_all;
-  logic                                       pend_rd;
-  pend_id_t                                   pend_rd_id;
-  mshr_vec_t                                  mshr_ovl;
-  pend_id_t                                   mshr_ovl_id     [      MSHRS];
-  logic                                       ovl_free;
-  pend_id_t                                   ovl_free_id;
-  mask_t                                      wbb_mask        [WBB_ENTRIES];
-  logic           [                 PEND_W:0] pend_free_count;
+  logic                                     park;
+  req_hdr_t                                 park_hdr;
+  logic                                     pend_wr;
+  pend_id_t                                 pend_wr_id;
+  payload_t                                 pend_wr_payload;
+  pend_id_t                                 park_id;
+  pend_vec_t                                pend_free;
+  pend_vec_t                                pend_free_all;
+  logic                                     pend_rd;
+  pend_id_t                                 pend_rd_id;
+  mshr_vec_t                                mshr_ovl;
+  pend_id_t                                 mshr_ovl_id     [      MSHRS];
+  logic                                     ovl_free;
+  pend_id_t                                 ovl_free_id;
+  mask_t                                    wbb_mask        [WBB_ENTRIES];
+  logic           [               PEND_W:0] pend_free_count;
 
-  wbb_vec_t                                   wbb_valid;
-  wbb_vec_t                                   wbb_flight;
-  wbb_vec_t                                   wbb_full;
-  la_t                                        wbb_la          [WBB_ENTRIES];
-  logic           [                  WBB_W:0] wbb_free_count;
-  wbb_put_t                                   wbb_put;
-  line_t                                      wbb_put_data;
-  wbb_vec_t                                   wbb_pin_send;
-  wbb_vec_t                                   wbb_pin_reuse;
-  logic                                       wbb_rd;
-  wbb_id_t                                    wbb_rd_id;
-  line_t                                      wbb_rd_data;
+  wbb_vec_t                                 wbb_valid;
+  wbb_vec_t                                 wbb_flight;
+  wbb_vec_t                                 wbb_full;
+  la_t                                      wbb_la          [WBB_ENTRIES];
+  logic           [                WBB_W:0] wbb_free_count;
+  wbb_put_t                                 wbb_put;
+  line_t                                    wbb_put_data;
+  wbb_vec_t                                 wbb_pin_send;
+  wbb_vec_t                                 wbb_pin_reuse;
+  logic                                     wbb_rd;
+  wbb_id_t                                  wbb_rd_id;
+  line_t                                    wbb_rd_data;
 
-  logic                                       fix_push;
-  fix_t                                       fix_in;
-  tag_row_t                                   fix_tag_row_in;
-  line_t                                      fix_data_in;
-  logic                                       fix_valid;
-  fix_t                                       fix_head;
-  tag_row_t                                   fix_head_row;
-  line_t                                      fix_head_data;
-  logic                                       fix_take;
-  logic                                       fix_done;
-  logic           [            FIX_DEPTH-1:0] hold_valid;
-  la_t                                        hold_la         [  FIX_DEPTH];
-  logic           [                FIX_W-1:0] fix_free_count;
-  logic                                       scrub_valid;
-  logic                                       scrub_aged;
-  logic           [                   XB-1:0] scrub_set;
-  way_t                                       scrub_way;
-  logic                                       scrub_take;
-  hly_walk_cmd_t                              walk_cmd;
-  logic                                       walk_valid;
-  logic                                       walk_aged;
-  logic           [                   XB-1:0] walk_set;
-  walk_slot_t                                 walk_slot;
-  logic                                       walk_take;
-  logic           [           WALK_SLOTS-1:0] walk_first;
-  way_mask_t                                  walk_mask       [ WALK_SLOTS];
-  walk_res_t                                  walk_res;
+  logic                                     fix_push;
+  fix_t                                     fix_in;
+  tag_row_t                                 fix_tag_row_in;
+  line_t                                    fix_data_in;
+  logic                                     fix_valid;
+  fix_t                                     fix_head;
+  tag_row_t                                 fix_head_row;
+  line_t                                    fix_head_data;
+  logic                                     fix_take;
+  logic                                     fix_done;
+  logic           [          FIX_DEPTH-1:0] hold_valid;
+  la_t                                      hold_la         [  FIX_DEPTH];
+  logic           [              FIX_W-1:0] fix_free_count;
+  logic                                     scrub_valid;
+  logic                                     scrub_aged;
+  logic           [                 XB-1:0] scrub_set;
+  way_t                                     scrub_way;
+  logic                                     scrub_take;
+  hly_walk_cmd_t                            walk_cmd;
+  logic                                     walk_valid;
+  logic                                     walk_aged;
+  logic           [                 XB-1:0] walk_set;
+  walk_slot_t                               walk_slot;
+  logic                                     walk_take;
+  logic           [         WALK_SLOTS-1:0] walk_first;
+  way_mask_t                                walk_mask       [ WALK_SLOTS];
+  walk_res_t                                walk_res;
 
-  logic                                       rsp_push;
-  hly_rsp_t                                   rsp_in;
-  logic                                       rsp_push_ready;
-  logic                                       rsp_mid_valid;
-  hly_rsp_t                                   rsp_mid;
-  logic                                       rsp_mid_ready;
-  logic           [$clog2(RSP_DEPTH/2+1)-1:0] rsp_count_in;
-  logic           [$clog2(RSP_DEPTH/2+1)-1:0] rsp_count_out;
-  logic           [  $clog2(RSP_DEPTH+1)-1:0] rsp_count;
+  logic                                     rsp_push;
+  hly_rsp_t                                 rsp_in;
+  logic           [$clog2(RSP_DEPTH+1)-1:0] rsp_count;
 
-  way_mask_t                                  part_mask       [      PARTS];
+  way_mask_t                                part_mask       [      PARTS];
 
   always_comb begin
     for (int unsigned part = 0; part < PARTS; part++) begin
@@ -396,49 +389,35 @@ module hly_slice
   // Arrays
   // ==========================================================================
 
-  hly_slice_tag_ram #(
+  hly_slice_arrays #(
       .SETS   (SETS),
       .ENTRY_W(ENTRY_W)
-  ) u_tag (
-      .i_clk   (i_clk),
-      .i_en    (tag_en),
-      .i_we    (tag_we),
-      .i_set   (tag_set),
-      .i_wdata (tag_wdata),
-      .o_rdata (tag_rdata),
-      .o_single(tag_single),
-      .o_double(tag_double)
-  );
-
-  hly_slice_state_rf #(
-      .SETS(SETS)
-  ) u_state (
-      .i_clk      (i_clk),
-      .i_rst_n    (i_rst_n),
-      .i_re       (st_re),
-      .i_rset     (st_rset),
-      .o_rdata    (st_rdata),
-      .o_single   (st_single),
-      .o_double   (st_double),
-      .i_we       (st_we),
-      .i_wset     (st_wset),
-      .i_wdata    (st_wdata),
-      .o_init_done(o_init_done)
-  );
-
-  hly_slice_data_ram #(
-      .SETS(SETS)
-  ) u_data (
-      .i_clk   (i_clk),
-      .i_rst_n (i_rst_n),
-      .i_en    (data_en),
-      .i_we    (data_we),
-      .i_addr  (data_addr),
-      .i_wdata (data_wdata),
-      .o_rvalid(data_rvalid),
-      .o_rdata (data_rdata),
-      .o_single(data_single),
-      .o_double(data_double)
+  ) u_arrays (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_tag_en     (tag_en),
+      .i_tag_we     (tag_we),
+      .i_tag_set    (tag_set),
+      .i_tag_wdata  (tag_wdata),
+      .o_tag_rdata  (tag_rdata),
+      .o_tag_single (tag_single),
+      .o_tag_double (tag_double),
+      .i_st_re      (st_re),
+      .i_st_rset    (st_rset),
+      .o_st_rdata   (st_rdata),
+      .o_st_single  (st_single),
+      .o_st_double  (st_double),
+      .i_st_we      (st_we),
+      .i_st_wset    (st_wset),
+      .i_st_wdata   (st_wdata),
+      .o_init_done  (o_init_done),
+      .i_data_en    (data_en),
+      .i_data_we    (data_we),
+      .i_data_addr  (data_addr),
+      .i_data_wdata (data_wdata),
+      .o_data_rdata (data_rdata),
+      .o_data_single(data_single),
+      .o_data_double(data_double)
   );
 
   // ==========================================================================
@@ -548,7 +527,7 @@ module hly_slice
       .o_free_count  (fix_free_count)
   );
 
-  // Entries leave after their replay, or with the overlay of their MSHR
+  // Pending entries freed
   always_comb begin
     pend_free_all = pend_free;
     if (ovl_free) begin
@@ -600,41 +579,16 @@ module hly_slice
   // Response queue
   // ==========================================================================
 
-  // Slots are reserved at issue, so a push always finds room. The queue is
-  // two halves in a row because synthesis takes no flop array over 4,096 bits.
-  hly_fifo #(
-      .T     (hly_rsp_t),
-      .DEPTH (RSP_DEPTH / 2),
-      .BYPASS(1'b1)
-  ) u_rsp_q_in (
-      .i_clk       (i_clk),
-      .i_rst_n     (i_rst_n),
-      .i_push_valid(rsp_push),
-      .i_push_data (rsp_in),
-      .o_push_ready(rsp_push_ready),
-      .o_pop_valid (rsp_mid_valid),
-      .o_pop_data  (rsp_mid),
-      .i_pop_ready (rsp_mid_ready),
-      .o_count     (rsp_count_in)
+  hly_slice_rsp_q u_rsp_q (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_push     (rsp_push),
+      .i_rsp      (rsp_in),
+      .o_rsp_valid(o_rsp_valid),
+      .o_rsp      (o_rsp),
+      .i_rsp_ready(i_rsp_ready),
+      .o_count    (rsp_count)
   );
-
-  hly_fifo #(
-      .T     (hly_rsp_t),
-      .DEPTH (RSP_DEPTH / 2),
-      .BYPASS(1'b1)
-  ) u_rsp_q_out (
-      .i_clk       (i_clk),
-      .i_rst_n     (i_rst_n),
-      .i_push_valid(rsp_mid_valid),
-      .i_push_data (rsp_mid),
-      .o_push_ready(rsp_mid_ready),
-      .o_pop_valid (o_rsp_valid),
-      .o_pop_data  (o_rsp),
-      .i_pop_ready (i_rsp_ready),
-      .o_count     (rsp_count_out)
-  );
-
-  assign rsp_count = rsp_count_in + rsp_count_out;
 
   // ==========================================================================
   // Test hooks
@@ -643,16 +597,16 @@ module hly_slice
 `ifndef SYNTHESIS
   task automatic inject_data_flip(input int unsigned set, input int unsigned way,
                                   input int unsigned bit_idx);
-    u_data.inject_flip(set, way, bit_idx);
+    u_arrays.inject_data_flip(set, way, bit_idx);
   endtask
 
   task automatic inject_tag_flip(input int unsigned set, input int unsigned way,
                                  input int unsigned bit_idx);
-    u_tag.inject_flip(set, way, bit_idx);
+    u_arrays.inject_tag_flip(set, way, bit_idx);
   endtask
 
   task automatic inject_state_flip(input int unsigned set, input int unsigned bit_idx);
-    u_state.inject_flip(set, bit_idx);
+    u_arrays.inject_state_flip(set, bit_idx);
   endtask
 `endif
 
@@ -679,25 +633,13 @@ module hly_slice
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (host_count == '0 || host_valid) && (stash_count == '0 || stash_valid));
 
-  a_rsp_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) rsp_push |-> rsp_push_ready);
-
-  a_rsp_held :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_rsp_valid && !i_rsp_ready |=> o_rsp_valid && $stable(
-      o_rsp
-  ));
-
-  // Every answer belongs to a request taken earlier
+  // No answer without request
   a_answered_once :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) answered_count <= taken_count);
 
   a_no_ready_before_init :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       !o_init_done |-> !o_host_ready && !o_stash_ready);
-
-  a_data_read_returns :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) data_en && !data_we |-> ##3 data_rvalid);
 `endif
 
 endmodule

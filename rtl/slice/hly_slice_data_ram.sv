@@ -5,16 +5,16 @@
 module hly_slice_data_ram #(
     parameter int unsigned SETS = 512
 ) (
-    input  logic                                     i_clk,
-    input  logic                                     i_rst_n,
-    input  logic                                     i_en,
-    input  logic                                     i_we,
-    input  logic           [       $clog2(SETS)+3:0] i_addr,
-    input  hly_pkg::line_t                           i_wdata,
-    output logic                                     o_rvalid,
-    output hly_pkg::line_t                           o_rdata,
-    output logic           [hly_pkg::DATA_WORDS-1:0] o_single,
-    output logic           [hly_pkg::DATA_WORDS-1:0] o_double
+    input  logic                                             i_clk,
+    input  logic                                             i_rst_n,
+    input  logic                                             i_en,
+    input  logic                                             i_we,
+    input  logic           [$clog2(SETS)+hly_pkg::WAY_W-1:0] i_addr,
+    input  hly_pkg::line_t                                   i_wdata,
+    output logic                                             o_rvalid,
+    output hly_pkg::line_t                                   o_rdata,
+    output logic           [        hly_pkg::DATA_WORDS-1:0] o_single,
+    output logic           [        hly_pkg::DATA_WORDS-1:0] o_double
 );
 
   localparam int unsigned WORD_W = hly_pkg::DATA_WORD_W;
@@ -122,7 +122,8 @@ module hly_slice_data_ram #(
   // ==========================================================================
 
 `ifndef SYNTHESIS
-  task automatic inject_flip(input int unsigned set, input int unsigned way, input int unsigned bit_idx);
+  task automatic inject_flip(input int unsigned set, input int unsigned way,
+                             input int unsigned bit_idx);
     assert (set < SETS && way < hly_pkg::WAYS && bit_idx < STORE_W)
     else $error("hly_slice_data_ram: flip (%0d, %0d, %0d) out of range", set, way, bit_idx);
     u_sram.inject_flip(set * hly_pkg::WAYS + way, bit_idx);

@@ -78,7 +78,7 @@ module hly_slice_decide
     return la;
   endfunction
 
-  // A range whose first line lies above its last wraps through the top
+  // Ranges may wrap
   function automatic logic in_range(la_t la, la_t first, la_t last);
     logic above;
     logic below;
@@ -136,7 +136,7 @@ module hly_slice_decide
   assign sec_miss = i_mshr_hit && !(i_op_replay && i_mshr_hit_id == i_op_mshr);
   assign serve_fill = i_op_replay && i_mshr_serve_fill[i_op_mshr];
 
-  // Uncorrectable tags drop their ways, an uncorrectable state word the whole set
+  // Lost ways and sets
   always_comb begin
     st_read    = i_st_double ? '0 : i_st_rdata;
     lost_dirty = i_st_double;
@@ -244,8 +244,7 @@ module hly_slice_decide
     end
   end
 
-  // Write-back buffer state of the line. The newest entry holds every byte
-  // of the line that the buffer still owes memory.
+  // Write-back buffer state
   always_comb begin
     wlive         = i_wmatch & i_wbb_valid;
     newest_ok     = wlive[i_newest];
@@ -255,19 +254,20 @@ module hly_slice_decide
 
   // Op decision
   always_comb begin
-    o_dec           = '0;
-    o_dec.wmatch    = wlive;
-    o_dec.err_tag   = lost_dirty && (i_op_kind != KIND_FIX);
-    o_dec.victim_la = line_of(i_tag_rdata[la_way][TAG_BITS-1:0], set3);
-    o_st_new        = st_base;
-    o_tag_new       = i_tag_rdata;
-    o_cmd           = '0;
-    o_cmd.id        = i_op_mshr;
-    o_cmd.la        = i_op_la;
-    o_cmd.prim      = i_op_hdr;
-    o_dec.wbb_id    = i_newest;
-    o_park          = 1'b0;
-    o_alloc_host    = i_op_host_pool;
+    o_dec             = '0;
+    o_dec.wmatch      = wlive;
+    o_dec.err_tag     = lost_dirty && (i_op_kind != KIND_FIX);
+    o_dec.victim_la   = line_of(i_tag_rdata[la_way][TAG_BITS-1:0], set3);
+    o_dec.victim_part = part_t'(i_tag_rdata[la_way][ENTRY_W-1:TAG_BITS]);
+    o_st_new          = st_base;
+    o_tag_new         = i_tag_rdata;
+    o_cmd             = '0;
+    o_cmd.id          = i_op_mshr;
+    o_cmd.la          = i_op_la;
+    o_cmd.prim        = i_op_hdr;
+    o_dec.wbb_id      = i_newest;
+    o_park            = 1'b0;
+    o_alloc_host      = i_op_host_pool;
 
     if (i_op_valid && i_op_kind == KIND_LOOKUP) begin
       o_dec.evt.part = i_op_hdr.part;
@@ -318,7 +318,7 @@ module hly_slice_decide
                 o_st_new[hit_way].rrpv = '0;
               end
             end else if (st_base[hit_way].poison) begin
-              // Partial write over poison: drop the line, keep only the new bytes
+              // Partial write over poison
               o_dec.put_req           = 1'b1;
               o_dec.wbb_load          = newest_flight;
               o_dec.wbb_older         = newest_flight;
@@ -326,8 +326,7 @@ module hly_slice_decide
               o_st_new[hit_way].valid = 1'b0;
               o_st_new[hit_way].dirty = 1'b0;
             end else begin
-              // The payload takes the bytes of an older write-back in flight
-              // under its own, for a put should the line turn out unreadable
+              // Partial write hit
               o_dec.data_rd           = 1'b1;
               o_dec.ecc_chk           = 1'b1;
               o_dec.data_wr           = 1'b1;
@@ -343,7 +342,7 @@ module hly_slice_decide
         endcase
       end else if (is_read_op(i_op_hdr.op)) begin
         if (serve_fill && i_op_hdr.op != OP_CONSUME) begin
-          // Fill that installed nothing answers the parked reads
+          // Answer from fill data
           o_dec.rsp     = 1'b1;
           o_dec.rsp_src = RSP_FB;
           o_dec.rsp_err = i_mshr_fill_err[i_op_mshr];
@@ -361,7 +360,7 @@ module hly_slice_decide
           o_cmd.prim_valid = 1'b1;
           o_cmd.install    = (i_op_hdr.op == OP_READ) && (part_mask != '0);
 
-          // Partial entries of the line overlay their bytes on the fill
+          // Overlay partial entries
           if (newest_ok) begin
             o_dec.wbb_load = 1'b1;
             o_dec.ovl_park = 1'b1;
@@ -485,7 +484,7 @@ module hly_slice_decide
     o_cmd.stop_fill = i_op_valid && i_op_kind == KIND_LOOKUP &&
         i_op_replay && !sec_miss && o_dec.rsp_src != RSP_FB;
 
-    // Tag corrections ride on installs, others queue a rewrite
+    // Tag corrections
     o_dec.fix_tag = i_op_valid && i_op_tag_rd && !o_dec.tag_wr &&
         ((i_tag_single & read_valid) != '0);
     o_dec.st_wr = i_op_valid && (o_st_new != st_read || i_st_single || i_st_double ||

@@ -37,7 +37,7 @@ module hly_slice_fix
   logic                               issued_r;
   logic                               store;
 
-  // Every op that may push took a free entry at issue
+  // Room reserved at issue
   assign store = i_push;
 
   always_comb begin

@@ -263,7 +263,7 @@ module hly_slice_issue
     scrub_op.tag_rd = 1'b1;
     scrub_op.data_early = 1'b1;
 
-    // A visit reads a dirty way for its write-back in the early data slot
+    // Maintenance visit
     walk_op = '0;
     walk_op.valid = 1'b1;
     walk_op.kind = KIND_WALK;
@@ -278,7 +278,7 @@ module hly_slice_issue
   // Admission checks
   // ==========================================================================
 
-  // Candidates: correction, fill, replay, host, stash, scrub, walk
+  // Candidates in priority order
   localparam int unsigned CANDS = 7;
   localparam int unsigned C_FIX = 0;
   localparam int unsigned C_FILL = 1;
@@ -363,7 +363,7 @@ module hly_slice_issue
   // Priority and the host/stash arbiter
   // ==========================================================================
 
-  // Walk and scrub yield to traffic until they have waited the age limit
+  // Aged visits first
   assign new_req  = (i_enable && !fix_ok && !fill_ok && !replay_ok && !(walk_ok && i_walk_aged) &&
                      !(scrub_ok && i_scrub_aged)) ? {stash_ok, host_ok} : 2'b00;
   assign new_iso = {i_stash_req.iso, i_host_req.iso};
@@ -422,7 +422,7 @@ module hly_slice_issue
         o_payload   = '{mask: i_host_req.mask, data: i_host_req.data};
       end
 
-      // Host reads take the reserved pool first and leave the rest to others
+      // Host read pool first
       use_host           = issue_op.rsv_mshr && issue_op.host_pool && host_pool_ok;
       use_gen            = issue_op.rsv_mshr && !use_host;
       issue_op.host_pool = use_host;
@@ -559,7 +559,7 @@ module hly_slice_issue
       {o_fix_take, o_fill_take, o_replay_take, o_host_take, o_stash_take, o_scrub_take, o_walk_take}
   ));
 
-  // No two ops of one set in the pipeline, except a correction behind its own lookup
+  // Set interlock check
   logic issue_set_free;
 
   always_comb begin

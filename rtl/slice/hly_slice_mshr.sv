@@ -81,6 +81,7 @@ module hly_slice_mshr
   pend_id_t    tail_nxt       [       MSHRS];
   pend_id_t    next_r         [PEND_ENTRIES];
 
+  mshr_vec_t   iso;
   mshr_vec_t   send_req;
   mshr_vec_t   fill_req;
   mshr_vec_t   replay_req;
@@ -128,6 +129,7 @@ module hly_slice_mshr
   // the round-robin pointer passes it and the others are offered.
   always_comb begin
     for (int unsigned idx = 0; idx < MSHRS; idx++) begin
+      iso[idx] = prim_r[idx].iso;
       send_req[idx] = valid_r[idx] && (state_r[idx] == MS_SEND);
       fill_req[idx] = valid_r[idx] && (state_r[idx] == MS_FILLED) && !i_busy[idx] &&
           !i_blocked[idx];
@@ -142,7 +144,7 @@ module hly_slice_mshr
       .i_clk      (i_clk),
       .i_rst_n    (i_rst_n),
       .i_req      (fill_req),
-      .i_iso      ('0),
+      .i_iso      (iso),
       .i_age_limit(i_age_limit),
       .i_take     (i_fill_take),
       .o_gnt      (fill_gnt),
@@ -155,7 +157,7 @@ module hly_slice_mshr
       .i_clk      (i_clk),
       .i_rst_n    (i_rst_n),
       .i_req      (replay_req),
-      .i_iso      ('0),
+      .i_iso      (iso),
       .i_age_limit(i_age_limit),
       .i_take     (i_replay_take),
       .o_gnt      (replay_gnt),
@@ -178,7 +180,7 @@ module hly_slice_mshr
       .i_clk      (i_clk),
       .i_rst_n    (i_rst_n),
       .i_req      (send_req),
-      .i_iso      ('0),
+      .i_iso      (iso),
       .i_age_limit(i_age_limit),
       .i_take     (send_load),
       .o_gnt      (send_gnt),
@@ -197,8 +199,10 @@ module hly_slice_mshr
 
   always_ff @(posedge i_clk) begin
     if (send_load) begin
-      rd_r.la <= la_r[send_id];
-      rd_r.id <= send_id;
+      rd_r.la   <= la_r[send_id];
+      rd_r.id   <= send_id;
+      rd_r.part <= prim_r[send_id].part;
+      rd_r.iso  <= prim_r[send_id].iso;
     end
   end
 
@@ -250,7 +254,7 @@ module hly_slice_mshr
       locked_nxt[i_cmd.id]     = 1'b0;
     end
 
-    // Fill op done: replay the parked list, or retire
+    // Fill op done
     if (i_cmd.fill_done) begin
       state_nxt[i_cmd.id]      = MS_REPLAY;
       locked_nxt[i_cmd.id]     = i_cmd.install;
@@ -263,7 +267,7 @@ module hly_slice_mshr
       end
     end
 
-    // The first replay not answered from the fill data ends that service
+    // End of fill service
     if (i_cmd.stop_fill) begin
       serve_fill_nxt[i_cmd.id] = 1'b0;
     end
@@ -404,7 +408,7 @@ module hly_slice_mshr
       (i_cmd.arm || i_cmd.park || i_cmd.pop || i_cmd.fill_done) && !i_cmd.alloc |->
       valid_r[i_cmd.id]);
 
-  // An overlay kept from a popped head is the entry's new overlay
+  // Kept overlay re-arms
   a_keep_rearms :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_cmd.keep |-> i_cmd.pop && i_cmd.arm && i_cmd.ovl && (i_cmd.ovl_id == head_r[i_cmd.id]));
@@ -415,6 +419,36 @@ module hly_slice_mshr
   a_fill_done_filled :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_cmd.fill_done |-> state_r[i_cmd.id] == MS_FILLED);
+
+  // Isochronous entries first
+  a_send_iso_first :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (send_req & iso) != '0 |-> iso[send_id] || u_send_arb.aged_r[send_id]);
+
+  a_fill_iso_first :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (fill_req & iso) != '0 |-> iso[o_fill_id] || u_fill_arb.aged_r[o_fill_id]);
+
+  a_replay_iso_first :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (replay_req & iso) != '0 |-> iso[o_replay_id] || u_replay_arb.aged_r[o_replay_id]);
+
+  c_send_iso_passes :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      send_load && iso[send_id] && (send_req & ~iso) != '0);
+
+  c_fill_iso_passes :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_fill_take && iso[o_fill_id] && (fill_req & ~iso) != '0);
+
+  c_replay_iso_passes :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_replay_take && iso[o_replay_id] && (replay_req & ~iso) != '0);
+
+  a_mem_rd_class :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      send_load |=> o_mem_rd.part == prim_r[o_mem_rd.id].part &&
+      o_mem_rd.iso == prim_r[o_mem_rd.id].iso);
 
   // One MSHR per line
   for (genvar idx_a = 0; idx_a < MSHRS; idx_a++) begin : g_one_per_line

@@ -71,7 +71,7 @@ module hly_slice_pend
 
   assign o_rd_hdr = hdr_r[i_hdr_id];
 
-  // The payload is written one cycle after its entry is taken
+  // Payload a cycle later
   hly_rf_1r1w #(
       .WIDTH   ($bits(payload_t)),
       .DEPTH   (PEND_ENTRIES),

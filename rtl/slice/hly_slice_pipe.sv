@@ -44,13 +44,13 @@ module hly_slice_pipe
     input  logic                    i_st_double,
 
     // Data RAM
-    output logic                 o_data_en,
-    output logic                 o_data_we,
-    output logic  [XB+WAY_W-1:0] o_data_addr,
-    output line_t                o_data_wdata,
-    input  line_t                i_data_rdata,
-    input  logic  [         7:0] i_data_single,
-    input  logic  [         7:0] i_data_double,
+    output logic                   o_data_en,
+    output logic                   o_data_we,
+    output logic  [  XB+WAY_W-1:0] o_data_addr,
+    output line_t                  o_data_wdata,
+    input  line_t                  i_data_rdata,
+    input  logic  [DATA_WORDS-1:0] i_data_single,
+    input  logic  [DATA_WORDS-1:0] i_data_double,
 
     // MSHRs and fill buffer
     input  mshr_vec_t i_mshr_valid,
@@ -143,7 +143,7 @@ module hly_slice_pipe
   logic      ecc_bad;
   logic      ecc_fixed;
 
-  // Stage records move every cycle, and reset clears their valid bits
+  // Stage records
   always_ff @(posedge i_clk) begin
     op_r[1] <= i_op;
     for (int unsigned stage = 2; stage <= ST_LAST; stage++) begin
@@ -174,7 +174,7 @@ module hly_slice_pipe
   // Stage 1: array reads and MSHR search
   // ==========================================================================
 
-  // An op allocates in its partition's mask as it stood at issue
+  // Partition mask at issue
   way_mask_t part_mask1_r;
   way_mask_t part_mask2_r;
   way_mask_t part_mask3_r;
@@ -234,7 +234,7 @@ module hly_slice_pipe
     end
   end
 
-  // Newest entry of the line: the waiting one, else the one in flight
+  // Newest entry of line
   always_comb begin
     wwait_s2  = wmatch_s2 & ~i_wbb_flight;
     newest_s2 = '0;
@@ -361,7 +361,7 @@ module hly_slice_pipe
     end
   end
 
-  // A new overlay takes the op's reserved entry, a replay keeps its own
+  // Overlay entry choice
   assign o_park     = op_r[ST_WRITE].valid &&
       (park4_r || (dec_r[ST_WRITE].ovl_park && !op_r[ST_WRITE].replay));
   assign o_park_hdr = op_r[ST_WRITE].hdr;
@@ -386,7 +386,7 @@ module hly_slice_pipe
         i_park_id;
   end
 
-  // Tag RAM: reads in stage 1, writes in stage 4
+  // Tag RAM ports
   always_comb begin
     o_tag_en    = 1'b0;
     o_tag_we    = 1'b0;
@@ -421,7 +421,7 @@ module hly_slice_pipe
     end
   end
 
-  // Array events of stage 4, data ECC events of stage 7
+  // Array and ECC events
   always_comb begin
     o_evt = '0;
     if (op_r[ST_WRITE].valid) begin
@@ -440,7 +440,7 @@ module hly_slice_pipe
   assign o_fb_rd = op_r[ST_BUF_RD].valid && dec_r[ST_BUF_RD].fb_rd;
   assign o_fb_rd_id = op_r[ST_BUF_RD].mshr;
 
-  // Newest entry of the line, read in stage 3 and used in stage 5
+  // Newest entry read
   assign o_wbb_rd    = op_r[ST_DECIDE].valid && op_r[ST_DECIDE].kind == KIND_LOOKUP &&
       (wmatch3_r != '0);
   assign o_wbb_rd_id = newest3_r;
@@ -526,13 +526,15 @@ module hly_slice_pipe
     endcase
   end
 
-  // Write-back buffer put: a dirty victim, or the bytes of a write
+  // Write-back buffer put
   always_comb begin
     o_wbb_put      = '0;
     o_wbb_put_data = pay7.data;
     put_match      = dec_r[ST_RSP].put_req ? dec_r[ST_RSP].wmatch : vmatch_r[ST_RSP];
     o_wbb_put.la   = dec_r[ST_RSP].put_req ? op_r[ST_RSP].la : dec_r[ST_RSP].victim_la;
     o_wbb_put.mask = pay7.mask;
+    o_wbb_put.part = dec_r[ST_RSP].put_req ? op_r[ST_RSP].hdr.part : dec_r[ST_RSP].victim_part;
+    o_wbb_put.iso  = dec_r[ST_RSP].put_req && op_r[ST_RSP].hdr.iso;
     if (dec_r[ST_RSP].evict) begin
       o_wbb_put_data = i_data_rdata;
       o_wbb_put.mask = '1;
@@ -545,10 +547,12 @@ module hly_slice_pipe
     if (ecc_bad && dec_r[ST_RSP].wr_src == WR_MERGE) begin
       put_match      = dec_r[ST_RSP].wmatch;
       o_wbb_put.la   = op_r[ST_RSP].la;
+      o_wbb_put.part = op_r[ST_RSP].hdr.part;
+      o_wbb_put.iso  = op_r[ST_RSP].hdr.iso;
       o_wbb_put_data = pay7.data;
     end
 
-    // An entry matched earlier may have been freed and taken by another line
+    // Entry still same line
     for (int unsigned idx = 0; idx < WBB_ENTRIES; idx++) begin
       put_same[idx] = i_wbb_valid[idx] && (i_wbb_la[idx] == o_wbb_put.la);
     end
@@ -586,7 +590,7 @@ module hly_slice_pipe
     end
   end
 
-  // Corrections: rewrite a corrected tag row or line, poison an unreadable line
+  // Correction queue push
   tag_row_t tag_fix4_r;
   tag_row_t tag_fix5_r;
   tag_row_t tag_fix6_r;
@@ -707,7 +711,7 @@ module hly_slice_pipe
   a_alloc_reserved :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_mshr_cmd.alloc |-> op_r[ST_WRITE].rsv_mshr);
 
-  // A line is valid in at most one way, and an install goes where its line is not
+  // One way per line
   logic install4;
 
   assign install4 = op_r[ST_WRITE].valid && dec_r[ST_WRITE].tag_wr &&

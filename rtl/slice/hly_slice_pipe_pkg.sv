@@ -119,6 +119,8 @@ package hly_slice_pipe_pkg;
     wbb_id_t older;
     la_t     la;
     mask_t   mask;
+    part_t   part;
+    logic    iso;
   } wbb_put_t;
 
   // Queued correction write
@@ -130,7 +132,7 @@ package hly_slice_pipe_pkg;
     la_t  la;
   } fix_t;
 
-  // Outcome of one walker visit, returned to the walker from the write stage
+  // Walker visit outcome
   typedef struct packed {
     logic           valid;
     walk_slot_t     slot;
@@ -165,6 +167,7 @@ package hly_slice_pipe_pkg;
     wr_src_e        wr_src;
     logic           evict;
     la_t            victim_la;
+    part_t          victim_part;
     logic           put_req;
     logic           fb_rd;
     logic           wbb_load;

@@ -23,7 +23,7 @@ package hly_slice_pkg;
   // SECDED sizing
   // ==========================================================================
 
-  // Check bits of a Hsiao code: the smallest P with 2^(P-1) >= DATA_W + P
+  // Hsiao check bits
   function automatic int unsigned secded_bits(int unsigned data_w);
     int unsigned check_w;
     check_w = 2;

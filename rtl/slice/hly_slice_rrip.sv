@@ -71,7 +71,7 @@ module hly_slice_rrip
   // ==========================================================================
 
 `ifndef SYNTHESIS
-  // Victim inside the allowed ways, with its RRPV at the maximum after ageing
+  // Victim in allowed ways
   always_comb begin
     if (o_found && !$isunknown({i_allowed, i_state}) && !$isunknown(o_way)) begin
       a_victim_allowed : assert final (i_allowed[o_way]);

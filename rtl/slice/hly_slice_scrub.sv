@@ -27,7 +27,7 @@ module hly_slice_scrub
   logic [     XB-1:0] set_r;
   logic [  WAY_W-1:0] way_r;
 
-  // A visit falls due every interval cycles and waits for an issue slot
+  // Visit due each interval
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       wait_r <= '0;

@@ -72,7 +72,7 @@ module hly_slice_state_rf #(
   // Write port
   // ==========================================================================
 
-  // The walk writes zero data, whose code word is all zeros (every way invalid).
+  // Initial walk writes zero
   always_comb begin
     if (init_done_r) begin
       write_en   = i_we;

@@ -28,7 +28,7 @@ module hly_slice_tag_ram #(
   // Encode, store, decode
   // ==========================================================================
 
-  // Way w at bits [w*CODE_W +: CODE_W]
+  // Way layout in row
   for (genvar way = 0; way < WAYS; way++) begin : g_way
     hly_secded_enc #(
         .DATA_W(ENTRY_W)

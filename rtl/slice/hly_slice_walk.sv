@@ -99,8 +99,7 @@ module hly_slice_walk
   // Slot choice
   // ==========================================================================
 
-  // A slot is offered once its last visit has left the set interlock and no
-  // way of its set is locked for replays
+  // Slot ready to offer
   always_comb begin
     for (int unsigned slot = 0; slot < WALK_SLOTS; slot++) begin
       ready[slot] = slot_valid_r[slot] && !slot_fly_r[slot] && slot_cool_r[slot] == '0 &&
@@ -166,7 +165,7 @@ module hly_slice_walk
       age_nxt = age_r + age_t'(1);
     end
 
-    // Outcome: the set is finished when no way is left to visit
+    // Visit outcome
     if (i_res.valid && slot_fly_r[i_res.slot]) begin
       slot_fly_nxt[i_res.slot]   = 1'b0;
       slot_first_nxt[i_res.slot] = 1'b0;
@@ -281,7 +280,7 @@ module hly_slice_walk
 
   int unsigned visits[WALK_SLOTS];
 
-  // Visits of the set each slot holds, counted from its assignment
+  // Visits per slot
   always_ff @(posedge i_clk) begin
     for (int unsigned slot = 0; slot < WALK_SLOTS; slot++) begin
       if (!i_rst_n || i_start) begin

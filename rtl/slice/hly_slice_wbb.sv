@@ -41,6 +41,8 @@ module hly_slice_wbb
   wbb_id_t                  older_r         [WBB_ENTRIES];
   la_t                      la_r            [WBB_ENTRIES];
   mask_t                    mask_r          [WBB_ENTRIES];
+  part_t                    part_r          [WBB_ENTRIES];
+  wbb_vec_t                 iso_r;
 
   wbb_id_t                  new_id;
   wbb_id_t                  put_id;
@@ -91,7 +93,7 @@ module hly_slice_wbb
     end
   end
 
-  // The older entry may have taken its acknowledgement since the lookup
+  // Older entry still live
   assign older_live = i_put.older_valid && valid_r[i_put.older] && flight_r[i_put.older] &&
       !acked[i_put.older] && (la_r[i_put.older] == i_put.la);
 
@@ -138,6 +140,8 @@ module hly_slice_wbb
         mask_r[put_id]  <= i_put.mask;
         la_r[put_id]    <= i_put.la;
         older_r[put_id] <= i_put.older;
+        part_r[put_id]  <= i_put.part;
+        iso_r[put_id]   <= i_put.iso;
       end
     end
   end
@@ -146,7 +150,7 @@ module hly_slice_wbb
   // Line data
   // ==========================================================================
 
-  // Lookups take the read port, and the sender waits for a free cycle
+  // Read port sharing
   assign rf_re    = i_rd || send_pick;
   assign rf_raddr = i_rd ? i_rd_id : send_id;
 
@@ -183,7 +187,7 @@ module hly_slice_wbb
       .i_clk      (i_clk),
       .i_rst_n    (i_rst_n),
       .i_req      (send_req),
-      .i_iso      ('0),
+      .i_iso      (iso_r),
       .i_age_limit(i_age_limit),
       .i_take     (send_pick),
       .o_gnt      (send_gnt),
@@ -215,6 +219,8 @@ module hly_slice_wbb
     wr_out.id   = send_id2_r;
     wr_out.data = rf_rdata;
     wr_out.mask = mask_r[send_id2_r];
+    wr_out.part = part_r[send_id2_r];
+    wr_out.iso  = iso_r[send_id2_r];
   end
 
   hly_fifo #(
@@ -275,7 +281,16 @@ module hly_slice_wbb
       o_mem_wr
   ));
 
-  // At most one entry of a line in flight and one waiting
+  // Isochronous entries first
+  a_send_iso_first :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (send_req & iso_r) != '0 |-> iso_r[send_id] || u_send_arb.aged_r[send_id]);
+
+  c_send_iso_passes :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      send_pick && iso_r[send_id] && (send_req & ~iso_r) != '0);
+
+  // Entries per line
   for (genvar idx_a = 0; idx_a < WBB_ENTRIES; idx_a++) begin : g_line_pairs
     for (genvar idx_b = idx_a + 1; idx_b < WBB_ENTRIES; idx_b++) begin : g_pair
       a_one_flight_per_line :

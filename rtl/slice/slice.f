@@ -8,6 +8,7 @@ rtl/slice/hly_secded_dec.sv
 rtl/slice/hly_slice_tag_ram.sv
 rtl/slice/hly_slice_state_rf.sv
 rtl/slice/hly_slice_data_ram.sv
+rtl/slice/hly_slice_arrays.sv
 rtl/slice/hly_slice_pipe_pkg.sv
 rtl/slice/hly_slice_rrip.sv
 rtl/slice/hly_slice_pend.sv
@@ -19,4 +20,5 @@ rtl/slice/hly_slice_walk.sv
 rtl/slice/hly_slice_issue.sv
 rtl/slice/hly_slice_decide.sv
 rtl/slice/hly_slice_pipe.sv
+rtl/slice/hly_slice_rsp_q.sv
 rtl/slice/hly_slice.sv

@@ -192,6 +192,8 @@ module tb_slice;
     touch(la);
     line_part[la] = part;
     line_iso[la]  = iso;
+    u_mem.line_part[la] = part;
+    u_mem.line_iso[la]  = iso;
     if (stash) begin
       line_src[la] = src_t'(SRC_STASH);
       u_mem.stash_line[la] = 1'b1;
@@ -591,9 +593,10 @@ module tb_slice;
 
     if (pending.size() != 0) fail($sformatf("%0d requests not answered", pending.size()));
     $display(
-        "%s: %0d requests, %0d answered, %0d reads checked (%0d bytes), %0d SLVERR, %0d memory reads, %0d write-backs, %0d errors",
+        "%s: %0d requests, %0d answered, %0d reads checked (%0d bytes), %0d SLVERR, %0d memory reads (%0d ISO), %0d write-backs (%0d ISO), %0d errors",
         test_name, sent_count, answered, reads_checked, bytes_checked, slverr_count,
-        u_mem.reads_total, u_mem.writes_total, errors + u_mem.errors);
+        u_mem.reads_total, u_mem.reads_iso, u_mem.writes_total, u_mem.writes_iso,
+        errors + u_mem.errors);
     if (errors == 0 && u_mem.errors == 0 && answered > 0) begin
       $display("TEST PASSED");
     end else begin

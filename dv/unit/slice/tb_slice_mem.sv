@@ -40,6 +40,8 @@ module tb_slice_mem
   logic        rd_err                   [       la_t];
   logic        wr_err                   [       la_t];
   logic        stash_line               [       la_t];
+  part_t       line_part                [       la_t];
+  logic        line_iso                 [       la_t];
 
   // ==========================================================================
   // Memory image and statistics
@@ -59,6 +61,8 @@ module tb_slice_mem
   int unsigned reads_total;
   int unsigned max_writes;
   int unsigned writes_total;
+  int unsigned reads_iso;
+  int unsigned writes_iso;
   int          errors;
   longint      cycle;
 
@@ -138,6 +142,8 @@ module tb_slice_mem
       reads_total              = 0;
       max_writes               = 0;
       writes_total             = 0;
+      reads_iso                = 0;
+      writes_iso               = 0;
       foreach (rd_busy[id]) rd_busy[id] = 1'b0;
       foreach (wr_busy[id]) wr_busy[id] = 1'b0;
     end else begin
@@ -160,7 +166,11 @@ module tb_slice_mem
         else if (slice_of_line(la) != SLICE_ID)
           fail($sformatf("read of line %h of slice %0d", la, slice_of_line(la)));
         else if (rd_busy[i_rd.id]) fail($sformatf("read id %0d reused while in flight", i_rd.id));
+        else if (line_part.exists(la) && (i_rd.part != line_part[la] || i_rd.iso != line_iso[la]))
+          fail($sformatf("read of line %h with partition %0d ISO %b, expected %0d %b", la,
+                         i_rd.part, i_rd.iso, line_part[la], line_iso[la]));
         else begin
+          reads_iso += i_rd.iso;
           rd_busy[i_rd.id] = 1'b1;
           rd_la[i_rd.id]   = la;
           rd_due[i_rd.id]  = cycle + delay(rd_delay_min, rd_delay_max);
@@ -189,7 +199,11 @@ module tb_slice_mem
           fail($sformatf("write-back of line %h of slice %0d", la, slice_of_line(la)));
         else if (wr_busy[i_wr.id]) fail($sformatf("write id %0d reused while in flight", i_wr.id));
         else if (i_wr.mask == '0) fail($sformatf("write-back of line %h with no bytes", la));
+        else if (line_part.exists(la) && (i_wr.part != line_part[la] || (i_wr.iso && !line_iso[la])))
+          fail($sformatf("write-back of line %h with partition %0d ISO %b, line has %0d %b", la,
+                         i_wr.part, i_wr.iso, line_part[la], line_iso[la]));
         else begin
+          writes_iso += i_wr.iso;
           foreach (wr_busy[id]) begin
             if (wr_busy[id] && wr_req[id].la == la)
               fail($sformatf("two write-backs of line %h in flight", la));

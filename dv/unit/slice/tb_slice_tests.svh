@@ -1948,6 +1948,181 @@ task automatic test_poison_tag_lost();
 endtask
 
 // ============================================================================
+// Classes and the issue order of fills and replays
+// ============================================================================
+
+la_t  rd_order    [$];
+logic rd_order_on = 1'b0;
+
+always @(posedge clk) begin
+  if (rst_n && rd_order_on && mem_rd_valid && mem_rd_ready) rd_order.push_back(mem_rd.la);
+end
+
+// Misses wait to send while memory refuses reads. The read already in the
+// output register goes first, and the isochronous miss must follow it
+// whatever its place in the round-robin order.
+task automatic test_iso_send();
+  la_t         lines    [$];
+  la_t         iso_line;
+  la_t         held;
+  int unsigned iso_slot;
+  int unsigned set;
+  logic        done;
+
+  // Ageing is pushed past the test's waits, so only the class orders the reads
+  cfg.age_limit = 8'd255;
+  for (int unsigned round = 0; round < 4; round++) begin
+    iso_slot = round == 0 ? 6 : round == 1 ? 3 : round == 2 ? 1 : 5;
+    u_mem.rd_ready_pct = 0;
+    wait_cycles(2);
+    lines.delete();
+    for (int unsigned slot = 0; slot < 7; slot++) begin
+      set = fresh_set();
+      if (slot == iso_slot) begin
+        iso_line = line_at(set, LTAG_W'({$urandom, $urandom}));
+        add_line(iso_line, 1'b0, 3'd2, 1'b1);
+        lines.push_back(iso_line);
+      end else begin
+        lines.push_back(fresh_line(set));
+      end
+    end
+    foreach (lines[slot]) send(lines[slot], OP_READ);
+    while (host_q.size() != 0 || host_valid) @(posedge clk);
+    wait_cycles(16);
+    if (!mem_rd_valid) begin
+      fail($sformatf("round %0d: no read waiting at the port", round));
+      held = '0;
+    end else begin
+      held = mem_rd.la;
+    end
+
+    rd_order.delete();
+    rd_order_on        = 1'b1;
+    u_mem.rd_ready_pct = 100;
+    done               = 1'b0;
+    for (int unsigned count = 0; count < 200 && !done; count++) begin
+      @(posedge clk);
+      done = rd_order.size() >= lines.size();
+    end
+    rd_order_on = 1'b0;
+    if (!done) begin
+      fail($sformatf("round %0d: %0d of %0d reads sent", round, rd_order.size(), lines.size()));
+    end else if (rd_order[0] != held) begin
+      fail($sformatf("round %0d: line %h sent before the waiting read %h", round, rd_order[0],
+                     held));
+    end else if (held != iso_line && rd_order[1] != iso_line) begin
+      fail($sformatf("round %0d: line %h sent ahead of isochronous line %h", round, rd_order[1],
+                     iso_line));
+    end
+    u_mem.rd_ready_pct = 80;
+    drain();
+  end
+  cfg.age_limit = 8'd64;
+  sweep();
+endtask
+
+// A fill or replay is ready while its MSHR holds the fill or a parked
+// request and none of its ops is in flight. Its wait is counted from then
+// to its issue, and the part of it that a request or visit spends in the
+// interlock stages of its set, having issued after the wait began, is
+// counted apart. Requests and visits wait while a fill or replay is on
+// offer, so without corrections that part is zero.
+localparam int unsigned MS_FILLED = 2;
+localparam int unsigned MS_REPLAY = 3;
+
+int unsigned offer_wait       [MSHRS];
+longint      offer_start      [MSHRS];
+int unsigned offer_behind     [MSHRS];
+longint      low_issue        [SETS];
+int unsigned offer_wait_max   = 0;
+int unsigned offer_behind_max = 0;
+int unsigned offer_taken      = 0;
+logic        offer_watch      = 1'b0;
+
+always @(posedge clk) begin
+  logic        ready;
+  logic        taken;
+  int unsigned set;
+  for (int unsigned idx = 0; idx < MSHRS; idx++) begin
+    ready = u_dut.u_mshr.valid_r[idx] && !u_dut.mshr_busy[idx] &&
+        (int'(u_dut.u_mshr.state_r[idx]) == MS_FILLED ||
+         (int'(u_dut.u_mshr.state_r[idx]) == MS_REPLAY && u_dut.u_mshr.listed_r[idx]));
+    taken = (u_dut.fill_take && u_dut.fill_id == MSHR_W'(idx)) ||
+        (u_dut.replay_take && u_dut.replay_id == MSHR_W'(idx));
+    set = set_of_line(u_dut.mshr_la[idx]);
+    if (!rst_n || !ready) begin
+      offer_wait[idx]   = 0;
+      offer_behind[idx] = 0;
+      continue;
+    end
+    if (offer_wait[idx] == 0) offer_start[idx] = cycle;
+    if (low_issue[set] >= offer_start[idx] && cycle > low_issue[set] &&
+        cycle - low_issue[set] < hly_slice_pipe_pkg::ST_LAST) begin
+      offer_behind[idx]++;
+    end
+    if (taken) begin
+      if (offer_watch) begin
+        offer_taken++;
+        if (offer_wait[idx] > offer_wait_max) offer_wait_max = offer_wait[idx];
+        if (offer_behind[idx] > offer_behind_max) offer_behind_max = offer_behind[idx];
+      end
+      offer_wait[idx]   = 0;
+      offer_behind[idx] = 0;
+    end else begin
+      offer_wait[idx]++;
+    end
+  end
+
+  // Requests and visits issued, by set
+  if (!rst_n) begin
+    foreach (low_issue[idx]) low_issue[idx] = -1;
+  end else if (u_dut.host_take || u_dut.stash_take || u_dut.scrub_take || u_dut.walk_take) begin
+    low_issue[set_of_line(u_dut.issue_op.la)] = cycle;
+  end
+end
+
+// A storm of host and stash requests over two sets keeps both sets busy,
+// while fills are held back and let go in bursts so that many MSHRs turn
+// ready together
+task automatic test_offer_wait();
+  logic storm_done;
+  host_valid_pct     = 100;
+  stash_valid_pct    = 100;
+  rsp_ready_pct      = 100;
+  u_mem.rd_ready_pct = 100;
+  u_mem.wr_ready_pct = 100;
+  u_mem.rd_delay_min = 4;
+  u_mem.rd_delay_max = 40;
+  u_mem.wr_delay_min = 4;
+  u_mem.wr_delay_max = 20;
+  make_pools(2, 30, 4);
+  offer_watch = 1'b1;
+  storm_done = 1'b0;
+  fork
+    begin
+      random_traffic(6000, 20, 0);
+      storm_done = 1'b1;
+    end
+    while (!storm_done) begin
+      u_mem.hold_fills = 1'b1;
+      wait_cycles(50);
+      u_mem.hold_fills = 1'b0;
+      wait_cycles(50);
+    end
+  join
+  u_mem.hold_fills = 1'b0;
+  drain();
+  offer_watch = 1'b0;
+  $display("%s: %0d fills and replays, longest wait %0d cycles, longest behind requests %0d",
+           test_name, offer_taken, offer_wait_max, offer_behind_max);
+  if (offer_taken < 1000) fail($sformatf("only %0d fills and replays", offer_taken));
+  if (offer_behind_max > 0)
+    fail($sformatf("a fill or replay waited %0d cycles behind a request or visit",
+                   offer_behind_max));
+  sweep();
+endtask
+
+// ============================================================================
 // Selection
 // ============================================================================
 
@@ -1989,6 +2164,8 @@ task automatic run_test(input string name);
     "fill_locked":      test_fill_locked();
     "wb_rate":          test_wb_rate();
     "poison_tag_lost":  test_poison_tag_lost();
+    "iso_send":         test_iso_send();
+    "offer_wait":       test_offer_wait();
     default:            $fatal(1, "unknown test %s", name);
   endcase
 endtask

@@ -2021,6 +2021,68 @@ task automatic test_iso_send();
   sweep();
 endtask
 
+la_t  wr_order    [$];
+logic wr_order_on = 1'b0;
+
+always @(posedge clk) begin
+  if (rst_n && wr_order_on && mem_wr_valid && mem_wr_ready) wr_order.push_back(mem_wr.la);
+end
+
+// Bypass writes wait in the write-back buffer while memory refuses writes.
+// The sender's output queue holds two of them already, and the isochronous
+// write must be the next one sent.
+task automatic test_iso_writeback();
+  la_t         lines    [$];
+  la_t         iso_line;
+  int unsigned iso_slot;
+  int unsigned set;
+  int unsigned place;
+  logic        done;
+  cfg.age_limit = 8'd255;
+  for (int unsigned round = 0; round < 4; round++) begin
+    iso_slot = round == 0 ? 6 : round == 1 ? 4 : round == 2 ? 3 : 5;
+    u_mem.wr_ready_pct = 0;
+    wait_cycles(2);
+    lines.delete();
+    for (int unsigned slot = 0; slot < 7; slot++) begin
+      set = fresh_set();
+      if (slot == iso_slot) begin
+        iso_line = line_at(set, LTAG_W'({$urandom, $urandom}));
+        add_line(iso_line, 1'b0, 3'd2, 1'b1);
+        lines.push_back(iso_line);
+      end else begin
+        lines.push_back(fresh_line(set));
+      end
+    end
+    foreach (lines[slot]) send(lines[slot], OP_BYP_WRITE, random_mask(), random_line());
+    while (host_q.size() != 0 || host_valid || pending.size() != 0) @(posedge clk);
+    wait_cycles(16);
+
+    wr_order.delete();
+    wr_order_on        = 1'b1;
+    u_mem.wr_ready_pct = 100;
+    done               = 1'b0;
+    for (int unsigned count = 0; count < 200 && !done; count++) begin
+      @(posedge clk);
+      done = wr_order.size() >= lines.size();
+    end
+    wr_order_on = 1'b0;
+    place = lines.size();
+    foreach (wr_order[idx]) if (wr_order[idx] == iso_line && idx < place) place = idx;
+    if (!done) begin
+      fail($sformatf("round %0d: %0d of %0d write-backs sent", round, wr_order.size(),
+                     lines.size()));
+    end else if (place > 2) begin
+      fail($sformatf("round %0d: isochronous write-back of %h sent in place %0d", round,
+                     iso_line, place));
+    end
+    u_mem.wr_ready_pct = 80;
+    drain();
+  end
+  cfg.age_limit = 8'd64;
+  sweep();
+endtask
+
 // A fill or replay is ready while its MSHR holds the fill or a parked
 // request and none of its ops is in flight. Its wait is counted from then
 // to its issue, and the part of it that a request or visit spends in the
@@ -2165,6 +2227,7 @@ task automatic run_test(input string name);
     "wb_rate":          test_wb_rate();
     "poison_tag_lost":  test_poison_tag_lost();
     "iso_send":         test_iso_send();
+    "iso_writeback":    test_iso_writeback();
     "offer_wait":       test_offer_wait();
     default:            $fatal(1, "unknown test %s", name);
   endcase

@@ -1,16 +1,18 @@
 // ============================================================================
-// hly_host_ax.sv : address channel decode, checks and commit hold
+// hly_host_ax.sv : address channel decode, checks and commit wait
 // ============================================================================
 
 module hly_host_ax
   import hly_pkg::*;
   import hly_host_pkg::*;
 #(
-    parameter int unsigned ERR_SRC = 0
+    parameter int unsigned ERR_SRC = 0,
+    parameter bit          STREAM  = 1'b0
 ) (
     input logic i_clk,
     input logic i_rst_n,
     input logic i_enable,
+    input logic i_take_ok,
 
     // AXI address channel
     input  logic                         i_valid,
@@ -36,7 +38,7 @@ module hly_host_ax
 
     // Accepted transaction
     output logic          o_valid,
-    output win_mask_t     o_busy_slice,
+    output logic          o_busy_all,
     output logic          o_busy_valid,
     output win_idx_t      o_busy_win,
     output hly_host_txn_t o_txn,
@@ -49,13 +51,64 @@ module hly_host_ax
 );
 
   localparam int unsigned SPAN_W = 16;
+  localparam int unsigned OFFSET_W = PA_W - MB_W;
 
   typedef logic [SPAN_W-1:0] span_t;
 
+  // Lowest-numbered window that holds a MiB
+  function automatic win_mask_t first_hit(hly_win_table_t windows, mb_t mb);
+    win_mask_t hits;
+    for (int unsigned w = 0; w < WINDOWS; w++) begin
+      hits[w] = windows[w].en && (windows[w].base <= mb) && (mb <= windows[w].limit);
+    end
+    return hits & (~hits + WINDOWS'(1));
+  endfunction
+
+  // Burst rules of the address phase
+  function automatic logic burst_error(page_off_t offset, axi_len_t len, axi_size_t size, axi_burst_t burst);
+    span_t bytes;
+    span_t end_excl;
+    logic  wrap_ok;
+    logic  error;
+    bytes    = span_t'(1) << size;
+    end_excl = (span_t'(offset) & ~(bytes - span_t'(1))) + ((span_t'(len) + span_t'(1)) << size);
+    wrap_ok  = ((len == 8'd1) || (len == 8'd3) || (len == 8'd7) || (len == 8'd15)) &&
+               ((span_t'(offset) & (bytes - span_t'(1))) == '0);
+    error    = (size > AXI_SIZE_W'(MAX_SIZE));
+    case (burst)
+      BURST_INCR:  error = error || (end_excl > span_t'(1 << PAGE_OFF_W));
+      BURST_WRAP:  error = error || !wrap_ok;
+      BURST_FIXED: error = error;
+      default:     error = 1'b1;
+    endcase
+    return error;
+  endfunction
+
   // ==========================================================================
-  // Port register slice
+  // Commit epoch
   // ==========================================================================
 
+  // The epoch flips the cycle after a commit ends. An entry taken while that
+  // commit was pending is fresh only until then, so a later commit counts it.
+  logic pending_r;
+  logic epoch_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      pending_r <= 1'b0;
+      epoch_r   <= 1'b0;
+    end else begin
+      pending_r <= i_commit_pending;
+      epoch_r   <= epoch_r ^ (pending_r && !i_commit_pending);
+    end
+  end
+
+  // ==========================================================================
+  // Input register
+  // ==========================================================================
+
+  // The address pins reach only this register and the commit check below.
+  // Ready comes from flops, and every decode works on the register's head.
   logic         take;
   logic         skid_ready;
   hly_host_ax_t in_phase;
@@ -64,49 +117,24 @@ module hly_host_ax
   logic         head_ready;
   logic         spare_valid;
   hly_host_ax_t spare;
-  logic         in_burst_err;
-  logic         in_hit;
-  logic         in_cacheable;
-  win_mask_t    in_first_active;
-
-  logic         seen_r;
+  logic         head_fresh;
+  logic         spare_fresh;
   logic         clear_r;
 
-  assign o_ready = i_enable && skid_ready && (!i_commit_pending || (seen_r && clear_r));
+  assign o_ready = i_enable && i_take_ok && skid_ready && (!i_commit_pending || clear_r);
   assign take    = i_valid && o_ready;
 
-  // Burst checks before the slice
-  span_t in_bytes;
-  span_t in_end;
-  logic  in_wrap_ok;
-
   always_comb begin
-    in_bytes = span_t'(1) << i_size;
-    in_end = (span_t'(i_addr[PAGE_OFF_W-1:0]) & ~(in_bytes - span_t'(1))) + ((span_t'(i_len) + span_t'(1)) << i_size);
-    in_wrap_ok = ((i_len == 8'd1) || (i_len == 8'd3) || (i_len == 8'd7) || (i_len == 8'd15)) &&
-                 ((span_t'(i_addr[PAGE_OFF_W-1:0]) & (in_bytes - span_t'(1))) == '0);
-
-    in_burst_err = (i_size > AXI_SIZE_W'(MAX_SIZE));
-    case (i_burst)
-      BURST_INCR:  in_burst_err = in_burst_err || (in_end > span_t'(1 << PAGE_OFF_W));
-      BURST_WRAP:  in_burst_err = in_burst_err || !in_wrap_ok;
-      BURST_FIXED: in_burst_err = in_burst_err;
-      default:     in_burst_err = 1'b1;
-    endcase
-  end
-
-  always_comb begin
-    in_phase           = '0;
-    in_phase.id        = i_id;
-    in_phase.addr      = i_addr;
-    in_phase.len       = i_len;
-    in_phase.size      = i_size;
-    in_phase.burst     = i_burst;
-    in_phase.user      = i_user;
-    in_phase.burst_err = in_burst_err;
-    in_phase.win_hot   = in_first_active;
-    in_phase.unc       = in_hit && !in_cacheable && !in_burst_err;
-    in_phase.mark      = i_mark;
+    in_phase       = '0;
+    in_phase.id    = i_id;
+    in_phase.addr  = i_addr;
+    in_phase.len   = i_len;
+    in_phase.size  = i_size;
+    in_phase.burst = i_burst;
+    in_phase.user  = i_user;
+    in_phase.mark  = i_mark;
+    in_phase.late  = i_commit_pending;
+    in_phase.epoch = epoch_r;
   end
 
   hly_host_skid #(
@@ -123,6 +151,65 @@ module hly_host_ax
       .o_spare_valid(spare_valid),
       .o_spare_data (spare)
   );
+
+  assign head_fresh  = head.late && (head.epoch == epoch_r);
+  assign spare_fresh = spare.late && (spare.epoch == epoch_r);
+
+  // ==========================================================================
+  // Commit check at the port
+  // ==========================================================================
+
+  // While a commit is pending, a waiting address is decoded from a copy taken
+  // a cycle after it appeared, which AXI keeps equal to the pins, and ready
+  // follows a cycle later. Only a check made under the pending commit counts,
+  // because the changed mask is not valid before.
+  mb_t       probe_mb_r;
+  logic      probe_seen_r;
+  win_mask_t probe_active;
+  win_mask_t probe_shadow;
+  logic      probe_changed;
+
+  always_ff @(posedge i_clk) begin
+    probe_mb_r <= i_addr[PA_W-1:OFFSET_W];
+  end
+
+  assign probe_active  = first_hit(i_win_active, probe_mb_r);
+  assign probe_shadow  = first_hit(i_win_shadow, probe_mb_r);
+  assign probe_changed = (((probe_active | probe_shadow) & i_win_changed) != '0);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      probe_seen_r <= 1'b0;
+      clear_r      <= 1'b0;
+    end else begin
+      probe_seen_r <= i_valid && !take;
+      clear_r      <= i_commit_pending && probe_seen_r && !take && !probe_changed;
+    end
+  end
+
+  // ==========================================================================
+  // Head decode
+  // ==========================================================================
+
+  mb_t       head_mb;
+  win_mask_t first_active;
+  win_mask_t cacheable_flags;
+  logic      head_hit;
+  logic      head_burst_err;
+  logic      head_unc;
+
+  assign head_mb = head.addr[PA_W-1:OFFSET_W];
+
+  always_comb begin
+    for (int unsigned w = 0; w < WINDOWS; w++) begin
+      cacheable_flags[w] = i_win_active[w].cacheable;
+    end
+  end
+
+  assign first_active   = first_hit(i_win_active, head_mb);
+  assign head_hit       = (first_active != '0);
+  assign head_burst_err = burst_error(head.addr[PAGE_OFF_W-1:0], head.len, head.size, head.burst);
+  assign head_unc       = head_hit && ((first_active & cacheable_flags) == '0) && !head_burst_err;
 
   // ==========================================================================
   // Held address phase
@@ -187,17 +274,43 @@ module hly_host_ax
       size_r  <= head.size;
       burst_r <= head.burst;
       user_r  <= head.user;
-      unc_r   <= head.unc;
+      unc_r   <= head_unc;
       mark_r  <= head.mark;
     end
   end
 
   assign o_mark = mark_r;
-  assign o_unc_waiting = ax_wait_t'(vld_r && unc_r && !accept) + ax_wait_t'(head_valid && head.unc) +
-                         ax_wait_t'(spare_valid && spare.unc);
 
   // ==========================================================================
-  // Burst checks and line visits
+  // Uncached reads in the register
+  // ==========================================================================
+
+  // The stream position needs the class of every entry taken before a write
+  // piece, so the spare is decoded as well on the read channel
+  logic spare_unc;
+
+  if (STREAM) begin : g_spare_class
+    hly_decode_t dec_spare;
+    logic        unused_spare_dec;
+
+    hly_win_decode u_dec_spare (
+        .i_table(i_win_active),
+        .i_pa   (spare.addr),
+        .o_dec  (dec_spare)
+    );
+
+    assign spare_unc = dec_spare.hit && !dec_spare.win.cacheable &&
+                       !burst_error(spare.addr[PAGE_OFF_W-1:0], spare.len, spare.size, spare.burst);
+    assign unused_spare_dec = ^{dec_spare.idx, dec_spare.pa, dec_spare.win};
+  end else begin : g_no_spare_class
+    assign spare_unc = 1'b0;
+  end
+
+  assign o_unc_waiting = ax_wait_t'(vld_r && unc_r && !accept) + ax_wait_t'(head_valid && head_unc) +
+                         ax_wait_t'(spare_valid && spare_unc);
+
+  // ==========================================================================
+  // Burst shape and line visits
   // ==========================================================================
 
   span_t                         bytes;
@@ -285,7 +398,7 @@ module hly_host_ax
 
   always_ff @(posedge i_clk) begin
     if (capture) begin
-      burst_err_r   <= head.burst_err;
+      burst_err_r   <= head_burst_err;
       first_off_r   <= first_off;
       visits_r      <= visits;
       line_mask_r   <= line_mask;
@@ -299,98 +412,36 @@ module hly_host_ax
   end
 
   // ==========================================================================
-  // Commit hold and stream class
+  // Window pick and translation
   // ==========================================================================
 
-  // While a commit is pending, an address that hits a changed window in either
-  // table gets no ready. The check uses the previous cycle's decode, which AXI holds.
-  localparam int unsigned OFFSET_W = PA_W - MB_W;
-
-  hly_decode_t               dec_port;
-  hly_decode_t               dec_shadow;
-  logic                      hold;
-  mb_t                       in_mb;
-  logic        [WINDOWS-1:0] in_hits_active;
-  logic        [WINDOWS-1:0] in_hits_shadow;
-  logic        [WINDOWS-1:0] in_first_shadow;
-  logic        [WINDOWS-1:0] cacheable_flags;
-
-  hly_win_decode u_dec_port (
-      .i_table(i_win_active),
-      .i_pa   (i_addr),
-      .o_dec  (dec_port)
-  );
-
-  hly_win_decode u_dec_shadow (
-      .i_table(i_win_shadow),
-      .i_pa   (i_addr),
-      .o_dec  (dec_shadow)
-  );
-
-  assign in_mb = i_addr[PA_W-1:OFFSET_W];
-
-  always_comb begin
-    for (int unsigned w = 0; w < WINDOWS; w++) begin
-      in_hits_active[w]  = i_win_active[w].en && (i_win_active[w].base <= in_mb) && (in_mb <= i_win_active[w].limit);
-      in_hits_shadow[w]  = i_win_shadow[w].en && (i_win_shadow[w].base <= in_mb) && (in_mb <= i_win_shadow[w].limit);
-      cacheable_flags[w] = i_win_active[w].cacheable;
-    end
-    for (int unsigned w = 0; w < WINDOWS; w++) begin
-      in_first_active[w] = in_hits_active[w] && ((in_hits_active & ((WINDOWS'(1) << w) - WINDOWS'(1))) == '0);
-      in_first_shadow[w] = in_hits_shadow[w] && ((in_hits_shadow & ((WINDOWS'(1) << w) - WINDOWS'(1))) == '0);
-    end
-  end
-
-  assign in_hit = (in_hits_active != '0);
-  assign in_cacheable = ((in_first_active & cacheable_flags) != '0);
-  assign hold = i_commit_pending && (((in_first_active | in_first_shadow) & i_win_changed) != '0);
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      seen_r  <= 1'b0;
-      clear_r <= 1'b0;
-    end else begin
-      seen_r  <= i_valid && !take;
-      clear_r <= !hold;
-    end
-  end
-
-  // ==========================================================================
-  // Window decode and translation
-  // ==========================================================================
-
-  // The winner found at the handshake travels with the address. A swap before the
-  // decode only changes windows with nothing in the slice, so the decode matches.
   hly_decode_t               dec_pick;
-  mb_t                       addr_mb;
-  (* keep *)
-  mb_t         [WINDOWS-1:0] moved;
   mb_t                       moved_pick;
   pa_t                       pa;
   logic        [WINDOWS-1:0] ring_flags;
+  (* keep *)
+  mb_t         [WINDOWS-1:0] moved;
 
-  // Every window's sum is formed beside the pick and kept, so no adder follows the
-  // pick. Synthesis would otherwise share one adder behind it.
-  assign addr_mb = head.addr[PA_W-1:OFFSET_W];
-
+  // Every window's sum is formed beside the decode and kept, so no adder
+  // follows the pick. Synthesis would otherwise share one adder behind it.
   always_comb begin
     for (int unsigned w = 0; w < WINDOWS; w++) begin
-      moved[w]      = addr_mb + i_win_active[w].remap - i_win_active[w].base;
+      moved[w]      = head_mb + i_win_active[w].remap - i_win_active[w].base;
       ring_flags[w] = i_ring_overwrite[i_win_active[w].ring];
     end
     moved_pick = '0;
     for (int unsigned w = 0; w < WINDOWS; w++) begin
-      moved_pick |= head.win_hot[w] ? moved[w] : '0;
+      moved_pick |= first_active[w] ? moved[w] : '0;
     end
   end
 
-  assign pa = (head.win_hot != '0) ? {moved_pick, head.addr[OFFSET_W-1:0]} : head.addr;
+  assign pa = head_hit ? {moved_pick, head.addr[OFFSET_W-1:0]} : head.addr;
 
   always_comb begin
     dec_pick     = '0;
-    dec_pick.hit = (head.win_hot != '0);
+    dec_pick.hit = head_hit;
     for (int unsigned w = 0; w < WINDOWS; w++) begin
-      if (head.win_hot[w]) begin
+      if (first_active[w]) begin
         dec_pick.idx = win_idx_t'(w);
         dec_pick.win = i_win_active[w];
       end
@@ -399,17 +450,17 @@ module hly_host_ax
   end
 
   logic unused_decode;
-  assign unused_decode = ^{dec_shadow, dec_port, dec_r.pa, spare, last_beat[SPAN_W-1:PAGE_OFF_W]};
+  assign unused_decode = ^{dec_r.pa, spare, last_beat[SPAN_W-1:PAGE_OFF_W]};
 
   always_ff @(posedge i_clk) begin
     if (capture) begin
       dec_r            <= dec_pick;
       page_r           <= pa[PA_W-1:PAGE_OFF_W];
-      ring_overwrite_r <= ((head.win_hot & ring_flags) != '0);
+      ring_overwrite_r <= ((first_active & ring_flags) != '0);
     end
   end
 
-  assign o_busy_slice = (head_valid ? head.win_hot : '0) | (spare_valid ? spare.win_hot : '0);
+  assign o_busy_all   = (head_valid && !head_fresh) || (spare_valid && !spare_fresh);
   assign o_busy_valid = vld_r && dec_r.hit;
   assign o_busy_win   = dec_r.idx;
 
@@ -483,30 +534,61 @@ module hly_host_ax
   a_no_ready_before_enable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_enable |-> !o_ready);
 
+  // Input register
+  a_ready_from_flop :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_ready == (i_enable && i_take_ok && !spare_valid && (!i_commit_pending || clear_r)));
+
+  a_take_lands :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) take |=> head_valid && (spare_valid ? (spare.addr == $past(
+      i_addr
+  )) : (head.addr == $past(
+      i_addr
+  ))));
+
+  a_head_kept :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) head_valid && !capture |=> head_valid && $stable(head));
+
   a_accept_has_entry :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) accept |-> vld_r);
 
-  // Commit hold
-  a_no_take_on_hold :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_commit_pending && $past(
-      i_commit_pending
-  ) && $past(
-      i_valid
-  ) && $past(
-      hold
-  ) && !$past(
-      take
-  ) |-> !take);
+  // Commit check
+  a_take_checked :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) take && i_commit_pending |-> clear_r);
 
-  a_port_winner :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid |->
-      in_first_active == (dec_port.hit ? (WINDOWS'(1) << dec_port.idx) : '0) &&
-      in_first_shadow == (dec_shadow.hit ? (WINDOWS'(1) << dec_shadow.idx) : '0));
+  a_probe_matches :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) clear_r |->
+      i_valid && (i_addr[PA_W-1:OFFSET_W] == probe_mb_r));
 
-  // Busy windows unchanged
-  a_class_kept :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) capture |->
-      head.unc == (dec_pick.hit && !dec_pick.win.cacheable && !head.burst_err));
+  a_fresh_only_pending :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) head_valid && head_fresh |-> i_commit_pending || pending_r);
+
+  a_counted_busy :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (head_valid && !head_fresh) || (spare_valid && !spare_fresh) |-> o_busy_all);
+
+  a_counted_ahead :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) spare_valid && !spare_fresh |-> !head_fresh);
+
+  a_fresh_unchanged :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) capture && head_fresh && i_commit_pending |->
+      ((first_active | first_hit(i_win_shadow, head_mb)) & i_win_changed) == '0);
+
+  a_counted_table_kept :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) head_valid && !head_fresh && $past(
+      head_valid
+  ) |-> $stable(
+      i_win_active
+  ));
+
+  a_decoded_busy :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) capture && dec_pick.hit |=> o_busy_valid && (o_busy_win == $past(
+      dec_pick.idx
+  )));
+
+  // Decode and translation
+  a_first_hit :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) head_valid |->
+      $onehot0(first_active) && (!head_hit || i_win_active[dec_pick.idx].en));
 
   a_class_matches :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) vld_r |->
@@ -515,11 +597,8 @@ module hly_host_ax
   a_translation :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) capture |->
       pa == (dec_pick.hit ?
-             {addr_mb + dec_pick.win.remap - dec_pick.win.base, head.addr[OFFSET_W-1:0]} :
+             {head_mb + dec_pick.win.remap - dec_pick.win.base, head.addr[OFFSET_W-1:0]} :
              head.addr));
-
-  a_winner_onehot :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) head_valid |-> $onehot0(head.win_hot));
 
   a_decode_kept :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) vld_r && !capture |=> $stable(dec_r));

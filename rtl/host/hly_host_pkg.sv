@@ -23,6 +23,7 @@ package hly_host_pkg;
   localparam int unsigned MAX_SIZE = $clog2(HOST_STRB_W);
   localparam int unsigned UNC_SEQ_W = 8;
   localparam int unsigned AX_WAIT_W = 2;
+  localparam int unsigned AW_OPEN_W = TXN_W + 2;
 
   // Write bit of a tag
   localparam int unsigned TAG_WRITE = TAG_W - 1;
@@ -35,6 +36,7 @@ package hly_host_pkg;
   typedef logic [UNC_SEQ_W-1:0] unc_seq_t;
   typedef logic [AX_WAIT_W-1:0] ax_wait_t;
   typedef logic [WINDOWS-1:0] win_mask_t;
+  typedef logic [AW_OPEN_W-1:0] aw_open_t;
 
   // ==========================================================================
   // AXI encodings
@@ -82,7 +84,7 @@ package hly_host_pkg;
     txn_idx_t                 rtxn;         // reorder entry of a read
   } hly_host_txn_t;
 
-  // Address phase at the port
+  // Address phase in the input register
   typedef struct packed {
     axi_id_t                id;
     pa_t                    addr;
@@ -90,11 +92,17 @@ package hly_host_pkg;
     axi_size_t              size;
     axi_burst_t             burst;
     logic [HOST_USER_W-1:0] user;
-    logic                   burst_err;
-    win_mask_t              win_hot;    // winner in the active table
-    logic                   unc;        // joins the uncached stream
-    unc_seq_t               mark;       // write pieces ahead
+    unc_seq_t               mark;   // write pieces ahead
+    logic                   late;   // taken while a commit was pending
+    logic                   epoch;  // commit epoch at the handshake
   } hly_host_ax_t;
+
+  // W beat in the input register
+  typedef struct packed {
+    logic [HOST_DATA_W-1:0] data;
+    logic [HOST_STRB_W-1:0] strb;
+    logic                   last;
+  } hly_host_w_t;
 
   // Write attributes by index
   typedef struct packed {

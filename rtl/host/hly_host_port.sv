@@ -106,11 +106,74 @@ module hly_host_port
   ax_wait_t      ar_unc_waiting;
 
   // ==========================================================================
+  // W input register
+  // ==========================================================================
+
+  // A beat is taken only while an AW taken at the pins still waits for its
+  // WLAST, and only once the write path holds an AW, so a burst runs at one
+  // beat per cycle from its first beat.
+  logic        w_take;
+  logic        w_skid_ready;
+  hly_host_w_t w_in;
+  logic        w_valid;
+  hly_host_w_t w_beat;
+  logic        w_ready;
+  logic        w_spare_valid;
+  hly_host_w_t w_spare;
+  aw_open_t    aw_open_r;
+  logic        w_burst_open;
+  logic        w_last_out;
+  logic        w_loaded;
+  logic        w_settled;
+  logic        unused_w_spare;
+
+  assign w_last_out     = w_valid && w_ready && w_beat.last;
+  assign w_burst_open   = (aw_open_r > aw_open_t'(w_valid && w_beat.last));
+  assign o_wready       = i_enable && w_skid_ready && w_burst_open && w_loaded;
+  assign w_take         = i_wvalid && o_wready;
+  assign unused_w_spare = ^w_spare;
+
+  always_comb begin
+    w_in      = '0;
+    w_in.data = i_wdata;
+    w_in.strb = i_wstrb;
+    w_in.last = i_wlast;
+  end
+
+  hly_host_skid #(
+      .T(hly_host_w_t)
+  ) u_w_in (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_valid      (w_take),
+      .i_data       (w_in),
+      .o_ready      (w_skid_ready),
+      .o_valid      (w_valid),
+      .o_data       (w_beat),
+      .i_ready      (w_ready),
+      .o_spare_valid(w_spare_valid),
+      .o_spare_data (w_spare)
+  );
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      aw_open_r <= '0;
+    end else begin
+      aw_open_r <= aw_open_r + aw_open_t'(i_awvalid && o_awready) - aw_open_t'(w_last_out);
+    end
+  end
+
+  // An AR is taken only when every W beat taken before it leaves the register
+  // by the end of the cycle. A write piece then reaches the stream no later
+  // than the AR handshakes that follow its last beat.
+  assign w_settled = (!w_valid || w_ready) && !w_spare_valid;
+
+  // ==========================================================================
   // Address channels
   // ==========================================================================
 
   logic          ar_valid;
-  win_mask_t     ar_busy_slice;
+  logic          ar_busy_all;
   logic          ar_busy_valid;
   win_idx_t      ar_busy_win;
   hly_host_txn_t ar_txn;
@@ -120,7 +183,7 @@ module hly_host_port
   logic          ar_err_taken;
 
   logic          aw_valid;
-  win_mask_t     aw_busy_slice;
+  logic          aw_busy_all;
   logic          aw_busy_valid;
   unc_seq_t      aw_mark;
   ax_wait_t      aw_unc_waiting;
@@ -132,11 +195,13 @@ module hly_host_port
   logic          aw_err_taken;
 
   hly_host_ax #(
-      .ERR_SRC(HOST_ID)
+      .ERR_SRC(HOST_ID),
+      .STREAM (1'b1)
   ) u_ar (
       .i_clk           (i_clk),
       .i_rst_n         (i_rst_n),
       .i_enable        (i_enable),
+      .i_take_ok       (w_settled),
       .i_valid         (i_arvalid),
       .o_ready         (o_arready),
       .i_id            (i_arid),
@@ -154,7 +219,7 @@ module hly_host_port
       .o_mark          (ar_mark),
       .o_unc_waiting   (ar_unc_waiting),
       .o_valid         (ar_valid),
-      .o_busy_slice    (ar_busy_slice),
+      .o_busy_all      (ar_busy_all),
       .o_busy_valid    (ar_busy_valid),
       .o_busy_win      (ar_busy_win),
       .o_txn           (ar_txn),
@@ -170,6 +235,7 @@ module hly_host_port
       .i_clk           (i_clk),
       .i_rst_n         (i_rst_n),
       .i_enable        (i_enable),
+      .i_take_ok       (1'b1),
       .i_valid         (i_awvalid),
       .o_ready         (o_awready),
       .i_id            (i_awid),
@@ -187,7 +253,7 @@ module hly_host_port
       .o_mark          (aw_mark),
       .o_unc_waiting   (aw_unc_waiting),
       .o_valid         (aw_valid),
-      .o_busy_slice    (aw_busy_slice),
+      .o_busy_all      (aw_busy_all),
       .o_busy_valid    (aw_busy_valid),
       .o_busy_win      (aw_busy_win),
       .o_txn           (aw_txn),
@@ -302,11 +368,12 @@ module hly_host_port
       .i_txn_valid    (aw_valid),
       .i_txn          (aw_txn),
       .o_txn_ready    (aw_ready),
-      .i_wvalid       (i_wvalid),
-      .o_wready       (o_wready),
-      .i_wdata        (i_wdata),
-      .i_wstrb        (i_wstrb),
-      .i_wlast        (i_wlast),
+      .i_wvalid       (w_valid),
+      .o_wready       (w_ready),
+      .o_w_loaded     (w_loaded),
+      .i_wdata        (w_beat.data),
+      .i_wstrb        (w_beat.strb),
+      .i_wlast        (w_beat.last),
       .o_bvalid       (o_bvalid),
       .i_bready       (i_bready),
       .o_bid          (o_bid),
@@ -335,8 +402,8 @@ module hly_host_port
   // Uncached stream order
   // ==========================================================================
 
-  // A read joins the stream at its AR handshake and a write piece once its data is
-  // in. A write piece that completes in an AR handshake cycle goes first.
+  // A read joins the stream at its AR handshake and a write piece when its last
+  // beat leaves the W register. A piece emitted in an AR handshake cycle goes first.
   logic rd_unc_accept;
   logic unused_aw_stream;
 
@@ -451,7 +518,7 @@ module hly_host_port
                        + (WIN_CNT_W + 1)'(wr_accept && (aw_txn.win == win_idx_t'(win)))
                        - (WIN_CNT_W + 1)'(rd_done_valid && (rd_done_win == win_idx_t'(win)))
                        - (WIN_CNT_W + 1)'(wr_done_valid && (wr_done_win == win_idx_t'(win)));
-      o_win_busy[win] = (win_cnt_r[win] != '0) || ar_busy_slice[win] || aw_busy_slice[win] ||
+      o_win_busy[win] = (win_cnt_r[win] != '0) || ar_busy_all || aw_busy_all ||
                         (ar_busy_valid && (ar_busy_win == win_idx_t'(win))) ||
                         (aw_busy_valid && (aw_busy_win == win_idx_t'(win)));
     end
@@ -493,6 +560,20 @@ module hly_host_port
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (unc_seq_t'(unc_rd_count_r - unc_rd_sent_r) <= unc_seq_t'(HOST_TXNS)) &&
       (unc_seq_t'(unc_wr_count_r - unc_wr_sent_r) <= unc_seq_t'(4)));
+
+  a_w_after_aw :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) w_take |-> aw_open_r != '0);
+
+  a_wready_from_flop :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_wready == (i_enable && !w_spare_valid && w_loaded && (aw_open_r > aw_open_t'(w_valid && w_beat.last))));
+
+  a_ar_behind_w :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_arvalid && o_arready |-> !w_spare_valid && (!w_valid || w_ready));
+
+  a_aw_open_bounded :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (aw_open_r <= aw_open_t'(HOST_TXNS + 4)) && (!w_last_out || (aw_open_r != '0)));
 
   a_no_count_underflow :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

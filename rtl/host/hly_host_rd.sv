@@ -167,6 +167,8 @@ module hly_host_rd
     o_unc.size  = src.size;
     o_unc.len   = UNC_LEN_W'(beats - PIECE_BEATS_W'(1));
     o_unc.tag   = tag_t'(i_slot);
+    o_unc.part  = src.part;
+    o_unc.iso   = src.iso;
   end
 
   always_comb begin

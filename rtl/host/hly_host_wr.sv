@@ -17,9 +17,10 @@ module hly_host_wr
     input  hly_host_txn_t i_txn,
     output logic          o_txn_ready,
 
-    // AXI W
+    // W beats from the input register
     input  logic                   i_wvalid,
     output logic                   o_wready,
+    output logic                   o_w_loaded,
     input  logic [HOST_DATA_W-1:0] i_wdata,
     input  logic [HOST_STRB_W-1:0] i_wstrb,
     input  logic                   i_wlast,
@@ -235,6 +236,7 @@ module hly_host_wr
 
   assign o_wready = i_enable && wt_valid && line_push_ready && piece_push_ready && !werr_vld_r;
   assign beat = i_wvalid && o_wready;
+  assign o_w_loaded = wt_valid;
 
   assign addr = g_act_r ? g_addr_r : wt.addr[PAGE_OFF_W-1:0];
   assign idx = g_act_r ? g_idx_r : '0;
@@ -317,6 +319,8 @@ module hly_host_wr
     piece_req.tag   = line_req.tag;
     piece_req.data  = merged_data;
     piece_req.strb  = merged_mask;
+    piece_req.part  = wt.part;
+    piece_req.iso   = wt.iso;
   end
 
   hly_fifo #(

@@ -794,6 +794,7 @@ module tb_host;
       "rob": test_rob();
       "reset": test_reset();
       "commit": test_commit();
+      "commit_register": test_commit_register();
       default: fail($sformatf("no test named %s", test));
     endcase
     wait_idle(100_000);

@@ -652,6 +652,20 @@ endtask
 longint swap_cycle = -1;
 hly_axi_txn in_flight[$];
 
+// First line request into each watched page, or -1
+addr_t  watch_pages[$];
+longint watch_first[$];
+
+always @(posedge clk) begin
+  if (rst_n && req_valid && req_ready) begin
+    foreach (watch_pages[i]) begin
+      if (req.la[LA_W-1:6] == xlate(watch_pages[i]) >> 12 && watch_first[i] < 0) begin
+        watch_first[i] = cycle;
+      end
+    end
+  end
+end
+
 // The swap of the registers: when no source is busy in a changed window
 always @(posedge clk) begin
   if (rst_n && commit_pending && (win_busy & win_changed) == '0) begin
@@ -688,10 +702,10 @@ task automatic test_commit();
   if (!win_busy[W_NORMAL]) fail("window busy mask clear with transactions in flight");
 
   // Window 0 changes its partition and window 7 appears
-  win_shadow[W_NORMAL].part = 3'd5;
-  win_shadow[W_LATE] = make_window(W_LATE, 1, MODE_NORMAL, 0, 2, 0, 0, 0);
-  win_changed = (WINDOWS'(1) << W_NORMAL) | (WINDOWS'(1) << W_LATE);
-  commit_pending = 1'b1;
+  win_shadow[W_NORMAL].part <= 3'd5;
+  win_shadow[W_LATE] <= make_window(W_LATE, 1, MODE_NORMAL, 0, 2, 0, 0, 0);
+  win_changed <= (WINDOWS'(1) << W_NORMAL) | (WINDOWS'(1) << W_LATE);
+  commit_pending <= 1'b1;
   swap_cycle = -1;
 
   // Both changed windows wait. An AXI channel is in order, so only what is
@@ -702,6 +716,10 @@ task automatic test_commit();
   waiting.push_back(page_burst(1'b0, W_LATE, 13));
   passing.push_back(page_burst(1'b1, W_BYPASS, 14));
   waiting.push_back(page_burst(1'b1, W_LATE, 15));
+  foreach (waiting[i]) begin
+    watch_pages.push_back(waiting[i].addr & ~addr_t'(4095));
+    watch_first.push_back(-1);
+  end
   foreach (passing[i]) void'(issue(passing[i], 2'b00, $sformatf("passing %0d", i)));
   foreach (waiting[i]) void'(issue(waiting[i], 2'b00, $sformatf("waiting %0d", i)));
   start = cycle;
@@ -710,6 +728,7 @@ task automatic test_commit();
   foreach (in_flight[i]) begin
     if (!in_flight[i].done) fail($sformatf("swap before %s finished", in_flight[i].describe()));
   end
+
   foreach (waiting[i]) begin
     if (waiting[i].t_addr != 0 && waiting[i].t_addr <= swap_cycle) begin
       fail($sformatf(
@@ -721,6 +740,20 @@ task automatic test_commit();
     end
   end
   drain(50_000, "commit");
+  foreach (waiting[i]) begin
+    if (watch_first[i] < 0) begin
+      fail($sformatf("%s sent no line request", waiting[i].describe()));
+    end else if (watch_first[i] <= swap_cycle + 1) begin
+      fail($sformatf(
+           "%s requested at %0d, before the swap at %0d",
+           waiting[i].describe(),
+           watch_first[i],
+           swap_cycle
+           ));
+    end
+  end
+  watch_pages.delete();
+  watch_first.delete();
   foreach (passing[i]) begin
     if (passing[i].t_addr > swap_cycle) begin
       fail($sformatf("%s of an unchanged window waited for the swap", passing[i].describe()));
@@ -728,4 +761,72 @@ task automatic test_commit();
   end
   if (win_busy != '0) fail($sformatf("window busy mask 0x%04h with nothing in flight", win_busy));
   $display("commit: swap at %0d", swap_cycle);
+endtask
+
+// ----------------------------------------------------------------------------
+// commit_register: addresses in the input register when a commit starts
+// ----------------------------------------------------------------------------
+
+// With line requests stalled, four reads of an unchanged window fill the read
+// path and two reads of the changed window stay in the input register. Those
+// two were taken before the commit, so they hold the swap and decode under the
+// old table. A third read of the changed window, issued after the commit
+// started, waits at the port for the swap.
+task automatic test_commit_register();
+  hly_axi_txn ahead[$];
+  hly_axi_txn held[$];
+  hly_axi_txn late;
+  longint start;
+  bit full;
+
+  u_host.set_outstanding(16, 16);
+  xbar_delay_min = 20;
+  xbar_delay_max = 40;
+  xbar_ready_pct = 0;
+  repeat (2) @(posedge clk);
+
+  for (int i = 0; i < 4; i++) ahead.push_back(page_burst(1'b0, W_BYPASS, 20 + i));
+  for (int i = 0; i < 2; i++) held.push_back(page_burst(1'b0, W_NORMAL, 20 + i));
+  foreach (ahead[i]) void'(issue(ahead[i], 2'b00, $sformatf("ahead %0d", i)));
+  foreach (held[i]) void'(issue(held[i], 2'b00, $sformatf("held %0d", i)));
+  foreach (held[i]) while (held[i].t_addr == 0) @(posedge clk);
+  repeat (4) @(posedge clk);
+  full = !arready;
+  if (!full) fail("the read input register is not full with line requests stalled");
+  if (!win_busy[W_NORMAL]) fail("reads in the input register left their window idle");
+
+  foreach (held[i]) in_flight.push_back(held[i]);
+  win_shadow[W_NORMAL].part <= 3'd6;
+  win_changed <= WINDOWS'(1) << W_NORMAL;
+  commit_pending <= 1'b1;
+  swap_cycle = -1;
+  repeat (20) @(posedge clk);
+  if (swap_cycle >= 0) fail($sformatf("swap at %0d over reads in the input register", swap_cycle));
+
+  late = page_burst(1'b0, W_NORMAL, 30);
+  watch_pages.push_back(late.addr & ~addr_t'(4095));
+  watch_first.push_back(-1);
+  void'(issue(late, 2'b00, "late read"));
+  repeat (20) @(posedge clk);
+  xbar_ready_pct = 80;
+
+  start = cycle;
+  while (swap_cycle < 0 && cycle - start < 20_000) @(posedge clk);
+  if (swap_cycle < 0) fail("no swap: the window busy mask never cleared");
+  foreach (in_flight[i]) begin
+    if (!in_flight[i].done) fail($sformatf("swap before %s finished", in_flight[i].describe()));
+  end
+  if (late.t_addr != 0 && late.t_addr <= swap_cycle) begin
+    fail($sformatf("the late read was taken at %0d, before the swap at %0d", late.t_addr, swap_cycle));
+  end
+  drain(50_000, "commit_register");
+  if (watch_first[0] < 0) fail("the late read sent no line request");
+  else if (watch_first[0] <= swap_cycle + 1) begin
+    fail($sformatf("the late read requested at %0d, before the swap at %0d", watch_first[0], swap_cycle));
+  end
+  watch_pages.delete();
+  watch_first.delete();
+  in_flight.delete();
+  if (win_busy != '0) fail($sformatf("window busy mask 0x%04h with nothing in flight", win_busy));
+  $display("commit_register: swap at %0d", swap_cycle);
 endtask

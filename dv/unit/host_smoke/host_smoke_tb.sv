@@ -628,14 +628,22 @@ module host_smoke_tb;
         if (stream_w.size() == 0) begin
           fail("uncached write piece with no write data behind it");
         end else begin
-          void'(stream_w.pop_front());
+          longint unsigned t_write;
+          t_write = stream_w.pop_front();
+          if ((stream_r.size() != 0) && (stream_r[0] <= t_write)) begin
+            fail($sformatf(
+                 "write piece complete in cycle %0d passed a read piece of an AR taken in %0d",
+                 t_write,
+                 stream_r[0]
+                 ));
+          end
         end
       end else if (stream_r.size() == 0) begin
         fail("uncached read piece with no read behind it");
       end else begin
         longint unsigned t_read;
         t_read = stream_r.pop_front();
-        if ((stream_w.size() != 0) && (stream_w[0] <= t_read)) begin
+        if ((stream_w.size() != 0) && (stream_w[0] < t_read)) begin
           fail($sformatf(
                "read piece of an AR taken in cycle %0d passed a write piece complete in %0d",
                t_read,
@@ -1187,8 +1195,8 @@ module host_smoke_tb;
     int unsigned saw_busy;
 
     // Window 0 is changed and the commit is pending: its reads wait at the port
-    commit_pending = 1'b1;
-    win_changed = 16'h0001;
+    commit_pending <= 1'b1;
+    win_changed <= 16'h0001;
     slice_min = 20;
     slice_max = 40;
     ax = '{
@@ -1228,8 +1236,8 @@ module host_smoke_tb;
     if (win_busy[0]) begin
       fail($sformatf("window 0 busy while its transactions are held"));
     end
-    commit_pending = 1'b0;
-    win_changed    = '0;
+    commit_pending <= 1'b0;
+    win_changed    <= '0;
     saw_busy       = 0;
     while ((r_open != 0) || (b_open != 0)) begin
       @(posedge clk);
@@ -1243,8 +1251,8 @@ module host_smoke_tb;
     wait_idle();
 
     // Back-to-back reads of window 2 leave window 0 idle, so they cannot hold a commit off
-    commit_pending = 1'b1;
-    win_changed    = 16'h0001;
+    commit_pending <= 1'b1;
+    win_changed    <= 16'h0001;
     drive_pct      = 100;
     slice_min      = 1;
     slice_max      = 1;
@@ -1269,8 +1277,8 @@ module host_smoke_tb;
     if (saw_busy != 0) begin
       fail($sformatf("window 0 busy in %0d cycles while only window 2 was read", saw_busy));
     end
-    commit_pending = 1'b0;
-    win_changed    = '0;
+    commit_pending <= 1'b0;
+    win_changed    <= '0;
     drive_pct      = 85;
     wait_idle();
   endtask

@@ -272,12 +272,21 @@ the counts of every changed window are zero in every source, the active
 table takes the shadow in one cycle, the pending bit clears and the
 COMMIT_DONE interrupt cause is set. A transaction accepted in the cycle of the
 COMMIT write decodes under the active table, and one accepted in the cycle
-after it may still do so. It is counted, so the swap waits for it. A host
-port registers each address in a two-entry slice ahead of its decode,
-together with the window it hits at the handshake, and reports that window
-busy while the address waits there. A transaction therefore decodes as under
-the table of its handshake. A commit with no changed window completes in a
-few cycles.
+after it may still do so. It is counted, so the swap waits for it. A commit
+with no changed window completes in a few cycles.
+
+A host port takes each address into a two-entry input register and decodes
+it as it leaves. While the commit is pending, the port decodes a waiting
+address under both tables from a copy registered one cycle after the address
+appeared, which AXI keeps equal to the pins, and takes it one cycle later if
+it hits no changed window. An address therefore waits at least two cycles at
+its port while a commit is pending, and one of a changed window waits there
+until the swap. An address taken while no commit is pending counts as in
+flight in every window until it leaves the register, so the swap waits for
+it and it decodes under the active table. An address taken under the pending
+commit counts in no window while it is in the register, because it decodes
+alike under both tables. If it is still there when a later commit starts, it
+counts in every window for that commit.
 
 A write to a shadow window register or to COMMIT while a commit is pending
 is refused with PSLVERR. A commit that makes a window non-cacheable cleans
@@ -307,6 +316,10 @@ is a full-line write, which installs the line without reading memory. A
 FIXED burst touches one address in every beat, so each beat is its own line
 access.
 
+The AR, AW and W inputs of a host port go straight into two-entry input
+registers, and the ready outputs are driven from flops, so no decode or burst
+check lies between a pin and its first flop or between a flop and a ready.
+
 A read completes when its last beat has been sent. A write is complete when
 every line of it has been performed by its slice (cacheable windows) or
 acknowledged by memory (uncached windows), and only then is B returned.
@@ -330,8 +343,8 @@ The following rules hold at each host port.
 A write ends at its AWLEN or at an early WLAST, whichever comes first. When
 WLAST comes early, the missing beats write nothing. When WLAST is late, the
 beats after AWLEN are taken and discarded up to WLAST. Either case answers
-SLVERR and logs ERR_WLAST. A W beat is never taken before its AW has been
-accepted. W data may arrive in any relation to other transactions, and a host
+SLVERR and logs ERR_WLAST. A W beat is never taken before the handshake of
+its AW. W data may arrive in any relation to other transactions, and a host
 may wait for read data before it sends W data of an earlier AW.
 
 5.4 Uncached transactions
@@ -341,15 +354,17 @@ A transaction in a non-cacheable window is cut at 64-byte boundaries into
 pieces. Each piece keeps the transaction's size and strobes, and is issued on
 the host's memory port as one INCR burst (one beat for each beat of a FIXED
 burst) with a fixed ID for that host. Pieces of one host are placed in a
-single ordered stream. A read piece takes its place when its AR is accepted.
-A write piece takes its place when all of its W data has arrived, so a write
-whose data waits on a read never blocks that read. The memory port issues no
+single ordered stream. A read piece takes its place at its AR handshake.
+A write piece takes its place in the cycle after its last W beat is taken,
+so a write whose data waits on a read never blocks that read. The memory port issues no
 read of a stream while an earlier write of that stream waits for its B, and
 no write while an earlier read waits for its data. Uncached accesses of one
 host are therefore performed in stream order.
 
-A write piece whose data completes in the cycle of an AR handshake is placed
-ahead of that read. Each read beat carries the RRESP of its piece. BRESP is
+A write piece whose last beat is taken in the cycle of an AR handshake is
+therefore placed behind that read. The port takes no AR while a W beat from
+an earlier cycle is still in its input register, so a write piece whose data
+completed before the handshake is always ahead of the read. Each read beat carries the RRESP of its piece. BRESP is
 the worst response of the write's pieces, DECERR above SLVERR above OKAY. A
 write line whose strobes are all low is not sent.
 
@@ -1167,7 +1182,9 @@ hly_mem_port           * the memory ports of each served slice, mirrored
 
 The idle read-hit budget of 16 cycles is divided among the units as follows.
 Each figure is from a handshake at the unit's input to valid at its output,
-with empty queues.
+with empty queues. The host port's three cycles are the input register, the
+decode and the split. The total is the figure that top_target2 (make test)
+reports for every host port.
 
 ================================================  ======
 step                                              cycles

@@ -60,15 +60,20 @@ export SKIP_LAST_GASP         = 1
 # floorplan only takes out its buffers instead of a full timing repair
 export REMOVE_ABC_BUFFERS     = 1
 
+# Hold is repaired with 20 ps in hand, because it is not repaired after
+# detailed routing. A path that met hold on global routes has missed it by
+# 4.5 ps once routed and extracted.
+export HOLD_SLACK_MARGIN = 20
+
 # The units stay modules with the ports of the text from synthesis to the
 # routed netlist, so that the equivalence check can prove them one by one.
 # The hook keeps the flow's buffers and rebuilt logic off the unit ports.
 export OPENROAD_HIERARCHICAL = 1
 export PRE_FLOORPLAN_TCL     = $(SYN_DIR)/../tools/keep_modules.tcl
 
-# The reset is timed from clock tree synthesis on, after placement has
-# buffered its fan-out
-export PRE_CTS_TCL = $(SYN_DIR)/reset_delay.tcl
+# From clock tree synthesis on, the ports are timed from the built tree, and
+# the reset, which placement has buffered by then, joins them
+export PRE_CTS_TCL = $(SYN_DIR)/port_reference.tcl
 
 # Slack by corner, areas and cell counts for the summary
 export POST_FINAL_REPORT_TCL = $(SYN_DIR)/corner_report.tcl

@@ -36,6 +36,24 @@ foreach corner $::env(CORNERS) {
 }
 
 # -----------------------------------------------------------------------------
+# Port paths by corner
+# -----------------------------------------------------------------------------
+
+# The far side's clock is the tree's arrival at the port's reference flop, so
+# these paths show it at each corner
+set port_inputs [delete_from_list [all_inputs] [get_ports i_clk]]
+set port_ends   [list input [list -from $port_inputs] output [list -to [all_outputs]]]
+foreach corner $::env(CORNERS) {
+  foreach {direction ends} $port_ends {
+    foreach {kind delay} {setup max hold min} {
+      section "$corner $direction $kind path"
+      report_checks -path_delay $delay -corner $corner {*}$ends -format full -digits 1 \
+        >> $report_path
+    }
+  }
+}
+
+# -----------------------------------------------------------------------------
 # Floorplan and cells
 # -----------------------------------------------------------------------------
 

@@ -88,6 +88,40 @@ def corner_figures(found, corner):
     return figures
 
 
+def path_slack_and_clocks(lines):
+    """Slack and propagated clock delays, in order, of one full path."""
+    slack = None
+    clocks = []
+    for line in lines:
+        match = re.match(r"^\s*(-?\d+\.\d+)\s+(-?\d+\.\d+)\s+clock network delay \((\w+)\)", line)
+        if match:
+            clocks.append((float(match.group(1)), match.group(3)))
+        match = re.match(r"^\s*(-?\d+\.\d+)\s+slack\s+\((MET|VIOLATED)\)", line)
+        if match and slack is None:
+            slack = float(match.group(1))
+    return slack, clocks
+
+
+def port_figures(found, corner):
+    """Worst port paths of a corner and the far side's clock, which the
+    constraints take from the tree at the port's reference flop."""
+    figures = {}
+    for direction in ("input", "output"):
+        for kind in ("setup", "hold"):
+            key = f"{corner} {direction} {kind} path"
+            if key not in found:
+                raise ReportError(f"corner {corner}: no section '{direction} {kind} path'")
+            slack, clocks = path_slack_and_clocks(found[key])
+            if slack is None or len(clocks) != 2:
+                raise ReportError(f"corner {corner}: {direction} {kind} path not read")
+            if any(mode != "propagated" for _, mode in clocks):
+                raise ReportError(f"corner {corner}: {direction} {kind} path has an ideal clock")
+            figures[f"{direction}_{kind}"] = slack
+            # the far side is the launch of an input and the capture of an output
+            figures[f"{direction}_{kind}_far"] = clocks[0 if direction == "input" else 1][0]
+    return figures
+
+
 def route_drc(log_dir, report_dir):
     log = read(os.path.join(log_dir, "5_2_route.log"))
     counts = re.findall(r"Number of violations\s*=\s*(\d+)", log)
@@ -127,6 +161,7 @@ def main():
     found = sections(read(os.path.join(report_dir, "6_corners.rpt")))
     wc = corner_figures(found, "WC")
     bc = corner_figures(found, "BC")
+    ports = {corner: port_figures(found, corner) for corner in ("WC", "BC")}
     floor = {}
     for line in found.get("floorplan", []):
         match = re.match(r"^(\w+)\s+(-?\d+(?:\.\d+)?)$", line.strip())
@@ -149,6 +184,16 @@ def main():
         ("hold worst path, BC", "{} -> {}".format(*bc["hold_path"])),
         ("setup worst slack, BC", f"{bc['setup_ws']:.1f} ps"),
         ("hold worst slack, WC", f"{wc['hold_ws']:.1f} ps"),
+    ]
+    for corner in ("WC", "BC"):
+        for direction in ("input", "output"):
+            figures = ports[corner]
+            rows.append((f"{direction} ports, {corner}",
+                         f"setup {figures[direction + '_setup']:.1f} ps, hold "
+                         f"{figures[direction + '_hold']:.1f} ps, far clock "
+                         f"{figures[direction + '_setup_far']:.1f} / "
+                         f"{figures[direction + '_hold_far']:.1f} ps"))
+    rows += [
         ("routing DRC violations", f"{drc} ({drc_listed} listed)"),
         ("die area", f"{floor['die_area_um2']:.1f} um2"),
         ("core area", f"{floor['core_area_um2']:.1f} um2"),

@@ -74,6 +74,9 @@ proc port_unit {bterm depth_limit} {
     }
     set nets $next
   }
+  if {[llength $nets] > 0} {
+    error "port [$bterm getName] reaches no unit within $depth_limit cells"
+  }
   return ""
 }
 
@@ -106,17 +109,30 @@ foreach pin [all_registers -clock clk -clock_pins] {
 # Budgets
 # -----------------------------------------------------------------------------
 
+# A port that reaches no unit (a tied output, a path between ports) takes the
+# first unit's flop, as any flop of the balanced tree stands for the far side
+if {[dict size $reference] == 0} {
+  error "no flop of a unit is clocked by clk"
+}
+set first_unit [lindex [lsort [dict keys $reference]] 0]
 set groups {}
+set apart  {}
 foreach bterm [$block getBTerms] {
   set port [$bterm getName]
   if {$port eq "i_clk" || [$bterm getSigType] in {POWER GROUND}} {
     continue
   }
   set unit [port_unit $bterm $walk_depth]
-  if {$unit eq "" || ![dict exists $reference $unit]} {
-    error "port $port reaches no flop of a unit within $walk_depth cells"
+  if {$unit eq ""} {
+    lappend apart $port
+    set unit $first_unit
+  } elseif {![dict exists $reference $unit]} {
+    error "port $port reaches unit $unit, which has no flop clocked by clk"
   }
   dict lappend groups [list [$bterm getIoType] $unit] $port
+}
+if {[llength $apart] > 0} {
+  puts "port reference of $first_unit for [llength $apart] ports that reach no unit: $apart"
 }
 
 unset_input_delay  -clock soc_clk [delete_from_list [all_inputs] [get_ports {i_clk i_rst_n}]]

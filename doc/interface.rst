@@ -189,10 +189,18 @@ i_apb_paddr      in   16     bits 1:0 ignored
 i_apb_pwdata     in   32
 i_apb_pstrb      in   4      a write with a strobe low keeps those bytes
 i_apb_pprot      in   3      ignored
-o_apb_pready     out  1      high in every access phase
+o_apb_pready     out  1      low in the first access cycle, high in the second
 o_apb_prdata     out  32
 o_apb_pslverr    out  1      section 13
 ===============  ===  =====  ================================================
+
+Every transfer has exactly one wait state. PADDR, PWRITE, PWDATA and PSTRB
+are registered in the setup phase. The transfer is decoded and checked in the
+first access cycle, in which a read samples its register and a write is
+accepted or refused. PREADY, PRDATA and PSLVERR are driven from flops in the
+second access cycle. The cycle of a write, named T in the sections below, is
+its first access cycle, and an accepted write changes its register in cycle
+T+1.
 
 3 Windows and address decode
 ============================
@@ -759,7 +767,7 @@ ring pointers move when the burst retires. A register write reaches each
 point in one cycle. At each point the bursts handled under the old setting
 therefore come before those handled under the new one, and no burst mixes
 the two. The first beat is seen at the port, but classification and the ring
-decision are not. For a write whose APB access phase is in cycle T, the
+decision are not. For a write whose first APB access cycle is T, the
 following table gives the setting that each burst is handled under.
 
 =======================================  ==================================================
@@ -768,7 +776,7 @@ burst                                    setting
 first beat taken in cycle T or before    old CH_CTRL.EN at the receiver
 first beat taken after cycle T           new CH_CTRL.EN at the receiver
 already counted in REC_PROD by a read    old setting at the tracker and the ring decision
-whose setup phase precedes cycle T
+sampled before cycle T
 last beat taken after cycle T            new setting at the tracker and the ring decision
 any other burst                          either, but every burst after one that is handled
                                          under the new setting is also handled under it
@@ -835,17 +843,18 @@ the waiting bursts take the new slots from 0.
 10.8 Consumer pointer writes
 ----------------------------
 
-A RING_CONS write is checked in its setup phase against RING_PROD and the
-consumer pointer of that cycle, after any overwrite move in it, and bytes
-not written by the strobes keep that pointer's value. The write is accepted
-when the new value lies from the consumer pointer to RING_PROD in ring
-order. The overwrite policy moves the consumer pointer in the cycle in which
-it grants a burst with a shortfall, and a write to the same ring whose
-access phase falls in that cycle is refused, because the move and the write
-cannot both take effect. An accepted write takes effect in the cycle after
-its access phase. A full-ring decision that read the pointer before then is
-made again, so a move always starts from the written value. Neither update
-is lost, and one of the following outcomes results.
+A RING_CONS write is checked in its first access cycle against RING_PROD and
+the consumer pointer of that cycle, which includes every overwrite move of
+the cycles before, and bytes not written by the strobes keep that pointer's
+value. The write is accepted when the new value lies from the consumer
+pointer to RING_PROD in ring order. The overwrite policy moves the consumer
+pointer in the cycle in which it grants a burst with a shortfall, and a write
+to the same ring whose first access cycle falls in that cycle is refused,
+because the move and the write cannot both take effect. An accepted write
+takes effect in the cycle after its first access cycle. A full-ring decision
+that read the pointer before then is made again, so a move always starts
+from the written value. Neither update is lost, and one of the following
+outcomes results.
 
 * The write is accepted, and RING_CONS holds its value until a later write
   or move.
@@ -860,14 +869,13 @@ grown. Software then reads RING_CONS again and retries. A REC_CONS write, or
 a RING_CONS write to a ring with another policy, is refused only for its
 value.
 
-The log entry of a write refused in access cycle T sets INT_CAUSE bit 10 in
-cycle T+2 and is in ERRLOG_INFO, ERRLOG_ADDR_LO, ERRLOG_ADDR_HI and
-ERRLOG_COUNT from cycle T+3. A read samples its register in the setup phase,
-so with back-to-back transfers the second transfer after the refused write is
-the first that reads the entry. A write to ERRLOG_COUNT whose access phase is
-in cycle T+2 or before leaves the entry in the log, and one in cycle T+3 or
-later clears it. Every refusal is counted once. When another error reaches
-the log in the same cycle, the other error is the one kept in ERRLOG_INFO.
+The log entry of a write refused in cycle T sets INT_CAUSE bit 10 in cycle
+T+2 and is in ERRLOG_INFO, ERRLOG_ADDR_LO, ERRLOG_ADDR_HI and ERRLOG_COUNT
+from cycle T+3. The next transfer has its first access cycle in T+3 at the
+earliest, so every transfer after the refused write reads the entry, and a
+later write to ERRLOG_COUNT clears it. Every refusal is counted once. When
+another error reaches the log in the same cycle, the other error is the one
+kept in ERRLOG_INFO.
 
 11 Maintenance
 ==============

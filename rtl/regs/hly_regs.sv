@@ -75,18 +75,48 @@ module hly_regs
 
   localparam int unsigned SLICE_BITS = $clog2(SLICES);
   localparam int unsigned SET_BITS = $clog2(SETS);
+  localparam int unsigned STRB_W = APB_DATA_W / 8;
   localparam reg_word_t CONFIG_VALUE = {16'd0, 8'(WAYS), 4'(SET_BITS), 4'(SLICE_BITS)};
+
+  typedef logic [APB_ADDR_W-1:2] word_addr_t;
 
   // ==========================================================================
   // State
   // ==========================================================================
 
-  // APB state
-  reg_sel_t                         sel_r;
+  // APB transfer
+  logic                             setup;
+  logic                             first_access_r;
+  logic                             write_r;
+  word_addr_t                       addr_r;
+  reg_word_t                        wdata_r;
+  logic           [     STRB_W-1:0] strb_r;
+  logic                             pready_r;
+  reg_word_t                        prdata_r;
+  logic                             pslverr_r;
+
+  // Decode and checks
   reg_sel_t                         sel;
-  unit_idx_t                        read_unit;
-  reg_word_t                        rdata_r;
-  reg_word_t                        rdata_nxt;
+  unit_idx_t                        unit;
+  reg_word_t                        byte_mask;
+  reg_word_t                        rdata;
+  reg_word_t                        ring_rdata;
+  reg_word_t                        value;
+  logic                             write;
+  logic                             read_only;
+  logic                             field_refused;
+  logic                             pend_check;
+  logic                             maint_check;
+  logic                             ring_cons_check;
+  logic                             rec_cons_check;
+  logic           [      RINGS-1:0] ring_fits;
+  logic                             rec_fits;
+  logic                             cons_race;
+  logic                             cons_bad;
+  logic                             cons_refused;
+  logic                             refused;
+  logic                             error;
+  logic                             accept;
 
   // Windows and commit
   hly_win_table_t                   shadow_r;
@@ -106,20 +136,15 @@ module hly_regs
   reg_word_t                        int_enable_nxt;
   logic                             irq_r;
 
-  // Rings, record ring, channels, maintenance
-  hly_ring_cfg_t  [      RINGS-1:0] ring_r;
-  hly_ring_cfg_t  [      RINGS-1:0] ring_nxt;
-  hly_rec_cfg_t                     rec_r;
-  hly_rec_cfg_t                     rec_nxt;
-  hly_chan_cfg_t  [   CHANNELS-1:0] chan_r;
-  hly_chan_cfg_t  [   CHANNELS-1:0] chan_nxt;
+  // Rings, maintenance and events
+  hly_ring_cfg_t  [      RINGS-1:0] ring;
+  hly_rec_cfg_t                     rec;
   hly_maint_cmd_t                   maint_r;
   hly_maint_cmd_t                   maint_nxt;
+  logic                             maint_busy;
   logic                             snapshot_r;
   logic                             snapshot_nxt;
-  logic                             maint_busy;
-
-  // Watermark causes
+  logic           [      RINGS-1:0] overwrite_nxt;
   logic                             ring_wmark;
   logic                             rec_wmark;
 
@@ -130,211 +155,166 @@ module hly_regs
   logic                             log_overflow;
   logic           [ ERR_CAUSES-1:0] err_cause_set;
   logic                             log_clear;
-  logic                             cons_refused;
-  logic                             cons_race;
   logic                             cons_refused_log;
   hly_err_t       [        N_ERR:0] errors;
   logic           [        N_ERR:0] error_valid;
 
-  // Write checks made at setup
-  logic                             read_only_r;
-  logic                             refused_r;
-  logic                             ring_cons_check_r;
-  logic                             rec_cons_check_r;
-  logic                             pend_check_r;
-  logic                             maint_check_r;
-  logic           [      RINGS-1:0] ring_fits_r;
-  logic                             rec_fits_r;
-  logic                             cons_bad;
-
-  // Access phase
-  logic                             setup;
-  logic                             access;
-  logic                             write;
-  reg_word_t                        byte_mask;
-  logic                             read_only;
-  logic                             refused;
-  logic                             accept;
-  unit_idx_t                        unit;
-  reg_word_t                        value;
-  hly_ring_ptr_t                    ring_cons;
-  hly_ring_ptr_t                    cons_value;
-  hly_ring_ptr_t                    rec_value;
-
   // ==========================================================================
-  // Setup phase: decode and read data
+  // Setup phase capture
   // ==========================================================================
 
-  // The engine raises busy a cycle after the START pulse, so a read that
-  // follows the START write at once would miss it without the pulse
-  assign maint_busy = i_maint_busy || maint_r.start;
+  // The pins load flops in the setup phase and nothing else sees them. The
+  // decode, checks and write take the first access cycle, with PREADY low,
+  // and the response leaves from flops in the second.
+  assign setup = i_apb_psel && !i_apb_penable;
 
-  assign setup  = i_apb_psel && !i_apb_penable;
-  assign access = i_apb_psel && i_apb_penable;
-  assign write  = access && i_apb_pwrite;
-  assign sel    = decode(i_apb_paddr[APB_ADDR_W-1:2]);
-  assign read_unit = sel.unit[UNIT_IDX_W-1:0];
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      first_access_r <= 1'b0;
+    end else begin
+      first_access_r <= setup;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (setup) begin
+      write_r <= i_apb_pwrite;
+      addr_r  <= i_apb_paddr[APB_ADDR_W-1:2];
+      wdata_r <= i_apb_pwdata;
+      strb_r  <= i_apb_pstrb;
+    end
+  end
+
+  // ==========================================================================
+  // First access cycle: decode and read data
+  // ==========================================================================
+
+  // A read or START check comes two cycles after the START pulse at the
+  // earliest, when the engine's own busy is up, so the pulse is not added
+  assign maint_busy = i_maint_busy;
+
+  assign sel   = decode(addr_r);
+  assign unit  = sel.unit[UNIT_IDX_W-1:0];
+  assign write = first_access_r && write_r;
 
   always_comb begin
-    rdata_nxt = '0;
+    for (int unsigned lane = 0; lane < STRB_W; lane++) begin
+      byte_mask[lane*8+:8] = {8{strb_r[lane]}};
+    end
+  end
+
+  always_comb begin
+    rdata = '0;
     case (sel.kind)
-      K_ID:          rdata_nxt = ID_VALUE;
-      K_CONFIG:      rdata_nxt = CONFIG_VALUE;
-      K_STATUS:      rdata_nxt = {29'd0, maint_busy, pending, i_init_done};
-      K_AGE_LIMIT:   rdata_nxt = reg_word_t'(cfg_r.age_limit);
-      K_COALESCE:    rdata_nxt = reg_word_t'(cfg_r.coalesce_wait);
-      K_SCRUB:       rdata_nxt = reg_word_t'(cfg_r.scrub_interval);
-      K_INT_CAUSE:   rdata_nxt = int_cause_r;
-      K_INT_ENABLE:  rdata_nxt = int_enable_r;
-      K_ERR_INFO: begin
-        rdata_nxt = {log_valid, 19'd0, log_entry.src, 3'd0, log_entry.cause};
-      end
-      K_ERR_ADDR_LO: rdata_nxt = log_entry.addr[31:0];
-      K_ERR_ADDR_HI: rdata_nxt = reg_word_t'(log_entry.addr[PA_W-1:32]);
-      K_ERR_COUNT:   rdata_nxt = {log_overflow, log_count};
-      K_PART_MASK:   rdata_nxt = reg_word_t'(cfg_r.part_mask[read_unit]);
-      K_WIN_SHADOW:  rdata_nxt = win_word(shadow_r[sel.unit], sel.word[1:0]);
-      K_WIN_ACTIVE:  rdata_nxt = win_word(active[sel.unit], sel.word[1:0]);
-      K_RING: begin
-        case (sel.word[2:0])
-          RING_CTRL:
-          rdata_nxt = ring_ctrl_word(ring_r[read_unit].en, ring_r[read_unit].policy,
-                                     ring_r[read_unit].channel_map);
-          RING_BASE: rdata_nxt = reg_word_t'(ring_r[read_unit].base);
-          RING_SIZE: rdata_nxt = reg_word_t'(ring_r[read_unit].size);
-          RING_PROD: rdata_nxt = ptr_word(i_ring_prod[read_unit]);
-          RING_CONS: rdata_nxt = ptr_word(ring_r[read_unit].cons);
-          RING_WMARK: rdata_nxt = reg_word_t'(ring_r[read_unit].wmark);
-          RING_LOSS_LO: rdata_nxt = count_word(i_ring_loss[read_unit], 1'b0);
-          default: rdata_nxt = count_word(i_ring_loss[read_unit], 1'b1);
-        endcase
-      end
-      K_REC: begin
-        case (sel.word[2:0])
-          REC_CTRL: rdata_nxt = rec_ctrl_word(rec_r.en, rec_r.part);
-          REC_BASE: rdata_nxt = reg_word_t'(rec_r.base);
-          REC_SIZE: rdata_nxt = reg_word_t'(rec_r.size);
-          REC_PROD: rdata_nxt = ptr_word(i_rec_prod);
-          REC_CONS: rdata_nxt = ptr_word(rec_r.cons);
-          default:  rdata_nxt = reg_word_t'(rec_r.wmark);
-        endcase
-      end
-      K_CHAN: begin
-        case (sel.word[1:0])
-          CH_CTRL:      rdata_nxt = reg_word_t'(chan_r[read_unit].en);
-          CH_START_SEQ: rdata_nxt = chan_r[read_unit].start_seq;
-          default:      rdata_nxt = i_ch_expect[read_unit];
-        endcase
+      K_ID:          rdata = ID_VALUE;
+      K_CONFIG:      rdata = CONFIG_VALUE;
+      K_STATUS:      rdata = {29'd0, maint_busy, pending, i_init_done};
+      K_AGE_LIMIT:   rdata = reg_word_t'(cfg_r.age_limit);
+      K_COALESCE:    rdata = reg_word_t'(cfg_r.coalesce_wait);
+      K_SCRUB:       rdata = reg_word_t'(cfg_r.scrub_interval);
+      K_INT_CAUSE:   rdata = int_cause_r;
+      K_INT_ENABLE:  rdata = int_enable_r;
+      K_ERR_INFO:    rdata = {log_valid, 19'd0, log_entry.src, 3'd0, log_entry.cause};
+      K_ERR_ADDR_LO: rdata = log_entry.addr[31:0];
+      K_ERR_ADDR_HI: rdata = reg_word_t'(log_entry.addr[PA_W-1:32]);
+      K_ERR_COUNT:   rdata = {log_overflow, log_count};
+      K_PART_MASK:   rdata = reg_word_t'(cfg_r.part_mask[unit]);
+      K_WIN_SHADOW:  rdata = win_word(shadow_r[sel.unit], sel.word[1:0]);
+      K_WIN_ACTIVE:  rdata = win_word(active[sel.unit], sel.word[1:0]);
+      K_RING, K_REC, K_CHAN: begin
+        rdata = ring_rdata;
       end
       K_MAINT: begin
         case (sel.word[2:0])
-          MAINT_CMD:      rdata_nxt = {25'd0, maint_r.part, maint_r.scope, maint_r.op};
-          MAINT_START_LO: rdata_nxt = {maint_r.first[25:0], 6'd0};
-          MAINT_START_HI: rdata_nxt = reg_word_t'(maint_r.first[LA_W-1:26]);
-          MAINT_END_LO:   rdata_nxt = {maint_r.last[25:0], 6'd0};
-          MAINT_END_HI:   rdata_nxt = reg_word_t'(maint_r.last[LA_W-1:26]);
-          MAINT_STATUS:   rdata_nxt = reg_word_t'(maint_busy);
-          default:        rdata_nxt = i_maint_kept;
+          MAINT_CMD:      rdata = {25'd0, maint_r.part, maint_r.scope, maint_r.op};
+          MAINT_START_LO: rdata = {maint_r.first[25:0], 6'd0};
+          MAINT_START_HI: rdata = reg_word_t'(maint_r.first[LA_W-1:26]);
+          MAINT_END_LO:   rdata = {maint_r.last[25:0], 6'd0};
+          MAINT_END_HI:   rdata = reg_word_t'(maint_r.last[LA_W-1:26]);
+          MAINT_STATUS:   rdata = reg_word_t'(maint_busy);
+          default:        rdata = i_maint_kept;
         endcase
       end
       K_PART_COUNT: begin
         case (sel.word[2:1])
-          2'd0:    rdata_nxt = count_word(i_part_count[read_unit].occ, sel.word[0]);
-          2'd1:    rdata_nxt = count_word(i_part_count[read_unit].hit, sel.word[0]);
-          default: rdata_nxt = count_word(i_part_count[read_unit].miss, sel.word[0]);
+          2'd0:    rdata = count_word(i_part_count[unit].occ, sel.word[0]);
+          2'd1:    rdata = count_word(i_part_count[unit].hit, sel.word[0]);
+          default: rdata = count_word(i_part_count[unit].miss, sel.word[0]);
         endcase
       end
       K_CH_CLASS: begin
         for (int unsigned k = 0; k < CLASSES; k++) begin
           if (sel.word[3:1] == 3'(k)) begin
-            rdata_nxt = count_word(i_ch_class[read_unit][k], sel.word[0]);
+            rdata = count_word(i_ch_class[unit][k], sel.word[0]);
           end
         end
       end
-      default:       rdata_nxt = '0;
+      default:       rdata = '0;
     endcase
   end
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      sel_r   <= '{kind: K_NONE, unit: '0, word: '0};
-      rdata_r <= '0;
-    end else if (setup) begin
-      sel_r   <= sel;
-      rdata_r <= rdata_nxt;
-    end
-  end
-
   // ==========================================================================
-  // Setup phase: write checks
+  // First access cycle: write checks
   // ==========================================================================
-
-  always_comb begin
-    for (int unsigned lane = 0; lane < APB_DATA_W / 8; lane++) begin
-      byte_mask[lane*8+:8] = {8{i_apb_pstrb[lane]}};
-    end
-  end
 
   hly_regs_check u_check (
       .i_clk            (i_clk),
       .i_rst_n          (i_rst_n),
-      .i_setup          (setup),
+      .i_check          (write),
       .i_sel            (sel),
-      .i_apb_pwdata     (i_apb_pwdata),
-      .i_apb_pstrb      (i_apb_pstrb),
+      .i_wdata          (wdata_r),
+      .i_strb           (strb_r),
       .i_byte_mask      (byte_mask),
       .i_shadow         (shadow_r),
-      .i_ring           (ring_r),
-      .i_rec_en         (rec_r.en),
-      .i_rec_part       (rec_r.part),
-      .i_rec_size       (rec_r.size),
-      .i_rec_cons       (rec_r.cons),
-      .i_ring_cons_set  (i_ring_cons_set),
-      .i_ring_cons      (i_ring_cons),
+      .i_ring           (ring),
+      .i_rec_en         (rec.en),
+      .i_rec_part       (rec.part),
+      .i_rec_size       (rec.size),
+      .i_rec_cons       (rec.cons),
       .i_ring_prod      (i_ring_prod),
       .i_rec_prod       (i_rec_prod),
-      .o_read_only      (read_only_r),
-      .o_refused        (refused_r),
-      .o_pend_check     (pend_check_r),
-      .o_maint_check    (maint_check_r),
-      .o_ring_cons_check(ring_cons_check_r),
-      .o_rec_cons_check (rec_cons_check_r),
-      .o_ring_fits      (ring_fits_r),
-      .o_rec_fits       (rec_fits_r)
+      .o_read_only      (read_only),
+      .o_refused        (field_refused),
+      .o_pend_check     (pend_check),
+      .o_maint_check    (maint_check),
+      .o_ring_cons_check(ring_cons_check),
+      .o_rec_cons_check (rec_cons_check),
+      .o_ring_fits      (ring_fits),
+      .o_rec_fits       (rec_fits)
   );
 
-  // ==========================================================================
-  // Access phase
-  // ==========================================================================
-
-  // Every writable register reads back what it holds, so the word captured in
-  // the setup phase is the base that the strobes merge into. Consumer pointers
-  // also move by hardware and merge into their live value.
-  assign unit = sel_r.unit[UNIT_IDX_W-1:0];
-  assign value = merge(rdata_r, i_apb_pwdata, byte_mask);
-  assign ring_cons = ring_r[unit].cons;
-  assign cons_value = merge_ptr(
-      ring_cons, i_apb_pwdata[31], i_apb_pwdata[PTR_OFF_W-1:0], i_apb_pstrb
-  );
-  assign rec_value = merge_ptr(
-      rec_r.cons, i_apb_pwdata[31], i_apb_pwdata[PTR_OFF_W-1:0], i_apb_pstrb
-  );
-
-  assign read_only = read_only_r;
-
-  // A consumer write that meets the overwrite policy's move of the same
-  // pointer is refused, so that neither update is lost without a trace
-  assign cons_race = ring_cons_check_r && i_ring_cons_set[unit];
-  assign cons_bad = (ring_cons_check_r && !ring_fits_r[unit]) || (rec_cons_check_r && !rec_fits_r);
+  // A consumer write that meets an overwrite move of the same pointer is
+  // refused, so that neither update is lost without a trace
+  assign cons_race = ring_cons_check && i_ring_cons_set[unit];
+  assign cons_bad = (ring_cons_check && !ring_fits[unit]) || (rec_cons_check && !rec_fits);
   assign cons_refused = cons_bad || cons_race;
-  assign refused = refused_r || (pend_check_r && pending) || (maint_check_r && maint_busy);
+  assign refused = field_refused || (pend_check && pending) || (maint_check && maint_busy);
+  assign error = (sel.kind == K_NONE) || (write_r && (read_only || refused || cons_refused));
+  assign accept = write && !error;
 
-  assign accept = write && (sel_r.kind != K_NONE) && !read_only && !refused && !cons_refused;
+  // Every writable register reads back what it holds, so its read word is the
+  // base that the strobes merge into
+  assign value = merge(rdata, wdata_r, byte_mask);
 
-  assign o_apb_pready = 1'b1;
-  assign o_apb_prdata = (access && !i_apb_pwrite) ? rdata_r : '0;
-  assign o_apb_pslverr = access && ((sel_r.kind == K_NONE)
-                                    || (i_apb_pwrite && (read_only || refused || cons_refused)));
+  // ==========================================================================
+  // Response
+  // ==========================================================================
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      pready_r  <= 1'b0;
+      prdata_r  <= '0;
+      pslverr_r <= 1'b0;
+    end else begin
+      pready_r  <= first_access_r;
+      prdata_r  <= (first_access_r && !write_r) ? rdata : '0;
+      pslverr_r <= first_access_r && error;
+    end
+  end
+
+  assign o_apb_pready  = pready_r;
+  assign o_apb_prdata  = prdata_r;
+  assign o_apb_pslverr = pslverr_r;
 
   // ==========================================================================
   // Register writes
@@ -344,19 +324,13 @@ module hly_regs
     shadow_nxt      = shadow_r;
     cfg_nxt         = cfg_r;
     int_enable_nxt  = int_enable_r;
-    ring_nxt        = ring_r;
-    rec_nxt         = rec_r;
-    chan_nxt        = chan_r;
     maint_nxt       = maint_r;
     snapshot_nxt    = 1'b0;
     log_clear       = 1'b0;
     maint_nxt.start = 1'b0;
-    for (int unsigned ch = 0; ch < CHANNELS; ch++) begin
-      chan_nxt[ch].resync = 1'b0;
-    end
 
     if (accept) begin
-      case (sel_r.kind)
+      case (sel.kind)
         K_AGE_LIMIT:  cfg_nxt.age_limit = value[AGE_W-1:0];
         K_COALESCE:   cfg_nxt.coalesce_wait = value[COALESCE_W-1:0];
         K_SCRUB:      cfg_nxt.scrub_interval = value[SCRUB_W-1:0];
@@ -364,52 +338,10 @@ module hly_regs
         K_ERR_COUNT:  log_clear = 1'b1;
         K_PART_MASK:  cfg_nxt.part_mask[unit] = value[WAYS-1:0];
         K_WIN_SHADOW: begin
-          shadow_nxt[sel_r.unit] =
-              win_write(shadow_r[sel_r.unit], sel_r.word[1:0], value[MB_W-1:0]);
-        end
-        K_RING: begin
-          case (sel_r.word[2:0])
-            RING_CTRL: begin
-              ring_nxt[unit].en          = value[0];
-              ring_nxt[unit].policy      = hly_policy_e'(value[2:1]);
-              ring_nxt[unit].channel_map = value[15:8];
-              if (value[0] && !ring_r[unit].en) begin
-                ring_nxt[unit].cons = '0;
-              end
-            end
-            RING_BASE:  ring_nxt[unit].base = value[MB_W-1:0];
-            RING_SIZE:  ring_nxt[unit].size = value[RING_SIZE_W-1:0];
-            RING_CONS:  ring_nxt[unit].cons = cons_value;
-            RING_WMARK: ring_nxt[unit].wmark = value[PTR_OFF_W-1:0];
-            default:    ring_nxt[unit].wmark = ring_r[unit].wmark;
-          endcase
-        end
-        K_REC: begin
-          case (sel_r.word[2:0])
-            REC_CTRL: begin
-              rec_nxt.en   = value[0];
-              rec_nxt.part = value[7:5];
-              if (value[0] && !rec_r.en) begin
-                rec_nxt.cons = '0;
-              end
-            end
-            REC_BASE:  rec_nxt.base = value[MB_W-1:0];
-            REC_SIZE:  rec_nxt.size = value[RING_SIZE_W-1:0];
-            REC_CONS:  rec_nxt.cons = rec_value;
-            REC_WMARK: rec_nxt.wmark = value[PTR_OFF_W-1:0];
-            default:   rec_nxt.wmark = rec_r.wmark;
-          endcase
-        end
-        K_CHAN: begin
-          if (sel_r.word[1:0] == CH_CTRL) begin
-            chan_nxt[unit].en     = value[0];
-            chan_nxt[unit].resync = value[1];
-          end else begin
-            chan_nxt[unit].start_seq = value;
-          end
+          shadow_nxt[sel.unit] = win_write(shadow_r[sel.unit], sel.word[1:0], value[MB_W-1:0]);
         end
         K_MAINT: begin
-          case (sel_r.word[2:0])
+          case (sel.word[2:0])
             MAINT_CMD: begin
               maint_nxt.op    = hly_maint_op_e'(value[1:0]);
               maint_nxt.scope = hly_maint_scope_e'(value[3:2]);
@@ -427,60 +359,61 @@ module hly_regs
       endcase
     end
 
-    // Overwrite moves of RING_CONS
-    for (int unsigned r = 0; r < RINGS; r++) begin
-      if (i_ring_cons_set[r]) begin
-        ring_nxt[r].cons = i_ring_cons[r];
-      end
-      cfg_nxt.ring_overwrite[r] = (ring_nxt[r].policy == POLICY_OVERWRITE);
-    end
+    cfg_nxt.ring_overwrite = overwrite_nxt;
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      shadow_r <= '0;
-      int_enable_r <= '0;
-      rec_r <= '{en: 1'b0, part: '0, base: '0, size: RING_SIZE_W'(1), cons: '0, wmark: '0};
-      maint_r <= '0;
-      snapshot_r <= 1'b0;
+      shadow_r             <= '0;
+      int_enable_r         <= '0;
+      maint_r              <= '0;
+      snapshot_r           <= 1'b0;
       cfg_r.ring_overwrite <= '0;
-      cfg_r.age_limit <= AGE_LIMIT_RESET;
-      cfg_r.coalesce_wait <= COALESCE_WAIT_RESET;
+      cfg_r.age_limit      <= AGE_LIMIT_RESET;
+      cfg_r.coalesce_wait  <= COALESCE_WAIT_RESET;
       cfg_r.scrub_interval <= '0;
       for (int unsigned p = 0; p < PARTS; p++) begin
         cfg_r.part_mask[p] <= '1;
       end
-      for (int unsigned r = 0; r < RINGS; r++) begin
-        ring_r[r] <= '{
-            en: 1'b0,
-            policy: POLICY_BACKPRESSURE,
-            channel_map: '0,
-            base: '0,
-            size: RING_SIZE_W'(1),
-            cons: '0,
-            wmark: '0
-        };
-      end
-      for (int unsigned ch = 0; ch < CHANNELS; ch++) begin
-        chan_r[ch] <= '0;
-      end
     end else begin
       shadow_r     <= shadow_nxt;
       int_enable_r <= int_enable_nxt;
-      rec_r        <= rec_nxt;
       maint_r      <= maint_nxt;
       snapshot_r   <= snapshot_nxt;
-      ring_r       <= ring_nxt;
-      chan_r       <= chan_nxt;
       cfg_r        <= cfg_nxt;
     end
   end
 
   // ==========================================================================
-  // Window commit and watermarks
+  // Rings, record ring and channels
   // ==========================================================================
 
-  assign commit = accept && sel_r.kind == K_COMMIT && i_apb_pstrb[0] && i_apb_pwdata[0];
+  hly_regs_ring u_ring (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_write        (accept),
+      .i_sel          (sel),
+      .i_value        (value),
+      .o_rdata        (ring_rdata),
+      .o_ring         (ring),
+      .i_ring_prod    (i_ring_prod),
+      .i_ring_cons_set(i_ring_cons_set),
+      .i_ring_cons    (i_ring_cons),
+      .i_ring_loss    (i_ring_loss),
+      .o_rec          (rec),
+      .i_rec_prod     (i_rec_prod),
+      .o_chan         (o_chan),
+      .i_ch_expect    (i_ch_expect),
+      .o_overwrite_nxt(overwrite_nxt),
+      .o_ring_wmark   (ring_wmark),
+      .o_rec_wmark    (rec_wmark)
+  );
+
+  // ==========================================================================
+  // Window commit
+  // ==========================================================================
+
+  assign commit = accept && sel.kind == K_COMMIT && strb_r[0] && wdata_r[0];
 
   hly_regs_commit #(
       .COMMIT_HOLD(COMMIT_HOLD)
@@ -501,31 +434,17 @@ module hly_regs
       .i_cc_done (i_cc_done)
   );
 
-  hly_regs_wmark u_wmark (
-      .i_clk       (i_clk),
-      .i_rst_n     (i_rst_n),
-      .i_ring      (ring_r),
-      .i_ring_prod (i_ring_prod),
-      .i_rec_en    (rec_r.en),
-      .i_rec_size  (rec_r.size),
-      .i_rec_cons  (rec_r.cons),
-      .i_rec_wmark (rec_r.wmark),
-      .i_rec_prod  (i_rec_prod),
-      .o_ring_wmark(ring_wmark),
-      .o_rec_wmark (rec_wmark)
-  );
-
   // ==========================================================================
   // Error log and interrupts
   // ==========================================================================
 
-  // The refusal enters the log in its own access cycle, so its entry can be
-  // read from the third cycle after PSLVERR
+  // The refusal enters the log in its first access cycle, so its entry can be
+  // read from the third cycle after it
   assign cons_refused_log = write && cons_refused;
 
   assign errors = {
     hly_err_t
-'{cause: ERR_CONS_REFUSED, src: ERR_SRC_W'(ERR_SRC_REGS), addr: pa_t'(i_apb_paddr)},
+'{cause: ERR_CONS_REFUSED, src: ERR_SRC_W'(ERR_SRC_REGS), addr: pa_t'({addr_r, 2'b00})},
     i_err
   };
   assign error_valid = {cons_refused_log, i_err_valid};
@@ -555,8 +474,8 @@ module hly_regs
     set[INT_RING_WMARK]  = ring_wmark;
     set[INT_REC_WMARK]   = rec_wmark;
     clear                = '0;
-    if (accept && sel_r.kind == K_INT_CAUSE) begin
-      clear = i_apb_pwdata & byte_mask;
+    if (accept && sel.kind == K_INT_CAUSE) begin
+      clear = wdata_r & byte_mask;
     end
     int_cause_nxt = ((int_cause_r & ~clear) | set) & INT_MASK;
   end
@@ -580,9 +499,8 @@ module hly_regs
   assign o_win_changed    = changed;
   assign o_commit_pending = pending;
   assign o_cfg            = cfg_r;
-  assign o_ring           = ring_r;
-  assign o_rec            = rec_r;
-  assign o_chan           = chan_r;
+  assign o_ring           = ring;
+  assign o_rec            = rec;
   assign o_maint          = maint_r;
   assign o_evt_snapshot   = snapshot_r;
   assign o_irq            = irq_r;
@@ -592,7 +510,15 @@ module hly_regs
   // ==========================================================================
 
 `ifndef SYNTHESIS
-  logic [WINDOWS-1:0] mode_three;
+  logic                           access;
+  logic                           write_error;
+  logic           [WINDOWS-1:0]   mode_three;
+  hly_ring_cfg_t  [  RINGS-1:0]   ring_kept;
+  hly_chan_cfg_t  [CHANNELS-1:0]  chan_kept;
+  hly_maint_cmd_t                 maint_kept;
+
+  assign access      = i_apb_psel && i_apb_penable;
+  assign write_error = write && error;
 
   always_comb begin
     for (int unsigned w = 0; w < WINDOWS; w++) begin
@@ -600,17 +526,55 @@ module hly_regs
     end
   end
 
-  a_access_after_setup :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) access |-> $past(setup));
+  // Fields after a refused write
+  always_comb begin
+    ring_kept = ring;
+    chan_kept = o_chan;
+    maint_kept = maint_r;
+    maint_kept.start = 1'b0;
+    for (int unsigned r = 0; r < RINGS; r++) begin
+      if (i_ring_cons_set[r]) begin
+        ring_kept[r].cons = i_ring_cons[r];
+      end
+    end
+    for (int unsigned ch = 0; ch < CHANNELS; ch++) begin
+      chan_kept[ch].resync = 1'b0;
+    end
+  end
+
+  // Handshake
+  a_setup_then_access :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) first_access_r |-> access);
+
+  a_access_in_two_cycles :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      access |-> first_access_r || o_apb_pready);
+
+  a_wait_state :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      first_access_r |-> !o_apb_pready && !o_apb_pslverr && (o_apb_prdata == '0));
+
+  a_ready_after_wait :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_apb_pready |-> $past(first_access_r));
+
+  a_quiet_without_ready :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !o_apb_pready |-> !o_apb_pslverr && (o_apb_prdata == '0));
 
   a_stable_in_access :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) access |-> $stable(
-      {i_apb_paddr, i_apb_pwrite, i_apb_pwdata, i_apb_pstrb}
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) access |->
+      (i_apb_paddr[APB_ADDR_W-1:2] == addr_r) && (i_apb_pwrite == write_r)
+      && (!write_r || ((i_apb_pwdata == wdata_r) && (i_apb_pstrb == strb_r))));
+
+  a_controls_known :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(
+      {i_apb_psel, i_apb_penable}
   ));
 
+  // Register rules
   a_no_shadow_write_while_pending :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      pending |-> !(accept && sel_r.kind == K_WIN_SHADOW));
+      pending |-> !(accept && sel.kind == K_WIN_SHADOW));
 
   a_no_mode_three :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) mode_three == '0);
@@ -618,7 +582,7 @@ module hly_regs
   a_maint_start_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) maint_r.start |-> !$past(i_maint_busy));
 
-  // A refused consumer write is in the log from the third cycle after PSLVERR
+  // A refused consumer write is in the log from the third cycle after it
   localparam int unsigned CAUSE_W = $clog2(ERR_CAUSES);
 
   a_cons_refusal_logged :
@@ -628,11 +592,11 @@ module hly_regs
 
   a_refused_write_changes_nothing :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      write && (refused || cons_refused) |=> $stable(
-      shadow_r
-  ) && $stable(
-      ring_r[0].base
-  ));
+      write_error |=> (shadow_r == $past(shadow_r)) && (ring == $past(ring_kept))
+                      && (rec == $past(rec)) && (o_chan == $past(chan_kept))
+                      && (maint_r == $past(maint_kept))
+                      && (cfg_r == $past(cfg_r)) && (int_enable_r == $past(int_enable_r))
+                      && !snapshot_r && !$past(commit) && !$past(log_clear));
 `endif
 
 endmodule

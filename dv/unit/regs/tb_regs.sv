@@ -189,8 +189,13 @@ module tb_regs;
   // APB manager
   // ==========================================================================
 
+  // One setup cycle, then access cycles until PREADY. The block answers in the
+  // second access cycle, and a slower answer is an error.
+  localparam int unsigned APB_WAITS = 1;
+
   task automatic apb(input logic write, input logic [15:0] addr, input logic [31:0] data,
                      input logic [3:0] strb, output logic [31:0] rdata, output logic slverr);
+    int unsigned waits;
     psel    = 1'b1;
     penable = 1'b0;
     pwrite  = write;
@@ -200,9 +205,15 @@ module tb_regs;
     @(posedge clk);
     #1;
     penable = 1'b1;
+    waits   = 0;
     #7;
-    if (pready !== 1'b1) begin
-      $error("APB %h: PREADY low in the access phase", addr);
+    while (pready !== 1'b1 && waits <= APB_WAITS) begin
+      @(posedge clk);
+      #8;
+      waits++;
+    end
+    if (pready !== 1'b1 || waits != APB_WAITS) begin
+      $error("APB %h: PREADY after %0d wait states, %0d expected", addr, waits, APB_WAITS);
       errors++;
     end
     rdata  = prdata;
@@ -709,8 +720,8 @@ module tb_regs;
   endtask
 
   // The refusal's log entry against back-to-back transfers. A write refused
-  // in access cycle T sets its cause bit from T+2 and is logged from T+3, and
-  // a clear whose access is in T+3 or later removes it.
+  // in its first access cycle T sets its cause bit from T+2 and is logged from
+  // T+3, the first access cycle of the next transfer.
   task automatic test_cons_refusal_delay();
     logic [15:0] ctrl;
     logic [15:0] cons;
@@ -728,9 +739,9 @@ module tb_regs;
     wr(16'h03C, 32'd0);
     wr(16'h020, 32'hFFFF_FFFF);
 
-    // Cause bit on the second transfer, log on the third
+    // Cause bit and log on the next transfer
     wr(cons, 32'd200, 1'b1);
-    rd(16'h020, 32'd0);
+    rd(16'h020, 32'(1) << CAUSE_CONS_REFUSED);
     rd(16'h03C, 32'd1);
     rd(16'h030, entry);
     rd(16'h034, 32'(cons));
@@ -738,16 +749,16 @@ module tb_regs;
 
     // Count and overflow as the entry lands behind an earlier one
     wr(cons, 32'd300, 1'b1);
-    rd(16'h03C, 32'd1);
+    rd(16'h03C, 32'h8000_0002);
     rd(16'h020, 32'(1) << CAUSE_CONS_REFUSED);
     rd(16'h03C, 32'h8000_0002);
 
-    // A clear in T+2 keeps the new entry
+    // A clear on the next transfer removes the new entry
     wr(16'h020, 32'hFFFF_FFFF);
     wr(cons, 32'd400, 1'b1);
     wr(16'h03C, 32'd0);
-    rd(16'h03C, 32'd1);
-    rd(16'h030, entry);
+    rd(16'h03C, 32'd0);
+    rd(16'h030, 32'd0);
 
     // A clear in T+3 removes it
     wr(cons, 32'd500, 1'b1);
@@ -766,7 +777,7 @@ module tb_regs;
   endtask
 
   // RING_CONS writes that meet an overwrite move of the same pointer. A move
-  // in the setup cycle is checked against, and one in the access cycle
+  // in the setup cycle is checked against, and one in the first access cycle
   // refuses the write and keeps the moved value.
   task automatic cons_write_with_move(input logic [15:0] addr, input logic [31:0] data,
                                       input bit in_access, input hly_ring_ptr_t moved,
@@ -801,7 +812,7 @@ module tb_regs;
     idle(1);
     wr(16'h03C, 32'd0);
 
-    // Move in the access cycle: refused, the move stands, one entry
+    // Move in the first access cycle: refused, the move stands, one entry
     cons_write_with_move(cons, 32'd50, 1'b1, '{wrap: 1'b0, off: 24'd100}, 1'b1);
     rd(cons, 32'd100);
     rd(16'h03C, 32'd1);
@@ -848,8 +859,8 @@ module tb_regs;
     prior = maint_starts;
     wr(16'h700, 32'h8000_0057);
 
-    // Busy from the cycle after the START write, before the engine's own
-    // busy rises, so this read follows the write with no idle cycle
+    // The engine is busy from the cycle after the START pulse
+    maint_busy = 1'b1;
     rd(16'h714, 32'd1);
     rd(16'h700, 32'h0000_0057);
     check(
@@ -857,7 +868,6 @@ module tb_regs;
           && maint.scope == MAINT_SCOPE_PART && maint.part == 3'd5
           && maint.first == {8'hAB, 26'h3FF_FFFF} && maint.last == {8'h12, 26'h048_D159},
         "maintenance command outputs");
-    maint_busy = 1'b1;
     wr(16'h700, 32'h8000_0011, 1'b1);
     wr(16'h700, 32'h0000_0011);
     rd(16'h714, 32'd1);

@@ -1,0 +1,245 @@
+// ============================================================================
+// hly_regs_ring.sv : ring, record ring and channel registers
+// ============================================================================
+
+module hly_regs_ring
+  import hly_pkg::*;
+  import hly_regs_pkg::*;
+(
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // Register access
+    input  logic      i_write,
+    input  reg_sel_t  i_sel,
+    input  reg_word_t i_value,
+    output reg_word_t o_rdata,
+
+    // Rings
+    output hly_ring_cfg_t [RINGS-1:0]              o_ring,
+    input  hly_ring_ptr_t [RINGS-1:0]              i_ring_prod,
+    input  logic          [RINGS-1:0]              i_ring_cons_set,
+    input  hly_ring_ptr_t [RINGS-1:0]              i_ring_cons,
+    input  logic          [RINGS-1:0][COUNT_W-1:0] i_ring_loss,
+
+    // Record ring
+    output hly_rec_cfg_t  o_rec,
+    input  hly_ring_ptr_t i_rec_prod,
+
+    // Channels
+    output hly_chan_cfg_t [CHANNELS-1:0]             o_chan,
+    input  logic          [CHANNELS-1:0][SEQ_W-1:0] i_ch_expect,
+
+    // Policy flags of the settings, in step with the rings
+    output logic [RINGS-1:0] o_overwrite_nxt,
+
+    // Watermark causes
+    output logic o_ring_wmark,
+    output logic o_rec_wmark
+);
+
+  localparam hly_ring_cfg_t RING_RESET = '{
+      en: 1'b0,
+      policy: POLICY_BACKPRESSURE,
+      channel_map: '0,
+      base: '0,
+      size: RING_SIZE_W'(1),
+      cons: '0,
+      wmark: '0
+  };
+
+  localparam hly_rec_cfg_t REC_RESET = '{
+      en: 1'b0,
+      part: '0,
+      base: '0,
+      size: RING_SIZE_W'(1),
+      cons: '0,
+      wmark: '0
+  };
+
+  hly_ring_cfg_t [   RINGS-1:0] ring_r;
+  hly_ring_cfg_t [   RINGS-1:0] ring_nxt;
+  hly_rec_cfg_t                 rec_r;
+  hly_rec_cfg_t                 rec_nxt;
+  hly_chan_cfg_t [CHANNELS-1:0] chan_r;
+  hly_chan_cfg_t [CHANNELS-1:0] chan_nxt;
+
+  unit_idx_t                    unit;
+  hly_ring_ptr_t                cons_value;
+  logic                         ring_write;
+  logic                         rec_write;
+  logic                         chan_write;
+
+  assign unit       = i_sel.unit[UNIT_IDX_W-1:0];
+  assign cons_value = '{wrap: i_value[31], off: i_value[PTR_OFF_W-1:0]};
+  assign ring_write = i_write && (i_sel.kind == K_RING);
+  assign rec_write  = i_write && (i_sel.kind == K_REC);
+  assign chan_write = i_write && (i_sel.kind == K_CHAN);
+
+  // ==========================================================================
+  // Read words
+  // ==========================================================================
+
+  always_comb begin
+    o_rdata = '0;
+    case (i_sel.kind)
+      K_RING: begin
+        case (i_sel.word[2:0])
+          RING_CTRL: begin
+            o_rdata = ring_ctrl_word(ring_r[unit].en, ring_r[unit].policy,
+                                     ring_r[unit].channel_map);
+          end
+          RING_BASE:    o_rdata = reg_word_t'(ring_r[unit].base);
+          RING_SIZE:    o_rdata = reg_word_t'(ring_r[unit].size);
+          RING_PROD:    o_rdata = ptr_word(i_ring_prod[unit]);
+          RING_CONS:    o_rdata = ptr_word(ring_r[unit].cons);
+          RING_WMARK:   o_rdata = reg_word_t'(ring_r[unit].wmark);
+          RING_LOSS_LO: o_rdata = count_word(i_ring_loss[unit], 1'b0);
+          default:      o_rdata = count_word(i_ring_loss[unit], 1'b1);
+        endcase
+      end
+      K_REC: begin
+        case (i_sel.word[2:0])
+          REC_CTRL: o_rdata = rec_ctrl_word(rec_r.en, rec_r.part);
+          REC_BASE: o_rdata = reg_word_t'(rec_r.base);
+          REC_SIZE: o_rdata = reg_word_t'(rec_r.size);
+          REC_PROD: o_rdata = ptr_word(i_rec_prod);
+          REC_CONS: o_rdata = ptr_word(rec_r.cons);
+          default:  o_rdata = reg_word_t'(rec_r.wmark);
+        endcase
+      end
+      K_CHAN: begin
+        case (i_sel.word[1:0])
+          CH_CTRL:      o_rdata = reg_word_t'(chan_r[unit].en);
+          CH_START_SEQ: o_rdata = chan_r[unit].start_seq;
+          default:      o_rdata = i_ch_expect[unit];
+        endcase
+      end
+      default: o_rdata = '0;
+    endcase
+  end
+
+  // ==========================================================================
+  // Register writes
+  // ==========================================================================
+
+  always_comb begin
+    ring_nxt = ring_r;
+    rec_nxt  = rec_r;
+    chan_nxt = chan_r;
+    for (int unsigned ch = 0; ch < CHANNELS; ch++) begin
+      chan_nxt[ch].resync = 1'b0;
+    end
+
+    // Rings
+    if (ring_write) begin
+      case (i_sel.word[2:0])
+        RING_CTRL: begin
+          ring_nxt[unit].en          = i_value[0];
+          ring_nxt[unit].policy      = hly_policy_e'(i_value[2:1]);
+          ring_nxt[unit].channel_map = i_value[15:8];
+          if (i_value[0] && !ring_r[unit].en) begin
+            ring_nxt[unit].cons = '0;
+          end
+        end
+        RING_BASE:  ring_nxt[unit].base = i_value[MB_W-1:0];
+        RING_SIZE:  ring_nxt[unit].size = i_value[RING_SIZE_W-1:0];
+        RING_CONS:  ring_nxt[unit].cons = cons_value;
+        RING_WMARK: ring_nxt[unit].wmark = i_value[PTR_OFF_W-1:0];
+        default:    ring_nxt[unit].wmark = ring_r[unit].wmark;
+      endcase
+    end
+
+    // Overwrite moves of RING_CONS
+    for (int unsigned r = 0; r < RINGS; r++) begin
+      if (i_ring_cons_set[r]) begin
+        ring_nxt[r].cons = i_ring_cons[r];
+      end
+    end
+
+    // Record ring
+    if (rec_write) begin
+      case (i_sel.word[2:0])
+        REC_CTRL: begin
+          rec_nxt.en   = i_value[0];
+          rec_nxt.part = i_value[7:5];
+          if (i_value[0] && !rec_r.en) begin
+            rec_nxt.cons = '0;
+          end
+        end
+        REC_BASE:  rec_nxt.base = i_value[MB_W-1:0];
+        REC_SIZE:  rec_nxt.size = i_value[RING_SIZE_W-1:0];
+        REC_CONS:  rec_nxt.cons = cons_value;
+        REC_WMARK: rec_nxt.wmark = i_value[PTR_OFF_W-1:0];
+        default:   rec_nxt.wmark = rec_r.wmark;
+      endcase
+    end
+
+    // Channels
+    if (chan_write) begin
+      if (i_sel.word[1:0] == CH_CTRL) begin
+        chan_nxt[unit].en     = i_value[0];
+        chan_nxt[unit].resync = i_value[1];
+      end else begin
+        chan_nxt[unit].start_seq = i_value;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ring_r <= {RINGS{RING_RESET}};
+      rec_r  <= REC_RESET;
+      chan_r <= '0;
+    end else begin
+      ring_r <= ring_nxt;
+      rec_r  <= rec_nxt;
+      chan_r <= chan_nxt;
+    end
+  end
+
+  // ==========================================================================
+  // Watermarks
+  // ==========================================================================
+
+  hly_regs_wmark u_wmark (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_ring      (ring_r),
+      .i_ring_prod (i_ring_prod),
+      .i_rec_en    (rec_r.en),
+      .i_rec_size  (rec_r.size),
+      .i_rec_cons  (rec_r.cons),
+      .i_rec_wmark (rec_r.wmark),
+      .i_rec_prod  (i_rec_prod),
+      .o_ring_wmark(o_ring_wmark),
+      .o_rec_wmark (o_rec_wmark)
+  );
+
+  always_comb begin
+    for (int unsigned r = 0; r < RINGS; r++) begin
+      o_overwrite_nxt[r] = (ring_nxt[r].policy == POLICY_OVERWRITE);
+    end
+  end
+
+  assign o_ring = ring_r;
+  assign o_rec  = rec_r;
+  assign o_chan = chan_r;
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+
+`ifndef SYNTHESIS
+  // The register block refuses a consumer write that meets a move
+  a_no_cons_write_on_move :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      ring_write && (i_sel.word[2:0] == RING_CONS) |-> !i_ring_cons_set[unit]);
+
+  a_enable_clears_cons :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      ring_write && (i_sel.word[2:0] == RING_CTRL) && i_value[0] && !ring_r[unit].en
+      && !i_ring_cons_set[unit] |=> ring_r[$past(unit)].cons == '0);
+`endif
+
+endmodule

@@ -46,6 +46,39 @@ module hly_stash_rx
   typedef logic [BEATS_W-1:0] beats_t;
 
   // ==========================================================================
+  // Input register
+  // ==========================================================================
+
+  // The pins load flops when a beat is taken and nothing else sees them, so
+  // every check runs a cycle later on the registered beat. The channel enables
+  // are sampled with the beat, which keeps the enable seen at the take.
+  logic                          take;
+  logic                          in_valid_r;
+  logic       [STASH_DATA_W-1:0] in_data_r;
+  logic       [STASH_KEEP_W-1:0] in_keep_r;
+  logic                          in_last_r;
+  logic       [STASH_USER_W-1:0] in_user_r;
+  logic       [    CHANNELS-1:0] in_chan_en_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      in_valid_r <= 1'b0;
+    end else begin
+      in_valid_r <= take;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (take) begin
+      in_data_r    <= i_tdata;
+      in_keep_r    <= i_tkeep;
+      in_last_r    <= i_tlast;
+      in_user_r    <= i_tuser;
+      in_chan_en_r <= i_chan_en;
+    end
+  end
+
+  // ==========================================================================
   // Header check
   // ==========================================================================
 
@@ -54,19 +87,20 @@ module hly_stash_rx
   logic           hdr_ok;
   burst_lines_t   hdr_beats;
 
-  assign hdr_in = hly_stash_hdr_t'(i_tuser);
+  assign hdr_in = hly_stash_hdr_t'(in_user_r);
   assign hdr_beats = burst_lines_t'(hdr_in.length >> BEAT_OFF_W);
   assign hdr_len_ok = (hdr_in.length[BEAT_OFF_W-1:0] == '0) && (hdr_beats != '0) &&
       (int'(hdr_in.length) <= MAX_LEN);
-  assign hdr_ok = hdr_len_ok && (hdr_in.rsvd == '0) && i_chan_en[hdr_in.channel];
+  assign hdr_ok = hdr_len_ok && (hdr_in.rsvd == '0) && in_chan_en_r[hdr_in.channel];
 
   // ==========================================================================
   // Port
   // ==========================================================================
 
-  // TREADY depends on state only. The first beat of a burst therefore waits
-  // for a staging line before its header is seen, and every beat waits while
-  // the descriptor FIFO could not take its burst.
+  // TREADY depends on state only. The first beat of a burst waits for a
+  // staging line before its header is seen, and every beat waits while the
+  // descriptor FIFO could not take its burst. The beat in the input register
+  // is not yet counted, so its line and descriptor are reserved as well.
   logic         first_r;
   logic         hdr_ok_r;
   logic         len_ok_r;
@@ -77,9 +111,12 @@ module hly_stash_rx
   pend_t        pend_r;
   pend_t        pend_nxt;
   logic         need_space;
+  logic         next_space;
+  free_t        lines_needed;
+  pend_t        pend_ahead;
   logic         desc_room;
   logic         line_room;
-  logic         take;
+  logic         step;
 
   // Out of reset from the second cycle after it
   logic         run_r;
@@ -92,11 +129,15 @@ module hly_stash_rx
     end
   end
 
-  assign need_space = first_r || (hdr_ok_r && (left_r != '0));
-  assign desc_room = (pend_r != pend_t'(DESC_DEPTH));
-  assign line_room = !need_space || (free_r != '0);
-  assign o_tready = run_r && i_enable && desc_room && line_room;
-  assign take = i_tvalid && o_tready;
+  assign need_space   = first_r || (hdr_ok_r && (left_r != '0));
+  assign next_space   = in_valid_r ? (in_last_r || need_space) : need_space;
+  assign lines_needed = free_t'(in_valid_r && need_space) + free_t'(next_space);
+  assign pend_ahead   = pend_r + pend_t'(in_valid_r && in_last_r);
+  assign desc_room    = (pend_ahead < pend_t'(DESC_DEPTH));
+  assign line_room    = (free_r >= lines_needed);
+  assign o_tready     = run_r && i_enable && desc_room && line_room;
+  assign take         = i_tvalid && o_tready;
+  assign step         = in_valid_r;
 
   // Beat classification
   logic         burst_hdr_ok;
@@ -115,11 +156,11 @@ module hly_stash_rx
   assign left_now     = first_r ? (hdr_len_ok ? hdr_beats : burst_lines_t'(BURST_LINES)) : left_r;
   assign crc_beat     = (left_now != '0);
   assign left_nxt     = crc_beat ? left_now - burst_lines_t'(1) : '0;
-  assign crc_last     = crc_beat && (i_tlast || (left_nxt == '0));
+  assign crc_last     = crc_beat && (in_last_r || (left_nxt == '0));
   assign store        = burst_hdr_ok && crc_beat;
   assign past_len     = burst_len_ok && !crc_beat;
-  assign trunc        = i_tlast && burst_len_ok && (left_nxt != '0);
-  assign keep_full    = &i_tkeep;
+  assign trunc        = in_last_r && burst_len_ok && (left_nxt != '0);
+  assign keep_full    = &in_keep_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -127,8 +168,8 @@ module hly_stash_rx
       hdr_ok_r <= 1'b0;
       len_ok_r <= 1'b0;
       left_r   <= '0;
-    end else if (take) begin
-      first_r  <= i_tlast;
+    end else if (step) begin
+      first_r  <= in_last_r;
       hdr_ok_r <= burst_hdr_ok;
       len_ok_r <= burst_len_ok;
       left_r   <= left_nxt;
@@ -139,8 +180,8 @@ module hly_stash_rx
   // Staging space and descriptor count
   // ==========================================================================
 
-  assign free_nxt = free_r - free_t'(take && store) + free_t'(i_release);
-  assign pend_nxt = pend_r + pend_t'(take && i_tlast) - pend_t'(o_burst_valid && i_burst_ready);
+  assign free_nxt = free_r - free_t'(step && store) + free_t'(i_release);
+  assign pend_nxt = pend_r + pend_t'(step && in_last_r) - pend_t'(o_burst_valid && i_burst_ready);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -149,7 +190,7 @@ module hly_stash_rx
       pend_r   <= '0;
     end else begin
       free_r   <= free_nxt;
-      wr_ptr_r <= wr_ptr_r + stage_idx_t'(take && store);
+      wr_ptr_r <= wr_ptr_r + stage_idx_t'(step && store);
       pend_r   <= pend_nxt;
     end
   end
@@ -167,7 +208,7 @@ module hly_stash_rx
   logic           trunc_r;
 
   always_ff @(posedge i_clk) begin
-    if (take) begin
+    if (step) begin
       if (first_r) begin
         hdr_r        <= hdr_in;
         beats_r      <= beats_t'(1);
@@ -202,19 +243,19 @@ module hly_stash_rx
     if (!i_rst_n) begin
       beat_valid_r <= 1'b0;
     end else begin
-      beat_valid_r <= take;
+      beat_valid_r <= step;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (take) begin
+    if (step) begin
       beat_first_r    <= first_r;
-      beat_last_r     <= i_tlast;
+      beat_last_r     <= in_last_r;
       beat_store_r    <= store;
       beat_crc_r      <= crc_beat;
       beat_crc_last_r <= crc_last;
       beat_line_r     <= wr_ptr_r;
-      beat_data_r     <= i_tdata;
+      beat_data_r     <= in_data_r;
     end
   end
 
@@ -367,7 +408,15 @@ module hly_stash_rx
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_enable |-> !o_tready);
 
   a_store_has_line :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) take && store |-> free_r != '0);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) step && store |-> free_r != '0);
+
+  a_desc_counted :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      step && in_last_r |-> pend_r < pend_t'(DESC_DEPTH));
+
+  a_beat_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_tvalid && !o_tready |=> i_tvalid);
 
   a_release_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -294,6 +294,13 @@ module tb_stash_rx;
     return m_first || (m_hdr_ok && m_beats < m_declared);
   endfunction
 
+  // The beat taken at the last edge, which the receiver holds in its input
+  // register and has not counted yet
+  bit          in_taken = 1'b0;
+  bit          in_need;
+  bit          in_store;
+  bit          in_last;
+
   function automatic void model_beat(beat_t data, keep_t keep, bit last,
                                      logic [STASH_USER_W-1:0] user, logic [CHANNELS-1:0] chans);
     hly_stash_hdr_t hdr;
@@ -301,6 +308,9 @@ module tb_stash_rx;
     bit             trunc;
     bit             over;
     hly_drop_e      fault;
+    in_need  = need_space();
+    in_store = 1'b0;
+    in_last  = last;
     if (m_first) begin
       hdr              = hly_stash_hdr_t'(user);
       m_cur            = new();
@@ -326,6 +336,7 @@ module tb_stash_rx;
       wr_exp_line.push_back(m_wr_ptr);
       m_wr_ptr++;
       m_free--;
+      in_store = 1'b1;
     end
     if (keep != '1) m_partial = 1'b1;
     m_beats++;
@@ -420,6 +431,7 @@ module tb_stash_rx;
     release_avail = 0;
     rd_taken      = 1'b0;
     burst_hold    = 1'b0;
+    in_taken      = 1'b0;
   endfunction
 
   // ==========================================================================
@@ -446,6 +458,10 @@ module tb_stash_rx;
 
   always @(posedge clk) begin
     bit exp_ready;
+    bit need_now;
+    bit need_next;
+    int free_now;
+    int lines_needed;
 
     // The first edge in reset finds the state from before it
     if (!rst_n) begin
@@ -453,8 +469,13 @@ module tb_stash_rx;
       m_run = 1'b0;
       model_reset();
     end else begin
-      // TREADY from the port state before this edge
-      exp_ready = m_run && enable && (m_pend < DESC_DEPTH) && (!need_space() || m_free > 0);
+      // TREADY from the port state before this edge. The beat in the input
+      // register may still take a line, and the next beat may need one.
+      need_now     = in_taken ? in_need : need_space();
+      need_next    = in_taken ? (in_last || in_need) : need_space();
+      free_now     = m_free + int'(in_taken && in_store);
+      lines_needed = int'(in_taken && need_now) + int'(need_next);
+      exp_ready    = m_run && enable && (m_pend < DESC_DEPTH) && (free_now >= lines_needed);
       if (tready !== exp_ready) begin
         fail($sformatf(
              "TREADY %b, expected %b (free %0d, pending %0d, first %0b)",
@@ -466,11 +487,12 @@ module tb_stash_rx;
              ));
       end
       if (tvalid && enable && m_pend >= DESC_DEPTH) n_desc_stalls++;
-      if (tvalid && enable && need_space() && m_free == 0) n_full_stalls++;
+      if (tvalid && enable && free_now < lines_needed) n_full_stalls++;
       if (tput_check && cycle > WARMUP && tvalid && !tready) n_tput_lows++;
 
       // Beats
-      if (tvalid && tready) model_beat(tdata, tkeep, tlast, tuser, chan_en);
+      in_taken = tvalid && tready;
+      if (in_taken) model_beat(tdata, tkeep, tlast, tuser, chan_en);
 
       // Staging writes in arrival order
       if (wr_valid) begin

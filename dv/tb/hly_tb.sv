@@ -490,12 +490,20 @@ module hly_tb;
   // Registers
   // ==========================================================================
 
+  // Every transfer has one wait state, and a write takes effect in its first
+  // access cycle, the cycle before the one in which the transfer ends
+  localparam int unsigned APB_WAITS = 1;
+
+  function automatic longint apb_access_cycle();
+    return cycle - longint'(u_apb.last_waits);
+  endfunction
+
   // A write whose PSLVERR the model predicts is checked against it
   task automatic reg_write(input logic [15:0] addr, input logic [31:0] data);
     logic err;
     int   predicted;
     u_apb.write(addr, data, err);
-    predicted = hly_model_apb_write(int'(addr), int'(data), 'hF, cycle);
+    predicted = hly_model_apb_write(int'(addr), int'(data), 'hF, apb_access_cycle());
 
     // A consumer pointer write racing the producer is told its outcome
     if (predicted == -2) hly_model_apb_result(int'(addr), int'(data), 'hF, int'(err));

@@ -314,7 +314,7 @@ task automatic dt_poll_init_done(longint limit, output longint last_clear,
     issued = cycle;
     u_apb.read(16'h008, status, err);
     if (err !== 1'b0) tb_fail("STATUS read answered PSLVERR during the initialization walk");
-    if (u_apb.last_waits != 0) begin
+    if (u_apb.last_waits != APB_WAITS) begin
       tb_fail($sformatf("STATUS read took %0d wait states after reset", u_apb.last_waits));
     end
     if (status[0]) begin
@@ -383,7 +383,7 @@ task automatic dt_check_first_apb(string what);
   start = cycle;
   while (!dt_id_done && cycle - start < 100) @(posedge clk);
   if (!dt_id_done) tb_fail($sformatf("%s: first-cycle APB read did not complete", what));
-  else if (dt_id_err !== 1'b0 || dt_id_value !== 32'h484C_5901 || dt_id_waits != 0) begin
+  else if (dt_id_err !== 1'b0 || dt_id_value !== 32'h484C_5901 || dt_id_waits != APB_WAITS) begin
     tb_fail($sformatf(
             "%s: first-cycle APB read of ID gave 0x%08h, PSLVERR %b, %0d wait states",
             what,

@@ -675,7 +675,7 @@ task automatic test_maint_reset();
   release u_apb.i_rst_n;
   while (!written) @(posedge clk);
   if (err !== 1'b0) tb_fail("MAINT_CMD in the first cycle after reset refused");
-  if (cycle - start > 4) tb_fail($sformatf("first APB write took %0d cycles", cycle - start));
+  if (cycle - start > 4 + APB_WAITS) tb_fail($sformatf("first APB write took %0d cycles", cycle - start));
 
   // The command completes
   do begin

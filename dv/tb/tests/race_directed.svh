@@ -272,7 +272,7 @@ task automatic rd_errlog_pair(int latency, int k, output int relation);
   join_none
   wait_cycles(lead < 0 ? -lead : 0);
   u_apb.write(16'h410, value, err);
-  access = cycle;
+  access = apb_access_cycle();
   what = $sformatf("errlog pair, refusal in cycle %0d", access);
   predicted = hly_model_apb_write(32'h410, int'(value), 'hF, access);
   if (predicted != 1 || err !== 1'b1) begin

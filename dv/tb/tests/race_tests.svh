@@ -221,8 +221,8 @@ task automatic rt_cons_write(int ring, logic [31:0] value, output logic err, out
   int predicted;
   addr = 16'h410 + 16'(32 * ring);
   u_apb.write(addr, value, err);
-  done = cycle;
-  predicted = hly_model_apb_write(int'(addr), int'(value), 'hF, cycle);
+  done = apb_access_cycle();
+  predicted = hly_model_apb_write(int'(addr), int'(value), 'hF, done);
   if (predicted == -2) hly_model_apb_result(int'(addr), int'(value), 'hF, int'(err));
   else if (predicted >= 0 && err !== 1'(predicted))
     tb_fail($sformatf("RING_CONS write 0x%08h: PSLVERR %b, expected %0d", value, err, predicted));
@@ -390,15 +390,15 @@ always @(posedge clk) begin
   if (rt_irq_watch && irq && rt_irq_rise < 0) rt_irq_rise = cycle;
 end
 
-// A log register read, whose setup phase is the cycle before its return
-task automatic rt_log_read(logic [15:0] addr, output logic [31:0] value, output longint setup);
+// A log register read, sampled in its first access cycle, the cycle before its return
+task automatic rt_log_read(logic [15:0] addr, output logic [31:0] value, output longint sample);
   logic err;
   u_apb.read(addr, value, err);
-  setup = cycle - 1;
+  sample = cycle - 1;
   if (err !== 1'b0) tb_fail($sformatf("errlog: read of 0x%03h answered PSLVERR", addr));
 endtask
 
-// The entry of a write refused in access cycle T is read from a setup phase
+// The entry of a write refused in first access cycle T is read from an access cycle
 // in T+3 on, and INT_CAUSE is set in T+2, so o_irq follows by T+4
 task automatic rt_check_entry(int refusals, longint done);
   logic [31:0] value;
@@ -408,7 +408,7 @@ task automatic rt_check_entry(int refusals, longint done);
   repeat (2) begin
     rt_log_read(16'h03C, value, setup);
     if (value[30:0] != 31'(setup >= done + 3 ? refusals : refusals - 1)) begin
-      tb_fail($sformatf("%s: ERRLOG_COUNT 0x%08h from a setup phase in cycle %0d", what, value, setup));
+      tb_fail($sformatf("%s: ERRLOG_COUNT 0x%08h sampled in cycle %0d", what, value, setup));
     end
   end
   rt_log_read(16'h030, value, setup);
@@ -420,7 +420,7 @@ task automatic rt_check_entry(int refusals, longint done);
   if (value !== 32'h0) tb_fail($sformatf("%s: ERRLOG_ADDR_HI 0x%08h", what, value));
   if (rt_irq_rise != done + 3)
     tb_fail($sformatf("%s: o_irq rose in cycle %0d", what, rt_irq_rise));
-  $display("%s: counted from a setup phase in cycle %0d, o_irq high in cycle %0d", what, done + 3,
+  $display("%s: counted from a read sampled in cycle %0d, o_irq high in cycle %0d", what, done + 3,
            rt_irq_rise);
 endtask
 

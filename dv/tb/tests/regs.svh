@@ -41,16 +41,16 @@ function automatic void regs_add(logic [15:0] addr, string name, regs_kind_e kin
   regs_map.push_back('{addr, name, kind, reset, mask});
 endfunction
 
-// Every transfer must complete without wait states
+// Every transfer must complete after its one wait state
 task automatic regs_write(logic [15:0] addr, logic [31:0] data, output logic err);
   u_apb.write(addr, data, err);
-  if (u_apb.last_waits != 0)
+  if (u_apb.last_waits != APB_WAITS)
     regs_fail($sformatf("write 0x%04h took %0d wait states", addr, u_apb.last_waits));
 endtask
 
 task automatic regs_read(logic [15:0] addr, output logic [31:0] data, output logic err);
   u_apb.read(addr, data, err);
-  if (u_apb.last_waits != 0)
+  if (u_apb.last_waits != APB_WAITS)
     regs_fail($sformatf("read 0x%04h took %0d wait states", addr, u_apb.last_waits));
 endtask
 

@@ -359,7 +359,7 @@ endtask
 // Record ring disabled and enabled while records are written
 // ----------------------------------------------------------------------------
 
-// TREADY low from the cycle after the disabling write up to the access
+// TREADY low from the cycle after the disabling write up to the first access
 // cycle of the enabling one
 longint rd_rec_off_from = -1;
 longint rd_rec_off_to = -1;
@@ -386,7 +386,7 @@ task automatic rd_rec_toggle(logic [19:0] base, int gap, bit poll);
   rd_rec_off_from = -1;
   rd_rec_off_to = -1;
   reg_write(16'h500, ctrl & ~32'h1);
-  rd_rec_off_from = cycle + 1;
+  rd_rec_off_from = apb_access_cycle() + 1;
   if (poll) begin
     repeat (gap / 20) begin
       st_poll_retired("record enable");
@@ -397,7 +397,7 @@ task automatic rd_rec_toggle(logic [19:0] base, int gap, bit poll);
   end
   reg_write(16'h504, 32'(base));
   reg_write(16'h500, ctrl);
-  rd_rec_off_to = cycle;
+  rd_rec_off_to = apb_access_cycle();
 endtask
 
 // The record in slot 0 after the enable names the first burst decided

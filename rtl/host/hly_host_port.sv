@@ -92,7 +92,8 @@ module hly_host_port
   logic unused_attr;
   assign unused_attr = ^{i_awlock, i_awcache, i_awprot, i_awqos,
                          i_arlock, i_arcache, i_arprot, i_arqos,
-                         i_cfg.part_mask, i_cfg.age_limit, i_cfg.coalesce_wait, i_cfg.scrub_interval};
+                         i_cfg.bw, i_cfg.part_mask, i_cfg.age_limit, i_cfg.coalesce_wait,
+                         i_cfg.scrub_interval};
 
   // Uncached stream positions
   unc_seq_t      unc_rd_count_r;

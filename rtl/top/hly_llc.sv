@@ -654,10 +654,10 @@ module hly_llc
     ));
   end
 
-  // APB protocol
+  // APB protocol, one wait state per transfer
   a_apb_access_after_setup :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_apb_psel && i_apb_penable |-> $past(
-      i_apb_psel && !i_apb_penable
+      i_apb_psel && (!i_apb_penable || !o_apb_pready)
   ));
 
   a_apb_stable :
@@ -666,7 +666,8 @@ module hly_llc
   ));
 
   a_apb_ready :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_apb_psel && i_apb_penable |-> o_apb_pready);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_apb_psel && i_apb_penable |->
+      o_apb_pready == $past(i_apb_penable));
 
   // Quiet while slices initialize
   a_quiet_until_init :

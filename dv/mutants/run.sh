@@ -3,30 +3,42 @@
 # run.sh : run each mutant against its test in a copy of the repository
 # =============================================================================
 # Usage: dv/mutants/run.sh [ID...]   (default every row of mutants.tsv)
-# Run from the repository root. Each mutant is applied to its own copy of the
-# committed tree under BUILD (default build/mutants); the product files are
-# never changed. A mutant is killed when its test fails, including by the
-# testbench's cycle watchdog. A mutant that does not build, a wall-clock
-# time-out and a test that fails without the mutant are not kills.
-# The notes column settles a row that no test can kill: "equivalent" runs
-# the row's proof in dv/mutants/eqy instead of the test, and "waived: reason"
-# lets the row survive. At most two rows may be waived.
+# Run from the repository root. The committed tree is taken once, at the
+# start, into BUILD/tree (default build/mutants), and each mutant is applied
+# to its own copy of that snapshot, so commits made during a run change no
+# row. The product files are never changed. A mutant is killed when its test
+# fails, including by the testbench's cycle watchdog. A mutant that does not
+# build, a wall-clock time-out and a test that fails without the mutant are
+# not kills. The notes column settles a row that no test can kill:
+# "equivalent" runs the row's proof in dv/mutants/eqy instead of the test,
+# and "waived: reason" lets the row survive. At most two rows may be waived.
+# EXCLUDE lists ids that are left out of a run without IDs.
 set -u
 export PYTHONDONTWRITEBYTECODE=1
 
 root=$(pwd)
-table=${TABLE:-dv/mutants/mutants.tsv}
-build=$root/${BUILD:-build/mutants}
+build=${BUILD:-build/mutants}
+[[ $build == /* ]] || build=$root/$build
 jobs=${JOBS:-4}
 ids=("$@")
 mkdir -p "$build"
 
-# Copy of the committed tree, with one file changed when a row is given
+# Snapshot of the committed tree and of the table
+tree=$build/tree
+commit=$(git -C "$root" rev-parse HEAD) || exit 1
+rm -rf "$tree"
+mkdir -p "$tree"
+git -C "$root" archive "$commit" | tar -x -C "$tree" || exit 1
+table=$build/mutants.tsv
+cp "${TABLE:-dv/mutants/mutants.tsv}" "$table" || exit 1
+echo "tree of commit $commit"
+
+# Copy of the snapshot, in which one file is then changed
 make_copy() {
   local dir=$1
   rm -rf "$dir"
-  mkdir -p "$dir/repo"
-  git -C "$root" archive HEAD | tar -x -C "$dir/repo"
+  mkdir -p "$dir"
+  cp -R "$tree" "$dir/repo"
 }
 
 # New compile errors of the product RTL against the unchanged copy
@@ -59,7 +71,10 @@ passes() {
 rows=$(grep '^M' "$table")
 if ((${#ids[@]})); then
   rows=$(printf '%s\n' "$rows" | awk -F'\t' -v list=" ${ids[*]} " 'index(list, " " $1 " ")')
+elif [[ -n ${EXCLUDE:-} ]]; then
+  rows=$(printf '%s\n' "$rows" | awk -F'\t' -v list=" ${EXCLUDE//[[:space:]]/ } " '!index(list, " " $1 " ")')
 fi
+[[ -n $rows ]] || { echo "no rows to run"; exit 1; }
 tests=$(printf '%s\n' "$rows" | cut -f6 | LC_ALL=C sort -u)
 
 # -----------------------------------------------------------------------------
@@ -97,8 +112,9 @@ print(apply(sys.argv[1], int(sys.argv[2]), sys.argv[3], sys.argv[4]))
   elif ! diff -q <(build_errors "$dir/repo") "$build/base/errors" >/dev/null; then
     status=no-build
   elif [[ $notes == equivalent* ]]; then
-    # The proof takes the committed tree itself and applies the row again
-    if BUILD="${dir#"$root"/}/proof" JOBS=4 dv/mutants/eqy/prove.sh "$id" >"$dir/proof.log" 2>&1; then
+    # The proof takes the snapshot itself and applies the row again
+    if (cd "$tree" && TREE="$tree" TABLE="$table" BUILD="$dir/proof" JOBS=4 dv/mutants/eqy/prove.sh "$id") \
+      >"$dir/proof.log" 2>&1; then
       status=equivalent
     else
       status=not-proved

@@ -3,23 +3,31 @@
 # prove.sh : prove one mutant equivalent to the committed RTL
 # =============================================================================
 # Usage: dv/mutants/eqy/prove.sh ID   (from the repository root)
-# The committed rtl/ tree is copied twice under BUILD (default
-# build/mutants/eqy/ID), the row of mutants.tsv is applied to the second
-# copy, and dv/mutants/eqy/ID.eqy compares the two copies.
+# The committed rtl/ tree, or that of the folder TREE, is copied twice under
+# BUILD (default build/mutants/eqy/ID), the row of TABLE (default
+# dv/mutants/mutants.tsv) is applied to the second copy, and
+# dv/mutants/eqy/ID.eqy compares the two copies.
 set -euo pipefail
 export PYTHONDONTWRITEBYTECODE=1
 
 id=$1
 root=$(pwd)
-work=$root/${BUILD:-build/mutants/eqy/$id}
+work=${BUILD:-build/mutants/eqy/$id}
+[[ $work == /* ]] || work=$root/$work
 config=$root/dv/mutants/eqy/$id.eqy
 [[ -f $config ]] || { echo "$id: no $config"; exit 1; }
 
-IFS=$'\t' read -r _ file line old new _ < <(awk -F'\t' -v id="$id" '$1 == id' dv/mutants/mutants.tsv)
+IFS=$'\t' read -r _ file line old new _ < <(awk -F'\t' -v id="$id" '$1 == id' "${TABLE:-dv/mutants/mutants.tsv}")
+[[ -n ${file:-} ]] || { echo "$id: no such row"; exit 1; }
 rm -rf "$work"
 mkdir -p "$work/gold" "$work/gate"
-git archive HEAD rtl | tar -x -C "$work/gold"
-git archive HEAD rtl | tar -x -C "$work/gate"
+for copy in gold gate; do
+  if [[ -n ${TREE:-} ]]; then
+    cp -R "$TREE/rtl" "$work/$copy/"
+  else
+    git archive HEAD rtl | tar -x -C "$work/$copy"
+  fi
+done
 used=$(cd "$work/gate" && python3 -c '
 import sys
 sys.path.insert(0, sys.argv[1])

@@ -99,7 +99,7 @@ wait
 
 run_row() {
   local id=$1 file=$2 line=$3 old=$4 new=$5 test=$6 notes=$7
-  local dir=$build/$id rc took status
+  local dir=$build/$id rc took status start=$SECONDS
   make_copy "$dir"
   used=$(cd "$dir/repo" && python3 -c '
 import sys
@@ -133,7 +133,7 @@ print(apply(sys.argv[1], int(sys.argv[2]), sys.argv[3], sys.argv[4]))
     fi
   fi
   echo "$status" >"$dir/status"
-  printf '%s  %-12s %-28s %s:%s\n' "$id" "$status" "$test" "$file" "$used"
+  printf '%s  %-12s %-28s %-40s %5ds\n' "$id" "$status" "$test" "$file:$used" $((SECONDS - start))
   [[ $status == gone || $status == no-build ]] || rm -rf "$dir/repo" "$dir/build"
 }
 

@@ -18,7 +18,12 @@ include tools/tools.mk
 # Shipped builds: name and top parameters
 BUILDS      := full:-GSLICES=8:-GSETS=512 test:-GSLICES=8:-GSETS=64 layout:-GSLICES=2:-GSETS=64
 
-.PHONY: all lint test elab formal model sim mutants coverage synth pnr equiv gls clean
+# Test entries and mutant rows that run in make regress instead of CI
+REGRESS_LIST  := dv/regress.list
+REGRESS_TESTS  = $(shell awk '$$1 == "test" {print $$2}' $(REGRESS_LIST))
+REGRESS_ROWS   = $(shell awk '$$1 == "mutant" {print $$2}' $(REGRESS_LIST))
+
+.PHONY: all lint test elab formal model sim mutants coverage regress synth pnr equiv gls clean
 
 all: lint test elab
 
@@ -41,8 +46,10 @@ lint:
 # Tests
 # -----------------------------------------------------------------------------
 
+# The entries of the regress list run here only when TESTS names one exactly
 test:
-	@SIM_CMD="$(SIM_CMD)" SIM_RANDOM="$(SIM_RANDOM)" dv/scripts/run_tests.sh dv/tests.list $(BUILD) '$(TESTS)'
+	@SIM_CMD="$(SIM_CMD)" SIM_RANDOM="$(SIM_RANDOM)" SKIP="$(REGRESS_TESTS)" \
+	  dv/scripts/run_tests.sh dv/tests.list $(BUILD) '$(TESTS)'
 
 # One simulation: make sim SIM_F=dv/unit/x/x_tb.f SIM_TOP=tb SEED=3 ARGS=+foo
 sim:
@@ -51,12 +58,28 @@ sim:
 # Mutants: every row of dv/mutants/mutants.tsv killed by its test, proved
 # equivalent or waived
 mutants:
-	@JOBS=$${JOBS:-$$(nproc)} BUILD=$(BUILD)/mutants dv/mutants/run.sh
+	@JOBS=$${JOBS:-$$(nproc)} BUILD=$(BUILD)/mutants EXCLUDE="$(REGRESS_ROWS)" dv/mutants/run.sh
 
 # Line, branch and cover-point coverage of the top-level tests in Verilator,
 # against 90% of the lines and branches of rtl/
 coverage:
 	@dv/scripts/coverage.sh $(BUILD)
+
+# Release run outside CI: the listed tests and mutant rows, then coverage.
+# Every part runs, and the target fails if any of them fails.
+regress:
+	@rc=0; \
+	echo "regress: tests"; \
+	SIM_CMD="$(SIM_CMD)" SIM_RANDOM="$(SIM_RANDOM)" ONLY="$(REGRESS_TESTS)" \
+	  dv/scripts/run_tests.sh dv/tests.list $(BUILD) '*' || rc=1; \
+	echo "regress: mutants"; \
+	if [ -n "$(strip $(REGRESS_ROWS))" ]; then \
+	  JOBS=$${JOBS:-$$(nproc)} BUILD=$(BUILD)/regress_mutants dv/mutants/run.sh $(REGRESS_ROWS) || rc=1; \
+	else echo "no mutant rows in $(REGRESS_LIST)"; fi; \
+	echo "regress: coverage"; \
+	dv/scripts/coverage.sh $(BUILD) || rc=1; \
+	if [ $$rc -eq 0 ]; then echo "regress passed"; else echo "regress failed"; fi; \
+	exit $$rc
 
 # -----------------------------------------------------------------------------
 # Elaboration in synthesis

@@ -69,6 +69,9 @@ passes() {
 # -----------------------------------------------------------------------------
 
 rows=$(grep '^M' "$table")
+for id in "${ids[@]}" ${EXCLUDE:-}; do
+  printf '%s\n' "$rows" | cut -f1 | grep -qx "$id" || { echo "$id is not a row of the table"; exit 1; }
+done
 if ((${#ids[@]})); then
   rows=$(printf '%s\n' "$rows" | awk -F'\t' -v list=" ${ids[*]} " 'index(list, " " $1 " ")')
 elif [[ -n ${EXCLUDE:-} ]]; then

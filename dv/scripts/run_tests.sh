@@ -5,7 +5,9 @@
 # A list entry's @random=MODULE is replaced by the simulator's option that
 # starts that module's registers from random values. Tests named in the list
 # of known issues (KNOWN_ISSUES, default dv/known_issues.list) are reported and
-# do not fail the run. An empty KNOWN_ISSUES excuses no failure.
+# do not fail the run. An empty KNOWN_ISSUES excuses no failure. When ONLY is
+# set, just the entries it names run. An entry named in SKIP runs only when
+# the filter names it exactly.
 set -u
 list=$1
 build=$2
@@ -37,10 +39,18 @@ run_one() {
 }
 
 # Launch
+missing=0
+for name in ${ONLY:-} ${SKIP:-}; do
+  awk -v n="$name" '$1 == n {found = 1} END {exit !found}' "$list" && continue
+  echo "$name is not an entry of $list"
+  missing=1
+done
 names=()
 while read -r name flist top seed limit args; do
   [[ -z "$name" || "$name" == \#* ]] && continue
   [[ -n "$filter" && "$name" != $filter ]] && continue
+  [[ -n "${ONLY+set}" && " $ONLY " != *" $name "* ]] && continue
+  [[ " ${SKIP:-} " == *" $name "* && "$name" != "$filter" ]] && continue
   names+=("$name")
   rm -f "$build/tests/$name.result"
   while [[ $(jobs -rp | wc -l) -ge $jobs ]]; do
@@ -78,4 +88,4 @@ for name in "${names[@]}"; do
 done
 echo "known issues failing: $known_failed"
 echo "$passed passed, $failed failed"
-[[ $failed -eq 0 && $passed -gt 0 ]]
+[[ $failed -eq 0 && $passed -gt 0 && $missing -eq 0 ]]

@@ -3,15 +3,16 @@
 # coverage.sh : line, branch and cover-point coverage in Verilator
 # =============================================================================
 # Usage: dv/scripts/coverage.sh BUILD_DIR
-# Runs the entries of dv/tests.list named in dv/coverage.list with their own
-# seeds and plusargs. JOBS sets the runs at once, BUILD_JOBS the jobs of each
-# group's build.
+# Runs the entries of dv/tests.list named in dv/coverage.list (or the list
+# COVERAGE_LIST) with their own seeds and plusargs. JOBS sets the runs at once,
+# BUILD_JOBS the jobs of each group's build.
 set -uo pipefail
 build=${1:-build}
 cd "$(dirname "$0")/../.."
 jobs=${JOBS:-$(nproc)}
 out="$build/coverage"
 known=dv/known_issues.list
+list=${COVERAGE_LIST:-dv/coverage.list}
 rm -rf "$out"
 mkdir -p "$out/dat" "$out/logs"
 
@@ -42,8 +43,8 @@ while read -r name; do
   limit_of[$name]=$limit
   args_of[$name]="${plusargs[*]}"
   group_of[$name]=$(STEP=group dv/scripts/verilator.sh "$build" "$test")
-done < <(sed 's/#.*//' dv/coverage.list)
-[[ ${#names[@]} -gt 0 ]] || { echo "coverage: dv/coverage.list names no test"; exit 1; }
+done < <(sed 's/#.*//' "$list")
+[[ ${#names[@]} -gt 0 ]] || { echo "coverage: $list names no test"; exit 1; }
 
 # -----------------------------------------------------------------------------
 # Builds, one per test group, in parallel

@@ -41,12 +41,12 @@ module hly_fifo_reg #(
   // Head register
   // ==========================================================================
 
-  // Head loads from body first
   assign o_push_ready = (o_count != cnt_t'(DEPTH));
   assign head_load    = !head_valid_r || i_pop_ready;
   assign body_pop     = head_load && body_valid;
   assign body_push    = i_push_valid && o_push_ready && !(head_load && !body_valid);
 
+  // Head loads from body first
   always_comb begin
     head_valid_nxt = head_valid_r && !i_pop_ready;
     head_nxt       = head_r;

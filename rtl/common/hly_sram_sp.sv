@@ -5,7 +5,7 @@
 module hly_sram_sp #(
     parameter int unsigned WIDTH   = 64,
     parameter int unsigned DEPTH   = 256,
-    parameter bit          CMD_REG = 1'b0  // replaces the read register, data valid one cycle
+    parameter bit          CMD_REG = 1'b0  // replaces the read register
 ) (
     input  logic                     i_clk,
     input  logic                     i_en,

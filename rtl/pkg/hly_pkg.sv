@@ -83,14 +83,14 @@ package hly_pkg;
   localparam int unsigned SCRUB_W = 24;
 
   // AXI4 fields
-  localparam int unsigned AXI_LEN_W = 8;  // AxLEN, beats minus one
-  localparam int unsigned AXI_SIZE_W = 3;  // AxSIZE, log2 of bytes per beat
-  localparam int unsigned AXI_BURST_W = 2;  // AxBURST, FIXED INCR WRAP
-  localparam int unsigned AXI_RESP_W = 2;  // xRESP, OKAY EXOKAY SLVERR DECERR
+  localparam int unsigned AXI_LEN_W = 8;
+  localparam int unsigned AXI_SIZE_W = 3;
+  localparam int unsigned AXI_BURST_W = 2;
+  localparam int unsigned AXI_RESP_W = 2;
   localparam int unsigned AXI_CACHE_W = 4;
   localparam int unsigned AXI_PROT_W = 3;
   localparam int unsigned AXI_QOS_W = 4;
-  localparam int unsigned UNC_LEN_W = LINE_OFF_W;  // one line at one byte a beat
+  localparam int unsigned UNC_LEN_W = LINE_OFF_W;  // one byte a beat
 
   // Data array ECC words
   localparam int unsigned DATA_WORD_W = 64;

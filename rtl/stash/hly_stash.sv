@@ -132,7 +132,7 @@ module hly_stash
   );
 
   // ==========================================================================
-  // Ring decision, ring lines, records and retirement
+  // Records and retirement
   // ==========================================================================
 
   hly_stash_rec u_rec (

@@ -93,7 +93,7 @@ module hly_stash_crc
   // ==========================================================================
 
 `ifndef SYNTHESIS
-  // A burst opens with i_first, so the state never carries over between bursts
+  // Burst framing
   logic open_r;
 
   always_ff @(posedge i_clk) begin

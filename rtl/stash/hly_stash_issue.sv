@@ -136,7 +136,7 @@ module hly_stash_issue
       .o_count     ()
   );
 
-  // Only good and gap bursts ask for ring space, the rest reserve a record slot
+  // Ring space for stored bursts
   assign store           = (dec.res.cls == CLASS_GOOD) || (dec.res.cls == CLASS_GAP);
 
   assign o_space_valid   = dec_valid && i_alloc_ready && work_push_ready;

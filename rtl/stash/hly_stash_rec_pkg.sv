@@ -12,7 +12,7 @@ package hly_stash_rec_pkg;
   typedef logic [STASH_SLOT_W:0] slot_ptr_t;
 
   // ==========================================================================
-  // Record kept per slot from the ring decision to its send
+  // Record of a slot
   // ==========================================================================
 
   typedef struct packed {
@@ -37,7 +37,7 @@ package hly_stash_rec_pkg;
   } hly_rec_fields_t;
 
   // ==========================================================================
-  // Staging read work, one entry per decided burst
+  // Staging read work
   // ==========================================================================
 
   typedef struct packed {
@@ -53,7 +53,7 @@ package hly_stash_rec_pkg;
     logic         nt;
   } hly_stage_work_t;
 
-  // Request fields of a data line while its staging read is in flight
+  // Line fields during staging read
   typedef struct packed {
     slot_t slot;
     la_t   la;

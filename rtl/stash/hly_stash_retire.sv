@@ -76,7 +76,6 @@ module hly_stash_retire
   assign rec_slot      = rec_ptr_r[STASH_SLOT_W-1:0];
   assign ret_slot      = ret_ptr_r[STASH_SLOT_W-1:0];
 
-  // Full when the pointers differ only in the wrap bit
   assign o_alloc_ready = (alloc_ptr_r ^ ret_ptr_r) != {1'b1, {STASH_SLOT_W{1'b0}}};
   assign o_alloc_slot  = alloc_slot;
   assign alloc         = i_alloc_valid && o_alloc_ready;
@@ -99,7 +98,7 @@ module hly_stash_retire
   end
 
   // ==========================================================================
-  // Record pick at the head of the unsent slots
+  // Record pick
   // ==========================================================================
 
   // A slot sends its record when every stored line is acknowledged. A dropped
@@ -304,7 +303,7 @@ module hly_stash_retire
       o_rec
   ));
 
-  // Retirements follow record acknowledgements one for one
+  // Retirements against record acknowledgements
   int unsigned record_acks;
   int unsigned retirements;
   always_ff @(posedge i_clk) begin

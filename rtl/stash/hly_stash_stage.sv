@@ -105,7 +105,7 @@ module hly_stash_stage
   // ==========================================================================
 
 `ifndef SYNTHESIS
-  // The read pipe matches the wrapper's two-cycle read
+  // Read latency and banks
   initial begin
     assert (STAGE_RD_LAT == 2 && (1 << BANK_W) == STAGE_BANKS)
     else $fatal(1, "hly_stash_stage: STAGE_RD_LAT must be 2 and STAGE_BANKS a power of two");

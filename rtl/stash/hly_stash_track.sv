@@ -201,7 +201,7 @@ module hly_stash_track
     end
   end
 
-  // A load in this cycle comes before the request
+  // Same-cycle load first
   assign a_expect     = load[a_ch_r] ? i_chan[a_ch_r].start_seq[SEQ_WIDTH-1:0] : expect_r[a_ch_r];
   assign a_seen       = load[a_ch_r] ? '0 : seen_r[a_ch_r];
 
@@ -210,7 +210,7 @@ module hly_stash_track
   assign a_in_history = (a_diff[SEQ_WIDTH-1:POS_W] == '1);
   assign a_received   = a_seen[{~a_diff[POS_W], a_diff[POS_W-1:0]}];
 
-  // First open map position above the request, used by a head or a near gap
+  // First open position above request
   assign a_open_above = ~a_seen[SPAN-1:WINDOW] & above(a_diff[POS_W-1:0]);
   assign a_first_open = first_set(a_open_above);
 

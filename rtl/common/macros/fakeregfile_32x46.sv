@@ -16,7 +16,7 @@ module fakeregfile_32x46 (
 
   logic [45:0] mem[32];
 
-  // Read before write, so a read of the address being written returns old data
+  // Read before write
   always @(posedge rclk) begin
     if (ren_in) begin
       rdata_out <= mem[raddr_in];

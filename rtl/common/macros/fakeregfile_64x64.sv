@@ -16,7 +16,7 @@ module fakeregfile_64x64 (
 
   logic [63:0] mem[64];
 
-  // Read before write, so a read of the address being written returns old data
+  // Read before write
   always @(posedge rclk) begin
     if (ren_in) begin
       rdata_out <= mem[raddr_in];

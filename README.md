@@ -95,12 +95,13 @@ The following table lists the make targets.
 | `make mutants`                       | the planted test faults of dv/mutants/mutants.tsv, each against its test                                        |
 | `make formal`                        | every SymbiYosys proof of formal/, each of which must pass                                                      |
 | `make coverage`                      | line and branch coverage of rtl/ in Verilator and the cover points of the test plan                             |
+| `make regress`                       | the entries and mutant rows of dv/regress.list, then `make coverage`, at every release (outside CI)             |
 | `make model`                         | the two Murphi models of the slice (outside CI, needs the Debian package rumur)                                 |
 | `make synth`                         | synthesis and static timing of the full build at 450 MHz (outside CI)                                           |
 | `make pnr`, `make equiv`, `make gls` | layout of the layout build, its equivalence with the RTL, and three top-level tests on its netlist (outside CI) |
 | `make sim`                           | one simulation, for example `make sim SIM_F=dv/unit/xbar/xbar_tb.f SIM_TOP=xbar_tb SEED=3`                      |
 
-The CI test command is `make lint test elab mutants formal coverage`.
+The CI test command is `make lint test elab mutants formal`.
 
 ## 4 Results
 

@@ -64,6 +64,16 @@ passes() {
   [[ $1 -eq 0 ]] && grep -q '^TEST PASSED' "$2"
 }
 
+# Processor seconds of the finished children, from the output of the times
+# builtin. It is written to a file, because a forked copy counts no children.
+cpu_seconds() {
+  awk 'NR == 2 {
+    split($1, user, /[ms]/)
+    split($2, sys, /[ms]/)
+    printf "%d", user[1] * 60 + user[2] + sys[1] * 60 + sys[2]
+  }' "$1"
+}
+
 # -----------------------------------------------------------------------------
 # Rows to run
 # -----------------------------------------------------------------------------
@@ -88,9 +98,11 @@ make_copy "$build/base"
 build_errors "$build/base/repo" >"$build/base/errors"
 for test in $tests; do
   (
-    read -r rc took < <(run_test "$build/base" "$test" "$build/base/$test.log")
+    result=$(run_test "$build/base" "$test" "$build/base/$test.log")
+    read -r rc took <<<"$result"
     passes "$rc" "$build/base/$test.log" && touch "$build/base/$test.pass"
-    echo "reference $test rc $rc ${took}s"
+    times >"$build/base/$test.times"
+    echo "reference $test rc $rc ${took}s, $(cpu_seconds "$build/base/$test.times")s cpu"
   ) &
   while (($(jobs -rp | wc -l) >= jobs)); do wait -n; done
 done
@@ -102,7 +114,7 @@ wait
 
 run_row() {
   local id=$1 file=$2 line=$3 old=$4 new=$5 test=$6 notes=$7
-  local dir=$build/$id rc took status start=$SECONDS
+  local dir=$build/$id rc took status result start=$SECONDS
   make_copy "$dir"
   used=$(cd "$dir/repo" && python3 -c '
 import sys
@@ -125,7 +137,8 @@ print(apply(sys.argv[1], int(sys.argv[2]), sys.argv[3], sys.argv[4]))
   elif [[ ! -f $build/base/$test.pass ]]; then
     status=no-reference
   else
-    read -r rc took < <(run_test "$dir" "$test" "$dir/test.log")
+    result=$(run_test "$dir" "$test" "$dir/test.log")
+    read -r rc took <<<"$result"
     if [[ $rc -eq 124 ]]; then
       status=time-out
     elif passes "$rc" "$dir/test.log"; then
@@ -136,7 +149,9 @@ print(apply(sys.argv[1], int(sys.argv[2]), sys.argv[3], sys.argv[4]))
     fi
   fi
   echo "$status" >"$dir/status"
-  printf '%s  %-12s %-28s %-40s %5ds\n' "$id" "$status" "$test" "$file:$used" $((SECONDS - start))
+  times >"$dir/times"
+  printf '%s  %-12s %-28s %-40s %5ds %5ds cpu\n' "$id" "$status" "$test" "$file:$used" \
+    $((SECONDS - start)) "$(cpu_seconds "$dir/times")"
   [[ $status == gone || $status == no-build ]] || rm -rf "$dir/repo" "$dir/build"
 }
 

@@ -395,8 +395,11 @@ module hly_tb;
     return 1'b1;
   endfunction
 
+  // A test waits on the level, not on the clock. It then resumes after the
+  // write of tb_ready in the same time step, whichever of the two processes
+  // the clock edge wakes first.
   task automatic wait_ready();
-    while (!tb_ready) @(posedge clk);
+    wait (tb_ready);
   endtask
 
   task automatic wait_cycles(int unsigned count);

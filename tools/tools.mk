@@ -6,6 +6,9 @@
 SIM_CMD      := poppy sim --cache $(abspath $(BUILD))/sim-cache --stop-after-errors $(ERROR_LIMIT)
 SIM_RANDOM   := --two-state=random:RANDOM_SEED --two-state-module RANDOM_MODULE
 
+# A list entry's own error limit, given after SIM_CMD's and so taking its place
+SIM_ERRORS   := --stop-after-errors ERROR_COUNT
+
 # Synthesis read-in check
 ELAB_CMD     := gatesyn lint --rules chip --no-latches
 

@@ -42,7 +42,8 @@ lint:
 # -----------------------------------------------------------------------------
 
 test:
-	@SIM_CMD="$(SIM_CMD)" SIM_RANDOM="$(SIM_RANDOM)" dv/scripts/run_tests.sh dv/tests.list $(BUILD) '$(TESTS)'
+	@SIM_CMD="$(SIM_CMD)" SIM_RANDOM="$(SIM_RANDOM)" SIM_ERRORS="$(SIM_ERRORS)" \
+	  dv/scripts/run_tests.sh dv/tests.list $(BUILD) '$(TESTS)'
 
 # One simulation: make sim SIM_F=dv/unit/x/x_tb.f SIM_TOP=tb SEED=3 ARGS=+foo
 sim:
@@ -144,7 +145,7 @@ gls:
 	     END { if (!found) { print "no test " name > "/dev/stderr"; exit 1 } }' dv/tests.list \
 	    || exit 1; \
 	done >$(BUILD)/gls/tests.list
-	@SIM_CMD="$(GLS_SIM_CMD) $(GLS_DEFINES) $(GLS_NETLIST)" SIM_RANDOM="" KNOWN_ISSUES="" \
+	@SIM_CMD="$(GLS_SIM_CMD) $(GLS_DEFINES) $(GLS_NETLIST)" SIM_RANDOM="" SIM_ERRORS="$(SIM_ERRORS)" KNOWN_ISSUES="" \
 	  dv/scripts/run_tests.sh $(BUILD)/gls/tests.list $(BUILD)/gls
 
 # -----------------------------------------------------------------------------

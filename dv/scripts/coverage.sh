@@ -32,7 +32,7 @@ while read -r name; do
   for arg in $rest; do
     case "$arg" in
       +TEST=*) test=${arg#+TEST=} ;;
-      @random=*) ;;
+      @random=* | @errors=*) ;;
       *) plusargs+=("$arg") ;;
     esac
   done

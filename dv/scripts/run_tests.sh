@@ -3,7 +3,9 @@
 # run_tests.sh : run the test list in parallel and count the results
 # =============================================================================
 # A list entry's @random=MODULE is replaced by the simulator's option that
-# starts that module's registers from random values. Tests named in the list
+# starts that module's registers from random values, and @errors=N by the
+# option that ends the run at its Nth error or failed assertion in place of
+# the Makefile's ERROR_LIMIT. Tests named in the list
 # of known issues (KNOWN_ISSUES, default dv/known_issues.list) are reported and
 # do not fail the run. An empty KNOWN_ISSUES excuses no failure.
 set -u
@@ -18,13 +20,17 @@ run_one() {
   local name=$1 flist=$2 top=$3 seed=$4 limit=$5
   shift 5
   local log="$build/tests/$name.log"
-  local opts=() arg rnd start rc
+  local opts=() arg rnd lim start rc
   for arg in "$@"; do
     if [[ "$arg" == @random=* ]]; then
       rnd=${SIM_RANDOM//RANDOM_SEED/$seed}
       rnd=${rnd//RANDOM_MODULE/${arg#@random=}}
       # shellcheck disable=SC2206
       opts+=($rnd)
+    elif [[ "$arg" == @errors=* ]]; then
+      lim=${SIM_ERRORS//ERROR_COUNT/${arg#@errors=}}
+      # shellcheck disable=SC2206
+      opts+=($lim)
     else
       opts+=("$arg")
     fi

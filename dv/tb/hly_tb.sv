@@ -490,6 +490,52 @@ module hly_tb;
   endfunction
 
   // ==========================================================================
+  // Slice test hooks
+  // ==========================================================================
+
+  typedef enum int {
+    HOOK_DATA,
+    HOOK_TAG
+  } hook_e;
+
+`ifndef HLY_TB_NETLIST
+  // Hierarchical names take constant indices. A block for each of the eight
+  // slices of the largest build keeps every name below valid in smaller ones.
+  localparam int unsigned HOOK_SLICES = 8;
+
+  for (genvar s = 0; s < HOOK_SLICES; s++) begin : g_hook
+    if (s < SLICES) begin : g_flip
+      task automatic flip(hook_e hook, int set, int way, int bit_index);
+        if (hook == HOOK_TAG) u_dut.g_slice[s].u_slice.inject_tag_flip(set, way, bit_index);
+        else u_dut.g_slice[s].u_slice.inject_data_flip(set, way, bit_index);
+      endtask
+    end else begin : g_flip
+      task automatic flip(hook_e hook, int set, int way, int bit_index);
+        tb_fail($sformatf("bit flip in slice %0d of a build with %0d slices", s, SLICES));
+      endtask
+    end
+  end
+`endif
+
+  task automatic slice_flip(hook_e hook, int slice, int set, int way, int bit_index);
+`ifdef HLY_TB_NETLIST
+    $fatal(1, "array error injection needs the RTL slices");
+`else
+    case (slice)
+      0: g_hook[0].g_flip.flip(hook, set, way, bit_index);
+      1: g_hook[1].g_flip.flip(hook, set, way, bit_index);
+      2: g_hook[2].g_flip.flip(hook, set, way, bit_index);
+      3: g_hook[3].g_flip.flip(hook, set, way, bit_index);
+      4: g_hook[4].g_flip.flip(hook, set, way, bit_index);
+      5: g_hook[5].g_flip.flip(hook, set, way, bit_index);
+      6: g_hook[6].g_flip.flip(hook, set, way, bit_index);
+      7: g_hook[7].g_flip.flip(hook, set, way, bit_index);
+      default: tb_fail($sformatf("bit flip in slice %0d", slice));
+    endcase
+`endif
+  endtask
+
+  // ==========================================================================
   // Registers
   // ==========================================================================
 

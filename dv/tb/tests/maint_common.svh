@@ -187,20 +187,7 @@ endtask
 
 // Flip a data bit of one way through the slice's test hook
 task automatic mc_flip(int slice, int set, int way, int bit_index);
-`ifdef HLY_TB_NETLIST
-  $fatal(1, "array error injection needs the RTL slices");
-`else
-  case (slice)
-    0: u_dut.g_slice[0].u_slice.inject_data_flip(set, way, bit_index);
-    1: u_dut.g_slice[1].u_slice.inject_data_flip(set, way, bit_index);
-    2: u_dut.g_slice[2].u_slice.inject_data_flip(set, way, bit_index);
-    3: u_dut.g_slice[3].u_slice.inject_data_flip(set, way, bit_index);
-    4: u_dut.g_slice[4].u_slice.inject_data_flip(set, way, bit_index);
-    5: u_dut.g_slice[5].u_slice.inject_data_flip(set, way, bit_index);
-    6: u_dut.g_slice[6].u_slice.inject_data_flip(set, way, bit_index);
-    default: u_dut.g_slice[7].u_slice.inject_data_flip(set, way, bit_index);
-  endcase
-`endif
+  slice_flip(HOOK_DATA, slice, set, way, bit_index);
 endtask
 
 // ----------------------------------------------------------------------------

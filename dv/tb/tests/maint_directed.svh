@@ -256,20 +256,7 @@ localparam addr_t TD_HOST_P0 = 40'h00_0200_0000;
 localparam int TD_PART = 3;
 
 task automatic td_tag_flip(int slice, int set, int way, int bit_index);
-`ifdef HLY_TB_NETLIST
-  $fatal(1, "array error injection needs the RTL slices");
-`else
-  case (slice)
-    0: u_dut.g_slice[0].u_slice.inject_tag_flip(set, way, bit_index);
-    1: u_dut.g_slice[1].u_slice.inject_tag_flip(set, way, bit_index);
-    2: u_dut.g_slice[2].u_slice.inject_tag_flip(set, way, bit_index);
-    3: u_dut.g_slice[3].u_slice.inject_tag_flip(set, way, bit_index);
-    4: u_dut.g_slice[4].u_slice.inject_tag_flip(set, way, bit_index);
-    5: u_dut.g_slice[5].u_slice.inject_tag_flip(set, way, bit_index);
-    6: u_dut.g_slice[6].u_slice.inject_tag_flip(set, way, bit_index);
-    default: u_dut.g_slice[7].u_slice.inject_tag_flip(set, way, bit_index);
-  endcase
-`endif
+  slice_flip(HOOK_TAG, slice, set, way, bit_index);
 endtask
 
 // Reads of lines through one host base, waited for

@@ -24,20 +24,7 @@ task automatic st_flip_random();
   if (st_flipped.exists(key)) return;
   st_flipped[key] = 1'b1;
   bit_index = (pick(0, 8) == 0) ? 512 + 8 * word + pick(0, 7) : 64 * word + pick(0, 63);
-`ifdef HLY_TB_NETLIST
-  $fatal(1, "array error injection needs the RTL slices");
-`else
-  case (slice)
-    0: u_dut.g_slice[0].u_slice.inject_data_flip(set, way, bit_index);
-    1: u_dut.g_slice[1].u_slice.inject_data_flip(set, way, bit_index);
-    2: u_dut.g_slice[2].u_slice.inject_data_flip(set, way, bit_index);
-    3: u_dut.g_slice[3].u_slice.inject_data_flip(set, way, bit_index);
-    4: u_dut.g_slice[4].u_slice.inject_data_flip(set, way, bit_index);
-    5: u_dut.g_slice[5].u_slice.inject_data_flip(set, way, bit_index);
-    6: u_dut.g_slice[6].u_slice.inject_data_flip(set, way, bit_index);
-    default: u_dut.g_slice[7].u_slice.inject_data_flip(set, way, bit_index);
-  endcase
-`endif
+  slice_flip(HOOK_DATA, slice, set, way, bit_index);
 endtask
 
 // ----------------------------------------------------------------------------

@@ -833,4 +833,9 @@ module hly_tb;
   `include "tests/maint_cases.svh"
 `endif
 
+  // Later tests go last, so that the tests above keep their process seeds
+`ifndef HLY_TB_SKIP_STASH
+  `include "tests/stash_rec_wmark.svh"
+`endif
+
 endmodule

@@ -837,5 +837,8 @@ module hly_tb;
 `ifndef HLY_TB_SKIP_STASH
   `include "tests/stash_rec_wmark.svh"
 `endif
+`ifndef HLY_TB_SKIP_DIRECTED
+  `include "tests/iso_latency.svh"
+`endif
 
 endmodule

@@ -55,7 +55,7 @@ it. Each test is an entry of dv/tests.list, and a pattern such as `top_maint_*` 
 | Host ports with FIXED, INCR and WRAP bursts, narrow transfers, 64 reads and 64 writes open      | implemented and tested             | host_bursts_*, top_random_stress, top_rob_full                                               |
 | Reorder buffer, same-ID order across slices, DECERR and SLVERR, early and late WLAST            | implemented and tested             | host_rob, host_errors_*, top_wlast*, top_random_faults                                       |
 | Crossbar with the slice hash and separate queues and credits for host and stash classes         | implemented and tested             | xbar_smoke, top_random_*                                                                     |
-| Isochronous priority with aging in every arbiter                                                | implemented, tested in units only  | common_arb, xbar_smoke (top_random_* send traffic through ISO windows)                       |
+| Isochronous priority with aging in every arbiter                                                | fails at the top, see section 5    | common_arb, xbar_smoke, top_iso_latency                                                      |
 | Slices of 512 sets by 16 ways, 2-bit RRIP within the partition's way mask                       | implemented and tested             | slice_random*, top_partition_masks, top_target4*                                             |
 | Non-temporal hint, insertion at distant re-reference                                            | implemented and tested             | top_target4_shared, top_target4_shared_small                                                 |
 | 32 MSHRs per slice with secondary misses in per-line order, 8 kept for host reads               | implemented and tested             | slice_collide_*, slice_mshr_full, slice_pend_full, `make formal`                             |
@@ -68,7 +68,7 @@ it. Each test is an entry of dv/tests.list, and a pattern such as `top_maint_*` 
 | One record per burst in the record ring                                                         | implemented and tested             | top_stash_basic, top_stash_rec_full, top_stash_target3, stash_rec_*                          |
 | Eight rings with backpressure, overwrite-oldest and drop-newest policies, loss counts           | implemented and tested             | top_stash_policy_*, top_stash_wrap_cons_*, ring_mgr_*                                        |
 | Ring watermark interrupt                                                                        | implemented and tested             | top_regs, regs_unit                                                                          |
-| Record-ring watermark interrupt                                                                 | implemented, not tested at the top | regs_unit                                                                                    |
+| Record-ring watermark interrupt                                                                 | implemented and tested             | top_stash_rec_wmark, regs_unit                                                               |
 | Window, channel, ring and consumer-pointer writes during stash traffic                          | implemented and tested             | top_race_*, ring_mgr_commit, track_directed                                                  |
 | Record-ring enable and disable during stash traffic                                             | implemented and tested             | top_race_record_enable, ring_mgr_enable, ring_mgr_size_hold                                  |
 | Maintenance by range, partition or whole cache beside traffic                                   | implemented and tested             | top_maint_*, maint_unit, slice_walk_*                                                        |
@@ -183,11 +183,12 @@ The following table gives the flops of each unit from the same `make synth` run.
 
 ## 5 Known issues
 
-The following table lists the open issues of this release. No entry of dv/tests.list fails, so dv/known_issues.list
-names none.
+The following table lists the open issues of this release. One entry of dv/tests.list fails, top_iso_latency, and
+dv/known_issues.list names it.
 
 | issue                                                      | reason                                                                                                                                                                                                                                                                              |
 | ---------------------------------------------------------- | ----------------------------------------------------------------------------------------------------------------------------------------------------------------------------------------------------------------------------------------------------------------------------------- |
+| Isochronous reads are not faster beside a saturated memory port | In top_iso_latency, 64 single-line read misses of host 3 through an ISO window, sent while hosts 0 to 2 keep memory port 0 busy on every cycle, take 149.2 cycles on average and 163 at worst from the AR handshake to the last R beat. With the window's ISO bit clear they take 145.7 and 163 (`make test TESTS=top_iso_latency`). The specification gives the class to every arbiter on that path, including the MSHR, write-back buffer and memory-port arbiters, so the ISO figures must be lower. |
 | The routed layout build misses setup by 81.6 ps at WC      | The 17 failing paths run from host AR and AW and APB inputs through the window decode into the host ports' address slices and the registers. Hold repair put up to seven buffers on those input nets, because the virtual clock's fixed 780 ps latency is below the tree's 830 to 940 ps at WC. |
 | The routed layout build misses hold by 144.0 ps at BC      | The tree reaches the flops at about 510 to 560 ps at BC while the virtual clock keeps its 780 ps, so registered outputs such as o_mem_wdata change inside the far side's hold window. One internal slice path misses by 4.5 ps. A latency per corner is the likely fix.             |
 | The layout, equivalence and gate-level runs are of commit 28b6d38 | The release adds one RTL line after that commit (the slice's poison correction clears the dirty bit, tested by slice_poison_tag_lost), so the routed netlist lacks it. `make synth` ran on the release's RTL.                                                                   |
@@ -216,18 +217,19 @@ The following checks are weaker than the rest of the verification.
 | MSHR progress bound                                 | Proved by k-induction (wait of 5 cycles or fewer) without correction pushes and visits, and only bounded (depth 28, wait of 14 cycles or fewer) with them, at 2 MSHRs and 2 queue entries. The proof models the issue stage's offer rule itself (formal/README.rst). |
 | Offer rule of the slice's issue stage               | No test or mutant fails when requests and visits are let through while a fill or replay is on offer, because no test measures a starvation bound. The assertions a_fill_offer_moves and a_replay_offer_moves check the blocked vector.              |
 | Progress of the slice models                        | The liveness pass (`make model MODEL_SET=CHECK_ENDS=true MODEL_TIME=1200`) finds no error but runs outside `make model`, and shows only that every run can end.                                                                                       |
-| Isochronous priority                                | Checked in common_arb and xbar_smoke only. top_random_* send traffic through isochronous windows without checking its priority.                                                                                                                     |
-| Record-ring watermark interrupt                     | Checked in regs_unit only.                                                                                                                                                                                                                          |
-| Two-slice build in the RTL testbench                | The error-injection tasks of the maintenance and stash tests name slices 2 to 7, so the RTL of the layout build is not run by `make test`. `make gls` runs three tests on its netlist.                                                               |
+| Isochronous priority                                | top_iso_latency compares host read misses through an ISO window with the same run with the bit clear, at one load (hosts 0 to 2 with 64 reads open each on memory port 0). Write-backs, uncached pieces and stash requests are checked in units only. |
+| Record-ring watermark interrupt                     | top_stash_rec_wmark reads INT_CAUSE and o_irq at quiet points only, so the cycle in which the cause is set is not checked at the top. |
+| Two-slice build in the RTL testbench                | top_layout_target2, top_layout_random_1 and top_layout_stash_basic run the RTL of the layout build. The maintenance and stash-target tests pick slices 2 to 7 themselves and run at eight slices only. |
 | Mutants M016 and M022                               | They survive and are waived, with their reasons in dv/mutants/mutants.tsv.                                                                                                                                                                          |
 
 ## 7 Release
 
 Release 1.0 contains the RTL of every feature in section 2, the testbench with its C reference model and
 bus-functional models, the formal proofs, the protocol models of the slice, the synthesis and layout set-up, and the
-register header. Every entry of dv/tests.list passes, and no data corruption or hang is known. Its physical sign-off
-is not complete: the layout build is routed without DRC violations, but it misses setup at WC and hold at BC (section
-5), so the layout constraints and the host port's input path must be reworked before a tape-out.
+register header. Every entry of dv/tests.list passes except top_iso_latency (section 5), and no data corruption or
+hang is known. Its physical sign-off is not complete: the layout build is routed without DRC violations, but it misses
+setup at WC and hold at BC (section 5), so the layout constraints and the host port's input path must be reworked
+before a tape-out.
 
 The release does not contain per-partition bandwidth regulators on the memory ports, a second stash port, ring
 segments locked for pre- and post-trigger capture, or records that merge timestamps across channels.

@@ -19,19 +19,25 @@ start the design's registers from random values. Entries without that option
 start from unknown values, so that a control path that reads state not set by
 reset shows up as an assertion failure. The top-level testbench also fails a
 test when a valid, a ready, PREADY or o_irq is still unknown on the second
-clock edge after reset is released. A run ends at its tenth error or failed
-assertion (``ERROR_LIMIT`` of the Makefile), so a hang that floods assertions
-fails at once instead of at its time limit, and the top-level testbench then
-prints "TEST FAILED" with the test's name and the cycle.
+clock edge after reset is released. A top-level run ends at its first error
+or failed assertion (``@errors=1`` in its entry), so a hang that floods
+assertions fails at once instead of at its time limit, and the top-level
+testbench then prints "TEST FAILED" with the test's name and the cycle. Unit
+runs end at their tenth (``ERROR_LIMIT`` of the Makefile).
+
+Most top-level entries run the test build (8 x 64). The top_layout_* entries
+run the same testbench on the layout build (2 x 64) through
+dv/tb/hly_tb_layout.f, and the seven entries of dv/tb/hly_tb_full.f run at
+full size.
 
 A test passes when the simulator exits 0 and the log holds "TEST PASSED". An
 entry that fails and is named in dv/known_issues.list is reported without
-failing the run. No entry of this release is named there.
+failing the run. top_iso_latency is named there.
 
 2 Tests of this release
 =======================
 
-The following table groups the 198 entries of dv/tests.list by what they
+The following table groups the 203 entries of dv/tests.list by what they
 check. The top_target4, top_partition_masks and top_maint_* entries also
 compare memory with the model for every written line after a whole-cache
 clean, and check every memory write's bytes against the values the model
@@ -59,6 +65,16 @@ top_random_*                          random traffic on all four host ports agai
                                       DECERR, memory errors, late W data and backpressure, reaching every
                                       slice
 top_target2                           first R beat of an idle read hit, at most 16 cycles
+top_layout_target2,                   top_target2, top_random_1 and top_stash_basic on the layout build
+top_layout_random_1,                  (2 x 64)
+top_layout_stash_basic
+top_iso_latency                       64 single-line read misses of host 3 through a window with ISO set,
+                                      paced one every 20 cycles while hosts 0 to 2 keep 64 read misses
+                                      each open on memory port 0, against the same run with ISO clear
+                                      after a reset. The ISO run's mean and worst latency from the AR
+                                      handshake to the last R beat must both be lower. Both runs must see
+                                      R beats on memory port 0 in at least 95% of the probe cycles, and
+                                      every response is checked against the model
 top_wlast*, top_unc_*                 early and late WLAST, uncached stream order, uncached copy with W data
                                       held for the read
 top_reset_traffic, top_first_cycle*   reset in the middle of traffic, accesses in the first cycle after reset
@@ -93,6 +109,10 @@ track_random_*, track_directed        the sequence tracker alone against a model
 top_stash_basic, top_stash_faults     bursts on several channels into two rings, every fault kind, class
                                       and drop reason, records and ring data read back against the model,
                                       ERR_STASH_PROTO and ERR_STASH_NOWIN in the error log
+top_stash_rec_wmark                   INT_CAUSE.REC_WMARK and o_irq as the record-ring fill level climbs
+                                      to the watermark, W1C while the level holds and after consumer
+                                      writes drop it, watermark writes above and below the level, the
+                                      enable bit, and a disabled record ring at watermark 0
 top_stash_policy_*                    backpressure, overwrite and drop-newest with the producer ahead of
                                       the consumer and behind it, loss counts, accepted and refused
                                       consumer pointer writes

@@ -40,7 +40,7 @@ function automatic void il_pick_lines(int load_lines, int probes);
   taken = 0;
   while (taken < IL_LOAD_HOSTS * load_lines) begin
     if (il_port_of(host) == IL_PORT) begin
-      il_load[taken%IL_LOAD_HOSTS].push_back(host);
+      il_load[taken % IL_LOAD_HOSTS].push_back(host);
       taken++;
     end
     host += 64;
@@ -161,6 +161,7 @@ task automatic test_iso_latency();
 
   $display("iso_latency_mean_cycles=%0.1f/%0.1f iso_latency_worst_cycles=%0d/%0d (ISO clear/set)",
            plain.mean_last, iso.mean_last, plain.worst_last, iso.worst_last);
+
   // Both figures in one message, because the run stops at its first error
   if (!(iso.mean_last < plain.mean_last) || !(iso.worst_last < plain.worst_last)) begin
     tb_fail($sformatf("ISO latency not below the latency without ISO: mean %0.1f against %0.1f, worst %0d against %0d cycles",

@@ -9,10 +9,12 @@ module hly_host_mux #(
     input logic i_rst_n,
 
     input  logic i_a_valid,
+    input  logic i_a_hold,
     input  T     i_a_data,
     output logic o_a_ready,
 
     input  logic i_b_valid,
+    input  logic i_b_hold,
     input  T     i_b_data,
     output logic o_b_ready,
 
@@ -24,12 +26,16 @@ module hly_host_mux #(
   logic valid_r;
   logic prefer_a_r;
   logic load_ok;
+  logic a_open;
+  logic b_open;
   logic grant_a;
   logic grant_b;
 
+  assign a_open    = i_a_valid && !i_a_hold;
+  assign b_open    = i_b_valid && !i_b_hold;
   assign load_ok   = !valid_r || i_ready;
-  assign grant_a   = i_a_valid && (!i_b_valid || prefer_a_r);
-  assign grant_b   = i_b_valid && !grant_a;
+  assign grant_a   = a_open && (!b_open || prefer_a_r);
+  assign grant_b   = b_open && !grant_a;
   assign o_a_ready = load_ok && grant_a;
   assign o_b_ready = load_ok && grant_b;
 
@@ -65,6 +71,9 @@ module hly_host_mux #(
 
   a_one_grant :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(o_a_ready && o_b_ready));
+
+  a_hold_kept :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(o_a_ready && i_a_hold) && !(o_b_ready && i_b_hold));
 
   a_a_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_a_valid && !o_a_ready |=> i_a_valid);

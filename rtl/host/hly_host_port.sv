@@ -6,7 +6,9 @@ module hly_host_port
   import hly_pkg::*;
   import hly_host_pkg::*;
 #(
-    parameter int unsigned HOST_ID = 0
+    parameter int unsigned HOST_ID = 0,
+    parameter int unsigned SLICES  = FULL_SLICES,
+    parameter int unsigned SETS    = FULL_SETS
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -76,6 +78,10 @@ module hly_host_port
     input  logic     i_rsp_valid,
     input  hly_rsp_t i_rsp,
 
+    // Bandwidth holds
+    input logic [SLICES-1:0][PARTS-1:0] i_at_cap,
+    input logic [ PARTS-1:0]            i_rd_hold,
+
     // Uncached stream
     output logic         o_unc_valid,
     output hly_unc_req_t o_unc,
@@ -92,7 +98,7 @@ module hly_host_port
   logic unused_attr;
   assign unused_attr = ^{i_awlock, i_awcache, i_awprot, i_awqos,
                          i_arlock, i_arcache, i_arprot, i_arqos,
-                         i_cfg.part_mask, i_cfg.age_limit, i_cfg.coalesce_wait, i_cfg.scrub_interval};
+                         i_cfg.bw, i_cfg.part_mask, i_cfg.age_limit, i_cfg.coalesce_wait, i_cfg.scrub_interval};
 
   // Uncached stream positions
   unc_seq_t      unc_rd_count_r;
@@ -428,6 +434,28 @@ module hly_host_port
   end
 
   // ==========================================================================
+  // Bandwidth holds
+  // ==========================================================================
+
+  // A line request waits while its slice is at the held-fill cap for its
+  // partition, and a read piece while its partition's reads are held. Each
+  // stream stays in order behind its held head, and the write pieces behind
+  // a held read piece wait on the stream count.
+  localparam int unsigned SB = $clog2(SLICES);
+  localparam int unsigned XB = $clog2(SETS);
+  localparam int unsigned SLICE_W = (SLICES > 1) ? SB : 1;
+
+  typedef logic [SLICE_W-1:0] slice_idx_t;
+
+  logic rd_req_capped;
+  logic wr_req_capped;
+  logic rd_unc_held;
+
+  assign rd_req_capped = i_at_cap[slice_idx_t'(slice_of(rd_req.la, SB, XB))][rd_req.part];
+  assign wr_req_capped = i_at_cap[slice_idx_t'(slice_of(wr_req.la, SB, XB))][wr_req.part];
+  assign rd_unc_held   = i_rd_hold[rd_unc.part];
+
+  // ==========================================================================
   // Request and uncached outputs
   // ==========================================================================
 
@@ -437,9 +465,11 @@ module hly_host_port
       .i_clk    (i_clk),
       .i_rst_n  (i_rst_n),
       .i_a_valid(rd_req_valid),
+      .i_a_hold (rd_req_capped),
       .i_a_data (rd_req),
       .o_a_ready(rd_req_ready),
       .i_b_valid(wr_req_valid),
+      .i_b_hold (wr_req_capped),
       .i_b_data (wr_req),
       .o_b_ready(wr_req_ready),
       .o_valid  (o_req_valid),
@@ -454,9 +484,11 @@ module hly_host_port
       .i_clk    (i_clk),
       .i_rst_n  (i_rst_n),
       .i_a_valid(rd_unc_valid),
+      .i_a_hold (rd_unc_held),
       .i_a_data (rd_unc),
       .o_a_ready(rd_unc_ready),
       .i_b_valid(wr_unc_valid),
+      .i_b_hold (1'b0),
       .i_b_data (wr_unc),
       .o_b_ready(wr_unc_ready),
       .o_valid  (o_unc_valid),
@@ -574,6 +606,22 @@ module hly_host_port
   a_aw_open_bounded :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (aw_open_r <= aw_open_t'(HOST_TXNS + 4)) && (!w_last_out || (aw_open_r != '0)));
+
+  // Bandwidth holds
+  a_capped_rd_kept :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) rd_req_valid && rd_req_ready |->
+      !i_at_cap[slice_idx_t'(slice_of(rd_req.la, SB, XB))][rd_req.part]);
+
+  a_capped_wr_kept :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) wr_req_valid && wr_req_ready |->
+      !i_at_cap[slice_idx_t'(slice_of(wr_req.la, SB, XB))][wr_req.part]);
+
+  a_held_piece_kept :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) rd_unc_valid && rd_unc_ready |-> !i_rd_hold[rd_unc.part]);
+
+  // One stream head at a time, so a held read piece holds every piece behind it
+  a_stream_one_head :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(rd_unc_valid && wr_unc_valid));
 
   a_no_count_underflow :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -96,6 +96,8 @@ module tb_host;
   logic                             commit_pending;
   logic           [    WINDOWS-1:0] win_busy;
   hly_cfg_t                         cfg;
+  logic           [ FULL_SLICES-1:0][PARTS-1:0] at_cap;
+  logic           [       PARTS-1:0] rd_hold;
 
   logic                             req_valid;
   hly_req_t                         req;
@@ -161,6 +163,8 @@ module tb_host;
       .i_commit_pending(commit_pending),
       .o_win_busy      (win_busy),
       .i_cfg           (cfg),
+      .i_at_cap        (at_cap),
+      .i_rd_hold       (rd_hold),
       .o_req_valid     (req_valid),
       .o_req           (req),
       .i_req_ready     (req_ready),
@@ -250,12 +254,14 @@ module tb_host;
     win_active[W_DISCARD] = make_window(W_DISCARD, 1, MODE_NORMAL, 0, 1, 0, 1, 1);
     win_active[W_OVERWRITE] = make_window(W_OVERWRITE, 1, MODE_RING, 0, 2, OVERWRITE_RING, 0, 1);
     win_active[W_BYPASS] = make_window(W_BYPASS, 1, MODE_BYPASS, 0, 4, 0, 0, 0);
-    win_active[W_UNCACHED] = make_window(W_UNCACHED, 0, MODE_NORMAL, 0, 0, 0, 0, 0);
+    win_active[W_UNCACHED] = make_window(W_UNCACHED, 0, MODE_NORMAL, 1, 5, 0, 0, 0);
     win_active[W_ISO] = make_window(W_ISO, 1, MODE_NORMAL, 1, 6, 0, 1, 0);
     win_active[W_RING] = make_window(W_RING, 1, MODE_RING, 0, 7, 2, 0, 1);
     win_shadow = win_active;
     win_changed = '0;
     commit_pending = 1'b0;
+    at_cap = '0;
+    rd_hold = '0;
     cfg = '0;
     cfg.part_mask = '1;
     cfg.ring_overwrite = RINGS'(1) << OVERWRITE_RING;
@@ -505,6 +511,16 @@ module tb_host;
     last   = (first & ~(nbytes - 1)) + nbytes * (int'(piece.len) + 1) - 1;
     if (window_of_la(piece.addr[PA_W-1:6]) != W_UNCACHED) begin
       fail($sformatf("uncached piece at 0x%010h outside the uncached window", piece.addr));
+    end
+    if (piece.part !== win_active[W_UNCACHED].part || piece.iso !== win_active[W_UNCACHED].iso) begin
+      fail($sformatf(
+           "uncached piece at 0x%010h: part %0d iso %b, expected %0d and %b",
+           piece.addr,
+           piece.part,
+           piece.iso,
+           win_active[W_UNCACHED].part,
+           win_active[W_UNCACHED].iso
+           ));
     end
     if (piece.size > 3'd5 || last > 63) begin
       fail($sformatf(
@@ -795,6 +811,7 @@ module tb_host;
       "reset": test_reset();
       "commit": test_commit();
       "commit_register": test_commit_register();
+      "bw_hold": test_bw_hold();
       default: fail($sformatf("no test named %s", test));
     endcase
     wait_idle(100_000);

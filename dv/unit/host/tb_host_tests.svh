@@ -830,3 +830,122 @@ task automatic test_commit_register();
   if (win_busy != '0) fail($sformatf("window busy mask 0x%04h with nothing in flight", win_busy));
   $display("commit_register: swap at %0d", swap_cycle);
 endtask
+
+// ----------------------------------------------------------------------------
+// bw_hold: requests to a slice at its held-fill cap and read pieces of a held
+// partition wait, with everything behind them in their stream
+// ----------------------------------------------------------------------------
+
+localparam int unsigned TB_SB = $clog2(FULL_SLICES);
+localparam int unsigned TB_XB = $clog2(FULL_SETS);
+
+// Requests seen while a hold is set
+int unsigned capped_seen;
+int unsigned late_lines_seen;
+int unsigned early_lines_seen;
+int unsigned pieces_while_held;
+bit          watch_holds;
+la_t         read_first_la;
+int          read_block_line;
+
+always @(posedge clk) begin
+  if (rst_n && watch_holds && req_valid && req_ready) begin
+    if (at_cap[int'(slice_of(req.la, TB_SB, TB_XB))][req.part]) capped_seen++;
+    if (read_block_line >= 0 && req.op == OP_READ && req.la >= read_first_la + la_t'(read_block_line) &&
+        req.la < read_first_la + la_t'(64)) begin
+      late_lines_seen++;
+    end
+    if (read_block_line >= 0 && req.op == OP_READ && req.la >= read_first_la &&
+        req.la < read_first_la + la_t'(read_block_line)) begin
+      early_lines_seen++;
+    end
+  end
+  if (rst_n && watch_holds && unc_valid && unc_ready && rd_hold[unc.part]) pieces_while_held++;
+end
+
+task automatic test_bw_hold();
+  hly_axi_txn read;
+  hly_axi_txn write;
+  hly_axi_txn capped_write;
+  hly_axi_txn unc_read;
+  hly_axi_txn unc_write;
+  addr_t read_page;
+  addr_t write_addr;
+  int slice;
+  longint start;
+
+  u_host.set_outstanding(16, 16);
+  xbar_delay_min = 4;
+  xbar_delay_max = 12;
+  watch_holds = 1'b1;
+  read_block_line = -1;
+
+  // A 4 KiB read of the normal window covers every slice. Its line 5 is capped,
+  // so lines 0 to 4 go and the rest wait.
+  read_page = page(W_NORMAL, 40);
+  read_first_la = la_t'(xlate(read_page) >> 6);
+  slice = int'(slice_of(read_first_la + la_t'(5), TB_SB, TB_XB));
+  read_block_line = 5;
+  for (int line = 0; line < 5; line++) begin
+    if (int'(slice_of(read_first_la + la_t'(line), TB_SB, TB_XB)) == slice) read_block_line = line;
+  end
+  at_cap <= '0;
+  for (int s = 0; s < FULL_SLICES; s++) at_cap[s] <= ~(PARTS'(1) << win_active[W_NORMAL].part);
+  at_cap[slice][win_active[W_NORMAL].part] <= 1'b1;
+  repeat (2) @(posedge clk);
+  read = make_burst(1'b0, read_page, 8'd127, 3'd5, BURST_INCR, 6'd4);
+  void'(issue(read, 2'b00, "capped read"));
+
+  // A write of another slice goes past the held read
+  write_addr = page(W_NORMAL, 41);
+  while (int'(slice_of(la_t'(xlate(write_addr) >> 6), TB_SB, TB_XB)) == slice) write_addr += 64;
+  write = make_burst(1'b1, write_addr, 8'd1, 3'd5, BURST_INCR, 6'd5);
+  void'(issue(write, 2'b00, "write beside the capped read"));
+  start = cycle;
+  while (!write.done && cycle - start < 2000) @(posedge clk);
+  if (!write.done) fail("a write of another slice waited behind the capped read");
+
+  // A write of the capped slice waits too
+  write_addr = page(W_NORMAL, 42);
+  while (int'(slice_of(la_t'(xlate(write_addr) >> 6), TB_SB, TB_XB)) != slice) write_addr += 64;
+  capped_write = make_burst(1'b1, write_addr, 8'd1, 3'd5, BURST_INCR, 6'd5);
+  void'(issue(capped_write, 2'b00, "capped write"));
+  repeat (200) @(posedge clk);
+  if (capped_write.done) fail("the capped write completed while its slice was at the cap");
+  if (read.done) fail("the capped read completed while its slice was at the cap");
+  if (capped_seen != 0) fail($sformatf("%0d line requests sent to a capped slice", capped_seen));
+  if (late_lines_seen != 0) begin
+    fail($sformatf("%0d read lines sent from line %0d on, behind the capped one", late_lines_seen,
+                   read_block_line));
+  end
+  if (early_lines_seen != read_block_line) begin
+    fail($sformatf("%0d of the %0d read lines ahead of the capped one were sent", early_lines_seen,
+                   read_block_line));
+  end
+  at_cap <= '0;
+  drain(20_000, "capped read");
+
+  // An uncached read of a held partition holds the write behind it, while
+  // holds of the other partitions hold nothing
+  rd_hold <= ~(PARTS'(1) << win_active[W_UNCACHED].part);
+  unc_read = make_burst(1'b0, page(W_UNCACHED, 3), 8'd3, 3'd5, BURST_INCR, 6'd6);
+  void'(issue(unc_read, 2'b00, "uncached read of an open partition"));
+  drain(20_000, "uncached read of an open partition");
+  rd_hold <= PARTS'(1) << win_active[W_UNCACHED].part;
+  unc_read = make_burst(1'b0, page(W_UNCACHED, 4), 8'd3, 3'd5, BURST_INCR, 6'd6);
+  void'(issue(unc_read, 2'b00, "held uncached read"));
+  while (unc_read.t_addr == 0) @(posedge clk);
+  unc_write = make_burst(1'b1, page(W_UNCACHED, 5), 8'd1, 3'd5, BURST_INCR, 6'd7);
+  void'(issue(unc_write, 2'b00, "uncached write behind the held read"));
+  start = unc_seen.size();
+  repeat (300) @(posedge clk);
+  if (unc_seen.size() != start) begin
+    fail($sformatf("%0d uncached pieces sent behind a held read piece", unc_seen.size() - start));
+  end
+  if (unc_write.done) fail("an uncached write passed the held read");
+  if (pieces_while_held != 0) fail($sformatf("%0d read pieces sent while held", pieces_while_held));
+  rd_hold <= '0;
+  drain(20_000, "held uncached read");
+  watch_holds = 1'b0;
+  $display("bw_hold: read capped from line %0d at slice %0d", read_block_line, slice);
+endtask

@@ -153,6 +153,8 @@ module host_smoke_tb;
       .i_commit_pending(commit_pending),
       .o_win_busy      (win_busy),
       .i_cfg           (cfg),
+      .i_at_cap        ('0),
+      .i_rd_hold       ('0),
       .o_req_valid     (req_valid),
       .o_req           (req),
       .i_req_ready     (req_ready),

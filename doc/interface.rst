@@ -962,7 +962,8 @@ stay valid for the memory they belong to.
 12 Events and interrupts
 ========================
 
-Per-partition occupancy, hit and miss counters, per-channel class counters and
+Per-partition occupancy, hit and miss counters, the per-partition line
+counters of each memory port (section 17.5), per-channel class counters and
 per-ring loss counters are 64 bits wide and are read through a snapshot taken
 by writing EVT_SNAPSHOT. The class counters count from reset, and enabling a
 channel does not clear them. INT_CAUSE bits are set by events and cleared by
@@ -1153,11 +1154,13 @@ hly_regs               * APB4
                        * i_init_done
                        * ring, record-ring, channel and maintenance settings out, and their
                          pointers and counters in
-                       * o_evt_snapshot, i_part_count
+                       * o_evt_snapshot, i_part_count, i_mem_count (the snapshot of the
+                         memory line counters)
                        * o_irq
                        * o_cc_valid, o_cc_first, o_cc_last, i_cc_ready, i_cc_done (the commit's
                          clean-invalidate ranges to hly_maint)
 hly_events             * i_evt (one hly_slice_evt_t per slice), i_snapshot, o_part_count
+                       * i_bw_evt (one hly_bw_evt_t per memory port), o_mem_count
 hly_host_port          * AXI4 subordinate s_*
                        * i_win_active, i_win_shadow, i_win_changed, i_commit_pending,
                          o_win_busy

@@ -1,5 +1,5 @@
 // ============================================================================
-// hly_events.sv : per-partition occupancy, hit and miss counters
+// hly_events.sv : per-partition cache and memory line counters
 // ============================================================================
 
 module hly_events
@@ -12,9 +12,11 @@ module hly_events
 ) (
     input  logic                         i_clk,
     input  logic                         i_rst_n,
-    input  hly_slice_evt_t  [SLICES-1:0] i_evt,
-    input  logic                         i_snapshot,
-    output hly_part_count_t [ PARTS-1:0] o_part_count
+    input  hly_slice_evt_t  [   SLICES-1:0]                 i_evt,
+    input  hly_bw_evt_t     [MEM_PORTS-1:0]                 i_bw_evt,
+    input  logic                                            i_snapshot,
+    output hly_part_count_t [    PARTS-1:0]                 o_part_count,
+    output hly_mem_count_t  [    PARTS-1:0][MEM_PORTS-1:0] o_mem_count
 );
 
   localparam int unsigned HIGH_W = COUNT_W - LOW_W;
@@ -60,11 +62,23 @@ module hly_events
 
   hly_part_count_t [ PARTS-1:0] snap_r;
 
+  // Memory lines by partition and port
+  hly_bw_evt_t     [MEM_PORTS-1:0]                 bw_evt_r;
+  low_t            [    PARTS-1:0][MEM_PORTS-1:0] rd_low_r;
+  high_t           [    PARTS-1:0][MEM_PORTS-1:0] rd_high_r;
+  logic            [    PARTS-1:0][MEM_PORTS-1:0] rd_carry_r;
+  low_t            [    PARTS-1:0][MEM_PORTS-1:0] wr_low_r;
+  high_t           [    PARTS-1:0][MEM_PORTS-1:0] wr_high_r;
+  logic            [    PARTS-1:0][MEM_PORTS-1:0] wr_carry_r;
+  hly_mem_count_t  [    PARTS-1:0][MEM_PORTS-1:0] mem_snap_r;
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      evt_r <= '0;
+      evt_r    <= '0;
+      bw_evt_r <= '0;
     end else begin
-      evt_r <= i_evt;
+      evt_r    <= i_evt;
+      bw_evt_r <= i_bw_evt;
     end
   end
 
@@ -147,6 +161,28 @@ module hly_events
     end
   end
 
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rd_low_r   <= '0;
+      rd_high_r  <= '0;
+      rd_carry_r <= '0;
+      wr_low_r   <= '0;
+      wr_high_r  <= '0;
+      wr_carry_r <= '0;
+    end else begin
+      for (int unsigned p = 0; p < PARTS; p++) begin
+        for (int unsigned m = 0; m < MEM_PORTS; m++) begin
+          {rd_carry_r[p][m], rd_low_r[p][m]} <=
+              {1'b0, rd_low_r[p][m]} + (LOW_W + 1)'(bw_evt_r[m].rd[p]);
+          {wr_carry_r[p][m], wr_low_r[p][m]} <=
+              {1'b0, wr_low_r[p][m]} + (LOW_W + 1)'(bw_evt_r[m].wr[p]);
+          rd_high_r[p][m] <= rd_high_r[p][m] + high_t'(rd_carry_r[p][m]);
+          wr_high_r[p][m] <= wr_high_r[p][m] + high_t'(wr_carry_r[p][m]);
+        end
+      end
+    end
+  end
+
   // ==========================================================================
   // Snapshot
   // ==========================================================================
@@ -164,7 +200,21 @@ module hly_events
     end
   end
 
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      mem_snap_r <= '0;
+    end else if (i_snapshot) begin
+      for (int unsigned p = 0; p < PARTS; p++) begin
+        for (int unsigned m = 0; m < MEM_PORTS; m++) begin
+          mem_snap_r[p][m].rd <= {rd_high_r[p][m] + high_t'(rd_carry_r[p][m]), rd_low_r[p][m]};
+          mem_snap_r[p][m].wr <= {wr_high_r[p][m] + high_t'(wr_carry_r[p][m]), wr_low_r[p][m]};
+        end
+      end
+    end
+  end
+
   assign o_part_count = snap_r;
+  assign o_mem_count  = mem_snap_r;
 
   // ==========================================================================
   // Assertions
@@ -188,7 +238,11 @@ module hly_events
   assert property (@(posedge i_clk) disable iff (!i_rst_n) both == '0);
 
   a_snapshot_holds :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !$past(i_snapshot) |-> $stable(snap_r));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !$past(i_snapshot) |-> $stable(snap_r) && $stable(mem_snap_r));
+
+  a_bw_evt_known :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(i_bw_evt));
 `endif
 
 endmodule

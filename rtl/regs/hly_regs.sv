@@ -68,7 +68,8 @@ module hly_regs
 
     // Event counters
     output logic                        o_evt_snapshot,
-    input  hly_part_count_t [PARTS-1:0] i_part_count,
+    input  hly_part_count_t [PARTS-1:0]                i_part_count,
+    input  hly_mem_count_t  [PARTS-1:0][MEM_PORTS-1:0] i_mem_count,
 
     output logic o_irq
 );
@@ -249,6 +250,14 @@ module hly_regs
           end
         end
       end
+      K_BW_CTRL:     rdata = bw_word(cfg_r.bw[unit]);
+      K_MEM_LINES: begin
+        if (sel.word[1]) begin
+          rdata = count_word(i_mem_count[unit][sel.word[2]].wr, sel.word[0]);
+        end else begin
+          rdata = count_word(i_mem_count[unit][sel.word[2]].rd, sel.word[0]);
+        end
+      end
       default:       rdata = '0;
     endcase
   end
@@ -266,6 +275,7 @@ module hly_regs
       .i_strb           (strb_r),
       .i_byte_mask      (byte_mask),
       .i_shadow         (shadow_r),
+      .i_bw             (cfg_r.bw),
       .i_ring           (ring),
       .i_rec_en         (rec.en),
       .i_rec_part       (rec.part),
@@ -337,6 +347,9 @@ module hly_regs
         K_INT_ENABLE: int_enable_nxt = value & INT_MASK;
         K_ERR_COUNT:  log_clear = 1'b1;
         K_PART_MASK:  cfg_nxt.part_mask[unit] = value[WAYS-1:0];
+        K_BW_CTRL: begin
+          cfg_nxt.bw[unit] = '{mode: hly_bw_mode_e'(value[1:0]), rate: value[13:2], burst: value[25:16]};
+        end
         K_WIN_SHADOW: begin
           shadow_nxt[sel.unit] = win_write(shadow_r[sel.unit], sel.word[1:0], value[MB_W-1:0]);
         end
@@ -372,6 +385,7 @@ module hly_regs
       cfg_r.age_limit      <= AGE_LIMIT_RESET;
       cfg_r.coalesce_wait  <= COALESCE_WAIT_RESET;
       cfg_r.scrub_interval <= '0;
+      cfg_r.bw             <= '0;
       for (int unsigned p = 0; p < PARTS; p++) begin
         cfg_r.part_mask[p] <= '1;
       end
@@ -578,6 +592,17 @@ module hly_regs
 
   a_no_mode_three :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) mode_three == '0);
+
+  logic [PARTS-1:0] bw_bad;
+
+  always_comb begin
+    for (int unsigned p = 0; p < PARTS; p++) begin
+      bw_bad[p] = bw_refused(cfg_r.bw[p]);
+    end
+  end
+
+  a_bw_settings_allowed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) bw_bad == '0);
 
   a_maint_start_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) maint_r.start |-> !$past(i_maint_busy));

@@ -14,6 +14,7 @@ module hly_regs_check
     input  logic           [APB_DATA_W/8-1:0] i_strb,
     input  reg_word_t                         i_byte_mask,
     input  hly_win_table_t                    i_shadow,
+    input  hly_bw_cfg_t    [       PARTS-1:0] i_bw,
     input  hly_ring_cfg_t  [       RINGS-1:0] i_ring,
     input  logic                              i_rec_en,
     input  part_t                             i_rec_part,
@@ -43,6 +44,9 @@ module hly_regs_check
 
   // Merged write values
   reg_word_t                  win_value;
+  reg_word_t                  bw_word_value;
+  hly_bw_cfg_t                bw_value;
+  logic                       unused_bw_bits;
   reg_word_t                  ring_word;
   reg_word_t                  rec_word;
   hly_ring_ptr_t  [RINGS-1:0] ring_value;
@@ -88,6 +92,13 @@ module hly_regs_check
   assign o_rec_fits = cons_in_span(rec_span, rec_value.off, i_rec_size);
   assign win_value = merge(win_ctrl, i_wdata, i_byte_mask);
   assign mode_three_write = ((win_value & WIN_MODE_BITS) == WIN_MODE_BITS);
+  assign bw_word_value = merge(bw_word(i_bw[unit]), i_wdata, i_byte_mask);
+  assign bw_value = '{
+          mode: hly_bw_mode_e'(bw_word_value[1:0]),
+          rate: bw_word_value[13:2],
+          burst: bw_word_value[25:16]
+      };
+  assign unused_bw_bits = ^{bw_word_value[31:26], bw_word_value[15:14]};
 
   // Only a write that clears EN alone, fields compared, reaches an enabled ring
   assign ring_word = merge(ring_ctrl, i_wdata, i_byte_mask);
@@ -108,10 +119,11 @@ module hly_regs_check
     o_maint_check     = 1'b0;
     case (i_sel.kind)
       K_ID, K_CONFIG, K_STATUS, K_ERR_INFO, K_ERR_ADDR_LO, K_ERR_ADDR_HI, K_WIN_ACTIVE,
-      K_PART_COUNT, K_CH_CLASS: begin
+      K_PART_COUNT, K_CH_CLASS, K_MEM_LINES: begin
         o_read_only = 1'b1;
       end
       K_COMMIT: o_pend_check = 1'b1;
+      K_BW_CTRL: o_refused = bw_refused(bw_value);
       K_WIN_SHADOW: begin
         o_pend_check = 1'b1;
         o_refused    = (i_sel.word[1:0] == WIN_CTRL) && mode_three_write;

@@ -143,6 +143,12 @@ package hly_regs_pkg;
     la_t              last;
   } hly_maint_cmd_t;
 
+  // Snapshot of one partition's memory lines at one port
+  typedef struct packed {
+    logic [COUNT_W-1:0] rd;
+    logic [COUNT_W-1:0] wr;
+  } hly_mem_count_t;
+
   // Snapshot of one partition's counters
   typedef struct packed {
     logic [COUNT_W-1:0] occ;
@@ -180,7 +186,9 @@ package hly_regs_pkg;
     K_MAINT,
     K_SNAPSHOT,
     K_PART_COUNT,
-    K_CH_CLASS
+    K_CH_CLASS,
+    K_BW_CTRL,
+    K_MEM_LINES
   } reg_kind_e;
 
   // Ring, channel or partition number of a register group
@@ -219,6 +227,10 @@ package hly_regs_pkg;
           endcase
           if (addr[7:5] == 3'b010) begin
             result.kind = K_PART_MASK;
+            result.unit = {1'b0, addr[4:2]};
+          end
+          if (addr[7:5] == 3'b110) begin
+            result.kind = K_BW_CTRL;
             result.unit = {1'b0, addr[4:2]};
           end
         end
@@ -268,6 +280,13 @@ package hly_regs_pkg;
             result.kind = K_CH_CLASS;
             result.unit = {1'b0, addr[8:6]};
             result.word = addr[5:2];
+          end
+        end
+        4'hC, 4'hD: begin
+          if (!addr[4]) begin
+            result.kind = K_MEM_LINES;
+            result.unit = {1'b0, addr[8:6]};
+            result.word = {1'b0, addr[5], addr[3:2]};
           end
         end
         default: result.kind = K_NONE;
@@ -327,6 +346,16 @@ package hly_regs_pkg;
 
   function automatic reg_word_t rec_ctrl_word(logic en, part_t part);
     return {24'd0, part, 4'd0, en};
+  endfunction
+
+  function automatic reg_word_t bw_word(hly_bw_cfg_t bw);
+    return {6'd0, bw.burst, 2'd0, bw.rate, bw.mode};
+  endfunction
+
+  // Settings under which a partition could never read again
+  function automatic logic bw_refused(hly_bw_cfg_t bw);
+    return (bw.mode == BW_RSVD) || ((bw.mode == BW_HARD) && (bw.rate == '0))
+        || ((bw.mode != BW_OFF) && (bw.burst == '0));
   endfunction
 
   function automatic reg_word_t count_word(logic [COUNT_W-1:0] count, logic high);

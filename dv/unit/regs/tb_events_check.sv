@@ -17,12 +17,23 @@ module tb_events_check #(
   import hly_pkg::*;
   import hly_regs_pkg::*;
 
-  // Events reach the counters three edges after they are presented
+  // Slice events reach the counters three edges after they are presented,
+  // memory line charges two
   localparam int unsigned LATENCY = 3;
+  localparam int unsigned MEM_LATENCY = 2;
 
-  hly_slice_evt_t  [SLICES-1:0] evt;
-  logic                         snapshot;
-  hly_part_count_t [ PARTS-1:0] counts;
+  hly_slice_evt_t  [   SLICES-1:0]                 evt;
+  hly_bw_evt_t     [MEM_PORTS-1:0]                 bw_evt;
+  logic                                            snapshot;
+  hly_part_count_t [    PARTS-1:0]                 counts;
+  hly_mem_count_t  [    PARTS-1:0][MEM_PORTS-1:0] mem_counts;
+
+  longint                       rd_lines      [  PARTS] [MEM_PORTS];
+  longint                       wr_lines      [  PARTS] [MEM_PORTS];
+  longint                       rd_hist       [MEM_LATENCY] [PARTS] [MEM_PORTS];
+  longint                       wr_hist       [MEM_LATENCY] [PARTS] [MEM_PORTS];
+  longint                       expect_rd     [  PARTS] [MEM_PORTS];
+  longint                       expect_wr     [  PARTS] [MEM_PORTS];
 
   longint                       occ           [  PARTS];
   longint                       hits          [  PARTS];
@@ -45,8 +56,10 @@ module tb_events_check #(
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
       .i_evt       (evt),
+      .i_bw_evt    (bw_evt),
       .i_snapshot  (snapshot),
-      .o_part_count(counts)
+      .o_part_count(counts),
+      .o_mem_count (mem_counts)
   );
 
   // Occupancy is kept in OCC_W bits and read sign-extended
@@ -96,8 +109,31 @@ module tb_events_check #(
     end
   endtask
 
+  // Charges of up to two write lines a cycle, and now and then every bit set
+  task automatic random_charges(int busy_pct);
+    for (int m = 0; m < MEM_PORTS; m++) begin
+      bw_evt[m] = '0;
+      for (int p = 0; p < PARTS; p++) begin
+        if ($urandom_range(99) < busy_pct) begin
+          bw_evt[m].rd[p] = 1'($urandom);
+          bw_evt[m].wr[p] = BW_WR_CHARGE_W'($urandom_range(2));
+        end
+      end
+      if ($urandom_range(63) == 0) begin
+        bw_evt[m].rd = '1;
+        for (int p = 0; p < PARTS; p++) bw_evt[m].wr[p] = BW_WR_CHARGE_W'(2);
+      end
+    end
+  endtask
+
   // Model of one cycle, written from the event rules
   task automatic count_events();
+    for (int m = 0; m < MEM_PORTS; m++) begin
+      for (int p = 0; p < PARTS; p++) begin
+        rd_lines[p][m] += longint'(bw_evt[m].rd[p]);
+        wr_lines[p][m] += longint'(bw_evt[m].wr[p]);
+      end
+    end
     for (int s = 0; s < SLICES; s++) begin
       if (evt[s].hit) hits[evt[s].part]++;
       if (evt[s].miss) misses[evt[s].part]++;
@@ -114,6 +150,7 @@ module tb_events_check #(
     o_done        = 1'b0;
     o_errors      = 0;
     evt           = '0;
+    bw_evt        = '0;
     snapshot      = 1'b0;
     expect_valid  = 1'b0;
     snapshots     = 0;
@@ -128,6 +165,14 @@ module tb_events_check #(
         hit_hist[stage][p]  = 0;
         miss_hist[stage][p] = 0;
       end
+      for (int m = 0; m < MEM_PORTS; m++) begin
+        rd_lines[p][m] = 0;
+        wr_lines[p][m] = 0;
+        for (int stage = 0; stage < MEM_LATENCY; stage++) begin
+          rd_hist[stage][p][m] = 0;
+          wr_hist[stage][p][m] = 0;
+        end
+      end
     end
     @(posedge i_clk iff i_rst_n);
     #1;
@@ -136,6 +181,7 @@ module tb_events_check #(
         busy_pct = $urandom_range(0, 100);
       end
       random_events(busy_pct);
+      random_charges(busy_pct);
       snapshot = ($urandom_range(31) == 0);
 
       // A snapshot taken now holds the totals from LATENCY cycles back
@@ -144,6 +190,10 @@ module tb_events_check #(
           expect_occ[p]  = occ_hist[LATENCY-1][p];
           expect_hit[p]  = hit_hist[LATENCY-1][p];
           expect_miss[p] = miss_hist[LATENCY-1][p];
+          for (int m = 0; m < MEM_PORTS; m++) begin
+            expect_rd[p][m] = rd_hist[MEM_LATENCY-1][p][m];
+            expect_wr[p][m] = wr_hist[MEM_LATENCY-1][p][m];
+          end
         end
       end
       count_events();
@@ -156,6 +206,12 @@ module tb_events_check #(
       occ_hist[0]  = occ;
       hit_hist[0]  = hits;
       miss_hist[0] = misses;
+      for (int stage = MEM_LATENCY - 1; stage > 0; stage--) begin
+        rd_hist[stage] = rd_hist[stage-1];
+        wr_hist[stage] = wr_hist[stage-1];
+      end
+      rd_hist[0] = rd_lines;
+      wr_hist[0] = wr_lines;
       if (snapshot) begin
         expect_valid = 1'b1;
         snapshots++;
@@ -176,6 +232,14 @@ module tb_events_check #(
           if ($signed(counts[p].occ) < 0) begin
             negative_seen++;
           end
+          for (int m = 0; m < MEM_PORTS; m++) begin
+            if (mem_counts[p][m].rd !== expect_rd[p][m] || mem_counts[p][m].wr !== expect_wr[p][m]) begin
+              $error("events S%0d L%0d: partition %0d port %0d reads %0d/%0d lines, expected %0d/%0d",
+                     SLICES, LOW_W, p, m, mem_counts[p][m].rd, mem_counts[p][m].wr,
+                     expect_rd[p][m], expect_wr[p][m]);
+              o_errors++;
+            end
+          end
         end
       end
     end
@@ -184,8 +248,8 @@ module tb_events_check #(
              snapshots, negative_seen);
       o_errors++;
     end
-    $display("events S%0d L%0d O%0d: %0d snapshots, hits of partition 0 %0d", SLICES, LOW_W, OCC_W,
-             snapshots, hits[0]);
+    $display("events S%0d L%0d O%0d: %0d snapshots, hits of partition 0 %0d, write lines of partition 0 at port 1 %0d",
+             SLICES, LOW_W, OCC_W, snapshots, hits[0], wr_lines[0][1]);
     o_done = 1'b1;
   end
 

@@ -66,6 +66,7 @@ module tb_regs;
   int                                                       cc_done_count;
   logic                                                     evt_snapshot;
   hly_part_count_t [   PARTS-1:0]                           part_count;
+  hly_mem_count_t  [   PARTS-1:0][MEM_PORTS-1:0]            mem_count;
   logic                                                     irq;
 
   // Pulses seen since the last look
@@ -125,6 +126,7 @@ module tb_regs;
       .i_cc_done       (cc_done),
       .o_evt_snapshot  (evt_snapshot),
       .i_part_count    (part_count),
+      .i_mem_count     (mem_count),
       .o_irq           (irq)
   );
 
@@ -285,6 +287,7 @@ module tb_regs;
     rd(16'h03C, 32'd0);
     for (int p = 0; p < PARTS; p++) begin
       rd(16'h040 + 16'(4 * p), 32'hFFFF);
+      rd(16'h0C0 + 16'(4 * p), 32'h0);
     end
     for (int w = 0; w < WINDOWS; w++) begin
       for (int word = 0; word < 4; word++) begin
@@ -335,7 +338,11 @@ module tb_regs;
         16'hA28,
         16'hA3C,
         16'hBFC,
-        16'hC00,
+        16'h0E0,
+        16'hC10,
+        16'hC3C,
+        16'hDDC,
+        16'hE00,
         16'h1000,
         16'hFFFC
     };
@@ -367,7 +374,9 @@ module tb_regs;
         16'h900,
         16'h9F4,
         16'hA00,
-        16'hBE4
+        16'hBE4,
+        16'hC00,
+        16'hDCC
     };
     foreach (ro[idx]) begin
       wr(ro[idx], 32'hFFFF_FFFF, 1'b1);
@@ -925,6 +934,60 @@ module tb_regs;
       rd(16'h418 + 16'(32 * r), ring_loss[r][31:0]);
       rd(16'h41C + 16'(32 * r), ring_loss[r][63:32]);
     end
+    for (int p = 0; p < PARTS; p++) begin
+      for (int m = 0; m < MEM_PORTS; m++) begin
+        mem_count[p][m] = '{rd: {rand32(), rand32()}, wr: {rand32(), rand32()}};
+      end
+    end
+    for (int p = 0; p < PARTS; p++) begin
+      for (int m = 0; m < MEM_PORTS; m++) begin
+        rd(16'hC00 + 16'(64 * p + 32 * m), mem_count[p][m].rd[31:0]);
+        rd(16'hC04 + 16'(64 * p + 32 * m), mem_count[p][m].rd[63:32]);
+        rd(16'hC08 + 16'(64 * p + 32 * m), mem_count[p][m].wr[31:0]);
+        rd(16'hC0C + 16'(64 * p + 32 * m), mem_count[p][m].wr[63:32]);
+      end
+    end
+  endtask
+
+  // BW_CTRL fields reach the settings, and a setting that would stop a
+  // partition's reads is refused as a whole, also through byte strobes
+  function automatic logic bw_refused(logic [31:0] value);
+    return (value[1:0] == 2'd3) || (value[1:0] == 2'd2 && value[13:2] == '0)
+        || (value[1:0] != 2'd0 && value[25:16] == '0);
+  endfunction
+
+  task automatic test_bandwidth();
+    logic [31:0] value;
+    for (int p = 0; p < PARTS; p++) begin
+      value = 32'(p % 3) | 32'(p * 100 + 1) << 2 | 32'(p * 64 + 16) << 16;
+      wr(16'h0C0 + 16'(4 * p), value | 32'hFC00_C000);
+      rd(16'h0C0 + 16'(4 * p), value);
+    end
+    idle(1);
+    for (int p = 0; p < PARTS; p++) begin
+      check(cfg.bw[p].mode == hly_bw_mode_e'(p % 3) && cfg.bw[p].rate == 12'(p * 100 + 1)
+            && cfg.bw[p].burst == 10'(p * 64 + 16), $sformatf("bandwidth settings of partition %0d", p));
+    end
+
+    // Refused settings leave the register and the settings as they were
+    wr(16'h0C4, 32'h0010_0007, 1'b1);
+    wr(16'h0C4, 32'h0010_0002, 1'b1);
+    wr(16'h0C4, 32'h0000_0005, 1'b1);
+    wr(16'h0C4, 32'h0000_0003, 1'b1, 4'b0001);
+    wr(16'h0C4, 32'h0000_0000, 1'b1, 4'b0100);
+    rd(16'h0C4, 32'h0050_0195);
+    check(cfg.bw[1].mode == BW_SOFT && cfg.bw[1].burst == 10'd80, "refused settings kept");
+
+    // Off takes any rate and burst, and the strobes merge into the held value
+    wr(16'h0C4, 32'h0000_0000, 1'b0, 4'b0001);
+    rd(16'h0C4, 32'h0050_0100);
+    wr(16'h0C4, 32'h0000_0000);
+    rd(16'h0C4, 32'h0000_0000);
+    for (int p = 0; p < PARTS; p++) begin
+      wr(16'h0C0 + 16'(4 * p), 32'h0);
+    end
+    idle(1);
+    check(cfg.bw == '0, "bandwidth settings back at reset");
   endtask
 
   // Random writes with random strobes against a model of the plain registers
@@ -947,6 +1010,7 @@ module tb_regs;
     mask[16'h024] = EXP_INT_BITS;
     for (int p = 0; p < PARTS; p++) begin
       mask[16'h040+16'(4*p)] = 32'h0000_FFFF;
+      mask[16'h0C0+16'(4*p)] = 32'h03FF_3FFF;
     end
     for (int w = 0; w < WINDOWS; w++) begin
       mask[16'h100+16'(16*w)] = EXP_WIN_CTRL_BITS;
@@ -1005,6 +1069,9 @@ module tb_regs;
       if (addr[15:8] == 8'h04 && model[{addr[15:5], 5'h00}][0]
           && (addr[4:0] == 5'h04 || addr[4:0] == 5'h08
               || (addr[4:0] == 5'h00 && merged != (model[addr] & ~32'd1)))) begin
+        expect_err = 1'b1;
+      end
+      if (addr[15:5] == 11'h006 && bw_refused(merged)) begin
         expect_err = 1'b1;
       end
       if (addr[15:8] == 8'h05 && model[16'h500][0] && addr[4:0] != 5'h14
@@ -1068,6 +1135,7 @@ module tb_regs;
     maint_done    = 1'b0;
     maint_kept    = '0;
     part_count    = '0;
+    mem_count     = '0;
     rst_n         = 1'b0;
     repeat (4) @(posedge clk);
     #1;
@@ -1077,6 +1145,7 @@ module tb_regs;
     test_unmapped();
     test_read_only();
     test_settings();
+    test_bandwidth();
     test_windows_and_commit();
     test_error_log();
     test_rings();

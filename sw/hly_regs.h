@@ -127,6 +127,27 @@
 #define HLY_PART_MASK_RESET             0x0000FFFFu
 
 // ============================================================================
+// Memory bandwidth regulation
+// ============================================================================
+
+#define HLY_MEM_PORTS                   2u
+#define HLY_BW_CTRL(p)                  (0x0C0u + 4u * (unsigned)(p))
+#define HLY_BW_CTRL_MODE_SHIFT          0
+#define HLY_BW_CTRL_MODE_MASK           0x00000003u
+#define HLY_BW_CTRL_RATE_SHIFT          2
+#define HLY_BW_CTRL_RATE_MASK           0x00003FFCu
+#define HLY_BW_CTRL_BURST_SHIFT         16
+#define HLY_BW_CTRL_BURST_MASK          0x03FF0000u
+
+#define HLY_BW_MODE_OFF                 0u
+#define HLY_BW_MODE_SOFT                1u
+#define HLY_BW_MODE_HARD                2u
+
+// RATE is in 1/4096 line per cycle, BURST in lines
+#define HLY_BW_RATE_ONE_LINE            4096u
+#define HLY_BW_BURST_MAX                1023u
+
+// ============================================================================
 // Windows
 // ============================================================================
 
@@ -340,5 +361,9 @@
 #define HLY_PART_MISS_HI(p)             (0x900u + 32u * (unsigned)(p) + 0x14u)
 #define HLY_CH_CLASS_LO(c, k)           (0xA00u + 64u * (unsigned)(c) + 8u * (unsigned)(k))
 #define HLY_CH_CLASS_HI(c, k)           (0xA04u + 64u * (unsigned)(c) + 8u * (unsigned)(k))
+#define HLY_MEM_RD_LINES_LO(p, m)       (0xC00u + 64u * (unsigned)(p) + 32u * (unsigned)(m))
+#define HLY_MEM_RD_LINES_HI(p, m)       (0xC04u + 64u * (unsigned)(p) + 32u * (unsigned)(m))
+#define HLY_MEM_WR_LINES_LO(p, m)       (0xC08u + 64u * (unsigned)(p) + 32u * (unsigned)(m))
+#define HLY_MEM_WR_LINES_HI(p, m)       (0xC0Cu + 64u * (unsigned)(p) + 32u * (unsigned)(m))
 
 #endif

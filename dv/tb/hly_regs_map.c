@@ -25,7 +25,8 @@ enum {
   KIND_CONS = 4,
   KIND_CLEAR = 5,
   KIND_COUNTER = 6,
-  KIND_WIN_CTRL = 7
+  KIND_WIN_CTRL = 7,
+  KIND_BW_CTRL = 8
 };
 
 #define MAX_ENTRIES 1024
@@ -106,6 +107,11 @@ static void build(int slices, int sets) {
   for (unsigned p = 0; p < HLY_PARTS; p++) {
     snprintf(name, NAME_LEN, "PART_MASK[%u]", p);
     add(HLY_PART_MASK(p), KIND_RW, HLY_PART_MASK_WAYS_MASK, 0xFFFFu, 0, 0, name);
+  }
+  for (unsigned p = 0; p < HLY_PARTS; p++) {
+    snprintf(name, NAME_LEN, "BW_CTRL[%u]", p);
+    add(HLY_BW_CTRL(p), KIND_BW_CTRL,
+        HLY_BW_CTRL_MODE_MASK | HLY_BW_CTRL_RATE_MASK | HLY_BW_CTRL_BURST_MASK, 0, 0, 0, name);
   }
 
   // Windows, shadow copies then active copies
@@ -208,6 +214,18 @@ static void build(int slices, int sets) {
       add(HLY_CH_CLASS_HI(c, k), KIND_COUNTER, ALL_BITS, 0, 0, 0, name);
     }
   }
+  for (unsigned p = 0; p < HLY_PARTS; p++) {
+    for (unsigned m = 0; m < HLY_MEM_PORTS; m++) {
+      snprintf(name, NAME_LEN, "MEM_RD_LINES_LO[%u][%u]", p, m);
+      add(HLY_MEM_RD_LINES_LO(p, m), KIND_COUNTER, ALL_BITS, 0, 0, 0, name);
+      snprintf(name, NAME_LEN, "MEM_RD_LINES_HI[%u][%u]", p, m);
+      add(HLY_MEM_RD_LINES_HI(p, m), KIND_COUNTER, ALL_BITS, 0, 0, 0, name);
+      snprintf(name, NAME_LEN, "MEM_WR_LINES_LO[%u][%u]", p, m);
+      add(HLY_MEM_WR_LINES_LO(p, m), KIND_COUNTER, ALL_BITS, 0, 0, 0, name);
+      snprintf(name, NAME_LEN, "MEM_WR_LINES_HI[%u][%u]", p, m);
+      add(HLY_MEM_WR_LINES_HI(p, m), KIND_COUNTER, ALL_BITS, 0, 0, 0, name);
+    }
+  }
 }
 
 // ============================================================================
@@ -227,6 +245,19 @@ static const constant_t constants[] = {
     SPEC(HLY_AGE_LIMIT_RESET, 64),
     SPEC(HLY_COALESCE_WAIT_RESET, 8),
     SPEC(HLY_PART_MASK_RESET, 0xFFFFu),
+    SPEC(HLY_MEM_PORTS, 2),
+    SPEC(HLY_BW_CTRL(0), 0x0C0),
+    SPEC(HLY_BW_CTRL(7), 0x0DC),
+    SPEC(HLY_BW_CTRL_MODE_MASK, 0x00000003u),
+    SPEC(HLY_BW_CTRL_RATE_MASK, 0x00003FFCu),
+    SPEC(HLY_BW_CTRL_BURST_MASK, 0x03FF0000u),
+    SPEC(HLY_BW_MODE_OFF, 0),
+    SPEC(HLY_BW_MODE_SOFT, 1),
+    SPEC(HLY_BW_MODE_HARD, 2),
+    SPEC(HLY_BW_RATE_ONE_LINE, 4096),
+    SPEC(HLY_BW_BURST_MAX, 1023),
+    SPEC(HLY_MEM_RD_LINES_LO(1, 1), 0xC60),
+    SPEC(HLY_MEM_WR_LINES_HI(7, 0), 0xDCC),
     SPEC(HLY_INT_ERR_DECERR, 1u << 0),
     SPEC(HLY_INT_ERR_STASH_PROTO, 1u << 11),
     SPEC(HLY_INT_COMMIT_DONE, 1u << 16),

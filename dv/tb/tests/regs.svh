@@ -124,6 +124,9 @@ function automatic void regs_build_map();
     regs_add(16'h040 + 16'(4 * p), $sformatf("PART_MASK[%0d]", p), REGS_RW, 32'h0000_FFFF,
              32'h0000_FFFF);
   end
+  for (int p = 0; p < 8; p++) begin
+    regs_add(16'h0C0 + 16'(4 * p), $sformatf("BW_CTRL[%0d]", p), REGS_SPECIAL, 0, 32'h03FF_3FFF);
+  end
 
   // Windows, shadow and active
   for (int w = 0; w < 16; w++) begin
@@ -192,6 +195,12 @@ function automatic void regs_build_map();
                REGS_RO, 0, 32'h0000_0000);
     end
   end
+  for (int p = 0; p < 8; p++) begin
+    for (int word = 0; word < 8; word++) begin
+      regs_add(16'hC00 + 16'(64 * p + 32 * (word / 4) + 4 * (word % 4)),
+               $sformatf("MEM_LINES %0d word %0d", p, word), REGS_RO, 0, 32'h0000_0000);
+    end
+  end
 endfunction
 
 // ============================================================================
@@ -248,6 +257,15 @@ task automatic test_regs();
   regs_expect(16'h040, 32'h0000_FFFF, 32'h0000_FF34, "PART_MASK[0] no strobe");
   regs_expect_write(16'h040, 32'h0000_FFFF, 1'b0, "PART_MASK[0] restore");
 
+  // BW_CTRL takes a setting as a whole and refuses one that would stop reads
+  regs_expect_write(16'h0C8, 32'h0040_0106, 1'b0, "BW_CTRL[2] hard");
+  regs_expect(16'h0C8, 32'h03FF_3FFF, 32'h0040_0106, "BW_CTRL[2] readback");
+  regs_expect_write(16'h0C8, 32'h0040_0003, 1'b1, "BW_CTRL[2] MODE 3");
+  regs_expect_write(16'h0C8, 32'h0040_0002, 1'b1, "BW_CTRL[2] hard with RATE 0");
+  regs_expect_write(16'h0C8, 32'h0000_0105, 1'b1, "BW_CTRL[2] soft with BURST 0");
+  regs_expect(16'h0C8, 32'h03FF_3FFF, 32'h0040_0106, "BW_CTRL[2] kept");
+  regs_expect_write(16'h0C8, 32'h0000_0000, 1'b0, "BW_CTRL[2] restore");
+
   // Address bits 1:0 are ignored
   regs_expect_write(16'h013, 32'h0000_0021, 1'b0, "AGE_LIMIT through 0x013");
   regs_expect(16'h010, 32'h0000_00FF, 32'h0000_0021, "AGE_LIMIT written through 0x013");
@@ -275,7 +293,10 @@ task automatic test_regs();
       16'h9FC,
       16'hA28,
       16'hA3C,
-      16'hC00,
+      16'h0E0,
+      16'hC10,
+      16'hDDC,
+      16'hE00,
       16'h1000,
       16'h8000,
       16'hFFFC

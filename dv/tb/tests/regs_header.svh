@@ -23,7 +23,8 @@ typedef enum int {
   RH_CONS    = 4,
   RH_CLEAR   = 5,
   RH_COUNTER = 6,
-  RH_WIN     = 7
+  RH_WIN     = 7,
+  RH_BW      = 8
 } rh_kind_e;
 
 typedef struct {
@@ -37,6 +38,14 @@ typedef struct {
 } rh_entry_t;
 
 localparam logic [31:0] RH_WIN_MODE = 32'h0000_000C;
+
+// BW_CTRL values that would stop a partition's reads are refused
+function automatic bit rh_bw_refused(logic [31:0] value);
+  logic [1:0] mode;
+  mode = value[1:0];
+  return (mode == 2'd3) || (mode == 2'd2 && value[13:2] == '0) || (mode != 2'd0 && value[25:16] == '0);
+endfunction
+
 localparam logic [15:0] RH_LAST_ADDR = 16'hFFFC;
 localparam logic [15:0] RH_DENSE_END = 16'h1000;
 
@@ -110,6 +119,7 @@ endfunction
 task automatic test_regs_header();
   logic [31:0] patterns[4] = '{32'hFFFF_FFFF, 32'h0000_0000, 32'hA5C3_5A3C, 32'h5A3C_A5C3};
   logic [31:0] value;
+  logic [31:0] held;
   logic [31:0] data;
   logic err;
   int refused = 0;
@@ -144,7 +154,8 @@ task automatic test_regs_header();
 
   // Read-write fields take every pattern, bits kept by the test stay at reset
   foreach (rh_map[i]) begin
-    if (!(rh_map[i].kind inside {RH_RW, RH_WIN})) continue;
+    if (!(rh_map[i].kind inside {RH_RW, RH_WIN, RH_BW})) continue;
+    held = rh_map[i].reset;
     foreach (patterns[k]) begin
       value = (patterns[k] & ~rh_map[i].keep) | (rh_map[i].reset & rh_map[i].keep);
       if (rh_map[i].kind == RH_WIN && (value & RH_WIN_MODE) == RH_WIN_MODE) begin
@@ -152,11 +163,36 @@ task automatic test_regs_header();
         rh_expect(rh_map[i], rh_map[i].reset, "after MODE 3");
         value &= ~32'h0000_0004;
       end
+      if (rh_map[i].kind == RH_BW && rh_bw_refused(value)) begin
+        rh_write(rh_map[i], value, 1'b1, "refused setting");
+        rh_expect(rh_map[i], held, "after a refused setting");
+        value = {value[31:2], 2'd2} | 32'h0001_0004;
+      end
       rh_write(rh_map[i], value, 1'b0, $sformatf("pattern %0d", k));
       rh_expect(rh_map[i], value, $sformatf("pattern %0d", k));
+      held = value;
     end
     rh_write(rh_map[i], rh_map[i].reset, 1'b0, "restore");
     rh_expect(rh_map[i], rh_map[i].reset, "restored");
+  end
+
+  // Each refused BW_CTRL setting, also through byte strobes
+  begin
+    rh_entry_t bw;
+    bw = rh_map[rh_find("BW_CTRL[3]")];
+    rh_write(bw, 32'h0000_0002 | 32'h0001_0000, 1'b1, "hard with RATE 0");
+    rh_write(bw, 32'h0000_0001 | 32'h0000_0004, 1'b1, "soft with BURST 0");
+    rh_write(bw, 32'h0000_0000, 1'b0, "off with BURST 0");
+    rh_write(bw, 32'h0040_0006, 1'b0, "hard, RATE 1, BURST 64");
+    rh_expect(bw, 32'h0040_0006, "hard, RATE 1, BURST 64");
+    rh_checks++;
+    u_apb.write_strb(bw.addr, 32'h0000_0003, 4'b0001, err);
+    if (err !== 1'b1) rh_fail("BW_CTRL[3]: MODE 3 through the low strobe answered OKAY");
+    rh_checks++;
+    u_apb.write_strb(bw.addr, 32'h0000_0000, 4'b0100, err);
+    if (err !== 1'b1) rh_fail("BW_CTRL[3]: BURST 0 through its strobe answered OKAY");
+    rh_expect(bw, 32'h0040_0006, "after refused strobed writes");
+    rh_write(bw, bw.reset, 1'b0, "restore");
   end
 
   // Consumer pointers of disabled rings take 0 and refuse any other value

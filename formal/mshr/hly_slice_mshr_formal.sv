@@ -30,7 +30,10 @@ module hly_slice_mshr_formal
     input logic                      i_mem_rd_ready,
     input logic                      i_fill_valid,
     input mshr_id_t                  i_fill_id,
-    input logic                      i_fill_err
+    input logic                      i_fill_err,
+    input req_hdr_t                  i_prim,
+    input logic     [     PARTS-1:0] i_rd_hold,
+    input logic     [     PARTS-1:0] i_rd_low
 );
 
   localparam int unsigned STAGES = ST_WRITE;
@@ -135,6 +138,9 @@ module hly_slice_mshr_formal
       .i_clk            (i_clk),
       .i_rst_n          (i_rst_n),
       .i_age_limit      (i_age_limit),
+      .i_rd_hold        (i_rd_hold),
+      .i_rd_low         (i_rd_low),
+      .o_at_cap         (),
       .i_cmd            (cmd),
       .i_busy           (busy),
       .i_blocked        (blocked_r),
@@ -381,6 +387,7 @@ module hly_slice_mshr_formal
     cmd.pend = park_id;
     cmd.la = wr_rec.la;
     cmd.way = i_way;
+    cmd.prim = i_prim;
 
     if (wr_rec.valid && wr_rec.kind == REC_NEW) begin
       if (wr_rec.hit) begin
@@ -641,6 +648,7 @@ module hly_slice_mshr_formal
   logic                    check_fix_room;
   logic                    check_fix_stages;
   logic                    check_fix_queue;
+  logic                    check_parked;
   logic                    fix_in_flight;
   logic [FIX_W-1:0]        fix_count;
 
@@ -880,6 +888,17 @@ module hly_slice_mshr_formal
     end
   end
 
+  // The MSHR's own record of parked entries, kept for the read hold
+  always_comb begin
+    check_parked = 1'b1;
+    for (int unsigned p = 0; p < PEND_ENTRIES; p++) begin
+      if (u_mshr.parked_r[p] != parked_r[p] ||
+          (parked_r[p] && u_mshr.owner_r[p] != owner_r[p])) begin
+        check_parked = 1'b0;
+      end
+    end
+  end
+
   // Immediate forms for the proof
   always_comb begin
     if (i_rst_n) begin
@@ -906,6 +925,7 @@ module hly_slice_mshr_formal
       assert (check_fix_room);
       assert (check_fix_stages);
       assert (check_fix_queue);
+      assert (check_parked);
 `endif
     end
   end

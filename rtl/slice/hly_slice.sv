@@ -7,9 +7,10 @@ module hly_slice
   import hly_slice_pkg::*;
   import hly_slice_pipe_pkg::*;
 #(
-    parameter int unsigned SLICE_ID = 0,
-    parameter int unsigned SLICES   = 8,
-    parameter int unsigned SETS     = 512
+    parameter int unsigned SLICE_ID   = 0,
+    parameter int unsigned SLICES     = 8,
+    parameter int unsigned SETS       = 512,
+    parameter int unsigned HOLD_LIMIT = HOLD_CAP
 ) (
     input  logic                             i_clk,
     input  logic                             i_rst_n,
@@ -33,6 +34,8 @@ module hly_slice
     input  logic                             i_mem_wr_ready,
     input  logic                             i_wr_ack_valid,
     input  hly_wr_ack_t                      i_wr_ack,
+    input  hly_bw_vec_t                      i_bw_vec,
+    output logic           [      PARTS-1:0] o_at_cap,
     output logic                             o_init_done,
     input  logic                             i_walk_start,
     input  hly_walk_cmd_t                    i_walk,
@@ -424,10 +427,15 @@ module hly_slice
   // Miss handling and buffers
   // ==========================================================================
 
-  hly_slice_mshr u_mshr (
+  hly_slice_mshr #(
+      .HOLD_LIMIT(HOLD_LIMIT)
+  ) u_mshr (
       .i_clk            (i_clk),
       .i_rst_n          (i_rst_n),
       .i_age_limit      (i_cfg.age_limit),
+      .i_rd_hold        (i_bw_vec.rd_hold),
+      .i_rd_low         (i_bw_vec.rd_low),
+      .o_at_cap         (o_at_cap),
       .i_cmd            (mshr_cmd),
       .i_busy           (mshr_busy),
       .i_blocked        (mshr_blocked),
@@ -487,6 +495,7 @@ module hly_slice
       .i_clk         (i_clk),
       .i_rst_n       (i_rst_n),
       .i_age_limit   (i_cfg.age_limit),
+      .i_wr_low      (i_bw_vec.wr_low),
       .i_put         (wbb_put),
       .i_put_data    (wbb_put_data),
       .i_pin_send    (wbb_pin_send),

@@ -5,45 +5,50 @@
 module hly_slice_mshr
   import hly_pkg::*;
   import hly_slice_pipe_pkg::*;
-(
-    input  logic                   i_clk,
-    input  logic                   i_rst_n,
-    input  age_t                   i_age_limit,
-    input  mshr_cmd_t              i_cmd,
-    input  mshr_vec_t              i_busy,
-    input  mshr_vec_t              i_blocked,
-    output mshr_vec_t              o_valid,
-    output la_t                    o_la             [MSHRS],
-    output mshr_vec_t              o_locked,
-    output way_t                   o_lock_way       [MSHRS],
-    output mshr_vec_t              o_serve_fill,
-    output mshr_vec_t              o_fill_err,
-    output mshr_vec_t              o_install,
-    output mshr_vec_t              o_prim_valid,
-    output mshr_vec_t              o_ovl,
-    output pend_id_t               o_ovl_id         [MSHRS],
-    output logic                   o_ovl_free,
-    output pend_id_t               o_ovl_free_id,
-    output req_hdr_t               o_prim           [MSHRS],
-    output mshr_id_t               o_free_gen_id,
-    output mshr_id_t               o_free_host_id,
-    output logic        [MSHR_W:0] o_free_gen_count,
-    output logic        [MSHR_W:0] o_free_host_count,
-    output logic                   o_fill_cand,
-    output mshr_id_t               o_fill_id,
-    input  logic                   i_fill_take,
-    output logic                   o_replay_cand,
-    output mshr_id_t               o_replay_id,
-    output pend_id_t               o_replay_pend,
-    input  logic                   i_replay_take,
-    input  logic                   i_fb_rd,
-    input  mshr_id_t               i_fb_rd_id,
-    output line_t                  o_fb_data,
-    output logic                   o_mem_rd_valid,
-    output hly_mem_rd_t            o_mem_rd,
-    input  logic                   i_mem_rd_ready,
-    input  logic                   i_fill_valid,
-    input  hly_fill_t              i_fill
+#(
+    parameter int unsigned HOLD_LIMIT = HOLD_CAP
+) (
+    input  logic                    i_clk,
+    input  logic                    i_rst_n,
+    input  age_t                    i_age_limit,
+    input  logic        [PARTS-1:0] i_rd_hold,
+    input  logic        [PARTS-1:0] i_rd_low,
+    output logic        [PARTS-1:0] o_at_cap,
+    input  mshr_cmd_t               i_cmd,
+    input  mshr_vec_t               i_busy,
+    input  mshr_vec_t               i_blocked,
+    output mshr_vec_t               o_valid,
+    output la_t                     o_la             [MSHRS],
+    output mshr_vec_t               o_locked,
+    output way_t                    o_lock_way       [MSHRS],
+    output mshr_vec_t               o_serve_fill,
+    output mshr_vec_t               o_fill_err,
+    output mshr_vec_t               o_install,
+    output mshr_vec_t               o_prim_valid,
+    output mshr_vec_t               o_ovl,
+    output pend_id_t                o_ovl_id         [MSHRS],
+    output logic                    o_ovl_free,
+    output pend_id_t                o_ovl_free_id,
+    output req_hdr_t                o_prim           [MSHRS],
+    output mshr_id_t                o_free_gen_id,
+    output mshr_id_t                o_free_host_id,
+    output logic        [ MSHR_W:0] o_free_gen_count,
+    output logic        [ MSHR_W:0] o_free_host_count,
+    output logic                    o_fill_cand,
+    output mshr_id_t                o_fill_id,
+    input  logic                    i_fill_take,
+    output logic                    o_replay_cand,
+    output mshr_id_t                o_replay_id,
+    output pend_id_t                o_replay_pend,
+    input  logic                    i_replay_take,
+    input  logic                    i_fb_rd,
+    input  mshr_id_t                i_fb_rd_id,
+    output line_t                   o_fb_data,
+    output logic                    o_mem_rd_valid,
+    output hly_mem_rd_t             o_mem_rd,
+    input  logic                    i_mem_rd_ready,
+    input  logic                    i_fill_valid,
+    input  hly_fill_t               i_fill
 );
 
   typedef enum logic [1:0] {
@@ -53,45 +58,59 @@ module hly_slice_mshr
     MS_REPLAY = 2'd3
   } mshr_state_e;
 
-  mshr_vec_t   valid_r;
-  mshr_vec_t   valid_nxt;
-  mshr_state_e state_r        [       MSHRS];
-  mshr_state_e state_nxt      [       MSHRS];
-  la_t         la_r           [       MSHRS];
-  mshr_vec_t   prim_valid_r;
-  mshr_vec_t   prim_valid_nxt;
-  req_hdr_t    prim_r         [       MSHRS];
-  mshr_vec_t   install_r;
-  mshr_vec_t   install_nxt;
-  mshr_vec_t   fill_err_r;
-  mshr_vec_t   fill_err_nxt;
-  mshr_vec_t   serve_fill_r;
-  mshr_vec_t   serve_fill_nxt;
-  mshr_vec_t   locked_r;
-  mshr_vec_t   locked_nxt;
-  way_t        lock_way_r     [       MSHRS];
-  mshr_vec_t   ovl_r;
-  mshr_vec_t   ovl_nxt;
-  pend_id_t    ovl_id_r       [       MSHRS];
-  mshr_vec_t   listed_r;
-  mshr_vec_t   listed_nxt;
-  pend_id_t    head_r         [       MSHRS];
-  pend_id_t    head_nxt       [       MSHRS];
-  pend_id_t    tail_r         [       MSHRS];
-  pend_id_t    tail_nxt       [       MSHRS];
-  pend_id_t    next_r         [PEND_ENTRIES];
+  typedef logic [MSHR_W:0] held_count_t;
 
-  mshr_vec_t   iso;
-  mshr_vec_t   send_req;
-  mshr_vec_t   fill_req;
-  mshr_vec_t   replay_req;
-  mshr_vec_t   send_gnt;
-  mshr_vec_t   fill_gnt;
-  mshr_vec_t   replay_gnt;
-  mshr_id_t    send_id;
-  logic        send_load;
-  logic        rd_valid_r;
-  hly_mem_rd_t rd_r;
+  mshr_vec_t               valid_r;
+  mshr_vec_t               valid_nxt;
+  mshr_state_e             state_r        [       MSHRS];
+  mshr_state_e             state_nxt      [       MSHRS];
+  la_t                     la_r           [       MSHRS];
+  mshr_vec_t               prim_valid_r;
+  mshr_vec_t               prim_valid_nxt;
+  req_hdr_t                prim_r         [       MSHRS];
+  mshr_vec_t               install_r;
+  mshr_vec_t               install_nxt;
+  mshr_vec_t               fill_err_r;
+  mshr_vec_t               fill_err_nxt;
+  mshr_vec_t               serve_fill_r;
+  mshr_vec_t               serve_fill_nxt;
+  mshr_vec_t               locked_r;
+  mshr_vec_t               locked_nxt;
+  way_t                    lock_way_r     [       MSHRS];
+  mshr_vec_t               ovl_r;
+  mshr_vec_t               ovl_nxt;
+  pend_id_t                ovl_id_r       [       MSHRS];
+  mshr_vec_t               listed_r;
+  mshr_vec_t               listed_nxt;
+  pend_id_t                head_r         [       MSHRS];
+  pend_id_t                head_nxt       [       MSHRS];
+  pend_id_t                tail_r         [       MSHRS];
+  pend_id_t                tail_nxt       [       MSHRS];
+  pend_id_t                next_r         [PEND_ENTRIES];
+
+  mshr_vec_t               iso;
+  mshr_vec_t               low;
+  mshr_vec_t               send_req;
+  mshr_vec_t               fill_req;
+  mshr_vec_t               replay_req;
+  mshr_vec_t               send_gnt;
+  mshr_vec_t               fill_gnt;
+  mshr_vec_t               replay_gnt;
+  mshr_id_t                send_id;
+  logic                    send_load;
+  logic                    rd_valid_r;
+  hly_mem_rd_t             rd_r;
+
+  pend_vec_t               parked_r;
+  pend_vec_t               parked_nxt;
+  mshr_id_t                owner_r        [PEND_ENTRIES];
+  pend_vec_t               park_stash_r;
+  part_t                   park_part_r    [PEND_ENTRIES];
+  mshr_vec_t               foreign;
+  mshr_vec_t               exempt;
+  mshr_vec_t               held;
+  held_count_t [PARTS-1:0] held_count;
+  logic        [PARTS-1:0] at_cap_r;
 
   // ==========================================================================
   // Free entries per pool
@@ -130,7 +149,8 @@ module hly_slice_mshr
   always_comb begin
     for (int unsigned idx = 0; idx < MSHRS; idx++) begin
       iso[idx] = prim_r[idx].iso;
-      send_req[idx] = valid_r[idx] && (state_r[idx] == MS_SEND);
+      low[idx] = i_rd_low[prim_r[idx].part];
+      send_req[idx] = valid_r[idx] && (state_r[idx] == MS_SEND) && !held[idx];
       fill_req[idx] = valid_r[idx] && (state_r[idx] == MS_FILLED) && !i_busy[idx] &&
           !i_blocked[idx];
       replay_req[idx] = valid_r[idx] && (state_r[idx] == MS_REPLAY) && listed_r[idx] &&
@@ -166,9 +186,52 @@ module hly_slice_mshr
       .o_gnt_idx  (o_replay_id)
   );
 
-  assign o_fill_cand = (fill_gnt != '0);
+  assign o_fill_cand   = (fill_gnt != '0);
   assign o_replay_cand = (replay_gnt != '0);
   assign o_replay_pend = head_r[o_replay_id];
+
+  // ==========================================================================
+  // Read holds
+  // ==========================================================================
+
+  // An MSHR is exempt from its partition's hold while its primary or any
+  // request parked on it is a stash request or belongs to another partition
+  always_comb begin
+    foreign = '0;
+    for (int unsigned pend = 0; pend < PEND_ENTRIES; pend++) begin
+      if (parked_r[pend] && (park_stash_r[pend] ||
+                             park_part_r[pend] != prim_r[owner_r[pend]].part)) begin
+        foreign[owner_r[pend]] = 1'b1;
+      end
+    end
+    for (int unsigned idx = 0; idx < MSHRS; idx++) begin
+      exempt[idx] = foreign[idx] || (prim_r[idx].src == src_t'(SRC_STASH));
+      held[idx]   = i_rd_hold[prim_r[idx].part] && !exempt[idx];
+    end
+  end
+
+  // Held MSHRs per partition
+  always_comb begin
+    for (int unsigned part = 0; part < PARTS; part++) begin
+      held_count[part] = '0;
+      for (int unsigned idx = 0; idx < MSHRS; idx++) begin
+        held_count[part] += held_count_t'(valid_r[idx] && (state_r[idx] == MS_SEND) &&
+                                          held[idx] && (prim_r[idx].part == part_t'(part)));
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      at_cap_r <= '0;
+    end else begin
+      for (int unsigned part = 0; part < PARTS; part++) begin
+        at_cap_r[part] <= (held_count[part] >= held_count_t'(HOLD_LIMIT));
+      end
+    end
+  end
+
+  assign o_at_cap  = at_cap_r;
 
   // ==========================================================================
   // Line reads to memory
@@ -183,7 +246,7 @@ module hly_slice_mshr
       .i_rst_n    (i_rst_n),
       .i_req      (send_req),
       .i_iso      (iso),
-      .i_low      ('0),
+      .i_low      (low),
       .i_age_limit(i_age_limit),
       .i_take     (send_load),
       .o_gnt      (send_gnt),
@@ -225,6 +288,7 @@ module hly_slice_mshr
     locked_nxt     = locked_r;
     listed_nxt     = listed_r;
     ovl_nxt        = ovl_r;
+    parked_nxt     = parked_r;
     o_ovl_free     = 1'b0;
     o_ovl_free_id  = ovl_id_r[i_cmd.id];
     for (int unsigned idx = 0; idx < MSHRS; idx++) begin
@@ -277,6 +341,7 @@ module hly_slice_mshr
 
     // Head leaves after its replay
     if (i_cmd.pop) begin
+      parked_nxt[head_r[i_cmd.id]] = 1'b0;
       if (head_r[i_cmd.id] == tail_r[i_cmd.id]) begin
         listed_nxt[i_cmd.id] = 1'b0;
         if (!i_cmd.arm) begin
@@ -291,7 +356,8 @@ module hly_slice_mshr
 
     // Park at the tail
     if (i_cmd.park) begin
-      tail_nxt[i_cmd.id]   = i_cmd.pend;
+      parked_nxt[i_cmd.pend] = 1'b1;
+      tail_nxt[i_cmd.id] = i_cmd.pend;
       listed_nxt[i_cmd.id] = 1'b1;
       if (!listed_r[i_cmd.id] || i_cmd.alloc) begin
         head_nxt[i_cmd.id] = i_cmd.pend;
@@ -309,6 +375,7 @@ module hly_slice_mshr
       locked_r     <= '0;
       listed_r     <= '0;
       ovl_r        <= '0;
+      parked_r     <= '0;
       for (int unsigned idx = 0; idx < MSHRS; idx++) begin
         state_r[idx] <= MS_SEND;
         head_r[idx]  <= '0;
@@ -323,6 +390,7 @@ module hly_slice_mshr
       locked_r     <= locked_nxt;
       listed_r     <= listed_nxt;
       ovl_r        <= ovl_nxt;
+      parked_r     <= parked_nxt;
       for (int unsigned idx = 0; idx < MSHRS; idx++) begin
         state_r[idx] <= state_nxt[idx];
         head_r[idx]  <= head_nxt[idx];
@@ -345,6 +413,11 @@ module hly_slice_mshr
     end
     if (i_cmd.park && listed_r[i_cmd.id] && !i_cmd.alloc) begin
       next_r[tail_r[i_cmd.id]] <= i_cmd.pend;
+    end
+    if (i_cmd.park) begin
+      owner_r[i_cmd.pend]      <= i_cmd.id;
+      park_stash_r[i_cmd.pend] <= (i_cmd.prim.src == src_t'(SRC_STASH));
+      park_part_r[i_cmd.pend]  <= i_cmd.prim.part;
     end
   end
 
@@ -426,7 +499,52 @@ module hly_slice_mshr
   // Isochronous entries first
   a_send_iso_first :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (send_req & iso) != '0 |-> iso[send_id] || u_send_arb.aged_r[send_id]);
+      (send_req & iso & ~low) != '0 |-> (iso[send_id] && !low[send_id]) ||
+      u_send_arb.aged_r[send_id]);
+
+  // Over-budget entries last
+  a_send_low_last :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (send_req & ~low) != '0 |-> !low[send_id] || u_send_arb.aged_r[send_id]);
+
+  // Held MSHRs never sent
+  a_hold_respected :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      send_load |-> !i_rd_hold[prim_r[send_id].part] || exempt[send_id]);
+
+  a_stash_exempt :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_cmd.park && i_cmd.prim.src == src_t'(SRC_STASH) |=> !held[$past(
+      i_cmd.id
+  )]);
+
+  a_foreign_exempt :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_cmd.park && !i_cmd.alloc && i_cmd.prim.part != prim_r[i_cmd.id].part |=>
+      !held[$past(
+      i_cmd.id
+  )]);
+
+  // At-cap bit checks
+  for (genvar part = 0; part < PARTS; part++) begin : g_at_cap
+    a_at_cap_count :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
+        i_rst_n
+    ) |-> o_at_cap[part] == ($past(
+        held_count[part]
+    ) >= held_count_t'(HOLD_LIMIT)));
+    a_at_cap_held :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) o_at_cap[part] |-> $past(
+        i_rd_hold[part]
+    ));
+  end
+
+  // Parked entry owners
+  for (genvar pend = 0; pend < PEND_ENTRIES; pend++) begin : g_parked
+    a_parked_owner :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        parked_r[pend] |-> valid_r[owner_r[pend]] && listed_r[owner_r[pend]]);
+  end
 
   a_fill_iso_first :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -6,27 +6,28 @@ module hly_slice_wbb
   import hly_pkg::*;
   import hly_slice_pipe_pkg::*;
 (
-    input  logic                  i_clk,
-    input  logic                  i_rst_n,
-    input  age_t                  i_age_limit,
-    input  wbb_put_t              i_put,
-    input  line_t                 i_put_data,
-    input  wbb_vec_t              i_pin_send,
-    input  wbb_vec_t              i_pin_reuse,
-    input  logic                  i_rd,
-    input  wbb_id_t               i_rd_id,
-    output line_t                 o_rd_data,
-    output wbb_vec_t              o_valid,
-    output wbb_vec_t              o_flight,
-    output wbb_vec_t              o_full,
-    output mask_t                 o_mask        [WBB_ENTRIES],
-    output la_t                   o_la          [WBB_ENTRIES],
-    output logic        [WBB_W:0] o_free_count,
-    output logic                  o_mem_wr_valid,
-    output hly_mem_wr_t           o_mem_wr,
-    input  logic                  i_mem_wr_ready,
-    input  logic                  i_wr_ack_valid,
-    input  hly_wr_ack_t           i_wr_ack
+    input  logic                    i_clk,
+    input  logic                    i_rst_n,
+    input  age_t                    i_age_limit,
+    input  logic        [PARTS-1:0] i_wr_low,
+    input  wbb_put_t                i_put,
+    input  line_t                   i_put_data,
+    input  wbb_vec_t                i_pin_send,
+    input  wbb_vec_t                i_pin_reuse,
+    input  logic                    i_rd,
+    input  wbb_id_t                 i_rd_id,
+    output line_t                   o_rd_data,
+    output wbb_vec_t                o_valid,
+    output wbb_vec_t                o_flight,
+    output wbb_vec_t                o_full,
+    output mask_t                   o_mask        [WBB_ENTRIES],
+    output la_t                     o_la          [WBB_ENTRIES],
+    output logic        [  WBB_W:0] o_free_count,
+    output logic                    o_mem_wr_valid,
+    output hly_mem_wr_t             o_mem_wr,
+    input  logic                    i_mem_wr_ready,
+    input  logic                    i_wr_ack_valid,
+    input  hly_wr_ack_t             i_wr_ack
 );
 
   localparam int unsigned SEND_DEPTH = 2;
@@ -50,6 +51,7 @@ module hly_slice_wbb
   logic                     older_live;
 
   wbb_vec_t                 send_req;
+  wbb_vec_t                 low;
   wbb_vec_t                 send_gnt;
   wbb_id_t                  send_id;
   logic                     send_pick;
@@ -178,6 +180,7 @@ module hly_slice_wbb
   always_comb begin
     for (int unsigned idx = 0; idx < WBB_ENTRIES; idx++) begin
       send_req[idx] = valid_r[idx] && !flight_r[idx] && !older_valid_r[idx] && !i_pin_send[idx];
+      low[idx]      = i_wr_low[part_r[idx]];
     end
   end
 
@@ -188,7 +191,7 @@ module hly_slice_wbb
       .i_rst_n    (i_rst_n),
       .i_req      (send_req),
       .i_iso      (iso_r),
-      .i_low      ('0),
+      .i_low      (low),
       .i_age_limit(i_age_limit),
       .i_take     (send_pick),
       .o_gnt      (send_gnt),
@@ -285,7 +288,12 @@ module hly_slice_wbb
   // Isochronous entries first
   a_send_iso_first :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (send_req & iso_r) != '0 |-> iso_r[send_id] || u_send_arb.aged_r[send_id]);
+      (send_req & iso_r & ~low) != '0 |-> (iso_r[send_id] && !low[send_id]) ||
+      u_send_arb.aged_r[send_id]);
+
+  a_send_low_last :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (send_req & ~low) != '0 |-> !low[send_id] || u_send_arb.aged_r[send_id]);
 
   c_send_iso_passes :
   cover property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -69,6 +69,8 @@ module tb_slice;
   logic                             mem_wr_ready;
   logic                             wr_ack_valid;
   hly_wr_ack_t                      wr_ack;
+  hly_bw_vec_t                      bw_vec;
+  logic           [      PARTS-1:0] at_cap;
   logic                             init_done;
   logic                             err_valid;
   hly_err_t                         err;
@@ -105,6 +107,8 @@ module tb_slice;
       .i_mem_wr_ready(mem_wr_ready),
       .i_wr_ack_valid(wr_ack_valid),
       .i_wr_ack      (wr_ack),
+      .i_bw_vec      (bw_vec),
+      .o_at_cap      (at_cap),
       .o_init_done   (init_done),
       .i_walk_start  (walk_start),
       .i_walk        (walk_cmd),
@@ -575,6 +579,7 @@ module tb_slice;
     cfg.coalesce_wait  = 8'd8;
     cfg.scrub_interval = '0;
 
+    bw_vec             = '0;
     walk_start         = 1'b0;
     walk_cmd           = '0;
     rst_n              = 1'b0;

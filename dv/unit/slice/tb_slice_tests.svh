@@ -2185,6 +2185,209 @@ task automatic test_offer_wait();
 endtask
 
 // ============================================================================
+// Read holds, the lowest group and the MSHR cap
+// ============================================================================
+
+// Lines of one partition, each in a set of its own
+function automatic void fresh_lines(output la_t lines[$], input int unsigned count,
+                                    input part_t part, input logic iso = 1'b0);
+  la_t la;
+  lines.delete();
+  for (int unsigned index = 0; index < count; index++) begin
+    la = line_at(fresh_set(), LTAG_W'({$urandom, $urandom}));
+    add_line(la, 1'b0, part, iso);
+    lines.push_back(la);
+  end
+endfunction
+
+// No memory read of any of the lines for a number of cycles
+task automatic expect_no_read(input la_t lines[$], input int unsigned count, input string what);
+  repeat (count) begin
+    @(posedge clk);
+    if (mem_rd_valid && mem_rd_ready) begin
+      foreach (lines[idx]) begin
+        if (mem_rd.la == lines[idx]) fail($sformatf("%s: line %h read while held", what, lines[idx]));
+      end
+    end
+  end
+endtask
+
+task automatic wait_read(input la_t la, input int unsigned limit, input string what);
+  for (int unsigned count = 0; count < limit && reads_of(la) == 0; count++) @(posedge clk);
+  if (reads_of(la) == 0) fail($sformatf("%s: line %h not read in %0d cycles", what, la, limit));
+endtask
+
+// Misses of a held partition stay in their MSHRs, the isochronous one too,
+// while another partition's misses are served
+task automatic test_rd_hold();
+  la_t held [$];
+  la_t other[$];
+  la_t iso  [$];
+  logic done;
+  fresh_lines(held, 3, 3'd1);
+  fresh_lines(iso, 1, 3'd1, 1'b1);
+  fresh_lines(other, 3, 3'd0);
+  held.push_back(iso[0]);
+  bw_vec.rd_hold[1] <= 1'b1;
+  foreach (held[idx]) send(held[idx], OP_READ);
+  foreach (other[idx]) send(other[idx], OP_READ);
+  fork
+    expect_no_read(held, 400, "rd_hold");
+    foreach (other[idx]) begin
+      wait_answered_within(other[idx], 400, done);
+      if (!done) fail($sformatf("line %h of a free partition not answered", other[idx]));
+    end
+  join
+  if (at_cap != 8'b0000_0010) fail($sformatf("at-cap bits %b with 4 held misses", at_cap));
+
+  bw_vec.rd_hold[1] <= 1'b0;
+  foreach (held[idx]) wait_read(held[idx], 200, "rd_hold released");
+  drain();
+  sweep();
+endtask
+
+// A held miss is sent at once when a stash write, or a request of another
+// partition, parks behind it
+task automatic test_rd_exempt();
+  la_t  line [$];
+  bw_vec.rd_hold[1] <= 1'b1;
+
+  // Stash write
+  fresh_lines(line, 1, 3'd1);
+  send(line[0], OP_READ);
+  expect_no_read(line, 60, "exempt, before the stash write");
+  line_src[line[0]] = src_t'(SRC_STASH);
+  u_mem.stash_line[line[0]] = 1'b1;
+  send(line[0], OP_WRITE, random_mask(), random_line());
+  wait_read(line[0], 100, "stash write parked");
+  wait_answered(line[0]);
+
+  // Host read of another partition, through an aliasing window
+  fresh_lines(line, 1, 3'd1);
+  send(line[0], OP_READ);
+  expect_no_read(line, 60, "exempt, before the other partition");
+  line_part[line[0]] = 3'd2;
+  send(line[0], OP_READ);
+  line_part[line[0]] = 3'd1;
+  wait_read(line[0], 100, "other partition parked");
+  wait_answered(line[0]);
+
+  // A second read of the held partition keeps the hold
+  fresh_lines(line, 1, 3'd1);
+  send(line[0], OP_READ);
+  wait_cycles(20);
+  send(line[0], OP_READ);
+  expect_no_read(line, 100, "same partition parked");
+  bw_vec.rd_hold[1] <= 1'b0;
+  wait_read(line[0], 100, "hold released");
+  drain();
+  sweep();
+endtask
+
+// Over-budget reads and write-backs wait below the rest while memory
+// refuses them, and go last once it opens
+task automatic test_bw_low();
+  la_t         low  [$];
+  la_t         norm [$];
+  la_t         held;
+  int unsigned first_low;
+  logic        done;
+  cfg.age_limit = 8'd255;
+
+  // Line reads
+  bw_vec.rd_low[1] <= 1'b1;
+  u_mem.rd_ready_pct = 0;
+  wait_cycles(2);
+  fresh_lines(low, 3, 3'd1);
+  fresh_lines(norm, 3, 3'd0);
+  foreach (low[idx]) send(low[idx], OP_READ);
+  foreach (norm[idx]) send(norm[idx], OP_READ);
+  while (host_q.size() != 0 || host_valid) @(posedge clk);
+  wait_cycles(16);
+  held = mem_rd.la;
+  rd_order.delete();
+  rd_order_on = 1'b1;
+  u_mem.rd_ready_pct = 100;
+  done = 1'b0;
+  for (int unsigned count = 0; count < 200 && !done; count++) begin
+    @(posedge clk);
+    done = rd_order.size() >= 6;
+  end
+  rd_order_on = 1'b0;
+  if (!done || rd_order[0] != held) begin
+    fail("line reads: order not seen");
+  end else begin
+    for (int unsigned idx = 1; idx < 4; idx++) begin
+      if (!(rd_order[idx] inside {norm}))
+        fail($sformatf("line reads: over-budget line %h sent in place %0d", rd_order[idx], idx));
+    end
+  end
+  bw_vec.rd_low[1] <= 1'b0;
+  u_mem.rd_ready_pct = 80;
+  drain();
+
+  // Write-backs, two of which already sit in the sender's queue
+  bw_vec.wr_low[1] <= 1'b1;
+  u_mem.wr_ready_pct = 0;
+  wait_cycles(2);
+  fresh_lines(low, 3, 3'd1);
+  fresh_lines(norm, 3, 3'd0);
+  foreach (low[idx]) send(low[idx], OP_BYP_WRITE, random_mask(), random_line());
+  foreach (norm[idx]) send(norm[idx], OP_BYP_WRITE, random_mask(), random_line());
+  while (host_q.size() != 0 || host_valid || pending.size() != 0) @(posedge clk);
+  wait_cycles(16);
+  wr_order.delete();
+  wr_order_on = 1'b1;
+  u_mem.wr_ready_pct = 100;
+  done = 1'b0;
+  for (int unsigned count = 0; count < 200 && !done; count++) begin
+    @(posedge clk);
+    done = wr_order.size() >= 6;
+  end
+  wr_order_on = 1'b0;
+  if (!done) begin
+    fail("write-backs: order not seen");
+  end else begin
+    first_low = 6;
+    for (int unsigned idx = 2; idx < 6; idx++) begin
+      if (first_low == 6 && (wr_order[idx] inside {low})) first_low = idx;
+      if (first_low < idx && (wr_order[idx] inside {norm}))
+        fail($sformatf("write-backs: line %h sent after an over-budget one", wr_order[idx]));
+    end
+  end
+  bw_vec.wr_low[1] <= 1'b0;
+  u_mem.wr_ready_pct = 80;
+  cfg.age_limit = 8'd64;
+  drain();
+  sweep();
+endtask
+
+// The at-cap bit of a held partition rises at four held misses and falls
+// when the hold ends. Other partitions' bits stay clear.
+task automatic test_at_cap();
+  la_t lines[$];
+  la_t more [$];
+  bw_vec.rd_hold[1] <= 1'b1;
+  fresh_lines(lines, 3, 3'd1);
+  foreach (lines[idx]) send(lines[idx], OP_READ);
+  wait_cycles(30);
+  if (at_cap != '0) fail($sformatf("at-cap bits %b with 3 held misses", at_cap));
+  fresh_lines(more, 1, 3'd1);
+  send(more[0], OP_READ);
+  wait_cycles(30);
+  if (at_cap != 8'b0000_0010) fail($sformatf("at-cap bits %b with 4 held misses", at_cap));
+  fresh_lines(more, 2, 3'd1);
+  foreach (more[idx]) send(more[idx], OP_READ);
+  wait_cycles(30);
+  if (at_cap != 8'b0000_0010) fail($sformatf("at-cap bits %b with 6 held misses", at_cap));
+  bw_vec.rd_hold[1] <= 1'b0;
+  wait_cycles(30);
+  if (at_cap != '0) fail($sformatf("at-cap bits %b after the hold", at_cap));
+  drain();
+  sweep();
+endtask
+
+// ============================================================================
 // Selection
 // ============================================================================
 
@@ -2229,6 +2432,10 @@ task automatic run_test(input string name);
     "iso_send":         test_iso_send();
     "iso_writeback":    test_iso_writeback();
     "offer_wait":       test_offer_wait();
+    "rd_hold":          test_rd_hold();
+    "rd_exempt":        test_rd_exempt();
+    "bw_low":           test_bw_low();
+    "at_cap":           test_at_cap();
     default:            $fatal(1, "unknown test %s", name);
   endcase
 endtask

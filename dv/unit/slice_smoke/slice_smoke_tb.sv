@@ -71,6 +71,8 @@ module slice_smoke_tb;
       .i_mem_wr_ready(1'b1),
       .i_wr_ack_valid(ack_valid),
       .i_wr_ack      (ack),
+      .i_bw_vec      ('0),
+      .o_at_cap      (),
       .o_init_done   (init_done),
       .i_walk_start  (1'b0),
       .i_walk        ('0),

@@ -1238,12 +1238,13 @@ reset with them.
 
 A fill or replay is ready while its MSHR holds the fill or a parked request
 and none of its ops is in the pipeline. When the set of a ready MSHR is free
-of ops and corrections, its blocked bit is clear in the same cycle, so a fill
-or replay is on offer and no request or visit can issue. A request or visit
-therefore never enters the set of a ready fill or replay while no correction
-is queued, and the time that such a fill or replay waits behind requests and
-visits is 0 cycles. The test build checks this bound under a request storm
-over two sets with fills returned in bursts (make test, slice_offer_wait).
+of ops, and held by no correction in that cycle or the one before, its
+blocked bit is clear, so a fill or replay is on offer and no request or visit
+can issue. A request or visit therefore never enters the set of a ready fill
+or replay while no correction is queued, and the time that such a fill or
+replay waits behind requests and visits is 0 cycles. The test build checks
+this bound under a request storm over two sets with fills returned in bursts
+(make test, slice_offer_wait).
 
 The line read of an MSHR carries the partition and ISO bit of the MSHR's
 primary request (section 8). A write-back entry that holds a request's own

@@ -119,6 +119,9 @@ module hly_llc
   hly_win_table_t                            win_shadow;
   logic           [WINDOWS-1:0]              win_changed;
   logic                                      commit_pending;
+  hly_bw_vec_t    [MEM_PORTS-1:0]            bw_vec;
+  hly_bw_evt_t    [MEM_PORTS-1:0]            bw_evt;
+  logic           [ SLICES-1:0][  PARTS-1:0] at_cap;
   logic           [  HOSTS-1:0][WINDOWS-1:0] host_win_busy;
   logic           [WINDOWS-1:0]              ring_win_busy;
   logic           [WINDOWS-1:0]              win_busy;
@@ -169,6 +172,7 @@ module hly_llc
   logic [CHANNELS-1:0][hly_regs_pkg::SEQ_W-1:0] ch_expect;
   logic [CHANNELS-1:0][hly_regs_pkg::CLASSES-1:0][hly_regs_pkg::COUNT_W-1:0] ch_class;
   hly_regs_pkg::hly_part_count_t [PARTS-1:0] part_count;
+  hly_regs_pkg::hly_mem_count_t [PARTS-1:0][MEM_PORTS-1:0] mem_count;
   hly_slice_evt_t [SLICES-1:0] slice_evt;
 
   hly_events #(
@@ -177,8 +181,10 @@ module hly_llc
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
       .i_evt       (slice_evt),
+      .i_bw_evt    (bw_evt),
       .i_snapshot  (evt_snapshot),
-      .o_part_count(part_count)
+      .o_part_count(part_count),
+      .o_mem_count (mem_count)
   );
 
   hly_regs #(
@@ -228,6 +234,7 @@ module hly_llc
       .i_cc_done       (cc_done),
       .o_evt_snapshot  (evt_snapshot),
       .i_part_count    (part_count),
+      .i_mem_count     (mem_count),
       .o_irq           (o_irq)
   );
 
@@ -269,7 +276,9 @@ module hly_llc
 
   for (genvar h = 0; h < HOSTS; h++) begin : g_host
     hly_host_port #(
-        .HOST_ID(h)
+        .HOST_ID(h),
+        .SLICES (SLICES),
+        .SETS   (SETS)
     ) u_host_port (
         .i_clk           (i_clk),
         .i_rst_n         (i_rst_n),
@@ -324,6 +333,8 @@ module hly_llc
         .i_req_ready     (src_req_ready[h]),
         .i_rsp_valid     (src_rsp_valid[h]),
         .i_rsp           (src_rsp[h]),
+        .i_at_cap        (at_cap),
+        .i_rd_hold       (bw_vec[h/UNC_STREAMS].rd_hold),
         .o_unc_valid     (unc_valid[h]),
         .o_unc           (unc[h]),
         .i_unc_ready     (unc_ready[h]),
@@ -495,7 +506,9 @@ module hly_llc
         .o_walk_kept   (walk_kept[s]),
         .o_err_valid   (err_valid[HOSTS+s]),
         .o_err         (err[HOSTS+s]),
-        .o_evt         (slice_evt[s])
+        .o_evt         (slice_evt[s]),
+        .i_bw_vec      (bw_vec[s/NS]),
+        .o_at_cap      (at_cap[s])
     );
   end
 
@@ -536,8 +549,8 @@ module hly_llc
         .o_unc_ready    (unc_ready[2*p+:UNC_STREAMS]),
         .o_unc_rsp_valid(unc_rsp_valid[2*p+:UNC_STREAMS]),
         .o_unc_rsp      (unc_rsp[2*p+:UNC_STREAMS]),
-        .o_bw_vec       (),
-        .o_bw_evt       (),
+        .o_bw_vec       (bw_vec[p]),
+        .o_bw_evt       (bw_evt[p]),
         .o_awvalid      (o_mem_awvalid[p]),
         .i_awready      (i_mem_awready[p]),
         .o_awid         (o_mem_awid[p]),

@@ -98,8 +98,11 @@ host_*                                the host port alone: bursts of every type 
 xbar_smoke                            crossbar hash, per-path order, both classes, two-cycle latency
 mem_*                                 memory port: full ID pools, coalescing, read and write errors,
                                       uncached order, isochronous reads taken ahead of waiting normal
-                                      reads (mem_port_iso), and no idle W cycle inside a burst while
-                                      WREADY is high (every test, with a full-rate run in mem_port_wrate)
+                                      reads (mem_port_iso), regulation vectors against a bucket model,
+                                      charges against the AXI traffic and over-budget reads ranked last
+                                      (mem_port_bw), the bucket wrapper at two widths (mem_bw_bucket),
+                                      and no idle W cycle inside a burst while WREADY is high (every
+                                      test, with a full-rate run in mem_port_wrate)
 slice_*                               the slice alone: random ops, collisions, full MSHR, pending and
                                       write-back pools, ECC in data, tag and state, the review cases
 slice_arrays                          SECDED codecs and the slice arrays against plain models

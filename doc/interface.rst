@@ -189,10 +189,18 @@ i_apb_paddr      in   16     bits 1:0 ignored
 i_apb_pwdata     in   32
 i_apb_pstrb      in   4      a write with a strobe low keeps those bytes
 i_apb_pprot      in   3      ignored
-o_apb_pready     out  1      high in every access phase
+o_apb_pready     out  1      low in the first access cycle, high in the second
 o_apb_prdata     out  32
 o_apb_pslverr    out  1      section 13
 ===============  ===  =====  ================================================
+
+Every transfer has exactly one wait state. PADDR, PWRITE, PWDATA and PSTRB
+are registered in the setup phase. The transfer is decoded and checked in the
+first access cycle, in which a read samples its register and a write is
+accepted or refused. PREADY, PRDATA and PSLVERR are driven from flops in the
+second access cycle. The cycle of a write, named T in the sections below, is
+its first access cycle, and an accepted write changes its register in cycle
+T+1.
 
 3 Windows and address decode
 ============================
@@ -272,12 +280,21 @@ the counts of every changed window are zero in every source, the active
 table takes the shadow in one cycle, the pending bit clears and the
 COMMIT_DONE interrupt cause is set. A transaction accepted in the cycle of the
 COMMIT write decodes under the active table, and one accepted in the cycle
-after it may still do so. It is counted, so the swap waits for it. A host
-port registers each address in a two-entry slice ahead of its decode,
-together with the window it hits at the handshake, and reports that window
-busy while the address waits there. A transaction therefore decodes as under
-the table of its handshake. A commit with no changed window completes in a
-few cycles.
+after it may still do so. It is counted, so the swap waits for it. A commit
+with no changed window completes in a few cycles.
+
+A host port takes each address into a two-entry input register and decodes
+it as it leaves. While the commit is pending, the port decodes a waiting
+address under both tables from a copy registered one cycle after the address
+appeared, which AXI keeps equal to the pins, and takes it one cycle later if
+it hits no changed window. An address therefore waits at least two cycles at
+its port while a commit is pending, and one of a changed window waits there
+until the swap. An address taken while no commit is pending counts as in
+flight in every window until it leaves the register, so the swap waits for
+it and it decodes under the active table. An address taken under the pending
+commit counts in no window while it is in the register, because it decodes
+alike under both tables. If it is still there when a later commit starts, it
+counts in every window for that commit.
 
 A write to a shadow window register or to COMMIT while a commit is pending
 is refused with PSLVERR. A commit that makes a window non-cacheable cleans
@@ -307,6 +324,10 @@ is a full-line write, which installs the line without reading memory. A
 FIXED burst touches one address in every beat, so each beat is its own line
 access.
 
+The AR, AW and W inputs of a host port go straight into two-entry input
+registers, and the ready outputs are driven from flops, so no decode or burst
+check lies between a pin and its first flop or between a flop and a ready.
+
 A read completes when its last beat has been sent. A write is complete when
 every line of it has been performed by its slice (cacheable windows) or
 acknowledged by memory (uncached windows), and only then is B returned.
@@ -330,8 +351,8 @@ The following rules hold at each host port.
 A write ends at its AWLEN or at an early WLAST, whichever comes first. When
 WLAST comes early, the missing beats write nothing. When WLAST is late, the
 beats after AWLEN are taken and discarded up to WLAST. Either case answers
-SLVERR and logs ERR_WLAST. A W beat is never taken before its AW has been
-accepted. W data may arrive in any relation to other transactions, and a host
+SLVERR and logs ERR_WLAST. A W beat is never taken before the handshake of
+its AW. W data may arrive in any relation to other transactions, and a host
 may wait for read data before it sends W data of an earlier AW.
 
 5.4 Uncached transactions
@@ -341,15 +362,17 @@ A transaction in a non-cacheable window is cut at 64-byte boundaries into
 pieces. Each piece keeps the transaction's size and strobes, and is issued on
 the host's memory port as one INCR burst (one beat for each beat of a FIXED
 burst) with a fixed ID for that host. Pieces of one host are placed in a
-single ordered stream. A read piece takes its place when its AR is accepted.
-A write piece takes its place when all of its W data has arrived, so a write
-whose data waits on a read never blocks that read. The memory port issues no
+single ordered stream. A read piece takes its place at its AR handshake.
+A write piece takes its place in the cycle after its last W beat is taken,
+so a write whose data waits on a read never blocks that read. The memory port issues no
 read of a stream while an earlier write of that stream waits for its B, and
 no write while an earlier read waits for its data. Uncached accesses of one
 host are therefore performed in stream order.
 
-A write piece whose data completes in the cycle of an AR handshake is placed
-ahead of that read. Each read beat carries the RRESP of its piece. BRESP is
+A write piece whose last beat is taken in the cycle of an AR handshake is
+therefore placed behind that read. The port takes no AR while a W beat from
+an earlier cycle is still in its input register, so a write piece whose data
+completed before the handshake is always ahead of the read. Each read beat carries the RRESP of its piece. BRESP is
 the worst response of the write's pieces, DECERR above SLVERR above OKAY. A
 write line whose strobes are all low is not sent.
 
@@ -759,7 +782,7 @@ ring pointers move when the burst retires. A register write reaches each
 point in one cycle. At each point the bursts handled under the old setting
 therefore come before those handled under the new one, and no burst mixes
 the two. The first beat is seen at the port, but classification and the ring
-decision are not. For a write whose APB access phase is in cycle T, the
+decision are not. For a write whose first APB access cycle is T, the
 following table gives the setting that each burst is handled under.
 
 =======================================  ==================================================
@@ -768,7 +791,7 @@ burst                                    setting
 first beat taken in cycle T or before    old CH_CTRL.EN at the receiver
 first beat taken after cycle T           new CH_CTRL.EN at the receiver
 already counted in REC_PROD by a read    old setting at the tracker and the ring decision
-whose setup phase precedes cycle T
+sampled before cycle T
 last beat taken after cycle T            new setting at the tracker and the ring decision
 any other burst                          either, but every burst after one that is handled
                                          under the new setting is also handled under it
@@ -835,17 +858,18 @@ the waiting bursts take the new slots from 0.
 10.8 Consumer pointer writes
 ----------------------------
 
-A RING_CONS write is checked in its setup phase against RING_PROD and the
-consumer pointer of that cycle, after any overwrite move in it, and bytes
-not written by the strobes keep that pointer's value. The write is accepted
-when the new value lies from the consumer pointer to RING_PROD in ring
-order. The overwrite policy moves the consumer pointer in the cycle in which
-it grants a burst with a shortfall, and a write to the same ring whose
-access phase falls in that cycle is refused, because the move and the write
-cannot both take effect. An accepted write takes effect in the cycle after
-its access phase. A full-ring decision that read the pointer before then is
-made again, so a move always starts from the written value. Neither update
-is lost, and one of the following outcomes results.
+A RING_CONS write is checked in its first access cycle against RING_PROD and
+the consumer pointer of that cycle, which includes every overwrite move of
+the cycles before, and bytes not written by the strobes keep that pointer's
+value. The write is accepted when the new value lies from the consumer
+pointer to RING_PROD in ring order. The overwrite policy moves the consumer
+pointer in the cycle in which it grants a burst with a shortfall, and a write
+to the same ring whose first access cycle falls in that cycle is refused,
+because the move and the write cannot both take effect. An accepted write
+takes effect in the cycle after its first access cycle. A full-ring decision
+that read the pointer before then is made again, so a move always starts
+from the written value. Neither update is lost, and one of the following
+outcomes results.
 
 * The write is accepted, and RING_CONS holds its value until a later write
   or move.
@@ -860,14 +884,13 @@ grown. Software then reads RING_CONS again and retries. A REC_CONS write, or
 a RING_CONS write to a ring with another policy, is refused only for its
 value.
 
-The log entry of a write refused in access cycle T sets INT_CAUSE bit 10 in
-cycle T+2 and is in ERRLOG_INFO, ERRLOG_ADDR_LO, ERRLOG_ADDR_HI and
-ERRLOG_COUNT from cycle T+3. A read samples its register in the setup phase,
-so with back-to-back transfers the second transfer after the refused write is
-the first that reads the entry. A write to ERRLOG_COUNT whose access phase is
-in cycle T+2 or before leaves the entry in the log, and one in cycle T+3 or
-later clears it. Every refusal is counted once. When another error reaches
-the log in the same cycle, the other error is the one kept in ERRLOG_INFO.
+The log entry of a write refused in cycle T sets INT_CAUSE bit 10 in cycle
+T+2 and is in ERRLOG_INFO, ERRLOG_ADDR_LO, ERRLOG_ADDR_HI and ERRLOG_COUNT
+from cycle T+3. The next transfer has its first access cycle in T+3 at the
+earliest, so every transfer after the refused write reads the entry, and a
+later write to ERRLOG_COUNT clears it. Every refusal is counted once. When
+another error reaches the log in the same cycle, the other error is the one
+kept in ERRLOG_INFO.
 
 11 Maintenance
 ==============
@@ -982,6 +1005,8 @@ offset   name              reset       type  fields
 0x038    ERRLOG_ADDR_HI    0           RO    7:0 address 39:32
 0x03C    ERRLOG_COUNT      0           RW    30:0 count (saturating), 31 overflow, any write clears the log
 0x040    PART_MASK[p]      0xFFFF      RW    15:0 way mask of partition p, at 0x040 + 4p
+0x0C0    BW_CTRL[p]        0           RW    1:0 MODE, 13:2 RATE, 25:16 BURST of partition p,
+                                             at 0x0C0 + 4p (section 17.1)
 =======  ================  ==========  ====  ===========================================
 
 The window registers repeat every 16 bytes, shadow copies at 0x100 + 16w
@@ -1071,6 +1096,10 @@ offset              name                type  fields
 0x900 + 32p + 0x8   PART_HIT_LO/HI      RO    lookups that hit (+0xC high word)
 0x900 + 32p + 0x10  PART_MISS_LO/HI     RO    lookups that missed (+0x14 high word)
 0xA00 + 64c + 8k    CH_CLASS_LO/HI      RO    bursts of class k (0 to 4) on channel c
+0xC00 + 64p + 32m   MEM_RD_LINES_LO/HI  RO    read lines of partition p at memory port m
+                                              (+0x4 high word, section 17.5)
+0xC08 + 64p + 32m   MEM_WR_LINES_LO/HI  RO    write lines of partition p at memory port m
+                                              (+0x4 high word)
 ==================  ==================  ====  ==========================================
 
 14 Reset and initialization
@@ -1167,7 +1196,9 @@ hly_mem_port           * the memory ports of each served slice, mirrored
 
 The idle read-hit budget of 16 cycles is divided among the units as follows.
 Each figure is from a handshake at the unit's input to valid at its output,
-with empty queues.
+with empty queues. The host port's three cycles are the input register, the
+decode and the split. The total is the figure that top_target2 (make test)
+reports for every host port.
 
 ================================================  ======
 step                                              cycles
@@ -1230,15 +1261,32 @@ is held never holds back the others. At the reduced sizes of the MSHR proof
 corrections and visits, and at most 14 cycles in the first 28 cycles from
 reset with them.
 
+A fill or replay is ready while its MSHR holds the fill or a parked request
+and none of its ops is in the pipeline. When the set of a ready MSHR is free
+of ops and corrections, its blocked bit is clear in the same cycle, so a fill
+or replay is on offer and no request or visit can issue. A request or visit
+therefore never enters the set of a ready fill or replay while no correction
+is queued, and the time that such a fill or replay waits behind requests and
+visits is 0 cycles. The test build checks this bound under a request storm
+over two sets with fills returned in bursts (make test, slice_offer_wait).
+
+The line read of an MSHR carries the partition and ISO bit of the MSHR's
+primary request (section 8). A write-back entry that holds a request's own
+bytes carries that request's partition and ISO bit. Such entries come from a
+bypass write, a write in a partition whose mask is empty, a partial write
+over a poisoned line and a write hit whose merge meets an uncorrectable word.
+An entry that holds a line of the data array (an eviction or a clean)
+carries the partition of the line's tag entry with ISO clear.
+
 16.4 Memory port
 ----------------
 
 Write-backs reach the coalescing slots of a memory port through a two-entry
 queue per served slice. Each port has eight slots, and a slot holds one
 aligned 256-byte block. The slot state (free, open or closed), the block
-address, the wait timer, a valid and a pending bit per line, and each line's
-slice and write-back buffer index are flops, so the search for the open slot
-of a block and the choice of a free slot take one cycle. The line data and
+address, the wait timer, a valid, a pending and an ISO bit per line, and each
+line's slice and write-back buffer index are flops, so the search for the open
+slot of a block and the choice of a free slot take one cycle. The line data and
 byte masks are held in a register file with one entry per slot line. A line
 enters a slot only at a position that is still empty, so a write-back is
 written whole in the cycle it is taken and the register file needs no
@@ -1255,6 +1303,31 @@ queue, so the fetch and the pop of a finished burst start at flops. The first
 beat of a burst enters the queue two cycles after its AW. An uncached write
 piece takes the same path, with its data read from the stream, and leaves its
 stream when its last beat enters the W queue.
+
+Three arbiters of the port follow the rule of section 8. The read arbiter
+chooses among the line reads of the served slices and the head read piece of
+each uncached stream. The coalescing arbiter chooses among the heads of the
+slice input queues. The write arbiter chooses among the closed slots and the
+write pieces of the streams. A closed slot is isochronous while any line
+that it has not yet sent came from an isochronous write-back.
+
+Every input of the AXI4 manager ends at a flop or at the handshake logic of a
+queue, and the fill ID lookup, the response decode and the routing to slices
+and streams work from the capture registers. BREADY is computed from
+registered counts only, so it is lowered as if a B were taken in every cycle
+in which it is high. The following table gives the first flop of each input.
+
+=========================  ====================================================
+input                      first flop
+=========================  ====================================================
+RVALID                     R capture valid, through an AND with RREADY
+RID, RDATA, RRESP, RLAST   R capture register, loaded on the handshake
+BVALID                     B capture valid, through an AND with BREADY
+BID, BRESP                 B capture register, loaded on the handshake
+ARREADY                    read pointer and count of the two-entry AR queue
+AWREADY                    read pointer and count of the two-entry AW queue
+WREADY                     read pointer and count of the W queue
+=========================  ====================================================
 
 The following table lists the storage of one memory port that is larger
 than a few registers.
@@ -1372,3 +1445,179 @@ flip one stored bit, so that tests can inject SRAM errors. They are
 ``inject_data_flip(set, way, bit)`` with bit 0 to 575,
 ``inject_tag_flip(set, way, bit)`` and ``inject_state_flip(set, bit)``. In
 hly_llc the slices are reached as ``g_slice[s].u_slice``.
+
+17 Memory bandwidth regulation
+==============================
+
+Each memory port regulates the memory reads and writes of every partition
+with token buckets, so that a partition that misses heavily cannot take the
+memory bandwidth that the other partitions need. Reads of a partition in hard
+mode are held at their sources when its bucket is empty. Writes are never
+held, only ranked, because a held write-back would hold the write-back
+entries that every partition's fills and evictions need, and a regulator must
+never backpressure the stash port.
+
+17.1 Settings
+-------------
+
+Each partition has one BW_CTRL register, and both memory ports apply it, each
+to its own traffic and separately to reads and to writes. The following table
+gives its fields.
+
+=====  =====  ======================================================================
+bits   field  meaning
+=====  =====  ======================================================================
+1:0    MODE   0 off (count only), 1 soft (rank over budget lowest), 2 hard (hold
+              reads over budget, rank writes lowest), 3 reserved
+13:2   RATE   refill of each bucket in 1/4096 line per cycle, 0 to 4095
+25:16  BURST  bucket size in lines, 1 to 1023
+=====  =====  ======================================================================
+
+A BW_CTRL write is checked as a whole and refused with PSLVERR, changing
+nothing, when MODE is 3, when MODE is hard with RATE 0, or when BURST is 0
+with MODE not off, because such a partition would never read again. The reset
+value is 0. Settings may change at any time and act from the cycle after the
+write. A new BURST clamps both buckets at their next update.
+
+17.2 Buckets and charges
+------------------------
+
+Each port keeps a read bucket and a write bucket per partition. A bucket is a
+signed count with 12 fraction bits (BW_COUNT_W = 24 bits in all). Every cycle
+it adds RATE, saturates at BURST, subtracts the lines charged to it in the
+previous cycle, and saturates at a floor of minus (BURST + BW_OVERSHOOT). A
+count may therefore go negative and is repaid by later refill. Buckets count
+in every mode, so a change from off to soft or hard starts from a full or a
+partly used bucket. A partition is over its read (write) budget while its
+read (write) count is zero or below. Reset sets every count to zero.
+
+Charges carry the partition of the traffic they serve. The following table
+gives them.
+
+========================================  ======  =====================================
+event at the port                         bucket  partition
+========================================  ======  =====================================
+AR handshake of a line fill               read    the request that allocated the MSHR
+AR handshake of an uncached read piece    read    the piece's window
+W beat of a write-back (a whole line)     write   the line's tag entry, or the bypass
+                                                  write's request
+AW handshake of an uncached write piece   write   the piece's window, one line whatever
+                                                  its beats and strobes
+========================================  ======  =====================================
+
+Secondary misses merge into their MSHR without a charge. Stash writes
+install into the cache and are not memory requests, and their later
+write-backs are charged to the ring window's partition.
+
+17.3 Holds and ranking
+----------------------
+
+Each port registers three vectors with one bit per partition and sends them
+to the four slices it serves and to its two host ports. The following table
+gives them.
+
+==========  ==============================================================
+vector      bit p is set while
+==========  ==============================================================
+rd_hold     p is in hard mode, over its read budget and no window commit
+            is pending
+rd_low      p is over its read budget and in soft mode, or in hard mode
+            while a commit is pending
+wr_low      p is over its write budget and in soft or hard mode
+==========  ==============================================================
+
+Reads are held at their sources, never at the port. A slice's MSHR send
+arbiter does not select an MSHR while its partition's rd_hold bit is set and
+every request on it, the primary and every parked request, is a host request
+of that partition. An MSHR with a stash request or a request of another
+partition parked on it is exempt, and is sent at once and charged. A host
+port's uncached stream does not send a read piece while the piece's
+partition's rd_hold bit is set, and the stream waits behind it, because
+uncached pieces are strictly ordered. A hard hold outranks the ISO bit. While
+a window commit is pending no read is held, so the commit drain never waits on
+a regulator.
+
+Every other arbiter on the way to memory ranks an over-budget request in a
+lowest group, below the lower group of section 8. This covers rd_low in the
+MSHR send arbiter and the port's read arbiter, and wr_low in the write-back
+buffer's issue and the port's write and coalescing arbiters. A request in
+the lowest group moves to the upper group when it has waited AGE_LIMIT
+cycles, like any other, and an ISO bit does not lift it. Off mode only
+counts.
+
+A request already presented to the port is always taken. The vectors reach
+the sources some cycles after the charge that empties a bucket, so a
+partition can send up to BW_OVERSHOOT (24) lines more than its count allows,
+which the count repays. The bound covers the charge and vector registers and
+the reads that are already past their source's arbiter (the slices' send
+registers, the port's input queues and the uncached piece registers).
+
+17.4 MSHR cap
+-------------
+
+Held fills occupy MSHRs. Each slice counts, per partition, its MSHRs that are
+waiting to send and held, and raises a registered at-cap bit for a partition
+while that count is HOLD_CAP (4) or more. A host port sends no line request
+of that partition to that slice while the bit is set. The port's later
+requests wait behind the held one, as the AXI order of the port requires.
+Other ports and the stash are not held. Requests already past a host port's
+check can still allocate MSHRs: one in each host port's output register, up
+to SRC_DEPTH (2) in each host's crossbar queue, QUEUE_DEPTH (4) in the
+slice's host queue and one in each of the four lookup stages. With one host
+port sending a held partition to a slice, at most HOLD_CAP + 11 = 15 of its
+32 MSHRs are held, which leaves the eight host-reserved MSHRs and nine
+general MSHRs for other traffic. With all four host ports sending one held
+partition to one slice the bound is HOLD_CAP + 20 = 24, which still leaves
+the eight host-reserved MSHRs, and stash requests (full-line writes, which
+take no MSHR when they install) then wait at issue for a general MSHR until
+a held fill is sent.
+
+17.5 Counters
+-------------
+
+Per partition and memory port, the event unit counts the read lines and the
+write lines charged at that port (MEM_RD_LINES and MEM_WR_LINES, 64 bits,
+read through the snapshot of section 12). They count in every mode, exactly
+the charges of section 17.2.
+
+17.6 Progress
+-------------
+
+No write, stash request, commit, maintenance operation or scrub waits on a
+regulator. A held fill of partition p waits at most
+(BURST + BW_OVERSHOOT + F + 1) x 4096 / RATE cycles plus the arbiter bounds,
+where F is the number of held fills of p ahead of it at the port, at most
+four slices times the bound of section 17.4. Host requests of a partition in
+hard mode, and later requests of the same host port, can therefore exceed
+the 4,000-cycle completion bound of section 15, which applies while every
+partition's mode is off or soft. The following table gives the bound for
+some settings, with F at its largest of 96 (four slices with 24 held fills
+each).
+
+======  =====  ==================================
+RATE    BURST  wait of a held fill, in cycles
+======  =====  ==================================
+41      16     13,686 and the arbiter bounds
+410     64     1,848 and the arbiter bounds
+2048    64     370 and the arbiter bounds
+======  =====  ==================================
+
+17.7 Unit ports
+---------------
+
+The following table lists the unit ports that carry the regulation.
+
+==============  ===============================================  ===================================
+unit            port                                             meaning
+==============  ===============================================  ===================================
+hly_mem_port    o_bw_vec (hly_bw_vec_t)                          the three vectors, registered
+hly_mem_port    i_commit_pending                                 a window commit is pending
+hly_mem_port    o_bw_evt (hly_bw_evt_t)                          lines charged this cycle
+hly_slice       i_bw_vec (hly_bw_vec_t)                          vectors of the slice's memory port
+hly_slice       o_at_cap [PARTS]                                 held MSHRs at HOLD_CAP, registered
+hly_host_port   i_at_cap [SLICES][PARTS]                         at-cap bits of every slice
+hly_host_port   i_rd_hold [PARTS]                                rd_hold of the port's memory port
+hly_events      i_bw_evt [MEM_PORTS] (hly_bw_evt_t)              charges of both memory ports
+==============  ===============================================  ===================================
+
+Settings reach every unit in hly_cfg_t.bw.

@@ -6,7 +6,9 @@ module hly_host_port
   import hly_pkg::*;
   import hly_host_pkg::*;
 #(
-    parameter int unsigned HOST_ID = 0
+    parameter int unsigned HOST_ID = 0,
+    parameter int unsigned SLICES  = FULL_SLICES,
+    parameter int unsigned SETS    = FULL_SETS
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -76,6 +78,10 @@ module hly_host_port
     input  logic     i_rsp_valid,
     input  hly_rsp_t i_rsp,
 
+    // Bandwidth holds
+    input logic [SLICES-1:0][PARTS-1:0] i_at_cap,
+    input logic [ PARTS-1:0]            i_rd_hold,
+
     // Uncached stream
     output logic         o_unc_valid,
     output hly_unc_req_t o_unc,
@@ -92,7 +98,8 @@ module hly_host_port
   logic unused_attr;
   assign unused_attr = ^{i_awlock, i_awcache, i_awprot, i_awqos,
                          i_arlock, i_arcache, i_arprot, i_arqos,
-                         i_cfg.part_mask, i_cfg.age_limit, i_cfg.coalesce_wait, i_cfg.scrub_interval};
+                         i_cfg.bw, i_cfg.part_mask, i_cfg.age_limit, i_cfg.coalesce_wait,
+                         i_cfg.scrub_interval};
 
   // Uncached stream positions
   unc_seq_t      unc_rd_count_r;
@@ -106,11 +113,74 @@ module hly_host_port
   ax_wait_t      ar_unc_waiting;
 
   // ==========================================================================
+  // W input register
+  // ==========================================================================
+
+  // A beat is taken only while an AW taken at the pins still waits for its
+  // WLAST, and only once the write path holds an AW, so a burst runs at one
+  // beat per cycle from its first beat.
+  logic        w_take;
+  logic        w_skid_ready;
+  hly_host_w_t w_in;
+  logic        w_valid;
+  hly_host_w_t w_beat;
+  logic        w_ready;
+  logic        w_spare_valid;
+  hly_host_w_t w_spare;
+  aw_open_t    aw_open_r;
+  logic        w_burst_open;
+  logic        w_last_out;
+  logic        w_loaded;
+  logic        w_settled;
+  logic        unused_w_spare;
+
+  assign w_last_out     = w_valid && w_ready && w_beat.last;
+  assign w_burst_open   = (aw_open_r > aw_open_t'(w_valid && w_beat.last));
+  assign o_wready       = i_enable && w_skid_ready && w_burst_open && w_loaded;
+  assign w_take         = i_wvalid && o_wready;
+  assign unused_w_spare = ^w_spare;
+
+  always_comb begin
+    w_in      = '0;
+    w_in.data = i_wdata;
+    w_in.strb = i_wstrb;
+    w_in.last = i_wlast;
+  end
+
+  hly_host_skid #(
+      .T(hly_host_w_t)
+  ) u_w_in (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_valid      (w_take),
+      .i_data       (w_in),
+      .o_ready      (w_skid_ready),
+      .o_valid      (w_valid),
+      .o_data       (w_beat),
+      .i_ready      (w_ready),
+      .o_spare_valid(w_spare_valid),
+      .o_spare_data (w_spare)
+  );
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      aw_open_r <= '0;
+    end else begin
+      aw_open_r <= aw_open_r + aw_open_t'(i_awvalid && o_awready) - aw_open_t'(w_last_out);
+    end
+  end
+
+  // An AR is taken only when every W beat taken before it leaves the register
+  // by the end of the cycle. A write piece then reaches the stream no later
+  // than the AR handshakes that follow its last beat.
+  assign w_settled = (!w_valid || w_ready) && !w_spare_valid;
+
+  // ==========================================================================
   // Address channels
   // ==========================================================================
 
   logic          ar_valid;
-  win_mask_t     ar_busy_slice;
+  logic          ar_busy_all;
   logic          ar_busy_valid;
   win_idx_t      ar_busy_win;
   hly_host_txn_t ar_txn;
@@ -120,7 +190,7 @@ module hly_host_port
   logic          ar_err_taken;
 
   logic          aw_valid;
-  win_mask_t     aw_busy_slice;
+  logic          aw_busy_all;
   logic          aw_busy_valid;
   unc_seq_t      aw_mark;
   ax_wait_t      aw_unc_waiting;
@@ -132,11 +202,13 @@ module hly_host_port
   logic          aw_err_taken;
 
   hly_host_ax #(
-      .ERR_SRC(HOST_ID)
+      .ERR_SRC(HOST_ID),
+      .STREAM (1'b1)
   ) u_ar (
       .i_clk           (i_clk),
       .i_rst_n         (i_rst_n),
       .i_enable        (i_enable),
+      .i_take_ok       (w_settled),
       .i_valid         (i_arvalid),
       .o_ready         (o_arready),
       .i_id            (i_arid),
@@ -154,7 +226,7 @@ module hly_host_port
       .o_mark          (ar_mark),
       .o_unc_waiting   (ar_unc_waiting),
       .o_valid         (ar_valid),
-      .o_busy_slice    (ar_busy_slice),
+      .o_busy_all      (ar_busy_all),
       .o_busy_valid    (ar_busy_valid),
       .o_busy_win      (ar_busy_win),
       .o_txn           (ar_txn),
@@ -170,6 +242,7 @@ module hly_host_port
       .i_clk           (i_clk),
       .i_rst_n         (i_rst_n),
       .i_enable        (i_enable),
+      .i_take_ok       (1'b1),
       .i_valid         (i_awvalid),
       .o_ready         (o_awready),
       .i_id            (i_awid),
@@ -187,7 +260,7 @@ module hly_host_port
       .o_mark          (aw_mark),
       .o_unc_waiting   (aw_unc_waiting),
       .o_valid         (aw_valid),
-      .o_busy_slice    (aw_busy_slice),
+      .o_busy_all      (aw_busy_all),
       .o_busy_valid    (aw_busy_valid),
       .o_busy_win      (aw_busy_win),
       .o_txn           (aw_txn),
@@ -302,11 +375,12 @@ module hly_host_port
       .i_txn_valid    (aw_valid),
       .i_txn          (aw_txn),
       .o_txn_ready    (aw_ready),
-      .i_wvalid       (i_wvalid),
-      .o_wready       (o_wready),
-      .i_wdata        (i_wdata),
-      .i_wstrb        (i_wstrb),
-      .i_wlast        (i_wlast),
+      .i_wvalid       (w_valid),
+      .o_wready       (w_ready),
+      .o_w_loaded     (w_loaded),
+      .i_wdata        (w_beat.data),
+      .i_wstrb        (w_beat.strb),
+      .i_wlast        (w_beat.last),
       .o_bvalid       (o_bvalid),
       .i_bready       (i_bready),
       .o_bid          (o_bid),
@@ -335,8 +409,8 @@ module hly_host_port
   // Uncached stream order
   // ==========================================================================
 
-  // A read joins the stream at its AR handshake and a write piece once its data is
-  // in. A write piece that completes in an AR handshake cycle goes first.
+  // A read joins the stream at its AR handshake and a write piece when its last
+  // beat leaves the W register. A piece emitted in an AR handshake cycle goes first.
   logic rd_unc_accept;
   logic unused_aw_stream;
 
@@ -361,6 +435,28 @@ module hly_host_port
   end
 
   // ==========================================================================
+  // Bandwidth holds
+  // ==========================================================================
+
+  // A line request waits while its slice is at the held-fill cap for its
+  // partition, and a read piece while its partition's reads are held. Each
+  // stream stays in order behind its held head, and the write pieces behind
+  // a held read piece wait on the stream count.
+  localparam int unsigned SB = $clog2(SLICES);
+  localparam int unsigned XB = $clog2(SETS);
+  localparam int unsigned SLICE_W = (SLICES > 1) ? SB : 1;
+
+  typedef logic [SLICE_W-1:0] slice_idx_t;
+
+  logic rd_req_capped;
+  logic wr_req_capped;
+  logic rd_unc_held;
+
+  assign rd_req_capped = i_at_cap[slice_idx_t'(slice_of(rd_req.la, SB, XB))][rd_req.part];
+  assign wr_req_capped = i_at_cap[slice_idx_t'(slice_of(wr_req.la, SB, XB))][wr_req.part];
+  assign rd_unc_held   = i_rd_hold[rd_unc.part];
+
+  // ==========================================================================
   // Request and uncached outputs
   // ==========================================================================
 
@@ -370,9 +466,11 @@ module hly_host_port
       .i_clk    (i_clk),
       .i_rst_n  (i_rst_n),
       .i_a_valid(rd_req_valid),
+      .i_a_hold (rd_req_capped),
       .i_a_data (rd_req),
       .o_a_ready(rd_req_ready),
       .i_b_valid(wr_req_valid),
+      .i_b_hold (wr_req_capped),
       .i_b_data (wr_req),
       .o_b_ready(wr_req_ready),
       .o_valid  (o_req_valid),
@@ -387,9 +485,11 @@ module hly_host_port
       .i_clk    (i_clk),
       .i_rst_n  (i_rst_n),
       .i_a_valid(rd_unc_valid),
+      .i_a_hold (rd_unc_held),
       .i_a_data (rd_unc),
       .o_a_ready(rd_unc_ready),
       .i_b_valid(wr_unc_valid),
+      .i_b_hold (1'b0),
       .i_b_data (wr_unc),
       .o_b_ready(wr_unc_ready),
       .o_valid  (o_unc_valid),
@@ -451,7 +551,7 @@ module hly_host_port
                        + (WIN_CNT_W + 1)'(wr_accept && (aw_txn.win == win_idx_t'(win)))
                        - (WIN_CNT_W + 1)'(rd_done_valid && (rd_done_win == win_idx_t'(win)))
                        - (WIN_CNT_W + 1)'(wr_done_valid && (wr_done_win == win_idx_t'(win)));
-      o_win_busy[win] = (win_cnt_r[win] != '0) || ar_busy_slice[win] || aw_busy_slice[win] ||
+      o_win_busy[win] = (win_cnt_r[win] != '0) || ar_busy_all || aw_busy_all ||
                         (ar_busy_valid && (ar_busy_win == win_idx_t'(win))) ||
                         (aw_busy_valid && (aw_busy_win == win_idx_t'(win)));
     end
@@ -493,6 +593,36 @@ module hly_host_port
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (unc_seq_t'(unc_rd_count_r - unc_rd_sent_r) <= unc_seq_t'(HOST_TXNS)) &&
       (unc_seq_t'(unc_wr_count_r - unc_wr_sent_r) <= unc_seq_t'(4)));
+
+  a_w_after_aw :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) w_take |-> aw_open_r != '0);
+
+  a_wready_from_flop :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_wready == (i_enable && !w_spare_valid && w_loaded && (aw_open_r > aw_open_t'(w_valid && w_beat.last))));
+
+  a_ar_behind_w :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_arvalid && o_arready |-> !w_spare_valid && (!w_valid || w_ready));
+
+  a_aw_open_bounded :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (aw_open_r <= aw_open_t'(HOST_TXNS + 4)) && (!w_last_out || (aw_open_r != '0)));
+
+  // Bandwidth holds
+  a_capped_rd_kept :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) rd_req_valid && rd_req_ready |->
+      !i_at_cap[slice_idx_t'(slice_of(rd_req.la, SB, XB))][rd_req.part]);
+
+  a_capped_wr_kept :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) wr_req_valid && wr_req_ready |->
+      !i_at_cap[slice_idx_t'(slice_of(wr_req.la, SB, XB))][wr_req.part]);
+
+  a_held_piece_kept :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) rd_unc_valid && rd_unc_ready |-> !i_rd_hold[rd_unc.part]);
+
+  // One stream head at a time, so a held read piece holds every piece behind it
+  a_stream_one_head :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(rd_unc_valid && wr_unc_valid));
 
   a_no_count_underflow :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

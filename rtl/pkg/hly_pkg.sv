@@ -203,14 +203,14 @@ package hly_pkg;
 
   typedef logic signed [BW_COUNT_W-1:0] bw_count_t;
 
-  // Regulator state sent to the sources, one bit per partition
+  // Regulator state per partition
   typedef struct packed {
     logic [PARTS-1:0] rd_hold;
     logic [PARTS-1:0] rd_low;
     logic [PARTS-1:0] wr_low;
   } hly_bw_vec_t;
 
-  // Lines charged in one cycle at one memory port
+  // Lines charged per port cycle
   typedef struct packed {
     logic [PARTS-1:0]                     rd;
     logic [PARTS-1:0][BW_WR_CHARGE_W-1:0] wr;

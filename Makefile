@@ -70,7 +70,7 @@ coverage:
 regress:
 	@rc=0; \
 	echo "regress: tests"; \
-	SIM_CMD="$(SIM_CMD)" SIM_RANDOM="$(SIM_RANDOM)" ONLY="$(REGRESS_TESTS)" \
+	SIM_CMD="$(SIM_CMD)" SIM_RANDOM="$(SIM_RANDOM)" SIM_ERRORS="$(SIM_ERRORS)" ONLY="$(REGRESS_TESTS)" \
 	  dv/scripts/run_tests.sh dv/tests.list $(BUILD) '*' || rc=1; \
 	echo "regress: mutants"; \
 	if [ -n "$(strip $(REGRESS_ROWS))" ]; then \

@@ -37,6 +37,16 @@
 
 #define RESP_BIT(r) (1u << (r))
 
+/* Bandwidth regulation registers */
+#define PARTS          8
+#define BW_CTRL_BASE   0x0C0u
+#define BW_CTRL_MASK   0x03FF3FFFu
+#define BW_MODE_OFF    0
+#define BW_MODE_HARD   2
+#define BW_MODE_RSVD   3
+#define MEM_LINES_BASE 0xC00u
+#define MEM_LINES_END  0xE00u
+
 enum { ERR_NONE = 0, ERR_DECODE = 1, ERR_BURST = 2 };
 
 enum {
@@ -173,6 +183,7 @@ static struct {
   int64_t commit_cycle;
   unsigned changed;
   int ring_overwrite[8];
+  uint32_t bw_ctrl[PARTS];
   range_t rd_err[MAX_RANGES];
   range_t wr_err[MAX_RANGES];
   int rd_err_count;
@@ -628,6 +639,7 @@ void hly_model_forget(void) {
   memset(m.shadow, 0, sizeof(m.shadow));
   memset(m.active, 0, sizeof(m.active));
   memset(m.ring_overwrite, 0, sizeof(m.ring_overwrite));
+  memset(m.bw_ctrl, 0, sizeof(m.bw_ctrl));
   m.commit_pending = 0;
   m.changed = 0;
   stash_forget();
@@ -660,9 +672,31 @@ static uint32_t merge_strb(uint32_t old, uint32_t data, int strb) {
   return (old & ~keep) | (data & keep);
 }
 
+/* A setting under which the partition could never read again is refused */
+static int bw_refused(uint32_t value) {
+  uint32_t mode = value & 3u;
+  uint32_t rate = (value >> 2) & 0xFFFu;
+  uint32_t burst = (value >> 16) & 0x3FFu;
+  if (mode == BW_MODE_RSVD) return 1;
+  if (mode == BW_MODE_HARD && rate == 0) return 1;
+  return mode != BW_MODE_OFF && burst == 0;
+}
+
+int hly_model_bw_ctrl(int part) { return (int)m.bw_ctrl[part & (PARTS - 1)]; }
+
 int hly_model_apb_write(int addr, int data, int strb, int64_t cycle) {
   uint32_t a = (uint32_t)addr & 0xFFFCu;
   uint32_t d = (uint32_t)data;
+
+  /* the whole merged word is checked, whatever the strobes */
+  if (a >= BW_CTRL_BASE && a < BW_CTRL_BASE + 4u * PARTS) {
+    uint32_t *ctrl = &m.bw_ctrl[(a - BW_CTRL_BASE) >> 2];
+    uint32_t next = merge_strb(*ctrl, d, strb) & BW_CTRL_MASK;
+    if (bw_refused(next)) return 1;
+    *ctrl = next;
+    return 0;
+  }
+  if (a >= MEM_LINES_BASE && a < MEM_LINES_END) return 1;
 
   if (a == 0x00C) {
     if (m.commit_pending) return 1;
@@ -712,6 +746,14 @@ int hly_model_apb_read(int addr, int *data) {
   const win_regs_t *table;
   int w;
   int reg;
+  if (a >= BW_CTRL_BASE && a < BW_CTRL_BASE + 4u * PARTS) {
+    *data = (int)m.bw_ctrl[(a - BW_CTRL_BASE) >> 2];
+    return 1;
+  }
+
+  /* The line counters depend on timing, so a test that can count its own
+   * fills and write-backs compares them itself. */
+  if (a >= MEM_LINES_BASE && a < MEM_LINES_END) return 0;
   {
     uint32_t value;
     if (stash_apb_read(a, &value)) {

@@ -27,6 +27,7 @@ void hly_model_forget(void);
 /* Registers: predicted PSLVERR, or -1 where the register is not modelled */
 int hly_model_apb_write(int addr, int data, int strb, int64_t cycle);
 int hly_model_apb_read(int addr, int *data);
+int hly_model_bw_ctrl(int part);
 void hly_model_commit_done(void);
 int hly_model_commit_pending(void);
 

@@ -48,6 +48,7 @@ package hly_model_pkg;
     int addr,
     output int data
   );
+  import "DPI-C" function int hly_model_bw_ctrl(int part);
   import "DPI-C" function void hly_model_commit_done();
   import "DPI-C" function int hly_model_commit_pending();
 

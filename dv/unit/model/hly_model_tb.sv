@@ -108,6 +108,36 @@ module hly_model_tb;
     expect_eq("strobed remap", data, 'h4EF);
     expect_eq("restore remap", hly_model_apb_write('h13C, 'h400, 'hF, 0), 0);
 
+    // Bandwidth settings, refused as a whole
+    void'(hly_model_apb_read('h0C4, data));
+    expect_eq("BW_CTRL reset", data, 0);
+    expect_eq("BW_CTRL hard", hly_model_apb_write('h0C4, 'h0010_0A6A, 'hF, 0), 0);
+    void'(hly_model_apb_read('h0C4, data));
+    expect_eq("BW_CTRL readback", data, 'h0010_0A6A);
+    expect_eq("BW_CTRL MODE 3", hly_model_apb_write('h0C4, 'h0010_0A6B, 'hF, 0), 1);
+    expect_eq("BW_CTRL hard RATE 0", hly_model_apb_write('h0C4, 'h0010_0002, 'hF, 0), 1);
+    expect_eq("BW_CTRL soft BURST 0", hly_model_apb_write('h0C4, 'h0000_0A69, 'hF, 0), 1);
+    expect_eq("BW_CTRL off BURST 0", hly_model_apb_write('h0C8, 'h0000_0A68, 'hF, 0), 0);
+    expect_eq("BW_CTRL soft RATE 0", hly_model_apb_write('h0CC, 'h0001_0001, 'hF, 0), 0);
+    expect_eq("BW_CTRL byte 2 to BURST 0", hly_model_apb_write('h0C4, 'h0000_0000, 'h4, 0), 1);
+    void'(hly_model_apb_read('h0C4, data));
+    expect_eq("BW_CTRL kept", data, 'h0010_0A6A);
+    expect_eq("BW_CTRL undefined bits", hly_model_apb_write('h0D0, 'hFC00_C000, 'hF, 0), 0);
+    void'(hly_model_apb_read('h0D0, data));
+    expect_eq("BW_CTRL undefined bits read 0", data, 0);
+    expect_eq("MEM_RD_LINES read-only", hly_model_apb_write('hC00, 1, 'hF, 0), 1);
+    expect_eq("MEM_WR_LINES read-only", hly_model_apb_write('hDEC, 1, 'hF, 0), 1);
+    expect_eq("line counters not predicted", hly_model_apb_read('hC28, data), 0);
+    hly_model_forget();
+    void'(hly_model_apb_read('h0C4, data));
+    expect_eq("BW_CTRL after reset", data, 0);
+    set_window(0, 'h003, 'h001, 'h002, 'h100);
+    set_window(1, 'h003, 'h002, 'h003, 'h200);
+    set_window(2, 'h001, 'h030, 'h030, 'h300);
+    set_window(3, 'h1003, 'h040, 'h040, 'h400);
+    expect_eq("commit again", hly_model_apb_write('h00C, 1, 'hF, 0), 0);
+    hly_model_commit_done();
+
     // Decode and translation
     expect_eq("translate w0", hly_model_translate('h00_0012_3456), 'h00_1002_3456);
     expect_eq("lowest window wins", hly_model_translate('h00_0022_0000), 'h00_1012_0000);

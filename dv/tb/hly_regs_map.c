@@ -25,7 +25,8 @@ enum {
   KIND_CONS = 4,
   KIND_CLEAR = 5,
   KIND_COUNTER = 6,
-  KIND_WIN_CTRL = 7
+  KIND_WIN_CTRL = 7,
+  KIND_BW_CTRL = 8
 };
 
 #define MAX_ENTRIES 1024
@@ -107,6 +108,13 @@ static void build(int slices, int sets) {
     snprintf(name, NAME_LEN, "PART_MASK[%u]", p);
     add(HLY_PART_MASK(p), KIND_RW, HLY_PART_MASK_WAYS_MASK, 0xFFFFu, 0, 0, name);
   }
+#ifdef HLY_BW_CTRL
+  for (unsigned p = 0; p < HLY_PARTS; p++) {
+    snprintf(name, NAME_LEN, "BW_CTRL[%u]", p);
+    add(HLY_BW_CTRL(p), KIND_BW_CTRL,
+        HLY_BW_CTRL_MODE_MASK | HLY_BW_CTRL_RATE_MASK | HLY_BW_CTRL_BURST_MASK, 0, 0, 0, name);
+  }
+#endif
 
   // Windows, shadow copies then active copies
   for (unsigned w = 0; w < HLY_WINDOWS; w++) {
@@ -208,6 +216,20 @@ static void build(int slices, int sets) {
       add(HLY_CH_CLASS_HI(c, k), KIND_COUNTER, ALL_BITS, 0, 0, 0, name);
     }
   }
+#if defined(HLY_MEM_RD_LINES_LO) && defined(HLY_MEM_WR_LINES_LO)
+  for (unsigned p = 0; p < HLY_PARTS; p++) {
+    for (unsigned port = 0; port < 2; port++) {
+      snprintf(name, NAME_LEN, "MEM_RD_LINES_LO[%u][%u]", p, port);
+      add(HLY_MEM_RD_LINES_LO(p, port), KIND_COUNTER, ALL_BITS, 0, 0, 0, name);
+      snprintf(name, NAME_LEN, "MEM_RD_LINES_HI[%u][%u]", p, port);
+      add(HLY_MEM_RD_LINES_HI(p, port), KIND_COUNTER, ALL_BITS, 0, 0, 0, name);
+      snprintf(name, NAME_LEN, "MEM_WR_LINES_LO[%u][%u]", p, port);
+      add(HLY_MEM_WR_LINES_LO(p, port), KIND_COUNTER, ALL_BITS, 0, 0, 0, name);
+      snprintf(name, NAME_LEN, "MEM_WR_LINES_HI[%u][%u]", p, port);
+      add(HLY_MEM_WR_LINES_HI(p, port), KIND_COUNTER, ALL_BITS, 0, 0, 0, name);
+    }
+  }
+#endif
 }
 
 // ============================================================================
@@ -279,6 +301,19 @@ static const constant_t constants[] = {
     SPEC(HLY_MAINT_SCOPE_RANGE, 0),
     SPEC(HLY_MAINT_SCOPE_PARTITION, 1),
     SPEC(HLY_MAINT_SCOPE_ALL, 2),
+#ifdef HLY_BW_CTRL
+    SPEC(HLY_BW_CTRL(0), 0x0C0u),
+    SPEC(HLY_BW_CTRL(7), 0x0DCu),
+    SPEC(HLY_BW_CTRL_MODE_MASK, 0x00000003u),
+    SPEC(HLY_BW_CTRL_RATE_MASK, 0x00003FFCu),
+    SPEC(HLY_BW_CTRL_BURST_MASK, 0x03FF0000u),
+#endif
+#if defined(HLY_MEM_RD_LINES_LO) && defined(HLY_MEM_WR_LINES_LO)
+    SPEC(HLY_MEM_RD_LINES_LO(0, 0), 0xC00u),
+    SPEC(HLY_MEM_RD_LINES_HI(3, 1), 0xCE4u),
+    SPEC(HLY_MEM_WR_LINES_LO(5, 0), 0xD48u),
+    SPEC(HLY_MEM_WR_LINES_HI(7, 1), 0xDECu),
+#endif
 };
 
 // ============================================================================
@@ -313,6 +348,14 @@ int hly_regs_header_check(void) {
       wrong++;
     }
   }
+#ifndef HLY_BW_CTRL
+  printf("regs_header: the header gives no BW_CTRL register\n");
+  wrong++;
+#endif
+#if !defined(HLY_MEM_RD_LINES_LO) || !defined(HLY_MEM_WR_LINES_LO)
+  printf("regs_header: the header gives no MEM_RD_LINES or MEM_WR_LINES counter\n");
+  wrong++;
+#endif
   return wrong;
 }
 

@@ -11,6 +11,7 @@ localparam logic [31:0] REGS_INT_MASK = 32'h000F_0FFF;
 // ring at its reset watermark of 0 may count as at or above it.
 localparam logic [31:0] REGS_CAUSE_MASK = 32'h0007_0FFF;
 localparam logic [31:0] REGS_PTR_MASK = 32'h80FF_FFFF;
+localparam logic [31:0] REGS_BW_MASK = 32'h03FF_3FFF;
 
 typedef enum {
   REGS_RW,
@@ -124,6 +125,9 @@ function automatic void regs_build_map();
     regs_add(16'h040 + 16'(4 * p), $sformatf("PART_MASK[%0d]", p), REGS_RW, 32'h0000_FFFF,
              32'h0000_FFFF);
   end
+  for (int p = 0; p < 8; p++) begin
+    regs_add(16'h0C0 + 16'(4 * p), $sformatf("BW_CTRL[%0d]", p), REGS_SPECIAL, 32'h0, REGS_BW_MASK);
+  end
 
   // Windows, shadow and active
   for (int w = 0; w < 16; w++) begin
@@ -192,7 +196,85 @@ function automatic void regs_build_map();
                REGS_RO, 0, 32'h0000_0000);
     end
   end
+  for (int p = 0; p < 8; p++) begin
+    for (int port = 0; port < 2; port++) begin
+      for (int word = 0; word < 4; word++) begin
+        regs_add(16'hC00 + 16'(64 * p + 32 * port + 4 * word), $sformatf(
+                 "MEM_%s_LINES[%0d][%0d] word %0d", word < 2 ? "RD" : "WR", p, port, word % 2),
+                 REGS_RO, 0, 32'h0000_0000);
+      end
+    end
+  end
 endfunction
+
+// ============================================================================
+// Bandwidth settings
+// ============================================================================
+
+// A write that would leave a partition unable to read is refused whole
+function automatic bit regs_bw_refused(logic [31:0] value);
+  logic [1:0] mode;
+  mode = value[1:0];
+  if (mode == 2'd3) return 1'b1;
+  if (mode == 2'd2 && value[13:2] == 12'd0) return 1'b1;
+  return mode != 2'd0 && value[25:16] == 10'd0;
+endfunction
+
+task automatic regs_bw_checks();
+  logic [31:0] values[$];
+  logic [31:0] held;
+  logic [15:0] addr;
+  logic [31:0] data;
+  logic err;
+
+  values = '{
+      32'h03FF_3FFE,
+      32'h0001_0006,
+      32'h0040_0A69,
+      32'h0000_0000,
+      32'h03FF_3FFF,
+      32'h0010_0002,
+      32'h0000_1001,
+      32'h0000_1002,
+      32'h0000_0000,
+      32'h0000_3FFC,
+      32'hFC00_C000,
+      32'h0200_2001,
+      32'h5A3C_A5C3,
+      32'hA5C3_5A3C
+  };
+  for (int p = 0; p < 8; p++) begin
+    addr = 16'h0C0 + 16'(4 * p);
+    held = 32'h0;
+    foreach (values[k]) begin
+      regs_expect_write(addr, values[k], regs_bw_refused(values[k] & REGS_BW_MASK), $sformatf(
+                        "BW_CTRL[%0d] value %0d", p, k));
+      if (!regs_bw_refused(values[k] & REGS_BW_MASK)) held = values[k] & REGS_BW_MASK;
+      regs_expect(addr, 32'hFFFF_FFFF, held, $sformatf("BW_CTRL[%0d] after value %0d", p, k));
+    end
+
+    // A strobed write is checked on the merged word
+    regs_expect_write(addr, 32'h0020_0412, 1'b0, $sformatf("BW_CTRL[%0d] hard", p));
+    u_apb.write_strb(addr, 32'h0000_0000, 4'b0100, err);
+    if (err !== 1'b1) regs_fail($sformatf("BW_CTRL[%0d] strobed BURST 0 answered OKAY", p));
+    u_apb.write_strb(addr, 32'h0000_0003, 4'b0001, err);
+    if (err !== 1'b1) regs_fail($sformatf("BW_CTRL[%0d] strobed MODE 3 answered OKAY", p));
+    u_apb.write_strb(addr, 32'h0000_00FD, 4'b0001, err);
+    if (err !== 1'b0) regs_fail($sformatf("BW_CTRL[%0d] strobed soft answered PSLVERR", p));
+    regs_expect(addr, 32'hFFFF_FFFF, 32'h0020_04FD, $sformatf("BW_CTRL[%0d] strobed", p));
+    regs_expect_write(addr, 32'h0, 1'b0, $sformatf("BW_CTRL[%0d] restore", p));
+  end
+
+  // Partitions are independent
+  regs_expect_write(16'h0C8, 32'h0008_0029, 1'b0, "BW_CTRL[2] soft");
+  for (int p = 0; p < 8; p++) begin
+    regs_expect(16'h0C0 + 16'(4 * p), 32'hFFFF_FFFF, p == 2 ? 32'h0008_0029 : 32'h0, $sformatf(
+                "BW_CTRL[%0d] beside BW_CTRL[2]", p));
+  end
+  regs_expect_write(16'h0C8, 32'h0, 1'b0, "BW_CTRL[2] restore");
+  regs_read(16'h0E0, data, err);
+  if (err !== 1'b1) regs_fail("read of 0x0E0 past BW_CTRL[7] answered OKAY");
+endtask
 
 // ============================================================================
 // Test
@@ -275,7 +357,12 @@ task automatic test_regs();
       16'h9FC,
       16'hA28,
       16'hA3C,
-      16'hC00,
+      16'h0E0,
+      16'hC10,
+      16'hC1C,
+      16'hC3C,
+      16'hDFC,
+      16'hE00,
       16'h1000,
       16'h8000,
       16'hFFFC
@@ -387,6 +474,15 @@ task automatic test_regs();
   // Write-only registers read 0
   regs_expect_write(16'h800, 32'h1, 1'b0, "EVT_SNAPSHOT");
   regs_expect(16'h800, 32'hFFFF_FFFF, 32'h0, "EVT_SNAPSHOT reads 0");
+
+  // No memory traffic has run, so every line counter is 0
+  for (int p = 0; p < 8; p++) begin
+    for (int word = 0; word < 8; word++) begin
+      regs_expect(16'hC00 + 16'(64 * p + 4 * word), 32'hFFFF_FFFF, 32'h0, $sformatf(
+                  "line counter %0d word %0d of the idle block", p, word));
+    end
+  end
+  regs_bw_checks();
   regs_expect(16'h00C, 32'hFFFF_FFFF, 32'h0, "COMMIT reads 0");
 
   // The record ring takes its configuration only while disabled, except a write that only clears EN

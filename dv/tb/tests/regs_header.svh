@@ -23,7 +23,8 @@ typedef enum int {
   RH_CONS    = 4,
   RH_CLEAR   = 5,
   RH_COUNTER = 6,
-  RH_WIN     = 7
+  RH_WIN     = 7,
+  RH_BW      = 8
 } rh_kind_e;
 
 typedef struct {
@@ -140,6 +141,24 @@ task automatic test_regs_header();
     rh_write(rh_map[i], ~rh_map[i].reset, 1'b1, "read-only");
     rh_expect(rh_map[i], rh_map[i].kind == RH_COUNTER ? 32'h0 : rh_map[i].reset,
               "after a refused write");
+  end
+
+  // A refused BW_CTRL pattern leaves the register as it was
+  foreach (rh_map[i]) begin
+    if (rh_map[i].kind != RH_BW) continue;
+    data = rh_map[i].reset;
+    foreach (patterns[k]) begin
+      value = patterns[k] & rh_map[i].mask;
+      if (regs_bw_refused(value)) begin
+        rh_write(rh_map[i], patterns[k], 1'b1, $sformatf("refused pattern %0d", k));
+      end else begin
+        rh_write(rh_map[i], patterns[k], 1'b0, $sformatf("pattern %0d", k));
+        data = value;
+      end
+      rh_expect(rh_map[i], data, $sformatf("after pattern %0d", k));
+    end
+    rh_write(rh_map[i], rh_map[i].reset, 1'b0, "restore");
+    rh_expect(rh_map[i], rh_map[i].reset, "restored");
   end
 
   // Read-write fields take every pattern, bits kept by the test stay at reset

@@ -784,4 +784,12 @@ module hly_tb;
   `include "tests/maint_cases.svh"
 `endif
 
+  // Bandwidth regulation tests use the stash and directed helpers. They stay
+  // last, so that their processes take no seed from an earlier test.
+`ifndef HLY_TB_SKIP_STASH
+`ifndef HLY_TB_SKIP_DIRECTED
+  `include "tests/bw_tests.svh"
+`endif
+`endif
+
 endmodule

@@ -4,3 +4,6 @@
 
 `include "tests/bw_common.svh"
 `include "tests/bw_rate.svh"
+`include "tests/bw_isolation.svh"
+`include "tests/bw_review.svh"
+`include "tests/bw_change.svh"

@@ -393,3 +393,82 @@ the specification, and top_race_random mixes every race under random traffic.
        enable edge, so the register checks and the watermarks see both
        pointers at 0 from the cycle after the enable write.
      - top_race_ring_enable, ring_mgr_enable
+
+7 Memory bandwidth regulation
+=============================
+
+The plan of the regulator of section 17 of the specification was reviewed
+in the same way, with a hard-limited partition placed beside the stash, the
+rings, window commits and uncached streams. The following table gives each
+case, its fix and its test.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 10 30 20
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - test or run
+   * - BW-01
+     - A ring partition is hard-limited while target-1 bursts evict its
+       older lines. With one bucket for reads and writes, the write-backs
+       keep the count below zero, so the consumer's read misses are held
+       for as long as the stash runs. Holding the write-backs instead would
+       fill the write-back buffers and stop the stash port.
+     - requirement missed
+     - Each port keeps a read bucket and a write bucket per partition.
+       Writes are never held, and an over-budget write is only ranked in
+       the lowest group (wr_low).
+     - top_bw_ring_writeback
+   * - BW-02
+     - A hard-limited partition reads at a 512-byte stride that the slice
+       hash sends to one slice. Its held fills take every MSHR of that
+       slice, so the misses of other partitions and the stash requests
+       there wait for the partition's refill.
+     - requirement missed
+     - Each slice raises a registered at-cap bit for a partition with
+       HOLD_CAP (4) held MSHRs, and the host ports send no line request of
+       that partition to that slice while it is set. At most 24 MSHRs are
+       then held, which leaves the eight host-reserved MSHRs.
+     - top_bw_isolation_slice
+   * - BW-03
+     - The consumer of an overwrite ring misses on a line of the previous
+       lap, and its fill is held. The producer's write to that line parks
+       on the MSHR and waits for the partition's refill, so the stash port
+       stops.
+     - requirement missed
+     - An MSHR with a stash request, or a request of another partition,
+       parked on it is exempt from the hold and is sent at once and
+       charged.
+     - top_bw_overwrite_held
+   * - BW-04
+     - A window commit waits for the transactions in flight to its changed
+       windows. The fills of a hard-limited window are held, so the drain
+       waits on the regulator, and requests of every other window wait
+       behind the commit's hold far past 4,000 cycles at a low RATE.
+     - hang
+     - No read is held while a commit is pending. A hard partition's reads
+       are ranked in the lowest group instead (rd_low).
+     - top_bw_commit_held
+   * - BW-05
+     - An uncached write of narrow beats is sent as pieces of up to 64
+       beats. A charge per W beat counts such a piece as many lines, so an
+       uncached stream of narrow writes is ranked as over budget at a small
+       fraction of its RATE, and the write counter overstates the lines
+       moved.
+     - lesser
+     - An uncached write piece is charged one line at its AW handshake,
+       whatever its beats and strobes, and MEM_WR_LINES counts the same.
+     - top_bw_unc_narrow
+   * - BW-06
+     - At RATE 1 a line of refill takes 4,096 cycles, and up to
+       BW_OVERSHOOT lines pass the hold after each refill. A count that
+       stopped at zero would never repay them, so the partition would send
+       many times its RATE.
+     - requirement missed
+     - The count goes down to minus (BURST + BW_OVERSHOOT) and is repaid by
+       refill. The rate is checked at RATE 1 over 204,800 cycles, the
+       20,000-cycle and 50-refill window.
+     - top_bw_rate_min

@@ -31,11 +31,13 @@ failing the run. No entry of this release is named there.
 2 Tests of this release
 =======================
 
-The following table groups the 198 entries of dv/tests.list by what they
+The following table groups the 214 entries of dv/tests.list by what they
 check. The top_target4, top_partition_masks and top_maint_* entries also
 compare memory with the model for every written line after a whole-cache
 clean, and check every memory write's bytes against the values the model
-says were written to them.
+says were written to them. Every top_bw_* entry ends with the block idle and
+compares MEM_RD_LINES and MEM_WR_LINES of every partition and port with the
+lines counted at the memory ports since reset.
 
 ====================================  ======================================================================
 entries                               what is checked
@@ -131,6 +133,39 @@ ring_ptr, ring_mgr_*                  ring pointer arithmetic and the ring manag
                                       losses, window counts and errors against a model
 maint_unit, slice_walk_*              the maintenance engine with stand-in slices, and the slice walker
                                       against the slice testbench's line table
+top_bw_rate_1pct, _10pct, _50pct      read rate of a partition in hard mode at each memory port while four
+                                      hosts keep its misses waiting, at RATE 41, 410 and 2048. A window
+                                      opens when the testbench's reference bucket first empties and lasts
+                                      20,000 cycles and at least 50 refills. The fills in it must be at
+                                      least 98% of RATE x cycles less two lines and at most RATE x cycles
+                                      plus BURST and BW_OVERSHOOT
+top_bw_rate_min                       the same at RATE 1 and BURST 1 over 204,800 cycles (BW-06), a long
+                                      entry of about 205,000 cycles
+top_bw_isolation,                     partition B reading new lines at 40% of each port keeps its read
+top_bw_isolation_slice                throughput within 2% of its figure with A idle while A, hard at 10%,
+                                      misses continuously, spread over the slices or at a 512-byte stride
+                                      on one slice (BW-02), beside target-1 stash traffic that must never
+                                      be backpressured
+top_bw_soft                           A alone in soft mode keeps 90% of its throughput with MODE off, and
+                                      with memory slowed B gains throughput or latency when A is soft and
+                                      over budget
+top_bw_ring_writeback                 a hard ring partition whose stash lines are written back, whose
+                                      consumer must keep its read pace (BW-01)
+top_bw_overwrite_held                 an overwrite ring whose producer writes lines with held fills, with
+                                      the stash never backpressured and every held read complete (BW-03)
+top_bw_commit_held                    commits of a hard window with fills held, within 4,000 cycles, and
+                                      other reads within 4,000 cycles (BW-04)
+top_bw_unc_narrow                     uncached writes of narrow beats charged one line per 64-byte piece
+                                      (BW-05), with no write waiting on the regulator
+top_bw_change, top_bw_reset           MODE, RATE and BURST changed while A misses, hard to off releasing
+                                      the held fills, reset with fills held and accesses in the first
+                                      cycle after it, settings at reset values afterwards
+top_bw_maint                          a partition clean while the partition is hard and its fills held,
+                                      every dirty line written back, in at most twice the time with MODE
+                                      off plus 2,000 cycles
+top_bw_random_*                       random host traffic in cacheable, uncached and bypass windows of
+                                      three partitions, with random BW_CTRL writes including refused
+                                      values, every response against the model
 model_unit, bfm_self                  the reference model and the BFMs themselves
 ====================================  ======================================================================
 

@@ -93,6 +93,8 @@ task automatic test_bw_overwrite_held();
   int late = 0;
   longint worst = 0;
   longint run_end;
+  longint fills_earlier;
+  longint fills;
 
   bw_windows();
   bw_stash_setup(1, 1);
@@ -104,6 +106,7 @@ task automatic test_bw_overwrite_held();
   while (longint'(bw_stash_bursts) * 64 < ENTRIES + 4096) @(posedge clk);
 
   // Reads of single lines a little ahead of the producer
+  fills_earlier = bw_rd_total(BW_PART_RING);
   for (int k = 0; k < READS; k++) begin
     hly_axi_txn txn;
     produced = longint'(bw_stash_bursts) * 64;
@@ -118,6 +121,7 @@ task automatic test_bw_overwrite_held();
   // Each read waits for the producer, about AHEAD lines at 0.889 per cycle
   wait_cycles(4 * AHEAD);
   run_end = cycle;
+  fills   = bw_rd_total(BW_PART_RING) - fills_earlier;
   bw_stash_finish("bw_overwrite_held");
   foreach (reads[k]) begin
     if (!reads[k].done || reads[k].t_done > run_end) late++;
@@ -128,6 +132,14 @@ task automatic test_bw_overwrite_held();
   if (late != 0) begin
     tb_fail($sformatf("bw_overwrite_held: %0d of %0d held reads did not complete while the stash ran",
                       late, READS));
+  end
+
+  // The reads must have missed, or no fill was ever held
+  $display("bw_overwrite_held: %0d fills of the ring partition in %0d cycles, RATE 1 refills %.1f lines",
+           fills, 4 * AHEAD + 40 * READS,
+           2.0 * real'(4 * AHEAD + 40 * READS) / real'(BW_REFILL_ONE));
+  if (fills < READS / 2) begin
+    tb_fail($sformatf("bw_overwrite_held: only %0d of %0d reads missed", fills, READS));
   end
   bw_stop_all("bw_overwrite_held");
   bw_check_counters("bw_overwrite_held");

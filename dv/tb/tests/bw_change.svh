@@ -146,14 +146,16 @@ localparam int BW_MAINT_LINES = 1024;
 
 // Full-line writes that leave A's lines dirty, with the data kept
 task automatic bw_dirty_lines(int round, output bit [511:0] written[BW_MAINT_LINES]);
+  hly_axi_txn txns[$];
   hly_axi_txn txn;
   for (int line = 0; line < BW_MAINT_LINES; line++) begin
     txn = make_burst(1'b1, {BW_A_MB, 20'h0} + 'h100_0000 + addr_t'(64 * line), 8'd1, 3'd5,
                      BURST_INCR, 6'(line % 16));
     host_push(1 + 2 * (line % 2), txn);
+    txns.push_back(txn);
     written[line] = {txn.wdata[1], txn.wdata[0]};
   end
-  hosts_wait_idle(100_000);
+  foreach (txns[k]) dt_wait_done(txns[k], 100_000, "bw_maint dirty line write");
   $display("bw_maint round %0d: %0d dirty lines written", round, BW_MAINT_LINES);
 endtask
 

@@ -239,7 +239,7 @@ task automatic bw_random_host(int h, int count);
 endtask
 
 task automatic test_bw_random();
-  int txns = 600;
+  int txns = 1000;
   bit running;
   int changes = 0;
   int part;
@@ -266,7 +266,7 @@ task automatic test_bw_random();
       value = bw_random_ctrl();
       reg_write(16'h0C0 + 16'(4 * part), value);
       changes++;
-      wait_cycles(pick(200, 3000));
+      wait_cycles(pick(100, 1500));
     end
   join
   $display("bw_random: %0d BW_CTRL writes during %0d transactions per host", changes, txns);

@@ -129,13 +129,13 @@ task automatic test_bw_soft();
     tb_fail($sformatf("bw_soft: A alone in soft mode reached %.1f%% of its throughput off", ratio));
   end
 
-  // A beside B with memory taking a request in half the cycles. Eight reads
+  // A beside B with memory taking a request in half the cycles. Four reads
   // per host keep the queues short of the age limit, which is raised to its
   // largest value, so that the ranking and not the aging decides. A is off,
   // then soft.
   dt_mem_ready(50, 0);
   reg_write(16'h010, 32'd255);
-  for (int h = 0; h < HOSTS; h++) bw_host_outstanding(h, 8, 8);
+  for (int h = 0; h < HOSTS; h++) bw_host_outstanding(h, 4, 4);
   for (int h = 2; h < HOSTS; h++) begin
     automatic int host = h;
     bw_run[host] = 1'b1;

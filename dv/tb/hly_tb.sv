@@ -395,8 +395,11 @@ module hly_tb;
     return 1'b1;
   endfunction
 
+  // A test waits on the level, not on the clock. It then resumes after the
+  // write of tb_ready in the same time step, whichever of the two processes
+  // the clock edge wakes first.
   task automatic wait_ready();
-    while (!tb_ready) @(posedge clk);
+    wait (tb_ready);
   endtask
 
   task automatic wait_cycles(int unsigned count);
@@ -487,15 +490,69 @@ module hly_tb;
   endfunction
 
   // ==========================================================================
+  // Slice test hooks
+  // ==========================================================================
+
+  typedef enum int {
+    HOOK_DATA,
+    HOOK_TAG
+  } hook_e;
+
+`ifndef HLY_TB_NETLIST
+  // Hierarchical names take constant indices. A block for each of the eight
+  // slices of the largest build keeps every name below valid in smaller ones.
+  localparam int unsigned HOOK_SLICES = 8;
+
+  for (genvar s = 0; s < HOOK_SLICES; s++) begin : g_hook
+    if (s < SLICES) begin : g_flip
+      task automatic flip(hook_e hook, int set, int way, int bit_index);
+        if (hook == HOOK_TAG) u_dut.g_slice[s].u_slice.inject_tag_flip(set, way, bit_index);
+        else u_dut.g_slice[s].u_slice.inject_data_flip(set, way, bit_index);
+      endtask
+    end else begin : g_flip
+      task automatic flip(hook_e hook, int set, int way, int bit_index);
+        tb_fail($sformatf("bit flip in slice %0d of a build with %0d slices", s, SLICES));
+      endtask
+    end
+  end
+`endif
+
+  task automatic slice_flip(hook_e hook, int slice, int set, int way, int bit_index);
+`ifdef HLY_TB_NETLIST
+    $fatal(1, "array error injection needs the RTL slices");
+`else
+    case (slice)
+      0: g_hook[0].g_flip.flip(hook, set, way, bit_index);
+      1: g_hook[1].g_flip.flip(hook, set, way, bit_index);
+      2: g_hook[2].g_flip.flip(hook, set, way, bit_index);
+      3: g_hook[3].g_flip.flip(hook, set, way, bit_index);
+      4: g_hook[4].g_flip.flip(hook, set, way, bit_index);
+      5: g_hook[5].g_flip.flip(hook, set, way, bit_index);
+      6: g_hook[6].g_flip.flip(hook, set, way, bit_index);
+      7: g_hook[7].g_flip.flip(hook, set, way, bit_index);
+      default: tb_fail($sformatf("bit flip in slice %0d", slice));
+    endcase
+`endif
+  endtask
+
+  // ==========================================================================
   // Registers
   // ==========================================================================
+
+  // Every transfer has one wait state, and a write takes effect in its first
+  // access cycle, the cycle before the one in which the transfer ends
+  localparam int unsigned APB_WAITS = 1;
+
+  function automatic longint apb_access_cycle();
+    return cycle - longint'(u_apb.last_waits);
+  endfunction
 
   // A write whose PSLVERR the model predicts is checked against it
   task automatic reg_write(input logic [15:0] addr, input logic [31:0] data);
     logic err;
     int   predicted;
     u_apb.write(addr, data, err);
-    predicted = hly_model_apb_write(int'(addr), int'(data), 'hF, cycle);
+    predicted = hly_model_apb_write(int'(addr), int'(data), 'hF, apb_access_cycle());
 
     // A consumer pointer write racing the producer is told its outcome
     if (predicted == -2) hly_model_apb_result(int'(addr), int'(data), 'hF, int'(err));
@@ -784,8 +841,15 @@ module hly_tb;
   `include "tests/maint_cases.svh"
 `endif
 
-  // Bandwidth regulation tests use the stash and directed helpers. They stay
-  // last, so that their processes take no seed from an earlier test.
+  // Later tests go last, so that the tests above keep their process seeds
+`ifndef HLY_TB_SKIP_STASH
+  `include "tests/stash_rec_wmark.svh"
+`endif
+`ifndef HLY_TB_SKIP_DIRECTED
+  `include "tests/iso_latency.svh"
+`endif
+
+  // Bandwidth regulation tests use the stash and directed helpers
 `ifndef HLY_TB_SKIP_STASH
 `ifndef HLY_TB_SKIP_DIRECTED
   `include "tests/bw_tests.svh"

@@ -962,7 +962,8 @@ stay valid for the memory they belong to.
 12 Events and interrupts
 ========================
 
-Per-partition occupancy, hit and miss counters, per-channel class counters and
+Per-partition occupancy, hit and miss counters, the per-partition line
+counters of each memory port (section 17.5), per-channel class counters and
 per-ring loss counters are 64 bits wide and are read through a snapshot taken
 by writing EVT_SNAPSHOT. The class counters count from reset, and enabling a
 channel does not clear them. INT_CAUSE bits are set by events and cleared by
@@ -1153,11 +1154,13 @@ hly_regs               * APB4
                        * i_init_done
                        * ring, record-ring, channel and maintenance settings out, and their
                          pointers and counters in
-                       * o_evt_snapshot, i_part_count
+                       * o_evt_snapshot, i_part_count, i_mem_count (the snapshot of the
+                         memory line counters)
                        * o_irq
                        * o_cc_valid, o_cc_first, o_cc_last, i_cc_ready, i_cc_done (the commit's
                          clean-invalidate ranges to hly_maint)
 hly_events             * i_evt (one hly_slice_evt_t per slice), i_snapshot, o_part_count
+                       * i_bw_evt (one hly_bw_evt_t per memory port), o_mem_count
 hly_host_port          * AXI4 subordinate s_*
                        * i_win_active, i_win_shadow, i_win_changed, i_commit_pending,
                          o_win_busy
@@ -1263,12 +1266,13 @@ reset with them.
 
 A fill or replay is ready while its MSHR holds the fill or a parked request
 and none of its ops is in the pipeline. When the set of a ready MSHR is free
-of ops and corrections, its blocked bit is clear in the same cycle, so a fill
-or replay is on offer and no request or visit can issue. A request or visit
-therefore never enters the set of a ready fill or replay while no correction
-is queued, and the time that such a fill or replay waits behind requests and
-visits is 0 cycles. The test build checks this bound under a request storm
-over two sets with fills returned in bursts (make test, slice_offer_wait).
+of ops, and held by no correction in that cycle or the one before, its
+blocked bit is clear, so a fill or replay is on offer and no request or visit
+can issue. A request or visit therefore never enters the set of a ready fill
+or replay while no correction is queued, and the time that such a fill or
+replay waits behind requests and visits is 0 cycles. The test build checks
+this bound under a request storm over two sets with fills returned in bursts
+(make test, slice_offer_wait).
 
 The line read of an MSHR carries the partition and ISO bit of the MSHR's
 primary request (section 8). A write-back entry that holds a request's own
@@ -1277,6 +1281,14 @@ bypass write, a write in a partition whose mask is empty, a partial write
 over a poisoned line and a write hit whose merge meets an uncorrectable word.
 An entry that holds a line of the data array (an eviction or a clean)
 carries the partition of the line's tag entry with ISO clear.
+
+The read hold of section 17.3 is decided per MSHR from the MSHR's partition
+(that of its primary request). The MSHR records, for every pending entry
+parked on it, whether the request is a stash request and its partition, so an
+exemption starts in the cycle after the exempting request parks and ends when
+that request leaves the list. An MSHR of a partition whose rd_low bit is set
+is ranked in the lowest group whether or not it is exempt. The at-cap
+threshold is the slice parameter HOLD_LIMIT, which defaults to HOLD_CAP.
 
 16.4 Memory port
 ----------------

@@ -108,13 +108,11 @@ static void build(int slices, int sets) {
     snprintf(name, NAME_LEN, "PART_MASK[%u]", p);
     add(HLY_PART_MASK(p), KIND_RW, HLY_PART_MASK_WAYS_MASK, 0xFFFFu, 0, 0, name);
   }
-#ifdef HLY_BW_CTRL
   for (unsigned p = 0; p < HLY_PARTS; p++) {
     snprintf(name, NAME_LEN, "BW_CTRL[%u]", p);
     add(HLY_BW_CTRL(p), KIND_BW_CTRL,
         HLY_BW_CTRL_MODE_MASK | HLY_BW_CTRL_RATE_MASK | HLY_BW_CTRL_BURST_MASK, 0, 0, 0, name);
   }
-#endif
 
   // Windows, shadow copies then active copies
   for (unsigned w = 0; w < HLY_WINDOWS; w++) {
@@ -216,20 +214,18 @@ static void build(int slices, int sets) {
       add(HLY_CH_CLASS_HI(c, k), KIND_COUNTER, ALL_BITS, 0, 0, 0, name);
     }
   }
-#if defined(HLY_MEM_RD_LINES_LO) && defined(HLY_MEM_WR_LINES_LO)
   for (unsigned p = 0; p < HLY_PARTS; p++) {
-    for (unsigned port = 0; port < 2; port++) {
-      snprintf(name, NAME_LEN, "MEM_RD_LINES_LO[%u][%u]", p, port);
-      add(HLY_MEM_RD_LINES_LO(p, port), KIND_COUNTER, ALL_BITS, 0, 0, 0, name);
-      snprintf(name, NAME_LEN, "MEM_RD_LINES_HI[%u][%u]", p, port);
-      add(HLY_MEM_RD_LINES_HI(p, port), KIND_COUNTER, ALL_BITS, 0, 0, 0, name);
-      snprintf(name, NAME_LEN, "MEM_WR_LINES_LO[%u][%u]", p, port);
-      add(HLY_MEM_WR_LINES_LO(p, port), KIND_COUNTER, ALL_BITS, 0, 0, 0, name);
-      snprintf(name, NAME_LEN, "MEM_WR_LINES_HI[%u][%u]", p, port);
-      add(HLY_MEM_WR_LINES_HI(p, port), KIND_COUNTER, ALL_BITS, 0, 0, 0, name);
+    for (unsigned m = 0; m < HLY_MEM_PORTS; m++) {
+      snprintf(name, NAME_LEN, "MEM_RD_LINES_LO[%u][%u]", p, m);
+      add(HLY_MEM_RD_LINES_LO(p, m), KIND_COUNTER, ALL_BITS, 0, 0, 0, name);
+      snprintf(name, NAME_LEN, "MEM_RD_LINES_HI[%u][%u]", p, m);
+      add(HLY_MEM_RD_LINES_HI(p, m), KIND_COUNTER, ALL_BITS, 0, 0, 0, name);
+      snprintf(name, NAME_LEN, "MEM_WR_LINES_LO[%u][%u]", p, m);
+      add(HLY_MEM_WR_LINES_LO(p, m), KIND_COUNTER, ALL_BITS, 0, 0, 0, name);
+      snprintf(name, NAME_LEN, "MEM_WR_LINES_HI[%u][%u]", p, m);
+      add(HLY_MEM_WR_LINES_HI(p, m), KIND_COUNTER, ALL_BITS, 0, 0, 0, name);
     }
   }
-#endif
 }
 
 // ============================================================================
@@ -249,6 +245,19 @@ static const constant_t constants[] = {
     SPEC(HLY_AGE_LIMIT_RESET, 64),
     SPEC(HLY_COALESCE_WAIT_RESET, 8),
     SPEC(HLY_PART_MASK_RESET, 0xFFFFu),
+    SPEC(HLY_MEM_PORTS, 2),
+    SPEC(HLY_BW_CTRL(0), 0x0C0),
+    SPEC(HLY_BW_CTRL(7), 0x0DC),
+    SPEC(HLY_BW_CTRL_MODE_MASK, 0x00000003u),
+    SPEC(HLY_BW_CTRL_RATE_MASK, 0x00003FFCu),
+    SPEC(HLY_BW_CTRL_BURST_MASK, 0x03FF0000u),
+    SPEC(HLY_BW_MODE_OFF, 0),
+    SPEC(HLY_BW_MODE_SOFT, 1),
+    SPEC(HLY_BW_MODE_HARD, 2),
+    SPEC(HLY_BW_RATE_ONE_LINE, 4096),
+    SPEC(HLY_BW_BURST_MAX, 1023),
+    SPEC(HLY_MEM_RD_LINES_LO(1, 1), 0xC60),
+    SPEC(HLY_MEM_WR_LINES_HI(7, 0), 0xDCC),
     SPEC(HLY_INT_ERR_DECERR, 1u << 0),
     SPEC(HLY_INT_ERR_STASH_PROTO, 1u << 11),
     SPEC(HLY_INT_COMMIT_DONE, 1u << 16),
@@ -301,19 +310,6 @@ static const constant_t constants[] = {
     SPEC(HLY_MAINT_SCOPE_RANGE, 0),
     SPEC(HLY_MAINT_SCOPE_PARTITION, 1),
     SPEC(HLY_MAINT_SCOPE_ALL, 2),
-#ifdef HLY_BW_CTRL
-    SPEC(HLY_BW_CTRL(0), 0x0C0u),
-    SPEC(HLY_BW_CTRL(7), 0x0DCu),
-    SPEC(HLY_BW_CTRL_MODE_MASK, 0x00000003u),
-    SPEC(HLY_BW_CTRL_RATE_MASK, 0x00003FFCu),
-    SPEC(HLY_BW_CTRL_BURST_MASK, 0x03FF0000u),
-#endif
-#if defined(HLY_MEM_RD_LINES_LO) && defined(HLY_MEM_WR_LINES_LO)
-    SPEC(HLY_MEM_RD_LINES_LO(0, 0), 0xC00u),
-    SPEC(HLY_MEM_RD_LINES_HI(3, 1), 0xCE4u),
-    SPEC(HLY_MEM_WR_LINES_LO(5, 0), 0xD48u),
-    SPEC(HLY_MEM_WR_LINES_HI(7, 1), 0xDECu),
-#endif
 };
 
 // ============================================================================
@@ -348,14 +344,6 @@ int hly_regs_header_check(void) {
       wrong++;
     }
   }
-#ifndef HLY_BW_CTRL
-  printf("regs_header: the header gives no BW_CTRL register\n");
-  wrong++;
-#endif
-#if !defined(HLY_MEM_RD_LINES_LO) || !defined(HLY_MEM_WR_LINES_LO)
-  printf("regs_header: the header gives no MEM_RD_LINES or MEM_WR_LINES counter\n");
-  wrong++;
-#endif
   return wrong;
 }
 

@@ -330,6 +330,15 @@ task automatic test_regs();
   regs_expect(16'h040, 32'h0000_FFFF, 32'h0000_FF34, "PART_MASK[0] no strobe");
   regs_expect_write(16'h040, 32'h0000_FFFF, 1'b0, "PART_MASK[0] restore");
 
+  // BW_CTRL takes a setting as a whole and refuses one that would stop reads
+  regs_expect_write(16'h0C8, 32'h0040_0106, 1'b0, "BW_CTRL[2] hard");
+  regs_expect(16'h0C8, 32'h03FF_3FFF, 32'h0040_0106, "BW_CTRL[2] readback");
+  regs_expect_write(16'h0C8, 32'h0040_0003, 1'b1, "BW_CTRL[2] MODE 3");
+  regs_expect_write(16'h0C8, 32'h0040_0002, 1'b1, "BW_CTRL[2] hard with RATE 0");
+  regs_expect_write(16'h0C8, 32'h0000_0105, 1'b1, "BW_CTRL[2] soft with BURST 0");
+  regs_expect(16'h0C8, 32'h03FF_3FFF, 32'h0040_0106, "BW_CTRL[2] kept");
+  regs_expect_write(16'h0C8, 32'h0000_0000, 1'b0, "BW_CTRL[2] restore");
+
   // Address bits 1:0 are ignored
   regs_expect_write(16'h013, 32'h0000_0021, 1'b0, "AGE_LIMIT through 0x013");
   regs_expect(16'h010, 32'h0000_00FF, 32'h0000_0021, "AGE_LIMIT written through 0x013");
@@ -361,6 +370,7 @@ task automatic test_regs();
       16'hC10,
       16'hC1C,
       16'hC3C,
+      16'hDDC,
       16'hDFC,
       16'hE00,
       16'h1000,

@@ -9,6 +9,16 @@ localparam int BW_COLUMN_SLICE = 0;
 localparam longint BW_PHASE = 15_000;
 localparam longint BW_SETTLE = 3_000;
 
+// Cycles in which the aimed slice holds its at-cap bit for A, read from the
+// slice's port because no other output shows it
+longint bw_at_cap_cycles = 0;
+
+`ifndef HLY_TB_NETLIST
+always @(posedge clk) begin
+  if (rst_n && u_dut.g_slice[BW_COLUMN_SLICE].u_slice.o_at_cap[BW_PART_A]) bw_at_cap_cycles++;
+end
+`endif
+
 // Partition B reads new lines at 40% of each memory port (two hosts, each a
 // 512-byte read every 20 cycles) while the stash runs target-1 traffic. A is
 // hard-limited to 10% and misses continuously from hosts 0 and 1, spread over
@@ -19,6 +29,7 @@ task automatic test_bw_isolation();
   longint idle_beats;
   longint busy_beats;
   longint a_lines[MEM_PORTS];
+  longint at_cap_earlier;
   longint phase_start;
   longint idle_start;
   longint busy_start;
@@ -63,6 +74,7 @@ task automatic test_bw_isolation();
   end
   wait_cycles(BW_SETTLE);
   for (int m = 0; m < MEM_PORTS; m++) a_lines[m] = bw_rd_lines[m][BW_PART_A];
+  at_cap_earlier = bw_at_cap_cycles;
   busy_start = cycle;
   bw_measure(4'b1100, BW_PHASE, busy_beats);
   bw_latency(2, busy_start, cycle, mean, worst, count);
@@ -74,6 +86,12 @@ task automatic test_bw_isolation();
              bw_rd_lines[m][BW_PART_A] - a_lines[m], m, BW_PHASE,
              410.0 * real'(BW_PHASE) / real'(BW_REFILL_ONE));
   end
+  if (column) begin
+    $display("%s: slice %0d held A at its MSHR cap in %0d of %0d cycles", what, BW_COLUMN_SLICE,
+             bw_at_cap_cycles - at_cap_earlier, BW_PHASE);
+    if (bw_at_cap_cycles == at_cap_earlier) tb_fail({what, ": A never reached the MSHR cap"});
+  end
+
   // Within 2% of the figure with A idle
   change = 100.0 * (real'(busy_beats) - real'(idle_beats)) / real'(idle_beats);
   $display("%s: B read throughput changed by %.2f%% with A busy", what, change);

@@ -849,4 +849,11 @@ module hly_tb;
   `include "tests/iso_latency.svh"
 `endif
 
+  // Bandwidth regulation tests use the stash and directed helpers
+`ifndef HLY_TB_SKIP_STASH
+`ifndef HLY_TB_SKIP_DIRECTED
+  `include "tests/bw_tests.svh"
+`endif
+`endif
+
 endmodule

@@ -397,10 +397,12 @@ the specification, and top_race_random mixes every race under random traffic.
 7 Memory bandwidth regulation
 =============================
 
-The plan of the regulator of section 17 of the specification was reviewed
-in the same way, with a hard-limited partition placed beside the stash, the
-rings, window commits and uncached streams. The following table gives each
-case, its fix and its test.
+The regulator of section 17 of the specification, with the isochronous
+class in every arbiter, was reviewed before its RTL by a reader who had only
+the requirements and the plan. The first plan charged reads and writes to
+one bucket per partition and held the fills of a hard-limited partition in
+their MSHRs without further limit. The following table gives each finding,
+its fix and its test.
 
 .. list-table::
    :header-rows: 1
@@ -412,63 +414,59 @@ case, its fix and its test.
      - fix
      - test or run
    * - BW-01
-     - A ring partition is hard-limited while target-1 bursts evict its
-       older lines. With one bucket for reads and writes, the write-backs
-       keep the count below zero, so the consumer's read misses are held
-       for as long as the stash runs. Holding the write-backs instead would
-       fill the write-back buffers and stop the stash port.
-     - requirement missed
-     - Each port keeps a read bucket and a write bucket per partition.
-       Writes are never held, and an over-budget write is only ranked in
-       the lowest group (wr_low).
-     - top_bw_ring_writeback
+     - A ring partition in hard mode at RATE 0.25 line per cycle has its
+       stash lines written back at 0.44 line per cycle. Write charges are
+       never held, so they drive the single bucket down without limit, the
+       consumer's read misses are never sent, and a backpressure ring then
+       stops the stash port. A clean of a dirty 1 MiB partition would hold
+       its reads for about 80,000 cycles.
+     - hang
+     - Separate read and write buckets per partition, and only reads are
+       held. Counts saturate at a floor of minus (BURST + BW_OVERSHOOT),
+       and the progress bound counts the held fills ahead.
+     - top_bw_ring_writeback, top_bw_maint, formal/bw
    * - BW-02
-     - A hard-limited partition reads at a 512-byte stride that the slice
-       hash sends to one slice. Its held fills take every MSHR of that
-       slice, so the misses of other partitions and the stash requests
-       there wait for the partition's refill.
+     - A host reads one column at a 512-byte stride in a partition
+       hard-limited to 1%, so every miss goes to one slice. Its held fills
+       take all 32 MSHRs, the slice's host queue stops for every partition,
+       and the stash drain stalls until the port backpressures.
      - requirement missed
-     - Each slice raises a registered at-cap bit for a partition with
-       HOLD_CAP (4) held MSHRs, and the host ports send no line request of
-       that partition to that slice while it is set. At most 24 MSHRs are
-       then held, which leaves the eight host-reserved MSHRs.
-     - top_bw_isolation_slice
+     - HOLD_CAP held MSHRs per partition and slice, and a registered at-cap
+       bit to the host ports, which hold that partition's further line
+       requests to the slice. The isolation check includes misses aimed at
+       one slice.
+     - slice_at_cap, host_bw_hold, top_bw_isolation_slice (fails, see the
+       README's known issues)
    * - BW-03
-     - The consumer of an overwrite ring misses on a line of the previous
-       lap, and its fill is held. The producer's write to that line parks
-       on the MSHR and waits for the partition's refill, so the stash port
-       stops.
+     - The producer of an overwrite-oldest ring writes line X while the
+       consumer's read miss of X is held. The stash write parks behind the
+       held MSHR, its burst's record cannot retire, staging fills and the
+       stash port stalls.
      - requirement missed
      - An MSHR with a stash request, or a request of another partition,
-       parked on it is exempt from the hold and is sent at once and
-       charged.
-     - top_bw_overwrite_held
+       parked on it is exempt from the hold, sent at once and charged.
+     - slice_rd_exempt, top_bw_overwrite_held
    * - BW-04
-     - A window commit waits for the transactions in flight to its changed
-       windows. The fills of a hard-limited window are held, so the drain
-       waits on the regulator, and requests of every other window wait
-       behind the commit's hold far past 4,000 cycles at a low RATE.
-     - hang
-     - No read is held while a commit is pending. A hard partition's reads
-       are ranked in the lowest group instead (rd_low).
+     - A commit of a hard-limited partition's window drains 64 held fills at
+       1% for about 6,400 cycles. Every host port stops at that window's AR,
+       so unregulated reads behind it wait past 4,000 cycles, and a ring
+       window's bursts wait until staging fills.
+     - target missed
+     - No read is held while a commit is pending, and the hard partition's
+       reads are ranked in the lowest group instead.
      - top_bw_commit_held
    * - BW-05
-     - An uncached write of narrow beats is sent as pieces of up to 64
-       beats. A charge per W beat counts such a piece as many lines, so an
-       uncached stream of narrow writes is ranked as over budget at a small
-       fraction of its RATE, and the write counter overstates the lines
-       moved.
+     - Uncached writes charged per W beat cost 2 lines for a full 64-byte
+       piece on the 256-bit host side and 16 lines for a piece of 4-byte
+       beats, against 1 line for the same piece as a read.
      - lesser
-     - An uncached write piece is charged one line at its AW handshake,
-       whatever its beats and strobes, and MEM_WR_LINES counts the same.
+     - An uncached piece is charged 1 line at its handshake. W beats are
+       charged only for write-backs, whose beats are whole lines.
      - top_bw_unc_narrow
    * - BW-06
-     - At RATE 1 a line of refill takes 4,096 cycles, and up to
-       BW_OVERSHOOT lines pass the hold after each refill. A count that
-       stopped at zero would never repay them, so the partition would send
-       many times its RATE.
-     - requirement missed
-     - The count goes down to minus (BURST + BW_OVERSHOOT) and is repaid by
-       refill. The rate is checked at RATE 1 over 204,800 cycles, the
-       20,000-cycle and 50-refill window.
-     - top_bw_rate_min
+     - At RATE 1 a 20,000-cycle window expects 4.88 lines but can hold only
+       4, so the rate check fails on rounding for any RATE of 10 or less.
+     - lesser
+     - The window is at least 20,000 cycles and 50 refills long, and the
+       lower bound allows two lines.
+     - top_bw_rate_min (204,800 cycles at RATE 1)

@@ -1593,15 +1593,24 @@ of that partition to that slice while the bit is set. The port's later
 requests wait behind the held one, as the AXI order of the port requires.
 Other ports and the stash are not held. Requests already past a host port's
 check can still allocate MSHRs: one in each host port's output register, up
-to SRC_DEPTH (2) in each host's crossbar queue, QUEUE_DEPTH (4) in the
-slice's host queue and one in each of the four lookup stages. With one host
-port sending a held partition to a slice, at most HOLD_CAP + 11 = 15 of its
-32 MSHRs are held, which leaves the eight host-reserved MSHRs and nine
-general MSHRs for other traffic. With all four host ports sending one held
-partition to one slice the bound is HOLD_CAP + 20 = 24, which still leaves
-the eight host-reserved MSHRs, and stash requests (full-line writes, which
-take no MSHR when they install) then wait at issue for a general MSHR until
-a held fill is sent.
+to SRC_DEPTH (2) in each host's crossbar source queue, QUEUE_DEPTH (4) in the
+crossbar's host queue for the slice, two in the slice's host input queue and
+one in each of the four lookup stages. With one host port sending a held
+partition to a slice, at most HOLD_CAP + 13 = 17 of its 32 MSHRs are held,
+which leaves the eight host-reserved MSHRs and seven general MSHRs for other
+traffic. With all four host ports sending one held partition to one slice
+the bound is HOLD_CAP + 22 = 26, which can reach two of the host-reserved
+MSHRs, and stash requests (full-line writes, which take no MSHR when they
+install) then wait at issue for a general MSHR until a held fill is sent.
+
+The cap bounds MSHRs, not the slice's lookup bandwidth. A partition that
+stays within its RATE but sends every miss to one slice still takes issue
+slots there (a miss costs its lookup and the fill's tag read, tag write and
+data write), and the host queue of that slice is first in, first out. Other
+partitions' requests to the slice and stash writes then wait behind its
+requests, so the regulation isolates other partitions only from a partition
+whose misses spread over the slices of the port. The one-slice case is
+measured by top_bw_isolation_slice and misses the isolation figure.
 
 17.5 Counters
 -------------

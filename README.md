@@ -1,4 +1,4 @@
-# Henley-LLC 1.0
+# Henley-LLC 1.1
 
 ## 1 Design
 
@@ -7,8 +7,10 @@ Henley-LLC is a 4 MiB last-level cache for a multi-channel digitizer SoC. It is 
 host ports share the cache through a table of sixteen address windows, which gives each window its mode, partition,
 ring and remap. An AXI4-Stream stash port takes ADC bursts, checks their header, length, CRC-32 and per-channel
 sequence, and stores good bursts in rings inside the cache with one record per burst. Two AXI4 memory ports face an
-LPDDR5 controller, and a maintenance engine cleans and invalidates by range, partition or the whole cache beside
-traffic. Registers, rings and counters are reached over APB4.
+LPDDR5 controller, and each of them regulates the memory reads and writes of every partition with token buckets, so
+that a partition that misses heavily cannot take the bandwidth that the others need. A maintenance engine cleans and
+invalidates by range, partition or the whole cache beside traffic. Registers, rings and counters are reached over
+APB4. Every data input of the AXI4, AXI4-Stream and APB4 ports ends at a flop before any decode or check.
 
 The following table lists the ports of the top, hly_llc.
 
@@ -55,7 +57,7 @@ it. Each test is an entry of dv/tests.list, and a pattern such as `top_maint_*` 
 | Host ports with FIXED, INCR and WRAP bursts, narrow transfers, 64 reads and 64 writes open      | implemented and tested             | host_bursts_*, top_random_stress, top_rob_full                                               |
 | Reorder buffer, same-ID order across slices, DECERR and SLVERR, early and late WLAST            | implemented and tested             | host_rob, host_errors_*, top_wlast*, top_random_faults                                       |
 | Crossbar with the slice hash and separate queues and credits for host and stash classes         | implemented and tested             | xbar_smoke, top_random_*                                                                     |
-| Isochronous priority with aging in every arbiter                                                | fails at the top, see section 5    | common_arb, xbar_smoke, top_iso_latency                                                      |
+| Isochronous priority with aging in every request arbiter, up to the memory ports                | implemented and tested             | top_iso_latency, common_arb, xbar_smoke, slice_iso_*, mem_port_iso                           |
 | Slices of 512 sets by 16 ways, 2-bit RRIP within the partition's way mask                       | implemented and tested             | slice_random*, top_partition_masks, top_target4*                                             |
 | Non-temporal hint, insertion at distant re-reference                                            | implemented and tested             | top_target4_shared, top_target4_shared_small                                                 |
 | 32 MSHRs per slice with secondary misses in per-line order, 8 kept for host reads               | implemented and tested             | slice_collide_*, slice_mshr_full, slice_pend_full, `make formal`                             |
@@ -75,7 +77,13 @@ it. Each test is an entry of dv/tests.list, and a pattern such as `top_maint_*` 
 | Occupancy, hit and miss counters per partition, class counters per channel, snapshot            | implemented and tested             | regs_events, top_partition_masks, top_target4*, top_stash_faults                             |
 | Error log with exact count, interrupt causes and enables                                        | implemented and tested             | top_regs, top_race_errlog, mem_port_err_storm, top_maint_ops                                 |
 | APB4 register map and the C header sw/hly_regs.h                                                | implemented and tested             | top_regs, top_regs_channels, top_regs_header                                                 |
-| Reset in the middle of traffic, access in the first cycle after reset                           | implemented and tested             | top_reset_traffic, top_first_cycle*, top_stash_reset, top_maint_reset, host_reset_*          |
+| Reset in the middle of traffic, access in the first cycle after reset                           | implemented and tested             | top_reset_traffic, top_first_cycle*, top_stash_reset, top_maint_reset, host_reset_*, top_bw_reset |
+| Every port's data inputs registered before decode, commit hold of an address in the register    | implemented and tested             | host_commit_register, host_commit_*, top_commit_wait, stash_rx_*, regs_unit, top_regs        |
+| Bandwidth regulation: read and write buckets per partition and memory port, off, soft and hard  | implemented and tested             | mem_bw_bucket, mem_port_bw, top_bw_rate_*, top_bw_soft, top_bw_change, top_bw_random_*, `make formal` |
+| Hard read holds at the MSHRs and uncached streams, exemptions, no hold while a commit is pending | implemented and tested             | slice_rd_hold, slice_rd_exempt, host_bw_hold, top_bw_overwrite_held, top_bw_commit_held      |
+| Lowest group for over-budget reads and write-backs in the slice and memory-port arbiters         | implemented and tested             | common_arb, slice_bw_low, mem_port_bw, top_bw_soft, top_bw_ring_writeback                    |
+| MSHR cap of held fills per partition and slice, at-cap hold at the host ports                   | implemented, one case misses (section 5) | slice_at_cap, host_bw_hold, top_bw_isolation, top_bw_isolation_slice                   |
+| BW_CTRL registers with refused settings, read and write line counters per partition and port    | implemented and tested             | regs_unit, regs_events, top_regs, top_regs_header, top_bw_unc_narrow, top_bw_*               |
 
 ## 3 Use
 

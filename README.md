@@ -98,9 +98,9 @@ The following table lists the make targets.
 | command                              | what it runs                                                                                                    |
 | ------------------------------------ | --------------------------------------------------------------------------------------------------------------- |
 | `make lint`                          | Verilator -Wall and slang on the full, test and layout builds                                                   |
-| `make test`                          | every self-checking test of dv/tests.list in the simulator, in parallel (`TESTS`, `JOBS`)                       |
+| `make test`                          | the self-checking tests of dv/tests.list in the simulator, in parallel, but those of dv/regress.list (`TESTS`, `JOBS`) |
 | `make elab`                          | synthesis reads every build and refuses latches, loops, undriven and multiply driven nets                       |
-| `make mutants`                       | the planted test faults of dv/mutants/mutants.tsv, each against its test                                        |
+| `make mutants`                       | the planted test faults of dv/mutants/mutants.tsv, each against its test, but the rows of dv/regress.list      |
 | `make formal`                        | every SymbiYosys proof of formal/, each of which must pass                                                      |
 | `make coverage`                      | line and branch coverage of rtl/ in Verilator and the cover points of the test plan                             |
 | `make regress`                       | the entries and mutant rows of dv/regress.list, then `make coverage`, at every release (outside CI)             |

@@ -296,6 +296,13 @@ commit counts in no window while it is in the register, because it decodes
 alike under both tables. If it is still there when a later commit starts, it
 counts in every window for that commit.
 
+A write that has been accepted counts in its window until its B response,
+and its B needs its W data. A host that holds back the W data of such a write
+to a changed window until a later read of a changed window returns therefore
+stops the commit for good, because that read waits at the port for the swap.
+Hosts must send the W data of their accepted writes without waiting for
+reads issued after them while a commit may be pending.
+
 A write to a shadow window register or to COMMIT while a commit is pending
 is refused with PSLVERR. A commit that makes a window non-cacheable cleans
 and invalidates the window's lines after the drain and before the swap

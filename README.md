@@ -57,7 +57,7 @@ it. Each test is an entry of dv/tests.list, and a pattern such as `top_maint_*` 
 | Host ports with FIXED, INCR and WRAP bursts, narrow transfers, 64 reads and 64 writes open      | implemented and tested             | host_bursts_*, top_random_stress, top_rob_full                                               |
 | Reorder buffer, same-ID order across slices, DECERR and SLVERR, early and late WLAST            | implemented and tested             | host_rob, host_errors_*, top_wlast*, top_random_faults                                       |
 | Crossbar with the slice hash and separate queues and credits for host and stash classes         | implemented and tested             | xbar_smoke, top_random_*                                                                     |
-| Isochronous priority with aging in every request arbiter, up to the memory ports                | implemented and tested             | top_iso_latency, common_arb, xbar_smoke, slice_iso_*, mem_port_iso                           |
+| Isochronous priority                                | top_iso_latency compares host read misses through an ISO window with the same run with the bit clear, at one load (hosts 0 to 2 with 64 reads open each on memory port 0). With 32 reads open per host the means differ by 0.1 cycle. The write-back, write and coalescing arbiters' class order is checked by unit assertions, not by a test of AW order. |
 | Slices of 512 sets by 16 ways, 2-bit RRIP within the partition's way mask                       | implemented and tested             | slice_random*, top_partition_masks, top_target4*                                             |
 | Non-temporal hint, insertion at distant re-reference                                            | implemented and tested             | top_target4_shared, top_target4_shared_small                                                 |
 | 32 MSHRs per slice with secondary misses in per-line order, 8 kept for host reads               | implemented and tested             | slice_collide_*, slice_mshr_full, slice_pend_full, `make formal`                             |
@@ -192,17 +192,14 @@ The following table gives the flops of each unit from the same `make synth` run.
 
 ## 5 Known issues
 
-The following table lists the open issues of this release. One entry of dv/tests.list fails, top_iso_latency, and
-dv/known_issues.list names it.
+The following table lists the open issues of this release. One entry of dv/tests.list fails, top_bw_isolation_slice,
+and dv/known_issues.list names it.
 
-| issue                                                      | reason                                                                                                                                                                                                                                                                              |
-| ---------------------------------------------------------- | ----------------------------------------------------------------------------------------------------------------------------------------------------------------------------------------------------------------------------------------------------------------------------------- |
-| Isochronous reads are not faster beside a saturated memory port | In top_iso_latency, 64 single-line read misses of host 3 through an ISO window, sent while hosts 0 to 2 keep memory port 0 busy on every cycle, take 149.2 cycles on average and 163 at worst from the AR handshake to the last R beat. With the window's ISO bit clear they take 145.7 and 163 (`make test TESTS=top_iso_latency`). The specification gives the class to every arbiter on that path, including the MSHR, write-back buffer and memory-port arbiters, so the ISO figures must be lower. |
-| The routed layout build misses setup by 81.6 ps at WC      | The 17 failing paths run from host AR and AW and APB inputs through the window decode into the host ports' address slices and the registers. Hold repair put up to seven buffers on those input nets, because the virtual clock's fixed 780 ps latency is below the tree's 830 to 940 ps at WC. |
-| The routed layout build misses hold by 144.0 ps at BC      | The tree reaches the flops at about 510 to 560 ps at BC while the virtual clock keeps its 780 ps, so registered outputs such as o_mem_wdata change inside the far side's hold window. One internal slice path misses by 4.5 ps. A latency per corner is the likely fix.             |
-| The layout, equivalence and gate-level runs are of commit 28b6d38 | The release adds one RTL line after that commit (the slice's poison correction clears the dirty bit, tested by slice_poison_tag_lost), so the routed netlist lacks it. `make synth` ran on the release's RTL.                                                                   |
-| Equivalence holds after reset only                          | Every unit job starts from two cycles of reset. Without it the checker found no relation between the registers of slice 0, whose netlist may power up in states the RTL cannot reach.                                                                                            |
-| The routed netlist's top is not proved equal to the RTL | In 6_final.v one input bit of the ring manager (i_win_active[888]) is connected to a net that nothing drives, after the router's repair moved the register block's output onto two inverters for the host ports. The DEF of the same layout connects that pin to the register block's driver, so the written hierarchical netlist and the layout differ. Every unit is proved. The gate-level runs used this netlist with the bit undriven. |
+| issue | reason |
+| ----- | ------ |
+| Partition isolation misses when a partition's misses go to one slice | In top_bw_isolation_slice, partition A is hard-limited to 10% of a port and reads at a 512-byte stride, so every miss goes to slice 0, while partition B reads at 40% of the port and the stash runs target-1 traffic. A stays within its budget (1,283 lines in 15,000 cycles against 1,501.5), so no fill is held and the MSHR cap never acts, yet B's read throughput falls from 0.800 to 0.678 lines per cycle (15.25%, the figure must stay within 2%) and the stash port is backpressured (979 cycles). A takes about half of slice 0's issue slots, because a miss costs its lookup and the fill's tag read, tag write and data write, and the slice's host queue is first in, first out. The regulator bounds memory bandwidth, not a slice's lookup bandwidth. A cap on a partition's held and in-flight MSHRs per slice was tried as a second attempt: B came within 0.4% to 1% of its figure, but the stash port stalled for 2,100 to 2,600 cycles and the 50% rate case fell to 24% to 64% of its RATE, so it was not kept. Issue slots reserved for the stash, and an issue stage that can pass a request whose set is busy, are the likely fix (`make test TESTS=top_bw_isolation_slice`). |
+| Equivalence holds after reset only | Every unit job starts from two cycles of reset. Without it the checker found no relation between the registers of slice 0, whose netlist may power up in states the RTL cannot reach. |
+{PNR_ISSUES}
 
 ## 6 Limits and open checks
 
@@ -214,6 +211,9 @@ The design has the following limits, each stated in the specification.
 | A commit that holds one ring's burst holds every later burst              | The ring decision is made in burst order, so bursts of other rings wait behind the held one, and TREADY can fall during a commit. It cannot hang.                             |
 | The ring check decodes only the first and last MiB of a ring              | A lower-numbered window over the middle of a ring is seen by neither the commit wait nor the window check (specification section 10.7, review row RC-6).                      |
 | Lines lost to an uncorrectable state entry stay in PART_OCC               | The set's valid bits are unknown after such an error (specification section 16.3). A flipped bit in a tag entry's PART field moves the decrement to another partition.        |
+| A host that holds W data behind a later read can stop a commit            | An accepted write to a changed window counts until its B, and a later read of a changed window waits for the swap, so hosts must not make such W data wait on such a read (specification section 4). |
+| While a commit is pending, a host address channel takes one address every three cycles | Each waiting address is decoded under both tables from a registered copy before its handshake (specification section 4). |
+| Host requests of a hard-limited partition can wait past 4,000 cycles      | A held fill waits for its partition's refill, and the host port's later requests and its uncached stream wait behind it (specification sections 17.3, 17.4 and 17.6). The 4,000-cycle bound of target 3 applies with every partition's mode off or soft. |
 
 The following checks are weaker than the rest of the verification.
 
@@ -224,11 +224,12 @@ The following checks are weaker than the rest of the verification.
 | Consumer write in the cycle of an overwrite move    | top_race_cons_move finds the move cycle from earlier writes and assumes that identical bursts into an identically full ring move in the same cycle.                                                                                                  |
 | Error-log order of two sources in one cycle         | top_race_errlog_two takes the cycle in which a DECERR sets its INT_CAUSE bit as the cycle it reaches the log, which the specification states for the refused consumer write only.                                                                    |
 | MSHR progress bound                                 | Proved by k-induction (wait of 5 cycles or fewer) without correction pushes and visits, and only bounded (depth 28, wait of 14 cycles or fewer) with them, at 2 MSHRs and 2 queue entries. The proof models the issue stage's offer rule itself (formal/README.rst). |
-| Offer rule of the slice's issue stage               | No test or mutant fails when requests and visits are let through while a fill or replay is on offer, because no test measures a starvation bound. The assertions a_fill_offer_moves and a_replay_offer_moves check the blocked vector.              |
+| Offer rule of the slice's issue stage               | slice_offer_wait bounds the cycles that a ready fill or replay spends behind requests and visits (0 in the specification, 14 to 35 with the rule removed by mutant M401). The whole wait of a fill is not bounded by a test, because a bound from the design's rules comes to hundreds of cycles. |
 | Progress of the slice models                        | The liveness pass (`make model MODEL_SET=CHECK_ENDS=true MODEL_TIME=1200`) finds no error but runs outside `make model`, and shows only that every run can end.                                                                                       |
-| Isochronous priority                                | top_iso_latency compares host read misses through an ISO window with the same run with the bit clear, at one load (hosts 0 to 2 with 64 reads open each on memory port 0). Write-backs, uncached pieces and stash requests are checked in units only. |
+| Isochronous priority                                | top_iso_latency compares host read misses through an ISO window with the same run with the bit clear, at one load (hosts 0 to 2 with 64 reads open each on memory port 0). With 32 reads open per host the means differ by 0.1 cycle. The write-back, write and coalescing arbiters' class order is checked by unit assertions, not by a test of AW order. |
 | Record-ring watermark interrupt                     | top_stash_rec_wmark reads INT_CAUSE and o_irq at quiet points only, so the cycle in which the cause is set is not checked at the top. |
 | Two-slice build in the RTL testbench                | top_layout_target2, top_layout_random_1 and top_layout_stash_basic run the RTL of the layout build. The maintenance and stash-target tests pick slices 2 to 7 themselves and run at eight slices only. |
+| Bandwidth regulation                                | Each top_bw_* entry runs one seed and one traffic mix. The proof of formal/bw takes the number of reads in flight past the hold from the specification, not from the RTL. host_bw_hold finds the target slice with the package's own slice function. The ISO bit of write-backs is checked only for ISO set on a normal line. |
 | Mutants M016 and M022                               | They survive and are waived, with their reasons in dv/mutants/mutants.tsv.                                                                                                                                                                          |
 
 ## 7 Release

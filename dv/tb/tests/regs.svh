@@ -488,8 +488,8 @@ task automatic test_regs();
   // No memory traffic has run, so every line counter is 0
   for (int p = 0; p < 8; p++) begin
     for (int word = 0; word < 8; word++) begin
-      regs_expect(16'hC00 + 16'(64 * p + 4 * word), 32'hFFFF_FFFF, 32'h0, $sformatf(
-                  "line counter %0d word %0d of the idle block", p, word));
+      regs_expect(16'hC00 + 16'(64 * p + 32 * (word / 4) + 4 * (word % 4)), 32'hFFFF_FFFF, 32'h0,
+                  $sformatf("line counter %0d word %0d of the idle block", p, word));
     end
   end
   regs_bw_checks();

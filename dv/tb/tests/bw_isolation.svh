@@ -75,6 +75,7 @@ task automatic test_bw_isolation();
   wait_cycles(BW_SETTLE);
   for (int m = 0; m < MEM_PORTS; m++) a_lines[m] = bw_rd_lines[m][BW_PART_A];
   at_cap_earlier = bw_at_cap_cycles;
+  bw_arm_window(BW_PART_A, BW_PHASE);
   busy_start = cycle;
   bw_measure(4'b1100, BW_PHASE, busy_beats);
   bw_latency(2, busy_start, cycle, mean, worst, count);
@@ -89,15 +90,21 @@ task automatic test_bw_isolation();
   if (column) begin
     $display("%s: slice %0d held A at its MSHR cap in %0d of %0d cycles", what, BW_COLUMN_SLICE,
              bw_at_cap_cycles - at_cap_earlier, BW_PHASE);
-    if (bw_at_cap_cycles == at_cap_earlier) tb_fail({what, ": A never reached the MSHR cap"});
   end
-
-  // Within 2% of the figure with A idle
   change = 100.0 * (real'(busy_beats) - real'(idle_beats)) / real'(idle_beats);
   $display("%s: B read throughput changed by %.2f%% with A busy", what, change);
+
+  // Within 2% of the figure with A idle
   if (idle_beats == 0 || change < -2.0 || change > 2.0) begin
     tb_fail($sformatf("%s: B read throughput changed by %.2f%% with A busy, limit 2%%", what,
                       change));
+  end
+
+  // A must have been over its budget, and aimed at one slice, at the cap
+  if (bw_empty_at[0][BW_PART_A] < 0 && bw_empty_at[1][BW_PART_A] < 0) begin
+    tb_fail({what, ": A never used up its read bucket, so no fill was held"});
+  end else if (column && bw_at_cap_cycles == at_cap_earlier) begin
+    tb_fail({what, ": A never reached the MSHR cap"});
   end
 
   for (int h = 0; h < HOSTS; h++) bw_run[h] = 1'b0;

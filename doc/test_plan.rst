@@ -43,7 +43,9 @@ compare memory with the model for every written line after a whole-cache
 clean, and check every memory write's bytes against the values the model
 says were written to them. Every top_bw_* entry ends with the block idle and
 compares MEM_RD_LINES and MEM_WR_LINES of every partition and port with the
-lines counted at the memory ports since reset.
+lines counted at the memory ports since reset. Among them, top_bw_soft,
+top_bw_change and top_bw_overwrite_held run longest, about three to four
+minutes each on a loaded machine, and the others under about two minutes.
 
 ====================================  ======================================================================
 entries                               what is checked
@@ -163,8 +165,7 @@ top_bw_rate_1pct, _10pct, _50pct      read rate of a partition in hard mode at e
                                       20,000 cycles and at least 50 refills. The fills in it must be at
                                       least 98% of RATE x cycles less two lines and at most RATE x cycles
                                       plus BURST and BW_OVERSHOOT
-top_bw_rate_min                       the same at RATE 1 and BURST 1 over 204,800 cycles (BW-06), a long
-                                      entry of about 205,000 cycles
+top_bw_rate_min                       the same at RATE 1 and BURST 1 over 204,800 cycles (BW-06)
 top_bw_isolation,                     partition B reading new lines at 40% of each port keeps its read
 top_bw_isolation_slice                throughput within 2% of its figure with A idle while A, hard at 10%,
                                       misses continuously, spread over the slices or at a 512-byte stride

@@ -93,6 +93,8 @@ task automatic test_bw_isolation();
   end
   change = 100.0 * (real'(busy_beats) - real'(idle_beats)) / real'(idle_beats);
   $display("%s: B read throughput changed by %.2f%% with A busy", what, change);
+  $display("%s: stash TREADY low with a beat waiting in %0d cycles so far", what,
+           u_stash.stall_cycles);
 
   // Within 2% of the figure with A idle
   if (idle_beats == 0 || change < -2.0 || change > 2.0) begin

@@ -32,7 +32,7 @@ full size.
 
 A test passes when the simulator exits 0 and the log holds "TEST PASSED". An
 entry that fails and is named in dv/known_issues.list is reported without
-failing the run. top_iso_latency is named there.
+failing the run. top_bw_isolation_slice is named there.
 
 2 Tests of this release
 =======================

@@ -28,7 +28,9 @@ runs end at their tenth (``ERROR_LIMIT`` of the Makefile).
 Most top-level entries run the test build (8 x 64). The top_layout_* entries
 run the same testbench on the layout build (2 x 64) through
 dv/tb/hly_tb_layout.f, and the seven entries of dv/tb/hly_tb_full.f run at
-full size.
+full size. Those seven, and the mutant rows whose tests take longest, are
+listed in dv/regress.list and run by ``make regress`` instead of ``make test``
+and ``make mutants``, outside CI.
 
 A test passes when the simulator exits 0 and the log holds "TEST PASSED". An
 entry that fails and is named in dv/known_issues.list is reported without

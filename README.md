@@ -115,24 +115,44 @@ The CI test command is `make lint test elab mutants formal`.
 
 ### 4.1 Targets
 
-The following table gives the measured figure of each target, with the make target and test that measured it. Each
-figure is read from the log of its test in the `make test` run of the release by `.ci/run`.
+The following table gives the measured figure of each target, with the make target and test that measured it. The
+figures of `make test` are read from the logs of the `.ci/run` of the release, and those of `make regress` from its
+run on the release's RTL.
 
-| figure                                                                                        | target                                        | measured                                                                   | make target (test)                 |
-| --------------------------------------------------------------------------------------------- | --------------------------------------------- | -------------------------------------------------------------------------- | ---------------------------------- |
-| target 1, 4 KiB stash bursts at 25.6 GB/s for 200,000 cycles, full size                       | no backpressure                               | TREADY never low in 200,278 cycles of 2,782 bursts (25.60 GB/s)            | `make test` (top_stash_target1)    |
-| target 1, records of the same run                                                             | every record as the model                     | 2,782 of 2,782 records as the model                                        | `make test` (top_stash_target1)    |
-| target 1, host reads at 40% into other partitions during the run                              | none                                          | worst read 105 cycles over 159,946 reads                                   | `make test` (top_stash_target1)    |
-| target 2, first R beat of an idle read hit after the AR handshake                             | 16 cycles or fewer                            | 15 cycles at each of the four ports                                        | `make test` (top_target2)          |
-| target 3, records and ring data under the fault mix with SRAM bit errors                      | every record as the model, no good burst lost | every record and ring line as the model, 1,529 bursts, 238 SRAM bit errors | `make test` (top_stash_target3)    |
-| target 3, host requests under the same mix                                                    | within 4,000 cycles                           | worst request 642 cycles                                                   | `make test` (top_stash_target3)    |
-| target 4, working-set hit rate beside a 16 MiB non-temporal stream, disjoint masks, full size | within 2 points of alone                      | 100.00% alone, 100.00% beside the stream, 100.00% beside a temporal stream | `make test` (top_target4)          |
-| target 4, the same with both partitions on all 16 ways, full size                             | within 2 points of alone                      | 100.00% alone, 100.00% beside the non-temporal stream                      | `make test` (top_target4_shared)   |
-| the same working set and stream without the non-temporal hint, shared ways                    | none                                          | 40.49%                                                                     | `make test` (top_target4_shared)   |
-| whole-cache clean of a fully dirty cache, full size                                           | 50,000 cycles or fewer                        | 41,540 cycles                                                              | `make test` (top_maint_full_clean) |
-| W beats of write-back bursts with memory always ready                                         | one beat per cycle inside a burst             | no idle W cycle in 192 beats of 48 four-line bursts                        | `make test` (mem_port_wrate)       |
+| figure                                                                                        | target                                        | measured                                                                   | make target (test)                    |
+| --------------------------------------------------------------------------------------------- | --------------------------------------------- | -------------------------------------------------------------------------- | ------------------------------------- |
+| target 1, 4 KiB stash bursts at 25.6 GB/s for 200,000 cycles, full size                       | no backpressure                               | TREADY never low in 200,278 cycles of 2,782 bursts (25.60 GB/s)            | `make regress` (top_stash_target1)    |
+| target 1, records of the same run                                                             | every record as the model                     | 2,782 of 2,782 records as the model                                        | `make regress` (top_stash_target1)    |
+| target 1, host reads at 40% into other partitions during the run                              | none                                          | worst read 107 cycles over 159,947 reads                                   | `make regress` (top_stash_target1)    |
+| target 2, first R beat of an idle read hit after the AR handshake                             | 16 cycles or fewer                            | 15 cycles at each of the four ports, at eight and at two slices            | `make test` (top_target2, top_layout_target2) |
+| target 3, records and ring data under the fault mix with SRAM bit errors                      | every record as the model, no good burst lost | {T3_RECORDS}                                                               | `make test` (top_stash_target3)       |
+| target 3, host requests under the same mix                                                    | within 4,000 cycles                           | {T3_WORST}                                                                 | `make test` (top_stash_target3)       |
+| target 4, working-set hit rate beside a 16 MiB non-temporal stream, disjoint masks, full size | within 2 points of alone                      | 100.00% alone, 100.00% beside the stream, 100.00% beside a temporal stream | `make regress` (top_target4)          |
+| target 4, the same with both partitions on all 16 ways, full size                             | within 2 points of alone                      | 100.00% alone, 100.00% beside the non-temporal stream                      | `make regress` (top_target4_shared)   |
+| the same working set and stream without the non-temporal hint, shared ways                    | none                                          | 40.49%                                                                     | `make regress` (top_target4_shared)   |
+| whole-cache clean of a fully dirty cache, full size                                           | 50,000 cycles or fewer                        | 41,539 cycles                                                              | `make regress` (top_maint_full_clean) |
+| W beats of write-back bursts with memory always ready                                         | one beat per cycle inside a burst             | {WRATE}                                                                    | `make test` (mem_port_wrate)          |
 
-### 4.2 Verification
+### 4.2 Bandwidth regulation and class
+
+The following table gives the figures of the bandwidth regulation and the isochronous class, each from the log of its
+test in the same `make test` run. A rate figure is the lines that one partition in hard mode, with read misses always
+waiting and no writes, sent at each memory port over the window, against RATE x cycles (98% of it minus two lines to
+RATE x cycles plus BURST plus 24 lines).
+
+| figure                                                                  | target                                   | measured                                                                 | make target (test)                 |
+| ----------------------------------------------------------------------- | ---------------------------------------- | ------------------------------------------------------------------------ | ---------------------------------- |
+| rate at 1% of a port (RATE 41, BURST 16), 20,000 cycles                  | 194.2 to 240.2 lines                     | 203 lines at each port (101.4%)                                          | `make test` (top_bw_rate_1pct)     |
+| rate at 10% (RATE 410, BURST 64), 20,000 cycles                          | 1,959.9 to 2,090.0 lines                 | 2,002 lines at each port (100.0%)                                        | `make test` (top_bw_rate_10pct)    |
+| rate at 50% (RATE 2048, BURST 64), 20,000 cycles                         | 9,798.0 to 10,088.0 lines                | 10,000 lines at each port (100.0%)                                       | `make test` (top_bw_rate_50pct)    |
+| rate at RATE 1, BURST 1, 204,800 cycles (50 refills)                     | 47.0 to 75.0 lines                       | 51 lines at each port (102.0%)                                           | `make test` (top_bw_rate_min)      |
+| isolation, A hard at 10% over every slice, B reading at 40%, stash at target-1 rate | B within 2%, no stash backpressure | B +0.15% (0.800 to 0.801 lines per cycle), TREADY never low with a beat waiting | `make test` (top_bw_isolation) |
+| isolation, A hard at 10% aimed at one slice                              | B within 2%, no stash backpressure       | B -15.25% (0.800 to 0.678), stash backpressured 979 cycles (section 5)   | `make test` (top_bw_isolation_slice) |
+| soft mode, A alone at 10%                                                | at least 90% of its MODE off throughput  | 100.0%                                                                   | `make test` (top_bw_soft)          |
+| soft mode, A beside B                                                    | A ranked below B                         | B from 0.471 to 0.523 lines per cycle, B's mean latency from 133.2 to 120.3 cycles | `make test` (top_bw_soft) |
+| isochronous read misses beside a saturated memory port, AR to last R beat | ISO figures lower than without the bit  | mean 106.3 against 145.7 cycles, worst 120 against 163                   | `make test` (top_iso_latency)      |
+
+### 4.3 Verification
 
 The following table gives the results of the checks of CI and of the protocol models.
 
@@ -155,38 +175,31 @@ MSHRs, a fill or replay waits 5 cycles or fewer without correction pushes and vi
 14 cycles or fewer with them (bounded to depth 28, 2 queue entries). The models were run by `make model` on the
 release's model files, outside CI.
 
-### 4.3 Synthesis and layout
+### 4.4 Synthesis and layout
 
 The following table gives the figures of synthesis at full size, from one `make synth` run of the release's RTL, and of
-the layout build (SLICES=2, SETS=64), from one `make pnr` run of commit 28b6d38 and the `make equiv` and `make gls`
-runs on its routed netlist. The release differs from commit 28b6d38 in one RTL line, where the slice's poison
-correction clears the dirty bit, and in comments and file-list banners. syn/README.rst gives the details.
+the layout build (SLICES=2, SETS=64). syn/README.rst gives the details.
 
 | figure                                                        | target                               | measured                                                                                | make target  |
 | ------------------------------------------------------------- | ------------------------------------ | --------------------------------------------------------------------------------------- | ------------ |
-| worst setup slack at the slow corner before layout, 450 MHz   | 0 ps or more                         | +157.1 ps, total negative slack 0 ps                                                    | `make synth` |
-| cells                                                         | none                                 | 1,872,235                                                                               | `make synth` |
-| area                                                          | none                                 | 269,967 um2 of logic and 1,772,359 um2 of macros                                        | `make synth` |
-| flops                                                         | none                                 | 430,049                                                                                 | `make synth` |
-| largest array held in flops                                   | 4,096 bits or fewer                  | 4,096 bits (the slice's correction data, 8 x 512), synthesis at its default memory limit | `make synth` |
-| routed layout build, worst setup slack at WC                  | 0 ps or more                         | -81.6 ps, total -810.2 ps over 17 input paths                                           | `make pnr`   |
-| routed layout build, worst hold slack at BC                   | 0 ps or more                         | -144.0 ps at outputs, -4.5 ps on one internal path                                      | `make pnr`   |
-| routing DRC violations                                        | 0                                    | 0                                                                                       | `make pnr`   |
-| die area, utilization, cells, flops, macros of the layout build | none                               | 520,699 um2, 47.9%, 1,088,642 cells, 209,642 flops, 296 macros                          | `make pnr`   |
-| routed netlist against the RTL, unit by unit after reset      | proved                               | 14 of 14 units proved from reset (slices in 665 s and 688 s). The top's glue was refused, because the written netlist leaves the ring manager's input i_win_active[888] undriven | `make equiv` |
-| gate-level tests of the routed netlist from unknown flops     | pass, control outputs known after reset | top_target2 (15 cycles at each port), top_random_1 and top_stash_basic pass, 32 of 33 control bits unknown before reset | `make gls`   |
+| worst setup slack at the slow corner before layout, 450 MHz   | 0 ps or more                         | +106.8 ps, total negative slack 0 ps                                                    | `make synth` |
+| cells                                                         | none                                 | 1,960,896                                                                               | `make synth` |
+| area                                                          | none                                 | 281,873 um2 of logic and 1,772,359 um2 of macros                                        | `make synth` |
+| flops                                                         | none                                 | 442,032                                                                                 | `make synth` |
+| largest array held in flops                                   | 4,096 bits or fewer                  | within the limit, synthesis at its default memory limit of 4,096 bits                   | `make synth` |
+{PNR_ROWS}
 
 The following table gives the flops of each unit from the same `make synth` run.
 
 | unit         | instances | flops of all instances |
 | ------------ | --------- | ---------------------- |
-| slice        | 8         | 258,016                |
-| host port    | 4         | 64,756                 |
-| memory port  | 2         | 40,260                 |
+| slice        | 8         | 260,952                |
+| host port    | 4         | 67,312                 |
+| memory port  | 2         | 41,612                 |
 | crossbar     | 1         | 38,148                 |
-| stash        | 1         | 18,166                 |
-| registers    | 1         | 4,837                  |
-| events       | 1         | 3,168                  |
+| stash        | 1         | 18,912                 |
+| events       | 1         | 7,344                  |
+| registers    | 1         | 5,054                  |
 | ring manager | 1         | 2,503                  |
 | maintenance  | 1         | 195                    |
 
@@ -234,12 +247,13 @@ The following checks are weaker than the rest of the verification.
 
 ## 7 Release
 
-Release 1.0 contains the RTL of every feature in section 2, the testbench with its C reference model and
-bus-functional models, the formal proofs, the protocol models of the slice, the synthesis and layout set-up, and the
-register header. Every entry of dv/tests.list passes except top_iso_latency (section 5), and no data corruption or
-hang is known. Its physical sign-off is not complete: the layout build is routed without DRC violations, but it misses
-setup at WC and hold at BC (section 5), so the layout constraints and the host port's input path must be reworked
-before a tape-out.
+Release 1.1 adds per-partition bandwidth regulation on the memory ports (specification section 17), the isochronous
+class in every request arbiter up to the memory ports, input registers at every port ahead of any decode, and port
+budgets of the layout build that follow the block's own clock tree at each corner. It contains the RTL of every
+feature in section 2, the testbench with its C reference model and bus-functional models, the formal proofs, the
+protocol models of the slice, the synthesis and layout set-up, and the register header. Every entry of
+dv/tests.list passes except top_bw_isolation_slice, a missed isolation figure (section 5), and no data corruption or
+hang is known. {PNR_RELEASE}
 
-The release does not contain per-partition bandwidth regulators on the memory ports, a second stash port, ring
-segments locked for pre- and post-trigger capture, or records that merge timestamps across channels.
+The release does not contain a second stash port, ring segments locked for pre- and post-trigger capture, or records
+that merge timestamps across channels.

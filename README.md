@@ -125,13 +125,13 @@ run on the release's RTL.
 | target 1, records of the same run                                                             | every record as the model                     | 2,782 of 2,782 records as the model                                        | `make regress` (top_stash_target1)    |
 | target 1, host reads at 40% into other partitions during the run                              | none                                          | worst read 107 cycles over 159,947 reads                                   | `make regress` (top_stash_target1)    |
 | target 2, first R beat of an idle read hit after the AR handshake                             | 16 cycles or fewer                            | 15 cycles at each of the four ports, at eight and at two slices            | `make test` (top_target2, top_layout_target2) |
-| target 3, records and ring data under the fault mix with SRAM bit errors                      | every record as the model, no good burst lost | {T3_RECORDS}                                                               | `make test` (top_stash_target3)       |
-| target 3, host requests under the same mix                                                    | within 4,000 cycles                           | {T3_WORST}                                                                 | `make test` (top_stash_target3)       |
+| target 3, records and ring data under the fault mix with SRAM bit errors                      | every record as the model, no good burst lost | every record and ring line as the model, 1,529 bursts, 238 SRAM bit errors                                                               | `make test` (top_stash_target3)       |
+| target 3, host requests under the same mix                                                    | within 4,000 cycles                           | worst request 577 cycles                                                                 | `make test` (top_stash_target3)       |
 | target 4, working-set hit rate beside a 16 MiB non-temporal stream, disjoint masks, full size | within 2 points of alone                      | 100.00% alone, 100.00% beside the stream, 100.00% beside a temporal stream | `make regress` (top_target4)          |
 | target 4, the same with both partitions on all 16 ways, full size                             | within 2 points of alone                      | 100.00% alone, 100.00% beside the non-temporal stream                      | `make regress` (top_target4_shared)   |
 | the same working set and stream without the non-temporal hint, shared ways                    | none                                          | 40.49%                                                                     | `make regress` (top_target4_shared)   |
 | whole-cache clean of a fully dirty cache, full size                                           | 50,000 cycles or fewer                        | 41,539 cycles                                                              | `make regress` (top_maint_full_clean) |
-| W beats of write-back bursts with memory always ready                                         | one beat per cycle inside a burst             | {WRATE}                                                                    | `make test` (mem_port_wrate)          |
+| W beats of write-back bursts with memory always ready                                         | one beat per cycle inside a burst             | no idle W cycle in 192 beats of 48 four-line bursts                                                                    | `make test` (mem_port_wrate)          |
 
 ### 4.2 Bandwidth regulation and class
 

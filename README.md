@@ -154,26 +154,32 @@ RATE x cycles plus BURST plus 24 lines).
 
 ### 4.3 Verification
 
-The following table gives the results of the checks of CI and of the protocol models.
+The following table gives the results of the checks of CI, of `make regress` and of the protocol models.
 
 | figure                                                                       | target                                                | measured                                                         | make target     |
 | ---------------------------------------------------------------------------- | ----------------------------------------------------- | ---------------------------------------------------------------- | --------------- |
-| self-checking tests passing                                                  | all but the known issues                              | 198 of 198 entries                                               | `make test`     |
-| planted test faults killed, proved equivalent or waived                      | at least 80 rows, every row settled, at most 2 waived | 119 of 119 rows, 115 killed, 2 proved equivalent, 2 waived       | `make mutants`  |
-| formal proofs of the tracker, ring pointers, MSHR lists and correction queue | every task proved                                     | every task of the tracker, ring pointer and MSHR jobs proved       | `make formal`   |
-| line coverage of rtl/                                                        | 90%                                                   | 98.9% (3,654 of 3,696)                                           | `make coverage` |
-| branch coverage of rtl/                                                      | 90%                                                   | 97.5% (1,247 of 1,279)                                           | `make coverage` |
-| cover points of the test plan                                                | every point                                           | 36 of 36 hit over the 42 entries of dv/coverage.list             | `make coverage` |
-| message model of the slice miss handling                                     | no error                                              | no error, 1,658,065 states                                       | `make model`    |
-| pipeline model of the slice, eight-entry correction queue                    | no error                                              | no error, 2,556,036 states, every cover point reached            | `make model`    |
+| self-checking tests passing                                                  | all but the known issues                              | 223 of 224 entries, top_bw_isolation_slice failing (section 5)   | `make test`     |
+| full-size tests passing                                                      | all                                                   | 7 of 7 entries                                                   | `make regress`  |
+| planted test faults killed, proved equivalent or waived                      | at least 80 rows, every row settled, at most 2 waived | 136 of 136 rows, 134 killed, 2 waived                            | `make mutants`  |
+| planted test faults of the regress list                                      | every row settled                                     | 6 of 6 rows, 5 killed, 1 proved equivalent                       | `make regress`  |
+| formal proofs of the tracker, ring pointers, MSHR lists, correction queue and bandwidth bucket | every task proved                   | {FORMAL}                                                         | `make formal`   |
+| line coverage of rtl/                                                        | 90%                                                   | {COV_LINES}                                                      | `make coverage` |
+| branch coverage of rtl/                                                      | 90%                                                   | {COV_BRANCHES}                                                   | `make coverage` |
+| cover points of the test plan                                                | every point                                           | {COV_POINTS}                                                     | `make coverage` |
+| message model of the slice miss handling                                     | no error                                              | no error, 1,658,065 states in 79 s                               | `make model`    |
+| pipeline model of the slice, eight-entry correction queue                    | no error                                              | no error, 2,556,036 states in 117 s                              | `make model`    |
 
-The figures of tests, mutants and proofs come from one `.ci/run` of the release, and those of coverage from a `make
-coverage` run after the fix of one race test's wait, which had stopped every run of the coverage build's stash group. The tracker is proved by
-k-induction at depth 8 with windows of 4 and 8, and the ring pointers completely. The MSHR lists and the correction
-queue are proved by k-induction at 4 MSHRs and 2 queue entries and bounded to depth 8 at 32 MSHRs and 8 entries. At 2
-MSHRs, a fill or replay waits 5 cycles or fewer without correction pushes and visits (k-induction at depth 12), and
-14 cycles or fewer with them (bounded to depth 28, 2 queue entries). The models were run by `make model` on the
-release's model files, outside CI.
+The figures of tests, mutants and proofs come from one `.ci/run` of the release's RTL and tests, in which the mutant
+step first failed on three rows whose host-port lines the input register had replaced. Those rows, and one such row
+of the regress list with its proof, left the table, and `make mutants` and `make formal` were run again. The figures
+of the full-size tests and of the regress list's mutant rows come from one `make regress` run of the release's RTL.
+{COV_NOTE} The tracker is proved by k-induction at depth 8 with windows of 4 and 8, and the ring pointers completely.
+The MSHR lists and the correction queue are proved by k-induction at 4 MSHRs and 2 queue entries and bounded to depth
+8 at 32 MSHRs and 8 entries. At 2 MSHRs, a fill or replay waits 5 cycles or fewer without correction pushes and
+visits (k-induction at depth 12), and 14 cycles or fewer with them (bounded to depth 28, 2 queue entries). The
+bandwidth bucket is proved at small widths with refill, saturation at BURST, the floor and the overshoot bound
+(formal/README.rst). The models were run by `make model` on the release's model files, outside CI. They do not
+model the bandwidth holds.
 
 ### 4.4 Synthesis and layout
 
@@ -211,6 +217,7 @@ and dv/known_issues.list names it.
 | issue | reason |
 | ----- | ------ |
 | Partition isolation misses when a partition's misses go to one slice | In top_bw_isolation_slice, partition A is hard-limited to 10% of a port and reads at a 512-byte stride, so every miss goes to slice 0, while partition B reads at 40% of the port and the stash runs target-1 traffic. A stays within its budget (1,283 lines in 15,000 cycles against 1,501.5), so no fill is held and the MSHR cap never acts, yet B's read throughput falls from 0.800 to 0.678 lines per cycle (15.25%, the figure must stay within 2%) and the stash port is backpressured (979 cycles). A takes about half of slice 0's issue slots, because a miss costs its lookup and the fill's tag read, tag write and data write, and the slice's host queue is first in, first out. The regulator bounds memory bandwidth, not a slice's lookup bandwidth. A cap on a partition's held and in-flight MSHRs per slice was tried as a second attempt: B came within 0.4% to 1% of its figure, but the stash port stalled for 2,100 to 2,600 cycles and the 50% rate case fell to 24% to 64% of its RATE, so it was not kept. Issue slots reserved for the stash, and an issue stage that can pass a request whose set is busy, are the likely fix (`make test TESTS=top_bw_isolation_slice`). |
+| CI's processor time is over its budget of about 150 core-minutes | One `.ci/run` of the release on an 8-core machine that was also running a layout, a synthesis and a coverage build took 47 minutes and 214 core-minutes of processor time for lint, test, elab and mutants (the formal step was not reached in that run, and takes about 5). The simulator runs each test on about three threads, and `make test` is most of the time (the stash random entries alone take about a quarter). On a machine of two cores this comes to roughly 110 minutes, close to CI's limit of 120. The full-size tests, coverage and the slowest mutant rows already run in `make regress`. Not measured on a two-core machine. |
 | Equivalence holds after reset only | Every unit job starts from two cycles of reset. Without it the checker found no relation between the registers of slice 0, whose netlist may power up in states the RTL cannot reach. |
 {PNR_ISSUES}
 

@@ -109,8 +109,9 @@ foreach pin [all_registers -clock clk -clock_pins] {
 # Budgets
 # -----------------------------------------------------------------------------
 
-# A port that reaches no unit (a tied output, a path between ports) takes the
-# first unit's flop, as any flop of the balanced tree stands for the far side
+# A port that reaches no unit (an input that nothing reads, a tied output)
+# takes the first unit's flop, as any flop of the balanced tree stands for the
+# far side
 if {[dict size $reference] == 0} {
   error "no flop of a unit is clocked by clk"
 }
@@ -132,7 +133,8 @@ foreach bterm [$block getBTerms] {
   dict lappend groups [list [$bterm getIoType] $unit] $port
 }
 if {[llength $apart] > 0} {
-  puts "port reference of $first_unit for [llength $apart] ports that reach no unit: $apart"
+  puts "port reference of $first_unit for [llength $apart] ports that reach no unit,\
+    such as [lrange $apart 0 7]"
 }
 
 unset_input_delay  -clock soc_clk [delete_from_list [all_inputs] [get_ports {i_clk i_rst_n}]]

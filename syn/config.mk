@@ -71,6 +71,11 @@ export HOLD_SLACK_MARGIN = 20
 export OPENROAD_HIERARCHICAL = 1
 export PRE_FLOORPLAN_TCL     = $(SYN_DIR)/../tools/keep_modules.tcl
 
+# Tie cells keep their fan-out. Where a tie drove a buffer to a unit output,
+# the floorplan's tie repair and buffer removal left that output without a
+# driver in the written netlist, although the layout ties it.
+export SKIP_REPAIR_TIE_FANOUT = 1
+
 # From clock tree synthesis on, the ports are timed from the built tree, and
 # the reset, which placement has buffered by then, joins them
 export PRE_CTS_TCL = $(SYN_DIR)/port_reference.tcl

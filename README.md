@@ -162,7 +162,7 @@ The following table gives the results of the checks of CI, of `make regress` and
 | full-size tests passing                                                      | all                                                   | 7 of 7 entries                                                   | `make regress`  |
 | planted test faults killed, proved equivalent or waived                      | at least 80 rows, every row settled, at most 2 waived | 136 of 136 rows, 134 killed, 2 waived                            | `make mutants`  |
 | planted test faults of the regress list                                      | every row settled                                     | 6 of 6 rows, 5 killed, 1 proved equivalent                       | `make regress`  |
-| formal proofs of the tracker, ring pointers, MSHR lists, correction queue and bandwidth bucket | every task proved                   | {FORMAL}                                                         | `make formal`   |
+| formal proofs of the tracker, ring pointers, MSHR lists, correction queue and bandwidth bucket | every task proved                   | every task of the tracker, ring pointer, MSHR and bucket jobs proved                                                         | `make formal`   |
 | line coverage of rtl/                                                        | 90%                                                   | {COV_LINES}                                                      | `make coverage` |
 | branch coverage of rtl/                                                      | 90%                                                   | {COV_BRANCHES}                                                   | `make coverage` |
 | cover points of the test plan                                                | every point                                           | {COV_POINTS}                                                     | `make coverage` |
@@ -184,7 +184,10 @@ model the bandwidth holds.
 ### 4.4 Synthesis and layout
 
 The following table gives the figures of synthesis at full size, from one `make synth` run of the release's RTL, and of
-the layout build (SLICES=2, SETS=64). syn/README.rst gives the details.
+the layout build (SLICES=2, SETS=64) from one `make pnr` run and the `make equiv` and `make gls` runs on its routed
+netlist. The layout ran on the RTL of commit 0b23f74, which has the input registers and the isochronous class of this
+release but not yet the bandwidth regulation, with the release's constraints and layout settings. syn/README.rst gives
+the details.
 
 | figure                                                        | target                               | measured                                                                                | make target  |
 | ------------------------------------------------------------- | ------------------------------------ | --------------------------------------------------------------------------------------- | ------------ |
@@ -193,7 +196,14 @@ the layout build (SLICES=2, SETS=64). syn/README.rst gives the details.
 | area                                                          | none                                 | 281,873 um2 of logic and 1,772,359 um2 of macros                                        | `make synth` |
 | flops                                                         | none                                 | 442,032                                                                                 | `make synth` |
 | largest array held in flops                                   | 4,096 bits or fewer                  | within the limit, synthesis at its default memory limit of 4,096 bits                   | `make synth` |
-{PNR_ROWS}
+| routed layout build, worst setup slack at WC                  | 0 ps or more                         | +59.0 ps, total negative slack 0 ps                                                     | `make pnr`   |
+| routed layout build, worst hold slack at BC                   | 0 ps or more                         | +4.5 ps (WC hold +18.9 ps, BC setup +853.8 ps)                                          | `make pnr`   |
+| port budgets at WC and BC, from the built tree                | 0 ps or more                         | inputs: setup +260.4 ps WC, hold +4.5 ps BC; outputs: setup +330.1 ps WC, hold +50.4 ps BC | `make pnr` |
+| routing DRC violations                                        | 0                                    | 0                                                                                       | `make pnr`   |
+| die area, utilization, cells, flops, macros of the layout build | none                               | 528,084 um2, 47.7%, 1,103,176 cells, 213,271 flops, 296 macros, 59.8 min, 14.4 GiB      | `make pnr`   |
+| routed netlist against the DEF                                | the same connections                 | 4,276,913 cell pins in both, no net split or joined                                     | `make pnr`   |
+| routed netlist against the RTL, every unit and the top, after reset | proved                         | 8 of 14 units proved (events, a host port, both memory ports, maintenance, ring manager, stash, crossbar). Both slices, three host ports, the registers and the top's glue were refused, because the routed netlist leaves output bits that no other unit reads without a driver (section 5)                                                                                 | `make equiv` |
+| gate-level tests of the routed netlist from unknown flops     | pass, control outputs known after reset | top_target2 (15 cycles at each port), top_random_1 and top_stash_basic pass, 33 of 33 control bits unknown before reset                                                                                | `make gls`   |
 
 The following table gives the flops of each unit from the same `make synth` run.
 
@@ -218,8 +228,9 @@ and dv/known_issues.list names it.
 | ----- | ------ |
 | Partition isolation misses when a partition's misses go to one slice | In top_bw_isolation_slice, partition A is hard-limited to 10% of a port and reads at a 512-byte stride, so every miss goes to slice 0, while partition B reads at 40% of the port and the stash runs target-1 traffic. A stays within its budget (1,283 lines in 15,000 cycles against 1,501.5), so no fill is held and the MSHR cap never acts, yet B's read throughput falls from 0.800 to 0.678 lines per cycle (15.25%, the figure must stay within 2%) and the stash port is backpressured (979 cycles). A takes about half of slice 0's issue slots, because a miss costs its lookup and the fill's tag read, tag write and data write, and the slice's host queue is first in, first out. The regulator bounds memory bandwidth, not a slice's lookup bandwidth. A cap on a partition's held and in-flight MSHRs per slice was tried as a second attempt: B came within 0.4% to 1% of its figure, but the stash port stalled for 2,100 to 2,600 cycles and the 50% rate case fell to 24% to 64% of its RATE, so it was not kept. Issue slots reserved for the stash, and an issue stage that can pass a request whose set is busy, are the likely fix (`make test TESTS=top_bw_isolation_slice`). |
 | CI's processor time is over its budget of about 150 core-minutes | One `.ci/run` of the release on an 8-core machine that was also running a layout, a synthesis and a coverage build took 47 minutes and 214 core-minutes of processor time for lint, test, elab and mutants (the formal step was not reached in that run, and takes about 5). The simulator runs each test on about three threads, and `make test` is most of the time (the stash random entries alone take about a quarter). On a machine of two cores this comes to roughly 110 minutes, close to CI's limit of 120. The full-size tests, coverage and the slowest mutant rows already run in `make regress`. Not measured on a two-core machine. |
+| Six units and the top of the routed netlist are not proved equal to the RTL | The routed netlist leaves some output bits of both slices, three host ports and the registers, and one net of the top's glue, without a driver, and the checker refuses a compared net with no source. The bits seen are ones that no other unit reads in that RTL (for example o_mem_rd[3] and o_unc[3], partition bits that the memory port did not yet use), so the flow removed their logic across the unit border. The netlist has the same connections as the DEF, and the gate-level tests pass on it. The other eight units are proved (`make equiv`). |
 | Equivalence holds after reset only | Every unit job starts from two cycles of reset. Without it the checker found no relation between the registers of slice 0, whose netlist may power up in states the RTL cannot reach. |
-{PNR_ISSUES}
+| The layout, equivalence and gate-level runs are of commit 0b23f74 | That commit has the input registers, the isochronous class and the constraints of this release, but not the bandwidth regulation, which changes 31 RTL files of the slices, memory ports, host ports, registers and top after it. The release's RTL is synthesized at full size (`make synth`, +106.8 ps) but not laid out. |
 
 ## 6 Limits and open checks
 
@@ -260,7 +271,8 @@ budgets of the layout build that follow the block's own clock tree at each corne
 feature in section 2, the testbench with its C reference model and bus-functional models, the formal proofs, the
 protocol models of the slice, the synthesis and layout set-up, and the register header. Every entry of
 dv/tests.list passes except top_bw_isolation_slice, a missed isolation figure (section 5), and no data corruption or
-hang is known. {PNR_RELEASE}
+hang is known. The layout build meets setup at WC and hold at BC with no routing DRC violation on the RTL before the
+bandwidth regulation (section 4.4), and the release's own RTL is not yet laid out.
 
 The release does not contain a second stash port, ring segments locked for pre- and post-trigger capture, or records
 that merge timestamps across channels.

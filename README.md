@@ -163,9 +163,9 @@ The following table gives the results of the checks of CI, of `make regress` and
 | planted test faults killed, proved equivalent or waived                      | at least 80 rows, every row settled, at most 2 waived | 136 of 136 rows, 134 killed, 2 waived                            | `make mutants`  |
 | planted test faults of the regress list                                      | every row settled                                     | 6 of 6 rows, 5 killed, 1 proved equivalent                       | `make regress`  |
 | formal proofs of the tracker, ring pointers, MSHR lists, correction queue and bandwidth bucket | every task proved                   | every task of the tracker, ring pointer, MSHR and bucket jobs proved                                                         | `make formal`   |
-| line coverage of rtl/                                                        | 90%                                                   | {COV_LINES}                                                      | `make coverage` |
-| branch coverage of rtl/                                                      | 90%                                                   | {COV_BRANCHES}                                                   | `make coverage` |
-| cover points of the test plan                                                | every point                                           | {COV_POINTS}                                                     | `make coverage` |
+| line coverage of rtl/                                                        | 90%                                                   | 99.0% (3,827 of 3,864)                                                      | `make coverage` |
+| branch coverage of rtl/                                                      | 90%                                                   | 97.7% (1,301 of 1,332)                                                   | `make coverage` |
+| cover points of the test plan                                                | every point                                           | 36 of 36 hit over the 42 entries of dv/coverage.list                                                     | `make coverage` |
 | message model of the slice miss handling                                     | no error                                              | no error, 1,658,065 states in 79 s                               | `make model`    |
 | pipeline model of the slice, eight-entry correction queue                    | no error                                              | no error, 2,556,036 states in 117 s                              | `make model`    |
 
@@ -173,7 +173,7 @@ The figures of tests, mutants and proofs come from one `.ci/run` of the release'
 step first failed on three rows whose host-port lines the input register had replaced. Those rows, and one such row
 of the regress list with its proof, left the table, and `make mutants` and `make formal` were run again. The figures
 of the full-size tests and of the regress list's mutant rows come from one `make regress` run of the release's RTL.
-{COV_NOTE} The tracker is proved by k-induction at depth 8 with windows of 4 and 8, and the ring pointers completely.
+The coverage figures come from a `make coverage` run of the release's RTL and tests (commit ff56c2f), after a first run inside `make regress` had stopped top_regs on an address in its own check that was fixed after that run. The top_bw_* entries are not in dv/coverage.list, so the figures of the regulator's files come from the other top-level entries. The tracker is proved by k-induction at depth 8 with windows of 4 and 8, and the ring pointers completely.
 The MSHR lists and the correction queue are proved by k-induction at 4 MSHRs and 2 queue entries and bounded to depth
 8 at 32 MSHRs and 8 entries. At 2 MSHRs, a fill or replay waits 5 cycles or fewer without correction pushes and
 visits (k-induction at depth 12), and 14 cycles or fewer with them (bounded to depth 28, 2 queue entries). The

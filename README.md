@@ -227,7 +227,6 @@ and dv/known_issues.list names it.
 | issue | reason |
 | ----- | ------ |
 | Partition isolation misses when a partition's misses go to one slice | In top_bw_isolation_slice, partition A is hard-limited to 10% of a port and reads at a 512-byte stride, so every miss goes to slice 0, while partition B reads at 40% of the port and the stash runs target-1 traffic. A stays within its budget (1,283 lines in 15,000 cycles against 1,501.5), so no fill is held and the MSHR cap never acts, yet B's read throughput falls from 0.800 to 0.678 lines per cycle (15.25%, the figure must stay within 2%) and the stash port is backpressured (979 cycles). A takes about half of slice 0's issue slots, because a miss costs its lookup and the fill's tag read, tag write and data write, and the slice's host queue is first in, first out. The regulator bounds memory bandwidth, not a slice's lookup bandwidth. A cap on a partition's held and in-flight MSHRs per slice was tried as a second attempt: B came within 0.4% to 1% of its figure, but the stash port stalled for 2,100 to 2,600 cycles and the 50% rate case fell to 24% to 64% of its RATE, so it was not kept. Issue slots reserved for the stash, and an issue stage that can pass a request whose set is busy, are the likely fix (`make test TESTS=top_bw_isolation_slice`). |
-| CI's processor time is over its budget of about 150 core-minutes | One `.ci/run` of the release on an 8-core machine that was also running a layout, a synthesis and a coverage build took 47 minutes and 214 core-minutes of processor time for lint, test, elab and mutants (the formal step was not reached in that run, and takes about 5). The simulator runs each test on about three threads, and `make test` is most of the time (the stash random entries alone take about a quarter). On a machine of two cores this comes to roughly 110 minutes, close to CI's limit of 120. The full-size tests, coverage and the slowest mutant rows already run in `make regress`. Not measured on a two-core machine. |
 | Six units and the top of the routed netlist are not proved equal to the RTL | The routed netlist leaves some output bits of both slices, three host ports and the registers, and one net of the top's glue, without a driver, and the checker refuses a compared net with no source. The refusals name bits such as o_mem_rd[3] and o_unc[3], partition bits that the memory port did not read in that RTL, so the flow has likely removed their logic across the unit border. This was not traced further. The netlist has the same connections as the DEF, and the gate-level tests pass on it. The other eight units are proved (`make equiv`). |
 | Equivalence holds after reset only | Every unit job starts from two cycles of reset. Without it the checker found no relation between the registers of slice 0, whose netlist may power up in states the RTL cannot reach. |
 | The layout, equivalence and gate-level runs are of commit 0b23f74 | That commit has the input registers, the isochronous class and the constraints of this release, but not the bandwidth regulation, which changes 31 RTL files of the slices, memory ports, host ports, registers and top after it. The release's RTL is synthesized at full size (`make synth`, +106.8 ps) but not laid out. |
@@ -261,6 +260,7 @@ The following checks are weaker than the rest of the verification.
 | Record-ring watermark interrupt                     | top_stash_rec_wmark reads INT_CAUSE and o_irq at quiet points only, so the cycle in which the cause is set is not checked at the top. |
 | Two-slice build in the RTL testbench                | top_layout_target2, top_layout_random_1 and top_layout_stash_basic run the RTL of the layout build. The maintenance and stash-target tests pick slices 2 to 7 themselves and run at eight slices only. |
 | Bandwidth regulation                                | Each top_bw_* entry runs one seed and one traffic mix. The proof of formal/bw takes the number of reads in flight past the hold from the specification, not from the RTL. host_bw_hold finds the target slice with the package's own slice function. The ISO bit of write-backs is checked only for ISO set on a normal line. |
+| CI's processor time                                 | One `.ci/run` of the release took 47 minutes and 214 core-minutes for lint, test, elab and mutants on an 8-core machine that was also running a layout, a synthesis and a coverage build. Run alone two at a time, top_stash_random_2 and top_stash_policy_drop took 95 and 71 seconds and 7.3 core-minutes together, against 1,287 and 720 seconds in the loaded run, so that figure overstates a quiet run. The budget of about 150 core-minutes and the wall time on two cores are not measured. |
 | Mutants M016 and M022                               | They survive and are waived, with their reasons in dv/mutants/mutants.tsv.                                                                                                                                                                          |
 
 ## 7 Release

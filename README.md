@@ -185,7 +185,7 @@ model the bandwidth holds.
 
 The following table gives the figures of synthesis at full size, from one `make synth` run of the release's RTL, and of
 the layout build (SLICES=2, SETS=64) from one `make pnr` run and the `make equiv` and `make gls` runs on its routed
-netlist. The layout ran on the RTL of commit 0b23f74, which has the input registers and the isochronous class of this
+netlist. The layout run was stopped three times in global routing by the machine's memory limit and resumed from the clock tree database with the same flow call, so it is not one uninterrupted `make pnr`. It ran on the RTL of commit 0b23f74, which has the input registers and the isochronous class of this
 release but not yet the bandwidth regulation, with the release's constraints and layout settings. syn/README.rst gives
 the details.
 
@@ -227,7 +227,7 @@ and dv/known_issues.list names it.
 | issue | reason |
 | ----- | ------ |
 | Partition isolation misses when a partition's misses go to one slice | In top_bw_isolation_slice, partition A is hard-limited to 10% of a port and reads at a 512-byte stride, so every miss goes to slice 0, while partition B reads at 40% of the port and the stash runs target-1 traffic. A stays within its budget (1,283 lines in 15,000 cycles against 1,501.5), so no fill is held and the MSHR cap never acts, yet B's read throughput falls from 0.800 to 0.678 lines per cycle (15.25%, the figure must stay within 2%) and the stash port is backpressured (979 cycles). A takes about half of slice 0's issue slots, because a miss costs its lookup and the fill's tag read, tag write and data write, and the slice's host queue is first in, first out. The regulator bounds memory bandwidth, not a slice's lookup bandwidth. A cap on a partition's held and in-flight MSHRs per slice was tried as a second attempt: B came within 0.4% to 1% of its figure, but the stash port stalled for 2,100 to 2,600 cycles and the 50% rate case fell to 24% to 64% of its RATE, so it was not kept. Issue slots reserved for the stash, and an issue stage that can pass a request whose set is busy, are the likely fix (`make test TESTS=top_bw_isolation_slice`). |
-| Six units and the top of the routed netlist are not proved equal to the RTL | The routed netlist leaves some output bits of both slices, three host ports and the registers, and one net of the top's glue, without a driver, and the checker refuses a compared net with no source. The refusals name bits such as o_mem_rd[3] and o_unc[3], partition bits that the memory port did not read in that RTL, so the flow has likely removed their logic across the unit border. This was not traced further. The netlist has the same connections as the DEF, and the gate-level tests pass on it. The other eight units are proved (`make equiv`). |
+| Six units and the top of the routed netlist are not proved equal to the RTL | The routed netlist leaves some output bits of both slices, three host ports and the registers, and one net of the top's glue, without a driver, and the checker refuses a compared net with no source. In that RTL 1,494 unit output bits are read by no cell outside their unit (535 in the crossbar's o_rsp, 512 in the registers' o_win_shadow), and the layout's repair steps drop their drivers: the inverter of o_win_shadow[380] was traced from placement, where it exists, to the repair after clock tree synthesis, which merged it with its twin. The other refusals were not traced one by one. Dropping unread bits from the unit ports, or keeping their drivers, are the candidate fixes. The netlist has the same connections as the DEF, and the gate-level tests pass on it. The other eight units are proved (`make equiv`). |
 | Equivalence holds after reset only | Every unit job starts from two cycles of reset. Without it the checker found no relation between the registers of slice 0, whose netlist may power up in states the RTL cannot reach. |
 | The layout, equivalence and gate-level runs are of commit 0b23f74 | That commit has the input registers, the isochronous class and the constraints of this release, but not the bandwidth regulation, which changes 31 RTL files of the slices, memory ports, host ports, registers and top after it. The release's RTL is synthesized at full size (`make synth`, +106.8 ps) but not laid out. |
 

@@ -17,3 +17,6 @@ rename ::eliminate_dead_logic ::eliminate_dead_logic_skipped
 proc ::eliminate_dead_logic {args} {
   puts "eliminate_dead_logic skipped: unit outputs keep their drivers"
 }
+
+# Unit outputs that the top does not read keep their drivers
+source [file join [file dirname [file normalize [info script]]] .. syn unit_outputs.tcl]

@@ -57,7 +57,7 @@ it. Each test is an entry of dv/tests.list, and a pattern such as `top_maint_*` 
 | Host ports with FIXED, INCR and WRAP bursts, narrow transfers, 64 reads and 64 writes open      | implemented and tested             | host_bursts_*, top_random_stress, top_rob_full                                               |
 | Reorder buffer, same-ID order across slices, DECERR and SLVERR, early and late WLAST            | implemented and tested             | host_rob, host_errors_*, top_wlast*, top_random_faults                                       |
 | Crossbar with the slice hash and separate queues and credits for host and stash classes         | implemented and tested             | xbar_smoke, top_random_*                                                                     |
-| Isochronous priority                                | top_iso_latency compares host read misses through an ISO window with the same run with the bit clear, at one load (hosts 0 to 2 with 64 reads open each on memory port 0). With 32 reads open per host the means differ by 0.1 cycle. The write-back, write and coalescing arbiters' class order is checked by unit assertions, not by a test of AW order. |
+| Isochronous priority with aging in every request arbiter, up to the memory ports                | implemented and tested             | top_iso_latency, common_arb, xbar_smoke, slice_iso_*, mem_port_iso                           |
 | Slices of 512 sets by 16 ways, 2-bit RRIP within the partition's way mask                       | implemented and tested             | slice_random*, top_partition_masks, top_target4*                                             |
 | Non-temporal hint, insertion at distant re-reference                                            | implemented and tested             | top_target4_shared, top_target4_shared_small                                                 |
 | 32 MSHRs per slice with secondary misses in per-line order, 8 kept for host reads               | implemented and tested             | slice_collide_*, slice_mshr_full, slice_pend_full, `make formal`                             |
@@ -116,8 +116,8 @@ The CI test command is `make lint test elab mutants formal`.
 ### 4.1 Targets
 
 The following table gives the measured figure of each target, with the make target and test that measured it. The
-figures of `make test` are read from the logs of the `.ci/run` of the release, and those of `make regress` from its
-run on the release's RTL.
+figures of `make test` are read from the logs of the `.ci/run` of commit b3054b0, and those of `make regress` from its
+run on commit 35011ed. Both commits hold the release's RTL.
 
 | figure                                                                                        | target                                        | measured                                                                   | make target (test)                    |
 | --------------------------------------------------------------------------------------------- | --------------------------------------------- | -------------------------------------------------------------------------- | ------------------------------------- |
@@ -138,7 +138,8 @@ run on the release's RTL.
 The following table gives the figures of the bandwidth regulation and the isochronous class, each from the log of its
 test in the same `make test` run. A rate figure is the lines that one partition in hard mode, with read misses always
 waiting and no writes, sent at each memory port over the window, against RATE x cycles (98% of it minus two lines to
-RATE x cycles plus BURST plus 24 lines).
+RATE x cycles plus BURST plus 24 lines). The stash stall count of top_bw_isolation_slice comes from a later run of that
+entry alone on the same RTL (`make test TESTS=top_bw_isolation_slice`), because the CI run's log does not print it.
 
 | figure                                                                  | target                                   | measured                                                                 | make target (test)                 |
 | ----------------------------------------------------------------------- | ---------------------------------------- | ------------------------------------------------------------------------ | ---------------------------------- |
@@ -169,17 +170,22 @@ The following table gives the results of the checks of CI, of `make regress` and
 | message model of the slice miss handling                                     | no error                                              | no error, 1,658,065 states in 79 s                               | `make model`    |
 | pipeline model of the slice, eight-entry correction queue                    | no error                                              | no error, 2,556,036 states in 117 s                              | `make model`    |
 
-The figures of tests, mutants and proofs come from one `.ci/run` of the release's RTL and tests, in which the mutant
-step first failed on three rows whose host-port lines the input register had replaced. Those rows, and one such row
-of the regress list with its proof, left the table, and `make mutants` and `make formal` were run again. The figures
-of the full-size tests and of the regress list's mutant rows come from one `make regress` run of the release's RTL.
-The coverage figures come from a `make coverage` run of the release's RTL and tests (commit ff56c2f), after a first run inside `make regress` had stopped top_regs on an address in its own check that was fixed after that run. The top_bw_* entries are not in dv/coverage.list, so the figures of the regulator's files come from the other top-level entries. The tracker is proved by k-induction at depth 8 with windows of 4 and 8, and the ring pointers completely.
-The MSHR lists and the correction queue are proved by k-induction at 4 MSHRs and 2 queue entries and bounded to depth
-8 at 32 MSHRs and 8 entries. At 2 MSHRs, a fill or replay waits 5 cycles or fewer without correction pushes and
-visits (k-induction at depth 12), and 14 cycles or fewer with them (bounded to depth 28, 2 queue entries). The
-bandwidth bucket is proved at small widths with refill, saturation at BURST, the floor and the overshoot bound
-(formal/README.rst). The models were run by `make model` on the release's model files, outside CI. They do not
-model the bandwidth holds.
+The figures of tests, mutants and proofs come from one `.ci/run` of commit b3054b0, in which the mutant step first
+failed on three rows whose host-port lines the input register had replaced. Those rows left the table, and
+`make mutants` and `make formal` were run again on commit 10a5881. The figures of the full-size tests and of the
+regress list's mutant rows come from one `make regress` run of commit 35011ed, in which row M004 failed for the same
+reason. That row left the regress list with its proof in commit ff56c2f, and the other six rows were not run again.
+The coverage figures come from a `make coverage` run of commit ff56c2f, after the coverage step of that `make regress`
+run had stopped top_regs on an address in its own check, which was fixed after that run. The top_bw_* entries are not
+in dv/coverage.list, so the figures of the regulator's files come from the other top-level entries.
+
+The tracker is proved by k-induction at depth 8 with windows of 4 and 8, and the ring pointers completely. The MSHR
+lists and the correction queue are proved by k-induction at 4 MSHRs and 2 queue entries and bounded to depth 8 at 32
+MSHRs and 8 entries. At 2 MSHRs, a fill or replay waits 5 cycles or fewer without correction pushes and visits
+(k-induction at depth 12), and 14 cycles or fewer with them (bounded to depth 28, 2 queue entries). The bandwidth
+bucket is proved at small widths with refill, saturation at BURST, the floor and the overshoot bound (Formal proofs,
+section 4). The models were run by `make model` outside CI, on model files unchanged since commit 7859122. They do
+not model the bandwidth holds.
 
 ### 4.4 Synthesis and layout
 
@@ -253,14 +259,14 @@ The following checks are weaker than the rest of the verification.
 | Record-ring enable racing bursts (RC-3)             | top_race_record_enable never changes REC_SIZE, so the rule that REC_PROD keeps the size of the grant is checked in ring_mgr_size_hold only.                                                                                                          |
 | Consumer write in the cycle of an overwrite move    | top_race_cons_move finds the move cycle from earlier writes and assumes that identical bursts into an identically full ring move in the same cycle.                                                                                                  |
 | Error-log order of two sources in one cycle         | top_race_errlog_two takes the cycle in which a DECERR sets its INT_CAUSE bit as the cycle it reaches the log, which the specification states for the refused consumer write only.                                                                    |
-| MSHR progress bound                                 | Proved by k-induction (wait of 5 cycles or fewer) without correction pushes and visits, and only bounded (depth 28, wait of 14 cycles or fewer) with them, at 2 MSHRs and 2 queue entries. The proof models the issue stage's offer rule itself (formal/README.rst). |
+| MSHR progress bound                                 | Proved by k-induction (wait of 5 cycles or fewer) without correction pushes and visits, and only bounded (depth 28, wait of 14 cycles or fewer) with them, at 2 MSHRs (2 queue entries in the bounded case). The proof models the issue stage's offer rule itself (Formal proofs, section 2). |
 | Offer rule of the slice's issue stage               | slice_offer_wait bounds the cycles that a ready fill or replay spends behind requests and visits (0 in the specification, 14 to 35 with the rule removed by mutant M401). The whole wait of a fill is not bounded by a test, because a bound from the design's rules comes to hundreds of cycles. |
 | Progress of the slice models                        | The liveness pass (`make model MODEL_SET=CHECK_ENDS=true MODEL_TIME=1200`) finds no error but runs outside `make model`, and shows only that every run can end.                                                                                       |
 | Isochronous priority                                | top_iso_latency compares host read misses through an ISO window with the same run with the bit clear, at one load (hosts 0 to 2 with 64 reads open each on memory port 0). With 32 reads open per host the means differ by 0.1 cycle. The write-back, write and coalescing arbiters' class order is checked by unit assertions, not by a test of AW order. |
 | Record-ring watermark interrupt                     | top_stash_rec_wmark reads INT_CAUSE and o_irq at quiet points only, so the cycle in which the cause is set is not checked at the top. |
 | Two-slice build in the RTL testbench                | top_layout_target2, top_layout_random_1 and top_layout_stash_basic run the RTL of the layout build. The maintenance and stash-target tests pick slices 2 to 7 themselves and run at eight slices only. |
 | Bandwidth regulation                                | Each top_bw_* entry runs one seed and one traffic mix. The proof of formal/bw takes the number of reads in flight past the hold from the specification, not from the RTL. host_bw_hold finds the target slice with the package's own slice function. The ISO bit of write-backs is checked only for ISO set on a normal line. |
-| CI's processor time                                 | One `.ci/run` of the release took 47 minutes and 214 core-minutes for lint, test, elab and mutants on an 8-core machine that was also running a layout, a synthesis and a coverage build. Run alone two at a time, top_stash_random_2 and top_stash_policy_drop took 95 and 71 seconds and 7.3 core-minutes together, against 1,287 and 720 seconds in the loaded run, so that figure overstates a quiet run. The budget of about 150 core-minutes and the wall time on two cores are not measured. |
+| CI's processor time                                 | One `.ci/run` of the release (commit b3054b0) took 47 minutes and 214 core-minutes for lint, test, elab and mutants on an 8-core machine that was also running a layout, a synthesis and a coverage build. Run alone two at a time, top_stash_random_2 and top_stash_policy_drop took 95 and 71 seconds and 7.3 core-minutes together, against 1,287 and 720 seconds in the loaded run, so that figure overstates a quiet run. The budget of about 150 core-minutes and the wall time on two cores are not measured. |
 | Mutants M016 and M022                               | They survive and are waived, with their reasons in dv/mutants/mutants.tsv.                                                                                                                                                                          |
 
 ## 7 Release

@@ -45,17 +45,18 @@ compare memory with the model for every written line after a whole-cache
 clean, and check every memory write's bytes against the values the model
 says were written to them. Every top_bw_* entry ends with the block idle and
 compares MEM_RD_LINES and MEM_WR_LINES of every partition and port with the
-lines counted at the memory ports since reset. Among them, top_bw_soft,
-top_bw_change and top_bw_overwrite_held run longest, about three to four
-minutes each on a loaded machine, and the others under about two minutes.
+lines counted at the memory ports since reset. In the ``make test`` run of
+commit b3054b0, on a loaded machine, they took 21 to 286 seconds each, and
+top_bw_random_2, top_bw_rate_min and top_bw_change took longest.
 
 ====================================  ======================================================================
 entries                               what is checked
 ====================================  ======================================================================
-common_*                              FIFOs, credits, the arbiter (with its age bound) and the RAM wrappers
-                                      against plain models, including the register-file shapes of the
-                                      memory port's slot lines and the stash line queue, and the
-                                      register-file FIFO full, empty and at one entry per cycle
+common_*                              FIFOs, credits, the arbiter (with its age bound, its isochronous and
+                                      lowest groups) and the RAM wrappers against plain models, including
+                                      the register-file shapes of the memory port's slot lines and the
+                                      stash line queue, and the register-file FIFO full, empty and at one
+                                      entry per cycle
 regs_unit, regs_events                register map, access rules and event counters of the register unit
 top_regs, top_regs_channels           every register through APB against the specification's tables,
                                       PSLVERR on unmapped, read-only and refused writes
@@ -100,7 +101,9 @@ top_maint_*                           every maintenance operation and scope unde
                                       reset during a walk, PART_OCC after tags lost beside a walk drop
                                       and beside a lookup from another partition (WK-7)
 host_*                                the host port alone: bursts of every type and size, ID order, full
-                                      reorder buffer, errors, line ops, uncached pieces, commit hold, reset
+                                      reorder buffer, errors, line ops, uncached pieces, commit hold of an
+                                      address in the input register, reset, and the read hold and at-cap
+                                      hold of the regulator (host_bw_hold)
 xbar_smoke                            crossbar hash, per-path order, both classes, two-cycle latency
 mem_*                                 memory port: full ID pools, coalescing, read and write errors,
                                       uncached order, isochronous reads taken ahead of waiting normal
@@ -110,7 +113,11 @@ mem_*                                 memory port: full ID pools, coalescing, re
                                       and no idle W cycle inside a burst while WREADY is high (every
                                       test, with a full-rate run in mem_port_wrate)
 slice_*                               the slice alone: random ops, collisions, full MSHR, pending and
-                                      write-back pools, ECC in data, tag and state, the review cases
+                                      write-back pools, ECC in data, tag and state, the review cases, the
+                                      isochronous class of sends and write-backs (slice_iso_*), the issue
+                                      stage's offer rule (slice_offer_wait), and the read holds, exemptions,
+                                      lowest group and at-cap bits of the regulator (slice_rd_*,
+                                      slice_bw_low, slice_at_cap)
 slice_arrays                          SECDED codecs and the slice arrays against plain models
 track_random_*, track_directed        the sequence tracker alone against a model of section 10.2:
                                       interleaved streams with reorder, duplicates, gaps, wrap,
@@ -134,10 +141,11 @@ top_rob_full                          single-beat reads with RREADY held low on 
                                       port must take 64 reads before it stops ARREADY
 top_stash_wrap_cons_*, _rec_full,     a burst that wraps the ring end with the consumer in the same line,
 _bp_commit, _consume_race,            a full record ring beside a commit (SR-4), a burst waiting for
-_full_rate, _long_burst, _tracker     backpressure space while its window is committed (DR-03), consume
-                                      reads racing the producer, back-to-back bursts at the port rate
+_full_rate, _long_burst, _tracker,    backpressure space while its window is committed (DR-03), consume
+_clean_race, _consume_slverr          reads racing the producer, back-to-back bursts at the port rate
                                       (DR-13), received-length saturation, the tracker's corner cases
-                                      through the port (SR-5)
+                                      through the port (SR-5), a range clean racing a stash into the same
+                                      ring, and an SLVERR on the write-back of a line being consumed
 top_stash_target1, top_stash_target3  target 1 at full size (TREADY never low for 200,000 cycles beside
                                       host reads at 40%, every record against the model) and target 3
                                       (the fault mix with SRAM bit errors, every record against the
@@ -243,6 +251,10 @@ code left out            reason
 rtl/common/macros        simulation models of the ASAP7 macros, replaced in the netlist
 ```ifndef SYNTHESIS``    assertions and test hooks of simulation builds, absent from
                          the netlist
+macro choice functions   functions of hly_sram_sp and hly_rf_1r1w that choose the macro,
+                         evaluated for parameters only
+row_masks                check matrix function of hly_secded_*, evaluated for a
+                         parameter only
 =======================  ===============================================================
 
 The results are written to build/coverage: coverage.info (lcov),
@@ -308,25 +320,25 @@ taken by each of hosts 0 and 3 with RREADY low.
 4.3 Results
 -----------
 
-The figures below were measured by ``make coverage`` with the 42 entries of
-dv/coverage.list, all of which passed. The following table gives the figures
-per folder.
+The figures below were measured by ``make coverage`` on commit ff56c2f with
+the 42 entries of dv/coverage.list, all of which passed. The following table
+gives the figures per folder.
 
 ===========  =================  =================
 folder       lines              branches
 ===========  =================  =================
-rtl/common   183/188 (97.3%)    73/79 (92.4%)
-rtl/host     649/649 (100%)     230/230 (100%)
-rtl/maint    73/74 (98.6%)      17/18 (94.4%)
-rtl/mem      381/381 (100%)     160/161 (99.4%)
+rtl/common   188/193 (97.4%)    77/83 (92.8%)
+rtl/host     674/674 (100%)     234/234 (100%)
+rtl/maint    68/69 (98.6%)      17/18 (94.4%)
+rtl/mem      437/437 (100%)     180/183 (98.4%)
 rtl/pkg      11/11 (100%)       1/2 (50.0%)
-rtl/regs     476/480 (99.2%)    185/188 (98.4%)
+rtl/regs     499/503 (99.2%)    198/201 (98.5%)
 rtl/ring     195/195 (100%)     65/66 (98.5%)
-rtl/slice    1183/1211 (97.7%)  335/348 (96.3%)
-rtl/stash    441/441 (100%)     166/167 (99.4%)
+rtl/slice    1248/1275 (97.9%)  348/362 (96.1%)
+rtl/stash    454/454 (100%)     172/173 (99.4%)
 rtl/top      4/4 (100%)         0/0
 rtl/xbar     49/49 (100%)       9/10 (90.0%)
-total        3645/3683 (99.0%)  1241/1269 (97.8%)
+total        3827/3864 (99.0%)  1301/1332 (97.7%)
 ===========  =================  =================
 
 Both totals meet the target, and all 36 cover points of section 4.2 are hit.

@@ -10,13 +10,17 @@ Henley-LLC design review
 ========
 
 The architecture plan was reviewed against the requirements before design
-work began. Each reviewer worked concrete cases through the plan step by step
+work began. Concrete cases were worked through the plan step by step
 (operations that meet on one state, full queues, errors and resets in the
-middle of an operation) and recomputed its budgets. Only faults that could be
-shown with a failing case were kept. A second review of the plan added the
-cases of section 3, and the protocol models added those of section 4. Every
-fix is part of the specification. The tests named below are entries of
-dv/tests.list and run under make test.
+middle of an operation), and its budgets were recomputed. Only faults that
+could be shown with a failing case were kept. A second review of the plan
+added the cases of section 3, and the protocol models added those of
+section 4. The findings of sections 5 and 6 come from reading the RTL, and
+those of section 7 from a review of the bandwidth regulation before its RTL
+was written. Every fix is part of the specification. The tests named below
+are entries of dv/tests.list and run under make test, except the full-size
+entries of dv/regress.list (top_stash_target1 here), which run under make
+regress.
 
 2 First review
 ==============
@@ -194,7 +198,7 @@ each.
 =======================
 
 The following table gives the counterexamples of the slice models
-(doc/slice_model.rst, section 6) and their tests.
+(Henley-LLC slice miss handling models, section 6) and their tests.
 
 .. list-table::
    :header-rows: 1
@@ -316,7 +320,8 @@ failed before its fix, except WK-8, whose fault no simulation showed.
 The following table gives the races between register writes and stash
 traffic, which were worked through cycle by cycle on the register block, the
 ring manager and the stash. Each rule is stated in sections 10.7 and 10.8 of
-the specification, and top_race_random mixes every race under random traffic.
+the specification, and the top_race_random_* entries mix every race under
+random traffic.
 
 .. list-table::
    :header-rows: 1
@@ -398,10 +403,10 @@ the specification, and top_race_random mixes every race under random traffic.
 =============================
 
 The regulator of section 17 of the specification, with the isochronous
-class in every arbiter, was reviewed before its RTL by a reader who had only
-the requirements and the plan. The first plan charged reads and writes to
-one bucket per partition and held the fills of a hard-limited partition in
-their MSHRs without further limit. The following table gives each finding,
+class in every arbiter, was reviewed before its RTL against the requirements
+and the plan alone. The first plan charged reads and writes to one bucket per
+partition and held the fills of a hard-limited partition in their MSHRs
+without further limit. The following table gives each finding,
 its fix and its test.
 
 .. list-table::

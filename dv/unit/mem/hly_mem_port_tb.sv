@@ -5,6 +5,7 @@
 module hly_mem_port_tb;
   import hly_pkg::*;
   import hly_mem_img_pkg::*;
+  import hly_mem_order_pkg::*;
 
   localparam int unsigned SLICES = TEST_SLICES;
   localparam int unsigned SETS = TEST_SETS;
@@ -162,6 +163,21 @@ module hly_mem_port_tb;
       .o_err          (err)
   );
 
+  // AW alone can be held while W runs. The hold starts only when the memory
+  // has no AW on offer, so that an offer is never withdrawn.
+  logic mem_awvalid;
+  logic mem_awready;
+  bit   aw_hold = 1'b0;
+  logic aw_closed;
+
+  assign mem_awvalid = awvalid && !aw_closed;
+  assign awready     = mem_awready && !aw_closed;
+
+  always @(posedge clk) begin
+    if (!rst_n) aw_closed <= 1'b0;
+    else aw_closed <= aw_hold && (aw_closed || !mem_awvalid || mem_awready);
+  end
+
   hly_mem_bfm #(
       .ID_W   (MEM_ID_W),
       .DATA_W (MEM_DATA_W),
@@ -170,8 +186,8 @@ module hly_mem_port_tb;
   ) u_mem (
       .i_clk    (clk),
       .i_rst_n  (rst_n),
-      .i_awvalid(awvalid),
-      .o_awready(awready),
+      .i_awvalid(mem_awvalid),
+      .o_awready(mem_awready),
       .i_awid   (awid),
       .i_awaddr (awaddr),
       .i_awlen  (awlen),
@@ -279,6 +295,36 @@ module hly_mem_port_tb;
   err_rec_t err_required[$];
   err_rec_t err_allowed[$];
   err_rec_t err_seen[$];
+
+  // ==========================================================================
+  // Service order: requests as the arbiters see them
+  // ==========================================================================
+
+  localparam int unsigned SLOTS = 8;
+  localparam int unsigned ORDER_DEPTH = 2;
+  localparam int unsigned ORDER_LAG = 2;
+  localparam int unsigned SETTLE_EXTRA = 32;
+  localparam int unsigned QUIET_CYCLES = 8;
+  localparam int unsigned ID_MARGIN = 4;
+
+  order_ref wr_order = new("write", ORDER_DEPTH, ORDER_LAG);
+  order_ref rd_order = new("read", ORDER_DEPTH, ORDER_LAG);
+
+  int next_handle = 0;
+  int wb_handle[la_t];
+  longint wb_calm[int];
+  bit wb_settled[int];
+  int block_key[la_t];
+  int block_alive[la_t];
+  int fill_handle[la_t];
+  int fill_wait[SERVED][$];
+  int unc_handles[UNC_STREAMS][$];
+  bit unc_handle_write[int];
+  bit unc_shown[UNC_STREAMS];
+  longint unc_rd_busy_at[UNC_STREAMS];
+  longint unc_wr_busy_at[UNC_STREAMS];
+  int wb_bursts_out = 0;
+  int fill_lines_out = 0;
 
   // ==========================================================================
   // Slice and stream drivers
@@ -586,6 +632,7 @@ module hly_mem_port_tb;
            ));
     end
     ack_expect[s].delete(id);
+    order_wb_retire(op.la);
     wb_line_slice.delete(op.la);
     wb_line_id.delete(op.la);
     line_busy.delete(op.la);
@@ -758,6 +805,7 @@ module hly_mem_port_tb;
                ));
         end
         note_unc_id(u, int'(arid));
+        order_piece_issue(u, 1'b0);
         unc_rd_outstanding[u]++;
         charge_rd(op.req.part);
         txn.uncached = 1'b1;
@@ -777,6 +825,7 @@ module hly_mem_port_tb;
            ));
       return;
     end
+    order_fill_issue();
     for (int beat = 0; beat <= int'(arlen); beat++) begin
       la = la_t'(araddr >> LINE_OFF_W) + la_t'(beat);
       if (!fill_line_slice.exists(la)) begin
@@ -825,6 +874,7 @@ module hly_mem_port_tb;
           w_expected.push_back(beat);
         end
         exp_wr_lines[op.req.part]++;
+        order_piece_issue(u, 1'b1);
         note_unc_id(u, int'(awid));
         unc_wr_outstanding[u]++;
         txn.uncached = 1'b1;
@@ -851,6 +901,7 @@ module hly_mem_port_tb;
       end
       return;
     end
+    order_wb_issue();
     for (int n = 0; n <= int'(awlen); n++) begin
       la = la_t'(awaddr >> LINE_OFF_W) + la_t'(n);
       beat.hole = 1'b1;
@@ -929,10 +980,12 @@ module hly_mem_port_tb;
         fail($sformatf("read charges %b, expected %b after the last AR", bw_evt.rd, rd_evt_expect));
       end
       rd_evt_expect = '0;
+      order_step();
 
       // A piece may reach AXI in the cycle it is taken, so take it first
       for (int u = 0; u < UNC_STREAMS; u++) begin
         if (unc_valid[u] && unc_ready[u]) begin
+          unc_shown[u] = 1'b0;
           if (!unc_early[u]) unc_issue[u].push_back(unc_accepted[u][0]);
           unc_early[u] = 1'b0;
           unc_answer[u].push_back(unc_accepted[u].pop_front());
@@ -952,6 +1005,7 @@ module hly_mem_port_tb;
         if (rd_inflight.exists(int'(rid)) && rd_inflight[int'(rid)].size() != 0) begin
           txn = rd_inflight[int'(rid)].pop_front();
           if (txn.uncached) unc_rd_outstanding[txn.stream]--;
+          else fill_lines_out -= txn.beats;
         end
         rd_in_flight--;
       end
@@ -959,6 +1013,7 @@ module hly_mem_port_tb;
         if (wr_inflight.exists(int'(bid)) && wr_inflight[int'(bid)].size() != 0) begin
           txn = wr_inflight[int'(bid)].pop_front();
           if (txn.uncached) unc_wr_outstanding[txn.stream]--;
+          else wb_bursts_out--;
         end
         wr_in_flight--;
       end
@@ -1678,6 +1733,8 @@ module hly_mem_port_tb;
     $display("bw: done at cycle %0d", cycle);
   endtask
 
+  `include "hly_mem_port_tb_order.svh"
+
   // Phases to run, from +PHASES=name,name (all by default)
   string phases;
   bit mem_errors;
@@ -1781,6 +1838,8 @@ module hly_mem_port_tb;
 
     if (!$value$plusargs("PHASES=%s", phases)) phases = "all";
     mem_errors = !$test$plusargs("NO_MEM_ERRORS");
+    wr_order.trace = $test$plusargs("ORDER_TRACE");
+    rd_order.trace = $test$plusargs("ORDER_TRACE");
     if (run_phase("basic")) phase_basic();
     if (run_phase("coalesce")) phase_coalesce();
     if (run_phase("wrate")) phase_wrate();
@@ -1791,6 +1850,11 @@ module hly_mem_port_tb;
     if (run_phase("storm")) phase_storm();
     if (run_phase("iso")) phase_iso();
     if (run_phase("bw")) phase_bw();
+    if (run_phase("aw_class")) phase_aw_class();
+    if (run_phase("aw_budget")) phase_aw_budget();
+    if (run_phase("aw_age")) phase_aw_age();
+    if (run_phase("ar_order")) phase_ar_order();
+    if (run_phase("order_mix")) phase_order_mix(400);
 
     check_errors_logged();
     check_image();
@@ -1799,6 +1863,8 @@ module hly_mem_port_tb;
         "AXI: %0d read bursts, %0d write bursts of %0d beats, %0d reads and %0d writes at most in flight",
         ar_bursts, aw_bursts, aw_beats_total, ar_max_in_flight, aw_max_in_flight);
     u_mem.print_stats();
+    wr_order.report();
+    rd_order.report();
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED: %0d errors", errors);
     $finish;

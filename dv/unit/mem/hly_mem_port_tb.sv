@@ -1853,6 +1853,7 @@ module hly_mem_port_tb;
     if (run_phase("aw_class")) phase_aw_class();
     if (run_phase("aw_budget")) phase_aw_budget();
     if (run_phase("aw_age")) phase_aw_age();
+    if (run_phase("slot_entry")) phase_slot_entry();
     if (run_phase("ar_order")) phase_ar_order();
     if (run_phase("order_mix")) phase_order_mix(400);
 

@@ -427,6 +427,125 @@
     $display("aw_age: done at cycle %0d", cycle);
   endtask
 
+  // Lines taken from each slice, and the cycle of the last one
+  int unsigned wr_takes  [SERVED];
+  longint      wr_take_at[SERVED];
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      for (int s = 0; s < SERVED; s++) begin
+        if (wr_valid[s] && wr_ready[s]) begin
+          wr_takes[s]++;
+          wr_take_at[s] = cycle;
+        end
+      end
+    end
+  end
+
+  // Classes 0 to 3: normal, iso, low, iso low
+  function automatic group_e class_group(int cls);
+    return group_of(cls % 2 == 1, cls >= 2, 1'b0);
+  endfunction
+
+  // Coalescing arbiter. With AW held, ten lines of distinct blocks fill the
+  // eight slots and the two AW queue entries. Then four lines of one class
+  // are offered by each slice, two of which wait in its input queue for a
+  // slot. When AW is released, slots free one at a time, and the cycle in
+  // which a slice's third line is taken shows when its head entered a slot.
+  // Heads must enter in group order. A round in which the input queues did
+  // not hold exactly the two lines each is not judged.
+  task automatic phase_slot_entry();
+    localparam int unsigned ROUNDS = 24;
+    int          cls         [SERVED];
+    int          other;
+    int          waiting;
+    int unsigned base        [SERVED];
+    longint      entered     [SERVED];
+    bit          queues_full;
+    int unsigned judged;
+    int unsigned pairs       [string];
+    group_e      group       [SERVED];
+    string       names       [     4];
+    names  = '{"normal", "iso", "low", "iso low"};
+    judged = 0;
+    order_settings(255);
+    set_bw(LOW_SOFT, BW_SOFT, 0, 1);
+    repeat (4) @(posedge clk);
+    for (int round = 0; round < ROUNDS; round++) begin
+      aw_hold = 1'b1;
+      repeat (4) @(posedge clk);
+      for (int i = 0; i < 10; i++) send_wb(pick_line_of(i % SERVED), '1, random_line(), 1'b0, 0);
+      settle_wait();
+
+      // Classes in a new order every round
+      for (int s = 0; s < SERVED; s++) cls[s] = s;
+      cls.shuffle();
+      for (int s = 0; s < SERVED; s++) begin
+        base[s]  = wr_takes[s];
+        group[s] = class_group(cls[s]);
+        for (int k = 0; k < 4; k++) begin
+          send_wb(pick_line_of(s), '1, random_line(), cls[s] % 2 == 1,
+                  (cls[s] >= 2) ? LOW_SOFT : 1);
+        end
+      end
+      repeat (24) @(posedge clk);
+      queues_full = 1'b1;
+      for (int s = 0; s < SERVED; s++) begin
+        if (wr_takes[s] - base[s] != 2 || !wr_valid[s]) queues_full = 1'b0;
+      end
+
+      aw_hold = 1'b0;
+      for (int s = 0; s < SERVED; s++) entered[s] = -1;
+      waiting = SERVED;
+      for (int waited = 0; waited < 2000 && waiting != 0; waited++) begin
+        @(posedge clk);
+        for (int s = 0; s < SERVED; s++) begin
+          if (entered[s] < 0 && wr_takes[s] - base[s] >= 3) begin
+            entered[s] = wr_take_at[s];
+            waiting--;
+          end
+        end
+      end
+      if (queues_full) begin
+        judged++;
+        for (int s = 0; s < SERVED; s++) begin
+          for (other = 0; other < SERVED; other++) begin
+            if (group[other] <= group[s]) continue;
+            if (entered[other] < 0 || entered[s] < 0 || entered[other] > entered[s]) begin
+              fail($sformatf(
+                   "slot entry, round %0d: %s head of slice %0d entered a slot in cycle %0d, %s head of slice %0d in cycle %0d",
+                   round,
+                   names[cls[s]],
+                   s,
+                   entered[s],
+                   names[cls[other]],
+                   other,
+                   entered[other]
+                   ));
+            end else if (entered[other] < entered[s]) begin
+              string pair = $sformatf("%s over %s", names[cls[other]], names[cls[s]]);
+              pairs[pair] = pairs.exists(pair) ? pairs[pair] + 1 : 1;
+            end
+          end
+        end
+      end
+      wait_drained();
+    end
+    set_bw(LOW_SOFT, BW_OFF, 0, 0);
+    $display("slot_entry: %0d of %0d rounds judged", judged, ROUNDS);
+    foreach (pairs[pair]) $display("slot_entry: cover \"%s\" %0d", pair, pairs[pair]);
+    if (judged < ROUNDS / 2) fail($sformatf("slot_entry: only %0d rounds judged", judged));
+    foreach (names[i]) begin
+      foreach (names[j]) begin
+        string pair = $sformatf("%s over %s", names[i], names[j]);
+        if (class_group(i) > class_group(j) && !pairs.exists(pair)) begin
+          fail($sformatf("slot_entry: cover \"%s\" never hit", pair));
+        end
+      end
+    end
+    $display("slot_entry: done at cycle %0d", cycle);
+  endtask
+
   // The read arbiter: the head read of every slice and read pieces of both
   // classes wait while AR is stalled, then go out at full or partial rate.
   // Later rounds let one over-budget read age behind the stall while fresh

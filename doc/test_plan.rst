@@ -39,7 +39,7 @@ failing the run. top_bw_isolation_slice is named there.
 2 Tests of this release
 =======================
 
-The following table groups the 231 entries of dv/tests.list by what they
+The following table groups the 239 entries of dv/tests.list by what they
 check. The top_target4, top_partition_masks and top_maint_* entries also
 compare memory with the model for every written line after a whole-cache
 clean, and check every memory write's bytes against the values the model
@@ -108,7 +108,27 @@ mem_*                                 memory port: full ID pools, coalescing, re
                                       charges against the AXI traffic and over-budget reads ranked last
                                       (mem_port_bw), the bucket wrapper at two widths (mem_bw_bucket),
                                       and no idle W cycle inside a burst while WREADY is high (every
-                                      test, with a full-rate run in mem_port_wrate)
+                                      test, with a full-rate run in mem_port_wrate). Every mem_port
+                                      entry also checks AR and AW order against the class rule
+                                      (section 2.1)
+mem_port_wr_iso                       write-backs and write pieces of both classes held behind AW while
+                                      W runs, then released at full and partial rate, with the pieces
+                                      offered before or after the lines settle and blocks of an
+                                      isochronous and a normal line
+mem_port_wr_low                       the same beside two partitions over their write budgets, with
+                                      isochronous lines among them, blocks of a low and a normal line,
+                                      and the soft partition's wr_low bit switched while requests wait
+mem_port_wr_age                       an over-budget write-back or piece held past an AGE_LIMIT of 40
+                                      behind six normal lines, then released beside fresh normal
+                                      requests, which it must precede
+mem_port_wr_slot_order                the coalescing arbiter: one class per slice at the heads of the
+                                      input queues while every slot is taken, entering the slots in
+                                      group order once AW is released
+mem_port_rd_order                     line reads and read pieces of every class under rd_low behind a
+                                      stalled AR, and an over-budget read aged past AGE_LIMIT
+mem_port_order_1, _2, _3              random fills, write-backs and pieces of every class, two
+                                      partitions over budget, two with budgets and the commit flag
+                                      changing, held and released on three seeds
 slice_*                               the slice alone: random ops, collisions, full MSHR, pending and
                                       write-back pools, ECC in data, tag and state, the review cases
 slice_arrays                          SECDED codecs and the slice arrays against plain models
@@ -195,6 +215,79 @@ top_bw_random_*                       random host traffic in cacheable, uncached
                                       values, every response against the model
 model_unit, bfm_self                  the reference model and the BFMs themselves
 ====================================  ======================================================================
+
+2.1 Service order at the memory ports
+-------------------------------------
+
+The memory-port testbench checks every AR and AW handshake against a
+reference of the class rule of sections 8 and 17.3 of the interface
+specification. The reference sorts a request into the upper group when it is
+aged or isochronous and within its budget, into the lowest group when it is
+over budget and not aged, and into the lower group otherwise. The read side
+holds the line reads and read pieces, and the write side holds the
+write-back slots and write pieces. An issued request is a violation when
+another request was certainly waiting at the arbiter, and certainly in a
+higher group, through every cycle in which the choice could have been made.
+Round robin within a group is not checked, so any member of the group is
+accepted.
+
+The choice falls between the handshake two issues back, because the
+two-entry AR and AW queues are the only storage between an arbiter and its
+channel, and the handshake itself. The following table gives when a request
+counts as certainly waiting. Beyond that the reference allows the arbiter a
+view that is two cycles late, and reads rd_low and wr_low one cycle either
+side.
+
+=====================  =============================================================
+request                certainly waiting while
+=====================  =============================================================
+line read              its slice has offered it, it is the oldest read of that slice
+                       not yet on AR, and at most 59 fills are in flight
+uncached piece         it is the oldest piece of its stream not yet on AXI and the
+                       stream has had nothing of the other direction in flight for
+                       8 cycles
+write-back line        it has been in the port for COALESCE_WAIT + 32 cycles with no
+                       more than eight lines (the slots) alive, no other line of its
+                       block has left on AW without its response, and at most 59
+                       write-back bursts are in flight
+=====================  =============================================================
+
+A slot may hold any subset of its block's waiting lines. A waiting slot is
+therefore ranked by its lowest line alone, unless its lines reached the port
+within two cycles of each other and settled together, and the issued burst is
+ranked with every waiting line of its block. A waiting request is certainly
+aged AGE_LIMIT + 4 cycles after it is certainly waiting, and the issued one
+may be aged from AGE_LIMIT - 2 cycles after the first line of its block
+arrived. Each pair in which the issued request certainly ranked above a
+waiting one is counted by the groups involved and printed at the end of the
+run. A test fails when one of the counts that it names is zero. The
+following table lists those counts.
+
+==========================  ==================================================================
+entry                       counts that must be above zero
+==========================  ==================================================================
+mem_port_wr_iso             iso over normal, write piece over write-back and the reverse, a
+                            slot with an isochronous and a normal line over a lower request
+mem_port_wr_low             normal over low, iso over low, normal over iso low, write piece
+                            over write-back and the reverse, a slot with a low and a normal
+                            line over a low request, a low bit changed while waiting
+mem_port_wr_age             aged low over normal
+mem_port_wr_slot_order      every pair of the four classes in which one group is higher
+mem_port_rd_order           iso over normal, normal over low, iso over low, normal over iso
+                            low, line read over piece and the reverse, aged low over normal
+mem_port_order_*            on writes, the counts of mem_port_wr_iso and mem_port_wr_low but
+                            the low bit change, and on reads those of mem_port_rd_order but
+                            the aged one
+==========================  ==================================================================
+
+The coalescing arbiter is not seen on AW, because a line waits for it only
+while the slots are full. mem_port_wr_slot_order takes every slot and then
+reads the order in which the slice input queues take their next line. The
+judgement leaves out what the margins hide. A slot that has sent part of its
+lines is not judged again until the burst is answered, so the rule that a
+slot stays isochronous while an isochronous line is unsent is checked only
+up to the slot's first burst, and a fault of the arbiters that changes the
+order by fewer cycles than the margins is not seen.
 
 3 Corner cases of the requirements
 ==================================

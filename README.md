@@ -57,7 +57,7 @@ it. Each test is an entry of dv/tests.list, and a pattern such as `top_maint_*` 
 | Host ports with FIXED, INCR and WRAP bursts, narrow transfers, 64 reads and 64 writes open      | implemented and tested             | host_bursts_*, top_random_stress, top_rob_full                                               |
 | Reorder buffer, same-ID order across slices, DECERR and SLVERR, early and late WLAST            | implemented and tested             | host_rob, host_errors_*, top_wlast*, top_random_faults                                       |
 | Crossbar with the slice hash and separate queues and credits for host and stash classes         | implemented and tested             | xbar_smoke, top_random_*                                                                     |
-| Isochronous priority                                | top_iso_latency compares host read misses through an ISO window with the same run with the bit clear, at one load (hosts 0 to 2 with 64 reads open each on memory port 0). With 32 reads open per host the means differ by 0.1 cycle. The write-back, write and coalescing arbiters' class order is checked by unit assertions, not by a test of AW order. |
+| Isochronous priority                                | top_iso_latency compares host read misses through an ISO window with the same run with the bit clear, at one load (hosts 0 to 2 with 64 reads open each on memory port 0). With 32 reads open per host the means differ by 0.1 cycle. The memory port's write and coalescing arbiters are checked on AW and at the slice input queues against a reference of the class rule (mem_port_wr_*, mem_port_order_*, test plan section 2.1), and the slice's write-back buffer issue order by unit assertions only. |
 | Slices of 512 sets by 16 ways, 2-bit RRIP within the partition's way mask                       | implemented and tested             | slice_random*, top_partition_masks, top_target4*                                             |
 | Non-temporal hint, insertion at distant re-reference                                            | implemented and tested             | top_target4_shared, top_target4_shared_small                                                 |
 | 32 MSHRs per slice with secondary misses in per-line order, 8 kept for host reads               | implemented and tested             | slice_collide_*, slice_mshr_full, slice_pend_full, `make formal`                             |
@@ -81,7 +81,7 @@ it. Each test is an entry of dv/tests.list, and a pattern such as `top_maint_*` 
 | Every port's data inputs registered before decode, commit hold of an address in the register    | implemented and tested             | host_commit_register, host_commit_*, top_commit_wait, stash_rx_*, regs_unit, top_regs        |
 | Bandwidth regulation: read and write buckets per partition and memory port, off, soft and hard  | implemented and tested             | mem_bw_bucket, mem_port_bw, top_bw_rate_*, top_bw_soft, top_bw_change, top_bw_random_*, `make formal` |
 | Hard read holds at the MSHRs and uncached streams, exemptions, no hold while a commit is pending | implemented and tested             | slice_rd_hold, slice_rd_exempt, host_bw_hold, top_bw_overwrite_held, top_bw_commit_held      |
-| Lowest group for over-budget reads and write-backs in the slice and memory-port arbiters         | implemented and tested             | common_arb, slice_bw_low, mem_port_bw, top_bw_soft, top_bw_ring_writeback                    |
+| Lowest group for over-budget reads and write-backs in the slice and memory-port arbiters         | implemented and tested             | common_arb, slice_bw_low, mem_port_bw, mem_port_wr_low, mem_port_wr_age, mem_port_rd_order, top_bw_soft, top_bw_ring_writeback |
 | MSHR cap of held fills per partition and slice, at-cap hold at the host ports                   | implemented, one case misses (section 5) | slice_at_cap, host_bw_hold, top_bw_isolation, top_bw_isolation_slice                   |
 | BW_CTRL registers with refused settings, read and write line counters per partition and port    | implemented and tested             | regs_unit, regs_events, top_regs, top_regs_header, top_bw_unc_narrow, top_bw_*               |
 
@@ -256,7 +256,7 @@ The following checks are weaker than the rest of the verification.
 | MSHR progress bound                                 | Proved by k-induction (wait of 5 cycles or fewer) without correction pushes and visits, and only bounded (depth 28, wait of 14 cycles or fewer) with them, at 2 MSHRs and 2 queue entries. The proof models the issue stage's offer rule itself (formal/README.rst). |
 | Offer rule of the slice's issue stage               | slice_offer_wait bounds the cycles that a ready fill or replay spends behind requests and visits (0 in the specification, 14 to 35 with the rule removed by mutant M401). The whole wait of a fill is not bounded by a test, because a bound from the design's rules comes to hundreds of cycles. |
 | Progress of the slice models                        | The liveness pass (`make model MODEL_SET=CHECK_ENDS=true MODEL_TIME=1200`) finds no error but runs outside `make model`, and shows only that every run can end.                                                                                       |
-| Isochronous priority                                | top_iso_latency compares host read misses through an ISO window with the same run with the bit clear, at one load (hosts 0 to 2 with 64 reads open each on memory port 0). With 32 reads open per host the means differ by 0.1 cycle. The write-back, write and coalescing arbiters' class order is checked by unit assertions, not by a test of AW order. |
+| Isochronous priority                                | top_iso_latency compares host read misses through an ISO window with the same run with the bit clear, at one load (hosts 0 to 2 with 64 reads open each on memory port 0). With 32 reads open per host the means differ by 0.1 cycle. The memory port's write and coalescing arbiters are checked on AW and at the slice input queues against a reference of the class rule (mem_port_wr_*, mem_port_order_*, test plan section 2.1), and the slice's write-back buffer issue order by unit assertions only. |
 | Record-ring watermark interrupt                     | top_stash_rec_wmark reads INT_CAUSE and o_irq at quiet points only, so the cycle in which the cause is set is not checked at the top. |
 | Two-slice build in the RTL testbench                | top_layout_target2, top_layout_random_1 and top_layout_stash_basic run the RTL of the layout build. The maintenance and stash-target tests pick slices 2 to 7 themselves and run at eight slices only. |
 | Bandwidth regulation                                | Each top_bw_* entry runs one seed and one traffic mix. The proof of formal/bw takes the number of reads in flight past the hold from the specification, not from the RTL. host_bw_hold finds the target slice with the package's own slice function. The ISO bit of write-backs is checked only for ISO set on a normal line. |

@@ -80,8 +80,9 @@ package hly_mem_order_pkg;
     int unsigned long_windows = 0;
     int unsigned violations = 0;
 
-    // depth: choices that can sit between the arbiter and the channel;
-    // lag: cycles from a request's certain presence to the arbiter's view
+    // Depth counts the choices that can wait between the arbiter and the
+    // channel, and lag the cycles from a request's certain presence to the
+    // arbiter's view of it
     function new(string name, int unsigned depth, int unsigned lag);
       this.name  = name;
       this.depth = depth;

@@ -80,6 +80,10 @@ export SKIP_REPAIR_TIE_FANOUT = 1
 # the reset, which placement has buffered by then, joins them
 export PRE_CTS_TCL = $(SYN_DIR)/port_reference.tcl
 
+# Hold and slew are repaired once more on the extracted routes, because a
+# path that met hold on global routes can miss it once routed
+export POST_DETAIL_ROUTE_TCL = $(SYN_DIR)/../tools/post_route_repair.tcl
+
 # Slack by corner, areas and cell counts for the summary
 export POST_FINAL_REPORT_TCL = $(SYN_DIR)/corner_report.tcl
 

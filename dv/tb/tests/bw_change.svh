@@ -264,7 +264,7 @@ task automatic test_bw_random();
     while (running) begin
       part  = (pick(0, 2) == 0) ? BW_PART_C : (pick(0, 1) == 0 ? BW_PART_A : BW_PART_B);
       value = bw_random_ctrl();
-      reg_write(16'h0C0 + 16'(4 * part), value);
+      bw_write_ctrl(part, value);
       changes++;
       wait_cycles(pick(100, 1500));
     end

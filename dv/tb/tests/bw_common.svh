@@ -46,6 +46,30 @@ localparam int BW_RING_MBS = 16;
 localparam int BW_RING = 2;
 
 // ----------------------------------------------------------------------------
+// Settings the test asks for
+// ----------------------------------------------------------------------------
+
+// With +BW_UNPROGRAMMED no BW_CTRL write reaches the block, which stays off as
+// after reset, while every reference figure still follows these settings. A
+// test that passes this way cannot tell a regulated block from an unregulated
+// one.
+bit          bw_unprogrammed = $test$plusargs("BW_UNPROGRAMMED");
+logic [31:0] bw_ctrl_set[BW_PARTS];
+
+initial begin
+  foreach (bw_ctrl_set[p]) bw_ctrl_set[p] = '0;
+  if (bw_unprogrammed) $display("bw: BW_CTRL writes skipped, regulation stays off");
+end
+
+// Refused writes change nothing: MODE 3, hard with RATE 0, BURST 0 unless off
+function automatic bit bw_ctrl_legal(logic [31:0] value);
+  if (value[1:0] == 2'd3) return 1'b0;
+  if (value[1:0] == 2'd2 && value[13:2] == '0) return 1'b0;
+  if (value[1:0] != 2'd0 && value[25:16] == '0) return 1'b0;
+  return 1'b1;
+endfunction
+
+// ----------------------------------------------------------------------------
 // Memory port counts by partition
 // ----------------------------------------------------------------------------
 
@@ -103,7 +127,7 @@ function automatic void bw_bucket_step(int m, int part);
   logic [31:0] ctrl;
   longint top;
   longint floor;
-  ctrl  = 32'(hly_model_bw_ctrl(part));
+  ctrl  = bw_ctrl_set[part];
   top   = longint'(ctrl[25:16]) * BW_REFILL_ONE;
   floor = -(longint'(ctrl[25:16]) + BW_OVERSHOOT_LINES) * BW_REFILL_ONE;
   bw_bucket[m][part] += longint'(ctrl[13:2]);
@@ -191,6 +215,7 @@ always @(posedge clk) begin
   int part;
   if (!rst_n) begin
     bw_counts_clear();
+    foreach (bw_ctrl_set[p]) bw_ctrl_set[p] = '0;
   end else begin
     for (int m = 0; m < MEM_PORTS; m++) begin
       for (int p = 0; p < BW_PARTS; p++) bw_bucket_step(m, p);
@@ -229,15 +254,25 @@ function automatic logic [31:0] bw_ctrl_value(int mode, int rate, int burst);
   return 32'(mode) | (32'(rate) << 2) | (32'(burst) << 16);
 endfunction
 
-// The model predicts PSLVERR of every write
+// The model predicts PSLVERR of every write, and must keep the same value
+task automatic bw_write_ctrl(int part, logic [31:0] value);
+  if (bw_ctrl_legal(value)) bw_ctrl_set[part] = value & 32'h03FF_3FFF;
+  if (bw_unprogrammed) return;
+  reg_write(16'h0C0 + 16'(4 * part), value);
+  if (32'(hly_model_bw_ctrl(part)) != bw_ctrl_set[part]) begin
+    tb_fail($sformatf("BW_CTRL %0d = 0x%08h written, model holds 0x%08h, expected 0x%08h", part,
+                      value, hly_model_bw_ctrl(part), bw_ctrl_set[part]));
+  end
+endtask
+
 task automatic bw_set(int part, int mode, int rate, int burst);
-  reg_write(16'h0C0 + 16'(4 * part), bw_ctrl_value(mode, rate, burst));
-  $display("bw: cycle %0d partition %0d MODE %0d RATE %0d BURST %0d", cycle, part, mode, rate,
-           burst);
+  bw_write_ctrl(part, bw_ctrl_value(mode, rate, burst));
+  $display("bw: cycle %0d partition %0d MODE %0d RATE %0d BURST %0d%s", cycle, part, mode, rate,
+           burst, bw_unprogrammed ? " (not written)" : "");
 endtask
 
 task automatic bw_all_off();
-  for (int p = 0; p < BW_PARTS; p++) reg_write(16'h0C0 + 16'(4 * p), 32'h0);
+  for (int p = 0; p < BW_PARTS; p++) bw_write_ctrl(p, 32'h0);
 endtask
 
 // MEM_RD_LINES and MEM_WR_LINES of every partition and port, from one snapshot

@@ -839,6 +839,20 @@ endtask
 localparam int unsigned TB_SB = $clog2(FULL_SLICES);
 localparam int unsigned TB_XB = $clog2(FULL_SETS);
 
+// Slice of a line, written apart from the package's function: the tag is cut
+// into SB-bit pieces and their XOR taken with the line's low SB bits
+function automatic int tb_slice(la_t la);
+  la_t tag;
+  int unsigned fold;
+  tag  = la >> (TB_SB + TB_XB);
+  fold = 0;
+  while (tag != '0) begin
+    fold ^= int'(tag) & ((1 << TB_SB) - 1);
+    tag >>= TB_SB;
+  end
+  return int'((int'(la) & ((1 << TB_SB) - 1)) ^ fold);
+endfunction
+
 // Requests seen while a hold is set
 int unsigned capped_seen;
 int unsigned late_lines_seen;
@@ -850,7 +864,7 @@ int          read_block_line;
 
 always @(posedge clk) begin
   if (rst_n && watch_holds && req_valid && req_ready) begin
-    if (at_cap[int'(slice_of(req.la, TB_SB, TB_XB))][req.part]) capped_seen++;
+    if (at_cap[tb_slice(req.la)][req.part]) capped_seen++;
     if (read_block_line >= 0 && req.op == OP_READ && req.la >= read_first_la + la_t'(read_block_line) &&
         req.la < read_first_la + la_t'(64)) begin
       late_lines_seen++;
@@ -881,13 +895,14 @@ task automatic test_bw_hold();
   read_block_line = -1;
 
   // A 4 KiB read of the normal window covers every slice. Its line 5 is capped,
-  // so lines 0 to 4 go and the rest wait.
-  read_page = page(W_NORMAL, 40);
+  // so lines 0 to 4 go and the rest wait. Pages 64 to 127 have a tag whose
+  // fold is not zero, so a slice function without the fold fails here.
+  read_page = page(W_NORMAL, 104);
   read_first_la = la_t'(xlate(read_page) >> 6);
-  slice = int'(slice_of(read_first_la + la_t'(5), TB_SB, TB_XB));
+  slice = tb_slice(read_first_la + la_t'(5));
   read_block_line = 5;
   for (int line = 0; line < 5; line++) begin
-    if (int'(slice_of(read_first_la + la_t'(line), TB_SB, TB_XB)) == slice) read_block_line = line;
+    if (tb_slice(read_first_la + la_t'(line)) == slice) read_block_line = line;
   end
   at_cap <= '0;
   for (int s = 0; s < FULL_SLICES; s++) at_cap[s] <= ~(PARTS'(1) << win_active[W_NORMAL].part);
@@ -897,8 +912,8 @@ task automatic test_bw_hold();
   void'(issue(read, 2'b00, "capped read"));
 
   // A write of another slice goes past the held read
-  write_addr = page(W_NORMAL, 41);
-  while (int'(slice_of(la_t'(xlate(write_addr) >> 6), TB_SB, TB_XB)) == slice) write_addr += 64;
+  write_addr = page(W_NORMAL, 105);
+  while (tb_slice(la_t'(xlate(write_addr) >> 6)) == slice) write_addr += 64;
   write = make_burst(1'b1, write_addr, 8'd1, 3'd5, BURST_INCR, 6'd5);
   void'(issue(write, 2'b00, "write beside the capped read"));
   start = cycle;
@@ -906,8 +921,8 @@ task automatic test_bw_hold();
   if (!write.done) fail("a write of another slice waited behind the capped read");
 
   // A write of the capped slice waits too
-  write_addr = page(W_NORMAL, 42);
-  while (int'(slice_of(la_t'(xlate(write_addr) >> 6), TB_SB, TB_XB)) != slice) write_addr += 64;
+  write_addr = page(W_NORMAL, 106);
+  while (tb_slice(la_t'(xlate(write_addr) >> 6)) != slice) write_addr += 64;
   capped_write = make_burst(1'b1, write_addr, 8'd1, 3'd5, BURST_INCR, 6'd5);
   void'(issue(capped_write, 2'b00, "capped write"));
   repeat (200) @(posedge clk);

@@ -249,6 +249,10 @@ task automatic test_bw_random();
   bw_windows();
   hosts_backpressure(90, 90);
   hosts_outstanding(16, 16);
+
+  // A low hard limit on A for the first 2,000 cycles, so that every seed
+  // holds reads
+  bw_set(BW_PART_A, BW_HARD, pick(1, 64), pick(1, 16));
   running = 1'b1;
   fork
     begin
@@ -261,15 +265,20 @@ task automatic test_bw_random();
       hosts_wait_idle(1_000_000);
       running = 1'b0;
     end
-    while (running) begin
-      part  = (pick(0, 2) == 0) ? BW_PART_C : (pick(0, 1) == 0 ? BW_PART_A : BW_PART_B);
-      value = bw_random_ctrl();
-      bw_write_ctrl(part, value);
-      changes++;
-      wait_cycles(pick(100, 1500));
+    begin
+      wait_cycles(2000);
+      while (running) begin
+        part  = (pick(0, 2) == 0) ? BW_PART_C : (pick(0, 1) == 0 ? BW_PART_A : BW_PART_B);
+        value = bw_random_ctrl();
+        bw_write_ctrl(part, value);
+        changes++;
+        wait_cycles(pick(100, 1500));
+      end
     end
   join
-  $display("bw_random: %0d BW_CTRL writes during %0d transactions per host", changes, txns);
+  $display("bw_random: %0d BW_CTRL writes during %0d transactions per host, hard partitions over their read budget in %0d port cycles",
+           changes, txns, bw_over_cycles);
+  if (bw_over_cycles == 0) tb_fail("bw_random: no hard partition went over its read budget");
   bw_stop_all("bw_random");
   bw_check_counters("bw_random");
 endtask

@@ -113,6 +113,24 @@ longint bw_win_lines  [MEM_PORTS][BW_PARTS];
 bit     bw_win_done   [MEM_PORTS][BW_PARTS];
 longint bw_window = 20_000;
 
+// Lines charged to a hard partition at a port while its reference read count
+// stays at or below zero, which only reads already past their sources may
+// cause. Two lines of slack cover a setting that the reference applies a
+// cycle after the block. Commits lift every hold while pending, and a test
+// exempts a partition whose held fills take parked stash writes.
+localparam int BW_DEBT_LIMIT = BW_OVERSHOOT_LINES + 2;
+
+bit     bw_commit_busy = 1'b0;
+longint bw_over_cycles = 0;
+bit     bw_hold_exempt [BW_PARTS];
+int     bw_debt        [MEM_PORTS][BW_PARTS];
+int     bw_debt_worst  [MEM_PORTS][BW_PARTS];
+bit     bw_debt_failed [MEM_PORTS][BW_PARTS];
+
+function automatic bit bw_held_mode(int part);
+  return bw_ctrl_set[part][1:0] == 2'(BW_HARD) && !bw_commit_busy && !bw_hold_exempt[part];
+endfunction
+
 function automatic void bw_arm_window(int part, longint cycles);
   bw_window = cycles;
   for (int m = 0; m < MEM_PORTS; m++) begin
@@ -135,6 +153,8 @@ function automatic void bw_bucket_step(int m, int part);
   bw_bucket[m][part] -= longint'(bw_charged[m][part]) * BW_REFILL_ONE;
   if (bw_bucket[m][part] < floor) bw_bucket[m][part] = floor;
   bw_charged[m][part] = 0;
+  if (!bw_held_mode(part) || bw_bucket[m][part] > 0) bw_debt[m][part] = 0;
+  else bw_over_cycles++;
 
   // Window bookkeeping, with the lines counted earlier this cycle's fills
   if (bw_arm[m][part] == 1 && bw_bucket[m][part] > 0) bw_arm[m][part] = 2;
@@ -175,11 +195,14 @@ function automatic void bw_counts_clear();
     bw_w_queue[m].delete();
     bw_w_beats[m] = 0;
     for (int p = 0; p < BW_PARTS; p++) begin
-      bw_bucket[m][p]   = 0;
-      bw_charged[m][p]  = 0;
-      bw_arm[m][p]      = 0;
-      bw_empty_at[m][p] = -1;
-      bw_win_done[m][p] = 1'b0;
+      bw_bucket[m][p]      = 0;
+      bw_charged[m][p]     = 0;
+      bw_arm[m][p]         = 0;
+      bw_empty_at[m][p]    = -1;
+      bw_win_done[m][p]    = 1'b0;
+      bw_debt[m][p]        = 0;
+      bw_debt_worst[m][p]  = 0;
+      bw_debt_failed[m][p] = 1'b0;
     end
   end
   bw_unknown_lines = 0;
@@ -188,9 +211,19 @@ endfunction
 function automatic void bw_charge_rd(int m, int part);
   if (part < 0) begin
     bw_unknown_lines++;
-  end else begin
-    bw_rd_lines[m][part]++;
-    bw_charged[m][part]++;
+    return;
+  end
+  bw_rd_lines[m][part]++;
+  bw_charged[m][part]++;
+
+  // Overshoot of a held partition
+  if (!bw_held_mode(part) || bw_bucket[m][part] > 0) return;
+  bw_debt[m][part]++;
+  if (bw_debt[m][part] > bw_debt_worst[m][part]) bw_debt_worst[m][part] = bw_debt[m][part];
+  if (bw_debt[m][part] > BW_DEBT_LIMIT && !bw_debt_failed[m][part]) begin
+    bw_debt_failed[m][part] = 1'b1;
+    tb_fail($sformatf("bw: port %0d charged %0d lines of hard partition %0d with its read count at or below zero, limit %0d",
+                      m, bw_debt[m][part], part, BW_DEBT_LIMIT));
   end
 endfunction
 
@@ -254,11 +287,14 @@ function automatic logic [31:0] bw_ctrl_value(int mode, int rate, int burst);
   return 32'(mode) | (32'(rate) << 2) | (32'(burst) << 16);
 endfunction
 
-// The model predicts PSLVERR of every write, and must keep the same value
+// The model predicts PSLVERR of every write, and must keep the same value.
+// The reference takes a setting when its transfer ends, not before the block
+// does, because a reference count ahead of the block's would charge the
+// block's own lines to the overshoot.
 task automatic bw_write_ctrl(int part, logic [31:0] value);
+  if (!bw_unprogrammed) reg_write(16'h0C0 + 16'(4 * part), value);
   if (bw_ctrl_legal(value)) bw_ctrl_set[part] = value & 32'h03FF_3FFF;
   if (bw_unprogrammed) return;
-  reg_write(16'h0C0 + 16'(4 * part), value);
   if (32'(hly_model_bw_ctrl(part)) != bw_ctrl_set[part]) begin
     tb_fail($sformatf("BW_CTRL %0d = 0x%08h written, model holds 0x%08h, expected 0x%08h", part,
                       value, hly_model_bw_ctrl(part), bw_ctrl_set[part]));
@@ -335,6 +371,10 @@ task automatic bw_check_counters(string what);
                  what, p, m, rd[m][p], bw_rd_lines[m][p], wr[m][p], bw_wr_lines[m][p]);
       end
       if (rd[m][p] != bw_rd_lines[m][p] || wr[m][p] != bw_wr_lines[m][p]) wrong++;
+      if (bw_debt_worst[m][p] != 0) begin
+        $display("%s: partition %0d port %0d at most %0d lines charged while hard and empty, limit %0d",
+                 what, p, m, bw_debt_worst[m][p], BW_DEBT_LIMIT);
+      end
     end
   end
   if (wrong != 0) begin
@@ -540,6 +580,19 @@ endtask
 // ----------------------------------------------------------------------------
 // Rate bound
 // ----------------------------------------------------------------------------
+
+// Lines a hard partition can send at a port in any window: a full bucket, the
+// refill and the overshoot
+function automatic void bw_ceiling_check(string what, int m, longint lines, longint cycles,
+                                         int rate, int burst);
+  real high;
+  high = real'(rate) * real'(cycles) / real'(BW_REFILL_ONE) + real'(burst + BW_OVERSHOOT_LINES);
+  $display("%s: port %0d sent %0d lines in %0d cycles at RATE %0d BURST %0d, at most %.1f", what,
+           m, lines, cycles, rate, burst, high);
+  if (real'(lines) > high) begin
+    tb_fail($sformatf("%s: port %0d sent %0d lines, at most %.1f", what, m, lines, high));
+  end
+endfunction
 
 // Lines a hard partition sends at a port in a window that starts with its
 // bucket empty: at least 98% of RATE x cycles less two, at most RATE x cycles

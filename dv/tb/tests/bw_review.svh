@@ -9,10 +9,14 @@
 // The ring is larger than the cache, so target-1 bursts evict older ring
 // lines and their write-backs run far above the write budget. The consumer
 // reads evicted lines at half the read budget, and must keep that pace
-// because reads and writes have separate buckets.
+// because reads and writes have separate buckets. It then reads as fast as
+// its host allows, and the ring's fills must keep to the read bucket.
 task automatic test_bw_ring_writeback();
   localparam longint RUN = 40_000;
   localparam int GAP = 80;
+  localparam longint GREEDY = 20_000;
+  localparam int BEHIND = 4096;
+  longint limit;
   longint start;
   longint measure_start;
   longint beats_earlier;
@@ -69,6 +73,29 @@ task automatic test_bw_ring_writeback();
   if (real'(wr_lines) < 2.0 * real'(RUN / 2) * 410.0 / real'(BW_REFILL_ONE)) begin
     tb_fail("bw_ring_writeback: ring write-backs did not exceed the write budget");
   end
+
+  // Reads well behind the producer, as many as host 0 takes
+  bw_arm_window(BW_PART_RING, GREEDY);
+  limit = (longint'(64 + BW_OVERSHOOT_LINES + 4) * BW_REFILL_ONE) / 410 + 2 * GREEDY;
+  start = cycle;
+  while (!(bw_win_done[0][BW_PART_RING] && bw_win_done[1][BW_PART_RING])) begin
+    if (cycle - start > limit) begin
+      tb_fail($sformatf("bw_ring_writeback: read window not complete after %0d cycles", limit));
+      break;
+    end
+    if (host_queued(0) < 4 && longint'(line + 8 + BEHIND) < longint'(bw_stash_bursts) * 64) begin
+      txn = make_burst(1'b0, {BW_RING_MB, 20'h0} + addr_t'(64 * line), 8'd15, 3'd5, BURST_INCR,
+                       6'(pick(0, 15)));
+      host_push(0, txn);
+      bw_txns[0].push_back(txn);
+      line += 8;
+    end
+    @(posedge clk);
+  end
+  for (int m = 0; m < MEM_PORTS; m++) begin
+    bw_ceiling_check("bw_ring_writeback reads at full speed", m, bw_win_lines[m][BW_PART_RING],
+                     GREEDY, 410, 64);
+  end
   bw_stash_finish("bw_ring_writeback");
   bw_stop_all("bw_ring_writeback");
   bw_check_counters("bw_ring_writeback");
@@ -82,12 +109,22 @@ endtask
 // ring partition is hard at RATE 1, so the consumer's reads of lines ahead of
 // the producer are held, and the producer's write parks on each held fill.
 // The parked stash write makes the MSHR exempt, so the stash never stops and
-// every read completes soon after the producer reaches its line.
+// every read completes soon after the producer reaches its line. A read that
+// completes in under AHEAD / 2 cycles, long before the producer can reach its
+// line at the stash's pace, was a hit or was sent on the bucket's own lines.
+// Reads often share a line, so lines are counted rather than reads.
 task automatic test_bw_overwrite_held();
   localparam int AHEAD = 1500;
   localparam int READS = 120;
   localparam longint ENTRIES = 16384;
   hly_axi_txn reads[$];
+  longint pushed[$];
+  longint targets[$];
+  bit lines[longint];
+  bit early_lines[longint];
+  longint phase_start;
+  longint hits;
+  longint early_most;
   longint produced;
   longint target;
   int late = 0;
@@ -99,6 +136,7 @@ task automatic test_bw_overwrite_held();
   bw_windows();
   bw_stash_setup(1, 1);
   bw_host_outstanding(1, 16, 16);
+  bw_hold_exempt[BW_PART_RING] = 1'b1;
   bw_set(BW_PART_RING, BW_HARD, 1, 1);
   bw_stash_start();
 
@@ -107,6 +145,7 @@ task automatic test_bw_overwrite_held();
 
   // Reads of single lines a little ahead of the producer
   fills_earlier = bw_rd_total(BW_PART_RING);
+  phase_start   = cycle;
   for (int k = 0; k < READS; k++) begin
     hly_axi_txn txn;
     produced = longint'(bw_stash_bursts) * 64;
@@ -115,6 +154,8 @@ task automatic test_bw_overwrite_held();
                      6'(k % 16));
     host_push(1, txn);
     reads.push_back(txn);
+    pushed.push_back(cycle);
+    targets.push_back(target);
     wait_cycles(40);
   end
 
@@ -141,6 +182,23 @@ task automatic test_bw_overwrite_held();
   if (fills < READS / 2) begin
     tb_fail($sformatf("bw_overwrite_held: only %0d of %0d reads missed", fills, READS));
   end
+
+  // Early lines are hits or fills sent on a full bucket, its refill and the
+  // overshoot at each port
+  foreach (reads[k]) begin
+    lines[targets[k]] = 1'b1;
+    if (reads[k].done && reads[k].t_done - pushed[k] < AHEAD / 2) early_lines[targets[k]] = 1'b1;
+  end
+  hits       = (fills < lines.num()) ? lines.num() - fills : 0;
+  early_most = hits + MEM_PORTS * (1 + BW_OVERSHOOT_LINES +
+                                   (run_end - phase_start + BW_REFILL_ONE - 1) / BW_REFILL_ONE);
+  $display("bw_overwrite_held: %0d of %0d lines read within %0d cycles of the push, at most %0d",
+           early_lines.num(), lines.num(), AHEAD / 2, early_most);
+  if (early_lines.num() > early_most) begin
+    tb_fail($sformatf("bw_overwrite_held: %0d lines read before the producer reached them, at most %0d",
+                      early_lines.num(), early_most));
+  end
+  bw_hold_exempt[BW_PART_RING] = 1'b0;
   bw_stop_all("bw_overwrite_held");
   bw_check_counters("bw_overwrite_held");
 endtask
@@ -178,7 +236,9 @@ task automatic test_bw_commit_held();
     dt_set_window(BW_WIN_A, win_ctrl(1'b1, 0, 1'(round % 2 == 0), BW_PART_A, 1'b0, 1'b0),
                   BW_A_MB, BW_A_MB + 20'(BW_A_MBS - 1), BW_A_XMB);
     start = cycle;
+    bw_commit_busy = 1'b1;
     commit_windows(LIMIT);
+    bw_commit_busy = 1'b0;
     took = cycle - start;
     $display("bw_commit_held: commit %0d with A's fills held took %0d cycles", round, took);
   end
@@ -201,10 +261,13 @@ endtask
 
 // Every 64-byte piece of an uncached write is charged one line whatever its
 // beats, so MEM_WR_LINES of A counts the pieces. A is hard at a low rate, and
-// no write waits on it.
+// no write waits on it. Hosts 0 and 2 read A's uncached window meanwhile, and
+// their pieces must keep to the read bucket.
 task automatic test_bw_unc_narrow();
   localparam longint LIMIT = 4000;
   hly_axi_txn writes[$];
+  longint read_start;
+  longint read_earlier[MEM_PORTS];
   longint pieces = 0;
   longint seen;
   longint worst = 0;
@@ -217,6 +280,16 @@ task automatic test_bw_unc_narrow();
 
   bw_windows();
   bw_set(BW_PART_A, BW_HARD, 41, 16);
+  for (int m = 0; m < MEM_PORTS; m++) read_earlier[m] = bw_rd_lines[m][BW_PART_A];
+  read_start = cycle;
+  for (int h = 0; h < HOSTS; h += 2) begin
+    automatic int host = h;
+    bw_host_outstanding(host, 16, 16);
+    bw_run[host] = 1'b1;
+    fork
+      bw_stream(host, {BW_A_UNC_MB, 20'h0} + 'h10_0000 + addr_t'(host) * 'h20_0000, 15, 512, 0, 4);
+    join_none
+  end
   for (int k = 0; k < 400; k++) begin
     hly_axi_txn txn;
     int h;
@@ -232,17 +305,21 @@ task automatic test_bw_unc_narrow();
     writes.push_back(txn);
     if (k % 8 == 7) wait_cycles(pick(0, 40));
   end
-  hosts_wait_idle(100_000);
+  foreach (writes[k]) dt_wait_done(writes[k], 100_000, "bw_unc_narrow write");
+  for (int m = 0; m < MEM_PORTS; m++) begin
+    bw_ceiling_check("bw_unc_narrow uncached reads", m, bw_rd_lines[m][BW_PART_A] - read_earlier[m],
+                     cycle - read_start, 41, 16);
+  end
   foreach (writes[k]) begin
     if (writes[k].t_done - writes[k].t_addr > worst) worst = writes[k].t_done - writes[k].t_addr;
   end
+  bw_stop_all("bw_unc_narrow");
   bw_wait_memory_idle(50_000, "bw_unc_narrow");
   seen = bw_wr_lines[0][BW_PART_A] + bw_wr_lines[1][BW_PART_A];
   $display("bw_unc_narrow: %0d narrow uncached writes in %0d pieces, %0d AW of partition %0d seen, worst write %0d cycles",
            writes.size(), pieces, seen, BW_PART_A, worst);
   if (seen != pieces) tb_fail($sformatf("bw_unc_narrow: %0d pieces expected, %0d seen", pieces, seen));
   if (worst > LIMIT) tb_fail($sformatf("bw_unc_narrow: a write took %0d cycles", worst));
-  bw_stop_all("bw_unc_narrow");
   bw_check_counters("bw_unc_narrow");
 endtask
 

@@ -45,7 +45,14 @@ compare memory with the model for every written line after a whole-cache
 clean, and check every memory write's bytes against the values the model
 says were written to them. Every top_bw_* entry ends with the block idle and
 compares MEM_RD_LINES and MEM_WR_LINES of every partition and port with the
-lines counted at the memory ports since reset. Among them, top_bw_soft,
+lines counted at the memory ports since reset. Each also keeps a reference
+read bucket for every partition and port, built from the settings it writes
+and the fills it sees, and fails when a port charges a hard partition more
+than BW_OVERSHOOT plus two lines while that bucket stays at or below zero.
+The two lines cover a setting that the reference takes up a cycle after the
+block. The check is lifted while a commit is pending, and for the ring
+partition of top_bw_overwrite_held, whose held fills take parked stash
+writes. Among them, top_bw_soft,
 top_bw_change and top_bw_overwrite_held run longest, about three to four
 minutes each on a loaded machine, and the others under about two minutes.
 
@@ -177,13 +184,21 @@ top_bw_soft                           A alone in soft mode keeps 90% of its thro
                                       with memory slowed B gains throughput or latency when A is soft and
                                       over budget
 top_bw_ring_writeback                 a hard ring partition whose stash lines are written back, whose
-                                      consumer must keep its read pace (BW-01)
+                                      consumer must keep its read pace (BW-01), and whose fills, with the
+                                      consumer then reading as fast as its host allows, stay within
+                                      RATE x cycles plus BURST and BW_OVERSHOOT at each port over 20,000
+                                      cycles
 top_bw_overwrite_held                 an overwrite ring whose producer writes lines with held fills, with
-                                      the stash never backpressured and every held read complete (BW-03)
+                                      the stash never backpressured and every held read complete (BW-03).
+                                      The lines read within 750 cycles, before the producer can reach
+                                      them, must be at most the hits plus BURST, BW_OVERSHOOT and the
+                                      refill at each port
 top_bw_commit_held                    commits of a hard window with fills held, within 4,000 cycles, and
                                       other reads within 4,000 cycles (BW-04)
 top_bw_unc_narrow                     uncached writes of narrow beats charged one line per 64-byte piece
-                                      (BW-05), with no write waiting on the regulator
+                                      (BW-05), with no write waiting on the regulator while uncached reads
+                                      of the same partition on hosts 0 and 2 are held, and those reads
+                                      within RATE x cycles plus BURST and BW_OVERSHOOT at each port
 top_bw_change, top_bw_reset           MODE, RATE and BURST changed while A misses, hard to off releasing
                                       the held fills, reset with fills held and accesses in the first
                                       cycle after it, settings at reset values afterwards
@@ -192,9 +207,55 @@ top_bw_maint                          a partition clean while the partition is h
                                       off plus 2,000 cycles
 top_bw_random_*                       random host traffic in cacheable, uncached and bypass windows of
                                       three partitions, with random BW_CTRL writes including refused
-                                      values, every response against the model
+                                      values, every response against the model. A is hard at RATE 1 to
+                                      64 for the first 2,000 cycles, and the run fails if no hard
+                                      partition went over its read budget
 model_unit, bfm_self                  the reference model and the BFMs themselves
 ====================================  ======================================================================
+
+2.1 Regulation left off
+-----------------------
+
+The regulation tests take the plusarg +BW_UNPROGRAMMED, which skips every
+BW_CTRL write and so leaves regulation off as after reset. The reference
+bucket, the windows and every bound still follow the settings that the test
+would have written, so a test that passes this way cannot tell a regulated
+block from an unregulated one. Such runs fail by design and are not entries
+of dv/tests.list. One is started with the arguments of its entry, for
+example:
+
+.. code-block:: text
+
+   make sim SIM_F=dv/tb/hly_tb.f SIM_TOP=hly_tb SEED=1 ARGS='+TEST=bw_unc_narrow +BW_UNPROGRAMMED'
+
+Every top_bw_* entry was run once this way by the test runner, from a list
+of its own holding the entries with the plusarg added, both with the checks
+that the entries had before the overshoot check and the read bounds above
+were added and with the present ones. The following table gives the outcome
+and the first check that fails now.
+
+=============================  =============  ====================================================
+entry                          passed before  first check that fails now
+=============================  =============  ====================================================
+top_bw_rate_* (four entries)   no             overshoot, then the window's line count
+top_bw_isolation               no             overshoot, then B's throughput (down 26%)
+top_bw_isolation_slice         no             B's throughput (down 15%), A's bucket never empty
+top_bw_soft                    no             B not ahead of soft A
+top_bw_ring_writeback          yes            overshoot, then 5,000 lines at full speed against
+                                              at most 2,090 at each port
+top_bw_overwrite_held          yes            67 lines read early against at most 56
+top_bw_commit_held             yes            overshoot
+top_bw_unc_narrow              yes            overshoot, then 730 uncached read lines against at
+                                              most 66 at each port
+top_bw_change                  no             overshoot, then windows that never complete
+top_bw_reset                   no             overshoot, then the window's line count
+top_bw_maint                   yes            overshoot
+top_bw_random_1, _2            yes            overshoot
+=============================  =============  ====================================================
+
+With regulation on (make test), the most lines charged to a hard partition
+with its reference bucket at or below zero were 8 at either port
+(top_bw_random_*), against the limit of 26.
 
 3 Corner cases of the requirements
 ==================================

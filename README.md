@@ -259,7 +259,7 @@ The following checks are weaker than the rest of the verification.
 | Isochronous priority                                | top_iso_latency compares host read misses through an ISO window with the same run with the bit clear, at one load (hosts 0 to 2 with 64 reads open each on memory port 0). With 32 reads open per host the means differ by 0.1 cycle. The write-back, write and coalescing arbiters' class order is checked by unit assertions, not by a test of AW order. |
 | Record-ring watermark interrupt                     | top_stash_rec_wmark reads INT_CAUSE and o_irq at quiet points only, so the cycle in which the cause is set is not checked at the top. |
 | Two-slice build in the RTL testbench                | top_layout_target2, top_layout_random_1 and top_layout_stash_basic run the RTL of the layout build. The maintenance and stash-target tests pick slices 2 to 7 themselves and run at eight slices only. |
-| Bandwidth regulation                                | Each top_bw_* entry runs one seed and one traffic mix. The proof of formal/bw takes the number of reads in flight past the hold from the specification, not from the RTL. host_bw_hold finds the target slice with the package's own slice function. The ISO bit of write-backs is checked only for ISO set on a normal line. |
+| Bandwidth regulation                                | Each top_bw_* entry runs one seed and one traffic mix. The proof of formal/bw takes the number of reads in flight past the hold from the specification, not from the RTL. The ISO bit of write-backs is checked only for ISO set on a normal line. |
 | CI's processor time                                 | One `.ci/run` of the release took 47 minutes and 214 core-minutes for lint, test, elab and mutants on an 8-core machine that was also running a layout, a synthesis and a coverage build. Run alone two at a time, top_stash_random_2 and top_stash_policy_drop took 95 and 71 seconds and 7.3 core-minutes together, against 1,287 and 720 seconds in the loaded run, so that figure overstates a quiet run. The budget of about 150 core-minutes and the wall time on two cores are not measured. |
 | Mutants M016 and M022                               | They survive and are waived, with their reasons in dv/mutants/mutants.tsv.                                                                                                                                                                          |
 

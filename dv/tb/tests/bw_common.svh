@@ -46,6 +46,30 @@ localparam int BW_RING_MBS = 16;
 localparam int BW_RING = 2;
 
 // ----------------------------------------------------------------------------
+// Settings the test asks for
+// ----------------------------------------------------------------------------
+
+// With +BW_UNPROGRAMMED no BW_CTRL write reaches the block, which stays off as
+// after reset, while every reference figure still follows these settings. A
+// test that passes this way cannot tell a regulated block from an unregulated
+// one.
+bit          bw_unprogrammed = $test$plusargs("BW_UNPROGRAMMED");
+logic [31:0] bw_ctrl_set[BW_PARTS];
+
+initial begin
+  foreach (bw_ctrl_set[p]) bw_ctrl_set[p] = '0;
+  if (bw_unprogrammed) $display("bw: BW_CTRL writes skipped, regulation stays off");
+end
+
+// Refused writes change nothing: MODE 3, hard with RATE 0, BURST 0 unless off
+function automatic bit bw_ctrl_legal(logic [31:0] value);
+  if (value[1:0] == 2'd3) return 1'b0;
+  if (value[1:0] == 2'd2 && value[13:2] == '0) return 1'b0;
+  if (value[1:0] != 2'd0 && value[25:16] == '0) return 1'b0;
+  return 1'b1;
+endfunction
+
+// ----------------------------------------------------------------------------
 // Memory port counts by partition
 // ----------------------------------------------------------------------------
 
@@ -89,6 +113,24 @@ longint bw_win_lines  [MEM_PORTS][BW_PARTS];
 bit     bw_win_done   [MEM_PORTS][BW_PARTS];
 longint bw_window = 20_000;
 
+// Lines charged to a hard partition at a port while its reference read count
+// stays at or below zero, which only reads already past their sources may
+// cause. Two lines of slack cover a setting that the reference applies a
+// cycle after the block. Commits lift every hold while pending, and a test
+// exempts a partition whose held fills take parked stash writes.
+localparam int BW_DEBT_LIMIT = BW_OVERSHOOT_LINES + 2;
+
+bit     bw_commit_busy = 1'b0;
+longint bw_over_cycles = 0;
+bit     bw_hold_exempt [BW_PARTS];
+int     bw_debt        [MEM_PORTS][BW_PARTS];
+int     bw_debt_worst  [MEM_PORTS][BW_PARTS];
+bit     bw_debt_failed [MEM_PORTS][BW_PARTS];
+
+function automatic bit bw_held_mode(int part);
+  return bw_ctrl_set[part][1:0] == 2'(BW_HARD) && !bw_commit_busy && !bw_hold_exempt[part];
+endfunction
+
 function automatic void bw_arm_window(int part, longint cycles);
   bw_window = cycles;
   for (int m = 0; m < MEM_PORTS; m++) begin
@@ -103,7 +145,7 @@ function automatic void bw_bucket_step(int m, int part);
   logic [31:0] ctrl;
   longint top;
   longint floor;
-  ctrl  = 32'(hly_model_bw_ctrl(part));
+  ctrl  = bw_ctrl_set[part];
   top   = longint'(ctrl[25:16]) * BW_REFILL_ONE;
   floor = -(longint'(ctrl[25:16]) + BW_OVERSHOOT_LINES) * BW_REFILL_ONE;
   bw_bucket[m][part] += longint'(ctrl[13:2]);
@@ -111,6 +153,8 @@ function automatic void bw_bucket_step(int m, int part);
   bw_bucket[m][part] -= longint'(bw_charged[m][part]) * BW_REFILL_ONE;
   if (bw_bucket[m][part] < floor) bw_bucket[m][part] = floor;
   bw_charged[m][part] = 0;
+  if (!bw_held_mode(part) || bw_bucket[m][part] > 0) bw_debt[m][part] = 0;
+  else bw_over_cycles++;
 
   // Window bookkeeping, with the lines counted earlier this cycle's fills
   if (bw_arm[m][part] == 1 && bw_bucket[m][part] > 0) bw_arm[m][part] = 2;
@@ -151,11 +195,14 @@ function automatic void bw_counts_clear();
     bw_w_queue[m].delete();
     bw_w_beats[m] = 0;
     for (int p = 0; p < BW_PARTS; p++) begin
-      bw_bucket[m][p]   = 0;
-      bw_charged[m][p]  = 0;
-      bw_arm[m][p]      = 0;
-      bw_empty_at[m][p] = -1;
-      bw_win_done[m][p] = 1'b0;
+      bw_bucket[m][p]      = 0;
+      bw_charged[m][p]     = 0;
+      bw_arm[m][p]         = 0;
+      bw_empty_at[m][p]    = -1;
+      bw_win_done[m][p]    = 1'b0;
+      bw_debt[m][p]        = 0;
+      bw_debt_worst[m][p]  = 0;
+      bw_debt_failed[m][p] = 1'b0;
     end
   end
   bw_unknown_lines = 0;
@@ -164,9 +211,19 @@ endfunction
 function automatic void bw_charge_rd(int m, int part);
   if (part < 0) begin
     bw_unknown_lines++;
-  end else begin
-    bw_rd_lines[m][part]++;
-    bw_charged[m][part]++;
+    return;
+  end
+  bw_rd_lines[m][part]++;
+  bw_charged[m][part]++;
+
+  // Overshoot of a held partition
+  if (!bw_held_mode(part) || bw_bucket[m][part] > 0) return;
+  bw_debt[m][part]++;
+  if (bw_debt[m][part] > bw_debt_worst[m][part]) bw_debt_worst[m][part] = bw_debt[m][part];
+  if (bw_debt[m][part] > BW_DEBT_LIMIT && !bw_debt_failed[m][part]) begin
+    bw_debt_failed[m][part] = 1'b1;
+    tb_fail($sformatf("bw: port %0d charged %0d lines of hard partition %0d with its read count at or below zero, limit %0d",
+                      m, bw_debt[m][part], part, BW_DEBT_LIMIT));
   end
 endfunction
 
@@ -191,6 +248,7 @@ always @(posedge clk) begin
   int part;
   if (!rst_n) begin
     bw_counts_clear();
+    foreach (bw_ctrl_set[p]) bw_ctrl_set[p] = '0;
   end else begin
     for (int m = 0; m < MEM_PORTS; m++) begin
       for (int p = 0; p < BW_PARTS; p++) bw_bucket_step(m, p);
@@ -229,15 +287,28 @@ function automatic logic [31:0] bw_ctrl_value(int mode, int rate, int burst);
   return 32'(mode) | (32'(rate) << 2) | (32'(burst) << 16);
 endfunction
 
-// The model predicts PSLVERR of every write
+// The model predicts PSLVERR of every write, and must keep the same value.
+// The reference takes a setting when its transfer ends, not before the block
+// does, because a reference count ahead of the block's would charge the
+// block's own lines to the overshoot.
+task automatic bw_write_ctrl(int part, logic [31:0] value);
+  if (!bw_unprogrammed) reg_write(16'h0C0 + 16'(4 * part), value);
+  if (bw_ctrl_legal(value)) bw_ctrl_set[part] = value & 32'h03FF_3FFF;
+  if (bw_unprogrammed) return;
+  if (32'(hly_model_bw_ctrl(part)) != bw_ctrl_set[part]) begin
+    tb_fail($sformatf("BW_CTRL %0d = 0x%08h written, model holds 0x%08h, expected 0x%08h", part,
+                      value, hly_model_bw_ctrl(part), bw_ctrl_set[part]));
+  end
+endtask
+
 task automatic bw_set(int part, int mode, int rate, int burst);
-  reg_write(16'h0C0 + 16'(4 * part), bw_ctrl_value(mode, rate, burst));
-  $display("bw: cycle %0d partition %0d MODE %0d RATE %0d BURST %0d", cycle, part, mode, rate,
-           burst);
+  bw_write_ctrl(part, bw_ctrl_value(mode, rate, burst));
+  $display("bw: cycle %0d partition %0d MODE %0d RATE %0d BURST %0d%s", cycle, part, mode, rate,
+           burst, bw_unprogrammed ? " (not written)" : "");
 endtask
 
 task automatic bw_all_off();
-  for (int p = 0; p < BW_PARTS; p++) reg_write(16'h0C0 + 16'(4 * p), 32'h0);
+  for (int p = 0; p < BW_PARTS; p++) bw_write_ctrl(p, 32'h0);
 endtask
 
 // MEM_RD_LINES and MEM_WR_LINES of every partition and port, from one snapshot
@@ -300,6 +371,10 @@ task automatic bw_check_counters(string what);
                  what, p, m, rd[m][p], bw_rd_lines[m][p], wr[m][p], bw_wr_lines[m][p]);
       end
       if (rd[m][p] != bw_rd_lines[m][p] || wr[m][p] != bw_wr_lines[m][p]) wrong++;
+      if (bw_debt_worst[m][p] != 0) begin
+        $display("%s: partition %0d port %0d at most %0d lines charged while hard and empty, limit %0d",
+                 what, p, m, bw_debt_worst[m][p], BW_DEBT_LIMIT);
+      end
     end
   end
   if (wrong != 0) begin
@@ -505,6 +580,19 @@ endtask
 // ----------------------------------------------------------------------------
 // Rate bound
 // ----------------------------------------------------------------------------
+
+// Lines a hard partition can send at a port in any window: a full bucket, the
+// refill and the overshoot
+function automatic void bw_ceiling_check(string what, int m, longint lines, longint cycles,
+                                         int rate, int burst);
+  real high;
+  high = real'(rate) * real'(cycles) / real'(BW_REFILL_ONE) + real'(burst + BW_OVERSHOOT_LINES);
+  $display("%s: port %0d sent %0d lines in %0d cycles at RATE %0d BURST %0d, at most %.1f", what,
+           m, lines, cycles, rate, burst, high);
+  if (real'(lines) > high) begin
+    tb_fail($sformatf("%s: port %0d sent %0d lines, at most %.1f", what, m, lines, high));
+  end
+endfunction
 
 // Lines a hard partition sends at a port in a window that starts with its
 // bucket empty: at least 98% of RATE x cycles less two, at most RATE x cycles

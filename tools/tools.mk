@@ -6,6 +6,10 @@
 SIM_CMD      := poppy sim --cache $(abspath $(BUILD))/sim-cache --stop-after-errors $(ERROR_LIMIT)
 SIM_RANDOM   := --two-state=random:RANDOM_SEED --two-state-module RANDOM_MODULE
 
+# The list's runs build in their own thread. With two cores the background
+# build cost more processor time than it saved on all but the longest tests.
+test: SIM_CMD += --build-threads 0
+
 # A list entry's own error limit, given after SIM_CMD's and so taking its place
 SIM_ERRORS   := --stop-after-errors ERROR_COUNT
 

@@ -190,10 +190,10 @@ not model the bandwidth holds.
 ### 4.4 Synthesis and layout
 
 The following table gives the figures of synthesis at full size, from one `make synth` run of the release's RTL, and of
-the layout build (SLICES=2, SETS=64) from one `make pnr` run and the `make equiv` and `make gls` runs on its routed
-netlist. The layout run was stopped three times in global routing by the machine's memory limit and resumed from the clock tree database with the same flow call, so it is not one uninterrupted `make pnr`. It ran on the RTL of commit 0b23f74, which has the input registers and the isochronous class of this
-release but not yet the bandwidth regulation, with the release's constraints and layout settings. syn/README.rst gives
-the details.
+the layout build (SLICES=2, SETS=64) from the `make pnr` steps on the release's RTL and the `make equiv` and `make gls`
+runs on its routed netlist. The layout ran once to the end with hold missed at BC by 2.7 ps on one input path, and
+detailed routing and the later steps were then run again from the global routing database with the repair after
+detailed routing added. syn/README.rst section 7 gives the details.
 
 | figure                                                        | target                               | measured                                                                                | make target  |
 | ------------------------------------------------------------- | ------------------------------------ | --------------------------------------------------------------------------------------- | ------------ |
@@ -202,13 +202,13 @@ the details.
 | area                                                          | none                                 | 281,873 um2 of logic and 1,772,359 um2 of macros                                        | `make synth` |
 | flops                                                         | none                                 | 442,032                                                                                 | `make synth` |
 | largest array held in flops                                   | 4,096 bits or fewer                  | within the limit, synthesis at its default memory limit of 4,096 bits                   | `make synth` |
-| routed layout build, worst setup slack at WC                  | 0 ps or more                         | +59.0 ps, total negative slack 0 ps                                                     | `make pnr`   |
-| routed layout build, worst hold slack at BC                   | 0 ps or more                         | +4.5 ps (WC hold +18.9 ps, BC setup +853.8 ps)                                          | `make pnr`   |
-| port budgets at WC and BC, from the built tree                | 0 ps or more                         | inputs: setup +260.4 ps WC, hold +4.5 ps BC; outputs: setup +330.1 ps WC, hold +50.4 ps BC | `make pnr` |
+| routed layout build, worst setup slack at WC                  | 0 ps or more                         | +141.3 ps, total negative slack 0 ps                                                    | `make pnr`   |
+| routed layout build, worst hold slack at BC                   | 0 ps or more                         | +12.5 ps (WC hold +28.3 ps, BC setup +822.7 ps)                                         | `make pnr`   |
+| port budgets at WC and BC, from the built tree                | 0 ps or more                         | inputs: setup +288.5 ps WC, hold +13.6 ps BC; outputs: setup +363.6 ps WC, hold +42.8 ps BC | `make pnr` |
 | routing DRC violations                                        | 0                                    | 0                                                                                       | `make pnr`   |
-| die area, utilization, cells, flops, macros of the layout build | none                               | 528,084 um2, 47.7%, 1,103,176 cells, 213,271 flops, 296 macros, 59.8 min, 14.4 GiB      | `make pnr`   |
-| routed netlist against the DEF                                | the same connections                 | 4,276,913 cell pins in both, no net split or joined                                     | `make pnr`   |
-| routed netlist against the RTL, every unit and the top, after reset | proved                         | 8 of 14 units proved (events, a host port, both memory ports, maintenance, ring manager, stash, crossbar). Both slices, three host ports, the registers and the top's glue were refused, because the routed netlist leaves some output bits without a driver (section 5)                                                                                 | `make equiv` |
+| die area, utilization, cells, flops, macros of the layout build | none                               | 539,083 um2, 47.7%, 1,155,879 cells, 219,295 flops, 296 macros, 63.6 min, 15.0 GiB      | `make pnr`   |
+| routed netlist against the DEF                                | the same connections                 | 4,452,382 cell pins in both, no net split or joined                                     | `make pnr`   |
+| routed netlist against the RTL, every unit and the top, after reset | proved                         | 14 of 14 units and the top proved in 237 s; the top with 23 unit input bits that no unit reads tied in both netlists | `make equiv` |
 | gate-level tests of the routed netlist from unknown flops     | pass, control outputs known after reset | top_target2 (15 cycles at each port), top_random_1 and top_stash_basic pass, 33 of 33 control bits unknown before reset                                                                                | `make gls`   |
 
 The following table gives the flops of each unit from the same `make synth` run.
@@ -233,9 +233,7 @@ and dv/known_issues.list names it.
 | issue | reason |
 | ----- | ------ |
 | Partition isolation misses when a partition's misses go to one slice | In top_bw_isolation_slice, partition A is hard-limited to 10% of a port and reads at a 512-byte stride, so every miss goes to slice 0, while partition B reads at 40% of the port and the stash runs target-1 traffic. A stays within its budget (1,283 lines in 15,000 cycles against 1,501.5), so no fill is held and the MSHR cap never acts, yet B's read throughput falls from 0.800 to 0.678 lines per cycle (15.25%, the figure must stay within 2%) and the stash port is backpressured (979 cycles). A takes about half of slice 0's issue slots, because a miss costs its lookup and the fill's tag read, tag write and data write, and the slice's host queue is first in, first out. The regulator bounds memory bandwidth, not a slice's lookup bandwidth. A cap on a partition's held and in-flight MSHRs per slice was tried as a second attempt: B came within 0.4% to 1% of its figure, but the stash port stalled for 2,100 to 2,600 cycles and the 50% rate case fell to 24% to 64% of its RATE, so it was not kept. Issue slots reserved for the stash, and an issue stage that can pass a request whose set is busy, are the likely fix (`make test TESTS=top_bw_isolation_slice`). |
-| Six units and the top of the routed netlist are not proved equal to the RTL | The routed netlist leaves some output bits of both slices, three host ports and the registers, and one net of the top's glue, without a driver, and the checker refuses a compared net with no source. In that RTL 1,494 unit output bits are read by no cell outside their unit (535 in the crossbar's o_rsp, 512 in the registers' o_win_shadow), and the layout's repair steps drop their drivers: the inverter of o_win_shadow[380] was traced from placement, where it exists, to the repair after clock tree synthesis, which merged it with its twin. The other refusals were not traced one by one. Dropping unread bits from the unit ports, or keeping their drivers, are the candidate fixes. The netlist has the same connections as the DEF, and the gate-level tests pass on it. The other eight units are proved (`make equiv`). |
 | Equivalence holds after reset only | Every unit job starts from two cycles of reset. Without it the checker found no relation between the registers of slice 0, whose netlist may power up in states the RTL cannot reach. |
-| The layout, equivalence and gate-level runs are of commit 0b23f74 | That commit has the input registers, the isochronous class and the constraints of this release, but not the bandwidth regulation, which changes 31 RTL files of the slices, memory ports, host ports, registers and top after it. The release's RTL is synthesized at full size (`make synth`, +106.8 ps) but not laid out. |
 
 ## 6 Limits and open checks
 
@@ -267,6 +265,8 @@ The following checks are weaker than the rest of the verification.
 | Two-slice build in the RTL testbench                | top_layout_target2, top_layout_random_1 and top_layout_stash_basic run the RTL of the layout build. The maintenance and stash-target tests pick slices 2 to 7 themselves and run at eight slices only. |
 | Bandwidth regulation                                | Each top_bw_* entry runs one seed and one traffic mix. The proof of formal/bw takes the number of reads in flight past the hold from the specification, not from the RTL. The ISO bit of write-backs is checked only for ISO set on a normal line. |
 | CI's processor time                                 | One `.ci/run` of the release (commit b3054b0) took 47 minutes and 214 core-minutes for lint, test, elab and mutants on an 8-core machine that was also running a layout, a synthesis and a coverage build. Run alone two at a time, top_stash_random_2 and top_stash_policy_drop took 95 and 71 seconds and 7.3 core-minutes together, against 1,287 and 720 seconds in the loaded run, so that figure overstates a quiet run. The budget of about 150 core-minutes and the wall time on two cores are not measured. |
+| Equivalence of the layout's top                     | The top's proof ties 23 unit input bits to 0 in both netlists, because no cell of their unit reads them and the layout has no pin for them. The tie is made only after the unit's netlist is seen not to name the bit, and the unit's own proof covers its outputs with every input free (syn/README.rst section 5). |
+| Layout run in two calls                             | Detailed routing and the later steps of the layout were run again from the global routing database after the repair after detailed routing was added. The steps before it do not read that repair, but the layout is not one uninterrupted `make pnr`. |
 | Mutants M016 and M022                               | They survive and are waived, with their reasons in dv/mutants/mutants.tsv.                                                                                                                                                                          |
 
 ## 7 Release
@@ -277,8 +277,8 @@ budgets of the layout build that follow the block's own clock tree at each corne
 feature in section 2, the testbench with its C reference model and bus-functional models, the formal proofs, the
 protocol models of the slice, the synthesis and layout set-up, and the register header. Every entry of
 dv/tests.list passes except top_bw_isolation_slice, a missed isolation figure (section 5), and no data corruption or
-hang is known. The layout build meets setup at WC and hold at BC with no routing DRC violation on the RTL before the
-bandwidth regulation (section 4.4), and the release's own RTL is not yet laid out.
+hang is known. The layout build of the release's RTL meets setup at WC and hold at BC with no routing DRC violation,
+and its routed netlist is proved equal to the RTL unit by unit and at the top, after reset (section 4.4).
 
 The release does not contain a second stash port, ring segments locked for pre- and post-trigger capture, or records
 that merge timestamps across channels.

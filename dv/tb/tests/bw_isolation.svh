@@ -13,11 +13,14 @@ localparam longint BW_SETTLE = 3_000;
 // slice's port because no other output shows it
 longint bw_at_cap_cycles = 0;
 
-`ifndef HLY_TB_NETLIST
+// The block stays in a netlist build, empty there, because every process
+// takes a seed in order and a missing one would change the random stimulus
+// of the tests below it.
 always @(posedge clk) begin
+`ifndef HLY_TB_NETLIST
   if (rst_n && u_dut.g_slice[BW_COLUMN_SLICE].u_slice.o_at_cap[BW_PART_A]) bw_at_cap_cycles++;
-end
 `endif
+end
 
 // Partition B reads new lines at 40% of each memory port (two hosts, each a
 // 512-byte read every 20 cycles) while the stash runs target-1 traffic. A is

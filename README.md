@@ -106,7 +106,7 @@ The following table lists the make targets.
 | `make regress`                       | the entries and mutant rows of dv/regress.list, then `make coverage`, at every release (outside CI)             |
 | `make model`                         | the two Murphi models of the slice (outside CI, needs the Debian package rumur)                                 |
 | `make synth`                         | synthesis and static timing of the full build at 450 MHz (outside CI)                                           |
-| `make pnr`, `make equiv`, `make gls` | layout of the layout build, its equivalence with the RTL, and three top-level tests on its netlist (outside CI) |
+| `make pnr`, `make equiv`, `make gls` | layout of the layout build, its equivalence with the RTL, and seven top-level tests on its netlist (outside CI) |
 | `make sim`                           | one simulation, for example `make sim SIM_F=dv/unit/xbar/xbar_tb.f SIM_TOP=xbar_tb SEED=3`                      |
 
 The CI test command is `make lint test elab mutants formal`.

@@ -159,32 +159,34 @@ The following table gives the results of the checks of CI, of `make regress` and
 
 | figure                                                                       | target                                                | measured                                                         | make target     |
 | ---------------------------------------------------------------------------- | ----------------------------------------------------- | ---------------------------------------------------------------- | --------------- |
-| self-checking tests passing                                                  | all but the known issues                              | 223 of 224 entries, top_bw_isolation_slice failing (section 5)   | `make test`     |
+| self-checking tests passing                                                  | all but the known issues                              | 231 of 232 entries, top_bw_isolation_slice failing (section 5)   | `make test`     |
 | full-size tests passing                                                      | all                                                   | 7 of 7 entries                                                   | `make regress`  |
 | planted test faults killed, proved equivalent or waived                      | at least 80 rows, every row settled, at most 2 waived | 136 of 136 rows, 134 killed, 2 waived                            | `make mutants`  |
 | planted test faults of the regress list                                      | every row settled                                     | 6 of 6 rows, 5 killed, 1 proved equivalent                       | `make regress`  |
-| formal proofs of the tracker, ring pointers, MSHR lists, correction queue and bandwidth bucket | every task proved                   | every task of the tracker, ring pointer, MSHR and bucket jobs proved                                                         | `make formal`   |
+| formal proofs of the tracker, ring pointers, MSHR lists, correction queue, bandwidth bucket and regulator vectors | every task passes          | every task of the tracker, ring pointer, MSHR, bucket and regulator vector jobs passed, the bounded ones to their depth        | `make formal`   |
 | line coverage of rtl/                                                        | 90%                                                   | 99.0% (3,827 of 3,864)                                                      | `make coverage` |
 | branch coverage of rtl/                                                      | 90%                                                   | 97.7% (1,301 of 1,332)                                                   | `make coverage` |
 | cover points of the test plan                                                | every point                                           | 36 of 36 hit over the 42 entries of dv/coverage.list                                                     | `make coverage` |
 | message model of the slice miss handling                                     | no error                                              | no error, 1,658,065 states in 79 s                               | `make model`    |
 | pipeline model of the slice, eight-entry correction queue                    | no error                                              | no error, 2,556,036 states in 117 s                              | `make model`    |
 
-The figures of tests, mutants and proofs come from one `.ci/run` of commit b3054b0, in which the mutant step first
-failed on three rows whose host-port lines the input register had replaced. Those rows left the table, and
-`make mutants` and `make formal` were run again on commit 10a5881. The figures of the full-size tests and of the
-regress list's mutant rows come from one `make regress` run of commit 35011ed, in which row M004 failed for the same
-reason. That row left the regress list with its proof in commit ff56c2f, and the other six rows were not run again.
-The coverage figures come from a `make coverage` run of commit ff56c2f, after the coverage step of that `make regress`
-run had stopped top_regs on an address in its own check, which was fixed after that run. The top_bw_* entries are not
-in dv/coverage.list, so the figures of the regulator's files come from the other top-level entries.
+The figures of tests, mutants and proofs come from one `.ci/run` of commit 29a6529, with an empty HOME on a clean
+clone. Later commits of the release change the testbench only where a netlist is simulated, and the documents. The
+figures of the full-size tests and of the regress list's mutant rows come from one `make regress` run of commit
+35011ed, whose RTL is that of the release, in which row M004 failed because its host-port line was gone. That row left
+the regress list with its proof in commit ff56c2f, and the other six rows were not run again. The coverage figures
+come from a `make coverage` run of commit ff56c2f, after the coverage step of that `make regress` run had stopped
+top_regs on an address in its own check, which was fixed after that run. The top_bw_* entries are not in
+dv/coverage.list, so the figures of the regulator's files come from the other top-level entries.
 
 The tracker is proved by k-induction at depth 8 with windows of 4 and 8, and the ring pointers completely. The MSHR
 lists and the correction queue are proved by k-induction at 4 MSHRs and 2 queue entries and bounded to depth 8 at 32
 MSHRs and 8 entries. At 2 MSHRs, a fill or replay waits 5 cycles or fewer without correction pushes and visits
 (k-induction at depth 12), and 14 cycles or fewer with them (bounded to depth 28, 2 queue entries). The bandwidth
 bucket is proved at small widths with refill, saturation at BURST, the floor and the overshoot bound (Formal proofs,
-section 4). The models were run by `make model` outside CI, on model files unchanged since commit 7859122. They do
+section 4). The regulator's rd_hold, rd_low and wr_low vectors are proved against a reference bucket by PDR at small
+widths over two and eight partitions, and checked to 15 cycles from reset at the shipped widths (Formal proofs, section
+5). The models were run by `make model` outside CI, on model files unchanged since commit 7859122. They do
 not model the bandwidth holds.
 
 ### 4.4 Synthesis and layout
@@ -264,7 +266,7 @@ The following checks are weaker than the rest of the verification.
 | Record-ring watermark interrupt                     | top_stash_rec_wmark reads INT_CAUSE and o_irq at quiet points only, so the cycle in which the cause is set is not checked at the top. |
 | Two-slice build in the RTL testbench                | top_layout_target2, top_layout_random_1 and top_layout_stash_basic run the RTL of the layout build. The maintenance and stash-target tests pick slices 2 to 7 themselves and run at eight slices only. |
 | Bandwidth regulation                                | Each top_bw_* entry runs one seed and one traffic mix. The proof of formal/bw takes the number of reads in flight past the hold from the specification, not from the RTL. The ISO bit of write-backs is checked only for ISO set on a normal line. |
-| CI's processor time                                 | One `.ci/run` of the release (commit b3054b0) took 47 minutes and 214 core-minutes for lint, test, elab and mutants on an 8-core machine that was also running a layout, a synthesis and a coverage build. Run alone two at a time, top_stash_random_2 and top_stash_policy_drop took 95 and 71 seconds and 7.3 core-minutes together, against 1,287 and 720 seconds in the loaded run, so that figure overstates a quiet run. The budget of about 150 core-minutes and the wall time on two cores are not measured. |
+| CI's processor time                                 | One `.ci/run` of commit 29a6529 took 23.9 minutes and 122 processor-minutes (118 user, 3.6 system) on an 8-core machine that was also running gate-level simulations, against a budget of about 150. On two cores that is at least 61 minutes of the 120 allowed. It was not measured on a two-core machine. |
 | Equivalence of the layout's top                     | The top's proof ties 23 unit input bits to 0 in both netlists, because no cell of their unit reads them and the layout has no pin for them. The tie is made only after the unit's netlist is seen not to name the bit, and the unit's own proof covers its outputs with every input free (syn/README.rst section 5). |
 | Layout run in two calls                             | Detailed routing and the later steps of the layout were run again from the global routing database after the repair after detailed routing was added. The steps before it do not read that repair, but the layout is not one uninterrupted `make pnr`. |
 | Mutants M016 and M022                               | They survive and are waived, with their reasons in dv/mutants/mutants.tsv.                                                                                                                                                                          |

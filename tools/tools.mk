@@ -30,6 +30,12 @@ EQ_RUN           := tools/layout_eqcheck.sh
 # Gate-level simulation: timing checks off, cell models as library files
 GLS_SIM_CMD       = $(SIM_CMD) -nospecify $(foreach m,$(GLS_CELL_MODELS),-v $(m))
 
+# Simulator lines that differ between a netlist log and its RTL log. The
+# time-unit warning names the first such element, a netlist module in one run
+# and the package in the other. Only the RTL run starts from random values.
+GLS_LOG_DROP      = --both ': warning: [A-Za-z_][A-Za-z_0-9$$]* has no time unit, while other elements have one \[row 10\]$$' \
+                    --rtl '^poppy: note: --two-state is a trial in this release$$'
+
 # Presence of the tools that CI runs
 .PHONY: tools-check
 tools-check:

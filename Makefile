@@ -161,22 +161,35 @@ GLS_LIMIT       ?= 7200
 GLS_CELL_MODELS  = $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*RVT*.v) \
                    $(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
 GLS_DEFINES      = $(foreach p,$(subst $(comma), ,$(PNR_PARAMS)),+define+HLY_TB_$(p))
+GLS_NETLIST_LINE = ^control outputs unknown before the first clock edge: [0-9]+ of [0-9]+ bits$$
 comma           := ,
 
 # The listed tests run from dv/tests.list with the netlist in place of the
 # RTL, from unknown flop and RAM contents. The known issues of the RTL runs
-# excuse no failure here.
+# excuse no failure here. The same entries then run on the RTL of the layout
+# build, and each netlist log must match its RTL log line for line.
 gls:
-	@mkdir -p $(BUILD)/gls
+	@mkdir -p $(BUILD)/gls/rtl
 	@test -f $(GLS_NETLIST) || { echo "no netlist $(GLS_NETLIST)"; exit 1; }
-	@for t in $(GLS_TESTS); do \
-	  awk -v name=$$t -v limit=$(GLS_LIMIT) \
-	    '$$1 == name { $$2 = "dv/tb/hly_tb_gls.f"; $$5 = limit; print; found = 1 } \
+	@: >$(BUILD)/gls/rtl/tests.list; \
+	for t in $(GLS_TESTS); do \
+	  rm -f $(BUILD)/gls/tests/$$t.log $(BUILD)/gls/rtl/tests/$$t.log; \
+	  awk -v name=$$t -v limit=$(GLS_LIMIT) -v rtl=$(BUILD)/gls/rtl/tests.list \
+	    '$$1 == name { $$2 = "dv/tb/hly_tb_layout.f"; print >>rtl; \
+	                   $$2 = "dv/tb/hly_tb_gls.f"; $$5 = limit; print; found = 1 } \
 	     END { if (!found) { print "no test " name > "/dev/stderr"; exit 1 } }' dv/tests.list \
 	    || exit 1; \
 	done >$(BUILD)/gls/tests.list
-	@SIM_CMD="$(GLS_SIM_CMD) $(GLS_DEFINES) $(GLS_NETLIST)" SIM_RANDOM="" SIM_ERRORS="$(SIM_ERRORS)" KNOWN_ISSUES="" \
-	  dv/scripts/run_tests.sh $(BUILD)/gls/tests.list $(BUILD)/gls
+	@rc=0; \
+	SIM_CMD="$(GLS_SIM_CMD) $(GLS_DEFINES) $(GLS_NETLIST)" SIM_RANDOM="" SIM_ERRORS="$(SIM_ERRORS)" KNOWN_ISSUES="" \
+	  dv/scripts/run_tests.sh $(BUILD)/gls/tests.list $(BUILD)/gls || rc=1; \
+	echo "gls: the same entries on the RTL"; \
+	SIM_CMD="$(SIM_CMD)" SIM_RANDOM="$(SIM_RANDOM)" SIM_ERRORS="$(SIM_ERRORS)" KNOWN_ISSUES="" \
+	  dv/scripts/run_tests.sh $(BUILD)/gls/rtl/tests.list $(BUILD)/gls/rtl || rc=1; \
+	echo "gls: netlist logs against the RTL logs"; \
+	dv/scripts/compare_logs.py $(GLS_LOG_DROP) --netlist '$(GLS_NETLIST_LINE)' \
+	  $(BUILD)/gls/tests $(BUILD)/gls/rtl/tests $(GLS_TESTS) || rc=1; \
+	exit $$rc
 
 # -----------------------------------------------------------------------------
 # Protocol models (outside CI)

@@ -211,7 +211,7 @@ detailed routing added. syn/README.rst section 7 gives the details.
 | die area, utilization, cells, flops, macros of the layout build | none                               | 539,083 um2, 47.7%, 1,155,879 cells, 219,295 flops, 296 macros, 63.6 min, 15.0 GiB      | `make pnr`   |
 | routed netlist against the DEF                                | the same connections                 | 4,452,382 cell pins in both, no net split or joined                                     | `make pnr`   |
 | routed netlist against the RTL, every unit and the top, after reset | proved                         | 14 of 14 units and the top proved in 237 s; the top with 23 unit input bits that no unit reads tied in both netlists | `make equiv` |
-| gate-level tests of the routed netlist from unknown flops     | pass, control outputs known after reset | 7 of 7 pass: top_target2 (15 cycles at each port), top_random_1, top_stash_basic, top_bw_rate_10pct, top_bw_reset, top_bw_commit_held, top_bw_random_1, each log equal to the RTL run of the same build; 33 of 33 control bits unknown before reset | `make gls`   |
+| gate-level tests of the routed netlist from unknown flops     | pass, control outputs known after reset | 7 of 7 pass: top_target2 (15 cycles at each port), top_random_1, top_stash_basic, top_bw_rate_10pct, top_bw_reset, top_bw_commit_held, top_bw_random_1, each log matching the RTL run of the layout build line for line; 33 of 33 control bits unknown before reset | `make gls`   |
 
 The following table gives the flops of each unit from the same `make synth` run.
 

@@ -1559,8 +1559,8 @@ vector      bit p is set while
 ==========  ==============================================================
 rd_hold     p is in hard mode, over its read budget and no window commit
             is pending
-rd_low      p is over its read budget and in soft mode, or in hard mode
-            while a commit is pending
+rd_low      p is over its read budget, and either in soft mode or in hard
+            mode while a window commit is pending
 wr_low      p is over its write budget and in soft or hard mode
 ==========  ==============================================================
 
@@ -1659,7 +1659,8 @@ unit            port                                             meaning
 ==============  ===============================================  ===================================
 hly_mem_port    o_bw_vec (hly_bw_vec_t)                          the three vectors, registered
 hly_mem_port    i_commit_pending                                 a window commit is pending
-hly_mem_port    o_bw_evt (hly_bw_evt_t)                          lines charged this cycle
+hly_mem_port    o_bw_evt (hly_bw_evt_t)                          lines of the previous cycle's
+                                                                 handshakes
 hly_slice       i_bw_vec (hly_bw_vec_t)                          vectors of the slice's memory port
 hly_slice       o_at_cap [PARTS]                                 held MSHRs at HOLD_CAP, registered
 hly_host_port   i_at_cap [SLICES][PARTS]                         at-cap bits of every slice

@@ -171,7 +171,7 @@ The following table gives the results of the checks of CI, of `make regress` and
 | pipeline model of the slice, eight-entry correction queue                    | no error                                              | no error, 2,556,036 states in 117 s                              | `make model`    |
 
 The figures of tests, mutants and proofs come from one `.ci/run` of commit 29a6529, with an empty HOME on a clean
-clone. Later commits of the release change the testbench only where a netlist is simulated, and the documents. The
+clone, and a second run on commit 23e6c45 gave the same. Later commits change only the documents. The
 figures of the full-size tests and of the regress list's mutant rows come from one `make regress` run of commit
 35011ed, whose RTL is that of the release, in which row M004 failed because its host-port line was gone. That row left
 the regress list with its proof in commit ff56c2f, and the other six rows were not run again. The coverage figures
@@ -266,7 +266,7 @@ The following checks are weaker than the rest of the verification.
 | Record-ring watermark interrupt                     | top_stash_rec_wmark reads INT_CAUSE and o_irq at quiet points only, so the cycle in which the cause is set is not checked at the top. |
 | Two-slice build in the RTL testbench                | top_layout_target2, top_layout_random_1 and top_layout_stash_basic run the RTL of the layout build. The maintenance and stash-target tests pick slices 2 to 7 themselves and run at eight slices only. |
 | Bandwidth regulation                                | Each top_bw_* entry runs one seed and one traffic mix. The overshoot check of every entry allows 26 lines charged to an empty hard partition, where the runs show at most 8. top_bw_soft checks only that B gains over soft A, because the specification gives no figure for soft mode. The proof of formal/bw takes the number of reads in flight past the hold from the specification, not from the RTL, and the vector proof of formal/bw_vec is bounded to 15 cycles at the shipped widths. The ISO bit of write-backs is checked only for ISO set on a normal line. |
-| CI's processor time                                 | One `.ci/run` of commit 29a6529 took 23.9 minutes and 122 processor-minutes (118 user, 3.6 system) on an 8-core machine that was also running gate-level simulations, against a budget of about 150. On two cores that is at least 61 minutes of the 120 allowed. It was not measured on a two-core machine. |
+| CI's processor time                                 | One `.ci/run` of commit 29a6529 took 23.9 minutes and 122 processor-minutes (118 user, 3.6 system) on an 8-core machine that was also running gate-level simulations, and one of commit 23e6c45 took 20.3 minutes and 114 processor-minutes, against a budget of about 150. On two cores that is at least 57 minutes of the 120 allowed. It was not measured on a two-core machine. |
 | Equivalence of the layout's top                     | The top's proof ties 23 unit input bits to 0 in both netlists, because no cell of their unit reads them and the layout has no pin for them. The tie is made only after the unit's netlist is seen not to name the bit, and the unit's own proof covers its outputs with every input free (syn/README.rst section 5). |
 | Layout run in two calls                             | Detailed routing and the later steps of the layout were run again from the global routing database after the repair after detailed routing was added. The steps before it do not read that repair, but the layout is not one uninterrupted `make pnr`. |
 | Mutants M016 and M022                               | They survive and are waived, with their reasons in dv/mutants/mutants.tsv.                                                                                                                                                                          |

@@ -48,26 +48,28 @@ def strip_escape(name):
     return name[1:] if name.startswith("\\") else name
 
 
+def closing(text, opening):
+    """Offset of the parenthesis that closes the one at opening."""
+    depth = 0
+    for position in range(opening, len(text)):
+        if text[position] == "(":
+            depth += 1
+        elif text[position] == ")":
+            depth -= 1
+            if depth == 0:
+                return position
+    raise CutError(f"unbalanced parenthesis at offset {opening}")
+
+
 def instances(text, modules):
     """(module, instance, start, end) of every instance of the given modules,
     with start the offset of its first connection."""
     found = []
     pattern = re.compile(r"^\s*(\S+)\s+(\\\S+|\w+)\s*\(", re.M)
     for match in pattern.finditer(text):
-        if match.group(1) not in modules:
-            continue
-        depth = 0
-        position = match.end() - 1
-        while True:
-            char = text[position]
-            if char == "(":
-                depth += 1
-            elif char == ")":
-                depth -= 1
-                if depth == 0:
-                    break
-            position += 1
-        found.append((match.group(1), strip_escape(match.group(2)), match.end(), position + 1))
+        if match.group(1) in modules:
+            end = closing(text, match.end() - 1) + 1
+            found.append((match.group(1), strip_escape(match.group(2)), match.end(), end))
     return found
 
 
@@ -76,17 +78,14 @@ def connections(body):
     start and end the offsets of expr in body."""
     result = []
     for match in re.finditer(r"\.(\w+)\s*\(", body):
-        depth = 1
-        position = match.end()
-        while depth:
-            char = body[position]
-            if char == "(":
-                depth += 1
-            elif char == ")":
-                depth -= 1
-            position += 1
-        result.append((match.group(1), body[match.end():position - 1].strip(), match.end(), position - 1))
+        end = closing(body, match.end() - 1)
+        result.append((match.group(1), body[match.end():end].strip(), match.end(), end))
     return result
+
+
+def bit_at(msb, lsb, index):
+    """Bit number of the index-th element of a connection, most significant first."""
+    return msb - index if msb >= lsb else msb + index
 
 
 def bits_of(expr, width):
@@ -102,10 +101,14 @@ def bits_of(expr, width):
     return elements
 
 
-def unit_reads(net_text, port, bit, width):
-    """True when the unit's netlist names the bit anywhere but its declaration."""
+def unit_body(net_text):
+    """A unit's netlist module without its header and port declarations."""
     body = re.sub(r"^\s*(input|output|inout)\b[^;]*;", "", net_text, flags=re.M)
-    body = body.split(");", 1)[1] if ");" in body else body
+    return body.split(");", 1)[1] if ");" in body else body
+
+
+def unit_reads(body, port, bit, width):
+    """True when the unit's body names the bit."""
     if re.search(rf"(?<![\w\\]){re.escape(port)}\s*\[\s*{bit}\s*\]", body):
         return True
     whole = rf"(?<![\w\\]){re.escape(port)}(?!\s*\[)(?!\w)"
@@ -137,6 +140,7 @@ def main(argv):
 
     cuts = []
     edits = []
+    bodies = {}
     for module, instance, start, end in instances(candidate, set(boxes)):
         body = candidate[start:end]
         for port, expr, expr_start, expr_end in connections(body):
@@ -153,9 +157,11 @@ def main(argv):
                     continue
                 if uses[element] != 2:
                     raise CutError(f"{element} at {instance}.{port} has {uses[element] - 1} uses")
-                bit = msb - index if msb >= lsb else msb + index
+                bit = bit_at(msb, lsb, index)
                 net_module = units[instance][1]
-                if unit_reads(read(f"{net_dir}/net.{net_module}.v"), port, bit, width):
+                if net_module not in bodies:
+                    bodies[net_module] = unit_body(read(f"{net_dir}/net.{net_module}.v"))
+                if unit_reads(bodies[net_module], port, bit, width):
                     raise CutError(f"{instance}.{port}[{bit}] has no driver but the unit reads it")
                 cuts.append((instance, port, bit, element))
                 elements[index] = "1'b0"
@@ -184,7 +190,7 @@ def main(argv):
             copy = "glue_cut_" + re.sub(r"\W", "_", f"{instance}_{port}")
             elements = []
             for index in range(width):
-                bit = msb - index if msb >= lsb else msb + index
+                bit = bit_at(msb, lsb, index)
                 elements.append("1'b0" if bit in bits else f"{copy}[{width - 1 - index}]")
             declaration = f"  wire [{width - 1}:0] {copy};\n  assign {copy} = {expr};\n"
             edits.append((line_start, line_start, declaration))

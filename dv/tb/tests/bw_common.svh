@@ -583,10 +583,14 @@ endtask
 
 // Lines a hard partition can send at a port in any window: a full bucket, the
 // refill and the overshoot
+function automatic real bw_rate_ceiling(longint cycles, int rate, int burst);
+  return real'(rate) * real'(cycles) / real'(BW_REFILL_ONE) + real'(burst + BW_OVERSHOOT_LINES);
+endfunction
+
 function automatic void bw_ceiling_check(string what, int m, longint lines, longint cycles,
                                          int rate, int burst);
   real high;
-  high = real'(rate) * real'(cycles) / real'(BW_REFILL_ONE) + real'(burst + BW_OVERSHOOT_LINES);
+  high = bw_rate_ceiling(cycles, rate, burst);
   $display("%s: port %0d sent %0d lines in %0d cycles at RATE %0d BURST %0d, at most %.1f", what,
            m, lines, cycles, rate, burst, high);
   if (real'(lines) > high) begin
@@ -604,7 +608,7 @@ function automatic void bw_rate_check(string what, int m, longint lines, longint
   real high;
   allowed = real'(rate) * real'(cycles) / real'(BW_REFILL_ONE);
   low     = 0.98 * allowed - 2.0;
-  high    = allowed + real'(burst + BW_OVERSHOOT_LINES);
+  high    = bw_rate_ceiling(cycles, rate, burst);
   $display("%s: port %0d sent %0d lines in %0d cycles at RATE %0d, RATE x cycles %.1f, bounds %.1f to %.1f (%.2f%% of RATE x cycles)",
            what, m, lines, cycles, rate, allowed, low, high, 100.0 * real'(lines) / allowed);
   if (real'(lines) < low || real'(lines) > high) begin

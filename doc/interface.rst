@@ -10,9 +10,9 @@ Henley-LLC interface specification
 ========
 
 Henley-LLC is a last-level cache of 4 MiB built from eight 512 KiB slices of
-512 sets by 16 ways with 64-byte lines. Four AXI4 host ports and one
-AXI4-Stream stash port send line requests through a crossbar to the slice
-that owns each line. Four slices share each of the two AXI4 memory ports.
+512 sets by 16 ways with 64-byte lines. Four AXI4 host ports and two
+AXI4-Stream stash ports, one for each of two digitizers, send line requests
+through a crossbar to the slice that owns each line. Four slices share each of the two AXI4 memory ports.
 Registers, the window table, rings, maintenance and events are reached over
 APB4. The whole block runs on one clock with one synchronous active-low
 reset. The following diagram shows the units and the buses between them.
@@ -25,7 +25,7 @@ Every unit also reads its settings from hly_regs.
                               |                                                          v
     host 0..3 AXI4 256b --> hly_host_port x4 --+--> hly_xbar <--> hly_slice x8 <--> hly_mem_port x2 --> AXI4 512b x2
                                                |                   ^        |
-    stash AXIS 512b ------> hly_stash ---------+             walks |        | events
+    stash AXIS 512b x2 ---> hly_stash x2 ------+             walks |        | events
                               ^                                    |        v
                          hly_ring_mgr                          hly_maint hly_events
                                                                    ^        |
@@ -119,12 +119,14 @@ AxUSER   meaning
 3        treated as 0
 =======  ==============================================
 
-2.3 Stash port
---------------
+2.3 Stash ports
+---------------
 
-The stash port is an AXI4-Stream subordinate with 512-bit data. The header
-is sampled from TUSER on the first beat of each burst. The following table
-lists the signals.
+Each of the two stash ports is an AXI4-Stream subordinate with 512-bit data.
+Every signal is an array of STASH_PORTS (2) entries indexed by the port
+number p, in the same way as the host ports. The header is sampled from TUSER
+on the first beat of each burst. The following table lists the signals of one
+port.
 
 ================  ===  =====  ===============================================
 signal            dir  width  note
@@ -146,9 +148,16 @@ bits       field      description
 95:32      timestamp  passed to the record
 127:96     crc        CRC-32 of the payload
 140:128    length     payload bytes, a multiple of 64 from 64 to 4096
-143:141    channel    channel number
+143:141    channel    channel number c within the port
 159:144    reserved   must be zero
 =========  =========  ========================================================
+
+Each port has eight channels of its own. Channel c of port p is channel
+8p + c in the channel registers, the class counters and the records, so the
+block has sixteen channels. The two ports share the cache, the rings and the
+memory ports. A port never waits on the other port's faults, full rings,
+record ring or register changes, except that their line requests share the
+slices' stash queues (section 8).
 
 2.4 Memory ports
 ----------------
@@ -487,9 +496,12 @@ visible at the ports and are compared only through counters (section 12).
 8 Classes and arbitration
 =========================
 
-Requests belong to the host class (host ports) or the stash class (stash
-port). Each slice has an input queue and credits per class, so a full stash
-queue never blocks host requests. Beside each input queue a write-data queue
+Requests belong to the host class (host ports) or the stash class (both
+stash ports). Each slice has an input queue and credits per class, so a full
+stash queue never blocks host requests. The requests of the two stash ports
+to one slice share its stash queue and stash credits through an arbiter with
+the rule below, and each response goes back to the port that sent the
+request. Beside each input queue a write-data queue
 of two lines holds the data and byte mask of writes, with credits of its own.
 A read reaches the slice with every mask bit set and no data. A request is
 isochronous when its window's ISO bit is set. Every arbiter of the block uses
@@ -512,7 +524,7 @@ sets their upper group.
 arbiter                            isochronous input
 =================================  ============================================
 crossbar, host requests per slice  the request's ISO bit
-crossbar, stash requests           the request's ISO bit (the ring window's)
+crossbar, stash requests per slice the request's ISO bit (the ring window's)
 slice issue, host and stash queue  the head request's ISO bit
 slice MSHR fill and replay         the MSHR's ISO bit
 slice MSHR send (line reads)       the MSHR's ISO bit
@@ -572,8 +584,9 @@ undefined.
 The error log keeps the first error after it was cleared (cause, source and
 address), a count of errors and an overflow bit that is set by any error
 after the first. Corrected ECC errors set their cause bit and are not
-logged. The source field is 0 to 3 for the host ports, 4 for the stash port,
-5 for the registers and 8 plus the slice number for the slices. The address is
+logged. The source field is 0 to 3 for the host ports, 4 for stash port 0,
+7 for stash port 1, 5 for the registers, 6 for the maintenance engine and
+8 plus the slice number for the slices. The address is
 the one the source saw, which is the host address for host-port errors, the
 translated address for slice and memory errors, and the APB address of the
 pointer register for a refused consumer-pointer write. Every write-back line
@@ -587,13 +600,21 @@ taking write responses (BREADY low) until its queue of such errors has room.
 10 Stash, tracker, rings and records
 ====================================
 
+Each stash port has its own ingress (receiver, CRC, staging buffer, sequence
+tracker, record path and retirement), its own eight channels and its own
+record ring. The eight rings are shared, and each ring belongs to one port
+(RING_CTRL.PORT), so a ring has exactly one producer. The ring manager makes
+the ring decisions of both ports in one stage (section 10.9). Every rule of
+this section holds for each port on its own, with "the record ring" meaning
+the port's own record ring and "channel c" meaning channel c of the port.
+
 10.1 Bursts
 -----------
 
 A burst is a run of beats ending in TLAST, with its header on the first beat.
-Its payload is length/64 beats. The stash port takes beats while the record
-ring is enabled (REC_CTRL.EN), the slices have finished their initialization
-walk, and the staging buffer has a free line. Beats that are not stored (beats
+Its payload is length/64 beats. A stash port takes beats while its record
+ring is enabled (its REC_CTRL.EN), the slices have finished their
+initialization walk, and its staging buffer has a free line. Beats that are not stored (beats
 of a burst with an invalid header and beats past the declared length) are
 taken without waiting for staging space. TREADY depends only on the port's own
 state, so the first beat of every burst waits for a free staging line before
@@ -665,9 +686,10 @@ fault.
 ----------
 
 Each of the eight rings is a whole number of MiB at RING_BASE with producer
-and consumer pointers in lines, each with a wrap bit. A burst of channel c is
-stored in the lowest-numbered enabled ring whose CHANNEL_MAP has bit c, or
-dropped with reason no-ring when there is none. The ring must lie in one
+and consumer pointers in lines, each with a wrap bit. A burst of port p and
+channel c is stored in the lowest-numbered enabled ring whose PORT is p and
+whose CHANNEL_MAP has bit c, or dropped with reason no-ring when there is
+none. The ring must lie in one
 window. Its first and its last MiB must hit the same window under the active
 table, and that window must be enabled, cacheable, in ring mode and have RING
 equal to the ring's number, or the burst is dropped with reason no-window and
@@ -700,6 +722,13 @@ consumer and visible producer pointers in ring order (section 10.8).
 Enabling a ring sets both pointers to 0, and a burst granted before that
 enable retires without moving the new producer pointer.
 
+A ring counts its granted bursts that have not retired. RING_CTRL.INFLIGHT
+reads 1 while that count is nonzero, and a RING_CTRL write that changes PORT
+is refused while it is 1, also when the ring is disabled. A ring therefore
+changes port only when no burst of its old port can still retire into it,
+and the retirements that pass after an enable without moving the producer
+pointer (section 10.7) all come from one port.
+
 A ring of size 0, or one whose last MiB would lie above PA[39:20] = 0xFFFFF,
 lies in no window, and its bursts are dropped with reason no-window. RING_LOSS
 counts from reset and is not cleared when the ring is enabled.
@@ -714,8 +743,8 @@ waits for it.
 10.4 Records
 ------------
 
-Every accepted burst yields exactly one 64-byte record, written in burst
-order to the record ring at REC_BASE (a translated address, in partition
+Every accepted burst yields exactly one 64-byte record, written in the
+port's burst order to the port's record ring at its REC_BASE (a translated address, in partition
 REC_PART, never looked up in the window table). A record-ring slot is
 reserved at the ring decision, before ring space is granted, so a full record
 ring stops the stash at its ring decision and never holds a burst that is
@@ -731,8 +760,8 @@ following table gives the record layout in 32-bit words.
 word   content
 =====  ======================================================================
 0      sequence
-1      channel in bits 2:0, class in bits 6:4, drop reason in bits 15:8,
-       ring in bits 18:16
+1      channel 8p + c in bits 3:0, class in bits 6:4, drop reason in
+       bits 15:8, ring in bits 18:16
 2, 3   timestamp
 4      declared length in bytes (the header's length field)
 5      received length in bytes
@@ -778,6 +807,15 @@ one line per cycle (ring line and record), so a cycle in which the port is
 idle is never made up, and a long run of it fills the queues ahead of the
 ring decision until TREADY falls.
 
+Both ports together load the slices with up to 0.23 stash line per cycle
+each at 25.6 GB/s per port. Both ports take 4 KiB bursts at 25.6 GB/s
+without backpressure while their rings stay in the cache (an overwrite ring
+held within its partition's ways, or a ring drained by consume-reads). When
+both rings spill to memory, every stash line evicts a dirty line, and the
+write-back buffers and memory ports then set the largest pair rate without
+backpressure. That rate is a measured limit, not a figure of this
+specification.
+
 10.7 Register writes during traffic
 -----------------------------------
 
@@ -807,7 +845,8 @@ any other burst                          either, but every burst after one that 
 **Window commit.** From cycle T+1 of a COMMIT write until the swap, the ring
 decision of a stored burst waits when its ring's first or last MiB hits a
 changed window under the active or the shadow table, and every later burst
-waits behind it (section 4). The bursts of such a ring are split at one
+of the same port waits behind it (section 4). The other port's bursts are
+decided as usual (section 10.9). The bursts of such a ring are split at one
 burst. Those before it were granted by cycle T+1 and write every line with
 the translation, partition, ISO and NT bits of the old table. Those from it
 on are decided after the swap, under the new table. A burst that sits in
@@ -854,8 +893,9 @@ so a later burst that writes the same line overwrites them, and a consumer
 that reads only from RING_CONS to RING_PROD never sees them. RING_LOSS keeps
 counting across both edges.
 
-**Record ring enable.** Clearing REC_CTRL.EN lowers TREADY from cycle T+1
-and stops every ring decision, so bursts already taken wait. Bursts granted
+**Record ring enable.** Clearing a port's REC_CTRL.EN lowers that port's
+TREADY from cycle T+1 and stops that port's ring decisions, so its bursts
+already taken wait. The other port is not affected. Bursts granted
 before the write write their records at the slots of their grant and retire,
 and REC_PROD advances over them in the record-ring size of the grant.
 Setting EN sets REC_PROD and REC_CONS to 0 in cycle T+1. Records of bursts
@@ -898,6 +938,27 @@ earliest, so every transfer after the refused write reads the entry, and a
 later write to ERRLOG_COUNT clears it. Every refusal is counted once. When
 another error reaches the log in the same cycle, the other error is the one
 kept in ERRLOG_INFO.
+
+10.9 Ring decisions of two ports
+--------------------------------
+
+The ring manager makes the decisions of both ports in one stage. It takes a
+new decision request in round-robin order among the ports that have one
+waiting, registers it and grants it in the next cycle. In the cycle of a
+grant it can take the other port's request, so decisions of different ports
+are granted in consecutive cycles, and decisions of one port are granted at
+most every second cycle, as with one port. Two streams of 64-byte bursts, one
+burst every two cycles on each port, are therefore decided without a stall.
+
+A decision that cannot be granted (a backpressure ring without space, a ring
+window held by a commit, a full record ring, or a decision that is made
+again) holds the later bursts of its own port only. It gives up the stage
+after each try, and the other port's waiting request is taken next, so a
+held burst never keeps the other port from being decided. The two ports
+touch disjoint rings and record rings, so one port's decision never changes
+the space, the pointers or the window of the other's. Retirements of both
+ports can happen in one cycle. A window commit waits for the stored bursts
+of both ports that count against a changed window.
 
 11 Maintenance
 ==============
@@ -985,7 +1046,8 @@ bit    name              set by
 16     COMMIT_DONE       window commit swap
 17     MAINT_DONE        maintenance completion
 18     RING_WMARK        an enabled ring's fill level at or above its watermark
-19     REC_WMARK         the enabled record ring's fill level at or above its watermark
+19     REC_WMARK         stash port 0's enabled record ring at or above its watermark
+20     REC_WMARK1        stash port 1's enabled record ring at or above its watermark
 =====  ================  ==================================================
 
 13 Registers
@@ -1033,13 +1095,16 @@ offset   name        reset   fields
 A WIN_CTRL write with MODE 3 is refused. The ring registers repeat every 32
 bytes at 0x400 + 32r. Registers other than RING_CONS and RING_WMARK are
 writable only while the ring is disabled, except that a write that only clears
-EN is accepted. Enabling a ring sets both pointers to 0. The following table
-gives one ring.
+EN is accepted. Enabling a ring sets both pointers to 0. A write that
+changes PORT is refused while INFLIGHT reads 1 (section 10.3). CHANNEL_MAP
+bit c selects channel c of the ring's port. The following table gives one
+ring.
 
 =======  ============  ======  ====  =======================================================
 offset   name          reset   type  fields
 =======  ============  ======  ====  =======================================================
-+0x00    RING_CTRL     0       RW    0 EN, 2:1 POLICY, 15:8 CHANNEL_MAP
++0x00    RING_CTRL     0       RW    0 EN, 2:1 POLICY, 3 PORT, 15:8 CHANNEL_MAP,
+                                     16 INFLIGHT (RO)
 +0x04    RING_BASE     0       RW    19:0 PA[39:20]
 +0x08    RING_SIZE     1       RW    7:0 size in MiB, 1 to 255
 +0x0C    RING_PROD     0       RO    23:0 line offset, 31 wrap
@@ -1049,24 +1114,26 @@ offset   name          reset   type  fields
 +0x1C    RING_LOSS_HI  0       RO    lines lost, bits 63:32
 =======  ============  ======  ====  =======================================================
 
-The record ring registers are at 0x500. REC_CTRL, REC_BASE and REC_SIZE are
-writable only while REC_CTRL.EN is 0, except that a write that only clears EN
-is accepted. While it is 0, the stash port holds TREADY low. The following
-table lists the registers.
+Each stash port p has its own record ring, whose registers are at
+0x500 + 32p. REC_CTRL, REC_BASE and REC_SIZE are writable only while that
+REC_CTRL.EN is 0, except that a write that only clears EN is accepted. While
+it is 0, port p holds its TREADY low. The following table lists the
+registers of one record ring.
 
 =======  ============  ======  ====  =======================================================
 offset   name          reset   type  fields
 =======  ============  ======  ====  =======================================================
-0x500    REC_CTRL      0       RW    0 EN, 7:5 PART
-0x504    REC_BASE      0       RW    19:0 translated PA[39:20]
-0x508    REC_SIZE      1       RW    7:0 size in MiB
-0x50C    REC_PROD      0       RO    23:0 record offset, 31 wrap
-0x510    REC_CONS      0       RW    23:0 record offset, 31 wrap, refused outside the ring order
-0x514    REC_WMARK     0       RW    23:0 fill level in records
++0x00    REC_CTRL      0       RW    0 EN, 7:5 PART
++0x04    REC_BASE      0       RW    19:0 translated PA[39:20]
++0x08    REC_SIZE      1       RW    7:0 size in MiB
++0x0C    REC_PROD      0       RO    23:0 record offset, 31 wrap
++0x10    REC_CONS      0       RW    23:0 record offset, 31 wrap, refused outside the ring order
++0x14    REC_WMARK     0       RW    23:0 fill level in records
 =======  ============  ======  ====  =======================================================
 
-The channel registers repeat every 16 bytes at 0x600 + 16c. The following
-table gives one channel.
+The channel registers repeat every 16 bytes at 0x600 + 16c for the sixteen
+channels (c = 8p + channel of port p). The following table gives one
+channel.
 
 =======  =============  ======  ====  ===============================================
 offset   name           reset   type  fields
@@ -1103,7 +1170,9 @@ offset              name                type  fields
 0x900 + 32p + 0x0   PART_OCC_LO/HI      RO    lines held by partition p (+0x4 high word)
 0x900 + 32p + 0x8   PART_HIT_LO/HI      RO    lookups that hit (+0xC high word)
 0x900 + 32p + 0x10  PART_MISS_LO/HI     RO    lookups that missed (+0x14 high word)
-0xA00 + 64c + 8k    CH_CLASS_LO/HI      RO    bursts of class k (0 to 4) on channel c
+0xA00 + 64c + 8k    CH_CLASS_LO/HI      RO    bursts of class k (0 to 4) on channel c,
+                                              for c from 0 to 7 (+0x4 high word)
+0xE00 + 64c' + 8k   CH_CLASS_LO/HI      RO    the same for channel 8 + c' (c' from 0 to 7)
 0xC00 + 64p + 32m   MEM_RD_LINES_LO/HI  RO    read lines of partition p at memory port m
                                               (+0x4 high word, section 17.5)
 0xC08 + 64p + 32m   MEM_WR_LINES_LO/HI  RO    write lines of partition p at memory port m
@@ -1132,7 +1201,7 @@ figure                                                   value
 =======================================================  ==========================
 first R beat of an idle read hit after the AR handshake  16 cycles or fewer
 read data per host port                                  one beat per cycle
-stash input                                              4 KiB bursts at 25.6 GB/s
+stash input, each port, rings held in the cache          4 KiB bursts at 25.6 GB/s
                                                          without backpressure
 memory transactions in flight per port                   64 reads and 64 writes
 host completion under the target-3 fault mix             within 4,000 cycles
@@ -1385,15 +1454,20 @@ fill context by fill ID               64       41     flops
 
 The stash ingress, the ring manager and the maintenance engine exchange the
 types of hly_pkg named below. Every valid/ready pair follows the rule of
-section 16.1. The following table lists the ports of the three units and of
-the stash ingress's own parts.
+section 16.1. The top holds one hly_stash per stash port, with the
+parameter PORT (0 or 1), and one hly_ring_mgr whose decision, retirement and
+record-ring ports are arrays of STASH_PORTS entries. A stash instance sees
+only its own eight channels (PORT_CHANNELS) and its own record ring. The
+following table lists the ports of the three units and of the stash
+ingress's own parts.
 
 =====================  ==========================================================================
 unit                   ports (besides i_clk and i_rst_n)
 =====================  ==========================================================================
-hly_stash              * AXI4-Stream s_*
-                       * i_enable (INIT_DONE and REC_CTRL.EN)
-                       * i_chan (hly_chan_cfg_t), o_ch_expect
+hly_stash              * parameter PORT, the port number
+                       * AXI4-Stream s_*
+                       * i_enable (INIT_DONE and the port's REC_CTRL.EN)
+                       * i_chan (hly_chan_cfg_t of the port's eight channels), o_ch_expect
                        * i_snapshot, o_ch_class (snapshot)
                        * o_space_valid, o_space (hly_space_req_t), i_space_ready, i_space_gnt
                          (hly_space_gnt_t, valid with the handshake)
@@ -1427,14 +1501,16 @@ hly_stash_rec          * the burst stream from the tracker and the receiver
                        * the crossbar ports
                        * the retirement port
                        * i_release to the receiver
-hly_ring_mgr           * i_ring (hly_ring_cfg_t), o_ring_prod, o_ring_cons_set, o_ring_cons
+hly_ring_mgr           * i_ring (hly_ring_cfg_t), o_ring_prod, o_ring_cons_set, o_ring_cons,
+                         o_ring_inflight (a ring's granted bursts not yet retired)
                        * i_snapshot, o_ring_loss (snapshot)
                        * i_rec (hly_rec_cfg_t), o_rec_prod
                        * i_win_active, i_win_shadow, i_win_changed, i_commit_pending,
                          o_win_busy
-                       * i_space_valid, i_space, o_space_ready, o_space_gnt
-                       * i_retire_valid, i_retire
-                       * o_err_valid, o_err
+                       * i_space_valid[STASH_PORTS], i_space, o_space_ready, o_space_gnt
+                       * i_retire_valid[STASH_PORTS], i_retire
+                       * i_rec[STASH_PORTS], o_rec_prod[STASH_PORTS]
+                       * o_err_valid, o_err (source of the port whose decision logged)
 hly_maint              * i_cmd (hly_maint_cmd_t), o_busy, o_done (one cycle), o_kept
                        * i_cc_valid, i_cc_first, i_cc_last, o_cc_ready, o_cc_done (the
                          commit's clean-invalidate, one range at a time)
@@ -1455,16 +1531,21 @@ the window, ISO, NT and partition that the ring lines use. A request with
 store clear reserves a record slot only and is granted with DROP_NONE.
 
 The ring manager registers each decision and grants it in the next cycle, so
-o_space_ready rises no sooner than the second cycle of a request, and requests
-presented back to back are granted every second cycle. A decision that meets a
-change of any ring's enable or of REC_CTRL.EN, or a full-ring decision that
+o_space_ready of a port rises no sooner than the second cycle of its request,
+and requests of one port presented back to back are granted every second
+cycle. The stage takes the other port's request in the cycle of a grant
+(section 10.9). A decision that meets a change of any ring's enable or of
+the port's REC_CTRL.EN, or a full-ring decision that
 meets a move of the ring's consumer pointer, is made again. The manager counts
 each ring's stored bursts in flight when the ring is enabled and lets that
 many retirements pass without moving the new producer pointer, so the epoch
 bit of the grant and of the retirement serves only as a check. An overwrite
 move is given on o_ring_cons_set in the grant cycle.
 
-Stash requests are full-line OP_WRITE requests of source SRC_STASH. The tag
+Stash requests are full-line OP_WRITE requests of source SRC_STASH + PORT
+(4 for port 0, 5 for port 1), and the slice treats both sources as the
+stash class: they never take the host-reserved MSHRs and they exempt an MSHR
+from the read hold (section 16.3). The tag
 holds the burst's retirement slot (STASH_SLOTS of them), and a burst's record
 is sent with the same tag after its last data line is acknowledged, so the
 next acknowledgement of that slot is the record's.

@@ -26,9 +26,10 @@ package hly_pkg;
   localparam int unsigned LAYOUT_SLICES = 2;
   localparam int unsigned LAYOUT_SETS = 64;
 
-  // Request sources
+  // Request sources, stash port p is source SRC_STASH + p
   localparam int unsigned HOSTS = 4;
-  localparam int unsigned SOURCES = 5;
+  localparam int unsigned STASH_PORTS = 2;
+  localparam int unsigned SOURCES = HOSTS + STASH_PORTS;
   localparam int unsigned SRC_W = 3;
   localparam int unsigned SRC_STASH = 4;
   localparam int unsigned TAG_W = 8;
@@ -40,8 +41,10 @@ package hly_pkg;
   localparam int unsigned PART_W = 3;
   localparam int unsigned RINGS = 8;
   localparam int unsigned RING_W = 3;
-  localparam int unsigned CHANNELS = 8;
-  localparam int unsigned CHAN_W = 3;
+  localparam int unsigned PORT_CHANNELS = 8;
+  localparam int unsigned PORT_CHAN_W = 3;
+  localparam int unsigned CHANNELS = STASH_PORTS * PORT_CHANNELS;
+  localparam int unsigned CHAN_W = 4;
 
   // Host ports
   localparam int unsigned HOST_DATA_W = 256;
@@ -101,6 +104,7 @@ package hly_pkg;
   localparam int unsigned ERR_SRC_STASH = 4;
   localparam int unsigned ERR_SRC_REGS = 5;
   localparam int unsigned ERR_SRC_MAINT = 6;
+  localparam int unsigned ERR_SRC_STASH1 = 7;
   localparam int unsigned ERR_SRC_SLICE = 8;
 
   // ==========================================================================
@@ -340,6 +344,7 @@ package hly_pkg;
   localparam int unsigned INT_MAINT_DONE = 17;
   localparam int unsigned INT_RING_WMARK = 18;
   localparam int unsigned INT_REC_WMARK = 19;
+  localparam int unsigned INT_REC_WMARK1 = 20;
   localparam int unsigned INT_CAUSES = 20;
 
   typedef struct packed {
@@ -379,7 +384,7 @@ package hly_pkg;
 
   typedef struct packed {
     logic [HDR_RSVD_W-1:0] rsvd;
-    logic [CHAN_W-1:0]     channel;
+    logic [PORT_CHAN_W-1:0] channel;
     logic [HDR_LEN_W-1:0]  length;
     logic [HDR_CRC_W-1:0]  crc;
     logic [HDR_TIME_W-1:0] timestamp;
@@ -439,8 +444,8 @@ package hly_pkg;
 
   // Tracker input and result
   typedef struct packed {
-    logic [CHAN_W-1:0]   channel;
-    logic [SEQ_BITS-1:0] seq;
+    logic [PORT_CHAN_W-1:0] channel;
+    logic [SEQ_BITS-1:0]    seq;
     hly_drop_e           fault;
   } hly_track_req_t;
 
@@ -452,8 +457,8 @@ package hly_pkg;
 
   // Ring decision: request and grant
   typedef struct packed {
-    logic              store;
-    logic [CHAN_W-1:0] channel;
+    logic                   store;
+    logic [PORT_CHAN_W-1:0] channel;
     burst_lines_t      lines;
   } hly_space_req_t;
 

@@ -62,7 +62,7 @@ package hly_regs_pkg;
   localparam logic [2:0] MAINT_KEPT = 3'd6;
 
   // Implemented interrupt cause bits
-  localparam logic [31:0] INT_MASK = ((32'd1 << ERR_CAUSES) - 32'd1) | (32'hF << INT_COMMIT_DONE);
+  localparam logic [31:0] INT_MASK = ((32'd1 << ERR_CAUSES) - 32'd1) | (32'h1F << INT_COMMIT_DONE);
 
   // ==========================================================================
   // Ring pointers
@@ -94,9 +94,10 @@ package hly_regs_pkg;
 
   // The ring manager clears its producer pointer when en rises
   typedef struct packed {
-    logic                   en;
-    hly_policy_e            policy;
-    logic [CHANNELS-1:0]    channel_map;
+    logic                     en;
+    hly_policy_e              policy;
+    logic                     port;
+    logic [PORT_CHANNELS-1:0] channel_map;
     mb_t                    base;
     logic [RING_SIZE_W-1:0] size;
     hly_ring_ptr_t          cons;

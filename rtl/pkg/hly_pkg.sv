@@ -534,4 +534,9 @@ package hly_pkg;
     return low ^ fold;
   endfunction
 
+  // Stash class sources
+  function automatic logic is_stash_src(src_t src);
+    return (src >= src_t'(SRC_STASH)) && (src < src_t'(SRC_STASH + STASH_PORTS));
+  endfunction
+
 endpackage

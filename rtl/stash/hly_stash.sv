@@ -5,7 +5,9 @@
 module hly_stash
   import hly_pkg::*;
   import hly_regs_pkg::*;
-(
+#(
+    parameter int unsigned PORT = 0
+) (
     input logic i_clk,
     input logic i_rst_n,
 
@@ -18,11 +20,11 @@ module hly_stash
     input  logic [STASH_USER_W-1:0] i_tuser,
 
     // Settings and counters
-    input  logic                                                   i_enable,
-    input  hly_chan_cfg_t [CHANNELS-1:0]                           i_chan,
-    output logic          [CHANNELS-1:0][  SEQ_W-1:0]              o_ch_expect,
-    input  logic                                                   i_snapshot,
-    output logic          [CHANNELS-1:0][CLASSES-1:0][COUNT_W-1:0] o_ch_class,
+    input  logic                                                        i_enable,
+    input  hly_chan_cfg_t [PORT_CHANNELS-1:0]                           i_chan,
+    output logic          [PORT_CHANNELS-1:0][  SEQ_W-1:0]              o_ch_expect,
+    input  logic                                                        i_snapshot,
+    output logic          [PORT_CHANNELS-1:0][CLASSES-1:0][COUNT_W-1:0] o_ch_class,
 
     // Ring decision
     output logic           o_space_valid,
@@ -46,31 +48,33 @@ module hly_stash
     output hly_err_t o_err
 );
 
-  logic           [    CHANNELS-1:0] chan_en;
+  localparam int unsigned ERR_SRC = (PORT == 0) ? ERR_SRC_STASH : ERR_SRC_STASH1;
 
-  logic                              wr_valid;
-  stage_idx_t                        wr_line;
-  logic           [STASH_DATA_W-1:0] wr_data;
-  burst_lines_t                      release_lines;
-  logic                              burst_valid;
-  hly_burst_t                        burst;
-  logic                              burst_ready;
+  logic           [PORT_CHANNELS-1:0] chan_en;
 
-  logic                              rd_valid;
-  stage_idx_t                        rd_line;
-  logic                              rd_ready;
-  logic                              rd_data_valid;
-  logic           [STASH_DATA_W-1:0] rd_data;
+  logic                               wr_valid;
+  stage_idx_t                         wr_line;
+  logic           [ STASH_DATA_W-1:0] wr_data;
+  burst_lines_t                       release_lines;
+  logic                               burst_valid;
+  hly_burst_t                         burst;
+  logic                               burst_ready;
 
-  logic                              track_valid;
-  hly_track_req_t                    track_req;
-  logic                              track_ready;
-  logic                              res_valid;
-  hly_track_res_t                    res;
-  logic                              res_ready;
+  logic                               rd_valid;
+  stage_idx_t                         rd_line;
+  logic                               rd_ready;
+  logic                               rd_data_valid;
+  logic           [ STASH_DATA_W-1:0] rd_data;
+
+  logic                               track_valid;
+  hly_track_req_t                     track_req;
+  logic                               track_ready;
+  logic                               res_valid;
+  hly_track_res_t                     res;
+  logic                               res_ready;
 
   always_comb begin
-    for (int unsigned chan = 0; chan < CHANNELS; chan++) begin
+    for (int unsigned chan = 0; chan < PORT_CHANNELS; chan++) begin
       chan_en[chan] = i_chan[chan].en;
     end
   end
@@ -79,7 +83,9 @@ module hly_stash
   // Receiver and staging buffer
   // ==========================================================================
 
-  hly_stash_rx u_rx (
+  hly_stash_rx #(
+      .PORT(PORT)
+  ) u_rx (
       .i_clk        (i_clk),
       .i_rst_n      (i_rst_n),
       .i_tvalid     (i_tvalid),
@@ -118,7 +124,9 @@ module hly_stash
   // Sequence tracker
   // ==========================================================================
 
-  hly_stash_track u_track (
+  hly_stash_track #(
+      .CHANNEL_COUNT(PORT_CHANNELS)
+  ) u_track (
       .i_clk   (i_clk),
       .i_rst_n (i_rst_n),
       .i_chan  (i_chan),
@@ -135,7 +143,9 @@ module hly_stash
   // Records and retirement
   // ==========================================================================
 
-  hly_stash_rec u_rec (
+  hly_stash_rec #(
+      .PORT(PORT)
+  ) u_rec (
       .i_clk         (i_clk),
       .i_rst_n       (i_rst_n),
       .i_burst_valid (burst_valid),
@@ -191,7 +201,7 @@ module hly_stash
 
   a_err_is_stash :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_err_valid |-> o_err.src == ERR_SRC_W'(ERR_SRC_STASH));
+      o_err_valid |-> o_err.src == ERR_SRC_W'(ERR_SRC));
 `endif
 
 endmodule

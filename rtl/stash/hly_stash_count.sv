@@ -10,20 +10,20 @@ module hly_stash_count
     input logic i_rst_n,
 
     // One classified burst
-    input logic                    i_valid,
-    input logic       [CHAN_W-1:0] i_channel,
-    input hly_class_e              i_class,
+    input logic                         i_valid,
+    input logic       [PORT_CHAN_W-1:0] i_channel,
+    input hly_class_e                   i_class,
 
     // Counter snapshot
-    input  logic                                          i_snapshot,
-    output logic [CHANNELS-1:0][CLASSES-1:0][COUNT_W-1:0] o_ch_class
+    input  logic                                               i_snapshot,
+    output logic [PORT_CHANNELS-1:0][CLASSES-1:0][COUNT_W-1:0] o_ch_class
 );
 
-  logic                                                valid_r;
-  logic       [  CHAN_W-1:0]                           channel_r;
-  hly_class_e                                          class_r;
-  logic       [CHANNELS-1:0][CLASSES-1:0][COUNT_W-1:0] count_r;
-  logic       [CHANNELS-1:0][CLASSES-1:0][COUNT_W-1:0] snap_r;
+  logic                                                     valid_r;
+  logic       [  PORT_CHAN_W-1:0]                           channel_r;
+  hly_class_e                                               class_r;
+  logic       [PORT_CHANNELS-1:0][CLASSES-1:0][COUNT_W-1:0] count_r;
+  logic       [PORT_CHANNELS-1:0][CLASSES-1:0][COUNT_W-1:0] snap_r;
 
   // ==========================================================================
   // Input register
@@ -47,11 +47,11 @@ module hly_stash_count
   // ==========================================================================
 
   // Each counter has its own incrementer, so no wide select sits before the add
-  for (genvar chan = 0; chan < CHANNELS; chan++) begin : g_chan
+  for (genvar chan = 0; chan < PORT_CHANNELS; chan++) begin : g_chan
     for (genvar cls = 0; cls < CLASSES; cls++) begin : g_class
       logic bump;
 
-      assign bump = valid_r && (channel_r == CHAN_W'(chan)) && (class_r == hly_class_e'(cls));
+      assign bump = valid_r && (channel_r == PORT_CHAN_W'(chan)) && (class_r == hly_class_e'(cls));
 
       always_ff @(posedge i_clk) begin
         if (!i_rst_n) begin

@@ -6,6 +6,7 @@ module hly_stash_issue
   import hly_pkg::*;
   import hly_stash_rec_pkg::*;
 #(
+    parameter int unsigned PORT        = 0,
     parameter int unsigned BURST_DEPTH = 8,
     parameter int unsigned DEC_DEPTH   = 4,
     parameter int unsigned WORK_DEPTH  = 8,
@@ -41,9 +42,9 @@ module hly_stash_issue
     output hly_retire_t     o_alloc_ret,
 
     // Class count
-    output logic                    o_count_valid,
-    output logic       [CHAN_W-1:0] o_count_channel,
-    output hly_class_e              o_count_class,
+    output logic                         o_count_valid,
+    output logic       [PORT_CHAN_W-1:0] o_count_channel,
+    output hly_class_e                   o_count_class,
 
     // Staging reads and release
     output logic         o_rd_valid,
@@ -58,6 +59,9 @@ module hly_stash_issue
     output hly_req_t o_line,
     input  logic     i_line_ready
 );
+
+  // Records carry channel 8p + c
+  localparam logic [CHAN_W-PORT_CHAN_W-1:0] PORT_ID = (CHAN_W - PORT_CHAN_W)'(PORT);
 
   typedef struct packed {
     hly_burst_t     burst;
@@ -151,7 +155,7 @@ module hly_stash_issue
   // Record fields
   always_comb begin
     o_alloc_rec.body.seq = dec.burst.hdr.seq;
-    o_alloc_rec.body.channel = dec.burst.hdr.channel;
+    o_alloc_rec.body.channel = {PORT_ID, dec.burst.hdr.channel};
     o_alloc_rec.body.cls = dec.res.cls;
     o_alloc_rec.body.drop = drop;
     o_alloc_rec.body.ring = (store && (i_space_gnt.drop != DROP_NO_RING)) ? i_space_gnt.ring : '0;
@@ -342,7 +346,7 @@ module hly_stash_issue
 
   always_comb begin
     o_line      = '0;
-    o_line.src  = src_t'(SRC_STASH);
+    o_line.src  = src_t'(SRC_STASH + PORT);
     o_line.tag  = tag_t'(line_head.side.slot);
     o_line.op   = OP_WRITE;
     o_line.la   = line_head.side.la;

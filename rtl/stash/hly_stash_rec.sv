@@ -6,7 +6,9 @@ module hly_stash_rec
   import hly_pkg::*;
   import hly_regs_pkg::*;
   import hly_stash_rec_pkg::*;
-(
+#(
+    parameter int unsigned PORT = 0
+) (
     input logic i_clk,
     input logic i_rst_n,
 
@@ -24,8 +26,8 @@ module hly_stash_rec
     output logic           o_track_ready,
 
     // Class counters
-    input  logic                                          i_snapshot,
-    output logic [CHANNELS-1:0][CLASSES-1:0][COUNT_W-1:0] o_ch_class,
+    input  logic                                               i_snapshot,
+    output logic [PORT_CHANNELS-1:0][CLASSES-1:0][COUNT_W-1:0] o_ch_class,
 
     // Ring decision
     output logic           o_space_valid,
@@ -53,26 +55,28 @@ module hly_stash_rec
     output hly_retire_t o_retire
 );
 
-  logic                         alloc_ready;
-  slot_t                        alloc_slot;
-  logic                         alloc_valid;
-  hly_rec_fields_t              alloc_rec;
-  hly_retire_t                  alloc_ret;
-  logic                         count_valid;
-  logic            [CHAN_W-1:0] count_channel;
-  hly_class_e                   count_class;
-  logic                         line_valid;
-  hly_req_t                     line;
-  logic                         line_ready;
-  logic                         rec_valid;
-  hly_req_t                     rec;
-  logic                         rec_ready;
+  logic                              alloc_ready;
+  slot_t                             alloc_slot;
+  logic                              alloc_valid;
+  hly_rec_fields_t                   alloc_rec;
+  hly_retire_t                       alloc_ret;
+  logic                              count_valid;
+  logic            [PORT_CHAN_W-1:0] count_channel;
+  hly_class_e                        count_class;
+  logic                              line_valid;
+  hly_req_t                          line;
+  logic                              line_ready;
+  logic                              rec_valid;
+  hly_req_t                          rec;
+  logic                              rec_ready;
 
   // ==========================================================================
   // Decision and staging read-out
   // ==========================================================================
 
-  hly_stash_issue u_issue (
+  hly_stash_issue #(
+      .PORT(PORT)
+  ) u_issue (
       .i_clk          (i_clk),
       .i_rst_n        (i_rst_n),
       .i_burst_valid  (i_burst_valid),
@@ -121,7 +125,9 @@ module hly_stash_rec
   // Slots, records and retirement
   // ==========================================================================
 
-  hly_stash_retire u_retire (
+  hly_stash_retire #(
+      .PORT(PORT)
+  ) u_retire (
       .i_clk         (i_clk),
       .i_rst_n       (i_rst_n),
       .o_alloc_ready (alloc_ready),
@@ -181,12 +187,12 @@ module hly_stash_rec
 
   a_req_format :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_req_valid |-> o_req.src == src_t'(SRC_STASH) && o_req.op == OP_WRITE && o_req.mask == '1 &&
+      o_req_valid |-> o_req.src == src_t'(SRC_STASH + PORT) && o_req.op == OP_WRITE && o_req.mask == '1 &&
       int'(o_req.tag) < STASH_SLOTS);
 
   a_ack_is_stash :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_rsp_valid |-> i_rsp.src == src_t'(SRC_STASH) && !i_rsp.err);
+      i_rsp_valid |-> i_rsp.src == src_t'(SRC_STASH + PORT) && !i_rsp.err);
 
   a_retire_lines :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -70,7 +70,7 @@ package hly_stash_rec_pkg;
     logic [REC_WORDS-1:0][31:0] words;
     words    = '0;
     words[0] = fields.seq;
-    words[1] = {13'd0, fields.ring, 4'd0, fields.drop, 1'b0, fields.cls, 1'b0, fields.channel};
+    words[1] = {13'd0, fields.ring, 4'd0, fields.drop, 1'b0, fields.cls, fields.channel};
     words[2] = fields.timestamp[31:0];
     words[3] = fields.timestamp[63:32];
     words[4] = 32'(fields.length);

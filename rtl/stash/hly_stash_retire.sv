@@ -6,6 +6,7 @@ module hly_stash_retire
   import hly_pkg::*;
   import hly_stash_rec_pkg::*;
 #(
+    parameter int unsigned PORT      = 0,
     parameter int unsigned REC_DEPTH = 4
 ) (
     input logic i_clk,
@@ -237,7 +238,7 @@ module hly_stash_retire
 
   always_comb begin
     o_rec      = '0;
-    o_rec.src  = src_t'(SRC_STASH);
+    o_rec.src  = src_t'(SRC_STASH + PORT);
     o_rec.tag  = tag_t'(fifo_head.slot);
     o_rec.op   = OP_WRITE;
     o_rec.la   = fifo_head.fields.rec_la;

@@ -5,11 +5,13 @@
 module hly_stash_rx
   import hly_pkg::*;
   import hly_stash_crc_pkg::*;
-(
-    input logic                i_clk,
-    input logic                i_rst_n,
-    input logic                i_enable,
-    input logic [CHANNELS-1:0] i_chan_en,
+#(
+    parameter int unsigned PORT = 0
+) (
+    input logic                     i_clk,
+    input logic                     i_rst_n,
+    input logic                     i_enable,
+    input logic [PORT_CHANNELS-1:0] i_chan_en,
 
     // AXI4-Stream subordinate
     input  logic                    i_tvalid,
@@ -40,6 +42,7 @@ module hly_stash_rx
   localparam int unsigned FREE_W = $clog2(STAGE_LINES + 1);
   localparam int unsigned BEAT_OFF_W = $clog2(STASH_KEEP_W);
   localparam int unsigned MAX_LEN = BURST_LINES * LINE_BYTES;
+  localparam int unsigned ERR_SRC = (PORT == 0) ? ERR_SRC_STASH : ERR_SRC_STASH1;
 
   typedef logic [PEND_W-1:0] pend_t;
   typedef logic [FREE_W-1:0] free_t;
@@ -52,13 +55,13 @@ module hly_stash_rx
   // The pins load flops when a beat is taken and nothing else sees them, so
   // every check runs a cycle later on the registered beat. The channel enables
   // are sampled with the beat, which keeps the enable seen at the take.
-  logic                          take;
-  logic                          in_valid_r;
-  logic       [STASH_DATA_W-1:0] in_data_r;
-  logic       [STASH_KEEP_W-1:0] in_keep_r;
-  logic                          in_last_r;
-  logic       [STASH_USER_W-1:0] in_user_r;
-  logic       [    CHANNELS-1:0] in_chan_en_r;
+  logic                           take;
+  logic                           in_valid_r;
+  logic       [ STASH_DATA_W-1:0] in_data_r;
+  logic       [ STASH_KEEP_W-1:0] in_keep_r;
+  logic                           in_last_r;
+  logic       [ STASH_USER_W-1:0] in_user_r;
+  logic       [PORT_CHANNELS-1:0] in_chan_en_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -397,7 +400,7 @@ module hly_stash_rx
   end
 
   assign o_err_valid = err_valid_r;
-  assign o_err       = '{cause: ERR_STASH_PROTO, src: ERR_SRC_W'(ERR_SRC_STASH), addr: '0};
+  assign o_err       = '{cause: ERR_STASH_PROTO, src: ERR_SRC_W'(ERR_SRC), addr: '0};
 
   // ==========================================================================
   // Assertions

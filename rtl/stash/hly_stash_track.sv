@@ -6,7 +6,7 @@ module hly_stash_track
   import hly_pkg::*;
   import hly_regs_pkg::*;
 #(
-    parameter int unsigned CHANNEL_COUNT = CHANNELS,
+    parameter int unsigned CHANNEL_COUNT = PORT_CHANNELS,
     parameter int unsigned WINDOW        = 64,
     parameter int unsigned SEQ_WIDTH     = SEQ_BITS
 ) (

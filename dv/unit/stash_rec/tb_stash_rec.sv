@@ -2,7 +2,9 @@
 // tb_stash_rec.sv : stash back end against behavioural neighbours
 // ============================================================================
 
-module tb_stash_rec;
+module tb_stash_rec #(
+    parameter int unsigned PORT = 0
+);
 
   import hly_pkg::*;
   import hly_regs_pkg::*;
@@ -40,48 +42,48 @@ module tb_stash_rec;
     int burst;
   } ack_t;
 
-  logic                                                    clk;
-  logic                                                    rst_n;
-  int                                                      cycle;
-  int                                                      errors;
-  int                                                      mode;
-  int                                                      bursts;
+  logic                                                         clk;
+  logic                                                         rst_n;
+  int                                                           cycle;
+  int                                                           errors;
+  int                                                           mode;
+  int                                                           bursts;
 
   // ==========================================================================
   // Design under test and staging buffer
   // ==========================================================================
 
-  logic                                                    burst_valid;
-  hly_burst_t                                              burst;
-  logic                                                    burst_ready;
-  logic                                                    track_valid;
-  hly_track_req_t                                          track_req;
-  logic                                                    track_ready;
-  logic                                                    res_valid;
-  hly_track_res_t                                          res;
-  logic                                                    res_ready;
-  logic                                                    snapshot;
-  logic           [CHANNELS-1:0][CLASSES-1:0][COUNT_W-1:0] ch_class;
-  logic                                                    space_valid;
-  hly_space_req_t                                          space;
-  logic                                                    space_ready;
-  hly_space_gnt_t                                          gnt;
-  logic                                                    rd_valid;
-  stage_idx_t                                              rd_line;
-  logic                                                    rd_ready;
-  logic                                                    rd_data_valid;
-  line_t                                                   rd_data;
-  burst_lines_t                                            release_lines;
-  logic                                                    req_valid;
-  hly_req_t                                                req;
-  logic                                                    req_ready;
-  logic                                                    rsp_valid;
-  hly_rsp_t                                                rsp;
-  logic                                                    retire_valid;
-  hly_retire_t                                             retire;
-  logic                                                    wr_valid;
-  stage_idx_t                                              wr_line;
-  line_t                                                   wr_data;
+  logic                                                         burst_valid;
+  hly_burst_t                                                   burst;
+  logic                                                         burst_ready;
+  logic                                                         track_valid;
+  hly_track_req_t                                               track_req;
+  logic                                                         track_ready;
+  logic                                                         res_valid;
+  hly_track_res_t                                               res;
+  logic                                                         res_ready;
+  logic                                                         snapshot;
+  logic           [PORT_CHANNELS-1:0][CLASSES-1:0][COUNT_W-1:0] ch_class;
+  logic                                                         space_valid;
+  hly_space_req_t                                               space;
+  logic                                                         space_ready;
+  hly_space_gnt_t                                               gnt;
+  logic                                                         rd_valid;
+  stage_idx_t                                                   rd_line;
+  logic                                                         rd_ready;
+  logic                                                         rd_data_valid;
+  line_t                                                        rd_data;
+  burst_lines_t                                                 release_lines;
+  logic                                                         req_valid;
+  hly_req_t                                                     req;
+  logic                                                         req_ready;
+  logic                                                         rsp_valid;
+  hly_rsp_t                                                     rsp;
+  logic                                                         retire_valid;
+  hly_retire_t                                                  retire;
+  logic                                                         wr_valid;
+  stage_idx_t                                                   wr_line;
+  line_t                                                        wr_data;
 
   initial begin
     clk = 1'b0;
@@ -101,7 +103,9 @@ module tb_stash_rec;
       .o_rd_data (rd_data)
   );
 
-  hly_stash_rec u_rec (
+  hly_stash_rec #(
+      .PORT(PORT)
+  ) u_rec (
       .i_clk         (clk),
       .i_rst_n       (rst_n),
       .i_burst_valid (burst_valid),
@@ -139,7 +143,7 @@ module tb_stash_rec;
   // ==========================================================================
 
   plan_t     plan       [];
-  decision_t decisions  [$       ];
+  decision_t decisions  [$            ];
   int        decided;
   int        held;
   int        write_ptr;
@@ -149,7 +153,7 @@ module tb_stash_rec;
   int        ret_burst;
   int        acked      [int];
   bit        rec_acked  [int];
-  int        counts     [CHANNELS] [CLASSES];
+  int        counts     [PORT_CHANNELS] [CLASSES];
 
   function automatic void fail(string text);
     $display("ERROR cycle %0d: %s", cycle, text);
@@ -176,7 +180,7 @@ module tb_stash_rec;
     grant          = decisions[index].gnt;
     body           = '0;
     body.seq       = 32'(index);
-    body.channel   = CHAN_W'(plan[index].channel);
+    body.channel   = CHAN_W'(PORT * PORT_CHANNELS + plan[index].channel);
     body.cls       = plan[index].cls;
     body.drop      = stores(index) ? grant.drop : track_drop(plan[index].cls, plan[index].fault);
     body.ring      = (stores(index) && grant.drop != DROP_NO_RING) ? grant.ring : '0;
@@ -223,7 +227,7 @@ module tb_stash_rec;
       end
       desc               = '0;
       desc.hdr.seq       = 32'(index);
-      desc.hdr.channel   = CHAN_W'(plan[index].channel);
+      desc.hdr.channel   = PORT_CHAN_W'(plan[index].channel);
       desc.hdr.length    = 13'(lines * 64);
       desc.hdr.timestamp = 64'(index) * 64'd1000;
       desc.hdr.crc       = 32'hC0DE_0000 + 32'(index);
@@ -309,7 +313,7 @@ module tb_stash_rec;
       decision.stored = space.store && (gnt.drop == DROP_NONE);
       if (space.lines != burst_lines_t'(plan[decided].lines)) fail("space request lines");
       if (space.store != stores(decided)) fail("space request store");
-      if (space.channel != CHAN_W'(plan[decided].channel)) fail("space request channel");
+      if (space.channel != PORT_CHAN_W'(plan[decided].channel)) fail("space request channel");
       if (decision.stored) ring_off = (ring_off + plan[decided].lines) % ENTRIES;
       counts[plan[decided].channel][plan[decided].cls]++;
       decisions.push_back(decision);
@@ -384,7 +388,7 @@ module tb_stash_rec;
       ack_t ack;
       ack.tag = int'(req.tag);
       ack.due = cycle + ((mode == MODE_RANDOM) ? 8 + $urandom_range(0, 30) : 12);
-      if (req.src != src_t'(SRC_STASH) || req.op != OP_WRITE || req.mask != '1)
+      if (req.src != src_t'(SRC_STASH + PORT) || req.op != OP_WRITE || req.mask != '1)
         fail("request format");
       ack.record = (req.la >= REC_LA) && (req.la < REC_END);
       if (ack.record) begin
@@ -408,7 +412,7 @@ module tb_stash_rec;
       if (pick >= 0) begin
         rsp_valid <= 1'b1;
         rsp       <= '0;
-        rsp.src   <= src_t'(SRC_STASH);
+        rsp.src   <= src_t'(SRC_STASH + PORT);
         rsp.tag   <= tag_t'(pending[pick].tag);
         if (pending[pick].record) rec_acked[pending[pick].burst] = 1'b1;
         else acked[pending[pick].burst]++;
@@ -452,7 +456,7 @@ module tb_stash_rec;
       else plan[index].cls = CLASS_CORRUPT;
       plan[index].fault = (plan[index].cls == CLASS_CORRUPT) ? hly_drop_e'($urandom_range(1, 5)) :
           DROP_NONE;
-      plan[index].channel = $urandom_range(0, CHANNELS - 1);
+      plan[index].channel = $urandom_range(0, PORT_CHANNELS - 1);
       for (int line = 0; line < BURST_LINES; line++) begin
         for (int word = 0; word < LINE_W / 32; word++)
         plan[index].data[line][word*32+:32] = $urandom;
@@ -490,7 +494,7 @@ module tb_stash_rec;
     @(posedge clk);
     snapshot = 1'b0;
     repeat (3) @(posedge clk);
-    for (int chan = 0; chan < CHANNELS; chan++) begin
+    for (int chan = 0; chan < PORT_CHANNELS; chan++) begin
       for (int cls = 0; cls < CLASSES; cls++) begin
         if (ch_class[chan][cls] != COUNT_W'(counts[chan][cls])) begin
           fail($sformatf(

@@ -41,33 +41,33 @@ module tb_stash_rx;
   // Units
   // ==========================================================================
 
-  logic                            enable = 1'b0;
-  logic         [    CHANNELS-1:0] chan_en = '1;
+  logic                             enable = 1'b0;
+  logic         [PORT_CHANNELS-1:0] chan_en = '1;
 
-  logic                            tvalid = 1'b0;
-  logic                            tready;
-  beat_t                           tdata;
-  keep_t                           tkeep;
-  logic                            tlast;
-  logic         [STASH_USER_W-1:0] tuser;
+  logic                             tvalid = 1'b0;
+  logic                             tready;
+  beat_t                            tdata;
+  keep_t                            tkeep;
+  logic                             tlast;
+  logic         [ STASH_USER_W-1:0] tuser;
 
-  logic                            wr_valid;
-  stage_idx_t                      wr_line;
-  beat_t                           wr_data;
-  burst_lines_t                    release_lines = '0;
+  logic                             wr_valid;
+  stage_idx_t                       wr_line;
+  beat_t                            wr_data;
+  burst_lines_t                     release_lines = '0;
 
-  logic                            burst_valid;
-  hly_burst_t                      burst;
-  logic                            burst_ready = 1'b0;
+  logic                             burst_valid;
+  hly_burst_t                       burst;
+  logic                             burst_ready = 1'b0;
 
-  logic                            err_valid;
-  hly_err_t                        err;
+  logic                             err_valid;
+  hly_err_t                         err;
 
-  logic                            rd_valid = 1'b0;
-  stage_idx_t                      rd_line = '0;
-  logic                            rd_ready;
-  logic                            rd_data_valid;
-  beat_t                           rd_data;
+  logic                             rd_valid = 1'b0;
+  stage_idx_t                       rd_line = '0;
+  logic                             rd_ready;
+  logic                             rd_data_valid;
+  beat_t                            rd_data;
 
   hly_stash_rx u_rx (
       .i_clk        (clk),
@@ -302,7 +302,8 @@ module tb_stash_rx;
   bit          in_last;
 
   function automatic void model_beat(beat_t data, keep_t keep, bit last,
-                                     logic [STASH_USER_W-1:0] user, logic [CHANNELS-1:0] chans);
+                                     logic [STASH_USER_W-1:0] user,
+                                     logic [PORT_CHANNELS-1:0] chans);
     hly_stash_hdr_t hdr;
     int unsigned    limit;
     bit             trunc;

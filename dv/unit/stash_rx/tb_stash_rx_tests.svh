@@ -19,7 +19,7 @@ initial begin
       enable = 1'b1;
     end
     if (toggle_chans && $urandom_range(99) == 0) begin
-      for (int chan = 0; chan < CHANNELS; chan++) chan_en[chan] = $urandom_range(9) != 0;
+      for (int chan = 0; chan < PORT_CHANNELS; chan++) chan_en[chan] = $urandom_range(9) != 0;
     end
   end
 end
@@ -170,7 +170,7 @@ function automatic stim_burst random_burst();
   if (pick < 70 && declared != 0) beats = declared;
   else if (declared != 0) beats = $urandom_range(1, declared + 8);
   else beats = $urandom_range(1, 80);
-  stim = make_burst(length, beats, $urandom_range(CHANNELS - 1));
+  stim = make_burst(length, beats, $urandom_range(PORT_CHANNELS - 1));
   if ($urandom_range(99) < 4) stim.hdr.rsvd = 16'(1 << $urandom_range(15));
   if ($urandom_range(99) < 8) set_partial(stim, $urandom_range(beats - 1));
   if ($urandom_range(99) < 8) stim.hdr.crc ^= 32'(1 << $urandom_range(31));
@@ -211,7 +211,7 @@ task automatic test_b2b_64();
   release_mode = REL_PROMPT;
   tput_check   = 1'b1;
   for (int idx = 0; idx < 3000; idx++) begin
-    stim = make_burst(64, 1, $urandom_range(CHANNELS - 1));
+    stim = make_burst(64, 1, $urandom_range(PORT_CHANNELS - 1));
     case ($urandom_range(
         9
     ))
@@ -231,7 +231,7 @@ task automatic test_b2b_4k();
   rd_pct       = 100;
   release_mode = REL_PROMPT;
   tput_check   = 1'b1;
-  for (int idx = 0; idx < 40; idx++) send_good(4096, idx % CHANNELS);
+  for (int idx = 0; idx < 40; idx++) send_good(4096, idx % PORT_CHANNELS);
   wait_drained(50_000);
   if (n_tput_lows != 0) fail($sformatf("TREADY low %0d times with 4 KiB bursts", n_tput_lows));
   expect_count("bursts", n_bursts, 40);
@@ -269,7 +269,7 @@ task automatic test_full();
   // Descriptor FIFO full: one-beat bursts, descriptors taken rarely
   ready_pct    = 3;
   release_mode = REL_PROMPT;
-  for (int idx = 0; idx < 200; idx++) send_good(64, idx % CHANNELS);
+  for (int idx = 0; idx < 200; idx++) send_good(64, idx % PORT_CHANNELS);
   wait_drained(50_000);
   expect_count("descriptor FIFO full", n_desc_stalls, 100);
 endtask

@@ -54,66 +54,66 @@ module tb_track;
   } due_t;
 
   typedef struct packed {
-    logic [CHAN_W-1:0]   channel;
-    logic [SEQ_BITS-1:0] seq;
-    logic [31:0]         index;
-    hly_track_res_t      res;
-    logic                straddle;
-    hly_track_res_t      res_new;
+    logic [PORT_CHAN_W-1:0] channel;
+    logic [SEQ_BITS-1:0]    seq;
+    logic [31:0]            index;
+    hly_track_res_t         res;
+    logic                   straddle;
+    hly_track_res_t         res_new;
   } expected_t;
 
-  logic                                        clk;
-  logic                                        rst_n;
-  hly_chan_cfg_t  [CHANNELS-1:0]               chan;
-  logic                                        in_valid;
-  hly_track_req_t                              in_req;
-  logic                                        in_ready;
-  logic                                        out_valid;
-  hly_track_res_t                              out_res;
-  logic                                        out_ready;
-  logic           [CHANNELS-1:0][SEQ_BITS-1:0] expect_seq;
+  logic                                             clk;
+  logic                                             rst_n;
+  hly_chan_cfg_t  [PORT_CHANNELS-1:0]               chan;
+  logic                                             in_valid;
+  hly_track_req_t                                   in_req;
+  logic                                             in_ready;
+  logic                                             out_valid;
+  hly_track_res_t                                   out_res;
+  logic                                             out_ready;
+  logic           [PORT_CHANNELS-1:0][SEQ_BITS-1:0] expect_seq;
 
-  string                                       test_name;
-  bit                                          trace;
-  int                                          errors;
-  int unsigned                                 ready_pct;
-  int unsigned                                 cycle;
+  string                                            test_name;
+  bit                                               trace;
+  int                                               errors;
+  int unsigned                                      ready_pct;
+  int unsigned                                      cycle;
 
   // Model state
-  logic           [SEQ_BITS-1:0]               model_e      [CHANNELS];
-  logic           [  WINDOW-1:0]               model_map    [CHANNELS];
-  logic           [  WINDOW-1:0]               model_hist   [CHANNELS];
-  logic           [CHANNELS-1:0]               en_seen;
+  logic           [     SEQ_BITS-1:0]               model_e      [PORT_CHANNELS];
+  logic           [       WINDOW-1:0]               model_map    [PORT_CHANNELS];
+  logic           [       WINDOW-1:0]               model_hist   [PORT_CHANNELS];
+  logic           [PORT_CHANNELS-1:0]               en_seen;
 
   // Scoreboard
-  expected_t                                   pending      [       $];
-  int unsigned                                 outstanding  [CHANNELS];
-  int unsigned                                 accepted;
-  int unsigned                                 retired;
-  hly_track_res_t                              last_res     [CHANNELS];
-  int unsigned                                 last_cfg     [CHANNELS];
-  int unsigned                                 last_accept;
+  expected_t                                        pending      [            $];
+  int unsigned                                      outstanding  [PORT_CHANNELS];
+  int unsigned                                      accepted;
+  int unsigned                                      retired;
+  hly_track_res_t                                   last_res     [PORT_CHANNELS];
+  int unsigned                                      last_cfg     [PORT_CHANNELS];
+  int unsigned                                      last_accept;
 
   // E trail per channel: the states o_expect may show, oldest first
-  trail_t                                      trail        [CHANNELS] [$];
-  due_t                                        dues         [CHANNELS] [$];
-  logic           [        31:0]               floor_id     [CHANNELS];
-  logic           [        31:0]               next_id      [CHANNELS];
-  logic           [        31:0]               pending_id   [CHANNELS] [$];
+  trail_t                                           trail        [PORT_CHANNELS] [$];
+  due_t                                             dues         [PORT_CHANNELS] [$];
+  logic           [             31:0]               floor_id     [PORT_CHANNELS];
+  logic           [             31:0]               next_id      [PORT_CHANNELS];
+  logic           [             31:0]               pending_id   [PORT_CHANNELS] [$];
 
   // Resync with requests of the channel in flight
-  logic           [CHANNELS-1:0]               straddling;
-  logic           [CHANNELS-1:0]               switched;
-  logic           [        31:0]               straddle_id  [CHANNELS];
+  logic           [PORT_CHANNELS-1:0]               straddling;
+  logic           [PORT_CHANNELS-1:0]               switched;
+  logic           [             31:0]               straddle_id  [PORT_CHANNELS];
 
   // Output hold check
-  logic                                        out_held;
-  hly_track_res_t                              out_res_held;
+  logic                                             out_held;
+  hly_track_res_t                                   out_res_held;
 
   // Coverage
-  int unsigned                                 class_count  [ CLASSES];
-  int unsigned                                 drop_count   [      16];
-  int unsigned                                 kind_count   [   KINDS];
+  int unsigned                                      class_count  [      CLASSES];
+  int unsigned                                      drop_count   [           16];
+  int unsigned                                      kind_count   [        KINDS];
 
   initial begin
     clk = 1'b0;
@@ -247,7 +247,7 @@ module tb_track;
   // stable, and stands for the handshakes of the next rising edge.
   always @(negedge clk) begin
     if (!rst_n) begin
-      for (int unsigned c = 0; c < CHANNELS; c++) begin
+      for (int unsigned c = 0; c < PORT_CHANNELS; c++) begin
         model_load(c, '0);
         trail[c].delete();
         dues[c].delete();
@@ -265,7 +265,7 @@ module tb_track;
     end else begin
       cycle++;
       check_signals();
-      for (int unsigned c = 0; c < CHANNELS; c++) check_expect(c);
+      for (int unsigned c = 0; c < PORT_CHANNELS; c++) check_expect(c);
       sample_chan();
       if (in_valid && in_ready) sample_request();
       if (out_valid && out_ready) sample_result();
@@ -364,7 +364,7 @@ module tb_track;
   endtask
 
   task automatic sample_chan();
-    for (int unsigned c = 0; c < CHANNELS; c++) begin
+    for (int unsigned c = 0; c < PORT_CHANNELS; c++) begin
       if ((chan[c].en && !en_seen[c]) || chan[c].resync) begin
         if (outstanding[c] != 0 && straddling[c]) begin
           $fatal(1, "ch%0d load with %0d requests of an earlier load in flight", c,
@@ -466,7 +466,7 @@ module tb_track;
   task automatic tick();
     @(posedge clk);
     #1;
-    for (int unsigned c = 0; c < CHANNELS; c++) chan[c].resync = 1'b0;
+    for (int unsigned c = 0; c < PORT_CHANNELS; c++) chan[c].resync = 1'b0;
   endtask
 
   task automatic idle(input int unsigned cycles);
@@ -479,7 +479,7 @@ module tb_track;
                       input hly_drop_e fault = DROP_NONE);
     logic taken;
     in_valid       = 1'b1;
-    in_req.channel = CHAN_W'(c);
+    in_req.channel = PORT_CHAN_W'(c);
     in_req.seq     = seq;
     in_req.fault   = fault;
     do begin
@@ -556,7 +556,7 @@ module tb_track;
     int unsigned took;
     int unsigned c;
     int unsigned used  [$];
-    for (int unsigned idx = 0; idx < CHANNELS; idx++) if (chan[idx].en) used.push_back(idx);
+    for (int unsigned idx = 0; idx < PORT_CHANNELS; idx++) if (chan[idx].en) used.push_back(idx);
     if (used.size() == 0) $fatal(1, "rate check with every channel disabled");
     if (!spread) used = '{used[$urandom_range(used.size()-1)]};
     drain();
@@ -625,7 +625,7 @@ module tb_track;
     endcase
 
     drain();
-    for (int unsigned c = 0; c < CHANNELS; c++) begin
+    for (int unsigned c = 0; c < PORT_CHANNELS; c++) begin
       if (expect_seq[c] !== model_e[c]) begin
         fail($sformatf("ch%0d o_expect %h at the end, expected %h", c, expect_seq[c], model_e[c]));
       end

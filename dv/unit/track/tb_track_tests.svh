@@ -6,11 +6,11 @@
 // Streams of the random test
 // ============================================================================
 
-logic [31:0] stream_next[CHANNELS];
-logic [31:0] stream_held[CHANNELS][$];
-logic [31:0] stream_sent[CHANNELS][$];
+logic [31:0] stream_next[PORT_CHANNELS];
+logic [31:0] stream_held[PORT_CHANNELS][$];
+logic [31:0] stream_sent[PORT_CHANNELS][$];
 int unsigned idle_pct;
-int unsigned focus = CHANNELS;
+int unsigned focus = PORT_CHANNELS;
 
 localparam int unsigned HELD_MAX = 4;
 localparam int unsigned SENT_MAX = 100;
@@ -38,7 +38,7 @@ endfunction
 function automatic int unsigned enabled_count();
   int unsigned count;
   count = 0;
-  for (int unsigned c = 0; c < CHANNELS; c++) count += int'(chan[c].en);
+  for (int unsigned c = 0; c < PORT_CHANNELS; c++) count += int'(chan[c].en);
   return count;
 endfunction
 
@@ -159,13 +159,13 @@ task automatic stream_step(input int unsigned c);
 endtask
 
 // One burst on a random channel, corrupt when the channel is disabled
-task automatic random_burst(input int unsigned avoid = CHANNELS);
+task automatic random_burst(input int unsigned avoid = PORT_CHANNELS);
   int unsigned c;
   int unsigned tries;
   bit          skip;
   tries = 0;
   do begin
-    c     = (focus < CHANNELS && roll(3) != 0) ? focus : roll(CHANNELS - 1);
+    c     = (focus < PORT_CHANNELS && roll(3) != 0) ? focus : roll(PORT_CHANNELS - 1);
     skip  = (c == avoid) || (!chan[c].en && roll(9) != 0);
     tries = tries + 1;
   end while (skip && tries < 32);
@@ -238,7 +238,7 @@ endtask
 task automatic random_config();
   int unsigned choice;
   int unsigned c;
-  c = $urandom_range(CHANNELS - 1);
+  c = $urandom_range(PORT_CHANNELS - 1);
   choice = roll(4);
   case (choice)
     0: begin
@@ -355,10 +355,10 @@ task automatic run_random();
   // Start with most channels enabled, one close to the wrap
   chan_enable(0, 32'hFFFF_FFFF - 32'($urandom_range(40)));
   chan_enable(1, random_start());
-  for (int unsigned c = 2; c < CHANNELS; c++) begin
+  for (int unsigned c = 2; c < PORT_CHANNELS; c++) begin
     if ($urandom_range(99) < 60) chan_enable(c, random_start());
   end
-  for (int unsigned c = 0; c < CHANNELS; c++) stream_reset(c);
+  for (int unsigned c = 0; c < PORT_CHANNELS; c++) stream_reset(c);
 
   check_rate(64, 1'b0);
   check_rate(64, 1'b1);
@@ -372,7 +372,7 @@ task automatic run_random();
         2:       idle_pct = 10;
         default: idle_pct = 50;
       endcase
-      focus  = (roll(1) != 0) ? roll(CHANNELS - 1) : CHANNELS;
+      focus  = (roll(1) != 0) ? roll(PORT_CHANNELS - 1) : PORT_CHANNELS;
       choice = roll(3);
       case (choice)
         0:       ready_pct = 100;
@@ -398,7 +398,7 @@ endtask
 task automatic run_directed();
   ready_pct = 100;
   idle_pct  = 0;
-  for (int unsigned c = 0; c < CHANNELS; c++) stream_reset(c);
+  for (int unsigned c = 0; c < PORT_CHANNELS; c++) stream_reset(c);
 
   // In order, then the history edge
   chan_enable(0, 100);

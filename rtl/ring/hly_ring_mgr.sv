@@ -16,12 +16,13 @@ module hly_ring_mgr
     output hly_ring_ptr_t [RINGS-1:0]              o_ring_prod,
     output logic          [RINGS-1:0]              o_ring_cons_set,
     output hly_ring_ptr_t [RINGS-1:0]              o_ring_cons,
+    output logic          [RINGS-1:0]              o_ring_inflight,
     input  logic                                   i_snapshot,
     output logic          [RINGS-1:0][COUNT_W-1:0] o_ring_loss,
 
-    // Record ring
-    input  hly_rec_cfg_t  i_rec,
-    output hly_ring_ptr_t o_rec_prod,
+    // Record rings, one per stash port
+    input  hly_rec_cfg_t  [STASH_PORTS-1:0] i_rec,
+    output hly_ring_ptr_t [STASH_PORTS-1:0] o_rec_prod,
 
     // Window table and commit
     input  hly_win_table_t               i_win_active,
@@ -30,15 +31,15 @@ module hly_ring_mgr
     input  logic                         i_commit_pending,
     output logic           [WINDOWS-1:0] o_win_busy,
 
-    // Space decision
-    input  logic           i_space_valid,
-    input  hly_space_req_t i_space,
-    output logic           o_space_ready,
-    output hly_space_gnt_t o_space_gnt,
+    // Space decisions
+    input  logic           [STASH_PORTS-1:0] i_space_valid,
+    input  hly_space_req_t [STASH_PORTS-1:0] i_space,
+    output logic           [STASH_PORTS-1:0] o_space_ready,
+    output hly_space_gnt_t [STASH_PORTS-1:0] o_space_gnt,
 
-    // Burst retirement
-    input logic        i_retire_valid,
-    input hly_retire_t i_retire,
+    // Burst retirements
+    input logic        [STASH_PORTS-1:0] i_retire_valid,
+    input hly_retire_t [STASH_PORTS-1:0] i_retire,
 
     // Error report
     output logic     o_err_valid,
@@ -46,9 +47,13 @@ module hly_ring_mgr
 );
 
   localparam int unsigned CNT_W = $clog2(INFLIGHT + 1);
+  localparam int unsigned WIN_CNT_W = $clog2(STASH_PORTS * INFLIGHT + 1);
+  localparam int unsigned PORT_W = (STASH_PORTS > 1) ? $clog2(STASH_PORTS) : 1;
   localparam int unsigned MB_OFF_W = PA_W - MB_W;
 
   typedef logic [CNT_W-1:0] cnt_t;
+  typedef logic [WIN_CNT_W-1:0] win_cnt_t;
+  typedef logic [PORT_W-1:0] port_t;
   typedef logic [PTR_OFF_W:0] wide_t;
 
   // Channel route
@@ -84,52 +89,53 @@ module hly_ring_mgr
   // ==========================================================================
 
   // Ring pointers and counts
-  hly_ring_ptr_t [   RINGS-1:0]              rsv_r;
-  hly_ring_ptr_t [   RINGS-1:0]              rsv_nxt;
-  hly_ring_ptr_t [   RINGS-1:0]              vis_r;
-  hly_ring_ptr_t [   RINGS-1:0]              vis_nxt;
-  logic          [   RINGS-1:0]              epoch_r;
-  logic          [   RINGS-1:0]              en_r;
-  cnt_t          [   RINGS-1:0]              inflight_r;
-  cnt_t          [   RINGS-1:0]              inflight_nxt;
-  cnt_t          [   RINGS-1:0]              stale_r;
-  cnt_t          [   RINGS-1:0]              stale_nxt;
-  logic          [   RINGS-1:0][COUNT_W-1:0] loss_r;
-  logic          [   RINGS-1:0][COUNT_W-1:0] loss_nxt;
-  logic          [   RINGS-1:0][COUNT_W-1:0] snap_r;
+  hly_ring_ptr_t [      RINGS-1:0]                    rsv_r;
+  hly_ring_ptr_t [      RINGS-1:0]                    rsv_nxt;
+  hly_ring_ptr_t [      RINGS-1:0]                    vis_r;
+  hly_ring_ptr_t [      RINGS-1:0]                    vis_nxt;
+  logic          [      RINGS-1:0]                    epoch_r;
+  logic          [      RINGS-1:0]                    en_r;
+  cnt_t          [      RINGS-1:0]                    inflight_r;
+  cnt_t          [      RINGS-1:0]                    inflight_nxt;
+  cnt_t          [      RINGS-1:0]                    stale_r;
+  cnt_t          [      RINGS-1:0]                    stale_nxt;
+  logic          [      RINGS-1:0][      COUNT_W-1:0] loss_r;
+  logic          [      RINGS-1:0][      COUNT_W-1:0] loss_nxt;
+  logic          [      RINGS-1:0][      COUNT_W-1:0] snap_r;
 
   // Record ring pointers and counts
-  hly_ring_ptr_t                             rec_rsv_r;
-  hly_ring_ptr_t                             rec_rsv_nxt;
-  hly_ring_ptr_t                             rec_vis_r;
-  hly_ring_ptr_t                             rec_vis_nxt;
-  logic                                      rec_en_r;
-  cnt_t                                      rec_inflight_r;
-  cnt_t                                      rec_inflight_nxt;
-  cnt_t                                      rec_stale_r;
-  cnt_t                                      rec_stale_nxt;
+  hly_ring_ptr_t [STASH_PORTS-1:0]                    rec_rsv_r;
+  hly_ring_ptr_t [STASH_PORTS-1:0]                    rec_rsv_nxt;
+  hly_ring_ptr_t [STASH_PORTS-1:0]                    rec_vis_r;
+  hly_ring_ptr_t [STASH_PORTS-1:0]                    rec_vis_nxt;
+  logic          [STASH_PORTS-1:0]                    rec_en_r;
+  cnt_t          [STASH_PORTS-1:0]                    rec_inflight_r;
+  cnt_t          [STASH_PORTS-1:0]                    rec_inflight_nxt;
+  cnt_t          [STASH_PORTS-1:0]                    rec_stale_r;
+  cnt_t          [STASH_PORTS-1:0]                    rec_stale_nxt;
 
   // Window counts
-  cnt_t          [ WINDOWS-1:0]              win_cnt_r;
-  cnt_t          [ WINDOWS-1:0]              win_cnt_nxt;
+  win_cnt_t      [    WINDOWS-1:0]                    win_cnt_r;
+  win_cnt_t      [    WINDOWS-1:0]                    win_cnt_nxt;
 
   // Space decision
-  route_t        [CHANNELS-1:0]              route_r;
-  route_t        [CHANNELS-1:0]              route_nxt;
-  decision_t                                 dec_r;
-  decision_t                                 dec_nxt;
-  logic                                      go;
-  logic                                      grant_r;
-  logic                                      grant_nxt;
+  route_t        [STASH_PORTS-1:0][PORT_CHANNELS-1:0] route_r;
+  route_t        [STASH_PORTS-1:0][PORT_CHANNELS-1:0] route_nxt;
+  decision_t                                          dec_r;
+  decision_t                                          dec_nxt;
+  port_t                                              dec_port_r;
+  logic                                               go;
+  logic                                               grant_r;
 
   // Loss, a cycle after grant
-  logic                                      loss_add_r;
-  ring_t                                     loss_ring_r;
-  burst_lines_t                              loss_lines_r;
+  logic                                               loss_add_r;
+  ring_t                                              loss_ring_r;
+  burst_lines_t                                       loss_lines_r;
 
   // Error log
-  logic                                      err_valid_r;
-  pa_t                                       err_addr_r;
+  logic                                               err_valid_r;
+  logic                                               err_port_r;
+  pa_t                                                err_addr_r;
 
   // ==========================================================================
   // Enable edges
@@ -137,33 +143,37 @@ module hly_ring_mgr
 
   // Grants wait out any enable change, so no decision mixes settings from both sides
   // of an enable edge.
-  logic          [   RINGS-1:0]              ring_en;
-  logic          [   RINGS-1:0]              ring_rise;
-  logic                                      rec_rise;
-  logic                                      en_stable;
+  logic          [      RINGS-1:0]                    ring_en;
+  logic          [      RINGS-1:0]                    ring_rise;
+  logic          [STASH_PORTS-1:0]                    rec_en;
+  logic          [STASH_PORTS-1:0]                    rec_rise;
+  logic          [STASH_PORTS-1:0]                    en_stable;
 
   always_comb begin
     for (int unsigned r = 0; r < RINGS; r++) begin
       ring_en[r] = i_ring[r].en;
     end
+    for (int unsigned p = 0; p < STASH_PORTS; p++) begin
+      rec_en[p]    = i_rec[p].en;
+      en_stable[p] = (ring_en == en_r) && (rec_en[p] == rec_en_r[p]);
+    end
   end
 
   assign ring_rise = ring_en & ~en_r;
-  assign rec_rise  = i_rec.en && !rec_en_r;
-  assign en_stable = (ring_en == en_r) && (i_rec.en == rec_en_r);
+  assign rec_rise  = rec_en & ~rec_en_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       en_r     <= '0;
-      rec_en_r <= 1'b0;
+      rec_en_r <= '0;
     end else begin
       en_r     <= ring_en;
-      rec_en_r <= i_rec.en;
+      rec_en_r <= rec_en;
     end
   end
 
   // ==========================================================================
-  // Route of each channel
+  // Route of each port and channel
   // ==========================================================================
 
   // Route table a cycle ahead
@@ -176,17 +186,20 @@ module hly_ring_mgr
   end
 
   always_comb begin
-    for (int unsigned ch = 0; ch < CHANNELS; ch++) begin
-      route_nxt[ch] = '0;
-      for (int unsigned r = 0; r < RINGS; r++) begin
-        if (!route_nxt[ch].found && i_ring[r].en && i_ring[r].channel_map[ch]) begin
-          route_nxt[ch].found   = 1'b1;
-          route_nxt[ch].ring    = ring_t'(r);
-          route_nxt[ch].policy  = i_ring[r].policy;
-          route_nxt[ch].span_ok = (i_ring[r].size != '0) && !span_end[r][MB_W];
-          route_nxt[ch].first   = i_ring[r].base;
-          route_nxt[ch].last    = span_end[r][MB_W-1:0];
-          route_nxt[ch].size    = i_ring[r].size;
+    for (int unsigned p = 0; p < STASH_PORTS; p++) begin
+      for (int unsigned ch = 0; ch < PORT_CHANNELS; ch++) begin
+        route_nxt[p][ch] = '0;
+        for (int unsigned r = 0; r < RINGS; r++) begin
+          if (!route_nxt[p][ch].found && i_ring[r].en && (i_ring[r].port == 1'(p))
+              && i_ring[r].channel_map[ch]) begin
+            route_nxt[p][ch].found   = 1'b1;
+            route_nxt[p][ch].ring    = ring_t'(r);
+            route_nxt[p][ch].policy  = i_ring[r].policy;
+            route_nxt[p][ch].span_ok = (i_ring[r].size != '0) && !span_end[r][MB_W];
+            route_nxt[p][ch].first   = i_ring[r].base;
+            route_nxt[p][ch].last    = span_end[r][MB_W-1:0];
+            route_nxt[p][ch].size    = i_ring[r].size;
+          end
         end
       end
     end
@@ -201,6 +214,50 @@ module hly_ring_mgr
   end
 
   // ==========================================================================
+  // Port taken by the decision stage
+  // ==========================================================================
+
+  // Round robin over the ports with a request, leaving out the port whose
+  // decision is granted in this cycle. A try that is not granted passes the
+  // stage on as well, so a held burst never blocks the other port.
+  logic           [STASH_PORTS-1:0] waiting;
+  logic                             take_any;
+  port_t                            take_port;
+  port_t                            last_r;
+  hly_space_req_t                   space;
+  hly_rec_cfg_t                     rec;
+  hly_ring_ptr_t                    rec_rsv;
+
+  always_comb begin
+    for (int unsigned p = 0; p < STASH_PORTS; p++) begin
+      waiting[p] = i_space_valid[p] && !(grant_r && (dec_port_r == port_t'(p)));
+    end
+  end
+
+  always_comb begin
+    take_any  = 1'b0;
+    take_port = '0;
+    for (int unsigned step = 1; step <= STASH_PORTS; step++) begin
+      if (!take_any && waiting[port_t'(last_r+port_t'(step))]) begin
+        take_any  = 1'b1;
+        take_port = port_t'(last_r + port_t'(step));
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      last_r <= port_t'(STASH_PORTS - 1);
+    end else if (take_any) begin
+      last_r <= take_port;
+    end
+  end
+
+  assign space   = i_space[take_port];
+  assign rec     = i_rec[take_port];
+  assign rec_rsv = rec_rsv_r[take_port];
+
+  // ==========================================================================
   // Ring window decode
   // ==========================================================================
 
@@ -212,7 +269,7 @@ module hly_ring_mgr
   logic        win_ok;
   logic        commit_hold;
 
-  assign route = route_r[i_space.channel];
+  assign route = route_r[take_port][space.channel];
 
   hly_win_decode u_dec_active_first (
       .i_table(i_win_active),
@@ -284,7 +341,7 @@ module hly_ring_mgr
       .i_size     (route.size),
       .i_cons     (ring_cons),
       .i_prod     (ring_rsv),
-      .i_lines    (i_space.lines),
+      .i_lines    (space.lines),
       .i_value    (ring_cons),
       .o_entries  (ring_entries_sel),
       .o_fill     (ring_fill),
@@ -302,11 +359,11 @@ module hly_ring_mgr
       .UNIT_W(LINES_MB_W),
       .N_W   (BURST_LINES_W)
   ) u_rec_space (
-      .i_size     (i_rec.size),
-      .i_cons     (i_rec.cons),
-      .i_prod     (rec_rsv_r),
+      .i_size     (rec.size),
+      .i_cons     (rec.cons),
+      .i_prod     (rec_rsv),
       .i_lines    (burst_lines_t'(1)),
-      .i_value    (i_rec.cons),
+      .i_value    (rec.cons),
       .o_entries  (rec_entries),
       .o_fill     (rec_fill),
       .o_free     (rec_free),
@@ -321,24 +378,25 @@ module hly_ring_mgr
   // Decision
   // ==========================================================================
 
-  // A burst is decided in one cycle and granted in the next, so one is decided every
-  // two cycles.
+  // The taken request is decided in one cycle and granted in the next. The
+  // ports own disjoint rings and record rings, so a grant of one port never
+  // changes what the other port's decision in the same cycle reads.
   always_comb begin
     dec_nxt              = '0;
     go                   = 1'b0;
     dec_nxt.gnt.drop     = DROP_NONE;
-    dec_nxt.gnt.rec_la   = {i_rec.base, (LA_W - MB_W)'(0)} + la_t'(rec_rsv_r.off);
-    dec_nxt.gnt.rec_part = i_rec.part;
+    dec_nxt.gnt.rec_la   = {rec.base, (LA_W - MB_W)'(0)} + la_t'(rec_rsv.off);
+    dec_nxt.gnt.rec_part = rec.part;
     dec_nxt.rec_next     = rec_next;
     dec_nxt.cons_used    = ring_cons;
     dec_nxt.cons_next    = ring_cons_next;
     dec_nxt.prod_next    = ring_next;
-    dec_nxt.lost_lines   = i_space.lines;
+    dec_nxt.lost_lines   = space.lines;
     dec_nxt.err_mb       = route.first;
     dec_nxt.err_off      = rsv_r[route.ring].off;
 
-    if (i_space_valid && en_stable && i_rec.en && rec_fits) begin
-      if (!i_space.store) begin
+    if (take_any && en_stable[take_port] && rec.en && rec_fits) begin
+      if (!space.store) begin
         go = 1'b1;
       end else if (!route.found) begin
         go               = 1'b1;
@@ -375,56 +433,44 @@ module hly_ring_mgr
   end
 
   // Decide stale grants again
-  logic cons_moved;
-  logic handshake;
+  logic                   cons_moved;
+  logic                   handshake;
+  logic [STASH_PORTS-1:0] port_grant;
 
   assign cons_moved = (i_ring[dec_r.gnt.ring].cons != dec_r.cons_used);
-  assign o_space_ready = grant_r && en_stable && !(dec_r.cons_check && cons_moved);
-  assign handshake = i_space_valid && o_space_ready;
-  assign grant_nxt = go && !handshake;
+
+  always_comb begin
+    for (int unsigned p = 0; p < STASH_PORTS; p++) begin
+      o_space_ready[p] = grant_r && (dec_port_r == port_t'(p)) && en_stable[p]
+          && !(dec_r.cons_check && cons_moved);
+      o_space_gnt[p] = dec_r.gnt;
+    end
+  end
+
+  assign port_grant = i_space_valid & o_space_ready;
+  assign handshake  = (port_grant != '0);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       grant_r <= 1'b0;
     end else begin
-      grant_r <= grant_nxt;
+      grant_r <= go;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    dec_r <= dec_nxt;
+    dec_r      <= dec_nxt;
+    dec_port_r <= take_port;
   end
-
-  assign o_space_gnt = dec_r.gnt;
 
   // ==========================================================================
   // Retirement pointer advance
   // ==========================================================================
 
-  hly_ring_ptr_t                 retire_vis;
-  logic          [PTR_OFF_W-1:0] retire_entries;
-  wide_t                         retire_fill;
-  wide_t                         retire_free;
-  logic                          retire_fits;
-  burst_lines_t                  retire_short;
-  wide_t                         retire_next;
-  wide_t                         retire_cons_next;
-  logic                          retire_order_ok;
-  logic          [PTR_OFF_W-1:0] rec_vis_entries;
-  wide_t                         rec_vis_fill;
-  wide_t                         rec_vis_free;
-  logic                          rec_vis_fits;
-  burst_lines_t                  rec_vis_short;
-  wide_t                         rec_vis_next;
-  wide_t                         rec_vis_cons_next;
-  logic                          rec_vis_order_ok;
-
-  assign retire_vis = vis_r[i_retire.ring];
-
   // A ring can be resized while disabled, but bursts granted before the disable
   // still advance its visible pointer in their own geometry.
   logic [      RINGS-1:0][RING_SIZE_W-1:0] size_r;
-  logic [RING_SIZE_W-1:0]                  rec_size_r;
+  logic [STASH_PORTS-1:0][RING_SIZE_W-1:0] rec_size_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -436,62 +482,92 @@ module hly_ring_mgr
           size_r[r] <= i_ring[r].size;
         end
       end
-      if (i_rec.en) begin
-        rec_size_r <= i_rec.size;
+      for (int unsigned p = 0; p < STASH_PORTS; p++) begin
+        if (i_rec[p].en) begin
+          rec_size_r[p] <= i_rec[p].size;
+        end
       end
     end
   end
 
-  hly_ring_ptr #(
-      .OFF_W (PTR_OFF_W),
-      .SIZE_W(RING_SIZE_W),
-      .UNIT_W(LINES_MB_W),
-      .N_W   (BURST_LINES_W)
-  ) u_ring_retire (
-      .i_size     (size_r[i_retire.ring]),
-      .i_cons     (retire_vis),
-      .i_prod     (retire_vis),
-      .i_lines    (i_retire.lines),
-      .i_value    (retire_vis),
-      .o_entries  (retire_entries),
-      .o_fill     (retire_fill),
-      .o_free     (retire_free),
-      .o_fits     (retire_fits),
-      .o_short    (retire_short),
-      .o_next     (retire_next),
-      .o_cons_next(retire_cons_next),
-      .o_order_ok (retire_order_ok)
-  );
+  wide_t [STASH_PORTS-1:0] retire_next;
+  wide_t [STASH_PORTS-1:0] rec_vis_next;
+  logic  [STASH_PORTS-1:0] unused_retire;
 
-  hly_ring_ptr #(
-      .OFF_W (PTR_OFF_W),
-      .SIZE_W(RING_SIZE_W),
-      .UNIT_W(LINES_MB_W),
-      .N_W   (BURST_LINES_W)
-  ) u_rec_retire (
-      .i_size     (rec_size_r),
-      .i_cons     (rec_vis_r),
-      .i_prod     (rec_vis_r),
-      .i_lines    (burst_lines_t'(1)),
-      .i_value    (rec_vis_r),
-      .o_entries  (rec_vis_entries),
-      .o_fill     (rec_vis_fill),
-      .o_free     (rec_vis_free),
-      .o_fits     (rec_vis_fits),
-      .o_short    (rec_vis_short),
-      .o_next     (rec_vis_next),
-      .o_cons_next(rec_vis_cons_next),
-      .o_order_ok (rec_vis_order_ok)
-  );
+  for (genvar p = 0; p < STASH_PORTS; p++) begin : g_retire
+    hly_ring_ptr_t                 retire_vis;
+    logic          [PTR_OFF_W-1:0] retire_entries;
+    wide_t                         retire_fill;
+    wide_t                         retire_free;
+    logic                          retire_fits;
+    burst_lines_t                  retire_short;
+    wide_t                         retire_cons_next;
+    logic                          retire_order_ok;
+    logic          [PTR_OFF_W-1:0] rec_vis_entries;
+    wide_t                         rec_vis_fill;
+    wide_t                         rec_vis_free;
+    logic                          rec_vis_fits;
+    burst_lines_t                  rec_vis_short;
+    wide_t                         rec_vis_cons_next;
+    logic                          rec_vis_order_ok;
+
+    assign retire_vis = vis_r[i_retire[p].ring];
+
+    hly_ring_ptr #(
+        .OFF_W (PTR_OFF_W),
+        .SIZE_W(RING_SIZE_W),
+        .UNIT_W(LINES_MB_W),
+        .N_W   (BURST_LINES_W)
+    ) u_ring_retire (
+        .i_size     (size_r[i_retire[p].ring]),
+        .i_cons     (retire_vis),
+        .i_prod     (retire_vis),
+        .i_lines    (i_retire[p].lines),
+        .i_value    (retire_vis),
+        .o_entries  (retire_entries),
+        .o_fill     (retire_fill),
+        .o_free     (retire_free),
+        .o_fits     (retire_fits),
+        .o_short    (retire_short),
+        .o_next     (retire_next[p]),
+        .o_cons_next(retire_cons_next),
+        .o_order_ok (retire_order_ok)
+    );
+
+    hly_ring_ptr #(
+        .OFF_W (PTR_OFF_W),
+        .SIZE_W(RING_SIZE_W),
+        .UNIT_W(LINES_MB_W),
+        .N_W   (BURST_LINES_W)
+    ) u_rec_retire (
+        .i_size     (rec_size_r[p]),
+        .i_cons     (rec_vis_r[p]),
+        .i_prod     (rec_vis_r[p]),
+        .i_lines    (burst_lines_t'(1)),
+        .i_value    (rec_vis_r[p]),
+        .o_entries  (rec_vis_entries),
+        .o_fill     (rec_vis_fill),
+        .o_free     (rec_vis_free),
+        .o_fits     (rec_vis_fits),
+        .o_short    (rec_vis_short),
+        .o_next     (rec_vis_next[p]),
+        .o_cons_next(rec_vis_cons_next),
+        .o_order_ok (rec_vis_order_ok)
+    );
+
+    assign unused_retire[p] = ^{
+      i_rec[p].wmark, retire_entries, retire_fill, retire_free, retire_fits, retire_short,
+      retire_cons_next, retire_order_ok, rec_vis_entries, rec_vis_fill, rec_vis_free,
+      rec_vis_fits, rec_vis_short, rec_vis_cons_next, rec_vis_order_ok
+    };
+  end
 
   logic unused_ptr;
   assign unused_ptr = ^{
-    i_rec.wmark, dec_active_last.win, dec_active_last.pa, dec_shadow_first.win,
-    dec_shadow_first.pa, dec_shadow_last.win, dec_shadow_last.pa,
+    unused_retire, dec_active_last.win, dec_active_last.pa, dec_shadow_first.win,
+    dec_shadow_first.pa, dec_shadow_last.win, dec_shadow_last.pa, rec.wmark,
     ring_fill, ring_free, ring_order_ok, rec_entries, rec_fill, rec_free, rec_short,
-    rec_cons_next, rec_order_ok, retire_entries, retire_fill, retire_free, retire_fits,
-    retire_short, retire_cons_next, retire_order_ok, rec_vis_entries, rec_vis_fill,
-    rec_vis_free, rec_vis_fits, rec_vis_short, rec_vis_cons_next, rec_vis_order_ok
+    rec_cons_next, rec_order_ok
   };
 
   // ==========================================================================
@@ -500,11 +576,17 @@ module hly_ring_mgr
 
   // The first stale_r retirements after an enable belong to earlier bursts and leave
   // the new producer alone. The epoch bit alone fails once a ring is enabled twice.
-  logic ring_retire;
-  logic ring_grant;
+  // Both ports can retire in one cycle, always into different rings.
+  logic [STASH_PORTS-1:0] ring_retire;
+  logic                   ring_grant;
 
-  assign ring_retire = i_retire_valid && i_retire.stored;
-  assign ring_grant  = handshake && dec_r.stored;
+  always_comb begin
+    for (int unsigned p = 0; p < STASH_PORTS; p++) begin
+      ring_retire[p] = i_retire_valid[p] && i_retire[p].stored;
+    end
+  end
+
+  assign ring_grant = handshake && dec_r.stored;
 
   always_comb begin
     rsv_nxt          = rsv_r;
@@ -519,31 +601,33 @@ module hly_ring_mgr
 
     // Grant update
     if (handshake) begin
-      rec_rsv_nxt      = dec_r.rec_next;
-      rec_inflight_nxt = rec_inflight_nxt + cnt_t'(1);
+      rec_rsv_nxt[dec_port_r]      = dec_r.rec_next;
+      rec_inflight_nxt[dec_port_r] = rec_inflight_nxt[dec_port_r] + cnt_t'(1);
     end
     if (ring_grant) begin
       rsv_nxt[dec_r.gnt.ring]      = dec_r.prod_next;
       inflight_nxt[dec_r.gnt.ring] = inflight_nxt[dec_r.gnt.ring] + cnt_t'(1);
-      win_cnt_nxt[dec_r.gnt.win]   = win_cnt_nxt[dec_r.gnt.win] + cnt_t'(1);
+      win_cnt_nxt[dec_r.gnt.win]   = win_cnt_nxt[dec_r.gnt.win] + win_cnt_t'(1);
     end
 
     // Retirement update
-    if (i_retire_valid) begin
-      rec_inflight_nxt = rec_inflight_nxt - cnt_t'(1);
-      if (rec_stale_r != '0) begin
-        rec_stale_nxt = rec_stale_r - cnt_t'(1);
-      end else begin
-        rec_vis_nxt = rec_vis_next;
+    for (int unsigned p = 0; p < STASH_PORTS; p++) begin
+      if (i_retire_valid[p]) begin
+        rec_inflight_nxt[p] = rec_inflight_nxt[p] - cnt_t'(1);
+        if (rec_stale_r[p] != '0) begin
+          rec_stale_nxt[p] = rec_stale_r[p] - cnt_t'(1);
+        end else begin
+          rec_vis_nxt[p] = rec_vis_next[p];
+        end
       end
-    end
-    if (ring_retire) begin
-      inflight_nxt[i_retire.ring] = inflight_nxt[i_retire.ring] - cnt_t'(1);
-      win_cnt_nxt[i_retire.win]   = win_cnt_nxt[i_retire.win] - cnt_t'(1);
-      if (stale_r[i_retire.ring] != '0) begin
-        stale_nxt[i_retire.ring] = stale_r[i_retire.ring] - cnt_t'(1);
-      end else begin
-        vis_nxt[i_retire.ring] = retire_next;
+      if (ring_retire[p]) begin
+        inflight_nxt[i_retire[p].ring] = inflight_nxt[i_retire[p].ring] - cnt_t'(1);
+        win_cnt_nxt[i_retire[p].win]   = win_cnt_nxt[i_retire[p].win] - win_cnt_t'(1);
+        if (stale_r[i_retire[p].ring] != '0) begin
+          stale_nxt[i_retire[p].ring] = stale_r[i_retire[p].ring] - cnt_t'(1);
+        end else begin
+          vis_nxt[i_retire[p].ring] = retire_next[p];
+        end
       end
     end
 
@@ -555,10 +639,12 @@ module hly_ring_mgr
         stale_nxt[r] = inflight_nxt[r];
       end
     end
-    if (rec_rise) begin
-      rec_rsv_nxt   = '0;
-      rec_vis_nxt   = '0;
-      rec_stale_nxt = rec_inflight_nxt;
+    for (int unsigned p = 0; p < STASH_PORTS; p++) begin
+      if (rec_rise[p]) begin
+        rec_rsv_nxt[p]   = '0;
+        rec_vis_nxt[p]   = '0;
+        rec_stale_nxt[p] = rec_inflight_nxt[p];
+      end
     end
   end
 
@@ -643,11 +729,16 @@ module hly_ring_mgr
     end else begin
       err_valid_r <= handshake && dec_r.nowin;
     end
+    err_port_r <= (dec_port_r != '0);
     err_addr_r <= {dec_r.err_mb, MB_OFF_W'(0)} + pa_t'({dec_r.err_off, LINE_OFF_W'(0)});
   end
 
   assign o_err_valid = err_valid_r;
-  assign o_err = '{cause: ERR_STASH_NOWIN, src: ERR_SRC_W'(ERR_SRC_STASH), addr: err_addr_r};
+  assign o_err = '{
+          cause: ERR_STASH_NOWIN,
+          src: err_port_r ? ERR_SRC_W'(ERR_SRC_STASH1) : ERR_SRC_W'(ERR_SRC_STASH),
+          addr: err_addr_r
+      };
 
   // ==========================================================================
   // Outputs
@@ -657,6 +748,9 @@ module hly_ring_mgr
     for (int unsigned w = 0; w < WINDOWS; w++) begin
       o_win_busy[w] = (win_cnt_r[w] != '0);
     end
+    for (int unsigned r = 0; r < RINGS; r++) begin
+      o_ring_inflight[r] = (inflight_r[r] != '0);
+    end
   end
 
   // The visible pointers read 0 in the cycle before their reset, so no check pairs
@@ -665,10 +759,12 @@ module hly_ring_mgr
     for (int unsigned r = 0; r < RINGS; r++) begin
       o_ring_prod[r] = ring_rise[r] ? '0 : vis_r[r];
     end
+    for (int unsigned p = 0; p < STASH_PORTS; p++) begin
+      o_rec_prod[p] = rec_rise[p] ? '0 : rec_vis_r[p];
+    end
   end
 
   assign o_ring_loss = snap_r;
-  assign o_rec_prod  = rec_rise ? '0 : rec_vis_r;
 
   // ==========================================================================
   // Assertions
@@ -678,68 +774,29 @@ module hly_ring_mgr
   logic [  RINGS-1:0] ring_ordered;
   logic [  RINGS-1:0] ring_fill_ok;
   logic [WINDOWS-1:0] win_cnt_ok;
-  logic               rec_ordered;
-  logic               rec_fill_ok;
 
   always_comb begin
     for (int unsigned r = 0; r < RINGS; r++) begin
       ring_ordered[r] = !(en_r[r] && i_ring[r].en) || (stale_r[r] != '0) ||
-          (ring_distance(vis_r[r], rsv_r[r], ring_entries(i_ring[r].size)) <= {1'b0, ring_entries(i_ring[r].size)});
+          (ring_distance(vis_r[r], rsv_r[r], ring_entries(i_ring[r].size)) <=
+           {1'b0, ring_entries(i_ring[r].size)});
       ring_fill_ok[r] = !(en_r[r] && i_ring[r].en) ||
           (ring_distance(i_ring[r].cons, rsv_r[r], ring_entries(i_ring[r].size)) <=
            {1'b0, ring_entries(i_ring[r].size)});
     end
     for (int unsigned w = 0; w < WINDOWS; w++) begin
-      win_cnt_ok[w] = (win_cnt_r[w] <= cnt_t'(INFLIGHT));
+      win_cnt_ok[w] = (win_cnt_r[w] <= win_cnt_t'(STASH_PORTS * INFLIGHT));
     end
   end
-
-  assign rec_ordered = !(rec_en_r && i_rec.en) || (rec_stale_r != '0) || (ring_distance(
-      rec_vis_r, rec_rsv_r, ring_entries(i_rec.size)
-  ) <= {1'b0, ring_entries(
-      i_rec.size
-  )});
-  assign rec_fill_ok = !(rec_en_r && i_rec.en) || (ring_distance(
-      i_rec.cons, rec_rsv_r, ring_entries(i_rec.size)
-  ) <= {1'b0, ring_entries(
-      i_rec.size
-  )});
-
-  a_space_held :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_space_valid && !o_space_ready |=> i_space_valid && $stable(
-      i_space
-  ));
-
-  a_ready_with_valid :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_space_ready |-> i_space_valid);
-
-  a_grant_needs_record_ring :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) handshake |-> i_rec.en);
-
-  a_win_count_no_underflow :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) ring_retire |-> win_cnt_r[i_retire.win] != '0);
 
   a_win_count_no_overflow :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) win_cnt_ok == '1);
 
-  a_ring_count_no_underflow :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) ring_retire |-> inflight_r[i_retire.ring] != '0);
-
-  a_rec_count_no_underflow :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_retire_valid |-> rec_inflight_r != '0);
-
-  a_rec_count_no_overflow :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) rec_inflight_r <= cnt_t'(INFLIGHT));
-
   a_reserved_not_behind :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) ring_ordered == '1 && rec_ordered);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) ring_ordered == '1);
 
   a_fill_within_entries :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) ring_fill_ok == '1 && rec_fill_ok);
-
-  a_stale_epoch :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      ring_retire && (i_retire.epoch != epoch_r[i_retire.ring]) |-> stale_r[i_retire.ring] != '0);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) ring_fill_ok == '1);
 
   a_store_stays_in_window :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -748,6 +805,140 @@ module hly_ring_mgr
   a_overwrite_on_policy :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (o_ring_cons_set != '0) |-> i_ring[dec_r.gnt.ring].policy == POLICY_OVERWRITE);
+
+  a_grant_to_own_ring :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      ring_grant |-> i_ring[dec_r.gnt.ring].port == 1'(dec_port_r));
+
+  a_one_grant :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(port_grant));
+
+  // Two retirements in one cycle never share a ring
+  a_retire_rings_differ :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      ring_retire == '1 |-> i_retire[0].ring != i_retire[STASH_PORTS-1].ring);
+
+  for (genvar r = 0; r < RINGS; r++) begin : g_ring_check
+    a_ring_count_bound :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) inflight_r[r] <= cnt_t'(INFLIGHT));
+
+    a_port_held_while_enabled :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) en_r[r] && i_ring[r].en |-> $stable(
+        i_ring[r].port
+    ));
+
+    a_port_change_idle :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) $changed(
+        i_ring[r].port
+    ) |-> $past(
+        inflight_r[r] == '0
+    ));
+  end
+
+  // Record slot of each grant, counted apart from the reserved pointer
+  ring_off_t [STASH_PORTS-1:0] rec_slot_r;
+  ring_off_t [STASH_PORTS-1:0] rec_slot_step;
+
+  always_comb begin
+    for (int unsigned p = 0; p < STASH_PORTS; p++) begin
+      rec_slot_step[p] = rec_slot_r[p] + ring_off_t'(1);
+      if (rec_slot_step[p] == ring_entries(i_rec[p].size)) begin
+        rec_slot_step[p] = '0;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int unsigned p = 0; p < STASH_PORTS; p++) begin
+      if (!i_rst_n || rec_rise[p]) begin
+        rec_slot_r[p] <= '0;
+      end else if (port_grant[p]) begin
+        rec_slot_r[p] <= rec_slot_step[p];
+      end
+    end
+  end
+
+  for (genvar p = 0; p < STASH_PORTS; p++) begin : g_port_check
+    localparam int unsigned OTHER = (p + 1) % STASH_PORTS;
+
+    logic rec_ordered;
+    logic rec_fill_ok;
+
+    assign rec_ordered = !(rec_en_r[p] && i_rec[p].en) || (rec_stale_r[p] != '0) || (ring_distance(
+        rec_vis_r[p], rec_rsv_r[p], ring_entries(i_rec[p].size)
+    ) <= {1'b0, ring_entries(
+        i_rec[p].size
+    )});
+    assign rec_fill_ok = !(rec_en_r[p] && i_rec[p].en) || (ring_distance(
+        i_rec[p].cons, rec_rsv_r[p], ring_entries(i_rec[p].size)
+    ) <= {1'b0, ring_entries(
+        i_rec[p].size
+    )});
+
+    a_space_held :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        i_space_valid[p] && !o_space_ready[p] |=> i_space_valid[p] && $stable(
+        i_space[p]
+    ));
+
+    a_ready_with_valid :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) o_space_ready[p] |-> i_space_valid[p]);
+
+    a_grant_needs_record_ring :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) port_grant[p] |-> i_rec[p].en);
+
+    // Decision stage order between the ports
+    a_grant_registered :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) o_space_ready[p] |-> $past(
+        go && take_port == port_t'(p)
+    ));
+
+    a_grant_not_twice :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) port_grant[p] |=> !port_grant[p]);
+
+    a_other_port_next :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        take_any && take_port == port_t'(OTHER) && i_space_valid[p] && !o_space_ready[p]
+        |=> take_any && take_port == port_t'(p));
+
+    // Records of each port in its own slot order
+    a_record_slot_order :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        port_grant[p] |-> o_space_gnt[p].rec_la == {i_rec[p].base, (LA_W - MB_W)'(0)} + la_t'(rec_slot_r[p]));
+
+    a_record_ring_own_port :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        !port_grant[p] && !rec_rise[p] |=> $stable(
+        rec_rsv_r[p]
+    ));
+
+    a_rec_count_no_underflow :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        i_retire_valid[p] |-> rec_inflight_r[p] != '0);
+
+    a_rec_count_no_overflow :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) rec_inflight_r[p] <= cnt_t'(INFLIGHT));
+
+    a_rec_reserved_not_behind :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) rec_ordered && rec_fill_ok);
+
+    a_win_count_no_underflow :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        ring_retire[p] |-> win_cnt_r[i_retire[p].win] != '0);
+
+    a_ring_count_no_underflow :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        ring_retire[p] |-> inflight_r[i_retire[p].ring] != '0);
+
+    a_retire_to_own_ring :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        ring_retire[p] |-> i_ring[i_retire[p].ring].port == 1'(p));
+
+    a_stale_epoch :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        ring_retire[p] && (i_retire[p].epoch != epoch_r[i_retire[p].ring])
+        |-> stale_r[i_retire[p].ring] != '0);
+  end
 `endif
 
 endmodule

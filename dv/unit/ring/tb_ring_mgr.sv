@@ -2,7 +2,9 @@
 // tb_ring_mgr.sv : ring manager against a model of the ring decisions
 // ============================================================================
 
-module tb_ring_mgr;
+module tb_ring_mgr #(
+    parameter int unsigned PORT = 0
+);
 
   import hly_pkg::*;
   import hly_regs_pkg::*;
@@ -25,36 +27,65 @@ module tb_ring_mgr;
     longint rec_entries;
   } burst_t;
 
-  logic                                      clk;
-  logic                                      rst_n;
-  int                                        errors;
-  int                                        cycle;
-  string                                     test_name;
+  logic                                          clk;
+  logic                                          rst_n;
+  int                                            errors;
+  int                                            cycle;
+  string                                         test_name;
 
   // DUT ports
-  hly_ring_cfg_t  [  RINGS-1:0]              ring_cfg;
-  hly_ring_ptr_t  [  RINGS-1:0]              ring_prod;
-  logic           [  RINGS-1:0]              ring_cons_set;
-  hly_ring_ptr_t  [  RINGS-1:0]              ring_cons;
-  logic                                      snapshot;
-  logic           [  RINGS-1:0][COUNT_W-1:0] ring_loss;
-  hly_rec_cfg_t                              rec_cfg;
-  hly_ring_ptr_t                             rec_prod;
-  hly_win_table_t                            win_active;
-  hly_win_table_t                            win_shadow;
-  logic           [WINDOWS-1:0]              win_changed;
-  logic                                      commit_pending;
-  logic                                      commit;
-  logic                                      commit_done;
-  logic           [WINDOWS-1:0]              win_busy;
-  logic                                      space_valid;
-  hly_space_req_t                            space;
-  logic                                      space_ready;
-  hly_space_gnt_t                            space_gnt;
-  logic                                      retire_valid;
-  hly_retire_t                               retire;
-  logic                                      err_valid;
-  hly_err_t                                  err;
+  hly_ring_cfg_t  [      RINGS-1:0]              ring_cfg;
+  hly_ring_ptr_t  [      RINGS-1:0]              ring_prod;
+  logic           [      RINGS-1:0]              ring_cons_set;
+  hly_ring_ptr_t  [      RINGS-1:0]              ring_cons;
+  logic                                          snapshot;
+  logic           [      RINGS-1:0][COUNT_W-1:0] ring_loss;
+  hly_rec_cfg_t                                  rec_cfg;
+  hly_ring_ptr_t                                 rec_prod;
+  hly_win_table_t                                win_active;
+  hly_win_table_t                                win_shadow;
+  logic           [    WINDOWS-1:0]              win_changed;
+  logic                                          commit_pending;
+  logic                                          commit;
+  logic                                          commit_done;
+  logic           [    WINDOWS-1:0]              win_busy;
+  logic                                          space_valid;
+  hly_space_req_t                                space;
+  logic                                          space_ready;
+  hly_space_gnt_t                                space_gnt;
+  logic                                          retire_valid;
+  hly_retire_t                                   retire;
+  logic                                          err_valid;
+  hly_err_t                                      err;
+  logic           [      RINGS-1:0]              ring_inflight;
+
+  // The model drives stash port PORT, and the other port stays idle with its
+  // record ring off
+  logic           [STASH_PORTS-1:0]              port_space_valid;
+  hly_space_req_t [STASH_PORTS-1:0]              port_space;
+  logic           [STASH_PORTS-1:0]              port_retire_valid;
+  hly_retire_t    [STASH_PORTS-1:0]              port_retire;
+  hly_rec_cfg_t   [STASH_PORTS-1:0]              port_rec_cfg;
+  hly_ring_ptr_t  [STASH_PORTS-1:0]              port_rec_prod;
+  logic           [STASH_PORTS-1:0]              port_space_ready;
+  hly_space_gnt_t [STASH_PORTS-1:0]              port_space_gnt;
+
+  always_comb begin
+    port_rec_cfg            = '0;
+    port_space_valid        = '0;
+    port_space              = '0;
+    port_retire_valid       = '0;
+    port_retire             = '0;
+    port_rec_cfg[PORT]      = rec_cfg;
+    port_space_valid[PORT]  = space_valid;
+    port_space[PORT]        = space;
+    port_retire_valid[PORT] = retire_valid;
+    port_retire[PORT]       = retire;
+  end
+
+  assign rec_prod    = port_rec_prod[PORT];
+  assign space_ready = port_space_ready[PORT];
+  assign space_gnt   = port_space_gnt[PORT];
 
   initial begin
     clk = 1'b0;
@@ -70,21 +101,22 @@ module tb_ring_mgr;
       .o_ring_prod     (ring_prod),
       .o_ring_cons_set (ring_cons_set),
       .o_ring_cons     (ring_cons),
+      .o_ring_inflight (ring_inflight),
       .i_snapshot      (snapshot),
       .o_ring_loss     (ring_loss),
-      .i_rec           (rec_cfg),
-      .o_rec_prod      (rec_prod),
+      .i_rec           (port_rec_cfg),
+      .o_rec_prod      (port_rec_prod),
       .i_win_active    (win_active),
       .i_win_shadow    (win_shadow),
       .i_win_changed   (win_changed),
       .i_commit_pending(commit_pending),
       .o_win_busy      (win_busy),
-      .i_space_valid   (space_valid),
-      .i_space         (space),
-      .o_space_ready   (space_ready),
-      .o_space_gnt     (space_gnt),
-      .i_retire_valid  (retire_valid),
-      .i_retire        (retire),
+      .i_space_valid   (port_space_valid),
+      .i_space         (port_space),
+      .o_space_ready   (port_space_ready),
+      .o_space_gnt     (port_space_gnt),
+      .i_retire_valid  (port_retire_valid),
+      .i_retire        (port_retire),
       .o_err_valid     (err_valid),
       .o_err           (err)
   );
@@ -204,10 +236,10 @@ module tb_ring_mgr;
     return -1;
   endfunction
 
-  // Lowest enabled ring of a channel, -1 for none
+  // Lowest enabled ring of a channel of the port, -1 for none
   function automatic int route_of(int channel);
     for (int r = 0; r < RINGS; r++) begin
-      if (ring_cfg[r].en && ring_cfg[r].channel_map[channel]) begin
+      if (ring_cfg[r].en && ring_cfg[r].port == 1'(PORT) && ring_cfg[r].channel_map[channel]) begin
         return r;
       end
     end
@@ -532,7 +564,7 @@ module tb_ring_mgr;
       end else begin
         pa_t expected;
         expected = m_errs.pop_front();
-        if (err.cause != ERR_STASH_NOWIN || err.src != ERR_SRC_W'(ERR_SRC_STASH) ||
+        if (err.cause != ERR_STASH_NOWIN || err.src != ERR_SRC_W'(PORT ? ERR_SRC_STASH1 : ERR_SRC_STASH) ||
             err.addr != expected) begin
           fail($sformatf(
                "error %s source %0d address %h, model address %h",
@@ -595,10 +627,10 @@ module tb_ring_mgr;
       space_valid <= 1'b0;
       if (traffic_on && m_bursts.size() < INFLIGHT && $urandom_range(99) < req_rate) begin
         do begin
-          channel = $urandom_range(CHANNELS - 1);
+          channel = $urandom_range(PORT_CHANNELS - 1);
         end while (!chan_mask[channel]);
         req.store   = ($urandom_range(99) < store_rate);
-        req.channel = CHAN_W'(channel);
+        req.channel = PORT_CHAN_W'(channel);
         req.lines   = burst_lines_t'($urandom_range(4) == 0 ? 64 : $urandom_range(64, 1));
         if (one_line) begin
           req.lines = burst_lines_t'(1);
@@ -665,6 +697,15 @@ module tb_ring_mgr;
       for (int w = 0; w < WINDOWS; w++) begin
         if (win_busy[w] != (m_win_cnt[w] != 0)) begin
           fail($sformatf("window %0d busy %0b, model count %0d", w, win_busy[w], m_win_cnt[w]));
+        end
+      end
+      for (int r = 0; r < RINGS; r++) begin
+        int open_bursts;
+        open_bursts = 0;
+        foreach (m_bursts[k]) open_bursts += int'(m_bursts[k].stored && m_bursts[k].ring == r);
+        if (ring_inflight[r] != (open_bursts != 0)) begin
+          fail($sformatf(
+               "ring %0d in flight %0b, model %0d bursts", r, ring_inflight[r], open_bursts));
         end
       end
     end
@@ -750,6 +791,7 @@ module tb_ring_mgr;
       ring_cfg[r] = '{
           en: 1'b0,
           policy: POLICY_BACKPRESSURE,
+          port: 1'(PORT),
           channel_map: '0,
           base: '0,
           size: 8'd1,
@@ -1099,8 +1141,10 @@ module tb_ring_mgr;
 
   // Everything at once
   task automatic run_random();
+    // A quarter of the rings belong to the idle port, and no burst may reach them
     for (int r = 0; r < RINGS; r++) begin
       set_ring(r, 1'($urandom_range(1)), 2'($urandom()), 8'($urandom()), 8'($urandom_range(2, 1)));
+      ring_cfg[r].port = ($urandom_range(3) == 0) ? !1'(PORT) : 1'(PORT);
     end
     chan_mask  = 8'hFF;
     traffic_on = 1'b1;

@@ -45,6 +45,7 @@ module hly_xbar
   localparam int unsigned XB = $clog2(SETS);
   localparam int unsigned SLICE_W = (SLICES > 1) ? $clog2(SLICES) : 1;
   localparam int unsigned HIDX_W = $clog2(HOSTS);
+  localparam int unsigned SIDX_W = (STASH_PORTS > 1) ? $clog2(STASH_PORTS) : 1;
   localparam int unsigned RIDX_W = $clog2((SLICES > 1) ? SLICES : 2);
 
   typedef logic [SLICE_W-1:0] slice_t;
@@ -139,30 +140,35 @@ module hly_xbar
   // Slice inputs
   // ==========================================================================
 
-  logic [SLICES-1:0][HOSTS-1:0] host_gnt;
-  logic [SLICES-1:0]            host_push;
-  logic [SLICES-1:0]            stash_push;
+  logic [SLICES-1:0][      HOSTS-1:0] host_gnt;
+  logic [SLICES-1:0]                  host_push;
+  logic [SLICES-1:0][STASH_PORTS-1:0] stash_gnt;
+  logic [SLICES-1:0]                  stash_push;
 
   for (genvar slc = 0; slc < SLICES; slc++) begin : g_slice_in
-    logic     [ HOSTS-1:0] host_req;
-    logic     [ HOSTS-1:0] host_iso;
-    logic     [HIDX_W-1:0] host_gnt_idx;
-    hly_req_t              host_sel;
-    logic                  host_avail;
-    logic                  host_data_avail;
-    logic                  host_take;
-    logic                  host_data_take;
-    cmd_t                  host_cmd_in;
-    cmd_t                  host_cmd;
-    wdata_t                host_wdata;
-    logic                  stash_avail;
-    logic                  stash_data_avail;
-    logic                  stash_data_push;
-    logic                  stash_take;
-    logic                  stash_data_take;
-    cmd_t                  stash_cmd_in;
-    cmd_t                  stash_cmd;
-    wdata_t                stash_wdata;
+    logic     [      HOSTS-1:0] host_req;
+    logic     [      HOSTS-1:0] host_iso;
+    logic     [     HIDX_W-1:0] host_gnt_idx;
+    hly_req_t                   host_sel;
+    logic                       host_avail;
+    logic                       host_data_avail;
+    logic                       host_take;
+    logic                       host_data_take;
+    cmd_t                       host_cmd_in;
+    cmd_t                       host_cmd;
+    wdata_t                     host_wdata;
+    logic     [STASH_PORTS-1:0] stash_req;
+    logic     [STASH_PORTS-1:0] stash_iso;
+    logic     [     SIDX_W-1:0] stash_gnt_idx;
+    hly_req_t                   stash_sel;
+    logic                       stash_avail;
+    logic                       stash_data_avail;
+    logic                       stash_data_push;
+    logic                       stash_take;
+    logic                       stash_data_take;
+    cmd_t                       stash_cmd_in;
+    cmd_t                       stash_cmd;
+    wdata_t                     stash_wdata;
 
     // Host writes need data credit
     always_comb begin
@@ -224,22 +230,42 @@ module hly_xbar
 
     assign o_host_req[slc] = req_of(host_cmd, host_wdata);
 
-    // Stash class, one source
-    assign stash_push[slc] = src_valid[SRC_STASH] &&
-        (src_head[SRC_STASH].slice == slice_t'(slc)) && stash_avail &&
-        (stash_data_avail || !carries_data(
-        src_head[SRC_STASH].req.op
-    ));
+    // Stash class, both stash ports on one queue and its credits
+    always_comb begin
+      for (int unsigned port = 0; port < STASH_PORTS; port++) begin
+        stash_req[port] = src_valid[SRC_STASH+port] &&
+            (src_head[SRC_STASH+port].slice == slice_t'(slc)) &&
+            (stash_data_avail || !carries_data(src_head[SRC_STASH+port].req.op));
+        stash_iso[port] = src_head[SRC_STASH+port].req.iso;
+      end
+    end
+
+    hly_arb #(
+        .N(STASH_PORTS)
+    ) u_stash_arb (
+        .i_clk      (i_clk),
+        .i_rst_n    (i_rst_n),
+        .i_req      (stash_req),
+        .i_iso      (stash_iso),
+        .i_low      ('0),
+        .i_age_limit(i_cfg.age_limit),
+        .i_take     (stash_push[slc]),
+        .o_gnt      (stash_gnt[slc]),
+        .o_gnt_idx  (stash_gnt_idx)
+    );
+
+    assign stash_push[slc] = (|stash_req) && stash_avail;
+    assign stash_sel = src_head[SRC_STASH+stash_gnt_idx].req;
     assign stash_cmd_in = '{
-            src: src_head[SRC_STASH].req.src,
-            tag: src_head[SRC_STASH].req.tag,
-            op: src_head[SRC_STASH].req.op,
-            la: src_head[SRC_STASH].req.la,
-            part: src_head[SRC_STASH].req.part,
-            nt: src_head[SRC_STASH].req.nt,
-            iso: src_head[SRC_STASH].req.iso
+            src: stash_sel.src,
+            tag: stash_sel.tag,
+            op: stash_sel.op,
+            la: stash_sel.la,
+            part: stash_sel.part,
+            nt: stash_sel.nt,
+            iso: stash_sel.iso
         };
-    assign stash_data_push = stash_push[slc] && carries_data(src_head[SRC_STASH].req.op);
+    assign stash_data_push = stash_push[slc] && carries_data(stash_sel.op);
     assign stash_take = o_stash_valid[slc] && i_stash_ready[slc];
     assign stash_data_take = stash_take && carries_data(stash_cmd.op);
 
@@ -254,7 +280,7 @@ module hly_xbar
         .i_push      (stash_push[slc]),
         .i_push_data (stash_data_push),
         .i_cmd       (stash_cmd_in),
-        .i_wdata     ('{mask: src_head[SRC_STASH].req.mask, data: src_head[SRC_STASH].req.data}),
+        .i_wdata     ('{mask: stash_sel.mask, data: stash_sel.data}),
         .o_avail     (stash_avail),
         .o_data_avail(stash_data_avail),
         .o_valid     (o_stash_valid[slc]),
@@ -274,7 +300,9 @@ module hly_xbar
       for (int unsigned host = 0; host < HOSTS; host++) begin
         src_pop[host] |= host_gnt[slc][host] && host_push[slc];
       end
-      src_pop[SRC_STASH] |= stash_push[slc];
+      for (int unsigned port = 0; port < STASH_PORTS; port++) begin
+        src_pop[SRC_STASH+port] |= stash_gnt[slc][port] && stash_push[slc];
+      end
     end
   end
 
@@ -423,8 +451,9 @@ module hly_xbar
     assert property (@(posedge i_clk) disable iff (!i_rst_n) o_host_valid[slc] |-> int'(o_host_req[slc].src) < HOSTS);
 
     a_stash_class :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        o_stash_valid[slc] |-> o_stash_req[slc].src == src_t'(SRC_STASH));
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) o_stash_valid[slc] |-> is_stash_src(
+        o_stash_req[slc].src
+    ));
   end
 
   // Order per source and slice
@@ -467,12 +496,12 @@ module hly_xbar
         end
         if (o_stash_valid[slc] && i_stash_ready[slc]) begin
           a_stash_order :
-          assert (order_q[SRC_STASH][slc].size() != 0 && order_q[SRC_STASH][slc][0] == key_of(
+          assert (order_q[o_stash_req[slc].src][slc].size() != 0 && order_q[o_stash_req[slc].src][slc][0] == key_of(
               o_stash_req[slc].tag, o_stash_req[slc].op, o_stash_req[slc].la
           ))
           else $error("hly_xbar: stash request out of order at slice %0d", slc);
-          if (order_q[SRC_STASH][slc].size() != 0) begin
-            void'(order_q[SRC_STASH][slc].pop_front());
+          if (order_q[o_stash_req[slc].src][slc].size() != 0) begin
+            void'(order_q[o_stash_req[slc].src][slc].pop_front());
           end
         end
       end

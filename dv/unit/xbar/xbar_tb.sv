@@ -170,7 +170,7 @@ module xbar_tb;
       $error("slice %0d: request with source %0d", slc, src);
       return;
     end
-    if ((cls == 1) != (src == SRC_STASH)) begin
+    if ((cls == 1) != (src >= HOSTS)) begin
       $error("slice %0d: source %0d arrived on the wrong class", slc, src);
     end
     if (ref_slice(line_req.la) != slc) begin

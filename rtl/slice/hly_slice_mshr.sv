@@ -205,7 +205,7 @@ module hly_slice_mshr
       end
     end
     for (int unsigned idx = 0; idx < MSHRS; idx++) begin
-      exempt[idx] = foreign[idx] || (prim_r[idx].src == src_t'(SRC_STASH));
+      exempt[idx] = foreign[idx] || is_stash_src(prim_r[idx].src);
       held[idx]   = i_rd_hold[prim_r[idx].part] && !exempt[idx];
     end
   end
@@ -416,7 +416,7 @@ module hly_slice_mshr
     end
     if (i_cmd.park) begin
       owner_r[i_cmd.pend]      <= i_cmd.id;
-      park_stash_r[i_cmd.pend] <= (i_cmd.prim.src == src_t'(SRC_STASH));
+      park_stash_r[i_cmd.pend] <= is_stash_src(i_cmd.prim.src);
       park_part_r[i_cmd.pend]  <= i_cmd.prim.part;
     end
   end
@@ -514,7 +514,7 @@ module hly_slice_mshr
 
   a_stash_exempt :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_cmd.park && i_cmd.prim.src == src_t'(SRC_STASH) |=> !held[$past(
+      i_cmd.park && is_stash_src(i_cmd.prim.src) |=> !held[$past(
       i_cmd.id
   )]);
 

@@ -345,7 +345,7 @@ package hly_pkg;
   localparam int unsigned INT_RING_WMARK = 18;
   localparam int unsigned INT_REC_WMARK = 19;
   localparam int unsigned INT_REC_WMARK1 = 20;
-  localparam int unsigned INT_CAUSES = 20;
+  localparam int unsigned INT_CAUSES = 21;
 
   typedef struct packed {
     hly_err_cause_e       cause;

@@ -68,6 +68,9 @@ package hly_regs_pkg;
   // Ring pointers
   // ==========================================================================
 
+  typedef logic [RING_SIZE_W-1:0] ring_size_t;
+  typedef logic [PTR_OFF_W-1:0] ptr_off_t;
+
   // Line (or record) offset with the wrap bit, as in RING_PROD and RING_CONS
   typedef struct packed {
     logic                 wrap;
@@ -192,7 +195,8 @@ package hly_regs_pkg;
     K_MEM_LINES
   } reg_kind_e;
 
-  // Ring, channel or partition number of a register group
+  // Ring or partition number of a register group. Channels take the whole
+  // unit field and record rings its lowest bit.
   localparam int unsigned UNIT_IDX_W = 3;
 
   typedef logic [UNIT_IDX_W-1:0] unit_idx_t;
@@ -246,15 +250,16 @@ package hly_regs_pkg;
           result.word = {1'b0, addr[4:2]};
         end
         4'h5: begin
-          if (addr[7:2] <= 6'h05) begin
+          if (addr[7:5] < 3'(STASH_PORTS) && addr[4:2] <= REC_WMARK) begin
             result.kind = K_REC;
+            result.unit = {3'b0, addr[5]};
             result.word = {1'b0, addr[4:2]};
           end
         end
         4'h6: begin
-          if (!addr[7] && addr[3:2] != 2'h3) begin
+          if (addr[3:2] != 2'h3) begin
             result.kind = K_CHAN;
-            result.unit = {1'b0, addr[6:4]};
+            result.unit = addr[7:4];
             result.word = {2'b0, addr[3:2]};
           end
         end
@@ -276,10 +281,11 @@ package hly_regs_pkg;
             result.word = {1'b0, addr[4:2]};
           end
         end
-        4'hA, 4'hB: begin
+        // Channels 8 to 15 sit 0x400 above channels 0 to 7, past the memory line counters
+        4'hA, 4'hB, 4'hE, 4'hF: begin
           if (addr[5:3] < 3'(CLASSES)) begin
             result.kind = K_CH_CLASS;
-            result.unit = {1'b0, addr[8:6]};
+            result.unit = {addr[10], addr[8:6]};
             result.word = addr[5:2];
           end
         end
@@ -340,9 +346,10 @@ package hly_regs_pkg;
     return {ptr.wrap, 7'd0, ptr.off};
   endfunction
 
-  function automatic reg_word_t ring_ctrl_word(logic en, logic [1:0] policy,
-                                               logic [CHANNELS-1:0] channel_map);
-    return {16'd0, channel_map, 5'd0, policy, en};
+  function automatic reg_word_t ring_ctrl_word(logic en, logic [1:0] policy, logic port,
+                                               logic [PORT_CHANNELS-1:0] channel_map,
+                                               logic inflight);
+    return {15'd0, inflight, channel_map, 4'd0, port, policy, en};
   endfunction
 
   function automatic reg_word_t rec_ctrl_word(logic en, part_t part);

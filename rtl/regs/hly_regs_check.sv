@@ -16,12 +16,13 @@ module hly_regs_check
     input  hly_win_table_t                    i_shadow,
     input  hly_bw_cfg_t    [       PARTS-1:0] i_bw,
     input  hly_ring_cfg_t  [       RINGS-1:0] i_ring,
-    input  logic                              i_rec_en,
-    input  part_t                             i_rec_part,
-    input  logic           [ RING_SIZE_W-1:0] i_rec_size,
-    input  hly_ring_ptr_t                     i_rec_cons,
+    input  logic           [       RINGS-1:0] i_ring_inflight,
+    input  logic           [ STASH_PORTS-1:0] i_rec_en,
+    input  part_t          [ STASH_PORTS-1:0] i_rec_part,
+    input  ring_size_t     [ STASH_PORTS-1:0] i_rec_size,
+    input  hly_ring_ptr_t  [ STASH_PORTS-1:0] i_rec_cons,
     input  hly_ring_ptr_t  [       RINGS-1:0] i_ring_prod,
-    input  hly_ring_ptr_t                     i_rec_prod,
+    input  hly_ring_ptr_t  [ STASH_PORTS-1:0] i_rec_prod,
     output logic                              o_read_only,
     output logic                              o_refused,
     output logic                              o_pend_check,
@@ -29,45 +30,49 @@ module hly_regs_check
     output logic                              o_ring_cons_check,
     output logic                              o_rec_cons_check,
     output logic           [       RINGS-1:0] o_ring_fits,
-    output logic                              o_rec_fits
+    output logic           [ STASH_PORTS-1:0] o_rec_fits
 );
 
   localparam reg_word_t WIN_MODE_BITS = reg_word_t'(12);
-  localparam reg_word_t RING_CTRL_FIELDS = ring_ctrl_word(1'b1, '1, '1);
+  localparam reg_word_t RING_CTRL_FIELDS = ring_ctrl_word(1'b1, '1, 1'b1, '1, 1'b0);
   localparam reg_word_t REC_CTRL_FIELDS = rec_ctrl_word(1'b1, '1);
 
   // Current values
-  unit_idx_t                  unit;
-  reg_word_t                  ring_ctrl;
-  reg_word_t                  rec_ctrl;
-  reg_word_t                  win_ctrl;
+  unit_idx_t                        unit;
+  logic                             port;
+  reg_word_t                        ring_ctrl;
+  reg_word_t                        rec_ctrl;
+  reg_word_t                        win_ctrl;
 
   // Merged write values
-  reg_word_t                  win_value;
-  reg_word_t                  bw_word_value;
-  hly_bw_cfg_t                bw_value;
-  logic                       unused_bw_bits;
-  reg_word_t                  ring_word;
-  reg_word_t                  rec_word;
-  hly_ring_ptr_t  [RINGS-1:0] ring_value;
-  hly_ring_ptr_t              rec_value;
+  reg_word_t                        win_value;
+  reg_word_t                        bw_word_value;
+  hly_bw_cfg_t                      bw_value;
+  logic                             unused_bw_bits;
+  reg_word_t                        ring_word;
+  reg_word_t                        rec_word;
+  hly_ring_ptr_t  [      RINGS-1:0] ring_value;
+  hly_ring_ptr_t  [STASH_PORTS-1:0] rec_value;
 
   // Consumer order
-  hly_cons_span_t [RINGS-1:0] ring_span;
-  hly_cons_span_t             rec_span;
+  hly_cons_span_t [      RINGS-1:0] ring_span;
+  hly_cons_span_t [STASH_PORTS-1:0] rec_span;
 
   // Field checks
-  logic                       ring_clears_en;
-  logic                       rec_clears_en;
-  logic                       mode_three_write;
+  logic                             ring_clears_en;
+  logic                             ring_port_held;
+  logic                             rec_clears_en;
+  logic                             mode_three_write;
 
   // ==========================================================================
   // Merged values
   // ==========================================================================
 
   assign unit      = i_sel.unit[UNIT_IDX_W-1:0];
-  assign ring_ctrl = ring_ctrl_word(i_ring[unit].en, i_ring[unit].policy, i_ring[unit].channel_map);
-  assign rec_ctrl  = rec_ctrl_word(i_rec_en, i_rec_part);
+  assign port      = i_sel.unit[0];
+  assign ring_ctrl = ring_ctrl_word(i_ring[unit].en, i_ring[unit].policy, i_ring[unit].port,
+                                    i_ring[unit].channel_map, 1'b0);
+  assign rec_ctrl  = rec_ctrl_word(i_rec_en[port], i_rec_part[port]);
   assign win_ctrl  = win_word(i_shadow[i_sel.unit], WIN_CTRL);
 
   // Every ring is compared at once and the ring is picked afterwards, so the
@@ -83,13 +88,15 @@ module hly_regs_check
   end
 
   always_comb begin
-    hly_cons_span_t [1:0] spans;
-    rec_value = merge_ptr(i_rec_cons, i_wdata[31], i_wdata[PTR_OFF_W-1:0], i_strb);
-    spans     = cons_spans(i_rec_cons, i_rec_prod, i_rec_size);
-    rec_span  = spans[rec_value.wrap!=i_rec_cons.wrap];
+    for (int unsigned p = 0; p < STASH_PORTS; p++) begin
+      hly_cons_span_t [1:0] spans;
+      rec_value[p] = merge_ptr(i_rec_cons[p], i_wdata[31], i_wdata[PTR_OFF_W-1:0], i_strb);
+      spans = cons_spans(i_rec_cons[p], i_rec_prod[p], i_rec_size[p]);
+      rec_span[p] = spans[rec_value[p].wrap!=i_rec_cons[p].wrap];
+      o_rec_fits[p] = cons_in_span(rec_span[p], rec_value[p].off, i_rec_size[p]);
+    end
   end
 
-  assign o_rec_fits = cons_in_span(rec_span, rec_value.off, i_rec_size);
   assign win_value = merge(win_ctrl, i_wdata, i_byte_mask);
   assign mode_three_write = ((win_value & WIN_MODE_BITS) == WIN_MODE_BITS);
   assign bw_word_value = merge(bw_word(i_bw[unit]), i_wdata, i_byte_mask);
@@ -105,6 +112,10 @@ module hly_regs_check
   assign rec_word = merge(rec_ctrl, i_wdata, i_byte_mask);
   assign ring_clears_en = ((ring_word & RING_CTRL_FIELDS) == (ring_ctrl & ~reg_word_t'(1)));
   assign rec_clears_en = ((rec_word & REC_CTRL_FIELDS) == (rec_ctrl & ~reg_word_t'(1)));
+
+  // A ring keeps its port while it has granted bursts that have not retired,
+  // also when it is disabled
+  assign ring_port_held = (ring_word[3] != i_ring[unit].port) && i_ring_inflight[unit];
 
   // ==========================================================================
   // Checks by register
@@ -133,7 +144,7 @@ module hly_regs_check
           RING_PROD, RING_LOSS_LO, RING_LOSS_HI: o_read_only = 1'b1;
           RING_CONS: o_ring_cons_check = 1'b1;
           RING_WMARK: o_refused = 1'b0;
-          RING_CTRL: o_refused = i_ring[unit].en && !ring_clears_en;
+          RING_CTRL: o_refused = (i_ring[unit].en && !ring_clears_en) || ring_port_held;
           default: o_refused = i_ring[unit].en;
         endcase
       end
@@ -142,8 +153,8 @@ module hly_regs_check
           REC_PROD:  o_read_only = 1'b1;
           REC_CONS:  o_rec_cons_check = 1'b1;
           REC_WMARK: o_refused = 1'b0;
-          REC_CTRL:  o_refused = i_rec_en && !rec_clears_en;
-          default:   o_refused = i_rec_en;
+          REC_CTRL:  o_refused = i_rec_en[port] && !rec_clears_en;
+          default:   o_refused = i_rec_en[port];
         endcase
       end
       K_CHAN: o_read_only = (i_sel.word[1:0] == CH_EXPECT);
@@ -165,14 +176,16 @@ module hly_regs_check
 
 `ifndef SYNTHESIS
   // Span check against the direct check
-  logic [RINGS-1:0] ring_in_order;
-  logic             rec_in_order;
+  logic [      RINGS-1:0] ring_in_order;
+  logic [STASH_PORTS-1:0] rec_in_order;
 
   always_comb begin
     for (int unsigned r = 0; r < RINGS; r++) begin
       ring_in_order[r] = cons_in_order(i_ring[r].cons, i_ring_prod[r], ring_value[r], i_ring[r].size);
     end
-    rec_in_order = cons_in_order(i_rec_cons, i_rec_prod, rec_value, i_rec_size);
+    for (int unsigned p = 0; p < STASH_PORTS; p++) begin
+      rec_in_order[p] = cons_in_order(i_rec_cons[p], i_rec_prod[p], rec_value[p], i_rec_size[p]);
+    end
   end
 
   a_cons_span_matches :

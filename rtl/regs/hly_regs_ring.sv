@@ -21,10 +21,11 @@ module hly_regs_ring
     input  logic          [RINGS-1:0]              i_ring_cons_set,
     input  hly_ring_ptr_t [RINGS-1:0]              i_ring_cons,
     input  logic          [RINGS-1:0][COUNT_W-1:0] i_ring_loss,
+    input  logic          [RINGS-1:0]              i_ring_inflight,
 
-    // Record ring
-    output hly_rec_cfg_t  o_rec,
-    input  hly_ring_ptr_t i_rec_prod,
+    // Record rings, one per stash port
+    output hly_rec_cfg_t  [STASH_PORTS-1:0] o_rec,
+    input  hly_ring_ptr_t [STASH_PORTS-1:0] i_rec_prod,
 
     // Channels
     output hly_chan_cfg_t [CHANNELS-1:0]             o_chan,
@@ -34,13 +35,14 @@ module hly_regs_ring
     output logic [RINGS-1:0] o_overwrite_nxt,
 
     // Watermark causes
-    output logic o_ring_wmark,
-    output logic o_rec_wmark
+    output logic                   o_ring_wmark,
+    output logic [STASH_PORTS-1:0] o_rec_wmark
 );
 
   localparam hly_ring_cfg_t RING_RESET = '{
       en: 1'b0,
       policy: POLICY_BACKPRESSURE,
+      port: 1'b0,
       channel_map: '0,
       base: '0,
       size: RING_SIZE_W'(1),
@@ -57,20 +59,30 @@ module hly_regs_ring
       wmark: '0
   };
 
-  hly_ring_cfg_t [   RINGS-1:0] ring_r;
-  hly_ring_cfg_t [   RINGS-1:0] ring_nxt;
-  hly_rec_cfg_t                 rec_r;
-  hly_rec_cfg_t                 rec_nxt;
-  hly_chan_cfg_t [CHANNELS-1:0] chan_r;
-  hly_chan_cfg_t [CHANNELS-1:0] chan_nxt;
+  hly_ring_cfg_t [      RINGS-1:0] ring_r;
+  hly_ring_cfg_t [      RINGS-1:0] ring_nxt;
+  hly_rec_cfg_t  [STASH_PORTS-1:0] rec_r;
+  hly_rec_cfg_t  [STASH_PORTS-1:0] rec_nxt;
+  hly_chan_cfg_t [   CHANNELS-1:0] chan_r;
+  hly_chan_cfg_t [   CHANNELS-1:0] chan_nxt;
 
-  unit_idx_t                    unit;
-  hly_ring_ptr_t                cons_value;
-  logic                         ring_write;
-  logic                         rec_write;
-  logic                         chan_write;
+  unit_idx_t                       unit;
+  logic                            port;
+  logic          [     CHAN_W-1:0] channel;
+  hly_ring_ptr_t                   cons_value;
+  logic                            ring_write;
+  logic                            rec_write;
+  logic                            chan_write;
+
+  // Record ring fields that the watermark checks read
+  logic          [STASH_PORTS-1:0] rec_en;
+  ring_size_t    [STASH_PORTS-1:0] rec_size;
+  hly_ring_ptr_t [STASH_PORTS-1:0] rec_cons;
+  ptr_off_t      [STASH_PORTS-1:0] rec_wmark;
 
   assign unit       = i_sel.unit[UNIT_IDX_W-1:0];
+  assign port       = i_sel.unit[0];
+  assign channel    = i_sel.unit[CHAN_W-1:0];
   assign cons_value = '{wrap: i_value[31], off: i_value[PTR_OFF_W-1:0]};
   assign ring_write = i_write && (i_sel.kind == K_RING);
   assign rec_write  = i_write && (i_sel.kind == K_REC);
@@ -86,8 +98,8 @@ module hly_regs_ring
       K_RING: begin
         case (i_sel.word[2:0])
           RING_CTRL: begin
-            o_rdata = ring_ctrl_word(ring_r[unit].en, ring_r[unit].policy,
-                                     ring_r[unit].channel_map);
+            o_rdata = ring_ctrl_word(ring_r[unit].en, ring_r[unit].policy, ring_r[unit].port,
+                                     ring_r[unit].channel_map, i_ring_inflight[unit]);
           end
           RING_BASE:    o_rdata = reg_word_t'(ring_r[unit].base);
           RING_SIZE:    o_rdata = reg_word_t'(ring_r[unit].size);
@@ -100,19 +112,19 @@ module hly_regs_ring
       end
       K_REC: begin
         case (i_sel.word[2:0])
-          REC_CTRL: o_rdata = rec_ctrl_word(rec_r.en, rec_r.part);
-          REC_BASE: o_rdata = reg_word_t'(rec_r.base);
-          REC_SIZE: o_rdata = reg_word_t'(rec_r.size);
-          REC_PROD: o_rdata = ptr_word(i_rec_prod);
-          REC_CONS: o_rdata = ptr_word(rec_r.cons);
-          default:  o_rdata = reg_word_t'(rec_r.wmark);
+          REC_CTRL: o_rdata = rec_ctrl_word(rec_r[port].en, rec_r[port].part);
+          REC_BASE: o_rdata = reg_word_t'(rec_r[port].base);
+          REC_SIZE: o_rdata = reg_word_t'(rec_r[port].size);
+          REC_PROD: o_rdata = ptr_word(i_rec_prod[port]);
+          REC_CONS: o_rdata = ptr_word(rec_r[port].cons);
+          default:  o_rdata = reg_word_t'(rec_r[port].wmark);
         endcase
       end
       K_CHAN: begin
         case (i_sel.word[1:0])
-          CH_CTRL:      o_rdata = reg_word_t'(chan_r[unit].en);
-          CH_START_SEQ: o_rdata = chan_r[unit].start_seq;
-          default:      o_rdata = i_ch_expect[unit];
+          CH_CTRL:      o_rdata = reg_word_t'(chan_r[channel].en);
+          CH_START_SEQ: o_rdata = chan_r[channel].start_seq;
+          default:      o_rdata = i_ch_expect[channel];
         endcase
       end
       default: o_rdata = '0;
@@ -137,6 +149,7 @@ module hly_regs_ring
         RING_CTRL: begin
           ring_nxt[unit].en          = i_value[0];
           ring_nxt[unit].policy      = hly_policy_e'(i_value[2:1]);
+          ring_nxt[unit].port        = i_value[3];
           ring_nxt[unit].channel_map = i_value[15:8];
           if (i_value[0] && !ring_r[unit].en) begin
             ring_nxt[unit].cons = '0;
@@ -157,31 +170,31 @@ module hly_regs_ring
       end
     end
 
-    // Record ring
+    // Record rings
     if (rec_write) begin
       case (i_sel.word[2:0])
         REC_CTRL: begin
-          rec_nxt.en   = i_value[0];
-          rec_nxt.part = i_value[7:5];
-          if (i_value[0] && !rec_r.en) begin
-            rec_nxt.cons = '0;
+          rec_nxt[port].en   = i_value[0];
+          rec_nxt[port].part = i_value[7:5];
+          if (i_value[0] && !rec_r[port].en) begin
+            rec_nxt[port].cons = '0;
           end
         end
-        REC_BASE:  rec_nxt.base = i_value[MB_W-1:0];
-        REC_SIZE:  rec_nxt.size = i_value[RING_SIZE_W-1:0];
-        REC_CONS:  rec_nxt.cons = cons_value;
-        REC_WMARK: rec_nxt.wmark = i_value[PTR_OFF_W-1:0];
-        default:   rec_nxt.wmark = rec_r.wmark;
+        REC_BASE:  rec_nxt[port].base = i_value[MB_W-1:0];
+        REC_SIZE:  rec_nxt[port].size = i_value[RING_SIZE_W-1:0];
+        REC_CONS:  rec_nxt[port].cons = cons_value;
+        REC_WMARK: rec_nxt[port].wmark = i_value[PTR_OFF_W-1:0];
+        default:   rec_nxt[port].wmark = rec_r[port].wmark;
       endcase
     end
 
     // Channels
     if (chan_write) begin
       if (i_sel.word[1:0] == CH_CTRL) begin
-        chan_nxt[unit].en     = i_value[0];
-        chan_nxt[unit].resync = i_value[1];
+        chan_nxt[channel].en     = i_value[0];
+        chan_nxt[channel].resync = i_value[1];
       end else begin
-        chan_nxt[unit].start_seq = i_value;
+        chan_nxt[channel].start_seq = i_value;
       end
     end
   end
@@ -189,7 +202,7 @@ module hly_regs_ring
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       ring_r <= {RINGS{RING_RESET}};
-      rec_r  <= REC_RESET;
+      rec_r  <= {STASH_PORTS{REC_RESET}};
       chan_r <= '0;
     end else begin
       ring_r <= ring_nxt;
@@ -202,15 +215,24 @@ module hly_regs_ring
   // Watermarks
   // ==========================================================================
 
+  always_comb begin
+    for (int unsigned p = 0; p < STASH_PORTS; p++) begin
+      rec_en[p]    = rec_r[p].en;
+      rec_size[p]  = rec_r[p].size;
+      rec_cons[p]  = rec_r[p].cons;
+      rec_wmark[p] = rec_r[p].wmark;
+    end
+  end
+
   hly_regs_wmark u_wmark (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
       .i_ring      (ring_r),
       .i_ring_prod (i_ring_prod),
-      .i_rec_en    (rec_r.en),
-      .i_rec_size  (rec_r.size),
-      .i_rec_cons  (rec_r.cons),
-      .i_rec_wmark (rec_r.wmark),
+      .i_rec_en    (rec_en),
+      .i_rec_size  (rec_size),
+      .i_rec_cons  (rec_cons),
+      .i_rec_wmark (rec_wmark),
       .i_rec_prod  (i_rec_prod),
       .o_ring_wmark(o_ring_wmark),
       .o_rec_wmark (o_rec_wmark)
@@ -240,6 +262,16 @@ module hly_regs_ring
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       ring_write && (i_sel.word[2:0] == RING_CTRL) && i_value[0] && !ring_r[unit].en
       && !i_ring_cons_set[unit] |=> ring_r[$past(unit)].cons == '0);
+
+  a_port_moves_when_idle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      ring_write && (i_sel.word[2:0] == RING_CTRL) && (i_value[3] != ring_r[unit].port)
+      |-> !ring_r[unit].en && !i_ring_inflight[unit]);
+
+  a_rec_enable_clears_cons :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      rec_write && (i_sel.word[2:0] == REC_CTRL) && i_value[0] && !rec_r[port].en
+      |=> rec_r[$past(port)].cons == '0);
 `endif
 
 endmodule

@@ -8,7 +8,7 @@ module hly_regs
 #(
     parameter int unsigned SLICES      = FULL_SLICES,
     parameter int unsigned SETS        = FULL_SETS,
-    parameter int unsigned N_ERR       = 16,
+    parameter int unsigned N_ERR       = 17,
     parameter int unsigned COMMIT_HOLD = 2
 ) (
     input logic i_clk,
@@ -41,14 +41,15 @@ module hly_regs
     input hly_err_t [N_ERR-1:0] i_err,
     input logic                 i_init_done,
 
-    // Rings and record ring
-    output hly_ring_cfg_t [RINGS-1:0]              o_ring,
-    input  hly_ring_ptr_t [RINGS-1:0]              i_ring_prod,
-    input  logic          [RINGS-1:0]              i_ring_cons_set,
-    input  hly_ring_ptr_t [RINGS-1:0]              i_ring_cons,
-    input  logic          [RINGS-1:0][COUNT_W-1:0] i_ring_loss,
-    output hly_rec_cfg_t                           o_rec,
-    input  hly_ring_ptr_t                          i_rec_prod,
+    // Rings and record rings
+    output hly_ring_cfg_t [      RINGS-1:0]              o_ring,
+    input  hly_ring_ptr_t [      RINGS-1:0]              i_ring_prod,
+    input  logic          [      RINGS-1:0]              i_ring_cons_set,
+    input  hly_ring_ptr_t [      RINGS-1:0]              i_ring_cons,
+    input  logic          [      RINGS-1:0][COUNT_W-1:0] i_ring_loss,
+    input  logic          [      RINGS-1:0]              i_ring_inflight,
+    output hly_rec_cfg_t  [STASH_PORTS-1:0]              o_rec,
+    input  hly_ring_ptr_t [STASH_PORTS-1:0]              i_rec_prod,
 
     // Channel settings
     output hly_chan_cfg_t [CHANNELS-1:0]                           o_chan,
@@ -80,6 +81,7 @@ module hly_regs
   localparam reg_word_t CONFIG_VALUE = {16'd0, 8'(WAYS), 4'(SET_BITS), 4'(SLICE_BITS)};
 
   typedef logic [APB_ADDR_W-1:2] word_addr_t;
+  typedef logic [COUNT_W-1:0] count_t;
 
   // ==========================================================================
   // State
@@ -99,6 +101,7 @@ module hly_regs
   // Decode and checks
   reg_sel_t                         sel;
   unit_idx_t                        unit;
+  logic                             port;
   reg_word_t                        byte_mask;
   reg_word_t                        rdata;
   reg_word_t                        ring_rdata;
@@ -111,7 +114,7 @@ module hly_regs
   logic                             ring_cons_check;
   logic                             rec_cons_check;
   logic           [      RINGS-1:0] ring_fits;
-  logic                             rec_fits;
+  logic           [STASH_PORTS-1:0] rec_fits;
   logic                             cons_race;
   logic                             cons_bad;
   logic                             cons_refused;
@@ -139,7 +142,7 @@ module hly_regs
 
   // Rings, maintenance and events
   hly_ring_cfg_t  [      RINGS-1:0] ring;
-  hly_rec_cfg_t                     rec;
+  hly_rec_cfg_t   [STASH_PORTS-1:0] rec;
   hly_maint_cmd_t                   maint_r;
   hly_maint_cmd_t                   maint_nxt;
   logic                             maint_busy;
@@ -147,7 +150,7 @@ module hly_regs
   logic                             snapshot_nxt;
   logic           [      RINGS-1:0] overwrite_nxt;
   logic                             ring_wmark;
-  logic                             rec_wmark;
+  logic           [STASH_PORTS-1:0] rec_wmark;
 
   // Error log
   logic                             log_valid;
@@ -159,6 +162,15 @@ module hly_regs
   logic                             cons_refused_log;
   hly_err_t       [        N_ERR:0] errors;
   logic           [        N_ERR:0] error_valid;
+
+  // Class counters of the selected channel
+  count_t         [            7:0] class_count;
+
+  // Record ring fields of the write checks
+  logic           [STASH_PORTS-1:0] rec_en;
+  part_t          [STASH_PORTS-1:0] rec_part;
+  ring_size_t     [STASH_PORTS-1:0] rec_size;
+  hly_ring_ptr_t  [STASH_PORTS-1:0] rec_cons;
 
   // ==========================================================================
   // Setup phase capture
@@ -196,11 +208,21 @@ module hly_regs
 
   assign sel   = decode(addr_r);
   assign unit  = sel.unit[UNIT_IDX_W-1:0];
+  assign port  = sel.unit[0];
   assign write = first_access_r && write_r;
 
   always_comb begin
     for (int unsigned lane = 0; lane < STRB_W; lane++) begin
       byte_mask[lane*8+:8] = {8{strb_r[lane]}};
+    end
+  end
+
+  // Class counters of the selected channel, padded to eight so that the
+  // class select is a plain mux that never runs past them
+  always_comb begin
+    class_count = '0;
+    for (int unsigned k = 0; k < CLASSES; k++) begin
+      class_count[k] = i_ch_class[sel.unit][k];
     end
   end
 
@@ -243,13 +265,7 @@ module hly_regs
           default: rdata = count_word(i_part_count[unit].miss, sel.word[0]);
         endcase
       end
-      K_CH_CLASS: begin
-        for (int unsigned k = 0; k < CLASSES; k++) begin
-          if (sel.word[3:1] == 3'(k)) begin
-            rdata = count_word(i_ch_class[unit][k], sel.word[0]);
-          end
-        end
-      end
+      K_CH_CLASS:    rdata = count_word(class_count[sel.word[3:1]], sel.word[0]);
       K_BW_CTRL:     rdata = bw_word(cfg_r.bw[unit]);
       K_MEM_LINES: begin
         if (sel.word[1]) begin
@@ -266,6 +282,15 @@ module hly_regs
   // First access cycle: write checks
   // ==========================================================================
 
+  always_comb begin
+    for (int unsigned p = 0; p < STASH_PORTS; p++) begin
+      rec_en[p]   = rec[p].en;
+      rec_part[p] = rec[p].part;
+      rec_size[p] = rec[p].size;
+      rec_cons[p] = rec[p].cons;
+    end
+  end
+
   hly_regs_check u_check (
       .i_clk            (i_clk),
       .i_rst_n          (i_rst_n),
@@ -277,10 +302,11 @@ module hly_regs
       .i_shadow         (shadow_r),
       .i_bw             (cfg_r.bw),
       .i_ring           (ring),
-      .i_rec_en         (rec.en),
-      .i_rec_part       (rec.part),
-      .i_rec_size       (rec.size),
-      .i_rec_cons       (rec.cons),
+      .i_ring_inflight  (i_ring_inflight),
+      .i_rec_en         (rec_en),
+      .i_rec_part       (rec_part),
+      .i_rec_size       (rec_size),
+      .i_rec_cons       (rec_cons),
       .i_ring_prod      (i_ring_prod),
       .i_rec_prod       (i_rec_prod),
       .o_read_only      (read_only),
@@ -296,7 +322,7 @@ module hly_regs
   // A consumer write that meets an overwrite move of the same pointer is
   // refused, so that neither update is lost without a trace
   assign cons_race = ring_cons_check && i_ring_cons_set[unit];
-  assign cons_bad = (ring_cons_check && !ring_fits[unit]) || (rec_cons_check && !rec_fits);
+  assign cons_bad = (ring_cons_check && !ring_fits[unit]) || (rec_cons_check && !rec_fits[port]);
   assign cons_refused = cons_bad || cons_race;
   assign refused = field_refused || (pend_check && pending) || (maint_check && maint_busy);
   assign error = (sel.kind == K_NONE) || (write_r && (read_only || refused || cons_refused));
@@ -399,7 +425,7 @@ module hly_regs
   end
 
   // ==========================================================================
-  // Rings, record ring and channels
+  // Rings, record rings and channels
   // ==========================================================================
 
   hly_regs_ring u_ring (
@@ -414,6 +440,7 @@ module hly_regs
       .i_ring_cons_set(i_ring_cons_set),
       .i_ring_cons    (i_ring_cons),
       .i_ring_loss    (i_ring_loss),
+      .i_ring_inflight(i_ring_inflight),
       .o_rec          (rec),
       .i_rec_prod     (i_rec_prod),
       .o_chan         (o_chan),
@@ -486,7 +513,8 @@ module hly_regs
     set[INT_COMMIT_DONE] = commit_done;
     set[INT_MAINT_DONE]  = i_maint_done;
     set[INT_RING_WMARK]  = ring_wmark;
-    set[INT_REC_WMARK]   = rec_wmark;
+    set[INT_REC_WMARK]   = rec_wmark[0];
+    set[INT_REC_WMARK1]  = rec_wmark[1];
     clear                = '0;
     if (accept && sel.kind == K_INT_CAUSE) begin
       clear = wdata_r & byte_mask;

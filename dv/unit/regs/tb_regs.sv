@@ -47,7 +47,7 @@ module tb_regs;
   logic            [   RINGS-1:0]                           ring_cons_set;
   hly_ring_ptr_t   [   RINGS-1:0]                           ring_cons;
   logic            [   RINGS-1:0][COUNT_W-1:0]              ring_loss;
-  hly_rec_cfg_t                                             rec;
+  hly_rec_cfg_t    [STASH_PORTS-1:0]                        rec;
   hly_ring_ptr_t                                            rec_prod;
   hly_chan_cfg_t   [CHANNELS-1:0]                           chan;
   logic            [CHANNELS-1:0][  SEQ_W-1:0]              ch_expect;
@@ -110,8 +110,9 @@ module tb_regs;
       .i_ring_cons_set (ring_cons_set),
       .i_ring_cons     (ring_cons),
       .i_ring_loss     (ring_loss),
+      .i_ring_inflight ('0),
       .o_rec           (rec),
-      .i_rec_prod      (rec_prod),
+      .i_rec_prod      ({hly_ring_ptr_t'('0), rec_prod}),
       .o_chan          (chan),
       .i_ch_expect     (ch_expect),
       .i_ch_class      (ch_class),

@@ -73,7 +73,8 @@
 #define HLY_INT_MAINT_DONE              (1u << 17)
 #define HLY_INT_RING_WMARK              (1u << 18)
 #define HLY_INT_REC_WMARK               (1u << 19)
-#define HLY_INT_ALL                     0x000F0FFFu
+#define HLY_INT_REC_WMARK1              (1u << 20)
+#define HLY_INT_ALL                     0x001F0FFFu
 
 // ============================================================================
 // Error log
@@ -114,6 +115,8 @@
 #define HLY_ERR_SRC_HOST(n)             ((unsigned)(n))
 #define HLY_ERR_SRC_STASH               4u
 #define HLY_ERR_SRC_REGS                5u
+#define HLY_ERR_SRC_MAINT               6u
+#define HLY_ERR_SRC_STASH1              7u
 #define HLY_ERR_SRC_SLICE(n)            (8u + (unsigned)(n))
 
 // ============================================================================
@@ -208,8 +211,12 @@
 #define HLY_RING_CTRL_EN_MASK           0x00000001u
 #define HLY_RING_CTRL_POLICY_SHIFT      1
 #define HLY_RING_CTRL_POLICY_MASK       0x00000006u
+#define HLY_RING_CTRL_PORT_SHIFT        3
+#define HLY_RING_CTRL_PORT_MASK         0x00000008u
 #define HLY_RING_CTRL_CHANNEL_MAP_SHIFT 8
 #define HLY_RING_CTRL_CHANNEL_MAP_MASK  0x0000FF00u
+#define HLY_RING_CTRL_INFLIGHT_SHIFT    16
+#define HLY_RING_CTRL_INFLIGHT_MASK     0x00010000u
 
 #define HLY_RING_POLICY_BACKPRESSURE    0u
 #define HLY_RING_POLICY_OVERWRITE       1u
@@ -231,15 +238,16 @@
 #define HLY_RING_WMARK_LINES_MASK       0x00FFFFFFu
 
 // ============================================================================
-// Record ring
+// Record rings, one per stash port
 // ============================================================================
 
-#define HLY_REC_CTRL                    0x500u
-#define HLY_REC_BASE                    0x504u
-#define HLY_REC_SIZE                    0x508u
-#define HLY_REC_PROD                    0x50Cu
-#define HLY_REC_CONS                    0x510u
-#define HLY_REC_WMARK                   0x514u
+#define HLY_STASH_PORTS                 2u
+#define HLY_REC_CTRL(p)                 (0x500u + 32u * (unsigned)(p) + 0x00u)
+#define HLY_REC_BASE(p)                 (0x500u + 32u * (unsigned)(p) + 0x04u)
+#define HLY_REC_SIZE(p)                 (0x500u + 32u * (unsigned)(p) + 0x08u)
+#define HLY_REC_PROD(p)                 (0x500u + 32u * (unsigned)(p) + 0x0Cu)
+#define HLY_REC_CONS(p)                 (0x500u + 32u * (unsigned)(p) + 0x10u)
+#define HLY_REC_WMARK(p)                (0x500u + 32u * (unsigned)(p) + 0x14u)
 
 #define HLY_REC_CTRL_EN_SHIFT           0
 #define HLY_REC_CTRL_EN_MASK            0x00000001u
@@ -265,7 +273,7 @@
 #define HLY_REC_WORD_CRC_COMPUTED       9u
 
 #define HLY_REC_INFO_CHANNEL_SHIFT      0
-#define HLY_REC_INFO_CHANNEL_MASK       0x00000007u
+#define HLY_REC_INFO_CHANNEL_MASK       0x0000000Fu
 #define HLY_REC_INFO_CLASS_SHIFT        4
 #define HLY_REC_INFO_CLASS_MASK         0x00000070u
 #define HLY_REC_INFO_DROP_SHIFT         8
@@ -296,7 +304,10 @@
 // Channels
 // ============================================================================
 
-#define HLY_CHANNELS                    8u
+// Channel c of stash port p is channel 8p + c of the block
+#define HLY_CHANNELS                    16u
+#define HLY_PORT_CHANNELS               8u
+#define HLY_CHANNEL_OF_PORT(p, c)       (HLY_PORT_CHANNELS * (unsigned)(p) + (unsigned)(c))
 #define HLY_CHANNEL(c)                  (0x600u + 16u * (unsigned)(c))
 
 // Offsets inside one channel
@@ -359,8 +370,10 @@
 #define HLY_PART_HIT_HI(p)              (0x900u + 32u * (unsigned)(p) + 0x0Cu)
 #define HLY_PART_MISS_LO(p)             (0x900u + 32u * (unsigned)(p) + 0x10u)
 #define HLY_PART_MISS_HI(p)             (0x900u + 32u * (unsigned)(p) + 0x14u)
-#define HLY_CH_CLASS_LO(c, k)           (0xA00u + 64u * (unsigned)(c) + 8u * (unsigned)(k))
-#define HLY_CH_CLASS_HI(c, k)           (0xA04u + 64u * (unsigned)(c) + 8u * (unsigned)(k))
+// Class counters of channels 8 to 15 lie 0x400 above those of channels 0 to 7
+#define HLY_CH_CLASS(c)                 (0xA00u + 64u * ((unsigned)(c) + ((unsigned)(c) & 8u)))
+#define HLY_CH_CLASS_LO(c, k)           (HLY_CH_CLASS(c) + 8u * (unsigned)(k))
+#define HLY_CH_CLASS_HI(c, k)           (HLY_CH_CLASS(c) + 8u * (unsigned)(k) + 0x04u)
 #define HLY_MEM_RD_LINES_LO(p, m)       (0xC00u + 64u * (unsigned)(p) + 32u * (unsigned)(m))
 #define HLY_MEM_RD_LINES_HI(p, m)       (0xC04u + 64u * (unsigned)(p) + 32u * (unsigned)(m))
 #define HLY_MEM_WR_LINES_LO(p, m)       (0xC08u + 64u * (unsigned)(p) + 32u * (unsigned)(m))

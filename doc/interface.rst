@@ -1096,9 +1096,11 @@ A WIN_CTRL write with MODE 3 is refused. The ring registers repeat every 32
 bytes at 0x400 + 32r. Registers other than RING_CONS and RING_WMARK are
 writable only while the ring is disabled, except that a write that only clears
 EN is accepted. Enabling a ring sets both pointers to 0. A write that
-changes PORT is refused while INFLIGHT reads 1 (section 10.3). CHANNEL_MAP
-bit c selects channel c of the ring's port. The following table gives one
-ring.
+changes PORT is refused while INFLIGHT reads 1 (section 10.3). The write
+changes PORT when bit 3 of its value, merged with the held word under PSTRB,
+differs from the held PORT, and INFLIGHT is sampled in its first access cycle.
+Writes to INFLIGHT are ignored. CHANNEL_MAP bit c selects channel c of the
+ring's port. The following table gives one ring.
 
 =======  ============  ======  ====  =======================================================
 offset   name          reset   type  fields
@@ -1117,8 +1119,9 @@ offset   name          reset   type  fields
 Each stash port p has its own record ring, whose registers are at
 0x500 + 32p. REC_CTRL, REC_BASE and REC_SIZE are writable only while that
 REC_CTRL.EN is 0, except that a write that only clears EN is accepted. While
-it is 0, port p holds its TREADY low. The following table lists the
-registers of one record ring.
+it is 0, port p holds its TREADY low. Offsets +0x18 and +0x1C of each record
+ring and the addresses from 0x540 to 0x5FC are unmapped. The following table
+lists the registers of one record ring.
 
 =======  ============  ======  ====  =======================================================
 offset   name          reset   type  fields

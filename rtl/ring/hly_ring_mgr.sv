@@ -217,28 +217,23 @@ module hly_ring_mgr
   // Port taken by the decision stage
   // ==========================================================================
 
-  // Round robin over the ports with a request, leaving out the port whose
-  // decision is granted in this cycle. A try that is not granted passes the
-  // stage on as well, so a held burst never blocks the other port.
-  logic           [STASH_PORTS-1:0] waiting;
-  logic                             take_any;
-  port_t                            take_port;
-  port_t                            last_r;
-  hly_space_req_t                   space;
-  hly_rec_cfg_t                     rec;
-  hly_ring_ptr_t                    rec_rsv;
-
-  always_comb begin
-    for (int unsigned p = 0; p < STASH_PORTS; p++) begin
-      waiting[p] = i_space_valid[p] && !(grant_r && (dec_port_r == port_t'(p)));
-    end
-  end
+  // Round robin over the ports with a request. The port whose decision is
+  // granted in this cycle was the last one taken, so any other waiting port
+  // goes first, also after a try that is not granted. With none waiting, the
+  // granted port's request is decided again beside its grant and kept only
+  // when the grant fails.
+  logic           take_any;
+  port_t          take_port;
+  port_t          last_r;
+  hly_space_req_t space;
+  hly_rec_cfg_t   rec;
+  hly_ring_ptr_t  rec_rsv;
 
   always_comb begin
     take_any  = 1'b0;
     take_port = '0;
     for (int unsigned step = 1; step <= STASH_PORTS; step++) begin
-      if (!take_any && waiting[port_t'(last_r+port_t'(step))]) begin
+      if (!take_any && i_space_valid[port_t'(last_r+port_t'(step))]) begin
         take_any  = 1'b1;
         take_port = port_t'(last_r + port_t'(step));
       end
@@ -454,7 +449,7 @@ module hly_ring_mgr
     if (!i_rst_n) begin
       grant_r <= 1'b0;
     end else begin
-      grant_r <= go;
+      grant_r <= go && !port_grant[take_port];
     end
   end
 
@@ -810,6 +805,9 @@ module hly_ring_mgr
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       ring_grant |-> i_ring[dec_r.gnt.ring].port == 1'(dec_port_r));
 
+  a_granted_port_taken_last :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) grant_r |-> last_r == dec_port_r);
+
   a_one_grant :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(port_grant));
 
@@ -890,7 +888,7 @@ module hly_ring_mgr
     // Decision stage order between the ports
     a_grant_registered :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) o_space_ready[p] |-> $past(
-        go && take_port == port_t'(p)
+        go && take_port == port_t'(p) && !port_grant[p]
     ));
 
     a_grant_not_twice :

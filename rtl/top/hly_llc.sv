@@ -52,13 +52,13 @@ module hly_llc
     output axi_resp_t  [HOSTS-1:0]                  o_host_rresp,
     output logic       [HOSTS-1:0]                  o_host_rlast,
 
-    // Stash port
-    input  logic                    i_stash_tvalid,
-    output logic                    o_stash_tready,
-    input  logic [STASH_DATA_W-1:0] i_stash_tdata,
-    input  logic [STASH_KEEP_W-1:0] i_stash_tkeep,
-    input  logic                    i_stash_tlast,
-    input  logic [STASH_USER_W-1:0] i_stash_tuser,
+    // Stash ports
+    input  logic [STASH_PORTS-1:0]                   i_stash_tvalid,
+    output logic [STASH_PORTS-1:0]                   o_stash_tready,
+    input  logic [STASH_PORTS-1:0][STASH_DATA_W-1:0] i_stash_tdata,
+    input  logic [STASH_PORTS-1:0][STASH_KEEP_W-1:0] i_stash_tkeep,
+    input  logic [STASH_PORTS-1:0]                   i_stash_tlast,
+    input  logic [STASH_PORTS-1:0][STASH_USER_W-1:0] i_stash_tuser,
 
     // Memory ports
     output logic       [MEM_PORTS-1:0]                 o_mem_awvalid,
@@ -109,7 +109,8 @@ module hly_llc
   localparam int unsigned NS = SLICES / MEM_PORTS;
   localparam int unsigned ERR_STASH = HOSTS + SLICES + MEM_PORTS;
   localparam int unsigned ERR_RING = ERR_STASH + 1;
-  localparam int unsigned N_ERR = ERR_RING + 1;
+  localparam int unsigned ERR_STASH1 = ERR_RING + 1;
+  localparam int unsigned N_ERR = ERR_STASH1 + 1;
 
   // ==========================================================================
   // Shared state
@@ -166,8 +167,9 @@ module hly_llc
   logic [RINGS-1:0] ring_cons_set;
   hly_regs_pkg::hly_ring_ptr_t [RINGS-1:0] ring_cons;
   logic [RINGS-1:0][hly_regs_pkg::COUNT_W-1:0] ring_loss;
-  hly_regs_pkg::hly_rec_cfg_t rec_cfg;
-  hly_regs_pkg::hly_ring_ptr_t rec_prod;
+  logic [RINGS-1:0] ring_inflight;
+  hly_regs_pkg::hly_rec_cfg_t [STASH_PORTS-1:0] rec_cfg;
+  hly_regs_pkg::hly_ring_ptr_t [STASH_PORTS-1:0] rec_prod;
   hly_regs_pkg::hly_chan_cfg_t [CHANNELS-1:0] chan_cfg;
   logic [CHANNELS-1:0][hly_regs_pkg::SEQ_W-1:0] ch_expect;
   logic [CHANNELS-1:0][hly_regs_pkg::CLASSES-1:0][hly_regs_pkg::COUNT_W-1:0] ch_class;
@@ -218,6 +220,7 @@ module hly_llc
       .i_ring_cons_set (ring_cons_set),
       .i_ring_cons     (ring_cons),
       .i_ring_loss     (ring_loss),
+      .i_ring_inflight (ring_inflight),
       .o_rec           (rec_cfg),
       .i_rec_prod      (rec_prod),
       .o_chan          (chan_cfg),
@@ -346,48 +349,56 @@ module hly_llc
   end
 
   // ==========================================================================
-  // Stash port
+  // Stash ports
   // ==========================================================================
 
-  logic           stash_enable;
-  logic           space_valid;
-  hly_space_req_t space;
-  logic           space_ready;
-  hly_space_gnt_t space_gnt;
-  logic           retire_valid;
-  hly_retire_t    retire;
+  logic           [STASH_PORTS-1:0] stash_enable;
+  logic           [STASH_PORTS-1:0] space_valid;
+  hly_space_req_t [STASH_PORTS-1:0] space;
+  logic           [STASH_PORTS-1:0] space_ready;
+  hly_space_gnt_t [STASH_PORTS-1:0] space_gnt;
+  logic           [STASH_PORTS-1:0] retire_valid;
+  hly_retire_t    [STASH_PORTS-1:0] retire;
 
-  // Stash port waits for init
-  assign stash_enable = init_done && rec_cfg.en;
+  // Port p owns channels 8p to 8p + 7 of the registers
+  for (genvar p = 0; p < STASH_PORTS; p++) begin : g_stash
+    localparam int unsigned FIRST = p * PORT_CHANNELS;
+    localparam int unsigned ERR_IDX = (p == 0) ? ERR_STASH : ERR_STASH1;
 
-  hly_stash u_stash (
-      .i_clk         (i_clk),
-      .i_rst_n       (i_rst_n),
-      .i_tvalid      (i_stash_tvalid),
-      .o_tready      (o_stash_tready),
-      .i_tdata       (i_stash_tdata),
-      .i_tkeep       (i_stash_tkeep),
-      .i_tlast       (i_stash_tlast),
-      .i_tuser       (i_stash_tuser),
-      .i_enable      (stash_enable),
-      .i_chan        (chan_cfg),
-      .o_ch_expect   (ch_expect),
-      .i_snapshot    (evt_snapshot),
-      .o_ch_class    (ch_class),
-      .o_space_valid (space_valid),
-      .o_space       (space),
-      .i_space_ready (space_ready),
-      .i_space_gnt   (space_gnt),
-      .o_retire_valid(retire_valid),
-      .o_retire      (retire),
-      .o_req_valid   (src_req_valid[SRC_STASH]),
-      .o_req         (src_req[SRC_STASH]),
-      .i_req_ready   (src_req_ready[SRC_STASH]),
-      .i_rsp_valid   (src_rsp_valid[SRC_STASH]),
-      .i_rsp         (src_rsp[SRC_STASH]),
-      .o_err_valid   (err_valid[ERR_STASH]),
-      .o_err         (err[ERR_STASH])
-  );
+    // Each port waits for init and its own record ring
+    assign stash_enable[p] = init_done && rec_cfg[p].en;
+
+    hly_stash #(
+        .PORT(p)
+    ) u_stash (
+        .i_clk         (i_clk),
+        .i_rst_n       (i_rst_n),
+        .i_tvalid      (i_stash_tvalid[p]),
+        .o_tready      (o_stash_tready[p]),
+        .i_tdata       (i_stash_tdata[p]),
+        .i_tkeep       (i_stash_tkeep[p]),
+        .i_tlast       (i_stash_tlast[p]),
+        .i_tuser       (i_stash_tuser[p]),
+        .i_enable      (stash_enable[p]),
+        .i_chan        (chan_cfg[FIRST+:PORT_CHANNELS]),
+        .o_ch_expect   (ch_expect[FIRST+:PORT_CHANNELS]),
+        .i_snapshot    (evt_snapshot),
+        .o_ch_class    (ch_class[FIRST+:PORT_CHANNELS]),
+        .o_space_valid (space_valid[p]),
+        .o_space       (space[p]),
+        .i_space_ready (space_ready[p]),
+        .i_space_gnt   (space_gnt[p]),
+        .o_retire_valid(retire_valid[p]),
+        .o_retire      (retire[p]),
+        .o_req_valid   (src_req_valid[SRC_STASH+p]),
+        .o_req         (src_req[SRC_STASH+p]),
+        .i_req_ready   (src_req_ready[SRC_STASH+p]),
+        .i_rsp_valid   (src_rsp_valid[SRC_STASH+p]),
+        .i_rsp         (src_rsp[SRC_STASH+p]),
+        .o_err_valid   (err_valid[ERR_IDX]),
+        .o_err         (err[ERR_IDX])
+    );
+  end
 
   // ==========================================================================
   // Ring manager
@@ -400,6 +411,7 @@ module hly_llc
       .o_ring_prod     (ring_prod),
       .o_ring_cons_set (ring_cons_set),
       .o_ring_cons     (ring_cons),
+      .o_ring_inflight (ring_inflight),
       .i_snapshot      (evt_snapshot),
       .o_ring_loss     (ring_loss),
       .i_rec           (rec_cfg),
@@ -630,12 +642,14 @@ module hly_llc
     ));
   end
 
-  // Stash port
-  a_stash_held :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_stash_tvalid && !o_stash_tready |=> i_stash_tvalid && $stable(
-      {i_stash_tdata, i_stash_tkeep, i_stash_tlast, i_stash_tuser}
-  ));
+  // Stash ports
+  for (genvar p = 0; p < STASH_PORTS; p++) begin : g_stash_check
+    a_stash_held :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        i_stash_tvalid[p] && !o_stash_tready[p] |=> i_stash_tvalid[p] && $stable(
+        {i_stash_tdata[p], i_stash_tkeep[p], i_stash_tlast[p], i_stash_tuser[p]}
+    ));
+  end
 
   // Memory ports
   for (genvar p = 0; p < MEM_PORTS; p++) begin : g_mem_check
@@ -689,7 +703,7 @@ module hly_llc
   a_quiet_until_init :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       !init_done |-> (o_host_awready == '0) && (o_host_arready == '0) && (o_host_wready == '0)
-      && !o_stash_tready && (o_mem_awvalid == '0) && (o_mem_arvalid == '0)
+      && (o_stash_tready == '0) && (o_mem_awvalid == '0) && (o_mem_arvalid == '0)
       && (o_mem_wvalid == '0));
 `endif
 

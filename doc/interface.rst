@@ -520,20 +520,20 @@ read and write-back requests of a slice and the uncached pieces carry both
 fields to the memory port. The following table lists the arbiters and what
 sets their upper group.
 
-=================================  ============================================
-arbiter                            isochronous input
-=================================  ============================================
-crossbar, host requests per slice  the request's ISO bit
-crossbar, stash requests per slice the request's ISO bit (the ring window's)
-slice issue, host and stash queue  the head request's ISO bit
-slice MSHR fill and replay         the MSHR's ISO bit
-slice MSHR send (line reads)       the MSHR's ISO bit
-slice write-back buffer issue      the entry's ISO bit
-memory port read, per slice        the line read's ISO bit
-  and per uncached stream          the head read piece's ISO bit
-memory port write and coalescing   the write-back's or write piece's ISO bit
-crossbar responses                 none, every response is alike
-=================================  ============================================
+==================================  ============================================
+arbiter                             isochronous input
+==================================  ============================================
+crossbar, host requests per slice   the request's ISO bit
+crossbar, stash requests per slice  the request's ISO bit (the ring window's)
+slice issue, host and stash queue   the head request's ISO bit
+slice MSHR fill and replay          the MSHR's ISO bit
+slice MSHR send (line reads)        the MSHR's ISO bit
+slice write-back buffer issue       the entry's ISO bit
+memory port read, per slice         the line read's ISO bit
+  and per uncached stream           the head read piece's ISO bit
+memory port write and coalescing    the write-back's or write piece's ISO bit
+crossbar responses                  none, every response is alike
+==================================  ============================================
 
 Correction writes, fills and replays keep their places above requests in the
 slice issue order (section 16.3) whatever their ISO bits, and the ISO bit
@@ -959,6 +959,14 @@ touch disjoint rings and record rings, so one port's decision never changes
 the space, the pointers or the window of the other's. Retirements of both
 ports can happen in one cycle. A window commit waits for the stored bursts
 of both ports that count against a changed window.
+
+The stage keeps the port it took last and takes the other port first when
+both have a request. A request is therefore taken in its first or second
+cycle and, when it can be granted, granted in the next cycle. In the cycle of
+a grant that fails because its decision is made again, the stage takes the
+other port's waiting request and takes the failed port's request again in
+the next cycle. When the other port has no request, the failed port's
+request is decided again in the cycle of the failed grant, as with one port.
 
 11 Maintenance
 ==============
@@ -1478,7 +1486,8 @@ hly_stash              * parameter PORT, the port number
                        * o_req_valid, o_req, i_req_ready
                        * i_rsp_valid, i_rsp (no ready)
                        * o_err_valid, o_err
-hly_stash_rx           * AXI4-Stream i_t*, o_tready
+hly_stash_rx           * parameter PORT, which sets the error source
+                       * AXI4-Stream i_t*, o_tready
                        * i_enable, i_chan_en
                        * o_wr_valid, o_wr_line (stage_idx_t), o_wr_data (no ready, a write
                          always wins its bank)
@@ -1498,7 +1507,8 @@ hly_stash_track        * i_chan (hly_chan_cfg_t)
                        * i_valid, i_req (hly_track_req_t), o_ready
                        * o_valid, o_res (hly_track_res_t), i_ready, in request order
                        * o_expect (E of every channel)
-hly_stash_rec          * the burst stream from the tracker and the receiver
+hly_stash_rec          * parameter PORT, which sets the request source and the record channel
+                       * the burst stream from the tracker and the receiver
                        * the ring decision ports of hly_stash
                        * the stage read port
                        * the crossbar ports

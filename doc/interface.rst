@@ -1517,7 +1517,6 @@ hly_stash_rec          * parameter PORT, which sets the request source and the r
 hly_ring_mgr           * i_ring (hly_ring_cfg_t), o_ring_prod, o_ring_cons_set, o_ring_cons,
                          o_ring_inflight (a ring's granted bursts not yet retired)
                        * i_snapshot, o_ring_loss (snapshot)
-                       * i_rec (hly_rec_cfg_t), o_rec_prod
                        * i_win_active, i_win_shadow, i_win_changed, i_commit_pending,
                          o_win_busy
                        * i_space_valid[STASH_PORTS], i_space, o_space_ready, o_space_gnt
@@ -1547,8 +1546,8 @@ The ring manager registers each decision and grants it in the next cycle, so
 o_space_ready of a port rises no sooner than the second cycle of its request,
 and requests of one port presented back to back are granted every second
 cycle. The stage takes the other port's request in the cycle of a grant
-(section 10.9). A decision that meets a change of any ring's enable or of
-the port's REC_CTRL.EN, or a full-ring decision that
+(section 10.9). A decision that meets a change of the enable of any ring of
+its port or of the port's REC_CTRL.EN, or a full-ring decision that
 meets a move of the ring's consumer pointer, is made again. The manager counts
 each ring's stored bursts in flight when the ring is enabled and lets that
 many retirements pass without moving the new producer pointer, so the epoch

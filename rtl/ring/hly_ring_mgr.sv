@@ -153,9 +153,16 @@ module hly_ring_mgr
     for (int unsigned r = 0; r < RINGS; r++) begin
       ring_en[r] = i_ring[r].en;
     end
+    // A port sees only its own rings' enable edges, because a ring changes
+    // port only while disabled
     for (int unsigned p = 0; p < STASH_PORTS; p++) begin
       rec_en[p]    = i_rec[p].en;
-      en_stable[p] = (ring_en == en_r) && (rec_en[p] == rec_en_r[p]);
+      en_stable[p] = (rec_en[p] == rec_en_r[p]);
+      for (int unsigned r = 0; r < RINGS; r++) begin
+        if ((i_ring[r].port == 1'(p)) && (ring_en[r] != en_r[r])) begin
+          en_stable[p] = 1'b0;
+        end
+      end
     end
   end
 

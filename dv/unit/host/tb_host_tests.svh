@@ -853,6 +853,26 @@ function automatic int tb_slice(la_t la);
   return int'((int'(la) & ((1 << TB_SB) - 1)) ^ fold);
 endfunction
 
+// Lines worked by hand at SB 3 and XB 9, where LA bit 12 + i is tag bit i and
+// folds into slice bit i mod 3
+localparam int TB_HASH_CASES = 13;
+localparam la_t TB_HASH_LA[TB_HASH_CASES] = '{
+    34'h0_0000_0000,
+    34'h0_0000_0005,
+    34'h0_0000_0FF8,
+    34'h0_0000_1000,
+    34'h0_0000_1005,
+    34'h0_0000_2000,
+    34'h0_0000_7000,
+    34'h0_0000_8000,
+    34'h0_0000_9000,
+    34'h1_0000_0000,
+    34'h2_0000_0000,
+    34'h3_FFFF_FFFF,
+    34'h0_48D1_59E2
+};
+localparam int TB_HASH_SLICE[TB_HASH_CASES] = '{0, 5, 0, 1, 4, 2, 7, 1, 0, 4, 1, 1, 7};
+
 // Requests seen while a hold is set
 int unsigned capped_seen;
 int unsigned late_lines_seen;
@@ -887,6 +907,17 @@ task automatic test_bw_hold();
   addr_t write_addr;
   int slice;
   longint start;
+
+  // Slice function against the hand-worked lines
+  if (TB_SB != 3 || TB_XB != 9) begin
+    fail($sformatf("hand-worked slices need SB 3 and XB 9, not %0d and %0d", TB_SB, TB_XB));
+  end
+  for (int i = 0; i < TB_HASH_CASES; i++) begin
+    if (tb_slice(TB_HASH_LA[i]) != TB_HASH_SLICE[i]) begin
+      fail($sformatf("slice of line %h is %0d, worked by hand as %0d", TB_HASH_LA[i],
+                     tb_slice(TB_HASH_LA[i]), TB_HASH_SLICE[i]));
+    end
+  end
 
   u_host.set_outstanding(16, 16);
   xbar_delay_min = 4;

@@ -46,13 +46,13 @@ clean, and check every memory write's bytes against the values the model
 says were written to them. Every top_bw_* entry ends with the block idle and
 compares MEM_RD_LINES and MEM_WR_LINES of every partition and port with the
 lines counted at the memory ports since reset. Each also keeps a reference
-read bucket for every partition and port, built from the settings it writes
-and the fills it sees, and fails when a port charges a hard partition more
-than BW_OVERSHOOT plus two lines while that bucket stays at or below zero.
-The two lines cover a setting that the reference takes up a cycle after the
-block. The check is lifted while a commit is pending, and for the ring
-partition of top_bw_overwrite_held, whose held fills take parked stash
-writes. Among them, top_bw_soft,
+read bucket for every partition and port, built from the fills it sees and
+from the BW_CTRL writes seen on APB, which it takes in the cycle in which the
+register changes. It fails when a port charges a hard partition more than
+BW_OVERSHOOT (24) lines while that bucket, with every earlier line taken
+off, stays at or below zero. The check is lifted while a commit is pending,
+and for the ring partition of top_bw_overwrite_held, whose held fills take
+parked stash writes. Among them, top_bw_soft,
 top_bw_change and top_bw_overwrite_held run longest, about three to four
 minutes each on a loaded machine, and the others under about two minutes.
 
@@ -356,7 +356,7 @@ top_bw_random_1, _2            yes            overshoot
 
 With regulation on (make test), the most lines charged to a hard partition
 with its reference bucket at or below zero were 8 at either port
-(top_bw_random_*), against the limit of 26.
+(top_bw_random_*), against the limit of 24.
 
 3 Corner cases of the requirements
 ==================================

@@ -113,13 +113,8 @@ longint bw_win_lines  [MEM_PORTS][BW_PARTS];
 bit     bw_win_done   [MEM_PORTS][BW_PARTS];
 longint bw_window = 20_000;
 
-// Lines charged to a hard partition at a port while its reference read count
-// stays at or below zero, which only reads already past their sources may
-// cause. Two lines of slack cover a setting that the reference applies a
-// cycle after the block. Commits lift every hold while pending, and a test
-// exempts a partition whose held fills take parked stash writes.
-localparam int BW_DEBT_LIMIT = BW_OVERSHOOT_LINES + 2;
-
+// Commits lift every hold while pending, and a test exempts a partition whose
+// held fills take parked stash writes, because such fills are sent at once
 bit     bw_commit_busy = 1'b0;
 longint bw_over_cycles = 0;
 bit     bw_hold_exempt [BW_PARTS];
@@ -129,6 +124,21 @@ bit     bw_debt_failed [MEM_PORTS][BW_PARTS];
 
 function automatic bit bw_held_mode(int part);
   return bw_ctrl_set[part][1:0] == 2'(BW_HARD) && !bw_commit_busy && !bw_hold_exempt[part];
+endfunction
+
+// Lines charged to a hard partition at a port while its reference read count,
+// with every earlier line taken off, is zero or below. Only reads already past
+// their sources when the hold arrived can be charged then, at most
+// BW_OVERSHOOT_LINES of them.
+function automatic void bw_overshoot_check(int m, int part);
+  if (!bw_held_mode(part) || bw_bucket[m][part] > 0) return;
+  bw_debt[m][part]++;
+  if (bw_debt[m][part] > bw_debt_worst[m][part]) bw_debt_worst[m][part] = bw_debt[m][part];
+  if (bw_debt[m][part] > BW_OVERSHOOT_LINES && !bw_debt_failed[m][part]) begin
+    bw_debt_failed[m][part] = 1'b1;
+    tb_fail($sformatf("bw: port %0d charged %0d lines of hard partition %0d with its read count at or below zero, limit %0d",
+                      m, bw_debt[m][part], part, BW_OVERSHOOT_LINES));
+  end
 endfunction
 
 function automatic void bw_arm_window(int part, longint cycles);
@@ -215,16 +225,7 @@ function automatic void bw_charge_rd(int m, int part);
   end
   bw_rd_lines[m][part]++;
   bw_charged[m][part]++;
-
-  // Overshoot of a held partition
-  if (!bw_held_mode(part) || bw_bucket[m][part] > 0) return;
-  bw_debt[m][part]++;
-  if (bw_debt[m][part] > bw_debt_worst[m][part]) bw_debt_worst[m][part] = bw_debt[m][part];
-  if (bw_debt[m][part] > BW_DEBT_LIMIT && !bw_debt_failed[m][part]) begin
-    bw_debt_failed[m][part] = 1'b1;
-    tb_fail($sformatf("bw: port %0d charged %0d lines of hard partition %0d with its read count at or below zero, limit %0d",
-                      m, bw_debt[m][part], part, BW_DEBT_LIMIT));
-  end
+  bw_overshoot_check(m, part);
 endfunction
 
 function automatic void bw_charge_wr(int m, int part, int lines);
@@ -243,6 +244,19 @@ function automatic void bw_pair_writes(int m);
   end
 endfunction
 
+// A BW_CTRL write changes the register in the last cycle of its transfer. The
+// reference takes it from the bus at the edge that ends that cycle, ahead of
+// the step and the charges of the same edge, so it follows the block's own
+// cycle whichever process the edge wakes first.
+function automatic void bw_ctrl_watch();
+  int part;
+  if (bw_unprogrammed || !(apb_psel && apb_penable && apb_pready && apb_pwrite)) return;
+  if (apb_paddr < 16'h0C0 || apb_paddr > 16'h0DC || apb_paddr[1:0] != 2'b00) return;
+  if (apb_pstrb != 4'hF) return;
+  part = int'(apb_paddr - 16'h0C0) / 4;
+  if (bw_ctrl_legal(apb_pwdata)) bw_ctrl_set[part] = apb_pwdata & 32'h03FF_3FFF;
+endfunction
+
 always @(posedge clk) begin
   bit uncached;
   int part;
@@ -250,6 +264,7 @@ always @(posedge clk) begin
     bw_counts_clear();
     foreach (bw_ctrl_set[p]) bw_ctrl_set[p] = '0;
   end else begin
+    bw_ctrl_watch();
     for (int m = 0; m < MEM_PORTS; m++) begin
       for (int p = 0; p < BW_PARTS; p++) bw_bucket_step(m, p);
       if (mem_arvalid[m] && mem_arready[m]) begin
@@ -288,16 +303,24 @@ function automatic logic [31:0] bw_ctrl_value(int mode, int rate, int burst);
 endfunction
 
 // The model predicts PSLVERR of every write, and must keep the same value.
-// The reference takes a setting when its transfer ends, not before the block
-// does, because a reference count ahead of the block's would charge the
-// block's own lines to the overshoot.
+// The reference takes the write from the bus, and is checked a cycle after
+// the transfer.
 task automatic bw_write_ctrl(int part, logic [31:0] value);
-  if (!bw_unprogrammed) reg_write(16'h0C0 + 16'(4 * part), value);
-  if (bw_ctrl_legal(value)) bw_ctrl_set[part] = value & 32'h03FF_3FFF;
-  if (bw_unprogrammed) return;
-  if (32'(hly_model_bw_ctrl(part)) != bw_ctrl_set[part]) begin
+  logic [31:0] expected;
+  expected = bw_ctrl_legal(value) ? value & 32'h03FF_3FFF : bw_ctrl_set[part];
+  if (bw_unprogrammed) begin
+    bw_ctrl_set[part] = expected;
+    return;
+  end
+  reg_write(16'h0C0 + 16'(4 * part), value);
+  if (32'(hly_model_bw_ctrl(part)) != expected) begin
     tb_fail($sformatf("BW_CTRL %0d = 0x%08h written, model holds 0x%08h, expected 0x%08h", part,
-                      value, hly_model_bw_ctrl(part), bw_ctrl_set[part]));
+                      value, hly_model_bw_ctrl(part), expected));
+  end
+  @(posedge clk);
+  if (bw_ctrl_set[part] != expected) begin
+    tb_fail($sformatf("BW_CTRL %0d = 0x%08h written, reference holds 0x%08h, expected 0x%08h",
+                      part, value, bw_ctrl_set[part], expected));
   end
 endtask
 
@@ -373,7 +396,7 @@ task automatic bw_check_counters(string what);
       if (rd[m][p] != bw_rd_lines[m][p] || wr[m][p] != bw_wr_lines[m][p]) wrong++;
       if (bw_debt_worst[m][p] != 0) begin
         $display("%s: partition %0d port %0d at most %0d lines charged while hard and empty, limit %0d",
-                 what, p, m, bw_debt_worst[m][p], BW_DEBT_LIMIT);
+                 what, p, m, bw_debt_worst[m][p], BW_OVERSHOOT_LINES);
       end
     end
   end

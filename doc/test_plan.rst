@@ -34,12 +34,13 @@ and ``make mutants``, outside CI.
 
 A test passes when the simulator exits 0 and the log holds "TEST PASSED". An
 entry that fails and is named in dv/known_issues.list is reported without
-failing the run. top_bw_isolation_slice is named there.
+failing the run. top_bw_isolation_slice and top_bw_mshr_stash are named
+there.
 
 2 Tests of this release
 =======================
 
-The following table groups the 239 entries of dv/tests.list by what they
+The following table groups the 240 entries of dv/tests.list by what they
 check. The top_target4, top_partition_masks and top_maint_* entries also
 compare memory with the model for every written line after a whole-cache
 clean, and check every memory write's bytes against the values the model
@@ -238,6 +239,13 @@ top_bw_random_*                       random host traffic in cacheable, uncached
                                       values, every response against the model. A is hard at RATE 1 to
                                       64 for the first 2,000 cycles, and the run fails if no hard
                                       partition went over its read budget
+top_bw_mshr_stash                     A hard at RATE 41 with its fills held at the MSHR cap of one slice,
+                                      and B missing into the same slice with MODE off, both at a
+                                      512-byte stride from two hosts each, beside target-1 stash bursts
+                                      over every slice for 24,000 cycles. The stash port must never be
+                                      backpressured, every record must match the model, and every read
+                                      of A and B must complete with the model's data. A must reach the
+                                      cap and empty its bucket, and B must read during the stash run
 model_unit, bfm_self                  the reference model and the BFMs themselves
 ====================================  ======================================================================
 
@@ -332,8 +340,9 @@ example:
 Every top_bw_* entry was run once this way by the test runner, from a list
 of its own holding the entries with the plusarg added, both with the checks
 that the entries had before the overshoot check and the read bounds above
-were added and with the present ones. The following table gives the outcome
-and the first check that fails now.
+were added and with the present ones. top_bw_mshr_stash, added later, was
+run this way with ``make sim`` and its present checks only. The following
+table gives the outcome and the first check that fails now.
 
 =============================  =============  ====================================================
 entry                          passed before  first check that fails now
@@ -352,6 +361,7 @@ top_bw_change                  no             overshoot, then windows that never
 top_bw_reset                   no             overshoot, then the window's line count
 top_bw_maint                   yes            overshoot
 top_bw_random_1, _2            yes            overshoot
+top_bw_mshr_stash              new entry      overshoot, then A never at the MSHR cap
 =============================  =============  ====================================================
 
 With regulation on (make test), the most lines charged to a hard partition

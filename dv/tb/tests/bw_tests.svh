@@ -7,3 +7,4 @@
 `include "tests/bw_isolation.svh"
 `include "tests/bw_review.svh"
 `include "tests/bw_change.svh"
+`include "tests/bw_mshr_stash.svh"

@@ -157,8 +157,18 @@ module hly_arb
   a_grant_when_request :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (i_req != '0) |-> (o_gnt != '0));
 
-  a_upper_first :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) upper_any |-> (o_gnt & upper_req) != '0);
+  // Upper group from the ports and the aged flags
+  vec_t upper_check;
+
+  assign upper_check = (i_iso & ~i_low) | aged_r;
+
+  a_iso_first :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (i_req & upper_check) != '0 |-> (o_gnt & ~upper_check) == '0);
+
+  c_iso_first :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      ((i_req & ~upper_check) != '0) && ((o_gnt & upper_check) != '0));
 
   a_lowest_last :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -356,10 +356,13 @@ module hly_mem_coal
     end
   end
 
-  a_in_iso_first :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      ((in_valid & in_up) != '0) && ((in_valid & ~in_up & u_in_arb.aged_r) == '0)
-      |-> (in_gnt & in_up) != '0);
+  // Arbiter classes from the queue heads
+  for (genvar slc = 0; slc < NS; slc++) begin : g_in_class
+    a_in_class :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        in_valid[slc] |-> (u_in_arb.i_iso[slc] == in_head[slc].iso) &&
+        (u_in_arb.i_low[slc] == i_wr_low[in_head[slc].part]));
+  end
 
   a_in_low_last :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -557,10 +557,20 @@ module hly_mem_rd
     end
   end
 
-  a_ar_iso_first :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      ((arb_req & ar_up) != '0) && ((arb_req & ~ar_up & u_ar_arb.aged_r) == '0)
-      |-> (arb_gnt & ar_up) != '0);
+  // Arbiter classes from the line reads and the stream heads
+  for (genvar slc = 0; slc < NS; slc++) begin : g_rd_class
+    a_rd_class :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        arb_req[slc] |-> (u_ar_arb.i_iso[slc] == i_rd[slc].iso) &&
+        (u_ar_arb.i_low[slc] == i_rd_low[i_rd[slc].part]));
+  end
+
+  for (genvar stream = 0; stream < UNC_STREAMS; stream++) begin : g_unc_class
+    a_unc_class :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        arb_req[NS+stream] |-> (u_ar_arb.i_iso[NS+stream] == i_unc[stream].iso) &&
+        (u_ar_arb.i_low[NS+stream] == i_rd_low[i_unc[stream].part]));
+  end
 
   a_ar_low_last :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

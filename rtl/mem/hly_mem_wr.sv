@@ -734,10 +734,20 @@ module hly_mem_wr
   assign aw_up   = aw_iso & ~aw_low;
   assign aw_down = aw_low & ~u_aw_arb.aged_r;
 
-  a_aw_iso_first :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      ((aw_req & aw_up) != '0) && ((aw_req & ~aw_up & u_aw_arb.aged_r) == '0)
-      |-> (aw_gnt & aw_up) != '0);
+  // Arbiter classes from the slots and the stream heads
+  for (genvar slot = 0; slot < SLOTS; slot++) begin : g_slot_class
+    a_slot_class :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        aw_req[slot] |-> (u_aw_arb.i_iso[slot] == slot_iso[slot]) &&
+        (u_aw_arb.i_low[slot] == slot_low[slot]));
+  end
+
+  for (genvar stream = 0; stream < UNC_STREAMS; stream++) begin : g_unc_class
+    a_unc_class :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        aw_req[SLOTS+stream] |-> (u_aw_arb.i_iso[SLOTS+stream] == i_unc[stream].iso) &&
+        (u_aw_arb.i_low[SLOTS+stream] == i_wr_low[i_unc[stream].part]));
+  end
 
   a_aw_low_last :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -496,11 +496,15 @@ module hly_slice_mshr
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_cmd.fill_done |-> state_r[i_cmd.id] == MS_FILLED);
 
-  // Isochronous entries first
-  a_send_iso_first :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (send_req & iso & ~low) != '0 |-> (iso[send_id] && !low[send_id]) ||
-      u_send_arb.aged_r[send_id]);
+  // Arbiter classes from the primary requests
+  for (genvar idx = 0; idx < MSHRS; idx++) begin : g_arb_class
+    a_arb_class :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        valid_r[idx] |-> (u_send_arb.i_iso[idx] == prim_r[idx].iso) &&
+        (u_send_arb.i_low[idx] == i_rd_low[prim_r[idx].part]) &&
+        (u_fill_arb.i_iso[idx] == prim_r[idx].iso) && !u_fill_arb.i_low[idx] &&
+        (u_replay_arb.i_iso[idx] == prim_r[idx].iso) && !u_replay_arb.i_low[idx]);
+  end
 
   // Over-budget entries last
   a_send_low_last :
@@ -545,14 +549,6 @@ module hly_slice_mshr
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         parked_r[pend] |-> valid_r[owner_r[pend]] && listed_r[owner_r[pend]]);
   end
-
-  a_fill_iso_first :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (fill_req & iso) != '0 |-> iso[o_fill_id] || u_fill_arb.aged_r[o_fill_id]);
-
-  a_replay_iso_first :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (replay_req & iso) != '0 |-> iso[o_replay_id] || u_replay_arb.aged_r[o_replay_id]);
 
   c_send_iso_passes :
   cover property (@(posedge i_clk) disable iff (!i_rst_n)

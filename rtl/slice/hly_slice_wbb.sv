@@ -285,11 +285,13 @@ module hly_slice_wbb
       o_mem_wr
   ));
 
-  // Isochronous entries first
-  a_send_iso_first :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (send_req & iso_r & ~low) != '0 |-> (iso_r[send_id] && !low[send_id]) ||
-      u_send_arb.aged_r[send_id]);
+  // Arbiter classes from the entries
+  for (genvar idx = 0; idx < WBB_ENTRIES; idx++) begin : g_arb_class
+    a_arb_class :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        valid_r[idx] |-> (u_send_arb.i_iso[idx] == iso_r[idx]) &&
+        (u_send_arb.i_low[idx] == i_wr_low[part_r[idx]]));
+  end
 
   a_send_low_last :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -1290,12 +1290,15 @@ An entry that holds a line of the data array (an eviction or a clean)
 carries the partition of the line's tag entry with ISO clear.
 
 The read hold of section 17.3 is decided per MSHR from the MSHR's partition
-(that of its primary request). The MSHR records, for every pending entry
-parked on it, whether the request is a stash request and its partition, so an
-exemption starts in the cycle after the exempting request parks and ends when
-that request leaves the list. An MSHR of a partition whose rd_low bit is set
-is ranked in the lowest group whether or not it is exempt. The at-cap
-threshold is the slice parameter HOLD_LIMIT, which defaults to HOLD_CAP.
+(that of its primary request). Each MSHR counts the requests parked on it that
+exempt it, which are stash requests and requests of another partition. The
+count is updated with the list, so an exemption starts in the cycle after the
+exempting request parks and ends when that request leaves the list. A re-arm
+leaves the rest of the list parked under a new primary, and the requests still
+parked are then counted again against the new primary's partition. An MSHR of
+a partition whose rd_low bit is set is ranked in the lowest group whether or
+not it is exempt. The at-cap threshold is the slice parameter HOLD_LIMIT,
+which defaults to HOLD_CAP.
 
 16.4 Memory port
 ----------------

@@ -59,15 +59,16 @@ module hly_slice_mshr
   } mshr_state_e;
 
   typedef logic [MSHR_W:0] held_count_t;
+  typedef logic [$clog2(PEND_ENTRIES + 1)-1:0] park_count_t;
 
   mshr_vec_t               valid_r;
   mshr_vec_t               valid_nxt;
-  mshr_state_e             state_r        [       MSHRS];
-  mshr_state_e             state_nxt      [       MSHRS];
-  la_t                     la_r           [       MSHRS];
+  mshr_state_e             state_r         [       MSHRS];
+  mshr_state_e             state_nxt       [       MSHRS];
+  la_t                     la_r            [       MSHRS];
   mshr_vec_t               prim_valid_r;
   mshr_vec_t               prim_valid_nxt;
-  req_hdr_t                prim_r         [       MSHRS];
+  req_hdr_t                prim_r          [       MSHRS];
   mshr_vec_t               install_r;
   mshr_vec_t               install_nxt;
   mshr_vec_t               fill_err_r;
@@ -76,17 +77,17 @@ module hly_slice_mshr
   mshr_vec_t               serve_fill_nxt;
   mshr_vec_t               locked_r;
   mshr_vec_t               locked_nxt;
-  way_t                    lock_way_r     [       MSHRS];
+  way_t                    lock_way_r      [       MSHRS];
   mshr_vec_t               ovl_r;
   mshr_vec_t               ovl_nxt;
-  pend_id_t                ovl_id_r       [       MSHRS];
+  pend_id_t                ovl_id_r        [       MSHRS];
   mshr_vec_t               listed_r;
   mshr_vec_t               listed_nxt;
-  pend_id_t                head_r         [       MSHRS];
-  pend_id_t                head_nxt       [       MSHRS];
-  pend_id_t                tail_r         [       MSHRS];
-  pend_id_t                tail_nxt       [       MSHRS];
-  pend_id_t                next_r         [PEND_ENTRIES];
+  pend_id_t                head_r          [       MSHRS];
+  pend_id_t                head_nxt        [       MSHRS];
+  pend_id_t                tail_r          [       MSHRS];
+  pend_id_t                tail_nxt        [       MSHRS];
+  pend_id_t                next_r          [PEND_ENTRIES];
 
   mshr_vec_t               iso;
   mshr_vec_t               low;
@@ -103,10 +104,14 @@ module hly_slice_mshr
 
   pend_vec_t               parked_r;
   pend_vec_t               parked_nxt;
-  mshr_id_t                owner_r        [PEND_ENTRIES];
+  mshr_id_t                owner_r         [PEND_ENTRIES];
   pend_vec_t               park_stash_r;
-  part_t                   park_part_r    [PEND_ENTRIES];
-  mshr_vec_t               foreign;
+  part_t                   park_part_r     [PEND_ENTRIES];
+  park_count_t             exempt_count_r  [       MSHRS];
+  park_count_t             exempt_count_nxt[       MSHRS];
+  park_count_t             rearm_count;
+  logic                    park_exempt;
+  logic                    head_exempt;
   mshr_vec_t               exempt;
   mshr_vec_t               held;
   held_count_t [PARTS-1:0] held_count;
@@ -197,16 +202,53 @@ module hly_slice_mshr
   // An MSHR is exempt from its partition's hold while its primary or any
   // request parked on it is a stash request or belongs to another partition
   always_comb begin
-    foreign = '0;
+    for (int unsigned idx = 0; idx < MSHRS; idx++) begin
+      exempt[idx] = (exempt_count_r[idx] != '0) || (prim_r[idx].src == src_t'(SRC_STASH));
+      held[idx]   = i_rd_hold[prim_r[idx].part] && !exempt[idx];
+    end
+  end
+
+  // Exempting requests parked per MSHR. A re-arm keeps the rest of the list
+  // parked under a new primary, whose partition may differ, so the remaining
+  // requests are counted again against it.
+  always_comb begin
+    park_exempt = (i_cmd.prim.src == src_t'(SRC_STASH)) ||
+        (!i_cmd.arm && (i_cmd.prim.part != prim_r[i_cmd.id].part));
+    head_exempt = park_stash_r[head_r[i_cmd.id]] ||
+        (park_part_r[head_r[i_cmd.id]] != prim_r[i_cmd.id].part);
+
+    rearm_count = '0;
     for (int unsigned pend = 0; pend < PEND_ENTRIES; pend++) begin
-      if (parked_r[pend] && (park_stash_r[pend] ||
-                             park_part_r[pend] != prim_r[owner_r[pend]].part)) begin
-        foreign[owner_r[pend]] = 1'b1;
+      if (parked_r[pend] && (owner_r[pend] == i_cmd.id) &&
+          !(i_cmd.pop && (head_r[i_cmd.id] == pend_id_t'(pend))) &&
+          (park_stash_r[pend] || (park_part_r[pend] != i_cmd.prim.part))) begin
+        rearm_count += park_count_t'(1);
       end
     end
+
     for (int unsigned idx = 0; idx < MSHRS; idx++) begin
-      exempt[idx] = foreign[idx] || (prim_r[idx].src == src_t'(SRC_STASH));
-      held[idx]   = i_rd_hold[prim_r[idx].part] && !exempt[idx];
+      exempt_count_nxt[idx] = exempt_count_r[idx];
+    end
+    if (i_cmd.pop) begin
+      exempt_count_nxt[i_cmd.id] -= park_count_t'(head_exempt);
+    end
+    if (i_cmd.park) begin
+      exempt_count_nxt[i_cmd.id] += park_count_t'(park_exempt);
+    end
+    if (i_cmd.arm) begin
+      exempt_count_nxt[i_cmd.id] = rearm_count + park_count_t'(i_cmd.park && park_exempt);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int unsigned idx = 0; idx < MSHRS; idx++) begin
+        exempt_count_r[idx] <= '0;
+      end
+    end else begin
+      for (int unsigned idx = 0; idx < MSHRS; idx++) begin
+        exempt_count_r[idx] <= exempt_count_nxt[idx];
+      end
     end
   end
 
@@ -515,6 +557,31 @@ module hly_slice_mshr
   a_hold_respected :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       send_load |-> !i_rd_hold[prim_r[send_id].part] || exempt[send_id]);
+
+  // Exempting requests counted as a scan of the pending entries finds them
+  park_count_t exempt_scan[MSHRS];
+
+  always_comb begin
+    for (int unsigned idx = 0; idx < MSHRS; idx++) begin
+      exempt_scan[idx] = '0;
+    end
+    for (int unsigned pend = 0; pend < PEND_ENTRIES; pend++) begin
+      if (parked_r[pend] &&
+          (park_stash_r[pend] || (park_part_r[pend] != prim_r[owner_r[pend]].part))) begin
+        exempt_scan[owner_r[pend]] += park_count_t'(1);
+      end
+    end
+  end
+
+  for (genvar idx = 0; idx < MSHRS; idx++) begin : g_exempt_count
+    a_exempt_count :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        exempt_count_r[idx] == exempt_scan[idx]);
+  end
+
+  c_rearm_keeps_exempt :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_cmd.arm && !i_cmd.alloc && (rearm_count != '0));
 
   a_stash_exempt :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

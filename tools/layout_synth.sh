@@ -17,7 +17,8 @@ lib_dir=$platform/lib/NLDM
 lef_dir=$platform/lef
 
 mkdir -p "$out"
-rm -rf "$out/stages" "$out/ref" "$out/$top.v" "$out/ref.v" "$out/ref.v.boxes" "$out/ref.found"
+rm -rf "$out/stages" "$out/ref" "$out/$top.v" "$out/ref.v" "$out/ref.v.boxes" "$out/ref.found" \
+  "$out/removed.txt"
 
 # -----------------------------------------------------------------------------
 # Libraries
@@ -89,7 +90,7 @@ start=$(date +%s)
   --dont-use '*x1p*_ASAP7*' --dont-use '*xp*_ASAP7*' --dont-use 'SDF*' --dont-use 'ICG*' \
   "${keep_flags[@]}" --in-place \
   --sdc "$sdc" --same-polarity --threads "$threads" \
-  --stages "$out/stages" --stat "$out/cells.txt" -o "$out/$top.v" \
+  --stages "$out/stages" --stat "$out/cells.txt" --removed "$out/removed.txt" -o "$out/$top.v" \
   -f "$flist" >"$out/synth.log" 2>&1 \
   || { tail -n 20 "$out/synth.log"; echo "layout synthesis failed" >&2; exit 1; }
 echo "synth_wall_s $(($(date +%s) - start))" >"$out/run.txt"

@@ -1149,11 +1149,19 @@ valid/ready pair follows the AXI rule, under which a valid, once asserted,
 stays with its payload until taken. A response path marked "no ready" is never
 backpressured, because its sink reserved room before the request left.
 
+A unit port carries the fields that the unit reads. The settings reach a
+slice and a memory port as views of hly_cfg_t (hly_slice_cfg_t and
+hly_mem_cfg_t), and a host port and the crossbar as the one field each reads.
+The shadow table reaches the host ports and the ring manager as the enable
+and address range of each window (hly_shadow_t), and the crossbar answers
+the stash with an acknowledgement without data (hly_ack_t).
+
 =====================  ==========================================================================
 unit                   ports (besides i_clk and i_rst_n)
 =====================  ==========================================================================
-hly_regs               * APB4
-                       * o_win_active, o_win_shadow (hly_win_table_t), o_win_changed,
+hly_regs               * APB4, without PPROT and PADDR bits 1:0
+                       * o_win_active (hly_win_table_t), o_win_shadow (hly_shadow_t, the
+                         enable and address range of each window), o_win_changed,
                          o_commit_pending
                        * i_win_busy (OR of the sources' busy masks)
                        * o_cfg (hly_cfg_t)
@@ -1168,10 +1176,10 @@ hly_regs               * APB4
                          clean-invalidate ranges to hly_maint)
 hly_events             * i_evt (one hly_slice_evt_t per slice), i_snapshot, o_part_count
                        * i_bw_evt (one hly_bw_evt_t per memory port), o_mem_count
-hly_host_port          * AXI4 subordinate s_*
+hly_host_port          * AXI4 subordinate s_*, without AxLOCK, AxCACHE, AxPROT and AxQOS
                        * i_win_active, i_win_shadow, i_win_changed, i_commit_pending,
                          o_win_busy
-                       * i_enable (INIT_DONE)
+                       * i_enable (INIT_DONE), i_ring_overwrite
                        * o_req_valid, o_req (hly_req_t), i_req_ready
                        * i_rsp_valid, i_rsp (no ready)
                        * o_unc_valid, o_unc (hly_unc_req_t), i_unc_ready
@@ -1181,8 +1189,9 @@ hly_xbar               * i_req_valid[SOURCES], i_req, o_req_ready
                        * o_host_valid[SLICES], o_host_req, i_host_ready
                        * o_stash_valid[SLICES], o_stash_req, i_stash_ready
                        * i_slc_rsp_valid[SLICES], i_slc_rsp, o_slc_rsp_ready
-                       * o_rsp_valid[SOURCES], o_rsp (no ready)
-                       * i_cfg
+                       * o_rsp_valid[SOURCES], o_rsp[HOSTS], o_stash_rsp (hly_ack_t)
+                         (no ready)
+                       * i_age_limit
 hly_slice              * i_host_valid, i_host_req, o_host_ready
                        * i_stash_valid, i_stash_req, o_stash_ready
                        * o_rsp_valid, o_rsp, i_rsp_ready
@@ -1190,14 +1199,14 @@ hly_slice              * i_host_valid, i_host_req, o_host_ready
                        * i_fill_valid, i_fill (no ready)
                        * o_mem_wr_valid, o_mem_wr (hly_mem_wr_t), i_mem_wr_ready
                        * i_wr_ack_valid, i_wr_ack (no ready)
-                       * i_cfg, o_init_done
+                       * i_cfg (hly_slice_cfg_t), o_init_done
                        * o_err_valid, o_err
                        * o_evt (hly_slice_evt_t)
 hly_mem_port           * the memory ports of each served slice, mirrored
                        * i_unc_valid, i_unc, o_unc_ready, o_unc_rsp_valid, o_unc_rsp for each
                          uncached stream
                        * AXI4 manager m_*
-                       * i_cfg
+                       * i_cfg (hly_mem_cfg_t)
                        * o_err_valid, o_err
 =====================  ==========================================================================
 
@@ -1402,7 +1411,7 @@ hly_stash              * AXI4-Stream s_*
                          (hly_space_gnt_t, valid with the handshake)
                        * o_retire_valid, o_retire (hly_retire_t, no ready)
                        * o_req_valid, o_req, i_req_ready
-                       * i_rsp_valid, i_rsp (no ready)
+                       * i_rsp_valid, i_rsp (hly_ack_t, no ready)
                        * o_err_valid, o_err
 hly_stash_rx           * AXI4-Stream i_t*, o_tready
                        * i_enable, i_chan_en
@@ -1432,7 +1441,7 @@ hly_stash_rec          * the burst stream from the tracker and the receiver
                        * i_release to the receiver
 hly_ring_mgr           * i_ring (hly_ring_cfg_t), o_ring_prod, o_ring_cons_set, o_ring_cons
                        * i_snapshot, o_ring_loss (snapshot)
-                       * i_rec (hly_rec_cfg_t), o_rec_prod
+                       * i_rec (hly_rec_ring_t), o_rec_prod
                        * i_win_active, i_win_shadow, i_win_changed, i_commit_pending,
                          o_win_busy
                        * i_space_valid, i_space, o_space_ready, o_space_gnt
@@ -1671,4 +1680,4 @@ hly_host_port   i_rd_hold [PARTS]                                rd_hold of the 
 hly_events      i_bw_evt [MEM_PORTS] (hly_bw_evt_t)              charges of both memory ports
 ==============  ===============================================  ===================================
 
-Settings reach every unit in hly_cfg_t.bw.
+The settings reach each memory port in the bw field of hly_mem_cfg_t.

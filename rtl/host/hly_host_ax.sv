@@ -26,7 +26,7 @@ module hly_host_ax
 
     // Windows and settings
     input hly_win_table_t               i_win_active,
-    input hly_win_table_t               i_win_shadow,
+    input hly_shadow_t                  i_win_shadow,
     input logic           [WINDOWS-1:0] i_win_changed,
     input logic                         i_commit_pending,
     input logic           [  RINGS-1:0] i_ring_overwrite,
@@ -56,7 +56,7 @@ module hly_host_ax
   typedef logic [SPAN_W-1:0] span_t;
 
   // Lowest-numbered window that holds a MiB
-  function automatic win_mask_t first_hit(hly_win_table_t windows, mb_t mb);
+  function automatic win_mask_t first_hit(hly_shadow_t windows, mb_t mb);
     win_mask_t hits;
     for (int unsigned w = 0; w < WINDOWS; w++) begin
       hits[w] = windows[w].en && (windows[w].base <= mb) && (mb <= windows[w].limit);
@@ -173,7 +173,7 @@ module hly_host_ax
     probe_mb_r <= i_addr[PA_W-1:OFFSET_W];
   end
 
-  assign probe_active  = first_hit(i_win_active, probe_mb_r);
+  assign probe_active  = first_hit(shadow_of(i_win_active), probe_mb_r);
   assign probe_shadow  = first_hit(i_win_shadow, probe_mb_r);
   assign probe_changed = (((probe_active | probe_shadow) & i_win_changed) != '0);
 
@@ -206,7 +206,7 @@ module hly_host_ax
     end
   end
 
-  assign first_active   = first_hit(i_win_active, head_mb);
+  assign first_active   = first_hit(shadow_of(i_win_active), head_mb);
   assign head_hit       = (first_active != '0);
   assign head_burst_err = burst_error(head.addr[PAGE_OFF_W-1:0], head.len, head.size, head.burst);
   assign head_unc       = head_hit && ((first_active & cacheable_flags) == '0) && !head_burst_err;

@@ -22,10 +22,6 @@ module hly_host_port
     input  axi_len_t                     i_awlen,
     input  axi_size_t                    i_awsize,
     input  axi_burst_t                   i_awburst,
-    input  logic                         i_awlock,
-    input  logic       [AXI_CACHE_W-1:0] i_awcache,
-    input  logic       [ AXI_PROT_W-1:0] i_awprot,
-    input  logic       [  AXI_QOS_W-1:0] i_awqos,
     input  logic       [HOST_USER_W-1:0] i_awuser,
 
     // AXI W
@@ -49,10 +45,6 @@ module hly_host_port
     input  axi_len_t                     i_arlen,
     input  axi_size_t                    i_arsize,
     input  axi_burst_t                   i_arburst,
-    input  logic                         i_arlock,
-    input  logic       [AXI_CACHE_W-1:0] i_arcache,
-    input  logic       [ AXI_PROT_W-1:0] i_arprot,
-    input  logic       [  AXI_QOS_W-1:0] i_arqos,
     input  logic       [HOST_USER_W-1:0] i_aruser,
 
     // AXI R
@@ -65,11 +57,11 @@ module hly_host_port
 
     // Windows and settings
     input  hly_win_table_t               i_win_active,
-    input  hly_win_table_t               i_win_shadow,
+    input  hly_shadow_t                  i_win_shadow,
     input  logic           [WINDOWS-1:0] i_win_changed,
     input  logic                         i_commit_pending,
     output logic           [WINDOWS-1:0] o_win_busy,
-    input  hly_cfg_t                     i_cfg,
+    input  logic           [  RINGS-1:0] i_ring_overwrite,
 
     // Line requests and responses
     output logic     o_req_valid,
@@ -93,13 +85,6 @@ module hly_host_port
     output logic     o_err_valid,
     output hly_err_t o_err
 );
-
-  // Unused attributes
-  logic unused_attr;
-  assign unused_attr = ^{i_awlock, i_awcache, i_awprot, i_awqos,
-                         i_arlock, i_arcache, i_arprot, i_arqos,
-                         i_cfg.bw, i_cfg.part_mask, i_cfg.age_limit, i_cfg.coalesce_wait,
-                         i_cfg.scrub_interval};
 
   // Uncached stream positions
   unc_seq_t      unc_rd_count_r;
@@ -221,7 +206,7 @@ module hly_host_port
       .i_win_shadow    (i_win_shadow),
       .i_win_changed   (i_win_changed),
       .i_commit_pending(i_commit_pending),
-      .i_ring_overwrite(i_cfg.ring_overwrite),
+      .i_ring_overwrite(i_ring_overwrite),
       .i_mark          (ar_mark_in),
       .o_mark          (ar_mark),
       .o_unc_waiting   (ar_unc_waiting),
@@ -255,7 +240,7 @@ module hly_host_port
       .i_win_shadow    (i_win_shadow),
       .i_win_changed   (i_win_changed),
       .i_commit_pending(i_commit_pending),
-      .i_ring_overwrite(i_cfg.ring_overwrite),
+      .i_ring_overwrite(i_ring_overwrite),
       .i_mark          ('0),
       .o_mark          (aw_mark),
       .o_unc_waiting   (aw_unc_waiting),

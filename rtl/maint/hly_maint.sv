@@ -31,7 +31,7 @@ module hly_maint
     input  logic          [SLICES-1:0][WALK_KEPT_W-1:0] i_walk_kept
 );
 
-  localparam int unsigned SUM_W = WALK_KEPT_W + $clog2(SLICES + 1);
+  localparam int unsigned SUM_W = WALK_KEPT_W + $clog2(SLICES);
 
   typedef enum logic [1:0] {
     ST_IDLE   = 2'd0,
@@ -49,8 +49,8 @@ module hly_maint
   logic                            done_nxt;
   logic                            cc_done_r;
   logic                            cc_done_nxt;
-  logic           [APB_DATA_W-1:0] kept_r;
-  logic           [APB_DATA_W-1:0] kept_nxt;
+  logic           [     SUM_W-1:0] kept_r;
+  logic           [     SUM_W-1:0] kept_nxt;
   logic           [     SUM_W-1:0] sum_r;
   logic           [     SUM_W-1:0] sum;
   logic                            user_valid;
@@ -134,7 +134,7 @@ module hly_maint
         if (all_done) begin
           state_nxt = ST_IDLE;
           done_nxt  = 1'b1;
-          kept_nxt  = APB_DATA_W'(sum_r);
+          kept_nxt  = sum_r;
         end
       end
       ST_COMMIT: begin
@@ -175,7 +175,7 @@ module hly_maint
 
   assign o_busy       = (state_r != ST_IDLE) || queued_r;
   assign o_done       = done_r;
-  assign o_kept       = kept_r;
+  assign o_kept       = APB_DATA_W'(kept_r);
   assign o_cc_done    = cc_done_r;
   assign o_walk_start = start_r;
   assign o_walk       = walk_r;

@@ -11,10 +11,10 @@ module hly_mem_coal
     localparam int unsigned SL_W   = (NS > 1) ? $clog2(NS) : 1,
     localparam int unsigned SLOT_W = $clog2(SLOTS)
 ) (
-    input logic      i_clk,
-    input logic      i_rst_n,
-    input hly_cfg_t  i_cfg,
-    input part_vec_t i_wr_low,
+    input logic         i_clk,
+    input logic         i_rst_n,
+    input hly_mem_cfg_t i_cfg,
+    input part_vec_t    i_wr_low,
 
     // Slice write-backs
     input  logic        [NS-1:0] i_wr_valid,

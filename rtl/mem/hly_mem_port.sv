@@ -11,10 +11,10 @@ module hly_mem_port
     parameter int unsigned SLOTS     = 8,
     parameter int unsigned UNC_DEPTH = 16
 ) (
-    input logic     i_clk,
-    input logic     i_rst_n,
-    input hly_cfg_t i_cfg,
-    input logic     i_commit_pending,
+    input logic         i_clk,
+    input logic         i_rst_n,
+    input hly_mem_cfg_t i_cfg,
+    input logic         i_commit_pending,
 
     // Served slices
     input  logic        [NS-1:0] i_rd_valid,

@@ -10,9 +10,9 @@ module hly_mem_rd
     parameter int unsigned NS        = 4,
     parameter int unsigned UNC_DEPTH = 16
 ) (
-    input logic     i_clk,
-    input logic     i_rst_n,
-    input hly_cfg_t i_cfg,
+    input logic         i_clk,
+    input logic         i_rst_n,
+    input hly_mem_cfg_t i_cfg,
 
     // Slice reads and fills
     input  logic        [NS-1:0] i_rd_valid,

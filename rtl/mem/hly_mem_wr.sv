@@ -11,9 +11,9 @@ module hly_mem_wr
     parameter int unsigned SLOTS     = 8,
     parameter int unsigned UNC_DEPTH = 16
 ) (
-    input logic     i_clk,
-    input logic     i_rst_n,
-    input hly_cfg_t i_cfg,
+    input logic         i_clk,
+    input logic         i_rst_n,
+    input hly_mem_cfg_t i_cfg,
 
     // Slice write-backs and acks
     input  logic        [NS-1:0] i_wr_valid,

@@ -168,6 +168,15 @@ package hly_pkg;
 
   typedef hly_win_t [WINDOWS-1:0] hly_win_table_t;
 
+  // Address range of a window, all that is read of the shadow table
+  typedef struct packed {
+    logic en;
+    mb_t  base;
+    mb_t  limit;
+  } hly_win_range_t;
+
+  typedef hly_win_range_t [WINDOWS-1:0] hly_shadow_t;
+
   // Result of one window decode
   typedef struct packed {
     logic     hit;
@@ -229,6 +238,20 @@ package hly_pkg;
     logic [SCRUB_W-1:0]    scrub_interval;
   } hly_cfg_t;
 
+  // Settings read by a slice
+  typedef struct packed {
+    way_mask_t [PARTS-1:0] part_mask;
+    age_t                  age_limit;
+    logic [SCRUB_W-1:0]    scrub_interval;
+  } hly_slice_cfg_t;
+
+  // Settings read by a memory port
+  typedef struct packed {
+    hly_bw_cfg_t [PARTS-1:0] bw;
+    age_t                    age_limit;
+    logic [COALESCE_W-1:0]   coalesce_wait;
+  } hly_mem_cfg_t;
+
   // ==========================================================================
   // Line requests and responses
   // ==========================================================================
@@ -259,6 +282,13 @@ package hly_pkg;
     line_t data;
     logic  err;
   } hly_rsp_t;
+
+  // Response routed to the stash, which carries no data
+  typedef struct packed {
+    src_t src;
+    tag_t tag;
+    logic err;
+  } hly_ack_t;
 
   // ==========================================================================
   // Slice to memory port
@@ -362,8 +392,6 @@ package hly_pkg;
     part_t part;
     part_t fill_part;
     part_t evict_part;
-    logic ecc_corr;
-    logic ecc_uncorr;
     lost_count_t [PARTS-1:0] lost;
   } hly_slice_evt_t;
 
@@ -527,6 +555,56 @@ package hly_pkg;
       low[bit_idx] = la[bit_idx];
     end
     return low ^ fold;
+  endfunction
+
+  // ==========================================================================
+  // Unit views of shared state
+  // ==========================================================================
+
+  function automatic hly_shadow_t shadow_of(hly_win_table_t table_in);
+    hly_shadow_t ranges;
+    for (int unsigned w = 0; w < WINDOWS; w++) begin
+      ranges[w].en    = table_in[w].en;
+      ranges[w].base  = table_in[w].base;
+      ranges[w].limit = table_in[w].limit;
+    end
+    return ranges;
+  endfunction
+
+  // Fields that a range does not hold read as zero
+  function automatic hly_win_table_t shadow_table(hly_shadow_t ranges);
+    hly_win_table_t table_out;
+    table_out = '0;
+    for (int unsigned w = 0; w < WINDOWS; w++) begin
+      table_out[w].en    = ranges[w].en;
+      table_out[w].base  = ranges[w].base;
+      table_out[w].limit = ranges[w].limit;
+    end
+    return table_out;
+  endfunction
+
+  function automatic hly_slice_cfg_t slice_cfg(hly_cfg_t cfg);
+    hly_slice_cfg_t view;
+    view.part_mask      = cfg.part_mask;
+    view.age_limit      = cfg.age_limit;
+    view.scrub_interval = cfg.scrub_interval;
+    return view;
+  endfunction
+
+  function automatic hly_mem_cfg_t mem_cfg(hly_cfg_t cfg);
+    hly_mem_cfg_t view;
+    view.bw            = cfg.bw;
+    view.age_limit     = cfg.age_limit;
+    view.coalesce_wait = cfg.coalesce_wait;
+    return view;
+  endfunction
+
+  function automatic hly_ack_t ack_of(hly_rsp_t rsp);
+    hly_ack_t view;
+    view.src = rsp.src;
+    view.tag = rsp.tag;
+    view.err = rsp.err;
+    return view;
   endfunction
 
 endpackage

@@ -18,17 +18,16 @@ module hly_regs
     input  logic                    i_apb_psel,
     input  logic                    i_apb_penable,
     input  logic                    i_apb_pwrite,
-    input  logic [  APB_ADDR_W-1:0] i_apb_paddr,
+    input  logic [  APB_ADDR_W-1:2] i_apb_paddr,
     input  logic [  APB_DATA_W-1:0] i_apb_pwdata,
     input  logic [APB_DATA_W/8-1:0] i_apb_pstrb,
-    input  logic [             2:0] i_apb_pprot,
     output logic                    o_apb_pready,
     output logic [  APB_DATA_W-1:0] o_apb_prdata,
     output logic                    o_apb_pslverr,
 
     // Window table and commit
     output hly_win_table_t               o_win_active,
-    output hly_win_table_t               o_win_shadow,
+    output hly_shadow_t                  o_win_shadow,
     output logic           [WINDOWS-1:0] o_win_changed,
     output logic                         o_commit_pending,
     input  logic           [WINDOWS-1:0] i_win_busy,
@@ -47,7 +46,7 @@ module hly_regs
     input  logic          [RINGS-1:0]              i_ring_cons_set,
     input  hly_ring_ptr_t [RINGS-1:0]              i_ring_cons,
     input  logic          [RINGS-1:0][COUNT_W-1:0] i_ring_loss,
-    output hly_rec_cfg_t                           o_rec,
+    output hly_rec_ring_t                          o_rec,
     input  hly_ring_ptr_t                          i_rec_prod,
 
     // Channel settings
@@ -509,12 +508,12 @@ module hly_regs
   // ==========================================================================
 
   assign o_win_active     = active;
-  assign o_win_shadow     = shadow_r;
+  assign o_win_shadow     = shadow_of(shadow_r);
   assign o_win_changed    = changed;
   assign o_commit_pending = pending;
   assign o_cfg            = cfg_r;
   assign o_ring           = ring;
-  assign o_rec            = rec;
+  assign o_rec            = rec_ring(rec);
   assign o_maint          = maint_r;
   assign o_evt_snapshot   = snapshot_r;
   assign o_irq            = irq_r;

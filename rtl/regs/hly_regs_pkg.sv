@@ -112,6 +112,15 @@ package hly_regs_pkg;
     logic [PTR_OFF_W-1:0]   wmark;
   } hly_rec_cfg_t;
 
+  // Record ring settings read by the ring manager
+  typedef struct packed {
+    logic                   en;
+    part_t                  part;
+    mb_t                    base;
+    logic [RING_SIZE_W-1:0] size;
+    hly_ring_ptr_t          cons;
+  } hly_rec_ring_t;
+
   // resync is a one-cycle pulse
   typedef struct packed {
     logic             en;
@@ -433,6 +442,10 @@ package hly_regs_pkg;
       result.wrap = wrap;
     end
     return result;
+  endfunction
+
+  function automatic hly_rec_ring_t rec_ring(hly_rec_cfg_t rec);
+    return '{en: rec.en, part: rec.part, base: rec.base, size: rec.size, cons: rec.cons};
   endfunction
 
 endpackage

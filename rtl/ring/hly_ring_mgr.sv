@@ -20,12 +20,12 @@ module hly_ring_mgr
     output logic          [RINGS-1:0][COUNT_W-1:0] o_ring_loss,
 
     // Record ring
-    input  hly_rec_cfg_t  i_rec,
+    input  hly_rec_ring_t i_rec,
     output hly_ring_ptr_t o_rec_prod,
 
     // Window table and commit
     input  hly_win_table_t               i_win_active,
-    input  hly_win_table_t               i_win_shadow,
+    input  hly_shadow_t                  i_win_shadow,
     input  logic           [WINDOWS-1:0] i_win_changed,
     input  logic                         i_commit_pending,
     output logic           [WINDOWS-1:0] o_win_busy,
@@ -227,13 +227,13 @@ module hly_ring_mgr
   );
 
   hly_win_decode u_dec_shadow_first (
-      .i_table(i_win_shadow),
+      .i_table(shadow_table(i_win_shadow)),
       .i_pa   ({route.first, MB_OFF_W'(0)}),
       .o_dec  (dec_shadow_first)
   );
 
   hly_win_decode u_dec_shadow_last (
-      .i_table(i_win_shadow),
+      .i_table(shadow_table(i_win_shadow)),
       .i_pa   ({route.last, MB_OFF_W'(0)}),
       .o_dec  (dec_shadow_last)
   );
@@ -486,7 +486,7 @@ module hly_ring_mgr
 
   logic unused_ptr;
   assign unused_ptr = ^{
-    i_rec.wmark, dec_active_last.win, dec_active_last.pa, dec_shadow_first.win,
+    dec_active_last.win, dec_active_last.pa, dec_shadow_first.win,
     dec_shadow_first.pa, dec_shadow_last.win, dec_shadow_last.pa,
     ring_fill, ring_free, ring_order_ok, rec_entries, rec_fill, rec_free, rec_short,
     rec_cons_next, rec_order_ok, retire_entries, retire_fill, retire_free, retire_fits,

@@ -14,7 +14,7 @@ module hly_slice
 ) (
     input  logic                             i_clk,
     input  logic                             i_rst_n,
-    input  hly_cfg_t                         i_cfg,
+    input  hly_slice_cfg_t                   i_cfg,
     input  logic                             i_host_valid,
     input  hly_req_t                         i_host_req,
     output logic                             o_host_ready,

@@ -489,15 +489,13 @@ module hly_slice_decide
         ((i_tag_single & read_valid) != '0);
     o_dec.st_wr = i_op_valid && (o_st_new != st_read || i_st_single || i_st_double ||
                                  tag_lost != '0);
-    o_dec.evt.ecc_corr = i_op_valid &&
+    o_dec.ecc_corr = i_op_valid &&
         ((i_op_tag_rd && (i_tag_single & read_valid) != '0) || i_st_single);
-    o_dec.ecc_corr = o_dec.evt.ecc_corr;
     o_dec.err_victim = o_dec.err_victim || o_dec.evict;
     if (o_dec.rsp_src == RSP_RAM && i_op_hdr.op != OP_CONSUME && i_op_kind == KIND_LOOKUP) begin
       o_dec.fixable = 1'b1;
     end
-    o_dec.evt.ecc_uncorr = i_op_valid && (tag_lost != '0 || i_st_double);
-    o_dec.evt.lost       = i_op_valid ? lost_count : '0;
+    o_dec.evt.lost = i_op_valid ? lost_count : '0;
   end
 
 endmodule

@@ -421,14 +421,12 @@ module hly_slice_pipe
     end
   end
 
-  // Array and ECC events
+  // Array events
   always_comb begin
     o_evt = '0;
     if (op_r[ST_WRITE].valid) begin
       o_evt = dec_r[ST_WRITE].evt;
     end
-    o_evt.ecc_corr   = o_evt.ecc_corr || ecc_fixed;
-    o_evt.ecc_uncorr = o_evt.ecc_uncorr || ecc_bad;
   end
 
   assign o_fix_done = op_r[ST_WRITE].valid && op_r[ST_WRITE].kind == KIND_FIX;

@@ -39,7 +39,7 @@ module hly_stash
     output hly_req_t o_req,
     input  logic     i_req_ready,
     input  logic     i_rsp_valid,
-    input  hly_rsp_t i_rsp,
+    input  hly_ack_t i_rsp,
 
     // Error report
     output logic     o_err_valid,

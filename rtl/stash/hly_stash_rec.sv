@@ -46,7 +46,7 @@ module hly_stash_rec
     output hly_req_t o_req,
     input  logic     i_req_ready,
     input  logic     i_rsp_valid,
-    input  hly_rsp_t i_rsp,
+    input  hly_ack_t i_rsp,
 
     // Burst retirement
     output logic        o_retire_valid,

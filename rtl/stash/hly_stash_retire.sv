@@ -20,7 +20,7 @@ module hly_stash_retire
 
     // Crossbar acknowledgements, no ready
     input logic     i_rsp_valid,
-    input hly_rsp_t i_rsp,
+    input hly_ack_t i_rsp,
 
     // Record requests
     output logic     o_rec_valid,

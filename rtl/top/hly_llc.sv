@@ -116,7 +116,7 @@ module hly_llc
   // ==========================================================================
 
   hly_win_table_t                            win_active;
-  hly_win_table_t                            win_shadow;
+  hly_shadow_t                               win_shadow;
   logic           [WINDOWS-1:0]              win_changed;
   logic                                      commit_pending;
   hly_bw_vec_t    [MEM_PORTS-1:0]            bw_vec;
@@ -140,6 +140,12 @@ module hly_llc
   end
 
   assign init_done = &slice_init_done;
+
+  // Port inputs that the cache ignores
+  logic unused_inputs;
+  assign unused_inputs = ^{i_host_awlock, i_host_awcache, i_host_awprot, i_host_awqos,
+                           i_host_arlock, i_host_arcache, i_host_arprot, i_host_arqos,
+                           i_apb_paddr[1:0], i_apb_pprot};
 
   // Maintenance signals
   hly_regs_pkg::hly_maint_cmd_t maint_cmd;
@@ -166,7 +172,7 @@ module hly_llc
   logic [RINGS-1:0] ring_cons_set;
   hly_regs_pkg::hly_ring_ptr_t [RINGS-1:0] ring_cons;
   logic [RINGS-1:0][hly_regs_pkg::COUNT_W-1:0] ring_loss;
-  hly_regs_pkg::hly_rec_cfg_t rec_cfg;
+  hly_regs_pkg::hly_rec_ring_t rec_cfg;
   hly_regs_pkg::hly_ring_ptr_t rec_prod;
   hly_regs_pkg::hly_chan_cfg_t [CHANNELS-1:0] chan_cfg;
   logic [CHANNELS-1:0][hly_regs_pkg::SEQ_W-1:0] ch_expect;
@@ -197,10 +203,9 @@ module hly_llc
       .i_apb_psel      (i_apb_psel),
       .i_apb_penable   (i_apb_penable),
       .i_apb_pwrite    (i_apb_pwrite),
-      .i_apb_paddr     (i_apb_paddr),
+      .i_apb_paddr     (i_apb_paddr[APB_ADDR_W-1:2]),
       .i_apb_pwdata    (i_apb_pwdata),
       .i_apb_pstrb     (i_apb_pstrb),
-      .i_apb_pprot     (i_apb_pprot),
       .o_apb_pready    (o_apb_pready),
       .o_apb_prdata    (o_apb_prdata),
       .o_apb_pslverr   (o_apb_pslverr),
@@ -266,7 +271,8 @@ module hly_llc
   hly_req_t     [SOURCES-1:0] src_req;
   logic         [SOURCES-1:0] src_req_ready;
   logic         [SOURCES-1:0] src_rsp_valid;
-  hly_rsp_t     [SOURCES-1:0] src_rsp;
+  hly_rsp_t     [  HOSTS-1:0] src_rsp;
+  hly_ack_t                   stash_rsp;
 
   logic         [  HOSTS-1:0] unc_valid;
   hly_unc_req_t [  HOSTS-1:0] unc;
@@ -290,10 +296,6 @@ module hly_llc
         .i_awlen         (i_host_awlen[h]),
         .i_awsize        (i_host_awsize[h]),
         .i_awburst       (i_host_awburst[h]),
-        .i_awlock        (i_host_awlock[h]),
-        .i_awcache       (i_host_awcache[h]),
-        .i_awprot        (i_host_awprot[h]),
-        .i_awqos         (i_host_awqos[h]),
         .i_awuser        (i_host_awuser[h]),
         .i_wvalid        (i_host_wvalid[h]),
         .o_wready        (o_host_wready[h]),
@@ -311,10 +313,6 @@ module hly_llc
         .i_arlen         (i_host_arlen[h]),
         .i_arsize        (i_host_arsize[h]),
         .i_arburst       (i_host_arburst[h]),
-        .i_arlock        (i_host_arlock[h]),
-        .i_arcache       (i_host_arcache[h]),
-        .i_arprot        (i_host_arprot[h]),
-        .i_arqos         (i_host_arqos[h]),
         .i_aruser        (i_host_aruser[h]),
         .o_rvalid        (o_host_rvalid[h]),
         .i_rready        (i_host_rready[h]),
@@ -327,7 +325,7 @@ module hly_llc
         .i_win_changed   (win_changed),
         .i_commit_pending(commit_pending),
         .o_win_busy      (host_win_busy[h]),
-        .i_cfg           (cfg),
+        .i_ring_overwrite(cfg.ring_overwrite),
         .o_req_valid     (src_req_valid[h]),
         .o_req           (src_req[h]),
         .i_req_ready     (src_req_ready[h]),
@@ -384,7 +382,7 @@ module hly_llc
       .o_req         (src_req[SRC_STASH]),
       .i_req_ready   (src_req_ready[SRC_STASH]),
       .i_rsp_valid   (src_rsp_valid[SRC_STASH]),
-      .i_rsp         (src_rsp[SRC_STASH]),
+      .i_rsp         (stash_rsp),
       .o_err_valid   (err_valid[ERR_STASH]),
       .o_err         (err[ERR_STASH])
   );
@@ -439,7 +437,7 @@ module hly_llc
   ) u_xbar (
       .i_clk          (i_clk),
       .i_rst_n        (i_rst_n),
-      .i_cfg          (cfg),
+      .i_age_limit    (cfg.age_limit),
       .i_req_valid    (src_req_valid),
       .i_req          (src_req),
       .o_req_ready    (src_req_ready),
@@ -453,7 +451,8 @@ module hly_llc
       .i_slc_rsp      (slc_rsp),
       .o_slc_rsp_ready(slc_rsp_ready),
       .o_rsp_valid    (src_rsp_valid),
-      .o_rsp          (src_rsp)
+      .o_rsp          (src_rsp),
+      .o_stash_rsp    (stash_rsp)
   );
 
   // ==========================================================================
@@ -479,7 +478,7 @@ module hly_llc
     ) u_slice (
         .i_clk         (i_clk),
         .i_rst_n       (i_rst_n),
-        .i_cfg         (cfg),
+        .i_cfg         (slice_cfg(cfg)),
         .i_host_valid  (slc_host_valid[s]),
         .i_host_req    (slc_host_req[s]),
         .o_host_ready  (slc_host_ready[s]),
@@ -532,7 +531,7 @@ module hly_llc
     ) u_mem_port (
         .i_clk          (i_clk),
         .i_rst_n        (i_rst_n),
-        .i_cfg          (cfg),
+        .i_cfg          (mem_cfg(cfg)),
         .i_commit_pending(commit_pending),
         .i_rd_valid     (mem_rd_valid[FIRST+:NS]),
         .i_rd           (mem_rd[FIRST+:NS]),

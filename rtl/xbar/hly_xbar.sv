@@ -12,9 +12,9 @@ module hly_xbar
     parameter int unsigned WDATA_DEPTH = 2,
     parameter int unsigned RSP_DEPTH   = 2
 ) (
-    input logic     i_clk,
-    input logic     i_rst_n,
-    input hly_cfg_t i_cfg,
+    input logic i_clk,
+    input logic i_rst_n,
+    input age_t i_age_limit,
 
     // Source requests
     input  logic     [SOURCES-1:0] i_req_valid,
@@ -38,7 +38,8 @@ module hly_xbar
 
     // Responses to sources
     output logic     [SOURCES-1:0] o_rsp_valid,
-    output hly_rsp_t [SOURCES-1:0] o_rsp
+    output hly_rsp_t [  HOSTS-1:0] o_rsp,
+    output hly_ack_t               o_stash_rsp
 );
 
   localparam int unsigned SB = $clog2(SLICES);
@@ -181,7 +182,7 @@ module hly_xbar
         .i_req      (host_req),
         .i_iso      (host_iso),
         .i_low      ('0),
-        .i_age_limit(i_cfg.age_limit),
+        .i_age_limit(i_age_limit),
         .i_take     (host_push[slc]),
         .o_gnt      (host_gnt[slc]),
         .o_gnt_idx  (host_gnt_idx)
@@ -339,7 +340,7 @@ module hly_xbar
         .i_req      (req),
         .i_iso      ('0),
         .i_low      ('0),
-        .i_age_limit(i_cfg.age_limit),
+        .i_age_limit(i_age_limit),
         .i_take     (|req),
         .o_gnt      (rsp_gnt[src]),
         .o_gnt_idx  (gnt_idx)
@@ -366,7 +367,8 @@ module hly_xbar
   end
 
   assign o_rsp_valid = rsp_valid_r;
-  assign o_rsp       = rsp_r;
+  assign o_rsp       = rsp_r[HOSTS-1:0];
+  assign o_stash_rsp = ack_of(rsp_r[SRC_STASH]);
 
   // ==========================================================================
   // Assertions

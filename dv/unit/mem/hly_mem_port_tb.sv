@@ -111,7 +111,7 @@ module hly_mem_port_tb;
   ) u_dut (
       .i_clk          (clk),
       .i_rst_n        (rst_n),
-      .i_cfg          (cfg),
+      .i_cfg          (mem_cfg(cfg)),
       .i_commit_pending(commit_pending),
       .i_rd_valid     (rd_valid),
       .i_rd           (rd_req),

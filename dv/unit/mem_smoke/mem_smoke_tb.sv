@@ -93,7 +93,7 @@ module mem_smoke_tb;
   ) u_dut (
       .i_clk          (clk),
       .i_rst_n        (rst_n),
-      .i_cfg          (cfg),
+      .i_cfg          (mem_cfg(cfg)),
       .i_commit_pending(1'b0),
       .i_rd_valid     (rd_valid),
       .i_rd           (rd),

@@ -35,6 +35,7 @@ module tb_regs;
 
   hly_win_table_t                                           win_active;
   hly_win_table_t                                           win_shadow;
+  hly_shadow_t                                              shadow_ranges;
   logic            [ WINDOWS-1:0]                           win_changed;
   logic                                                     commit_pending;
   logic            [ WINDOWS-1:0]                           win_busy;
@@ -47,7 +48,7 @@ module tb_regs;
   logic            [   RINGS-1:0]                           ring_cons_set;
   hly_ring_ptr_t   [   RINGS-1:0]                           ring_cons;
   logic            [   RINGS-1:0][COUNT_W-1:0]              ring_loss;
-  hly_rec_cfg_t                                             rec;
+  hly_rec_ring_t                                            rec;
   hly_ring_ptr_t                                            rec_prod;
   hly_chan_cfg_t   [CHANNELS-1:0]                           chan;
   logic            [CHANNELS-1:0][  SEQ_W-1:0]              ch_expect;
@@ -89,15 +90,14 @@ module tb_regs;
       .i_apb_psel      (psel),
       .i_apb_penable   (penable),
       .i_apb_pwrite    (pwrite),
-      .i_apb_paddr     (paddr),
+      .i_apb_paddr     (paddr[15:2]),
       .i_apb_pwdata    (pwdata),
       .i_apb_pstrb     (pstrb),
-      .i_apb_pprot     (3'd0),
       .o_apb_pready    (pready),
       .o_apb_prdata    (prdata),
       .o_apb_pslverr   (pslverr),
       .o_win_active    (win_active),
-      .o_win_shadow    (win_shadow),
+      .o_win_shadow    (shadow_ranges),
       .o_win_changed   (win_changed),
       .o_commit_pending(commit_pending),
       .i_win_busy      (win_busy),
@@ -129,6 +129,17 @@ module tb_regs;
       .i_mem_count     (mem_count),
       .o_irq           (irq)
   );
+
+  // The unit sends the shadow table's ranges only, and the other fields of
+  // each window are taken from its shadow register
+  always_comb begin
+    win_shadow = u_dut.shadow_r;
+    for (int unsigned w = 0; w < WINDOWS; w++) begin
+      win_shadow[w].en    = shadow_ranges[w].en;
+      win_shadow[w].base  = shadow_ranges[w].base;
+      win_shadow[w].limit = shadow_ranges[w].limit;
+    end
+  end
 
   // Maintenance engine stand-in for the commit's clean-invalidate: it takes
   // a range after a random wait, keeps it, and reports it done a few cycles on

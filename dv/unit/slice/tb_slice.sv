@@ -87,7 +87,7 @@ module tb_slice;
   ) u_dut (
       .i_clk         (clk),
       .i_rst_n       (rst_n),
-      .i_cfg         (cfg),
+      .i_cfg         (slice_cfg(cfg)),
       .i_host_valid  (host_valid),
       .i_host_req    (host_req),
       .o_host_ready  (host_ready),
@@ -164,9 +164,7 @@ module tb_slice;
   logic        allow_ecc_corr;
   logic        allow_any_err_log;
   int unsigned log_seen;
-  int unsigned evt_corr_count = 0;
   int unsigned host_stall_cycles = 0;
-  int unsigned evt_uncorr_count = 0;
 
   longint      last_write            [   la_t] [MASK_W];
   logic        walk_watch = 1'b0;
@@ -396,8 +394,6 @@ module tb_slice;
       rsp_ready <= $urandom_range(99) < rsp_ready_pct;
 
       // Errors reported by the slice
-      if (evt.ecc_corr) evt_corr_count++;
-      if (evt.ecc_uncorr) evt_uncorr_count++;
       if (err_valid) begin
         log_seen++;
         if (err.src !== ERR_SRC_W'(ERR_SRC_SLICE + SLICE_ID))

@@ -270,8 +270,7 @@ task automatic test_ecc_single();
   join
   drain();
   sweep();
-  $display("%s: %0d single-bit flips, %0d corrections reported, %0d correction events", test_name,
-           flips, log_seen, evt_corr_count);
+  $display("%s: %0d single-bit flips, %0d corrections reported", test_name, flips, log_seen);
   if (log_seen == 0) fail("no corrected error reported");
 endtask
 
@@ -292,13 +291,6 @@ task automatic test_ecc_double();
     flip_word_all_ways(set, round % 8, 40);
     send(la, OP_READ, '1, '0, EXPECT_SLVERR, 1'b0);
     drain();
-    if (verbose)
-      $display(
-          "%0d: ECC events: %0d corrected, %0d uncorrectable",
-          cycle,
-          evt_corr_count,
-          evt_uncorr_count
-      );
     if (!logged(ERR_ECC_UNCORR, la)) fail($sformatf("no ERR_ECC_UNCORR for line %h", la));
 
     // Dirty bytes of a poisoned line are lost

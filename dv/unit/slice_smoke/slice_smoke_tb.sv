@@ -51,7 +51,7 @@ module slice_smoke_tb;
   ) u_dut (
       .i_clk         (clk),
       .i_rst_n       (rst_n),
-      .i_cfg         (cfg),
+      .i_cfg         (slice_cfg(cfg)),
       .i_host_valid  (host_valid),
       .i_host_req    (host_req),
       .o_host_ready  (host_ready),

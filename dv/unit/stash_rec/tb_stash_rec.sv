@@ -129,7 +129,7 @@ module tb_stash_rec;
       .o_req         (req),
       .i_req_ready   (req_ready),
       .i_rsp_valid   (rsp_valid),
-      .i_rsp         (rsp),
+      .i_rsp         (ack_of(rsp)),
       .o_retire_valid(retire_valid),
       .o_retire      (retire)
   );

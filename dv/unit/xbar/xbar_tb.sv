@@ -37,6 +37,8 @@ module xbar_tb;
   logic     [ SLICES-1:0] slc_rsp_ready;
   logic     [SOURCES-1:0] rsp_valid;
   hly_rsp_t [SOURCES-1:0] rsp;
+  hly_rsp_t [  HOSTS-1:0] host_rsp;
+  hly_ack_t               stash_rsp;
 
   initial clk = 1'b0;
   always #1 clk = ~clk;
@@ -47,7 +49,7 @@ module xbar_tb;
   ) u_dut (
       .i_clk          (clk),
       .i_rst_n        (rst_n),
-      .i_cfg          (cfg),
+      .i_age_limit    (cfg.age_limit),
       .i_req_valid    (req_valid),
       .i_req          (req),
       .o_req_ready    (req_ready),
@@ -61,8 +63,19 @@ module xbar_tb;
       .i_slc_rsp      (slc_rsp),
       .o_slc_rsp_ready(slc_rsp_ready),
       .o_rsp_valid    (rsp_valid),
-      .o_rsp          (rsp)
+      .o_rsp          (host_rsp),
+      .o_stash_rsp    (stash_rsp)
   );
+
+  // The stash's acknowledgement carries no data, which is taken from the
+  // response register behind it
+  always_comb begin
+    rsp[HOSTS-1:0]     = host_rsp;
+    rsp[SRC_STASH]     = u_dut.rsp_r[SRC_STASH];
+    rsp[SRC_STASH].src = stash_rsp.src;
+    rsp[SRC_STASH].tag = stash_rsp.tag;
+    rsp[SRC_STASH].err = stash_rsp.err;
+  end
 
   // ==========================================================================
   // Reference slice hash

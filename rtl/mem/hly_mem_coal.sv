@@ -11,10 +11,10 @@ module hly_mem_coal
     localparam int unsigned SL_W   = (NS > 1) ? $clog2(NS) : 1,
     localparam int unsigned SLOT_W = $clog2(SLOTS)
 ) (
-    input logic      i_clk,
-    input logic      i_rst_n,
-    input hly_cfg_t  i_cfg,
-    input part_vec_t i_wr_low,
+    input logic         i_clk,
+    input logic         i_rst_n,
+    input hly_mem_cfg_t i_cfg,
+    input part_vec_t    i_wr_low,
 
     // Slice write-backs
     input  logic        [NS-1:0] i_wr_valid,
@@ -356,10 +356,13 @@ module hly_mem_coal
     end
   end
 
-  a_in_iso_first :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      ((in_valid & in_up) != '0) && ((in_valid & ~in_up & u_in_arb.aged_r) == '0)
-      |-> (in_gnt & in_up) != '0);
+  // Arbiter classes from the queue heads
+  for (genvar slc = 0; slc < NS; slc++) begin : g_in_class
+    a_in_class :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        in_valid[slc] |-> (u_in_arb.i_iso[slc] == in_head[slc].iso) &&
+        (u_in_arb.i_low[slc] == i_wr_low[in_head[slc].part]));
+  end
 
   a_in_low_last :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

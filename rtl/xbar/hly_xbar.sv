@@ -12,9 +12,9 @@ module hly_xbar
     parameter int unsigned WDATA_DEPTH = 2,
     parameter int unsigned RSP_DEPTH   = 2
 ) (
-    input logic     i_clk,
-    input logic     i_rst_n,
-    input hly_cfg_t i_cfg,
+    input logic i_clk,
+    input logic i_rst_n,
+    input age_t i_age_limit,
 
     // Source requests
     input  logic     [SOURCES-1:0] i_req_valid,
@@ -37,8 +37,9 @@ module hly_xbar
     output logic     [SLICES-1:0] o_slc_rsp_ready,
 
     // Responses to sources
-    output logic     [SOURCES-1:0] o_rsp_valid,
-    output hly_rsp_t [SOURCES-1:0] o_rsp
+    output logic     [    SOURCES-1:0] o_rsp_valid,
+    output hly_rsp_t [      HOSTS-1:0] o_rsp,
+    output hly_ack_t [STASH_PORTS-1:0] o_stash_rsp
 );
 
   localparam int unsigned SB = $clog2(SLICES);
@@ -187,7 +188,7 @@ module hly_xbar
         .i_req      (host_req),
         .i_iso      (host_iso),
         .i_low      ('0),
-        .i_age_limit(i_cfg.age_limit),
+        .i_age_limit(i_age_limit),
         .i_take     (host_push[slc]),
         .o_gnt      (host_gnt[slc]),
         .o_gnt_idx  (host_gnt_idx)
@@ -248,7 +249,7 @@ module hly_xbar
         .i_req      (stash_req),
         .i_iso      (stash_iso),
         .i_low      ('0),
-        .i_age_limit(i_cfg.age_limit),
+        .i_age_limit(i_age_limit),
         .i_take     (stash_push[slc]),
         .o_gnt      (stash_gnt[slc]),
         .o_gnt_idx  (stash_gnt_idx)
@@ -367,7 +368,7 @@ module hly_xbar
         .i_req      (req),
         .i_iso      ('0),
         .i_low      ('0),
-        .i_age_limit(i_cfg.age_limit),
+        .i_age_limit(i_age_limit),
         .i_take     (|req),
         .o_gnt      (rsp_gnt[src]),
         .o_gnt_idx  (gnt_idx)
@@ -394,7 +395,11 @@ module hly_xbar
   end
 
   assign o_rsp_valid = rsp_valid_r;
-  assign o_rsp       = rsp_r;
+  assign o_rsp       = rsp_r[HOSTS-1:0];
+
+  for (genvar port = 0; port < STASH_PORTS; port++) begin : g_stash_rsp
+    assign o_stash_rsp[port] = ack_of(rsp_r[SRC_STASH+port]);
+  end
 
   // ==========================================================================
   // Assertions

@@ -65,18 +65,18 @@ module tb_ring_mgr #(
   hly_space_req_t [STASH_PORTS-1:0]              port_space;
   logic           [STASH_PORTS-1:0]              port_retire_valid;
   hly_retire_t    [STASH_PORTS-1:0]              port_retire;
-  hly_rec_cfg_t   [STASH_PORTS-1:0]              port_rec_cfg;
+  hly_rec_ring_t  [STASH_PORTS-1:0]              port_rec_ring;
   hly_ring_ptr_t  [STASH_PORTS-1:0]              port_rec_prod;
   logic           [STASH_PORTS-1:0]              port_space_ready;
   hly_space_gnt_t [STASH_PORTS-1:0]              port_space_gnt;
 
   always_comb begin
-    port_rec_cfg            = '0;
+    port_rec_ring           = '0;
     port_space_valid        = '0;
     port_space              = '0;
     port_retire_valid       = '0;
     port_retire             = '0;
-    port_rec_cfg[PORT]      = rec_cfg;
+    port_rec_ring[PORT]     = rec_ring(rec_cfg);
     port_space_valid[PORT]  = space_valid;
     port_space[PORT]        = space;
     port_retire_valid[PORT] = retire_valid;
@@ -104,10 +104,10 @@ module tb_ring_mgr #(
       .o_ring_inflight (ring_inflight),
       .i_snapshot      (snapshot),
       .o_ring_loss     (ring_loss),
-      .i_rec           (port_rec_cfg),
+      .i_rec           (port_rec_ring),
       .o_rec_prod      (port_rec_prod),
       .i_win_active    (win_active),
-      .i_win_shadow    (win_shadow),
+      .i_win_shadow    (shadow_of(win_shadow)),
       .i_win_changed   (win_changed),
       .i_commit_pending(commit_pending),
       .o_win_busy      (win_busy),

@@ -11,17 +11,19 @@ module tb_slice;
   import tb_slice_pkg::*;
 
   typedef struct {
-    hly_req_t req;
-    expect_e  err_expect;
+    hly_req_t    req;
+    expect_e     err_expect;
+    int unsigned serial;
   } send_t;
 
   typedef struct {
-    la_t     la;
-    hly_op_e op;
-    line_t   data;
-    mask_t   known;
-    expect_e err_expect;
-    longint  accepted;
+    la_t         la;
+    hly_op_e     op;
+    line_t       data;
+    mask_t       known;
+    expect_e     err_expect;
+    longint      accepted;
+    int unsigned serial;
   } pending_t;
 
   // ==========================================================================
@@ -174,6 +176,10 @@ module tb_slice;
   la_t         host_lines            [      $];
   la_t         stash_lines           [      $];
 
+  // Answer cycle of each request, by serial number
+  int unsigned last_serial;
+  longint      answer_cycle          [int];
+
   task automatic fail(input string what);
     errors++;
     if (errors <= 30) $error("%s: %s", test_name, what);
@@ -247,11 +253,13 @@ module tb_slice;
     end
     if (src == SRC_STASH) begin
       while (stash_q.size() >= 4) @(posedge clk);
-      stash_q.push_back(item);
     end else begin
       while (host_q.size() >= 4) @(posedge clk);
-      host_q.push_back(item);
     end
+    item.serial = sent_count;
+    last_serial = sent_count;
+    if (src == SRC_STASH) stash_q.push_back(item);
+    else host_q.push_back(item);
     sent_count++;
   endtask
 
@@ -272,6 +280,7 @@ module tb_slice;
     entry.known      = image_known[la];
     entry.err_expect = item.err_expect;
     entry.accepted   = cycle;
+    entry.serial     = item.serial;
     if (walk_watch) walk_touched[la] = 1'b1;
     if (pending.exists(key))
       fail($sformatf("request %0d.%0d sent twice", item.req.src, item.req.tag));
@@ -364,6 +373,7 @@ module tb_slice;
         end else begin
           entry = pending[key];
           pending.delete(key);
+          answer_cycle[entry.serial] = cycle;
           tag_busy[rsp.src][rsp.tag] = 1'b0;
           answered++;
           if (rsp.err) slverr_count++;

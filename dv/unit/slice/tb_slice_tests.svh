@@ -2388,6 +2388,677 @@ task automatic test_at_cap();
 endtask
 
 // ============================================================================
+// Issue window
+// ============================================================================
+
+// Cycle of the first memory read of each line
+longint first_read_sent[la_t];
+
+always @(posedge clk) begin
+  if (rst_n && mem_rd_valid && mem_rd_ready && !first_read_sent.exists(mem_rd.la))
+    first_read_sent[mem_rd.la] = cycle;
+end
+
+task automatic send_one(input la_t la, input hly_op_e op, input mask_t mask, input line_t data,
+                        output int unsigned serial);
+  send(la, op, mask, data);
+  serial = last_serial;
+endtask
+
+task automatic wait_serial(input int unsigned serial, input int unsigned limit, output logic done);
+  done = answer_cycle.exists(serial);
+  for (int unsigned count = 0; count < limit && !done; count++) begin
+    @(posedge clk);
+    done = answer_cycle.exists(serial);
+  end
+endtask
+
+function automatic logic answered_first(input int unsigned first, input int unsigned second);
+  return answer_cycle.exists(first) &&
+      (!answer_cycle.exists(second) || answer_cycle[first] < answer_cycle[second]);
+endfunction
+
+// Read misses of fresh lines whose fills memory keeps, until the given
+// numbers of stash and host reads wait at memory. The stash reads go first,
+// because once host reads hold MSHRs the stash may not reach its full pool.
+task automatic hold_mshrs(input int unsigned host_count, input int unsigned stash_count,
+                          output la_t lines[$]);
+  int unsigned target;
+  int unsigned waited;
+  lines.delete();
+  u_mem.hold_fills = 1'b1;
+  target = u_mem.out_stash + stash_count;
+  for (int unsigned index = 0; index < stash_count; index++) begin
+    lines.push_back(fresh_line((index * 9 + 4) % SETS, 1'b1));
+    send(lines[$], OP_READ);
+  end
+  for (waited = 0; waited < 1000 && u_mem.out_stash < target; waited++) @(posedge clk);
+  if (u_mem.out_stash < target)
+    fail($sformatf(
+         "%0d stash reads wait at memory, %0d not sent", u_mem.out_stash, target - u_mem.out_stash
+         ));
+  target = u_mem.out_host + host_count;
+  for (int unsigned index = 0; index < host_count; index++) begin
+    lines.push_back(fresh_line((index * 9 + 6) % SETS));
+    send(lines[$], OP_READ);
+  end
+  for (waited = 0; waited < 1000 && u_mem.out_host < target; waited++) @(posedge clk);
+  if (u_mem.out_host < target)
+    fail($sformatf(
+         "%0d host and %0d stash reads wait at memory, %0d host reads not sent",
+         u_mem.out_host,
+         u_mem.out_stash,
+         target - u_mem.out_host
+         ));
+endtask
+
+// Bypass writes of fresh lines whose B responses memory keeps, until every
+// write-back entry is in flight
+task automatic hold_wbb(output la_t lines[$]);
+  int unsigned waited;
+  lines.delete();
+  u_mem.hold_acks    = 1'b1;
+  u_mem.wr_ready_pct = 100;
+  for (int unsigned index = 0; index < WBB_ENTRIES; index++) begin
+    lines.push_back(fresh_line((index * 11 + 6) % SETS));
+    send(lines[$], OP_BYP_WRITE, random_mask(), random_line());
+  end
+  for (waited = 0; waited < 1000 && u_mem.outstanding_writes() < WBB_ENTRIES; waited++)
+    @(posedge clk);
+  if (u_mem.outstanding_writes() != WBB_ENTRIES)
+    fail($sformatf(
+         "%0d write-backs in flight, %0d expected", u_mem.outstanding_writes(), WBB_ENTRIES));
+  foreach (lines[idx]) wait_answered(lines[idx]);
+  u_mem.wr_ready_pct = 80;
+endtask
+
+// ----------------------------------------------------------------------------
+// Passing
+// ----------------------------------------------------------------------------
+
+// An op of the busy set issues, an older request of that set waits behind
+// it, and a younger request of one class goes to a free set. Both requests
+// are hits of one op, answered in issue order, so the younger one is
+// answered first only if it passed.
+task automatic pass_interlock(input logic stash, input hly_op_e op, input logic corrected,
+                              output logic passed);
+  int unsigned set_busy;
+  int unsigned set_free;
+  la_t         first;
+  la_t         older;
+  la_t         younger;
+  int unsigned serial_first;
+  int unsigned serial_older;
+  int unsigned serial_younger;
+  set_busy = fresh_set();
+  set_free = fresh_set();
+  first    = fresh_line(set_busy, stash);
+  older    = fresh_line(set_busy, stash);
+  younger  = fresh_line(set_free, stash);
+  send(first, OP_READ);
+  send(older, OP_READ);
+  send(younger, OP_READ);
+  drain();
+
+  // A corrected read keeps its set held until the correction issues
+  if (corrected) flip_word_all_ways(set_busy, 3, 21);
+  send_one(first, OP_READ, '1, '0, serial_first);
+  send_one(older, op, '1, random_line(), serial_older);
+  send_one(younger, op, '1, random_line(), serial_younger);
+  drain();
+  passed = answered_first(serial_younger, serial_older);
+  if (!passed)
+    $display(
+        "%s: %s %s of set %0d answered in cycle %0d, the older one of busy set %0d in %0d",
+        test_name,
+        stash ? "stash" : "host",
+        op.name(),
+        set_free,
+        answer_cycle[serial_younger],
+        set_busy,
+        answer_cycle[serial_older]
+    );
+endtask
+
+// The older request is a write that finds every write-back entry in flight
+// with its B held, the younger one a read hit of a free set
+task automatic pass_wbb(input logic stash, output logic passed);
+  int unsigned set_busy;
+  int unsigned set_free;
+  la_t         older;
+  la_t         younger;
+  la_t         held           [$];
+  int unsigned serial_older;
+  int unsigned serial_younger;
+  set_busy = fresh_set();
+  set_free = fresh_set();
+  older    = fresh_line(set_busy, stash);
+  younger  = fresh_line(set_free, stash);
+  send(older, OP_READ);
+  send(younger, OP_READ);
+  drain();
+
+  hold_wbb(held);
+  send_one(older, OP_WRITE, stash ? '1 : random_mask(), random_line(), serial_older);
+  send_one(younger, OP_READ, '1, '0, serial_younger);
+  wait_serial(serial_younger, 300, passed);
+  if (!passed)
+    $display(
+        "%s: %s read of set %0d not answered beside a write waiting for a buffer entry",
+        test_name,
+        stash ? "stash" : "host",
+        set_free
+    );
+  if (answer_cycle.exists(serial_older))
+    fail($sformatf("write of line %h answered with every write-back entry held", older));
+  u_mem.hold_acks = 1'b0;
+  drain();
+endtask
+
+// The older request is a read miss that finds every MSHR of its class held,
+// the younger one a full-line write of a free set, which needs no MSHR
+task automatic pass_mshr(input logic stash, input logic younger_hits, output logic passed);
+  int unsigned set_busy;
+  int unsigned set_free;
+  la_t         older;
+  la_t         younger;
+  la_t         held           [$];
+  int unsigned serial_older;
+  int unsigned serial_younger;
+  set_busy = fresh_set();
+  set_free = fresh_set();
+  older    = fresh_line(set_busy, stash);
+  younger  = fresh_line(set_free, stash);
+  if (younger_hits) begin
+    send(younger, OP_READ);
+    drain();
+  end
+
+  if (stash) hold_mshrs(0, STASH_MSHRS, held);
+  else hold_mshrs(MSHRS, 0, held);
+  send_one(older, OP_READ, '1, '0, serial_older);
+  send_one(younger, OP_WRITE, '1, random_line(), serial_younger);
+  wait_serial(serial_younger, 300, passed);
+  if (!passed)
+    $display(
+        "%s: %s full-line write of set %0d not answered beside a read waiting for an MSHR",
+        test_name,
+        stash ? "stash" : "host",
+        set_free
+    );
+  if (answer_cycle.exists(serial_older) || first_read_sent.exists(older))
+    fail($sformatf("read of line %h issued with every MSHR of its class held", older));
+  u_mem.hold_fills = 1'b0;
+  drain();
+endtask
+
+typedef enum int {
+  HELD_SET,
+  HELD_CORRECTION,
+  HELD_WBB,
+  HELD_MSHR,
+  HELD_KINDS
+} held_e;
+
+string held_name[HELD_KINDS] = '{
+    "the set interlock",
+    "a queued correction",
+    "every write-back entry",
+    "every MSHR of its class"
+};
+
+// Rounds in which the younger request passed, by what held the older one
+// and by class
+task automatic test_window_pass();
+  int unsigned passed_count[HELD_KINDS][2];
+  int unsigned round_count [HELD_KINDS][2];
+  int unsigned rounds;
+  logic        passed;
+  held_e       held;
+  host_valid_pct  = 100;
+  stash_valid_pct = 100;
+  rsp_ready_pct   = 100;
+  allow_ecc_corr  = 1'b1;
+  foreach (passed_count[kind, stash]) begin
+    passed_count[kind][stash] = 0;
+    round_count[kind][stash]  = 0;
+  end
+  for (int unsigned kind = 0; kind < HELD_KINDS; kind++) begin
+    held   = held_e'(kind);
+    rounds = held inside {HELD_SET, HELD_CORRECTION} ? 8 : 4;
+    for (int unsigned round = 0; round < rounds; round++) begin
+      case (held)
+        HELD_WBB: pass_wbb(round % 2, passed);
+        HELD_MSHR: pass_mshr(round % 2, round / 2, passed);
+        default:
+        pass_interlock(round % 2, (round / 2) % 2 == 0 ? OP_READ : OP_WRITE,
+                       held == HELD_CORRECTION, passed);
+      endcase
+      round_count[held][round%2]++;
+      passed_count[held][round%2] += passed;
+    end
+  end
+  for (int unsigned kind = 0; kind < HELD_KINDS; kind++) begin
+    for (int unsigned stash = 0; stash < 2; stash++) begin
+      $display("%s: %s class, older request held by %s: younger one passed in %0d of %0d rounds",
+               test_name, stash ? "stash" : "host", held_name[kind], passed_count[kind][stash],
+               round_count[kind][stash]);
+      if (passed_count[kind][stash] != round_count[kind][stash])
+        fail($sformatf(
+             "%s class, older request held by %s: %0d of %0d younger requests did not pass",
+             stash ? "stash" : "host",
+             held_name[kind],
+             round_count[kind][stash] - passed_count[kind][stash],
+             round_count[kind][stash]
+             ));
+    end
+  end
+  sweep();
+endtask
+
+// ----------------------------------------------------------------------------
+// Requests of one set
+// ----------------------------------------------------------------------------
+
+// The older request of set S waits for a resource that the younger request
+// of set S does not need. The younger one must stay behind it.
+task automatic same_set_pair(input logic stash, input logic by_mshr);
+  int unsigned set;
+  la_t         older;
+  la_t         younger;
+  la_t         held           [$];
+  int unsigned serial_older;
+  int unsigned serial_younger;
+  set     = fresh_set();
+  older   = fresh_line(set, stash);
+  younger = fresh_line(set, stash);
+  if (!by_mshr) send(older, OP_READ);
+  send(younger, OP_READ);
+  drain();
+
+  if (by_mshr) begin
+    if (stash) hold_mshrs(0, STASH_MSHRS, held);
+    else hold_mshrs(MSHRS, 0, held);
+    send_one(older, OP_READ, '1, '0, serial_older);
+    send_one(younger, OP_WRITE, '1, random_line(), serial_younger);
+  end else begin
+    hold_wbb(held);
+    send_one(older, OP_WRITE, stash ? '1 : random_mask(), random_line(), serial_older);
+    send_one(younger, OP_READ, '1, '0, serial_younger);
+  end
+  wait_cycles(300);
+  if (answer_cycle.exists(serial_younger))
+    fail($sformatf(
+         "%s %s of line %h in set %0d answered while the older %s of line %h could not issue",
+         stash ? "stash" : "host",
+         by_mshr ? "full-line write" : "read",
+         younger,
+         set,
+         by_mshr ? "read" : "write",
+         older
+         ));
+  u_mem.hold_fills = 1'b0;
+  u_mem.hold_acks  = 1'b0;
+  drain();
+  if (by_mshr && first_read_sent.exists(
+          older
+      ) && first_read_sent[older] > answer_cycle[serial_younger])
+    fail($sformatf("line %h answered before the older read of line %h was sent", younger, older));
+endtask
+
+// Host reads, partial and full writes and stash full-line writes over a few
+// sets, with fills held now and then so that requests wait for MSHRs
+task automatic test_window_same_set();
+  logic    storm_done;
+  la_t     la;
+  hly_op_e op;
+  mask_t   mask;
+  make_pools(2 + $urandom_range(1), 4, 2, $urandom_range(SETS - 1));
+  storm_done = 1'b0;
+  fork
+    begin
+      for (int unsigned phase = 0; phase < 8; phase++) begin
+        host_valid_pct     = $urandom_range(30, 100);
+        stash_valid_pct    = $urandom_range(30, 100);
+        rsp_ready_pct      = $urandom_range(60, 100);
+        u_mem.rd_delay_min = $urandom_range(4, 40);
+        u_mem.rd_delay_max = u_mem.rd_delay_min + $urandom_range(200);
+        for (int unsigned index = 0; index < 500; index++) begin
+          if ($urandom_range(99) < 30) begin
+            la = stash_lines[$urandom_range(stash_lines.size()-1)];
+            op = pick_op(20, 0, 80, 0, 0, 0, mask);
+          end else begin
+            la = host_lines[$urandom_range(host_lines.size()-1)];
+            op = pick_op(45, 30, 25, 0, 0, 0, mask);
+          end
+          send(la, op, mask, random_line());
+          if ($urandom_range(3) == 0) wait_cycles($urandom_range(6));
+        end
+      end
+      storm_done = 1'b1;
+    end
+    while (!storm_done) begin
+      wait_cycles($urandom_range(100, 200));
+      u_mem.hold_fills = 1'b1;
+      wait_cycles($urandom_range(20, 80));
+      u_mem.hold_fills = 1'b0;
+    end
+  join
+  drain();
+
+  host_valid_pct     = 100;
+  stash_valid_pct    = 100;
+  rsp_ready_pct      = 100;
+  u_mem.rd_delay_min = 10;
+  u_mem.rd_delay_max = 80;
+  u_mem.rd_ready_pct = 100;
+  for (int unsigned round = 0; round < 8; round++) same_set_pair(round % 2, (round / 2) % 2);
+  sweep();
+endtask
+
+// ----------------------------------------------------------------------------
+// Write data of a passing write
+// ----------------------------------------------------------------------------
+
+// A partial write of line X in a busy set waits while writes of lines Y and
+// Z in a free set pass it, with stash full-line writes of both sets among
+// them. The read-back of every line is checked against the image.
+task automatic data_round(input logic by_mshr, output logic passed);
+  int unsigned set_busy;
+  int unsigned set_free;
+  la_t         first;
+  la_t         line_x;
+  la_t         line_y;
+  la_t         line_z;
+  la_t         stash_busy;
+  la_t         stash_free;
+  la_t         held        [$];
+  int unsigned serial_x;
+  int unsigned serial_y;
+  int unsigned serial_z;
+  int unsigned serial_stash[2];
+  logic        done;
+  set_busy   = fresh_set();
+  set_free   = fresh_set();
+  first      = fresh_line(set_busy);
+  line_x     = fresh_line(set_busy);
+  line_y     = fresh_line(set_free);
+  line_z     = fresh_line(set_free);
+  stash_busy = fresh_line(set_busy, 1'b1);
+  stash_free = fresh_line(set_free, 1'b1);
+  send(first, OP_READ);
+  send(line_x, OP_READ);
+  send(line_y, OP_WRITE, random_mask(), random_line());
+  if ($urandom_range(1) == 0) send(line_z, OP_READ);
+  if ($urandom_range(1) == 0) send(stash_busy, OP_WRITE, '1, random_line());
+  drain();
+
+  if (by_mshr) hold_mshrs(MSHRS, 0, held);
+  else send(first, OP_READ);
+  send_one(line_x, OP_WRITE, random_mask(), random_line(), serial_x);
+  send_one(stash_busy, OP_WRITE, '1, random_line(), serial_stash[0]);
+  send_one(line_y, OP_WRITE, by_mshr ? '1 : random_mask(), random_line(), serial_y);
+  send_one(stash_free, OP_WRITE, '1, random_line(), serial_stash[1]);
+  send_one(line_z, OP_WRITE, '1, random_line(), serial_z);
+  if (by_mshr) begin
+    wait_serial(serial_z, 300, done);
+    passed = answer_cycle.exists(serial_y) && !answer_cycle.exists(serial_x);
+    u_mem.hold_fills = 1'b0;
+  end
+  drain();
+  if (!by_mshr) passed = answered_first(serial_y, serial_x);
+  if (verbose)
+    $display(
+        "%0d: data round, X %0d, Y %0d, Z %0d, stash %0d %0d",
+        cycle,
+        answer_cycle[serial_x],
+        answer_cycle[serial_y],
+        answer_cycle[serial_z],
+        answer_cycle[serial_stash[0]],
+        answer_cycle[serial_stash[1]]
+    );
+
+  send(line_x, OP_READ);
+  send(line_y, OP_READ);
+  send(line_z, OP_READ);
+  send(stash_busy, OP_READ);
+  send(stash_free, OP_READ);
+  drain();
+endtask
+
+task automatic test_window_data();
+  int unsigned passed_count[2];
+  logic        passed;
+  host_valid_pct  = 100;
+  stash_valid_pct = 100;
+  rsp_ready_pct   = 100;
+  passed_count    = '{0, 0};
+  for (int unsigned round = 0; round < 18; round++) begin
+    data_round(round >= 12, passed);
+    if (passed) passed_count[round>=12]++;
+  end
+  $display("%s: partial write passed in %0d of 12 interlock rounds and %0d of 6 MSHR rounds",
+           test_name, passed_count[0], passed_count[1]);
+  if (passed_count[0] == 0) fail("no write passed a partial write held by the set interlock");
+  if (passed_count[1] == 0) fail("no full-line write passed a partial write held for an MSHR");
+  sweep();
+endtask
+
+// ----------------------------------------------------------------------------
+// Two installs of one set
+// ----------------------------------------------------------------------------
+
+// Ways taken before the pair arrives, and the partitions of the pair
+typedef enum int {
+  SET_EMPTY,
+  SET_FULL_CLEAN,
+  SET_FULL_DIRTY,
+  SET_PART1_DIRTY,
+  SET_ONE_WAY,
+  SET_ONE_FREE,
+  SET_SPLIT,
+  SET_KINDS
+} set_fill_e;
+
+function automatic int unsigned ways_of(input part_t part);
+  return $countones(cfg.part_mask[part]);
+endfunction
+
+// Lines of one partition installed in a set, dirty or clean
+task automatic fill_ways(input int unsigned set, input part_t part, input int unsigned count,
+                         input logic dirty);
+  la_t la;
+  for (int unsigned index = 0; index < count; index++) begin
+    la = fresh_line(set, 1'b0, part);
+    if (dirty) send(la, OP_WRITE, '1, random_line());
+    else send(la, OP_READ);
+  end
+  drain();
+endtask
+
+la_t pair_lines[$];
+
+// A stash and a host full-line write miss of two lines of one set, offered
+// together, one cycle apart, or held together behind an op of their set
+task automatic consec_round(input int unsigned round);
+  set_fill_e   kind;
+  int unsigned set;
+  int unsigned offset;
+  part_t       part_stash;
+  part_t       part_host;
+  part_t       part_block;
+  la_t         blocker;
+  la_t         line_stash;
+  la_t         line_host;
+  logic        done;
+  kind   = set_fill_e'(round % SET_KINDS);
+  offset = (round / SET_KINDS) % 4;
+  set    = fresh_set();
+  part_stash = 3'd0;
+  part_host  = 3'd0;
+  case (kind)
+    SET_FULL_CLEAN: fill_ways(set, 3'd0, WAYS, 1'b0);
+    SET_FULL_DIRTY: fill_ways(set, 3'd0, WAYS, 1'b1);
+    SET_PART1_DIRTY: begin
+      fill_ways(set, 3'd1, ways_of(3'd1), 1'b1);
+      part_stash = 3'd1;
+      part_host  = 3'd1;
+    end
+    SET_ONE_WAY: begin
+      fill_ways(set, 3'd3, 1, round % 2);
+      part_stash = 3'd3;
+      part_host  = 3'd3;
+    end
+    SET_ONE_FREE: begin
+      fill_ways(set, 3'd2, ways_of(3'd2) - 1, round % 2);
+      part_stash = 3'd2;
+      part_host  = 3'd2;
+    end
+    SET_SPLIT: begin
+      fill_ways(set, 3'd1, ways_of(3'd1), 1'b1);
+      fill_ways(set, 3'd2, ways_of(3'd2), 1'b0);
+      part_stash = 3'd1;
+      part_host  = 3'd2;
+    end
+    default: ;
+  endcase
+  // The read that holds the set takes a way outside the pair's partitions
+  if (kind == SET_SPLIT) part_block = 3'd0;
+  else if (part_host inside {3'd1, 3'd3}) part_block = 3'd2;
+  else part_block = 3'd3;
+  blocker    = fresh_line(set, offset == 3, part_block);
+  line_stash = fresh_line(set, 1'b1, part_stash);
+  line_host  = fresh_line(set, 1'b0, part_host);
+  pair_lines.push_back(line_stash);
+  pair_lines.push_back(line_host);
+  if (offset >= 2) begin
+    send(blocker, OP_READ);
+    drain();
+  end
+
+  // Offsets: 0 together, 1 stash a cycle late, 2 and 3 behind a host or
+  // stash read of the set
+  if (offset >= 2) send(blocker, OP_READ);
+  send(line_host, OP_WRITE, '1, random_line());
+  if (offset == 1) wait_cycles(1);
+  send(line_stash, OP_WRITE, '1, random_line());
+  wait_answered_within(line_host, 2000, done);
+  if (done) wait_answered_within(line_stash, 2000, done);
+  if (!done) fail($sformatf("round %0d: full-line writes of set %0d not answered", round, set));
+
+  // Read back, then push both out of the cache
+  send(line_host, OP_READ);
+  send(line_stash, OP_READ);
+  drain();
+  fill_ways(set, part_host, 3 * ways_of(part_host), 1'b0);
+  if (part_stash != part_host) fill_ways(set, part_stash, 3 * ways_of(part_stash), 1'b0);
+endtask
+
+task automatic test_window_consec();
+  longint      took;
+  int unsigned evicted;
+  host_valid_pct  = 100;
+  stash_valid_pct = 100;
+  rsp_ready_pct   = 100;
+  for (int unsigned round = 0; round < 56; round++) consec_round(round);
+  drain();
+  evicted = 0;
+  foreach (pair_lines[idx]) evicted += u_mem.writes_of.exists(pair_lines[idx]);
+  $display("%s: %0d of %0d lines of the pairs written back on eviction", test_name, evicted,
+           pair_lines.size());
+  if (evicted == 0) fail("no line of the pairs was evicted");
+
+  // Every dirty line, evicted or still held, must reach memory with the
+  // image's bytes
+  walk_run('{op: WALK_CLEAN, scope: WALK_ALL, part: '0, first: '0, last: '0},
+           20 * SETS * (WAYS + 1), took);
+  drain();
+  foreach (host_lines[idx])
+    if (memory_differs(host_lines[idx]))
+      fail($sformatf("host line %h: memory differs from the image after a clean", host_lines[idx]));
+  foreach (stash_lines[idx])
+    if (memory_differs(stash_lines[idx]))
+      fail($sformatf("stash line %h: memory differs from the image after a clean", stash_lines[idx]
+           ));
+  sweep();
+endtask
+
+// ----------------------------------------------------------------------------
+// Full-line writes with every MSHR held
+// ----------------------------------------------------------------------------
+
+// Every MSHR waits for a held fill. Full-line writes of both classes that
+// hit, install or park on a held MSHR are sent in turn. Hits and installs
+// must all be answered before the fills return, and each queues behind the
+// parks sent before it.
+task automatic nomshr_round(input logic stash_pool);
+  la_t         held    [$];
+  la_t         held_by [2] [$];
+  la_t         hits    [2] [$];
+  la_t         misses  [2] [$];
+  int unsigned serials [$];
+  int unsigned set;
+  int unsigned waiting;
+  for (int unsigned index = 0; index < 4; index++) begin
+    set = fresh_set();
+    for (int unsigned stash = 0; stash < 2; stash++) begin
+      hits[stash].push_back(fresh_line(set, stash));
+      misses[stash].push_back(fresh_line(set, stash));
+      if (stash == 0 && index % 2 == 0) send(hits[stash][$], OP_READ);
+      else send(hits[stash][$], OP_WRITE, '1, random_line());
+    end
+  end
+  drain();
+
+  if (stash_pool) hold_mshrs(HOST_RD_MSHRS, STASH_MSHRS, held);
+  else hold_mshrs(MSHRS, 0, held);
+  foreach (held[idx]) held_by[line_src[held[idx]]==SRC_STASH].push_back(held[idx]);
+
+  serials.delete();
+  for (int unsigned index = 0; index < 4; index++) begin
+    for (int unsigned stash = 0; stash < 2; stash++) begin
+      if (held_by[stash].size() > index) send(held_by[stash][index], OP_WRITE, '1, random_line());
+      send(hits[stash][index], OP_WRITE, '1, random_line());
+      serials.push_back(last_serial);
+      send(misses[stash][index], OP_WRITE, '1, random_line());
+      serials.push_back(last_serial);
+    end
+  end
+  for (int unsigned count = 0; count < 600; count++) begin
+    waiting = 0;
+    foreach (serials[idx]) if (!answer_cycle.exists(serials[idx])) waiting++;
+    if (waiting == 0) break;
+    @(posedge clk);
+  end
+  if (waiting != 0)
+    fail($sformatf(
+         "%0d of %0d full-line write hits and installs not answered, every MSHR held",
+         waiting,
+         serials.size()
+         ));
+  u_mem.hold_fills = 1'b0;
+  drain();
+
+  foreach (held[idx]) send(held[idx], OP_READ);
+  for (int unsigned stash = 0; stash < 2; stash++) begin
+    for (int unsigned index = 0; index < hits[stash].size(); index++) begin
+      send(hits[stash][index], OP_READ);
+      send(misses[stash][index], OP_READ);
+    end
+  end
+  drain();
+endtask
+
+task automatic test_window_nomshr();
+  host_valid_pct = 100;
+  stash_valid_pct = 100;
+  rsp_ready_pct = 100;
+  u_mem.rd_ready_pct = 100;
+  for (int unsigned round = 0; round < 6; round++) nomshr_round(round % 2);
+  sweep();
+endtask
+
+// ============================================================================
 // Selection
 // ============================================================================
 
@@ -2436,6 +3107,11 @@ task automatic run_test(input string name);
     "rd_exempt":        test_rd_exempt();
     "bw_low":           test_bw_low();
     "at_cap":           test_at_cap();
+    "window_pass":      test_window_pass();
+    "window_same_set":  test_window_same_set();
+    "window_data":      test_window_data();
+    "window_consec":    test_window_consec();
+    "window_nomshr":    test_window_nomshr();
     default:            $fatal(1, "unknown test %s", name);
   endcase
 endtask

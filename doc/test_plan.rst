@@ -34,12 +34,13 @@ and ``make mutants``, outside CI.
 
 A test passes when the simulator exits 0 and the log holds "TEST PASSED". An
 entry that fails and is named in dv/known_issues.list is reported without
-failing the run. top_bw_isolation_slice is named there.
+failing the run. top_bw_isolation_slice, slice_window_pass and
+slice_window_data are named there.
 
 2 Tests of this release
 =======================
 
-The following table groups the 239 entries of dv/tests.list by what they
+The following table groups the 245 entries of dv/tests.list by what they
 check. The top_target4, top_partition_masks and top_maint_* entries also
 compare memory with the model for every written line after a whole-cache
 clean, and check every memory write's bytes against the values the model
@@ -146,6 +147,28 @@ slice_*                               the slice alone: random ops, collisions, f
                                       lowest group and at-cap bits of the regulator (slice_rd_*,
                                       slice_bw_low, slice_at_cap)
 slice_arrays                          SECDED codecs and the slice arrays against plain models
+slice_window_pass                     a younger request of either class answered before an older request of
+                                      its class and of another set, which is held by the set interlock
+                                      behind a hit of its set, by a queued correction, by every write-back
+                                      entry in flight with its B held, or by every MSHR of its class waiting
+                                      for a held fill (the younger request is then a full-line write)
+slice_window_same_set, _s2            host reads, partial and full writes and stash full-line writes over two
+                                      or three sets, with random arrival and fills held in bursts, every read
+                                      against the byte image. Then an older request held for an MSHR or a
+                                      write-back entry, behind which a younger request of the same set that
+                                      needs neither must not be answered
+slice_window_data                     a partial write held in a busy set while partial and full writes of
+                                      another set pass it, with stash full-line writes of both sets among
+                                      them, every line read back against the image
+slice_window_consec                   a stash and a host full-line write miss of two lines of one set,
+                                      offered together, a cycle apart or behind a read of the set, in empty
+                                      and full sets, one-way and split partitions and over dirty victims.
+                                      Both lines read back, and after evictions and a whole-cache clean
+                                      memory equals the image for every line
+slice_window_nomshr                   full-line writes of both classes that hit, install or park while every
+                                      MSHR waits for a held fill, with the host pool or the stash pool full.
+                                      Every hit and install is answered before the fills return, and every
+                                      line reads back afterwards
 track_random_*, track_directed        the sequence tracker alone against a model of section 10.2:
                                       interleaved streams with reorder, duplicates, gaps, wrap,
                                       enable, disable and resync, a lost burst arriving late, the

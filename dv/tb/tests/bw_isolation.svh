@@ -65,6 +65,9 @@ task automatic test_bw_isolation();
   $display("%s: A idle, B %0d beats in %0d cycles (%.3f lines per cycle), host 2 mean latency %.1f worst %0d over %0d reads",
            what, idle_beats, BW_PHASE, real'(idle_beats) / 2.0 / real'(BW_PHASE), mean, worst,
            count);
+`ifndef HLY_TB_NETLIST
+  hly_tb_issue_stats_pkg::report({what, ", A idle"});
+`endif
 
   // A missing continuously
   for (int h = 0; h < 2; h++) begin
@@ -98,6 +101,9 @@ task automatic test_bw_isolation();
   $display("%s: B read throughput changed by %.2f%% with A busy", what, change);
   $display("%s: stash TREADY low with a beat waiting in %0d cycles so far", what,
            u_stash.stall_cycles);
+`ifndef HLY_TB_NETLIST
+  hly_tb_issue_stats_pkg::report({what, ", A busy"});
+`endif
 
   // Within 2% of the figure with A idle
   if (idle_beats == 0 || change < -2.0 || change > 2.0) begin

@@ -17,6 +17,8 @@ package hly_slice_pipe_pkg;
   localparam int unsigned FIX_W = $clog2(FIX_DEPTH + 1);
   localparam int unsigned WALK_SLOTS = 4;
   localparam int unsigned WALK_SLOT_W = 2;
+  localparam int unsigned WINDOW_ENTRIES = 4;
+  localparam int unsigned WINDOW_SLOT_W = 2;
 
   // Stages from the issue cycle
   localparam int unsigned ST_DECIDE = 3;
@@ -34,6 +36,8 @@ package hly_slice_pipe_pkg;
   typedef logic [PEND_ENTRIES-1:0] pend_vec_t;
   typedef logic [WBB_ENTRIES-1:0] wbb_vec_t;
   typedef logic [WALK_SLOT_W-1:0] walk_slot_t;
+  typedef logic [WINDOW_ENTRIES-1:0] window_vec_t;
+  typedef logic [WINDOW_SLOT_W-1:0] window_slot_t;
 
   // ==========================================================================
   // Ops in the pipeline
@@ -62,6 +66,12 @@ package hly_slice_pipe_pkg;
     mask_t mask;
     line_t data;
   } payload_t;
+
+  // Issue window entry, its payload held in a slot
+  typedef struct packed {
+    la_t      la;
+    req_hdr_t hdr;
+  } window_cmd_t;
 
   typedef struct packed {
     logic       valid;

@@ -17,6 +17,7 @@ rtl/slice/hly_slice_wbb.sv
 rtl/slice/hly_slice_fix.sv
 rtl/slice/hly_slice_scrub.sv
 rtl/slice/hly_slice_walk.sv
+rtl/slice/hly_slice_window.sv
 rtl/slice/hly_slice_issue.sv
 rtl/slice/hly_slice_decide.sv
 rtl/slice/hly_slice_pipe.sv

@@ -33,11 +33,20 @@ package hly_tb_issue_stats_pkg;
   };
   localparam string CLASS_NAME[CLASSES] = '{"host", "stash"};
 
+  // Every cycle of a slice is one of these, and a fill is also an issue
+  localparam int KINDS = 4;
+  localparam int K_ISSUE = 0;
+  localparam int K_FILL = 1;
+  localparam int K_NO_SLOT = 2;
+  localparam int K_OTHER = 3;
+
   bit     present     [MAX_SLICES];
   longint valid       [MAX_SLICES][CLASSES];
   longint waited      [MAX_SLICES][CLASSES][REASONS];
   longint valid_mark  [MAX_SLICES][CLASSES];
   longint waited_mark [MAX_SLICES][CLASSES][REASONS];
+  longint cycle_kind  [MAX_SLICES][KINDS];
+  longint kind_mark   [MAX_SLICES][KINDS];
   longint cycles;
   longint cycles_mark;
 
@@ -76,6 +85,13 @@ package hly_tb_issue_stats_pkg;
     cycles++;
   endfunction
 
+  function automatic void count_cycle(int slice, bit issue, bit fill, bit no_slot);
+    if (issue) cycle_kind[slice][K_ISSUE]++;
+    if (issue && fill) cycle_kind[slice][K_FILL]++;
+    if (!issue && no_slot) cycle_kind[slice][K_NO_SLOT]++;
+    if (!issue && !no_slot) cycle_kind[slice][K_OTHER]++;
+  endfunction
+
   // Counts since the previous report, one line per slice and class
   function automatic void report(string what);
     string  line;
@@ -99,6 +115,12 @@ package hly_tb_issue_stats_pkg;
                  valid[slice][cls] - valid_mark[slice][cls], sum, line);
         valid_mark[slice][cls] = valid[slice][cls];
       end
+      $display("%s: slice %0d issued %0d (fills %0d), no issue with a port slot taken %0d, other %0d",
+               what, slice, cycle_kind[slice][K_ISSUE] - kind_mark[slice][K_ISSUE],
+               cycle_kind[slice][K_FILL] - kind_mark[slice][K_FILL],
+               cycle_kind[slice][K_NO_SLOT] - kind_mark[slice][K_NO_SLOT],
+               cycle_kind[slice][K_OTHER] - kind_mark[slice][K_OTHER]);
+      for (int kind = 0; kind < KINDS; kind++) kind_mark[slice][kind] = cycle_kind[slice][kind];
     end
     cycles_mark = cycles;
   endfunction
@@ -120,7 +142,10 @@ module hly_tb_issue_stats
     input logic [CLASSES-1:0] i_rsp_short,
     input logic [CLASSES-1:0] i_fix_short,
     input logic [CLASSES-1:0] i_cand,
-    input logic               i_prio
+    input logic               i_prio,
+    input logic               i_issue,
+    input logic               i_fill,
+    input logic               i_no_slot
 );
 
   int slice = -1;
@@ -146,6 +171,7 @@ module hly_tb_issue_stats
   always @(posedge i_clk) begin
     if (i_rst_n && i_enable && slice >= 0) begin
       if (slice == 0) tick();
+      count_cycle(slice, i_issue, i_fill, i_no_slot);
       for (int cls = 0; cls < CLASSES; cls++) begin
         count(slice, cls, i_valid[cls], reason_of(cls));
       end
@@ -154,23 +180,27 @@ module hly_tb_issue_stats
 
 endmodule
 
-// Each slice's issue stage, with the head of each queue as the request
+// Each slice's issue stage. A window waits for its oldest entry's reason
+// when no entry is eligible.
 bind hly_slice_issue hly_tb_issue_stats u_issue_stats (
     .i_clk       (i_clk),
     .i_rst_n     (i_rst_n),
     .i_enable    (i_enable),
-    .i_valid     ({i_stash_valid, i_host_valid}),
-    .i_take      ({o_stash_take, o_host_take}),
+    .i_valid     ({(i_stash_valid != '0), (i_host_valid != '0)}),
+    .i_take      ({(o_stash_take != '0), (o_host_take != '0)}),
     .i_set_busy  ({cand_set_busy[C_STASH], cand_set_busy[C_HOST]}),
     .i_slot_busy ({(tag_busy_r[1] || data_busy_r[4]), (tag_busy_r[1] || data_busy_r[4])}),
     .i_mshr_short({
-      (!pend_ok || (stash_op.rsv_mshr && !gen_ok)),
-      (!pend_ok || (host_op.rsv_mshr && !gen_ok && !host_pool_ok))
+      (!pend_ok || (cand[C_STASH].rsv_mshr && !gen_ok)),
+      (!pend_ok || (cand[C_HOST].rsv_mshr && !gen_ok && !(cand[C_HOST].host_pool && host_pool_ok)))
     }),
-    .i_wbb_short ({(stash_op.rsv_wbb && !wbb_ok), (host_op.rsv_wbb && !wbb_ok)}),
+    .i_wbb_short ({(cand[C_STASH].rsv_wbb && !wbb_ok), (cand[C_HOST].rsv_wbb && !wbb_ok)}),
     .i_rsp_short ({!rsp_ok, !rsp_ok}),
     .i_fix_short ({!fix_room, !fix_room}),
-    .i_cand      ({cand_ok[C_STASH], cand_ok[C_HOST]}),
+    .i_cand      ({(stash_elig != '0), (host_elig != '0)}),
     .i_prio      (mshr_offer || fix_ok || fill_ok || replay_ok || (walk_ok && i_walk_aged) ||
-                  (scrub_ok && i_scrub_aged))
+                  (scrub_ok && i_scrub_aged)),
+    .i_issue     (issue_op.valid),
+    .i_fill      (issue_op.kind == KIND_FILL),
+    .i_no_slot   (tag_busy_r[1] || data_busy_r[4])
 );

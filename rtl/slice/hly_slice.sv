@@ -53,50 +53,62 @@ module hly_slice
   typedef logic [WAYS-1:0][ENTRY_W-1:0] tag_row_t;
 
   // ==========================================================================
-  // Input queues
+  // Issue windows
   // ==========================================================================
 
-  logic           host_push_ready;
-  logic           host_valid;
-  hly_req_t       host_req;
-  logic           host_take;
-  logic           stash_push_ready;
-  logic           stash_valid;
-  hly_req_t       stash_req;
-  logic           stash_take;
-  logic     [1:0] host_count;
-  logic     [1:0] stash_count;
+  logic        host_push_ready;
+  window_vec_t host_valid;
+  window_cmd_t host_cmd         [WINDOW_ENTRIES];
+  window_vec_t host_aged;
+  window_vec_t host_same_set;
+  window_vec_t host_pick;
+  payload_t    host_payload;
+  window_vec_t host_take;
+  logic        stash_push_ready;
+  window_vec_t stash_valid;
+  window_cmd_t stash_cmd        [WINDOW_ENTRIES];
+  window_vec_t stash_aged;
+  window_vec_t stash_same_set;
+  window_vec_t stash_pick;
+  payload_t    stash_payload;
+  window_vec_t stash_take;
 
-  hly_fifo #(
-      .T     (hly_req_t),
-      .DEPTH (2),
-      .BYPASS(1'b1)
-  ) u_host_q (
+  hly_slice_window #(
+      .SLICES(SLICES),
+      .SETS  (SETS)
+  ) u_host_win (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
+      .i_age_limit (i_cfg.age_limit),
       .i_push_valid(i_host_valid && o_init_done),
-      .i_push_data (i_host_req),
+      .i_push_req  (i_host_req),
       .o_push_ready(host_push_ready),
-      .o_pop_valid (host_valid),
-      .o_pop_data  (host_req),
-      .i_pop_ready (host_take),
-      .o_count     (host_count)
+      .o_valid     (host_valid),
+      .o_cmd       (host_cmd),
+      .o_aged      (host_aged),
+      .o_same_set  (host_same_set),
+      .i_pick      (host_pick),
+      .o_payload   (host_payload),
+      .i_take      (host_take)
   );
 
-  hly_fifo #(
-      .T     (hly_req_t),
-      .DEPTH (2),
-      .BYPASS(1'b1)
-  ) u_stash_q (
+  hly_slice_window #(
+      .SLICES(SLICES),
+      .SETS  (SETS)
+  ) u_stash_win (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
+      .i_age_limit (i_cfg.age_limit),
       .i_push_valid(i_stash_valid && o_init_done),
-      .i_push_data (i_stash_req),
+      .i_push_req  (i_stash_req),
       .o_push_ready(stash_push_ready),
-      .o_pop_valid (stash_valid),
-      .o_pop_data  (stash_req),
-      .i_pop_ready (stash_take),
-      .o_count     (stash_count)
+      .o_valid     (stash_valid),
+      .o_cmd       (stash_cmd),
+      .o_aged      (stash_aged),
+      .o_same_set  (stash_same_set),
+      .i_pick      (stash_pick),
+      .o_payload   (stash_payload),
+      .i_take      (stash_take)
   );
 
   assign o_host_ready  = host_push_ready && o_init_done;
@@ -246,10 +258,18 @@ module hly_slice
       .i_enable         (o_init_done),
       .i_age_limit      (i_cfg.age_limit),
       .i_host_valid     (host_valid),
-      .i_host_req       (host_req),
+      .i_host_cmd       (host_cmd),
+      .i_host_aged      (host_aged),
+      .i_host_same_set  (host_same_set),
+      .o_host_pick      (host_pick),
+      .i_host_payload   (host_payload),
       .o_host_take      (host_take),
       .i_stash_valid    (stash_valid),
-      .i_stash_req      (stash_req),
+      .i_stash_cmd      (stash_cmd),
+      .i_stash_aged     (stash_aged),
+      .i_stash_same_set (stash_same_set),
+      .o_stash_pick     (stash_pick),
+      .i_stash_payload  (stash_payload),
       .o_stash_take     (stash_take),
       .i_fix_valid      (fix_valid),
       .i_fix_la         (fix_head.la),
@@ -637,10 +657,6 @@ module hly_slice
       answered_count <= answered_count + 32'(o_rsp_valid && i_rsp_ready);
     end
   end
-
-  a_queued_offered :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (host_count == '0 || host_valid) && (stash_count == '0 || stash_valid));
 
   // No answer without request
   a_answered_once :

@@ -9,61 +9,69 @@ module hly_slice_issue
     parameter int unsigned SLICES = 8,
     parameter int unsigned SETS   = 512
 ) (
-    input  logic                                 i_clk,
-    input  logic                                 i_rst_n,
-    input  logic                                 i_enable,
-    input  age_t                                 i_age_limit,
-    input  logic                                 i_host_valid,
-    input  hly_req_t                             i_host_req,
-    output logic                                 o_host_take,
-    input  logic                                 i_stash_valid,
-    input  hly_req_t                             i_stash_req,
-    output logic                                 o_stash_take,
-    input  logic                                 i_fix_valid,
-    input  la_t                                  i_fix_la,
-    input  way_t                                 i_fix_way,
-    input  logic                                 i_fix_tag,
-    input  logic                                 i_fix_data,
-    output logic                                 o_fix_take,
-    input  logic       [          FIX_DEPTH-1:0] i_hold_valid,
-    input  la_t                                  i_hold_la        [FIX_DEPTH],
-    input  logic       [              FIX_W-1:0] i_free_fix,
-    input  logic                                 i_fill_cand,
-    input  mshr_id_t                             i_fill_id,
-    output logic                                 o_fill_take,
-    input  logic                                 i_replay_cand,
-    input  mshr_id_t                             i_replay_id,
-    input  pend_id_t                             i_replay_pend,
-    input  req_hdr_t                             i_replay_hdr,
-    output logic                                 o_replay_take,
-    input  logic                                 i_scrub_valid,
-    input  logic                                 i_scrub_aged,
-    input  logic       [       $clog2(SETS)-1:0] i_scrub_set,
-    input  way_t                                 i_scrub_way,
-    output logic                                 o_scrub_take,
-    input  logic                                 i_walk_valid,
-    input  logic                                 i_walk_aged,
-    input  logic       [       $clog2(SETS)-1:0] i_walk_set,
-    input  walk_slot_t                           i_walk_slot,
-    input  logic                                 i_walk_wb,
-    output logic                                 o_walk_take,
-    input  la_t                                  i_mshr_la        [    MSHRS],
-    input  mshr_vec_t                            i_mshr_install,
-    input  mshr_vec_t                            i_mshr_prim_valid,
-    input  req_hdr_t                             i_mshr_prim      [    MSHRS],
-    input  mshr_vec_t                            i_mshr_ovl,
-    input  pend_id_t                             i_mshr_ovl_id    [    MSHRS],
-    output logic                                 o_pend_rd,
-    output pend_id_t                             o_pend_rd_id,
-    input  logic       [               MSHR_W:0] i_free_gen,
-    input  logic       [               MSHR_W:0] i_free_host,
-    input  logic       [               PEND_W:0] i_free_pend,
-    input  logic       [                WBB_W:0] i_free_wbb,
-    input  logic       [$clog2(RSP_DEPTH+1)-1:0] i_rsp_count,
-    output op_t                                  o_op,
-    output payload_t                             o_payload,
-    output mshr_vec_t                            o_mshr_busy,
-    output mshr_vec_t                            o_mshr_blocked
+    input  logic                                  i_clk,
+    input  logic                                  i_rst_n,
+    input  logic                                  i_enable,
+    input  age_t                                  i_age_limit,
+    input  window_vec_t                           i_host_valid,
+    input  window_cmd_t                           i_host_cmd       [WINDOW_ENTRIES],
+    input  window_vec_t                           i_host_aged,
+    input  window_vec_t                           i_host_same_set,
+    output window_vec_t                           o_host_pick,
+    input  payload_t                              i_host_payload,
+    output window_vec_t                           o_host_take,
+    input  window_vec_t                           i_stash_valid,
+    input  window_cmd_t                           i_stash_cmd      [WINDOW_ENTRIES],
+    input  window_vec_t                           i_stash_aged,
+    input  window_vec_t                           i_stash_same_set,
+    output window_vec_t                           o_stash_pick,
+    input  payload_t                              i_stash_payload,
+    output window_vec_t                           o_stash_take,
+    input  logic                                  i_fix_valid,
+    input  la_t                                   i_fix_la,
+    input  way_t                                  i_fix_way,
+    input  logic                                  i_fix_tag,
+    input  logic                                  i_fix_data,
+    output logic                                  o_fix_take,
+    input  logic        [          FIX_DEPTH-1:0] i_hold_valid,
+    input  la_t                                   i_hold_la        [     FIX_DEPTH],
+    input  logic        [              FIX_W-1:0] i_free_fix,
+    input  logic                                  i_fill_cand,
+    input  mshr_id_t                              i_fill_id,
+    output logic                                  o_fill_take,
+    input  logic                                  i_replay_cand,
+    input  mshr_id_t                              i_replay_id,
+    input  pend_id_t                              i_replay_pend,
+    input  req_hdr_t                              i_replay_hdr,
+    output logic                                  o_replay_take,
+    input  logic                                  i_scrub_valid,
+    input  logic                                  i_scrub_aged,
+    input  logic        [       $clog2(SETS)-1:0] i_scrub_set,
+    input  way_t                                  i_scrub_way,
+    output logic                                  o_scrub_take,
+    input  logic                                  i_walk_valid,
+    input  logic                                  i_walk_aged,
+    input  logic        [       $clog2(SETS)-1:0] i_walk_set,
+    input  walk_slot_t                            i_walk_slot,
+    input  logic                                  i_walk_wb,
+    output logic                                  o_walk_take,
+    input  la_t                                   i_mshr_la        [         MSHRS],
+    input  mshr_vec_t                             i_mshr_install,
+    input  mshr_vec_t                             i_mshr_prim_valid,
+    input  req_hdr_t                              i_mshr_prim      [         MSHRS],
+    input  mshr_vec_t                             i_mshr_ovl,
+    input  pend_id_t                              i_mshr_ovl_id    [         MSHRS],
+    output logic                                  o_pend_rd,
+    output pend_id_t                              o_pend_rd_id,
+    input  logic        [               MSHR_W:0] i_free_gen,
+    input  logic        [               MSHR_W:0] i_free_host,
+    input  logic        [               PEND_W:0] i_free_pend,
+    input  logic        [                WBB_W:0] i_free_wbb,
+    input  logic        [$clog2(RSP_DEPTH+1)-1:0] i_rsp_count,
+    output op_t                                   o_op,
+    output payload_t                              o_payload,
+    output mshr_vec_t                             o_mshr_busy,
+    output mshr_vec_t                             o_mshr_blocked
 );
 
   localparam int unsigned SB = $clog2(SLICES);
@@ -87,49 +95,53 @@ module hly_slice_issue
     logic     rsv_fix;
   } track_t;
 
-  track_t       track_r       [1:ST_LAST];
-  track_t       track_nxt;
-  logic   [3:1] tag_busy_r;
-  logic   [3:1] tag_busy_nxt;
-  logic   [7:4] data_busy_r;
-  logic   [7:4] data_busy_nxt;
+  track_t            track_r       [1:ST_LAST];
+  track_t            track_nxt;
+  logic        [3:1] tag_busy_r;
+  logic        [3:1] tag_busy_nxt;
+  logic        [7:4] data_busy_r;
+  logic        [7:4] data_busy_nxt;
 
-  cnt_t         rsv_gen;
-  cnt_t         rsv_host;
-  cnt_t         rsv_pend;
-  cnt_t         rsv_wbb;
-  cnt_t         rsv_rsp;
-  cnt_t         rsv_fix;
-  logic         gen_ok;
-  logic         host_pool_ok;
-  logic         pend_ok;
-  logic         wbb_ok;
-  logic         rsp_ok;
-  logic         fix_room;
+  cnt_t              rsv_gen;
+  cnt_t              rsv_host;
+  cnt_t              rsv_pend;
+  cnt_t              rsv_wbb;
+  cnt_t              rsv_rsp;
+  cnt_t              rsv_fix;
+  logic              gen_ok;
+  logic              host_pool_ok;
+  logic              pend_ok;
+  logic              wbb_ok;
+  logic              rsp_ok;
+  logic              fix_room;
 
-  op_t          fix_op;
-  op_t          fill_op;
-  op_t          replay_op;
-  op_t          host_op;
-  op_t          stash_op;
-  logic         fix_ok;
-  logic         scrub_ok;
-  op_t          scrub_op;
-  logic         walk_ok;
-  op_t          walk_op;
-  logic         fill_ok;
-  logic         replay_ok;
-  logic         mshr_offer;
-  logic         host_ok;
-  logic         stash_ok;
-  logic   [1:0] new_req;
-  logic   [1:0] new_iso;
-  logic   [1:0] new_gnt;
-  logic         new_idx;
-  logic         new_take;
-  op_t          issue_op;
-  logic         use_gen;
-  logic         use_host;
+  op_t               fix_op;
+  op_t               fill_op;
+  op_t               replay_op;
+  op_t               host_op;
+  op_t               stash_op;
+  window_vec_t       host_elig;
+  window_vec_t       stash_elig;
+  logic              host_iso;
+  logic              stash_iso;
+  logic              fix_ok;
+  logic              scrub_ok;
+  op_t               scrub_op;
+  logic              walk_ok;
+  op_t               walk_op;
+  logic              fill_ok;
+  logic              replay_ok;
+  logic              mshr_offer;
+  logic              host_ok;
+  logic              stash_ok;
+  logic        [1:0] new_req;
+  logic        [1:0] new_iso;
+  logic        [1:0] new_gnt;
+  logic              new_idx;
+  logic              new_take;
+  op_t               issue_op;
+  logic              use_gen;
+  logic              use_host;
 
   // ==========================================================================
   // Reservations held by ops in flight
@@ -168,55 +180,32 @@ module hly_slice_issue
   // Candidate ops
   // ==========================================================================
 
+  function automatic window_vec_t oldest(window_vec_t entries);
+    return entries & (~entries + window_vec_t'(1));
+  endfunction
+
+  // Lookup of a window entry
+  function automatic op_t lookup_op(window_cmd_t cmd, logic stash);
+    op_t op;
+    op            = '0;
+    op.valid      = 1'b1;
+    op.kind       = KIND_LOOKUP;
+    op.stash      = stash;
+    op.la         = cmd.la;
+    op.hdr        = cmd.hdr;
+    op.tag_rd     = 1'b1;
+    op.data_early = 1'b1;
+    op.data_late  = is_write_op(cmd.hdr.op);
+    op.tag_wr     = (cmd.hdr.op == OP_WRITE) && cmd.hdr.full;
+    op.rsv_rsp    = 1'b1;
+    op.rsv_pend   = 1'b1;
+    op.rsv_mshr   = is_read_op(cmd.hdr.op) || (cmd.hdr.op == OP_WRITE && !cmd.hdr.full);
+    op.host_pool  = !stash && is_read_op(cmd.hdr.op);
+    op.rsv_wbb    = is_write_op(cmd.hdr.op);
+    return op;
+  endfunction
+
   always_comb begin
-    host_op = '0;
-    host_op.valid = 1'b1;
-    host_op.kind = KIND_LOOKUP;
-    host_op.la = i_host_req.la;
-    host_op.hdr = '{
-        src: i_host_req.src,
-        tag: i_host_req.tag,
-        op: i_host_req.op,
-        part: i_host_req.part,
-        nt: i_host_req.nt,
-        iso: i_host_req.iso,
-        full: (i_host_req.mask == '1)
-    };
-    host_op.tag_rd = 1'b1;
-    host_op.data_early = 1'b1;
-    host_op.data_late = is_write_op(i_host_req.op);
-    host_op.tag_wr = (i_host_req.op == OP_WRITE) && host_op.hdr.full;
-    host_op.rsv_rsp = 1'b1;
-    host_op.rsv_pend = 1'b1;
-    host_op.rsv_mshr = is_read_op(i_host_req.op) ||
-        (i_host_req.op == OP_WRITE && !host_op.hdr.full);
-    host_op.host_pool = is_read_op(i_host_req.op);
-    host_op.rsv_wbb = is_write_op(i_host_req.op);
-
-    stash_op = '0;
-    stash_op.valid = 1'b1;
-    stash_op.kind = KIND_LOOKUP;
-    stash_op.stash = 1'b1;
-    stash_op.la = i_stash_req.la;
-    stash_op.hdr = '{
-        src: i_stash_req.src,
-        tag: i_stash_req.tag,
-        op: i_stash_req.op,
-        part: i_stash_req.part,
-        nt: i_stash_req.nt,
-        iso: i_stash_req.iso,
-        full: (i_stash_req.mask == '1)
-    };
-    stash_op.tag_rd = 1'b1;
-    stash_op.data_early = 1'b1;
-    stash_op.data_late = is_write_op(i_stash_req.op);
-    stash_op.tag_wr = (i_stash_req.op == OP_WRITE) && stash_op.hdr.full;
-    stash_op.rsv_rsp = 1'b1;
-    stash_op.rsv_pend = 1'b1;
-    stash_op.rsv_mshr = is_read_op(i_stash_req.op) ||
-        (i_stash_req.op == OP_WRITE && !stash_op.hdr.full);
-    stash_op.rsv_wbb = is_write_op(i_stash_req.op);
-
     replay_op = '0;
     replay_op.valid = 1'b1;
     replay_op.kind = KIND_LOOKUP;
@@ -278,17 +267,17 @@ module hly_slice_issue
   // Admission checks
   // ==========================================================================
 
-  // Candidates in priority order
-  localparam int unsigned CANDS = 7;
+  // Candidates, each window entry one of them
+  localparam int unsigned CANDS = 5 + 2 * WINDOW_ENTRIES;
   localparam int unsigned C_FIX = 0;
   localparam int unsigned C_FILL = 1;
   localparam int unsigned C_REPL = 2;
-  localparam int unsigned C_HOST = 3;
-  localparam int unsigned C_STASH = 4;
-  localparam int unsigned C_SCRUB = 5;
-  localparam int unsigned C_WALK = 6;
+  localparam int unsigned C_SCRUB = 3;
+  localparam int unsigned C_WALK = 4;
+  localparam int unsigned C_HOST = 5;
+  localparam int unsigned C_STASH = C_HOST + WINDOW_ENTRIES;
 
-  op_t              cand       [CANDS];
+  op_t              cand          [CANDS];
   logic [CANDS-1:0] cand_valid;
   logic [CANDS-1:0] cand_ok;
   set_t             cand_set;
@@ -298,18 +287,20 @@ module hly_slice_issue
   logic             cand_res;
 
   always_comb begin
-    cand[C_FIX] = fix_op;
-    cand[C_FILL] = fill_op;
-    cand[C_REPL] = replay_op;
-    cand[C_HOST] = host_op;
-    cand[C_STASH] = stash_op;
+    cand[C_FIX]   = fix_op;
+    cand[C_FILL]  = fill_op;
+    cand[C_REPL]  = replay_op;
     cand[C_SCRUB] = scrub_op;
-    cand[C_WALK] = walk_op;
+    cand[C_WALK]  = walk_op;
+    for (int unsigned entry = 0; entry < WINDOW_ENTRIES; entry++) begin
+      cand[C_HOST+entry]  = lookup_op(i_host_cmd[entry], 1'b0);
+      cand[C_STASH+entry] = lookup_op(i_stash_cmd[entry], 1'b1);
+    end
     cand_valid = {
-      i_walk_valid,
-      i_scrub_valid,
       i_stash_valid,
       i_host_valid,
+      i_walk_valid,
+      i_scrub_valid,
       i_replay_cand,
       i_fill_cand,
       i_fix_valid
@@ -350,12 +341,37 @@ module hly_slice_issue
   assign fill_ok = cand_ok[C_FILL];
   assign replay_ok = cand_ok[C_REPL];
 
+  // An entry waits behind an older entry of its window with the same set,
+  // which keeps the order of every line and of its pending entries. The
+  // oldest entry left is the window's candidate.
+  assign host_elig = cand_ok[C_HOST+:WINDOW_ENTRIES] & ~i_host_same_set;
+  assign stash_elig = cand_ok[C_STASH+:WINDOW_ENTRIES] & ~i_stash_same_set;
+  assign o_host_pick = oldest(host_elig);
+  assign o_stash_pick = oldest(stash_elig);
+
+  always_comb begin
+    host_op   = '0;
+    stash_op  = '0;
+    host_iso  = 1'b0;
+    stash_iso = 1'b0;
+    for (int unsigned entry = 0; entry < WINDOW_ENTRIES; entry++) begin
+      if (o_host_pick[entry]) begin
+        host_op |= cand[C_HOST+entry];
+        host_iso |= i_host_cmd[entry].hdr.iso || i_host_aged[entry];
+      end
+      if (o_stash_pick[entry]) begin
+        stash_op |= cand[C_STASH+entry];
+        stash_iso |= i_stash_cmd[entry].hdr.iso || i_stash_aged[entry];
+      end
+    end
+  end
+
   // Requests and visits wait while a fill or replay is on offer. An offer can
   // be turned away for its set in the cycle after an op of that set issues,
   // and no op of lower priority may take the set of a waiting MSHR then.
   assign mshr_offer = i_fill_cand || i_replay_cand;
-  assign host_ok = cand_ok[C_HOST] && !mshr_offer;
-  assign stash_ok = cand_ok[C_STASH] && !mshr_offer;
+  assign host_ok = (host_elig != '0) && !mshr_offer;
+  assign stash_ok = (stash_elig != '0) && !mshr_offer;
   assign scrub_ok = cand_ok[C_SCRUB] && !mshr_offer;
   assign walk_ok = cand_ok[C_WALK] && !mshr_offer;
 
@@ -366,7 +382,12 @@ module hly_slice_issue
   // Aged visits first
   assign new_req  = (i_enable && !fix_ok && !fill_ok && !replay_ok && !(walk_ok && i_walk_aged) &&
                      !(scrub_ok && i_scrub_aged)) ? {stash_ok, host_ok} : 2'b00;
-  assign new_iso = {i_stash_req.iso, i_host_req.iso};
+  // A window enters the upper group with its candidate's ISO bit or age. A
+  // candidate that writes the tag array also goes first in the cycle after an
+  // op that wrote it, because the two then share a dead issue cycle.
+  assign new_iso = {
+    stash_iso || (tag_busy_r[3] && stash_op.tag_wr), host_iso || (tag_busy_r[3] && host_op.tag_wr)
+  };
   assign new_take = (new_gnt != '0);
 
   hly_arb #(
@@ -388,8 +409,8 @@ module hly_slice_issue
     o_fix_take    = 1'b0;
     o_fill_take   = 1'b0;
     o_replay_take = 1'b0;
-    o_host_take   = 1'b0;
-    o_stash_take  = 1'b0;
+    o_host_take   = '0;
+    o_stash_take  = '0;
     o_scrub_take  = 1'b0;
     o_walk_take   = 1'b0;
     o_payload     = '0;
@@ -415,12 +436,12 @@ module hly_slice_issue
     end else if (new_take) begin
       if (new_idx) begin
         issue_op     = stash_op;
-        o_stash_take = 1'b1;
-        o_payload    = '{mask: i_stash_req.mask, data: i_stash_req.data};
+        o_stash_take = o_stash_pick;
+        o_payload    = i_stash_payload;
       end else begin
         issue_op    = host_op;
-        o_host_take = 1'b1;
-        o_payload   = '{mask: i_host_req.mask, data: i_host_req.data};
+        o_host_take = o_host_pick;
+        o_payload   = i_host_payload;
       end
 
       // Host read pool first
@@ -557,7 +578,7 @@ module hly_slice_issue
 `ifndef SYNTHESIS
   a_one_issue :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
-      {o_fix_take, o_fill_take, o_replay_take, o_host_take, o_stash_take, o_scrub_take, o_walk_take}
+      {o_fix_take, o_fill_take, o_replay_take, |o_host_take, |o_stash_take, o_scrub_take, o_walk_take}
   ));
 
   // Set interlock check
@@ -605,6 +626,41 @@ module hly_slice_issue
 
   a_no_issue_before_init :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_enable |-> !issue_op.valid);
+
+  // Two ops of one set never issue in consecutive cycles
+  a_set_not_back_to_back :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      issue_op.valid && track_r[1].valid |-> issue_op.la[SB+XB-1:SB] != track_r[1].set);
+
+  // A taken entry has no older valid entry of its set in its window
+  logic host_older_set;
+  logic stash_older_set;
+
+  always_comb begin
+    host_older_set  = 1'b0;
+    stash_older_set = 1'b0;
+    for (int unsigned entry = 0; entry < WINDOW_ENTRIES; entry++) begin
+      for (int unsigned older = 0; older < entry; older++) begin
+        if (o_host_take[entry] && i_host_valid[older] &&
+            i_host_cmd[older].la[SB+XB-1:SB] == i_host_cmd[entry].la[SB+XB-1:SB]) begin
+          host_older_set = 1'b1;
+        end
+        if (o_stash_take[entry] && i_stash_valid[older] &&
+            i_stash_cmd[older].la[SB+XB-1:SB] == i_stash_cmd[entry].la[SB+XB-1:SB]) begin
+          stash_older_set = 1'b1;
+        end
+      end
+    end
+  end
+
+  a_window_set_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !host_older_set && !stash_older_set);
+
+  // A full-line write hits, installs or parks, and never takes an MSHR
+  a_full_write_no_mshr :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      issue_op.valid && issue_op.kind == KIND_LOOKUP && issue_op.hdr.op == OP_WRITE &&
+      issue_op.hdr.full |-> !issue_op.rsv_mshr && !use_gen && !use_host);
 `endif
 
 endmodule

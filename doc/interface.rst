@@ -416,7 +416,7 @@ address or one resource.
 =================================================  ===============================================
 requests                                           outcome
 =================================================  ===============================================
-two lines of one source, same slice                performed in issue order
+two lines of one source, same slice                issue order, arrival order within a set
 same line, different sources                       performed in slice issue order, which is free
 read and write of one host, same line              order free, as AXI allows
 read during a fill of the same line                served from the fill, after the primary request
@@ -488,12 +488,13 @@ visible at the ports and are compared only through counters (section 12).
 =========================
 
 Requests belong to the host class (host ports) or the stash class (stash
-port). Each slice has an input queue and credits per class, so a full stash
-queue never blocks host requests. Beside each input queue a write-data queue
-of two lines holds the data and byte mask of writes, with credits of its own.
-A read reaches the slice with every mask bit set and no data. A request is
-isochronous when its window's ISO bit is set. Every arbiter of the block uses
-one rule. Isochronous requests, and requests that have waited AGE_LIMIT cycles
+port). The crossbar has an input queue and credits per slice and class, so a
+full stash queue never blocks host requests. Beside each input queue a
+write-data queue of two lines holds the data and byte mask of writes, with
+credits of its own. Each input queue hands its requests in order to the
+slice's issue window of the same class (section 16.3). A read reaches the
+slice with every mask bit set and no data. A request is isochronous when its
+window's ISO bit is set. Every arbiter of the block uses one rule. Isochronous requests, and requests that have waited AGE_LIMIT cycles
 or more, form the upper group, and the rest form the lower group. The upper
 group is served round robin ahead of the lower, which is served round robin. A
 request therefore waits at most a bounded time in every arbiter.
@@ -513,7 +514,7 @@ arbiter                            isochronous input
 =================================  ============================================
 crossbar, host requests per slice  the request's ISO bit
 crossbar, stash requests           the request's ISO bit (the ring window's)
-slice issue, host and stash queue  the head request's ISO bit
+slice issue windows                the candidate entry's ISO bit
 slice MSHR fill and replay         the MSHR's ISO bit
 slice MSHR send (line reads)       the MSHR's ISO bit
 slice write-back buffer issue      the entry's ISO bit
@@ -526,8 +527,9 @@ crossbar responses                 none, every response is alike
 Correction writes, fills and replays keep their places above requests in the
 slice issue order (section 16.3) whatever their ISO bits, and the ISO bit
 orders only requests of one arbiter. Requests of one source through one
-window all carry the same bit, so the class never reorders them (section 6.1
-gives the case of two windows that alias one address).
+window all carry the same bit, so the ISO bit never reorders them (section 6.1
+gives the case of two windows that alias one address). The issue window can
+reorder requests to different sets (section 16.3).
 
 9 Errors
 ========
@@ -1224,6 +1226,86 @@ total                                             15
 16.3 Slice rules
 ----------------
 
+Each class reaches the slice through an issue window of four entries
+(hly_slice_window). The crossbar's input queue hands its requests to the
+window in arrival order, and the window keeps its entries oldest first and
+closes up behind an entry that issues. An entry holds the request without
+its line (source, tag, op, line address, partition, NT, ISO and a flag for a
+full byte mask), its age, and the number of its data slot. The age counts
+the cycles since the entry arrived and saturates. Each window has four data
+slots, and a slot holds the write data and byte mask of one entry. A slot is
+taken when its entry is stored and freed when the entry issues, and it never
+moves, so a request that passes another keeps its own data. While the window
+is empty a request from the crossbar is offered to issue in the cycle it
+arrives and is stored only if it does not issue, so the latency of
+section 16.2 is unchanged.
+
+The issue stage examines every valid entry of both windows in each cycle.
+The following table gives the conditions under which an entry is eligible.
+
+============  ================================================================
+condition     met when
+============  ================================================================
+set free      no op in the interlock stages (issued in the previous seven
+              cycles) and no queued correction has the entry's set
+port slots    the reservation table has the tag read and the early data slot
+              of a lookup free
+reservations  a response slot, a pending entry and a correction-queue entry
+              can be reserved, with a write-back entry for a write and an
+              MSHR for a read or a partial write (host reads from the host
+              pool first)
+order         no older valid entry of the same window has the same set
+============  ================================================================
+
+The oldest eligible entry is the window's candidate. Corrections, fills,
+replays and aged visits issue first, and requests wait while a fill or replay
+is on offer. The two candidates then meet in the arbiter of section 8. A
+candidate is in the upper group when it is isochronous or its age has reached
+AGE_LIMIT. A candidate that writes the tag array (a full-line write) is also
+in the upper group in the cycle after an op that wrote the tag array, because
+the tag and data writes of two such ops in consecutive cycles leave one cycle
+fewer in which no lookup can issue.
+
+The order rule keeps the requests to one set in arrival order, and with them
+the accesses to every line and the requests that park on the pending entries
+of one MSHR. Requests of one source to different sets can be answered out of
+arrival order, which the host port's reorder buffer and the stash retirement
+accept. Two ops of one set never issue in consecutive cycles, because the
+interlock includes the op issued in the previous cycle. A full-line write
+(every stash write, and a host write with a full byte mask) takes no MSHR. It
+hits, installs the line in its own op, or parks with a pending entry on the
+live MSHR of its line.
+
+The testbench of top_bw_isolation_slice counts, per slice and class, the
+cycles in which a window holds a request and none issues from it. A cycle is
+charged to a higher-priority op or to the other class when the window had an
+eligible candidate, and otherwise to the first reason in table order that
+holds for its oldest entry. The following table gives slice 0's host counts
+over the 18,000 cycles after partition A starts (section 17.4), with the
+two-entry first-in, first-out queue that the window replaced and with the
+window.
+
+=====================================  ======  ======
+reason                                 queue   window
+=====================================  ======  ======
+set interlock or correction hold       5,683   978
+port slot                              5,624   7,229
+MSHR or pending entry                  0       824
+write-back entry                       0       0
+response slot                          6       49
+correction-queue room                  0       0
+higher-priority op or fill on offer    2,471   3,716
+lost to the stash class                1,196   1,677
+all reasons                            14,980  14,473
+=====================================  ======  ======
+
+With the queue the set interlock was the largest reason, and every request
+behind a head whose set was busy waited with it. The window lets requests to
+other sets pass, and the port slots are then the largest reason. Over the same cycles slice 0 issues
+an op in 8,827 cycles (3,500 of them fills), the tag or data write of an
+earlier fill or write leaves no slot for a lookup in 8,033, and 1,140 cycles
+remain, so the slice is at the limit of section 17.4.
+
 The slice answers every request once, in any order across lines. A source may
 have several requests with one tag open in a slice at a time (the line
 accesses of a FIXED burst, for example), so the tag is not an identifier of
@@ -1601,23 +1683,29 @@ requests wait behind the held one, as the AXI order of the port requires.
 Other ports and the stash are not held. Requests already past a host port's
 check can still allocate MSHRs: one in each host port's output register, up
 to SRC_DEPTH (2) in each host's crossbar source queue, QUEUE_DEPTH (4) in the
-crossbar's host queue for the slice, two in the slice's host input queue and
-one in each of the four lookup stages. With one host port sending a held
-partition to a slice, at most HOLD_CAP + 13 = 17 of its 32 MSHRs are held,
-which leaves the eight host-reserved MSHRs and seven general MSHRs for other
+crossbar's host queue for the slice, four in the slice's host issue window
+and one in each of the four lookup stages. With one host port sending a held
+partition to a slice, at most HOLD_CAP + 15 = 19 of its 32 MSHRs are held,
+which leaves the eight host-reserved MSHRs and five general MSHRs for other
 traffic. With all four host ports sending one held partition to one slice
-the bound is HOLD_CAP + 22 = 26, which can reach two of the host-reserved
-MSHRs, and stash requests (full-line writes, which take no MSHR when they
-install) then wait at issue for a general MSHR until a held fill is sent.
+the bound is HOLD_CAP + 24 = 28, which can reach four of the host-reserved
+MSHRs. Stash reads and partial writes then wait at issue for a general MSHR
+until a held fill is sent, and stash full-line writes, which take no MSHR,
+pass them in the stash window unless they share a set.
 
 The cap bounds MSHRs, not the slice's lookup bandwidth. A partition that
 stays within its RATE but sends every miss to one slice still takes issue
-slots there (a miss costs its lookup and the fill's tag read, tag write and
-data write), and the host queue of that slice is first in, first out. Other
-partitions' requests to the slice and stash writes then wait behind its
-requests, so the regulation isolates other partitions only from a partition
-whose misses spread over the slices of the port. The one-slice case is
-measured by top_bw_isolation_slice and misses the isolation figure.
+cycles there. A miss costs its lookup and the fill, and the fill's tag and
+data writes each take a cycle in which no lookup can issue. The issue window
+lets other partitions' requests and stash writes pass the partition's
+requests whose sets are busy, but not take cycles that the slice does not
+have. In top_bw_isolation_slice, partition A reads at its RATE through
+slice 0 (1,550 lines in 15,000 cycles) and the slice has almost no free
+cycle left (section 16.3). B's read throughput falls by 5.67% (0.800 to
+0.755 lines per cycle) and the stash port is backpressured in 2,570 cycles,
+where the isolation figures are 2% and none. The regulation therefore
+isolates other partitions only from a partition whose misses spread over the
+slices of the port.
 
 17.5 Counters
 -------------

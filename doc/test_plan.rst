@@ -34,8 +34,7 @@ and ``make mutants``, outside CI.
 
 A test passes when the simulator exits 0 and the log holds "TEST PASSED". An
 entry that fails and is named in dv/known_issues.list is reported without
-failing the run. top_bw_isolation_slice, slice_window_pass and
-slice_window_data are named there.
+failing the run. top_bw_isolation_slice is named there.
 
 2 Tests of this release
 =======================

@@ -40,7 +40,7 @@ there.
 2 Tests of this release
 =======================
 
-The following table groups the 245 entries of dv/tests.list by what they
+The following table groups the 246 entries of dv/tests.list by what they
 check. The top_target4, top_partition_masks and top_maint_* entries also
 compare memory with the model for every written line after a whole-cache
 clean, and check every memory write's bytes against the values the model

@@ -1280,31 +1280,33 @@ The testbench of top_bw_isolation_slice counts, per slice and class, the
 cycles in which a window holds a request and none issues from it. A cycle is
 charged to a higher-priority op or to the other class when the window had an
 eligible candidate, and otherwise to the first reason in table order that
-holds for its oldest entry. The following table gives slice 0's host counts
+holds for its oldest entry. The following table gives slice 0's counts
 over the 18,000 cycles after partition A starts (section 17.4), with the
-two-entry first-in, first-out queue that the window replaced and with the
-window.
+two-entry first-in, first-out queues that the windows replaced and with the
+windows.
 
-=====================================  ======  ======
-reason                                 queue   window
-=====================================  ======  ======
-set interlock or correction hold       5,683   978
-port slot                              5,624   7,229
-MSHR or pending entry                  0       824
-write-back entry                       0       0
-response slot                          6       49
-correction-queue room                  0       0
-higher-priority op or fill on offer    2,471   3,716
-lost to the stash class                1,196   1,677
-all reasons                            14,980  14,473
-=====================================  ======  ======
+===================================  ==========  ===========  ===========  ============
+reason                               host queue  host window  stash queue  stash window
+===================================  ==========  ===========  ===========  ============
+set interlock or correction hold     5,683       978          834          539
+port slot                            5,624       7,229        3,698        4,214
+MSHR or pending entry                0           824          0            0
+write-back entry                     0           0            553          737
+response slot                        6           49           11           19
+correction-queue room                0           0            0            0
+higher-priority op or fill on offer  2,471       3,716        1,490        2,257
+lost to the other class              1,196       1,677        507          244
+all reasons                          14,980      14,473       7,093        8,010
+===================================  ==========  ===========  ===========  ============
 
-With the queue the set interlock was the largest reason, and every request
-behind a head whose set was busy waited with it. The window lets requests to
-other sets pass, and the port slots are then the largest reason. Over the same cycles slice 0 issues
-an op in 8,827 cycles (3,500 of them fills), the tag or data write of an
-earlier fill or write leaves no slot for a lookup in 8,033, and 1,140 cycles
-remain, so the slice is at the limit of section 17.4.
+With the host queue the set interlock was the largest reason, just ahead of
+the port slots, and every request behind a head whose set was busy waited
+with it. The window lets requests to other sets pass, and the port slots are
+then the largest reason in both classes, as they were for the stash before.
+Over the same cycles slice 0 issues an op in 8,827 cycles (3,500 of them
+fills), the tag or data write of an earlier fill or write leaves no slot for a
+lookup in 8,033, and 1,140 cycles remain, so the slice is at the limit of
+section 17.4.
 
 The slice answers every request once, in any order across lines. A source may
 have several requests with one tag open in a slice at a time (the line
@@ -1703,9 +1705,11 @@ have. In top_bw_isolation_slice, partition A reads at its RATE through
 slice 0 (1,550 lines in 15,000 cycles) and the slice has almost no free
 cycle left (section 16.3). B's read throughput falls by 5.67% (0.800 to
 0.755 lines per cycle) and the stash port is backpressured in 2,570 cycles,
-where the isolation figures are 2% and none. The regulation therefore
-isolates other partitions only from a partition whose misses spread over the
-slices of the port.
+where the isolation figures are 2% and none. With the first-in, first-out
+queues that the windows replaced, A sent 1,283 lines, B's throughput fell by
+15.25% and the stash port was backpressured in 979 cycles. The regulation
+therefore isolates other partitions only from a partition whose misses spread
+over the slices of the port.
 
 17.5 Counters
 -------------

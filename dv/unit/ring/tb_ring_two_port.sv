@@ -1,0 +1,1476 @@
+// ============================================================================
+// tb_ring_two_port.sv : ring manager with both stash ports
+// ============================================================================
+
+module tb_ring_two_port;
+
+  import hly_pkg::*;
+  import hly_regs_pkg::*;
+
+  localparam int unsigned PORTS = STASH_PORTS;
+  localparam int unsigned INFLIGHT = STASH_SLOTS;
+  localparam int unsigned WATCHDOG = 600000;
+  localparam longint LINES_MB = longint'(1) << LINES_MB_W;
+
+  // A request the model can grant is taken in its first or second cycle and
+  // granted in the next. A change that makes its decision again (an enable
+  // edge, a consumer move on a full ring, a commit edge) allows a few more.
+  localparam int WAIT_LIMIT = 2;
+  localparam int REMAKE_SLACK = 4;
+
+  typedef struct {
+    bit     stored;
+    int     ring;
+    bit     epoch;
+    int     win;
+    int     lines;
+    int     gen;
+    int     rec_gen;
+    longint entries;
+    longint rec_entries;
+  } burst_t;
+
+  typedef struct {
+    pa_t addr;
+    int  src;
+  } nowin_t;
+
+  logic                                      clk;
+  logic                                      rst_n;
+  int                                        errors;
+  int                                        cycle;
+  string                                     test_name;
+
+  // DUT ports
+  hly_ring_cfg_t  [  RINGS-1:0]              ring_cfg;
+  hly_ring_ptr_t  [  RINGS-1:0]              ring_prod;
+  logic           [  RINGS-1:0]              ring_cons_set;
+  hly_ring_ptr_t  [  RINGS-1:0]              ring_cons;
+  logic           [  RINGS-1:0]              ring_inflight;
+  logic                                      snapshot;
+  logic           [  RINGS-1:0][COUNT_W-1:0] ring_loss;
+  hly_rec_cfg_t   [  PORTS-1:0]              rec_cfg;
+  hly_ring_ptr_t  [  PORTS-1:0]              rec_prod;
+  hly_win_table_t                            win_active;
+  hly_win_table_t                            win_shadow;
+  logic           [WINDOWS-1:0]              win_changed;
+  logic                                      commit_pending;
+  logic                                      commit;
+  logic                                      commit_done;
+  logic           [WINDOWS-1:0]              win_busy;
+  logic           [  PORTS-1:0]              space_valid;
+  hly_space_req_t [  PORTS-1:0]              space;
+  logic           [  PORTS-1:0]              space_ready;
+  hly_space_gnt_t [  PORTS-1:0]              space_gnt;
+  logic           [  PORTS-1:0]              retire_valid;
+  hly_retire_t    [  PORTS-1:0]              retire;
+  logic                                      err_valid;
+  hly_err_t                                  err;
+
+  initial begin
+    clk = 1'b0;
+    forever #5 clk = ~clk;
+  end
+
+  hly_ring_mgr #(
+      .INFLIGHT(INFLIGHT)
+  ) u_dut (
+      .i_clk           (clk),
+      .i_rst_n         (rst_n),
+      .i_ring          (ring_cfg),
+      .o_ring_prod     (ring_prod),
+      .o_ring_cons_set (ring_cons_set),
+      .o_ring_cons     (ring_cons),
+      .o_ring_inflight (ring_inflight),
+      .i_snapshot      (snapshot),
+      .o_ring_loss     (ring_loss),
+      .i_rec           (rec_cfg),
+      .o_rec_prod      (rec_prod),
+      .i_win_active    (win_active),
+      .i_win_shadow    (win_shadow),
+      .i_win_changed   (win_changed),
+      .i_commit_pending(commit_pending),
+      .o_win_busy      (win_busy),
+      .i_space_valid   (space_valid),
+      .i_space         (space),
+      .o_space_ready   (space_ready),
+      .o_space_gnt     (space_gnt),
+      .i_retire_valid  (retire_valid),
+      .i_retire        (retire),
+      .o_err_valid     (err_valid),
+      .o_err           (err)
+  );
+
+  // The register unit's commit logic holds the swap on the busy mask
+  logic cc_valid;
+  logic cc_done_r;
+
+  hly_regs_commit #(
+      .COMMIT_HOLD(2)
+  ) u_commit (
+      .i_clk     (clk),
+      .i_rst_n   (rst_n),
+      .i_shadow  (win_shadow),
+      .i_commit  (commit),
+      .i_win_busy(win_busy),
+      .o_active  (win_active),
+      .o_changed (win_changed),
+      .o_pending (commit_pending),
+      .o_done    (commit_done),
+      .o_cc_valid(cc_valid),
+      .o_cc_first(),
+      .o_cc_last (),
+      .i_cc_ready(1'b1),
+      .i_cc_done (cc_done_r)
+  );
+
+  always_ff @(posedge clk) begin
+    cc_done_r <= rst_n && cc_valid;
+  end
+
+  // ==========================================================================
+  // Scenario knobs, per port
+  // ==========================================================================
+
+  bit traffic_on;
+  int req_rate[PORTS];  // percent of cycles a new request is offered, 100 back to back
+  int store_rate[PORTS];  // percent of requests that store
+  int retire_rate[PORTS];  // percent of cycles the port's oldest burst retires
+  int cons_rate[PORTS];  // percent of cycles a consumer of the port's rings moves
+  int cons_step[PORTS];  // largest consumer move in lines
+  int rec_cons_rate[PORTS];  // percent of cycles the port's record consumer moves
+  int chan_mask[PORTS];  // channels the port's requests use
+  int fixed_lines[PORTS];  // lines of every burst, 0 for random lengths
+  int offer_period[PORTS];  // a request offered every so many cycles, 0 for req_rate
+  int offer_phase[PORTS];
+  int offers[PORTS][$];  // cycles of offers not yet granted
+
+  // Grant spacing that a port must keep while it presents back to back
+  bit gap_check[PORTS];
+  int last_grant[PORTS];
+  int gap_grants[PORTS];
+
+  // ==========================================================================
+  // Model
+  // ==========================================================================
+
+  hly_ring_ptr_t m_rsv[RINGS];
+  hly_ring_ptr_t m_vis[RINGS];
+  int m_gen[RINGS];
+  bit m_epoch[RINGS];
+  longint m_loss[RINGS];
+  longint m_snap[RINGS];
+  hly_ring_ptr_t m_cons[RINGS];
+  int m_open[RINGS];
+  bit m_en_prev[RINGS];
+  int last_cons_move[RINGS];
+  hly_ring_ptr_t m_rec_rsv[PORTS];
+  hly_ring_ptr_t m_rec_vis[PORTS];
+  hly_ring_ptr_t m_rec_cons[PORTS];
+  int m_rec_gen[PORTS];
+  bit m_rec_en_prev[PORTS];
+  burst_t m_bursts[PORTS][$];
+  int m_win_cnt[WINDOWS];
+  nowin_t m_errs[$];
+  bit m_pending_prev;
+
+  // Waits and what the last cycle showed
+  int wait_count[PORTS];
+  int valid_age[PORTS];
+  bit grantable_prev[PORTS];
+  hly_ring_ptr_t cons_prev[RINGS];
+  int open_prev[RINGS];
+  int inflight_miss[RINGS];
+
+  // Outcome counts for the checks at the end
+  int n_grant[PORTS];
+  int n_stored[PORTS];
+  int n_record_only;
+  int n_no_ring;
+  int n_no_win;
+  int n_full;
+  int n_overwrite;
+  int n_held[PORTS];
+  int n_stale_retire;
+  int n_swaps;
+  int n_dual_retire;
+  int n_back_to_back;
+  int n_port_moves;
+  int n_inflight_seen;
+  int max_offer_wait;
+
+  function automatic longint entries_of(logic [RING_SIZE_W-1:0] size);
+    return longint'(size) * LINES_MB;
+  endfunction
+
+  function automatic hly_ring_ptr_t ptr_of(longint pos, longint ring);
+    hly_ring_ptr_t result;
+    result.wrap = (pos >= ring);
+    result.off  = PTR_OFF_W'(pos % ring);
+    return result;
+  endfunction
+
+  function automatic longint pos_of(hly_ring_ptr_t ptr, longint ring);
+    return longint'(ptr.off) + (ptr.wrap ? ring : 0);
+  endfunction
+
+  function automatic longint fill_of(hly_ring_ptr_t cons, hly_ring_ptr_t prod, longint ring);
+    return (pos_of(prod, ring) - pos_of(cons, ring) + 2 * ring) % (2 * ring);
+  endfunction
+
+  function automatic hly_ring_ptr_t advance(hly_ring_ptr_t ptr, longint lines, longint ring);
+    return ptr_of((pos_of(ptr, ring) + lines) % (2 * ring), ring);
+  endfunction
+
+  function automatic int src_of(int p);
+    return (p == 0) ? ERR_SRC_STASH : ERR_SRC_STASH1;
+  endfunction
+
+  // Window of one MiB under a table, -1 for none
+  function automatic int lookup(hly_win_table_t table_value, longint mb);
+    for (int w = 0; w < WINDOWS; w++) begin
+      if (table_value[w].en && longint'(table_value[w].base) <= mb &&
+          mb <= longint'(table_value[w].limit)) begin
+        return w;
+      end
+    end
+    return -1;
+  endfunction
+
+  // Lowest enabled ring of a port's channel, -1 for none
+  function automatic int route_of(int p, int channel);
+    for (int r = 0; r < RINGS; r++) begin
+      if (ring_cfg[r].en && int'(ring_cfg[r].port) == p && ring_cfg[r].channel_map[channel]) begin
+        return r;
+      end
+    end
+    return -1;
+  endfunction
+
+  function automatic bit hits_changed(int r);
+    longint first;
+    longint last;
+    int     wins  [4];
+    first   = longint'(ring_cfg[r].base);
+    last    = first + longint'(ring_cfg[r].size) - 1;
+    wins[0] = lookup(win_active, first);
+    wins[1] = lookup(win_active, last);
+    wins[2] = lookup(win_shadow, first);
+    wins[3] = lookup(win_shadow, last);
+    foreach (wins[k]) begin
+      if (wins[k] >= 0 && win_changed[wins[k]]) begin
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  // Window that ring r lies in under the active table, -1 when it lies in none
+  function automatic int ring_window(int r);
+    longint first;
+    longint last;
+    int     w;
+    first = longint'(ring_cfg[r].base);
+    last  = first + longint'(ring_cfg[r].size) - 1;
+    if (ring_cfg[r].size == 0 || last >= (longint'(1) << MB_W)) begin
+      return -1;
+    end
+    w = lookup(win_active, first);
+    if (w < 0 || lookup(win_active, last) != w) begin
+      return -1;
+    end
+    if (!win_active[w].cacheable || win_active[w].mode != MODE_RING ||
+        int'(win_active[w].ring) != r) begin
+      return -1;
+    end
+    return w;
+  endfunction
+
+  function automatic bit rec_full(int p);
+    longint ring;
+    ring = entries_of(rec_cfg[p].size);
+    return (ring == 0) || (fill_of(m_rec_cons[p], m_rec_rsv[p], ring) >= ring);
+  endfunction
+
+  // Ring that the presented request of port p is short of space in, -1 for none
+  function automatic int short_ring(int p);
+    int     r;
+    longint ring;
+    if (!space_valid[p] || !space[p].store) begin
+      return -1;
+    end
+    r = route_of(p, int'(space[p].channel));
+    if (r < 0 || ring_window(r) < 0) begin
+      return -1;
+    end
+    ring = entries_of(ring_cfg[r].size);
+    if (ring - fill_of(m_cons[r], m_rsv[r], ring) >= longint'(space[p].lines)) begin
+      return -1;
+    end
+    return r;
+  endfunction
+
+  // Whether the model would grant port p's presented request now
+  function automatic bit can_grant(int p);
+    int r;
+    longint ring;
+    if (!rec_cfg[p].en || rec_full(p)) begin
+      return 1'b0;
+    end
+    if (!space[p].store) begin
+      return 1'b1;
+    end
+    r = route_of(p, int'(space[p].channel));
+    if (r < 0) begin
+      return 1'b1;
+    end
+    if (commit_pending && hits_changed(r)) begin
+      return 1'b0;
+    end
+    if (ring_window(r) < 0) begin
+      return 1'b1;
+    end
+    ring = entries_of(ring_cfg[r].size);
+    if (ring - fill_of(m_cons[r], m_rsv[r], ring) >= longint'(space[p].lines)) begin
+      return 1'b1;
+    end
+    return ring_cfg[r].policy != POLICY_BACKPRESSURE;
+  endfunction
+
+  task automatic fail(string what);
+    errors++;
+    if (errors <= 20) begin
+      $error("cycle %0d: %s", cycle, what);
+    end
+  endtask
+
+  // Check one grant of port p against the model and apply it
+  task automatic model_grant(int p);
+    burst_t         burst;
+    hly_space_gnt_t gnt;
+    hly_space_req_t req;
+    int             r;
+    int             w;
+    longint         ring;
+    longint         free;
+    longint         short_lines;
+    la_t            rec_la;
+    la_t            ring_la;
+    bit             overwrite;
+
+    gnt = space_gnt[p];
+    req = space[p];
+    overwrite = 1'b0;
+    burst = '{
+        stored: 1'b0,
+        ring: 0,
+        epoch: 1'b0,
+        win: 0,
+        lines: int'(req.lines),
+        gen: 0,
+        rec_gen: m_rec_gen[p],
+        entries: 0,
+        rec_entries: entries_of(rec_cfg[p].size)
+    };
+    n_grant[p]++;
+
+    // Record slot of the port's own record ring
+    if (!rec_cfg[p].en || rec_full(p)) begin
+      fail($sformatf("port %0d granted while its record ring is disabled or full", p));
+    end
+    rec_la = {rec_cfg[p].base, (LA_W - MB_W)'(0)} + la_t'(m_rec_rsv[p].off);
+    if (gnt.rec_la != rec_la || gnt.rec_part != rec_cfg[p].part) begin
+      fail($sformatf(
+           "port %0d record slot %h part %0d, model %h part %0d",
+           p,
+           gnt.rec_la,
+           gnt.rec_part,
+           rec_la,
+           rec_cfg[p].part
+           ));
+    end
+    m_rec_rsv[p] = advance(m_rec_rsv[p], 1, entries_of(rec_cfg[p].size));
+
+    if (!req.store) begin
+      n_record_only++;
+      if (gnt.drop != DROP_NONE) begin
+        fail($sformatf("port %0d record-only request dropped with %s", p, gnt.drop.name()));
+      end
+    end else begin
+      r = route_of(p, int'(req.channel));
+
+      // Ring ownership, whatever the model says
+      if (gnt.drop != DROP_NO_RING && int'(ring_cfg[gnt.ring].port) != p) begin
+        fail($sformatf(
+             "port %0d channel %0d went to ring %0d of port %0d",
+             p,
+             req.channel,
+             gnt.ring,
+             ring_cfg[gnt.ring].port
+             ));
+      end
+
+      if (r < 0) begin
+        n_no_ring++;
+        if (gnt.drop != DROP_NO_RING) begin
+          fail($sformatf(
+               "port %0d channel %0d has no ring, grant %s", p, req.channel, gnt.drop.name()));
+        end
+      end else begin
+        ring = entries_of(ring_cfg[r].size);
+        if (commit_pending && m_pending_prev && hits_changed(r)) begin
+          fail($sformatf("port %0d ring %0d granted while its window waits for a commit", p, r));
+        end
+        if (int'(gnt.ring) != r) begin
+          fail($sformatf("port %0d ring %0d, model %0d", p, gnt.ring, r));
+        end
+        w = ring_window(r);
+        free = ring - fill_of(m_cons[r], m_rsv[r], ring);
+        if (w < 0) begin
+          n_no_win++;
+          m_errs.push_back('{
+                           addr: {
+                           ring_cfg[r].base
+                           ,
+                           (PA_W - MB_W)'(0)
+                           } +
+                           pa_t
+                           '(
+                           longint'(m_rsv[r].off) * LINE_BYTES
+                           ),
+                           src: src_of(p)});
+          if (gnt.drop != DROP_NO_WIN) begin
+            fail($sformatf("ring %0d lies in no ring window, grant %s", r, gnt.drop.name()));
+          end
+        end else if (free >= longint'(req.lines) || ring_cfg[r].policy == POLICY_OVERWRITE) begin
+          short_lines = (free >= longint'(req.lines)) ? 0 : longint'(req.lines) - free;
+          ring_la = {
+            MB_W'(longint'(ring_cfg[r].base) - longint'(win_active[w].base) +
+                            longint'(win_active[w].remap)),
+            (LA_W - MB_W)'(0)
+          };
+          if (gnt.drop != DROP_NONE || gnt.win != win_idx_t'(w) ||
+              gnt.iso != win_active[w].iso || gnt.nt != win_active[w].nt ||
+              gnt.part != win_active[w].part || gnt.epoch != m_epoch[r] ||
+              gnt.off != m_rsv[r].off || longint'(gnt.entries) != ring ||
+              gnt.ring_la != ring_la) begin
+            fail($sformatf(
+                 "port %0d stored grant ring %0d: drop %s win %0d off %0d entries %0d la %h epoch %0b, model win %0d off %0d entries %0d la %h epoch %0b",
+                 p,
+                 r,
+                 gnt.drop.name(),
+                 gnt.win,
+                 gnt.off,
+                 gnt.entries,
+                 gnt.ring_la,
+                 gnt.epoch,
+                 w,
+                 m_rsv[r].off,
+                 ring,
+                 ring_la,
+                 m_epoch[r]
+                 ));
+          end
+          if (short_lines > 0) begin
+            n_overwrite++;
+            overwrite = 1'b1;
+            m_cons[r] = advance(m_cons[r], short_lines, ring);
+            m_loss[r] += short_lines;
+            if (!ring_cons_set[r] || ring_cons[r] != m_cons[r]) begin
+              fail($sformatf(
+                   "overwrite of ring %0d: consumer set %0b to %h, model %h",
+                   r,
+                   ring_cons_set[r],
+                   ring_cons[r],
+                   m_cons[r]
+                   ));
+            end
+          end
+          n_stored[p]++;
+          m_rsv[r] = advance(m_rsv[r], longint'(req.lines), ring);
+          m_win_cnt[w]++;
+          m_open[r]++;
+          burst.stored = 1'b1;
+          burst.ring = r;
+          burst.epoch = m_epoch[r];
+          burst.win = w;
+          burst.gen = m_gen[r];
+          burst.entries = ring;
+        end else if (ring_cfg[r].policy == POLICY_BACKPRESSURE) begin
+          fail($sformatf(
+               "port %0d ring %0d backpressure burst of %0d lines granted with %0d free",
+               p,
+               r,
+               req.lines,
+               free
+               ));
+        end else begin
+          n_full++;
+          m_loss[r] += longint'(req.lines);
+          if (gnt.drop != DROP_FULL) begin
+            fail($sformatf("ring %0d full, grant %s", r, gnt.drop.name()));
+          end
+        end
+      end
+    end
+    if (ring_cons_set != '0 && !overwrite) begin
+      fail($sformatf("consumer set %b without an overwrite", ring_cons_set));
+    end
+    m_bursts[p].push_back(burst);
+
+    // Spacing of back-to-back grants
+    if (gap_check[p] && last_grant[p] >= 0 && cycle - last_grant[p] != 2) begin
+      fail($sformatf(
+           "port %0d granted %0d cycles after its last grant, every second cycle expected",
+           p,
+           cycle - last_grant[p]
+           ));
+    end
+    if (gap_check[p]) begin
+      gap_grants[p]++;
+    end
+    last_grant[p] = cycle;
+
+    // Wait of a scheduled offer
+    if (offer_period[p] != 0) begin
+      int offered;
+      offered = offers[p].pop_front();
+      if (cycle - offered > max_offer_wait) begin
+        max_offer_wait = cycle - offered;
+      end
+    end
+  endtask
+
+  // A burst advances the visible pointers in the sizes of its grant, which
+  // the rings may no longer have when it retires after a disable
+  task automatic model_retire(int p, burst_t burst);
+    if (burst.rec_gen == m_rec_gen[p]) begin
+      m_rec_vis[p] = advance(m_rec_vis[p], 1, burst.rec_entries);
+    end
+    if (burst.stored) begin
+      m_win_cnt[burst.win]--;
+      m_open[burst.ring]--;
+      if (burst.gen == m_gen[burst.ring]) begin
+        m_vis[burst.ring] = advance(m_vis[burst.ring], longint'(burst.lines), burst.entries);
+      end else begin
+        n_stale_retire++;
+      end
+    end
+  endtask
+
+  // ==========================================================================
+  // Cycle: model, consumers and stimulus in a fixed order at each edge
+  // ==========================================================================
+
+  // Whether a change in this cycle may make port p's waiting decision again
+  function automatic bit remade(int p);
+    int r;
+    for (int ring_idx = 0; ring_idx < RINGS; ring_idx++) begin
+      if (ring_cfg[ring_idx].en != m_en_prev[ring_idx]) begin
+        return 1'b1;
+      end
+    end
+    if (rec_cfg[p].en != m_rec_en_prev[p] || commit_pending != m_pending_prev || commit_done) begin
+      return 1'b1;
+    end
+    r = short_ring(p);
+    if (r >= 0 && ring_cfg[r].cons != cons_prev[r]) begin
+      return 1'b1;
+    end
+    return valid_age[p] > 0 && can_grant(p) != grantable_prev[p];
+  endfunction
+
+  task automatic model_cycle();
+    bit grantable[PORTS];
+
+    if (snapshot) begin
+      m_snap = m_loss;
+    end
+
+    // Decisions: one stage, so one grant a cycle
+    if (space_ready == '1) begin
+      fail("both ports granted in one cycle");
+    end
+    for (int p = 0; p < PORTS; p++) begin
+      grantable[p] = space_valid[p] && can_grant(p);
+      if (space_ready[p] && !space_valid[p]) begin
+        fail($sformatf("port %0d ready without a request", p));
+      end
+      if (space_valid[p] && space_ready[p] && valid_age[p] == 0) begin
+        fail($sformatf("port %0d granted in the first cycle of its request", p));
+      end
+      if (space_valid[p] && !space_ready[p]) begin
+        if (remade(p)) begin
+          wait_count[p] = -REMAKE_SLACK;
+        end
+        if (grantable[p]) begin
+          wait_count[p]++;
+        end else begin
+          n_held[p]++;
+          wait_count[p] = 0;
+        end
+        if (wait_count[p] > WAIT_LIMIT) begin
+          fail($sformatf(
+               "port %0d waited %0d cycles with a request the model can grant", p, wait_count[p]));
+          wait_count[p] = 0;
+        end
+      end else begin
+        wait_count[p] = 0;
+      end
+    end
+    for (int p = 0; p < PORTS; p++) begin
+      if (space_valid[p] && space_ready[p]) begin
+        model_grant(p);
+      end
+    end
+    if (!(space_valid & space_ready) && ring_cons_set != '0) begin
+      fail("consumer set without a grant");
+    end
+    for (int p = 0; p < PORTS; p++) begin
+      valid_age[p] = (space_valid[p] && !space_ready[p]) ? valid_age[p] + 1 : 0;
+    end
+
+    // Retirements of both ports
+    if (retire_valid == '1) begin
+      n_dual_retire++;
+    end
+    for (int p = 0; p < PORTS; p++) begin
+      if (retire_valid[p]) begin
+        model_retire(p, m_bursts[p].pop_front());
+      end
+    end
+
+    // Enable edges, after the grant and retirements of the same cycle
+    for (int r = 0; r < RINGS; r++) begin
+      if (ring_cfg[r].en && !m_en_prev[r]) begin
+        m_rsv[r] = '0;
+        m_vis[r] = '0;
+        m_gen[r]++;
+        m_epoch[r] = !m_epoch[r];
+      end
+      m_en_prev[r] = ring_cfg[r].en;
+      cons_prev[r] = ring_cfg[r].cons;
+    end
+    for (int p = 0; p < PORTS; p++) begin
+      if (rec_cfg[p].en && !m_rec_en_prev[p]) begin
+        m_rec_rsv[p] = '0;
+        m_rec_vis[p] = '0;
+        m_rec_gen[p]++;
+      end
+      m_rec_en_prev[p]  = rec_cfg[p].en;
+      grantable_prev[p] = space_valid[p] && !space_ready[p] && can_grant(p);
+    end
+    m_pending_prev = commit_pending;
+    n_swaps += int'(commit_done);
+
+    // Error log entries, a cycle after their grant, with the deciding port
+    if (err_valid) begin
+      if (m_errs.size() == 0) begin
+        fail("error logged without a no-window grant");
+      end else begin
+        nowin_t expected;
+        expected = m_errs.pop_front();
+        if (err.cause != ERR_STASH_NOWIN || int'(err.src) != expected.src ||
+            err.addr != expected.addr) begin
+          fail($sformatf(
+               "error %s source %0d address %h, model source %0d address %h",
+               err.cause.name(),
+               err.src,
+               err.addr,
+               expected.src,
+               expected.addr
+               ));
+        end
+      end
+    end
+  endtask
+
+  // Consumers, and the consumer pointers the register unit keeps. The
+  // overwrite move wins over a consumer write, and a consumer writes at most
+  // every third cycle, as APB allows.
+  task automatic consumers();
+    longint ring;
+    longint avail;
+    longint step;
+    int     p;
+    for (int r = 0; r < RINGS; r++) begin
+      ring = entries_of(ring_cfg[r].size);
+      p = int'(ring_cfg[r].port);
+      if (ring_cons_set[r]) begin
+        ring_cfg[r].cons <= ring_cons[r];
+        last_cons_move[r] = cycle;
+      end else if (ring_cfg[r].en && m_en_prev[r] && cycle - last_cons_move[r] >= 3 &&
+                   $urandom_range(
+              99
+          ) < cons_rate[p]) begin
+        avail = fill_of(m_cons[r], m_vis[r], ring);
+        if (avail > 0) begin
+          step = longint'($urandom_range(cons_step[p], 1));
+          if (step > avail) begin
+            step = avail;
+          end
+          m_cons[r] = advance(m_cons[r], step, ring);
+          ring_cfg[r].cons <= m_cons[r];
+          last_cons_move[r] = cycle;
+        end
+      end
+    end
+    for (p = 0; p < PORTS; p++) begin
+      if (rec_cfg[p].en && m_rec_en_prev[p] && $urandom_range(99) < rec_cons_rate[p]) begin
+        ring  = entries_of(rec_cfg[p].size);
+        avail = fill_of(m_rec_cons[p], m_rec_vis[p], ring);
+        if (avail > 0) begin
+          m_rec_cons[p] = advance(m_rec_cons[p],
+                                  longint'($urandom_range(int'(avail > 8 ? 8 : avail), 1)), ring);
+          rec_cfg[p].cons <= m_rec_cons[p];
+        end
+      end
+    end
+  endtask
+
+  function automatic bit wants_request(int p);
+    if (offer_period[p] != 0) begin
+      return offers[p].size() != 0;
+    end
+    return $urandom_range(99) < req_rate[p];
+  endfunction
+
+  // Requests held until taken with at most INFLIGHT bursts open on each
+  // port, and the retirement of each port's oldest open burst
+  task automatic stimulus();
+    hly_space_req_t req;
+    burst_t         burst;
+    int             channel;
+    for (int p = 0; p < PORTS; p++) begin
+      if (traffic_on && offer_period[p] != 0 && (cycle + 1) % offer_period[p] == offer_phase[p])
+      begin
+        offers[p].push_back(cycle + 1);
+      end
+      if (!space_valid[p] || space_ready[p]) begin
+        space_valid[p] <= 1'b0;
+        if (traffic_on && m_bursts[p].size() < INFLIGHT && wants_request(p)) begin
+          do begin
+            channel = $urandom_range(PORT_CHANNELS - 1);
+          end while (!chan_mask[p][channel]);
+          req.store   = ($urandom_range(99) < store_rate[p]);
+          req.channel = PORT_CHAN_W'(channel);
+          req.lines   = burst_lines_t'($urandom_range(4) == 0 ? 64 : $urandom_range(64, 1));
+          if (fixed_lines[p] != 0) begin
+            req.lines = burst_lines_t'(fixed_lines[p]);
+          end
+          space_valid[p] <= 1'b1;
+          space[p]       <= req;
+        end else if (gap_check[p] && traffic_on) begin
+          fail($sformatf("port %0d could not present back to back (%0d open)", p, m_bursts[p].size()
+               ));
+        end
+      end
+
+      retire_valid[p] <= 1'b0;
+      if (m_bursts[p].size() > 0 && $urandom_range(99) < retire_rate[p]) begin
+        burst = m_bursts[p][0];
+        retire_valid[p] <= 1'b1;
+        retire[p] <= '{
+            stored: burst.stored,
+            ring: ring_t'(burst.ring),
+            epoch: burst.epoch,
+            win: win_idx_t'(burst.win),
+            lines: burst_lines_t'(burst.lines)
+        };
+      end
+    end
+    snapshot <= ($urandom_range(99) < 3);
+  endtask
+
+  // Visible pointers, sampled before the edge. They read 0 in the cycle of
+  // an enable edge, ahead of the model's reset of them at the edge.
+  task automatic check_producers();
+    hly_ring_ptr_t expected;
+    for (int r = 0; r < RINGS; r++) begin
+      expected = (ring_cfg[r].en && !m_en_prev[r]) ? '0 : m_vis[r];
+      if (ring_prod[r] != expected) begin
+        fail($sformatf("ring %0d producer %h, model %h", r, ring_prod[r], expected));
+      end
+    end
+    for (int p = 0; p < PORTS; p++) begin
+      expected = (rec_cfg[p].en && !m_rec_en_prev[p]) ? '0 : m_rec_vis[p];
+      if (rec_prod[p] != expected) begin
+        fail($sformatf("port %0d record producer %h, model %h", p, rec_prod[p], expected));
+      end
+    end
+  endtask
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      cycle        <= 0;
+      space_valid  <= '0;
+      retire_valid <= '0;
+      snapshot     <= 1'b0;
+    end else begin
+      cycle <= cycle + 1;
+      check_producers();
+      model_cycle();
+      consumers();
+      stimulus();
+    end
+  end
+
+  // Losses, window counts and in-flight flags after each edge. INFLIGHT may
+  // show the open count of this cycle or of the one before, and may differ
+  // from both for a single cycle.
+  always @(negedge clk) begin
+    if (rst_n) begin
+      for (int r = 0; r < RINGS; r++) begin
+        if (ring_loss[r] != COUNT_W'(m_snap[r])) begin
+          fail($sformatf("ring %0d loss %0d, model %0d", r, ring_loss[r], m_snap[r]));
+        end
+        if (ring_inflight[r] != (m_open[r] != 0) && ring_inflight[r] != (open_prev[r] != 0)) begin
+          inflight_miss[r]++;
+          if (inflight_miss[r] > 1) begin
+            fail($sformatf(
+                 "ring %0d INFLIGHT %0b with %0d bursts open", r, ring_inflight[r], m_open[r]));
+          end
+        end else begin
+          inflight_miss[r] = 0;
+        end
+        open_prev[r] = m_open[r];
+        n_inflight_seen += int'(ring_inflight[r]);
+      end
+      for (int w = 0; w < WINDOWS; w++) begin
+        if (win_busy[w] != (m_win_cnt[w] != 0)) begin
+          fail($sformatf("window %0d busy %0b, model count %0d", w, win_busy[w], m_win_cnt[w]));
+        end
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Configuration
+  // ==========================================================================
+
+  hly_win_table_t shadow_value;
+
+  function automatic hly_win_t ring_win(int r, mb_t base, mb_t limit, mb_t remap);
+    hly_win_t win;
+    win           = '0;
+    win.en        = 1'b1;
+    win.cacheable = 1'b1;
+    win.mode      = MODE_RING;
+    win.ring      = ring_t'(r);
+    win.iso       = 1'(r);
+    win.nt        = 1'(r >> 1);
+    win.part      = part_t'(r + 2);
+    win.base      = base;
+    win.limit     = limit;
+    win.remap     = remap;
+    return win;
+  endfunction
+
+  // Rings at 16 MiB steps, each in its own window with a remap
+  task automatic set_ring(int r, bit en, logic [1:0] policy, logic [7:0] map,
+                          logic [RING_SIZE_W-1:0] size, int port);
+    ring_cfg[r].en          = en;
+    ring_cfg[r].policy      = hly_policy_e'(policy);
+    ring_cfg[r].port        = 1'(port);
+    ring_cfg[r].channel_map = map;
+    ring_cfg[r].base        = mb_t'(16 * r + 64);
+    ring_cfg[r].size        = size;
+    ring_cfg[r].cons        = '0;
+    ring_cfg[r].wmark       = '0;
+    m_cons[r]               = '0;
+  endtask
+
+  task automatic enable_ring(int r);
+    ring_cfg[r].en   = 1'b1;
+    ring_cfg[r].cons = '0;
+    m_cons[r]        = '0;
+  endtask
+
+  task automatic enable_rec(int p);
+    rec_cfg[p].en   = 1'b1;
+    rec_cfg[p].cons = '0;
+    m_rec_cons[p]   = '0;
+  endtask
+
+  task automatic all_rings_off();
+    for (int r = 0; r < RINGS; r++) begin
+      ring_cfg[r].en = 1'b0;
+    end
+    @(negedge clk);
+  endtask
+
+  task automatic commit_table(hly_win_table_t value);
+    while (commit_pending) @(negedge clk);
+    win_shadow = value;
+    @(negedge clk);
+    commit = 1'b1;
+    @(negedge clk);
+    commit = 1'b0;
+    @(negedge clk);
+    while (commit_pending) @(negedge clk);
+  endtask
+
+  task automatic default_windows();
+    for (int w = 0; w < WINDOWS; w++) begin
+      shadow_value[w] = '0;
+    end
+    for (int r = 0; r < RINGS; r++) begin
+      shadow_value[r] =
+          ring_win(r, mb_t'(16 * r + 64), mb_t'(16 * r + 64 + 7), mb_t'(1000 + 16 * r));
+    end
+    shadow_value[15] = '{
+        en: 1'b1,
+        cacheable: 1'b1,
+        mode: MODE_NORMAL,
+        iso: 1'b0,
+        part: '0,
+        ring: '0,
+        nt: 1'b0,
+        discard: 1'b0,
+        base: '0,
+        limit: '1,
+        remap: '0
+    };
+    commit_table(shadow_value);
+  endtask
+
+  task automatic reset_dut();
+    rst_n      = 1'b0;
+    commit     = 1'b0;
+    traffic_on = 1'b0;
+    win_shadow = '0;
+    rec_cfg[0] = '{en: 1'b0, part: 3'd5, base: 20'h12345, size: 8'd1, cons: '0, wmark: '0};
+    rec_cfg[1] = '{en: 1'b0, part: 3'd6, base: 20'h23456, size: 8'd1, cons: '0, wmark: '0};
+    for (int r = 0; r < RINGS; r++) begin
+      ring_cfg[r] = '{
+          en: 1'b0,
+          policy: POLICY_BACKPRESSURE,
+          port: 1'b0,
+          channel_map: '0,
+          base: '0,
+          size: 8'd1,
+          cons: '0,
+          wmark: '0
+      };
+      m_rsv[r] = '0;
+      m_vis[r] = '0;
+      m_gen[r] = 0;
+      m_epoch[r] = 1'b0;
+      m_loss[r] = 0;
+      m_snap[r] = 0;
+      m_cons[r] = '0;
+      m_open[r] = 0;
+      m_en_prev[r] = 1'b0;
+      cons_prev[r] = '0;
+      open_prev[r] = 0;
+      last_cons_move[r] = 0;
+      inflight_miss[r] = 0;
+    end
+    for (int p = 0; p < PORTS; p++) begin
+      m_rec_rsv[p] = '0;
+      m_rec_vis[p] = '0;
+      m_rec_cons[p] = '0;
+      m_rec_gen[p] = 0;
+      m_rec_en_prev[p] = 1'b0;
+      m_bursts[p].delete();
+      offers[p].delete();
+      wait_count[p] = 0;
+      valid_age[p] = 0;
+      grantable_prev[p] = 1'b0;
+      last_grant[p] = -1;
+      gap_check[p] = 1'b0;
+    end
+    m_pending_prev = 1'b0;
+    for (int w = 0; w < WINDOWS; w++) begin
+      m_win_cnt[w] = 0;
+    end
+    m_errs.delete();
+    repeat (5) @(negedge clk);
+    rst_n <= 1'b1;
+    @(negedge clk);
+    default_windows();
+    enable_rec(0);
+    enable_rec(1);
+    @(negedge clk);
+  endtask
+
+  task automatic knobs(int p, int req, int store, int retire_pct, int cons, int step, int rec_cons);
+    req_rate[p]      = req;
+    store_rate[p]    = store;
+    retire_rate[p]   = retire_pct;
+    cons_rate[p]     = cons;
+    cons_step[p]     = step;
+    rec_cons_rate[p] = rec_cons;
+  endtask
+
+  task automatic start_gap_check(int p);
+    last_grant[p] = -1;
+    gap_grants[p] = 0;
+    gap_check[p]  = 1'b1;
+  endtask
+
+  task automatic stop_gap_check(int p, int expected, string what);
+    gap_check[p] = 1'b0;
+    if (gap_grants[p] < expected) begin
+      fail($sformatf(
+           "%s: port %0d had %0d back-to-back grants, at least %0d expected",
+           what,
+           p,
+           gap_grants[p],
+           expected
+           ));
+    end
+  endtask
+
+  // Wait for every open burst of both ports to retire
+  task automatic drain();
+    traffic_on = 1'b0;
+    while (space_valid != '0 || m_bursts[0].size() != 0 || m_bursts[1].size() != 0) begin
+      @(negedge clk);
+    end
+    for (int p = 0; p < PORTS; p++) begin
+      offers[p].delete();
+      offer_period[p] = 0;
+    end
+    repeat (4) @(negedge clk);
+  endtask
+
+  // Wait until port p presents a request the model holds
+  task automatic wait_held(int p, int limit, string what);
+    int start;
+    start = cycle;
+    while (!(space_valid[p] && !can_grant(
+        p
+    ))) begin
+      @(negedge clk);
+      if (cycle - start > limit) begin
+        fail($sformatf("%s: port %0d never held", what, p));
+        return;
+      end
+    end
+  endtask
+
+  // ==========================================================================
+  // Scenarios
+  // ==========================================================================
+
+  // Back-to-back decisions on one port, then on both, then 64-byte bursts
+  // offered every second cycle on both ports in and out of phase
+  task automatic run_rate();
+    int start_grants;
+    int start_cycle;
+    set_ring(0, 1'b1, 2'd1, 8'h0F, 8'd1, 0);
+    set_ring(1, 1'b1, 2'd1, 8'h0F, 8'd1, 1);
+    set_ring(2, 1'b1, 2'd2, 8'h30, 8'd1, 0);
+    set_ring(3, 1'b1, 2'd2, 8'h30, 8'd1, 1);
+    for (int p = 0; p < PORTS; p++) begin
+      chan_mask[p]   = 8'h7F;
+      fixed_lines[p] = 1;
+    end
+    traffic_on = 1'b1;
+
+    // One port alone, each in turn
+    for (int p = 0; p < PORTS; p++) begin
+      knobs(p, 100, 80, 100, 90, 64, 100);
+      knobs(1 - p, 0, 80, 100, 90, 64, 100);
+      repeat (50) @(negedge clk);
+      start_gap_check(p);
+      repeat (2000) @(negedge clk);
+      stop_gap_check(p, 990, $sformatf("port %0d alone", p));
+      drain();
+      traffic_on = 1'b1;
+    end
+
+    // Both ports back to back: one grant every cycle, ports alternating
+    knobs(0, 100, 80, 100, 90, 64, 100);
+    knobs(1, 100, 80, 100, 90, 64, 100);
+    repeat (50) @(negedge clk);
+    start_gap_check(0);
+    start_gap_check(1);
+    start_grants = n_grant[0] + n_grant[1];
+    start_cycle  = cycle;
+    repeat (4000) @(negedge clk);
+    n_back_to_back = n_grant[0] + n_grant[1] - start_grants;
+    if (n_back_to_back < cycle - start_cycle - 2) begin
+      fail($sformatf("both ports: %0d grants in %0d cycles", n_back_to_back, cycle - start_cycle));
+    end
+    stop_gap_check(0, 1990, "both ports");
+    stop_gap_check(1, 1990, "both ports");
+    drain();
+
+    // 64-byte bursts every second cycle on both ports, in phase and out
+    for (int phase = 0; phase < 2; phase++) begin
+      max_offer_wait = 0;
+      for (int p = 0; p < PORTS; p++) begin
+        knobs(p, 0, 90, 70, 90, 64, 100);
+        offer_period[p] = 2;
+        offer_phase[p]  = (p == 1) ? phase : 0;
+      end
+      traffic_on = 1'b1;
+      repeat (4000) @(negedge clk);
+      for (int p = 0; p < PORTS; p++) begin
+        if (offers[p].size() > 2) begin
+          fail($sformatf("phase %0d: port %0d has %0d offers waiting", phase, p, offers[p].size()));
+        end
+      end
+      drain();
+      $display("64-byte bursts, phase %0d: longest wait from offer to grant %0d cycles", phase,
+               max_offer_wait);
+      if (max_offer_wait > WAIT_LIMIT) begin
+        fail($sformatf("phase %0d: an offer waited %0d cycles for its grant", phase, max_offer_wait
+             ));
+      end
+    end
+    for (int p = 0; p < PORTS; p++) begin
+      fixed_lines[p] = 0;
+    end
+  endtask
+
+  // Port h's decision held in turn by a full backpressure ring, by consumer
+  // moves that make its full-ring decision again, by its full record ring,
+  // by a commit of its ring's window and by its disabled record ring, while
+  // port f presents back to back and must keep a grant every second cycle
+  task automatic run_held(int h);
+    int f;
+    int start;
+    hly_win_table_t table_value;
+    f = 1 - h;
+    set_ring(0, 1'b1, 2'd0, 8'h01, 8'd1, h);
+    set_ring(1, 1'b1, 2'd1, 8'hFF, 8'd1, f);
+    set_ring(2, 1'b1, 2'd1, 8'hFE, 8'd1, h);
+    chan_mask[h]   = 8'h01;
+    chan_mask[f]   = 8'hFF;
+    fixed_lines[h] = 64;
+    fixed_lines[f] = 1;
+    knobs(h, 100, 100, 100, 0, 64, 100);
+    knobs(f, 100, 90, 100, 90, 64, 100);
+    traffic_on = 1'b1;
+
+    // Backpressure ring full, its consumer stopped
+    wait_held(h, 4000, "backpressure");
+    start = n_held[h];
+    start_gap_check(f);
+    repeat (3000) @(negedge clk);
+    stop_gap_check(f, 1490, "backpressure");
+    if (n_held[h] - start < 2900) begin
+      fail($sformatf("backpressure: port %0d held %0d cycles", h, n_held[h] - start));
+    end
+
+    // Consumer moves of one line that make the full-ring decision again
+    knobs(h, 100, 100, 100, 40, 1, 100);
+    start = n_grant[h];
+    start_gap_check(f);
+    repeat (6000) @(negedge clk);
+    stop_gap_check(f, 2990, "remade decisions");
+    if (n_grant[h] - start == 0) begin
+      fail("remade decisions: the held port was never granted");
+    end
+
+    // Record ring full on the held port, its ring never short of space
+    knobs(h, 100, 100, 100, 90, 64, 0);
+    chan_mask[h] = 8'hFE;
+    fixed_lines[h] = 1;
+    start = cycle;
+    while (!(space_valid[h] && rec_full(
+        h
+    ))) begin
+      @(negedge clk);
+      if (cycle - start > 40000) begin
+        fail("record ring full: never filled");
+        break;
+      end
+    end
+    start = n_held[h];
+    start_gap_check(f);
+    repeat (3000) @(negedge clk);
+    stop_gap_check(f, 1490, "record ring full");
+    if (n_held[h] - start < 2900) begin
+      fail($sformatf("record ring full: port %0d held %0d cycles", h, n_held[h] - start));
+    end
+    knobs(h, 100, 100, 100, 90, 64, 100);
+    repeat (2000) @(negedge clk);
+
+    // Commit of the held port's ring window, kept pending by a few of its
+    // bursts that do not retire
+    retire_rate[h] = 0;
+    repeat (20) @(negedge clk);
+    table_value = win_active;
+    table_value[2].remap = table_value[2].remap + mb_t'(256);
+    table_value[2].iso = !table_value[2].iso;
+    win_shadow = table_value;
+    @(negedge clk);
+    commit = 1'b1;
+    @(negedge clk);
+    commit = 1'b0;
+    wait_held(h, 400, "commit");
+    start = n_held[h];
+    start_gap_check(f);
+    repeat (3000) @(negedge clk);
+    stop_gap_check(f, 1490, "commit");
+    if (!commit_pending || n_held[h] - start < 2900) begin
+      fail($sformatf(
+           "commit: pending %0b, port %0d held %0d cycles", commit_pending, h, n_held[h] - start));
+    end
+    knobs(h, 100, 100, 100, 90, 64, 100);
+    while (commit_pending) @(negedge clk);
+    repeat (500) @(negedge clk);
+
+    // Record ring of the held port disabled, then enabled again
+    rec_cfg[h].en = 1'b0;
+    repeat (4) @(negedge clk);
+    start = n_held[h];
+    start_gap_check(f);
+    repeat (2000) @(negedge clk);
+    stop_gap_check(f, 990, "record ring disabled");
+    if (n_held[h] - start < 1900) begin
+      fail($sformatf("record ring disabled: port %0d held %0d cycles", h, n_held[h] - start));
+    end
+    enable_rec(h);
+    start = n_grant[h];
+    repeat (500) @(negedge clk);
+    if (n_grant[h] - start < 100) begin
+      fail($sformatf("record ring enabled: port %0d granted %0d times", h, n_grant[h] - start));
+    end
+
+    drain();
+    default_windows();
+    all_rings_off();
+    for (int p = 0; p < PORTS; p++) begin
+      fixed_lines[p] = 0;
+      chan_mask[p]   = 8'hFF;
+    end
+  endtask
+
+  // Rings shared out between the ports with overlapping channel maps, and
+  // rings handed from one port to the other under traffic once their
+  // bursts in flight have retired
+  task automatic run_owner();
+    for (int r = 0; r < RINGS; r++) begin
+      set_ring(r, 1'b1, 2'($urandom_range(2)), 8'($urandom() | 8'h01 << (r % 8)), 8'd1, r % 2);
+    end
+    for (int p = 0; p < PORTS; p++) begin
+      chan_mask[p] = 8'hFF;
+      knobs(p, 90, 90, 60, 60, 64, 80);
+    end
+    traffic_on = 1'b1;
+    for (int step = 0; step < 120; step++) begin
+      int r;
+      int start;
+      repeat ($urandom_range(300, 20)) @(negedge clk);
+      r = $urandom_range(RINGS - 1);
+      ring_cfg[r].en = 1'b0;
+
+      // Slow retirement now and then, so the hand-over waits for it
+      if (step % 3 == 0) begin
+        for (int p = 0; p < PORTS; p++) begin
+          retire_rate[p] = 5;
+        end
+        repeat ($urandom_range(40, 5)) @(negedge clk);
+        for (int p = 0; p < PORTS; p++) begin
+          retire_rate[p] = 60;
+        end
+      end
+      start = cycle;
+      while (m_open[r] != 0) begin
+        @(negedge clk);
+        if (cycle - start > 20000) begin
+          fail($sformatf("ring %0d: bursts never retired", r));
+          break;
+        end
+      end
+      repeat (3) @(negedge clk);
+      if (ring_inflight[r]) begin
+        fail($sformatf("ring %0d: INFLIGHT still set with no burst open", r));
+      end
+      ring_cfg[r].port = !ring_cfg[r].port;
+      ring_cfg[r].channel_map = 8'($urandom());
+      n_port_moves++;
+      @(negedge clk);
+      enable_ring(r);
+    end
+    drain();
+  endtask
+
+  // Everything at once on both ports
+  task automatic run_random();
+    for (int r = 0; r < RINGS; r++) begin
+      set_ring(r, 1'($urandom_range(1)), 2'($urandom()), 8'($urandom()), 8'($urandom_range(2, 1)),
+               $urandom_range(1));
+    end
+    for (int p = 0; p < PORTS; p++) begin
+      chan_mask[p] = 8'hFF;
+    end
+    traffic_on = 1'b1;
+    for (int step = 0; step < 80; step++) begin
+      for (int p = 0; p < PORTS; p++) begin
+        knobs(p, $urandom_range(100, 20), $urandom_range(100, 50), $urandom_range(90, 10),
+              ($urandom_range(1) == 0) ? 0 : $urandom_range(90, 5), $urandom_range(128, 1),
+              $urandom_range(90, 20));
+      end
+      repeat ($urandom_range(1500, 200)) @(negedge clk);
+      case ($urandom_range(
+          5
+      ))
+        0: begin
+          int r;
+          r = $urandom_range(RINGS - 1);
+          if (ring_cfg[r].en) begin
+            ring_cfg[r].en = 1'b0;
+          end else begin
+            enable_ring(r);
+          end
+        end
+        1: begin
+          hly_win_table_t table_value;
+          int w;
+          table_value = win_active;
+          w = $urandom_range(RINGS - 1);
+          table_value[w].remap = mb_t'($urandom());
+          table_value[w].iso = !table_value[w].iso;
+
+          // Now and then a ring leaves its window, or comes back to it
+          if ($urandom_range(2) == 0) begin
+            table_value[w].cacheable = !table_value[w].cacheable;
+          end
+          commit_table(table_value);
+        end
+        2: begin
+          int p;
+          p = $urandom_range(1);
+          rec_cfg[p].en = 1'b0;
+          repeat ($urandom_range(30, 2)) @(negedge clk);
+          enable_rec(p);
+        end
+        3: begin
+          // Hand a disabled ring with nothing in flight to the other port
+          for (int r = 0; r < RINGS; r++) begin
+            if (!ring_cfg[r].en && m_open[r] == 0) begin
+              ring_cfg[r].port = !ring_cfg[r].port;
+              n_port_moves++;
+              @(negedge clk);
+              enable_ring(r);
+              break;
+            end
+          end
+        end
+        default: ;
+      endcase
+    end
+
+    // Consumers stop at the end, so every enabled ring fills whatever the walk did
+    for (int p = 0; p < PORTS; p++) begin
+      knobs(p, 100, 100, 90, 0, 1, 90);
+    end
+    repeat (30000) @(negedge clk);
+    for (int p = 0; p < PORTS; p++) begin
+      knobs(p, 50, 100, 90, 90, 128, 90);
+    end
+    repeat (2000) @(negedge clk);
+    drain();
+  endtask
+
+  // ==========================================================================
+  // Main
+  // ==========================================================================
+
+  initial begin
+    errors = 0;
+    n_record_only = 0;
+    n_no_ring = 0;
+    n_no_win = 0;
+    n_full = 0;
+    n_overwrite = 0;
+    n_stale_retire = 0;
+    n_swaps = 0;
+    n_dual_retire = 0;
+    n_back_to_back = 0;
+    n_port_moves = 0;
+    n_inflight_seen = 0;
+    max_offer_wait = 0;
+    for (int p = 0; p < PORTS; p++) begin
+      n_grant[p] = 0;
+      n_stored[p] = 0;
+      n_held[p] = 0;
+      chan_mask[p] = 8'hFF;
+      fixed_lines[p] = 0;
+      offer_period[p] = 0;
+      offer_phase[p] = 0;
+      gap_grants[p] = 0;
+      knobs(p, 0, 0, 50, 0, 1, 0);
+    end
+    if (!$value$plusargs("TEST=%s", test_name)) begin
+      test_name = "random";
+    end
+    reset_dut();
+    case (test_name)
+      "rate":  run_rate();
+      "held": begin
+        run_held(0);
+        run_held(1);
+      end
+      "owner": run_owner();
+      default: run_random();
+    endcase
+    repeat (10) @(negedge clk);
+    if (m_errs.size() != 0) begin
+      fail($sformatf("%0d no-window errors never logged", m_errs.size()));
+    end
+
+    $display("grants %0d and %0d, stored %0d and %0d", n_grant[0], n_grant[1], n_stored[0],
+             n_stored[1]);
+    $display("record only %0d, no ring %0d, no window %0d, full %0d, overwrite %0d", n_record_only,
+             n_no_ring, n_no_win, n_full, n_overwrite);
+    $display(
+        "held cycles %0d and %0d; stale retirements %0d, swaps %0d, both ports retiring %0d cycles",
+        n_held[0], n_held[1], n_stale_retire, n_swaps, n_dual_retire);
+    $display("rings handed over %0d", n_port_moves);
+
+    // Each scenario must reach the cases it is for
+    if (n_dual_retire == 0) begin
+      fail("no cycle retired bursts of both ports");
+    end
+    if (n_inflight_seen == 0) begin
+      fail("INFLIGHT never set");
+    end
+    case (test_name)
+      "rate": begin
+        if (n_stored[0] == 0 || n_stored[1] == 0 || n_no_ring == 0) begin
+          fail("rate: a port stored nothing, or no no-ring grant");
+        end
+      end
+      "held": begin
+        if (n_held[0] == 0 || n_held[1] == 0 || n_swaps < 2) begin
+          fail("held: a port was never held, or no commit completed");
+        end
+      end
+      "owner": begin
+        if (n_port_moves < 100) fail("owner: too few rings handed over");
+      end
+      default: begin
+        if (n_stored[0] == 0 || n_stored[1] == 0 || n_overwrite + n_full + n_held[0] == 0 ||
+            n_port_moves == 0 || n_swaps == 0 || n_no_win == 0) begin
+          fail(
+              "random: nothing stored on a port, no ring filled, no ring handed over or no window fault");
+        end
+      end
+    endcase
+    if (n_grant[0] < 1000 || n_grant[1] < 1000) begin
+      fail($sformatf("only %0d and %0d grants", n_grant[0], n_grant[1]));
+    end
+
+    if (errors == 0) begin
+      $display("TEST PASSED");
+    end else begin
+      $display("TEST FAILED: %0d errors", errors);
+      $fatal(1);
+    end
+    $finish;
+  end
+
+  initial begin
+    #(10 * WATCHDOG);
+    $display("TEST FAILED: watchdog");
+    $fatal(1);
+  end
+
+endmodule

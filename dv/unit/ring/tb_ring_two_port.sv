@@ -1449,8 +1449,7 @@ module tb_ring_two_port;
       default: begin
         if (n_stored[0] == 0 || n_stored[1] == 0 || n_overwrite + n_full + n_held[0] == 0 ||
             n_port_moves == 0 || n_swaps == 0 || n_no_win == 0) begin
-          fail(
-              "random: nothing stored on a port, no ring filled, no ring handed over or no window fault");
+          fail("random: a port stored nothing, or a ring never filled, moved or left its window");
         end
       end
     endcase

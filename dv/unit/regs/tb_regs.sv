@@ -8,12 +8,13 @@ module tb_regs;
   import hly_regs_pkg::*;
 
   localparam int unsigned N_ERR = 4;
+  localparam int unsigned PORTS = STASH_PORTS;
   localparam int unsigned WATCHDOG = 200000;
 
   // Expected map values, typed in from the specification
   localparam logic [31:0] EXP_ID = 32'h484C_5901;
   localparam logic [31:0] EXP_CONFIG = 32'h0000_1063;
-  localparam logic [31:0] EXP_INT_BITS = 32'h000F_0FFF;
+  localparam logic [31:0] EXP_INT_BITS = 32'h001F_0FFF;
   localparam logic [31:0] EXP_WIN_CTRL_BITS = 32'h0000_1FFF;
   localparam int unsigned SRC_REGS = 5;
   localparam int unsigned CAUSE_CONS_REFUSED = 10;
@@ -22,6 +23,7 @@ module tb_regs;
   logic                                                     clk;
   logic                                                     rst_n;
   int                                                       errors;
+  string                                                    test_name;
 
   logic                                                     psel;
   logic                                                     penable;
@@ -47,8 +49,9 @@ module tb_regs;
   logic            [   RINGS-1:0]                           ring_cons_set;
   hly_ring_ptr_t   [   RINGS-1:0]                           ring_cons;
   logic            [   RINGS-1:0][COUNT_W-1:0]              ring_loss;
-  hly_rec_cfg_t                                             rec;
-  hly_ring_ptr_t                                            rec_prod;
+  logic            [   RINGS-1:0]                           ring_inflight;
+  hly_rec_cfg_t    [   PORTS-1:0]                           rec;
+  hly_ring_ptr_t   [   PORTS-1:0]                           rec_prod;
   hly_chan_cfg_t   [CHANNELS-1:0]                           chan;
   logic            [CHANNELS-1:0][  SEQ_W-1:0]              ch_expect;
   logic            [CHANNELS-1:0][CLASSES-1:0][COUNT_W-1:0] ch_class;
@@ -110,6 +113,7 @@ module tb_regs;
       .i_ring_cons_set (ring_cons_set),
       .i_ring_cons     (ring_cons),
       .i_ring_loss     (ring_loss),
+      .i_ring_inflight (ring_inflight),
       .o_rec           (rec),
       .i_rec_prod      (rec_prod),
       .o_chan          (chan),
@@ -301,9 +305,11 @@ module tb_regs;
       rd(16'h410 + 16'(32 * r), 32'd0);
       rd(16'h414 + 16'(32 * r), 32'd0);
     end
-    rd(16'h500, 32'd0);
-    rd(16'h508, 32'd1);
-    rd(16'h510, 32'd0);
+    for (int p = 0; p < PORTS; p++) begin
+      rd(16'h500 + 16'(32 * p), 32'd0);
+      rd(16'h508 + 16'(32 * p), 32'd1);
+      rd(16'h510 + 16'(32 * p), 32'd0);
+    end
     for (int ch = 0; ch < CHANNELS; ch++) begin
       rd(16'h600 + 16'(16 * ch), 32'd0);
       rd(16'h604 + 16'(16 * ch), 32'd0);
@@ -327,9 +333,11 @@ module tb_regs;
         16'h300,
         16'h3FC,
         16'h518,
+        16'h538,
+        16'h540,
         16'h5FC,
         16'h60C,
-        16'h680,
+        16'h6FC,
         16'h71C,
         16'h7FC,
         16'h804,
@@ -342,7 +350,10 @@ module tb_regs;
         16'hC10,
         16'hC3C,
         16'hDDC,
-        16'hE00,
+        16'hE28,
+        16'hE3C,
+        16'hFE8,
+        16'hFFC,
         16'h1000,
         16'hFFFC
     };
@@ -368,6 +379,7 @@ module tb_regs;
         16'h418,
         16'h41C,
         16'h50C,
+        16'h52C,
         16'h608,
         16'h714,
         16'h718,
@@ -375,6 +387,8 @@ module tb_regs;
         16'h9F4,
         16'hA00,
         16'hBE4,
+        16'hE00,
+        16'hFE4,
         16'hC00,
         16'hDCC
     };
@@ -711,7 +725,7 @@ module tb_regs;
     rd(16'h500, 32'h0000_00A1);
     wr(16'h504, 32'h0000_0301, 1'b1);
     wr(16'h500, 32'h0000_0081, 1'b1);
-    rec_prod = '{wrap: 1'b0, off: 24'd4};
+    rec_prod[0] = '{wrap: 1'b0, off: 24'd4};
     idle(1);
     rd(16'h50C, 32'd4);
     wr(16'h510, 32'd5, 1'b1);
@@ -720,7 +734,7 @@ module tb_regs;
     idle(4);
     rd(16'h020, 32'(1) << INT_REC_WMARK | 32'(1) << CAUSE_CONS_REFUSED);
     wr(16'h500, 32'h0000_00A0);
-    rec_prod = '0;
+    rec_prod[0] = '0;
     wr(16'h514, 32'd0);
     idle(4);
     wr(16'h020, 32'hFFFF_FFFF);
@@ -895,6 +909,12 @@ module tb_regs;
     wr(16'h020, 32'(1) << INT_MAINT_DONE);
   endtask
 
+  // Class counters of channels 8 to 15 lie in a block of their own
+  function automatic logic [15:0] class_addr(int ch, int k);
+    return (ch < PORT_CHANNELS) ? 16'hA00 + 16'(64 * ch + 8 * k)
+        : 16'hE00 + 16'(64 * (ch - PORT_CHANNELS) + 8 * k);
+  endfunction
+
   task automatic test_counters();
     int prior;
     for (int p = 0; p < PARTS; p++) begin
@@ -926,8 +946,8 @@ module tb_regs;
     end
     for (int ch = 0; ch < CHANNELS; ch++) begin
       for (int k = 0; k < CLASSES; k++) begin
-        rd(16'hA00 + 16'(64 * ch + 8 * k), ch_class[ch][k][31:0]);
-        rd(16'hA04 + 16'(64 * ch + 8 * k), ch_class[ch][k][63:32]);
+        rd(class_addr(ch, k), ch_class[ch][k][31:0]);
+        rd(class_addr(ch, k) + 16'h4, ch_class[ch][k][63:32]);
       end
     end
     for (int r = 0; r < RINGS; r++) begin
@@ -1019,15 +1039,17 @@ module tb_regs;
       mask[16'h10C+16'(16*w)] = 32'h000F_FFFF;
     end
     for (int r = 0; r < RINGS; r++) begin
-      mask[16'h400+16'(32*r)] = 32'h0000_FF07;
+      mask[16'h400+16'(32*r)] = 32'h0000_FF0F;
       mask[16'h404+16'(32*r)] = 32'h000F_FFFF;
       mask[16'h408+16'(32*r)] = 32'h0000_00FF;
       mask[16'h414+16'(32*r)] = 32'h00FF_FFFF;
     end
-    mask[16'h500] = 32'h0000_00E1;
-    mask[16'h504] = 32'h000F_FFFF;
-    mask[16'h508] = 32'h0000_00FF;
-    mask[16'h514] = 32'h00FF_FFFF;
+    for (int p = 0; p < PORTS; p++) begin
+      mask[16'h500+16'(32*p)] = 32'h0000_00E1;
+      mask[16'h504+16'(32*p)] = 32'h000F_FFFF;
+      mask[16'h508+16'(32*p)] = 32'h0000_00FF;
+      mask[16'h514+16'(32*p)] = 32'h00FF_FFFF;
+    end
     for (int ch = 0; ch < CHANNELS; ch++) begin
       mask[16'h600+16'(16*ch)] = 32'h0000_0001;
       mask[16'h604+16'(16*ch)] = 32'hFFFF_FFFF;
@@ -1074,7 +1096,7 @@ module tb_regs;
       if (addr[15:5] == 11'h006 && bw_refused(merged)) begin
         expect_err = 1'b1;
       end
-      if (addr[15:8] == 8'h05 && model[16'h500][0] && addr[4:0] != 5'h14
+      if (addr[15:8] == 8'h05 && model[{addr[15:5], 5'h00}][0] && addr[4:0] != 5'h14
           && !(addr[4:0] == 5'h00 && merged == (model[addr] & ~32'd1))) begin
         expect_err = 1'b1;
       end
@@ -1097,8 +1119,319 @@ module tb_regs;
     for (int r = 0; r < RINGS; r++) begin
       wr(16'h400 + 16'(32 * r), model[16'h400+16'(32*r)] & ~32'd1);
     end
-    wr(16'h500, model[16'h500] & ~32'd1);
+    for (int p = 0; p < PORTS; p++) begin
+      wr(16'h500 + 16'(32 * p), model[16'h500+16'(32*p)] & ~32'd1);
+    end
     wr(16'h024, 32'd0);
+    wr(16'h020, 32'hFFFF_FFFF);
+  endtask
+
+  // ==========================================================================
+  // Sections of the second stash port
+  // ==========================================================================
+
+  function automatic logic [15:0] rec_addr(int p, int word);
+    return 16'h500 + 16'(32 * p + 4 * word);
+  endfunction
+
+  function automatic hly_err_t stash_err(int src);
+    return '{cause: ERR_STASH_PROTO, src: 4'(src), addr: '0};
+  endfunction
+
+  // Each port's record-ring registers, their write rules, REC_CONS refusals
+  // and the watermark cause of each port
+  task automatic test_record_rings();
+    logic [31:0] entry;
+    entry = 32'h8000_0000 | 32'(SRC_REGS) << 8 | 32'(CAUSE_CONS_REFUSED);
+
+    // Reset values
+    for (int p = 0; p < PORTS; p++) begin
+      rd(rec_addr(p, 0), 32'd0);
+      rd(rec_addr(p, 1), 32'd0);
+      rd(rec_addr(p, 2), 32'd1);
+      rd(rec_addr(p, 3), 32'd0);
+      rd(rec_addr(p, 4), 32'd0);
+      rd(rec_addr(p, 5), 32'd0);
+    end
+
+    // Settings of each port reach its own output only
+    wr(rec_addr(0, 5), 32'hFFFF_FFFF);
+    wr(rec_addr(1, 5), 32'hFFFF_FFFF);
+    wr(rec_addr(0, 1), 32'hFFF0_0111);
+    wr(rec_addr(0, 2), 32'h0000_0102);
+    wr(rec_addr(0, 0), 32'h0000_0041);
+    wr(rec_addr(1, 1), 32'h000A_B222);
+    wr(rec_addr(1, 2), 32'd3);
+    wr(rec_addr(1, 0), 32'h0000_00C0);
+    rd(rec_addr(0, 0), 32'h0000_0041);
+    rd(rec_addr(0, 1), 32'h0000_0111);
+    rd(rec_addr(0, 2), 32'h0000_0002);
+    rd(rec_addr(1, 0), 32'h0000_00C0);
+    rd(rec_addr(1, 1), 32'h000A_B222);
+    rd(rec_addr(1, 2), 32'h0000_0003);
+    check(rec[0].en && rec[0].part == 3'd2 && rec[0].base == 20'h00111 && rec[0].size == 8'd2,
+          "port 0 record ring outputs");
+    check(!rec[1].en && rec[1].part == 3'd6 && rec[1].base == 20'hAB222 && rec[1].size == 8'd3,
+          "port 1 record ring outputs");
+
+    // Port 0 enabled refuses its settings, port 1 disabled takes its own
+    wr(rec_addr(0, 1), 32'h0000_0999, 1'b1);
+    wr(rec_addr(0, 2), 32'd5, 1'b1);
+    wr(rec_addr(0, 0), 32'h0000_0061, 1'b1);
+    wr(rec_addr(1, 1), 32'h0000_0333);
+    wr(rec_addr(1, 2), 32'd1);
+    rd(rec_addr(0, 1), 32'h0000_0111);
+    rd(rec_addr(0, 2), 32'h0000_0002);
+    rd(rec_addr(1, 1), 32'h0000_0333);
+    wr(rec_addr(1, 0), 32'h0000_00C1);
+    wr(rec_addr(1, 1), 32'h0000_0444, 1'b1);
+    wr(rec_addr(1, 0), 32'h0000_00A1, 1'b1);
+    rd(rec_addr(1, 0), 32'h0000_00C1);
+    idle(1);
+    check(rec[0].en && rec[1].en && rec[1].base == 20'h00333 && rec[1].size == 8'd1,
+          "both record rings enabled");
+
+    // REC_CONS of each port is checked against that port's REC_PROD
+    rec_prod[0] = '{wrap: 1'b0, off: 24'd20};
+    rec_prod[1] = '{wrap: 1'b0, off: 24'd40};
+    idle(1);
+    rd(rec_addr(0, 3), 32'd20);
+    rd(rec_addr(1, 3), 32'd40);
+    wr(16'h03C, 32'd0);
+    wr(rec_addr(0, 4), 32'd30, 1'b1);
+    wr(rec_addr(1, 4), 32'd30);
+    wr(rec_addr(1, 4), 32'd41, 1'b1);
+    wr(rec_addr(1, 4), 32'd10, 1'b1);
+    wr(rec_addr(0, 4), 32'd15);
+    rd(rec_addr(0, 4), 32'd15);
+    rd(rec_addr(1, 4), 32'd30);
+    check(rec[0].cons.off == 24'd15 && rec[1].cons.off == 24'd30, "record consumer outputs");
+    rd(16'h03C, 32'h8000_0003);
+    rd(16'h030, entry);
+    rd(16'h034, 32'(rec_addr(0, 4)));
+    wr(16'h03C, 32'd0);
+    wr(rec_addr(1, 4), 32'd50, 1'b1);
+    rd(16'h030, entry);
+    rd(16'h034, 32'(rec_addr(1, 4)));
+    wr(16'h03C, 32'd0);
+    wr(16'h020, 32'hFFFF_FFFF);
+
+    // Watermark causes: port 1 alone, then port 0 alone
+    wr(16'h024, 32'(3) << INT_REC_WMARK);
+    wr(rec_addr(1, 5), 32'd10);
+    idle(4);
+    rd(16'h020, 32'(1) << INT_REC_WMARK1);
+    check(irq, "irq follows REC_WMARK1");
+    wr(16'h020, 32'(1) << INT_REC_WMARK1);
+    idle(2);
+    rd(16'h020, 32'(1) << INT_REC_WMARK1);
+    rec_prod[1] = '{wrap: 1'b0, off: 24'd35};
+    idle(2);
+    wr(16'h020, 32'hFFFF_FFFF);
+    idle(4);
+    rd(16'h020, 32'd0);
+    check(!irq, "irq drops with port 1 below its watermark");
+    wr(rec_addr(0, 5), 32'd5);
+    idle(4);
+    rd(16'h020, 32'(1) << INT_REC_WMARK);
+    wr(rec_addr(0, 5), 32'd6);
+    idle(2);
+    wr(16'h020, 32'hFFFF_FFFF);
+    idle(4);
+    rd(16'h020, 32'd0);
+
+    // A disabled record ring sets no cause whatever its fill
+    wr(rec_addr(1, 0), 32'h0000_00C0);
+    wr(rec_addr(1, 5), 32'd0);
+    idle(4);
+    rd(16'h020, 32'd0);
+
+    // Enabling port 1 zeroes its consumer pointer, not port 0's
+    wr(rec_addr(1, 5), 32'hFF_FFFF);
+    rec_prod[1] = '0;
+    wr(rec_addr(1, 0), 32'h0000_00C1);
+    rd(rec_addr(1, 4), 32'd0);
+    rd(rec_addr(0, 4), 32'd15);
+
+    // Back to reset settings
+    wr(rec_addr(0, 0), 32'h0000_0040);
+    wr(rec_addr(1, 0), 32'h0000_00C0);
+    rec_prod = '0;
+    for (int p = 0; p < PORTS; p++) begin
+      wr(rec_addr(p, 0), 32'd0);
+      wr(rec_addr(p, 1), 32'd0);
+      wr(rec_addr(p, 2), 32'd1);
+      wr(rec_addr(p, 5), 32'd0);
+    end
+    wr(16'h024, 32'd0);
+    wr(16'h020, 32'hFFFF_FFFF);
+    rd(16'h020, 32'd0);
+    rd(16'h03C, 32'd0);
+  endtask
+
+  // Sixteen channel register sets and both class counter blocks
+  task automatic test_channels();
+    int          prior [CHANNELS];
+    logic [31:0] seq   [CHANNELS];
+
+    for (int ch = 0; ch < CHANNELS; ch++) begin
+      seq[ch] = rand32();
+      wr(16'h604 + 16'(16 * ch), seq[ch]);
+      wr(16'h600 + 16'(16 * ch), 32'(ch % 3 != 0));
+      ch_expect[ch] = rand32();
+    end
+    idle(1);
+    for (int ch = 0; ch < CHANNELS; ch++) begin
+      rd(16'h600 + 16'(16 * ch), 32'(ch % 3 != 0));
+      rd(16'h604 + 16'(16 * ch), seq[ch]);
+      rd(16'h608 + 16'(16 * ch), ch_expect[ch]);
+      check(chan[ch].en == (ch % 3 != 0) && chan[ch].start_seq == seq[ch],
+            $sformatf("channel %0d outputs", ch));
+    end
+
+    // A resync pulses its own channel only
+    for (int ch = 0; ch < CHANNELS; ch++) begin
+      prior[ch] = resync_pulses[ch];
+    end
+    wr(16'h600 + 16'(16 * 11), 32'h3);
+    wr(16'h600 + 16'(16 * 3), 32'h2);
+    idle(2);
+    for (int ch = 0; ch < CHANNELS; ch++) begin
+      check(resync_pulses[ch] == prior[ch] + int'(ch == 11 || ch == 3),
+            $sformatf("resync pulses of channel %0d", ch));
+    end
+    rd(16'h600 + 16'(16 * 11), 32'h1);
+    rd(16'h600 + 16'(16 * 3), 32'h0);
+    check(chan[11].en && !chan[3].en, "resync writes set EN from bit 0");
+
+    // Class counters of both ports, each at its own address
+    for (int ch = 0; ch < CHANNELS; ch++) begin
+      for (int k = 0; k < CLASSES; k++) begin
+        ch_class[ch][k] = {rand32(), rand32()};
+      end
+    end
+    wr(16'h800, 32'h1);
+    idle(2);
+    for (int ch = 0; ch < CHANNELS; ch++) begin
+      for (int k = 0; k < CLASSES; k++) begin
+        rd(class_addr(ch, k), ch_class[ch][k][31:0]);
+        rd(class_addr(ch, k) + 16'h4, ch_class[ch][k][63:32]);
+      end
+    end
+    rd(16'hE28, '0, 1'b1);
+    rd(16'hFE8, '0, 1'b1);
+    wr(16'hE08, 32'd0, 1'b1);
+
+    for (int ch = 0; ch < CHANNELS; ch++) begin
+      wr(16'h600 + 16'(16 * ch), 32'd0);
+      wr(16'h604 + 16'(16 * ch), 32'd0);
+    end
+  endtask
+
+  // RING_CTRL.PORT, INFLIGHT, the refusal of a port change while bursts are
+  // in flight, and stash port 1's error source
+  task automatic test_ring_port();
+    logic [15:0] ctrl;
+    hly_err_t    entries[N_ERR];
+    ctrl = 16'h400 + 16'(32 * 5);
+    ring_inflight = '0;
+
+    // PORT is taken while disabled and reaches the output
+    wr(ctrl, 32'h0000_F00A);
+    rd(ctrl, 32'h0000_F00A);
+    check(ring[5].port && ring[5].policy == POLICY_OVERWRITE && ring[5].channel_map == 8'hF0,
+          "ring port output");
+    wr(ctrl, 32'h0000_F002);
+    rd(ctrl, 32'h0000_F002);
+    check(!ring[5].port, "ring back on port 0");
+    wr(ctrl, 32'h0000_F00A);
+
+    // INFLIGHT reads the ring manager's flag, and writes to it are ignored
+    ring_inflight[5] = 1'b1;
+    idle(1);
+    rd(ctrl, 32'h0001_F00A);
+    rd(16'h400 + 16'(32 * 4), 32'h0000_0000);
+    wr(ctrl, 32'h0001_F00A);
+    ring_inflight[5] = 1'b0;
+    idle(1);
+    rd(ctrl, 32'h0000_F00A);
+    wr(ctrl, 32'h0001_F00A);
+    rd(ctrl, 32'h0000_F00A);
+
+    // Disabled with bursts in flight: a port change is refused, other
+    // fields are taken, also through strobes that keep PORT
+    ring_inflight[5] = 1'b1;
+    idle(1);
+    wr(16'h03C, 32'd0);
+    wr(ctrl, 32'h0000_F002, 1'b1);
+    wr(ctrl, 32'h0001_F002, 1'b1);
+    wr(ctrl, 32'h0000_0000, 1'b1, 4'b0001);
+    rd(ctrl, 32'h0001_F00A);
+    check(ring[5].port, "refused port change kept the port");
+    wr(ctrl, 32'h0000_F00C);
+    rd(ctrl, 32'h0001_F00C);
+    wr(ctrl, 32'h0000_0000, 1'b0, 4'b0010);
+    rd(ctrl, 32'h0001_000C);
+    wr(ctrl, 32'h0000_3C0C);
+    rd(ctrl, 32'h0001_3C0C);
+
+    // Enabled with bursts in flight: a port change is refused, and a write
+    // of the read value with EN cleared is taken
+    wr(ctrl, 32'h0000_3C0D);
+    rd(ctrl, 32'h0001_3C0D);
+    wr(ctrl, 32'h0000_3C05, 1'b1);
+    wr(ctrl, 32'h0001_3C0C);
+    rd(ctrl, 32'h0001_3C0C);
+    idle(1);
+    check(!ring[5].en && ring[5].port, "ring disabled on port 1");
+
+    // A refused write logs nothing
+    rd(16'h03C, 32'd0);
+    rd(16'h020, 32'd0);
+
+    // The change is taken once INFLIGHT reads 0
+    ring_inflight[5] = 1'b0;
+    idle(2);
+    wr(ctrl, 32'h0000_3C04);
+    rd(ctrl, 32'h0000_3C04);
+    idle(1);
+    check(!ring[5].port && ring[5].policy == POLICY_DROP_NEWEST,
+          "port change taken after the drain");
+
+    // Another ring's flag does not hold this ring
+    ring_inflight = 8'hFF & ~8'(1 << 5);
+    idle(1);
+    wr(ctrl, 32'h0000_3C0C);
+    rd(ctrl, 32'h0000_3C0C);
+    for (int r = 0; r < RINGS; r++) begin
+      if (r != 5) begin
+        rd(16'h400 + 16'(32 * r), 32'h0001_0000);
+      end
+    end
+    ring_inflight = '0;
+    wr(ctrl, 32'd0);
+    rd(ctrl, 32'd0);
+
+    // Stash port 1 logs with source 7, port 0 with source 4
+    for (int idx = 0; idx < N_ERR; idx++) begin
+      entries[idx] = '0;
+    end
+    entries[2] = stash_err(ERR_SRC_STASH1);
+    raise_errors(4'b0100, entries);
+    rd(16'h030, 32'h8000_0000 | 32'(ERR_SRC_STASH1) << 8 | 32'(ERR_STASH_PROTO));
+    rd(16'h034, 32'd0);
+    rd(16'h03C, 32'd1);
+    rd(16'h020, 32'(1) << ERR_STASH_PROTO);
+    wr(16'h03C, 32'd0);
+    entries[1] = stash_err(ERR_SRC_STASH);
+    entries[1].cause = ERR_STASH_NOWIN;
+    entries[1].addr = pa_t'(40'h12_3456_7840);
+    raise_errors(4'b0110, entries);
+    rd(16'h030, 32'h8000_0000 | 32'(ERR_SRC_STASH) << 8 | 32'(ERR_STASH_NOWIN));
+    rd(16'h034, 32'h3456_7840);
+    rd(16'h038, 32'h12);
+    rd(16'h03C, 32'h8000_0002);
+    wr(16'h03C, 32'd0);
     wr(16'h020, 32'hFFFF_FFFF);
   endtask
 
@@ -1128,6 +1461,7 @@ module tb_regs;
     ring_cons_set = '0;
     ring_cons     = '0;
     ring_loss     = '0;
+    ring_inflight = '0;
     rec_prod      = '0;
     ch_expect     = '0;
     ch_class      = '0;
@@ -1141,19 +1475,29 @@ module tb_regs;
     #1;
     rst_n = 1'b1;
 
-    test_reset_values();
-    test_unmapped();
-    test_read_only();
-    test_settings();
-    test_bandwidth();
-    test_windows_and_commit();
-    test_error_log();
-    test_rings();
-    test_cons_refusal_delay();
-    test_cons_move_race();
-    test_channels_and_maint();
-    test_counters();
-    test_random_access();
+    if (!$value$plusargs("TEST=%s", test_name)) begin
+      test_name = "unit";
+    end
+    case (test_name)
+      "record_rings": test_record_rings();
+      "channels": test_channels();
+      "ring_port": test_ring_port();
+      default: begin
+        test_reset_values();
+        test_unmapped();
+        test_read_only();
+        test_settings();
+        test_bandwidth();
+        test_windows_and_commit();
+        test_error_log();
+        test_rings();
+        test_cons_refusal_delay();
+        test_cons_move_race();
+        test_channels_and_maint();
+        test_counters();
+        test_random_access();
+      end
+    endcase
 
     if (errors == 0) begin
       $display("TEST PASSED");

@@ -1191,7 +1191,9 @@ int64_t hly_model_translate(int64_t addr) {
  * ============================================================================ */
 
 #define RINGS            8
-#define CHANNELS         8
+#define STASH_PORTS      2
+#define PORT_CHANNELS    8
+#define CHANNELS         (STASH_PORTS * PORT_CHANNELS)
 #define MB_LINES         16384u
 #define CRC_BEATS        64
 #define MAX_STASH_BEATS  65535
@@ -1202,6 +1204,14 @@ int64_t hly_model_translate(int64_t addr) {
 #define ERR_STASH_PROTO  11
 #define LOG_SRC_STASH    4
 #define LOG_SRC_REGS     5
+#define LOG_SRC_STASH1   7
+#define LOG_SOURCES      16
+#define RING_CTRL_MASK   0xFF0Fu
+#define RING_CTRL_PORT   0x8u
+#define REC_REGS         0x500u
+#define REC_STRIDE       0x20u
+#define CH_CLASS_LO      0xA00u
+#define CH_CLASS_HI      0xE00u
 #define PRED_UNKNOWN     (-2)
 
 enum { CLASS_GOOD, CLASS_GAP, CLASS_LATE, CLASS_DUP, CLASS_CORRUPT, CLASSES };
@@ -1263,6 +1273,7 @@ typedef struct {
   int cls;
   int reason;
   int ring;
+  int has_ring;
   int channel;
   uint32_t lost;
   uint32_t offset;
@@ -1276,9 +1287,9 @@ typedef struct {
   txn_t *txn;
 } burst_t;
 
+/* One stash port: its record ring, its bursts in burst order and the burst
+ * being received */
 typedef struct {
-  int on;
-  ring_t ring[RINGS];
   uint32_t rec_ctrl;
   uint32_t rec_base;
   uint32_t rec_size;
@@ -1288,22 +1299,27 @@ typedef struct {
   uint64_t rec_cons;
   int rec_first;
   int rec_gen;
-  chan_t ch[CHANNELS];
-
-  /* snapshot of the counters, and whether it was taken while quiet */
-  uint64_t loss_snap[RINGS];
-  uint64_t class_snap[CHANNELS][CLASSES];
-  int snap_exact;
 
   burst_t *bursts;
   int count;
   int cap;
   int retired;
 
-  /* burst being received */
   uint8_t data[CRC_BEATS][LINE_BYTES];
   int beats;
   int partial;
+} port_t;
+
+typedef struct {
+  int on;
+  ring_t ring[RINGS];
+  chan_t ch[CHANNELS];
+  port_t port[STASH_PORTS];
+
+  /* snapshot of the counters, and whether it was taken while quiet */
+  uint64_t loss_snap[RINGS];
+  uint64_t class_snap[CHANNELS][CLASSES];
+  int snap_exact;
 
   /* error log as the stash and its registers fill it */
   int log_valid;
@@ -1312,6 +1328,7 @@ typedef struct {
   uint32_t log_count;
   int log_over;
   uint32_t log_causes;
+  uint32_t log_causes_of[LOG_SOURCES];
   int64_t log_first_cycle;
   int log_first_refused;
 
@@ -1331,7 +1348,8 @@ static stash_state_t st;
  * cut lies between the bursts known retired when the write completed and
  * the first burst whose beats came `slack` cycles or more after it. The
  * episode is resolved by searching the cuts for one assignment under which
- * every record matches the record the block wrote, then replaying it. */
+ * every record matches the record the block wrote, then replaying it.
+ * Episodes follow stash port 0, and port 1 must stay idle through them. */
 
 typedef struct {
   uint32_t hdr[5];
@@ -1396,7 +1414,7 @@ static struct {
   int have_final;
   uint64_t final_loss[RINGS];
   uint32_t final_cons[RINGS];
-  uint32_t final_expect[CHANNELS];
+  uint32_t final_expect[PORT_CHANNELS];
 
   /* results of the last resolve */
   int64_t nodes;
@@ -1406,7 +1424,7 @@ static struct {
   int bursts_done;
 } race;
 
-static pend_t stash_rx;
+static pend_t stash_rx[STASH_PORTS];
 
 static pend_t *race_pend_slot(void) {
   if (race.npend == race.pend_cap) {
@@ -1448,21 +1466,27 @@ static race_ev_t *race_event(int stage, uint32_t addr, uint32_t value, int64_t c
 }
 
 static void state_restore(const stash_state_t *saved) {
-  burst_t *bursts = st.bursts;
-  int cap = st.cap;
+  burst_t *bursts[STASH_PORTS];
+  int cap[STASH_PORTS];
+  for (int q = 0; q < STASH_PORTS; q++) {
+    bursts[q] = st.port[q].bursts;
+    cap[q] = st.port[q].cap;
+  }
   st = *saved;
-  st.bursts = bursts;
-  st.cap = cap;
+  for (int q = 0; q < STASH_PORTS; q++) {
+    st.port[q].bursts = bursts[q];
+    st.port[q].cap = cap[q];
+  }
 }
 
 static void stash_forget(void) {
-  free(st.bursts);
+  for (int q = 0; q < STASH_PORTS; q++) free(st.port[q].bursts);
   memset(&st, 0, sizeof(st));
   for (int r = 0; r < RINGS; r++) {
     st.ring[r].size = 1;
     st.ring[r].held = 1;
   }
-  st.rec_size = 1;
+  for (int q = 0; q < STASH_PORTS; q++) st.port[q].rec_size = 1;
   st.snap_exact = 1;
   race.on = 0;
   race.npend = 0;
@@ -1471,7 +1495,15 @@ static void stash_forget(void) {
 
 static int stash_overwrite(int ring) { return ((st.ring[ring].ctrl >> 1) & 3) == 1; }
 
-static int stash_quiet(void) { return !race.on && st.retired == st.count; }
+static int stash_quiet(void) {
+  if (race.on) return 0;
+  for (int q = 0; q < STASH_PORTS; q++) {
+    if (st.port[q].retired != st.port[q].count) return 0;
+  }
+  return 1;
+}
+
+static int log_source(int port) { return port ? LOG_SRC_STASH1 : LOG_SRC_STASH; }
 
 static uint64_t ring_entries(uint32_t size) { return (uint64_t)(size & 0xFF) * MB_LINES; }
 
@@ -1507,6 +1539,7 @@ static void stash_log_at(int cause, int source, uint64_t addr, int64_t cycle) {
   }
   if (st.log_count < 0x7FFFFFFFu) st.log_count++;
   st.log_causes |= 1u << cause;
+  st.log_causes_of[source & (LOG_SOURCES - 1)] |= 1u << cause;
 }
 
 static void stash_log(int cause, int source, uint64_t addr) { stash_log_at(cause, source, addr, -1); }
@@ -1519,8 +1552,10 @@ void hly_model_errlog_add(int cause, int source, int64_t addr, int64_t cycle) {
   stash_log_at(cause, source, (uint64_t)addr & 0xFFFFFFFFFFull, cycle);
 }
 
-/* Causes logged since the log was cleared */
+/* Causes logged since the log was cleared, of every source or of one */
 int hly_model_stash_log_causes(void) { return (int)st.log_causes; }
+
+int hly_model_stash_log_causes_of(int source) { return (int)st.log_causes_of[source & (LOG_SOURCES - 1)]; }
 
 /* IEEE 802.3 CRC-32, reflected */
 static uint32_t crc32_update(uint32_t crc, const uint8_t *bytes, int count) {
@@ -1627,11 +1662,11 @@ static int ring_window(int r, win_t *win) {
   return w;
 }
 
-static txn_t *stash_txn(int64_t cycle) {
+static txn_t *stash_txn(int port, int64_t cycle) {
   txn_t *t = (txn_t *)xcalloc(1, sizeof(txn_t));
   t->handle = ++m.next_handle;
   t->write = 1;
-  t->port = 4;
+  t->port = LOG_SRC_STASH + port;
   t->t_start = cycle;
   t->t_end = T_OPEN;
   t->refs = 1;
@@ -1649,23 +1684,49 @@ static void stash_line(txn_t *t, uint64_t la, int seq, const uint8_t *bytes) {
   if (wr_err_block(la)) r->wild = ~0ull;
 }
 
+/* Lowest enabled ring of the port that maps the channel, or RINGS */
+static int ring_of(int port, int channel) {
+  int r = 0;
+  while (r < RINGS && !((st.ring[r].ctrl & 1) && (int)((st.ring[r].ctrl >> 3) & 1) == port &&
+                        ((st.ring[r].ctrl >> (8 + channel)) & 1))) {
+    r++;
+  }
+  return r;
+}
+
+/* Whether a burst decided for the ring may not have retired yet, so that
+ * its INFLIGHT bit may read 1 */
+static int ring_busy(int ring) {
+  for (int q = 0; q < STASH_PORTS; q++) {
+    const port_t *sp = &st.port[q];
+    for (int i = sp->retired; i < sp->count; i++) {
+      if (sp->bursts[i].has_ring && sp->bursts[i].ring == ring) return 1;
+    }
+  }
+  return race.on;
+}
+
 /* ----------------------------------------------------------------------------
  * Bursts
  * ---------------------------------------------------------------------------- */
 
 void hly_model_stash_on(int on) { st.on = on; }
 
-void hly_model_stash_beat(const uint32_t *data, int64_t keep) {
-  if (st.beats < CRC_BEATS) {
-    for (int k = 0; k < LINE_BYTES; k++) st.data[st.beats][k] = (uint8_t)(data[k / 4] >> (8 * (k % 4)));
+void hly_model_stash_port_beat(int port, const uint32_t *data, int64_t keep) {
+  port_t *sp = &st.port[port & 1];
+  if (sp->beats < CRC_BEATS) {
+    for (int k = 0; k < LINE_BYTES; k++) sp->data[sp->beats][k] = (uint8_t)(data[k / 4] >> (8 * (k % 4)));
   }
-  if (keep != -1) st.partial = 1;
-  if (st.beats < MAX_STASH_BEATS) st.beats++;
+  if (keep != -1) sp->partial = 1;
+  if (sp->beats < MAX_STASH_BEATS) sp->beats++;
 }
+
+void hly_model_stash_beat(const uint32_t *data, int64_t keep) { hly_model_stash_port_beat(0, data, keep); }
 
 /* Classification, ring decision and record of one received burst. Without
  * `commit` no line reaches the line model, for trial replays of a race. */
-static int stash_decide(const pend_t *p, int commit) {
+static int stash_decide(int port, const pend_t *p, int commit) {
+  port_t *sp = &st.port[port];
   burst_t *b;
   chan_t *c;
   uint32_t length;
@@ -1674,15 +1735,15 @@ static int stash_decide(const pend_t *p, int commit) {
   int crc_beats;
   uint32_t crc = 0xFFFFFFFFu;
 
-  if (st.count == st.cap) {
-    st.cap = st.cap ? 2 * st.cap : 4096;
-    st.bursts = (burst_t *)realloc(st.bursts, (size_t)st.cap * sizeof(burst_t));
-    if (!st.bursts) {
+  if (sp->count == sp->cap) {
+    sp->cap = sp->cap ? 2 * sp->cap : 4096;
+    sp->bursts = (burst_t *)realloc(sp->bursts, (size_t)sp->cap * sizeof(burst_t));
+    if (!sp->bursts) {
       fprintf(stderr, "hly_model: out of memory\n");
       exit(2);
     }
   }
-  b = &st.bursts[st.count];
+  b = &sp->bursts[sp->count];
   memset(b, 0, sizeof(*b));
   memcpy(b->hdr, p->hdr, sizeof(b->hdr));
   if (p->t_last > m.now) m.now = p->t_last;
@@ -1690,7 +1751,7 @@ static int stash_decide(const pend_t *p, int commit) {
   /* Header, beats and CRC */
   length = b->hdr[4] & 0x1FFF;
   b->channel = (int)((b->hdr[4] >> 13) & 7);
-  c = &st.ch[b->channel];
+  c = &st.ch[PORT_CHANNELS * port + b->channel];
   len_ok = length % 64 == 0 && length >= 64 && length <= 4096;
   declared = len_ok ? (int)(length / 64) : CRC_BEATS;
   crc_beats = p->beats < declared ? p->beats : declared;
@@ -1709,7 +1770,7 @@ static int stash_decide(const pend_t *p, int commit) {
   else if (p->beats < declared) b->reason = DROP_TRUNC;
   else if (p->beats > declared) b->reason = DROP_OVERLONG;
   else if (crc != b->hdr[3]) b->reason = DROP_CRC;
-  if (p->partial || (len_ok && p->beats != declared)) stash_log(ERR_STASH_PROTO, LOG_SRC_STASH, 0);
+  if (p->partial || (len_ok && p->beats != declared)) stash_log(ERR_STASH_PROTO, log_source(port), 0);
   if (b->reason != DROP_NONE) {
     b->cls = CLASS_CORRUPT;
   } else {
@@ -1720,10 +1781,9 @@ static int stash_decide(const pend_t *p, int commit) {
   c->count[b->cls]++;
 
   /* Ring decision of good and gap bursts */
-  b->txn = commit ? stash_txn(p->t_last) : NULL;
+  b->txn = commit ? stash_txn(port, p->t_last) : NULL;
   if (b->cls == CLASS_GOOD || b->cls == CLASS_GAP) {
-    int r = 0;
-    while (r < RINGS && !((st.ring[r].ctrl & 1) && ((st.ring[r].ctrl >> (8 + b->channel)) & 1))) r++;
+    int r = ring_of(port, b->channel);
     if (r == RINGS) {
       b->reason = DROP_NO_RING;
     } else {
@@ -1732,10 +1792,11 @@ static int stash_decide(const pend_t *p, int commit) {
       uint64_t free_lines = entries - (ring->resv - ring->cons);
       win_t win;
       b->ring = r;
+      b->has_ring = 1;
       b->lines = (int)(length / 64);
       if (ring_window(r, &win) < 0) {
         b->reason = DROP_NO_WIN;
-        stash_log(ERR_STASH_NOWIN, LOG_SRC_STASH,
+        stash_log(ERR_STASH_NOWIN, log_source(port),
                   ((uint64_t)(ring->base & MB_MASK) << 20) + 64 * (ring->resv % entries));
       } else if ((uint64_t)b->lines > free_lines && ((ring->ctrl >> 1) & 3) >= 2) {
         b->reason = DROP_FULL;
@@ -1760,10 +1821,10 @@ static int stash_decide(const pend_t *p, int commit) {
     }
   }
 
-  /* Record */
+  /* Record, with the channel number of the block */
   b->rec[0] = b->hdr[0];
-  b->rec[1] = (uint32_t)b->channel | ((uint32_t)b->cls << 4) | ((uint32_t)b->reason << 8) |
-              ((uint32_t)b->ring << 16);
+  b->rec[1] = (uint32_t)(PORT_CHANNELS * port + b->channel) | ((uint32_t)b->cls << 4) |
+              ((uint32_t)b->reason << 8) | ((uint32_t)b->ring << 16);
   b->rec[2] = b->hdr[1];
   b->rec[3] = b->hdr[2];
   b->rec[4] = length;
@@ -1772,39 +1833,48 @@ static int stash_decide(const pend_t *p, int commit) {
   b->rec[7] = b->offset;
   b->rec[8] = b->hdr[3];
   b->rec[9] = crc;
-  b->rec_la = (((uint64_t)(st.rec_base & MB_MASK) << 20) >> 6) + st.rec_resv % ring_entries(st.rec_size);
-  b->rec_gen = st.rec_gen;
-  st.rec_resv++;
+  b->rec_la = (((uint64_t)(sp->rec_base & MB_MASK) << 20) >> 6) + sp->rec_resv % ring_entries(sp->rec_size);
+  b->rec_gen = sp->rec_gen;
+  sp->rec_resv++;
   if (commit) {
     uint8_t bytes[LINE_BYTES];
     for (int k = 0; k < LINE_BYTES; k++) bytes[k] = (uint8_t)(b->rec[k / 4] >> (8 * (k % 4)));
     stash_line(b->txn, b->rec_la, 64, bytes);
   }
 
-  return st.count++;
+  return sp->count++;
 }
 
+int hly_model_stash_port_end(int port, const uint32_t *user, int64_t cycle) {
+  port_t *sp = &st.port[port & 1];
+  pend_t *p;
 
-int hly_model_stash_end(const uint32_t *user, int64_t cycle) {
-  pend_t *p = race.on ? race_pend_slot() : &stash_rx;
+  /* Race episodes follow port 0 alone */
+  if (race.on && port != 0) race.bad = "a burst of stash port 1 inside the episode";
+  p = race.on && port == 0 ? race_pend_slot() : &stash_rx[port & 1];
   memcpy(p->hdr, user, sizeof(p->hdr));
-  memcpy(p->data, st.data, sizeof(p->data));
-  p->beats = st.beats;
-  p->partial = st.partial;
+  memcpy(p->data, sp->data, sizeof(p->data));
+  p->beats = sp->beats;
+  p->partial = sp->partial;
   p->t_last = cycle;
   p->t_first = -1;
   p->crc_valid = 0;
-  st.beats = 0;
-  st.partial = 0;
-  if (race.on) return race.base + race.npend++;
-  return stash_decide(p, 1);
+  sp->beats = 0;
+  sp->partial = 0;
+  if (race.on && port == 0) return race.base + race.npend++;
+  return stash_decide(port & 1, p, 1);
 }
 
-void hly_model_stash_record(int index, uint32_t *rec) {
+int hly_model_stash_end(const uint32_t *user, int64_t cycle) { return hly_model_stash_port_end(0, user, cycle); }
+
+void hly_model_stash_port_record(int port, int index, uint32_t *rec) {
+  const port_t *sp = &st.port[port & 1];
   memset(rec, 0, 64);
-  if (race.on) return;
-  if (index >= 0 && index < st.count) memcpy(rec, st.bursts[index].rec, 64);
+  if (race.on && port == 0) return;
+  if (index >= 0 && index < sp->count) memcpy(rec, sp->bursts[index].rec, 64);
 }
+
+void hly_model_stash_record(int index, uint32_t *rec) { hly_model_stash_port_record(0, index, rec); }
 
 /* Record slot of burst k of the episode, once the record ring's cut is known */
 static int64_t race_record_la(int k) {
@@ -1812,20 +1882,26 @@ static int64_t race_record_la(int k) {
     return (int64_t)((((uint64_t)(race.rec_new_base & MB_MASK) << 20) >> 6) +
                      (uint64_t)(k - race.rec_cut) % ring_entries(race.rec_new_size));
   }
-  return (int64_t)((((uint64_t)(race.s0.rec_base & MB_MASK) << 20) >> 6) +
-                   (race.s0.rec_resv + (uint64_t)k) % ring_entries(race.s0.rec_size));
+  return (int64_t)((((uint64_t)(race.s0.port[0].rec_base & MB_MASK) << 20) >> 6) +
+                   (race.s0.port[0].rec_resv + (uint64_t)k) % ring_entries(race.s0.port[0].rec_size));
 }
 
-int64_t hly_model_stash_record_la(int index) {
-  if (race.on && index >= race.base && index < race.base + race.npend) return race_record_la(index - race.base);
-  if (index < 0 || index >= st.count) return -1;
-  return (int64_t)st.bursts[index].rec_la;
+int64_t hly_model_stash_port_record_la(int port, int index) {
+  const port_t *sp = &st.port[port & 1];
+  if (race.on && port == 0 && index >= race.base && index < race.base + race.npend) {
+    return race_record_la(index - race.base);
+  }
+  if (index < 0 || index >= sp->count) return -1;
+  return (int64_t)sp->bursts[index].rec_la;
 }
 
-int hly_model_stash_field(int index, int which) {
+int64_t hly_model_stash_record_la(int index) { return hly_model_stash_port_record_la(0, index); }
+
+int hly_model_stash_port_field(int port, int index, int which) {
+  const port_t *sp = &st.port[port & 1];
   const burst_t *b;
-  if (race.on || index < 0 || index >= st.count) return -1;
-  b = &st.bursts[index];
+  if ((race.on && port == 0) || index < 0 || index >= sp->count) return -1;
+  b = &sp->bursts[index];
   switch (which) {
     case FIELD_CLASS: return b->cls;
     case FIELD_REASON: return b->reason;
@@ -1834,21 +1910,33 @@ int hly_model_stash_field(int index, int which) {
     case FIELD_LINES: return b->lines;
     case FIELD_LOST: return (int)b->lost;
     case FIELD_STORED: return b->stored;
-    case FIELD_CHANNEL: return b->channel;
+    case FIELD_CHANNEL: return PORT_CHANNELS * (port & 1) + b->channel;
     case FIELD_SEQ: return (int)b->hdr[0];
     default: return -1;
   }
 }
 
-int hly_model_stash_count(void) { return race.on ? race.base + race.npend : st.count; }
+int hly_model_stash_field(int index, int which) { return hly_model_stash_port_field(0, index, which); }
 
-int hly_model_stash_retired_count(void) { return race.on ? race.base + race.known_retired : st.retired; }
+int hly_model_stash_port_count(int port) {
+  if (race.on && port == 0) return race.base + race.npend;
+  return st.port[port & 1].count;
+}
+
+int hly_model_stash_count(void) { return hly_model_stash_port_count(0); }
+
+int hly_model_stash_port_retired_count(int port) {
+  if (race.on && port == 0) return race.base + race.known_retired;
+  return st.port[port & 1].retired;
+}
+
+int hly_model_stash_retired_count(void) { return hly_model_stash_port_retired_count(0); }
 
 /* REC_PROD inside a race episode only dates the retirements */
 static int race_retired(int rec_prod, int64_t cycle) {
-  uint64_t entries = ring_entries(race.s0.rec_size);
-  uint64_t target = race.s0.rec_vis + (uint64_t)race.known_retired;
-  uint64_t last = race.s0.rec_resv + (uint64_t)race.npend;
+  uint64_t entries = ring_entries(race.s0.port[0].rec_size);
+  uint64_t target = race.s0.port[0].rec_vis + (uint64_t)race.known_retired;
+  uint64_t last = race.s0.port[0].rec_resv + (uint64_t)race.npend;
 
   /* After an enable REC_PROD counts the bursts from the cut on. Those before
    * it retire unseen, but all of them before the first one after it. */
@@ -1873,29 +1961,32 @@ static int race_retired(int rec_prod, int64_t cycle) {
   while (ptr_value(target, entries) != (uint32_t)rec_prod && target < last) target++;
   if (ptr_value(target, entries) != (uint32_t)rec_prod) {
     snprintf(m.msg, sizeof(m.msg), "REC_PROD 0x%08x is outside the records sent (0x%08x to 0x%08x)",
-             (uint32_t)rec_prod, ptr_value(race.s0.rec_vis + (uint64_t)race.known_retired, entries),
+             (uint32_t)rec_prod, ptr_value(race.s0.port[0].rec_vis + (uint64_t)race.known_retired, entries),
              ptr_value(last, entries));
     return 1;
   }
-  while (race.s0.rec_vis + (uint64_t)race.known_retired < target) race.retire_cycle[race.known_retired++] = cycle;
+  while (race.s0.port[0].rec_vis + (uint64_t)race.known_retired < target) {
+    race.retire_cycle[race.known_retired++] = cycle;
+  }
   return 0;
 }
 
-/* REC_PROD as read at `cycle`: every burst it passes has retired */
-int hly_model_stash_retired(int rec_prod, int64_t cycle) {
-  uint64_t entries = ring_entries(st.rec_size);
-  uint64_t target = st.rec_vis;
-  if (race.on) return race_retired(rec_prod, cycle);
+/* REC_PROD of a port as read at `cycle`: every burst it passes has retired */
+int hly_model_stash_port_retired(int port, int rec_prod, int64_t cycle) {
+  port_t *sp = &st.port[port & 1];
+  uint64_t entries = ring_entries(sp->rec_size);
+  uint64_t target = sp->rec_vis;
+  if (race.on && port == 0) return race_retired(rec_prod, cycle);
   if (cycle > m.now) m.now = cycle;
-  while (ptr_value(target, entries) != (uint32_t)rec_prod && target < st.rec_resv) target++;
+  while (ptr_value(target, entries) != (uint32_t)rec_prod && target < sp->rec_resv) target++;
   if (ptr_value(target, entries) != (uint32_t)rec_prod) {
     snprintf(m.msg, sizeof(m.msg),
-             "REC_PROD 0x%08x is outside the records sent (0x%08x to 0x%08x)", (uint32_t)rec_prod,
-             ptr_value(st.rec_vis, entries), ptr_value(st.rec_resv, entries));
+             "port %d REC_PROD 0x%08x is outside the records sent (0x%08x to 0x%08x)", port & 1,
+             (uint32_t)rec_prod, ptr_value(sp->rec_vis, entries), ptr_value(sp->rec_resv, entries));
     return 1;
   }
-  while (st.rec_vis < target) {
-    burst_t *b = &st.bursts[st.rec_first + (int)st.rec_vis];
+  while (sp->rec_vis < target) {
+    burst_t *b = &sp->bursts[sp->rec_first + (int)sp->rec_vis];
     if (b->stored && b->gen == st.ring[b->ring].gen) st.ring[b->ring].vis += (uint64_t)b->lines;
     if (b->txn) {
       b->txn->t_end = cycle;
@@ -1903,11 +1994,13 @@ int hly_model_stash_retired(int rec_prod, int64_t cycle) {
       txn_release(b->txn);
       b->txn = NULL;
     }
-    st.rec_vis++;
-    st.retired++;
+    sp->rec_vis++;
+    sp->retired++;
   }
   return 0;
 }
+
+int hly_model_stash_retired(int rec_prod, int64_t cycle) { return hly_model_stash_port_retired(0, rec_prod, cycle); }
 
 int hly_model_stash_errlog(int which) {
   switch (which) {
@@ -1932,10 +2025,10 @@ int64_t hly_model_stash_ring(int ring, int which) {
 }
 
 int64_t hly_model_stash_class(int channel, int cls) {
-  return (int64_t)st.ch[channel & 7].count[cls < 0 || cls >= CLASSES ? 0 : cls];
+  return (int64_t)st.ch[channel & (CHANNELS - 1)].count[cls < 0 || cls >= CLASSES ? 0 : cls];
 }
 
-int hly_model_stash_expect(int channel) { return (int)st.ch[channel & 7].e; }
+int hly_model_stash_expect(int channel) { return (int)st.ch[channel & (CHANNELS - 1)].e; }
 
 /* ----------------------------------------------------------------------------
  * Registers
@@ -1987,6 +2080,7 @@ static int stash_reg_write(uint32_t a, uint32_t d, int strb, int outcome) {
     st.log_count = 0;
     st.log_over = 0;
     st.log_causes = 0;
+    memset(st.log_causes_of, 0, sizeof(st.log_causes_of));
     return 0;
   }
   if (a == 0x800) {
@@ -2003,7 +2097,15 @@ static int stash_reg_write(uint32_t a, uint32_t d, int strb, int outcome) {
     uint64_t entries = ring_entries(r->held);
     switch (reg) {
       case 0x00: {
-        int verdict = ctrl_write(&r->ctrl, merge_strb(r->ctrl, d, strb) & 0xFF07u, &enabled);
+        uint32_t next = merge_strb(r->ctrl, d, strb) & RING_CTRL_MASK;
+        int verdict;
+
+        /* A new owner is refused while bursts of the old one are in flight */
+        if (!(r->ctrl & 1) && ((next ^ r->ctrl) & RING_CTRL_PORT)) {
+          if (outcome == 2) return 1;
+          if (outcome < 0 && ring_busy((int)((a - 0x400) >> 5))) return PRED_UNKNOWN;
+        }
+        verdict = ctrl_write(&r->ctrl, next, &enabled);
         if (enabled) {
           r->resv = 0;
           r->vis = 0;
@@ -2031,39 +2133,43 @@ static int stash_reg_write(uint32_t a, uint32_t d, int strb, int outcome) {
       default: return 1;
     }
   }
-  if (a >= 0x500 && a < 0x600) {
-    uint64_t entries = ring_entries(st.rec_size);
-    switch (a) {
-      case 0x500: {
-        int verdict = ctrl_write(&st.rec_ctrl, merge_strb(st.rec_ctrl, d, strb) & 0xE1u, &enabled);
+  if (a >= REC_REGS && a < 0x600) {
+    int port = (int)((a - REC_REGS) / REC_STRIDE);
+    uint32_t reg = (a - REC_REGS) % REC_STRIDE;
+    port_t *sp = &st.port[port & 1];
+    uint64_t entries = ring_entries(sp->rec_size);
+    if (port >= STASH_PORTS) return 1;
+    switch (reg) {
+      case 0x00: {
+        int verdict = ctrl_write(&sp->rec_ctrl, merge_strb(sp->rec_ctrl, d, strb) & 0xE1u, &enabled);
         if (enabled) {
-          st.rec_resv = 0;
-          st.rec_vis = 0;
-          st.rec_cons = 0;
-          st.rec_first = st.count;
-          st.rec_gen++;
+          sp->rec_resv = 0;
+          sp->rec_vis = 0;
+          sp->rec_cons = 0;
+          sp->rec_first = sp->count;
+          sp->rec_gen++;
         }
         return verdict;
       }
-      case 0x504:
-        if (st.rec_ctrl & 1) return 1;
-        st.rec_base = merge_strb(st.rec_base, d, strb) & MB_MASK;
+      case 0x04:
+        if (sp->rec_ctrl & 1) return 1;
+        sp->rec_base = merge_strb(sp->rec_base, d, strb) & MB_MASK;
         return 0;
-      case 0x508: {
-        uint32_t next = merge_strb(st.rec_size, d, strb) & 0xFF;
-        if (st.rec_ctrl & 1) return 1;
+      case 0x08: {
+        uint32_t next = merge_strb(sp->rec_size, d, strb) & 0xFF;
+        if (sp->rec_ctrl & 1) return 1;
         if (next == 0) return -1;
-        st.rec_size = next;
+        sp->rec_size = next;
         return 0;
       }
-      case 0x510:
-        return cons_write(&st.rec_cons, st.rec_vis, st.rec_resv, entries,
-                          merge_strb(ptr_value(st.rec_cons, entries), d, strb), a, outcome);
-      case 0x514: st.rec_wmark = merge_strb(st.rec_wmark, d, strb) & PTR_OFF_MASK; return 0;
+      case 0x10:
+        return cons_write(&sp->rec_cons, sp->rec_vis, sp->rec_resv, entries,
+                          merge_strb(ptr_value(sp->rec_cons, entries), d, strb), a, outcome);
+      case 0x14: sp->rec_wmark = merge_strb(sp->rec_wmark, d, strb) & PTR_OFF_MASK; return 0;
       default: return 1;
     }
   }
-  if (a >= 0x600 && a < 0x680) {
+  if (a >= 0x600 && a < 0x700) {
     chan_t *c = &st.ch[(a - 0x600) >> 4];
     switch (a & 0xF) {
       case 0x0: {
@@ -2077,7 +2183,7 @@ static int stash_reg_write(uint32_t a, uint32_t d, int strb, int outcome) {
       default: return 1;
     }
   }
-  if (a >= 0xA00 && a < 0xC00) return 1;
+  if ((a >= CH_CLASS_LO && a < CH_CLASS_LO + 0x200) || (a >= CH_CLASS_HI && a < CH_CLASS_HI + 0x200)) return 1;
   return -1;
 }
 
@@ -2100,26 +2206,28 @@ static int race_reg_write(uint32_t a, uint32_t d, int strb, int64_t cycle) {
   race_write_cycle = cycle;
   if (a == 0x800) race_snapshot = 1;
   if (a == 0x500 || a == 0x504 || a == 0x508) {
-    uint32_t old_ctrl = st.rec_ctrl;
+    port_t *sp = &st.port[0];
+    uint32_t old_ctrl = sp->rec_ctrl;
     race_ev_t *e;
     if (strb != 0xF) race.bad = "record ring written with partial strobes inside the episode";
     verdict = stash_reg_write(a, d, strb, -1);
     if (verdict != 0) return verdict;
     if (a == 0x500) {
-      e = race_event(STAGE_DEC, a, st.rec_ctrl, cycle);
-      e->rising = !(old_ctrl & 1) && (st.rec_ctrl & 1);
+      e = race_event(STAGE_DEC, a, sp->rec_ctrl, cycle);
+      e->rising = !(old_ctrl & 1) && (sp->rec_ctrl & 1);
       if (e->rising) {
         if (race.rec_enabled) race.bad = "record ring enabled twice inside the episode";
         race.rec_enabled = 1;
-        race.rec_new_base = st.rec_base;
-        race.rec_new_size = st.rec_size;
+        race.rec_new_base = sp->rec_base;
+        race.rec_new_size = sp->rec_size;
       }
     } else {
-      race_event(STAGE_DEC, a, a == 0x504 ? st.rec_base : st.rec_size, cycle);
+      race_event(STAGE_DEC, a, a == 0x504 ? sp->rec_base : sp->rec_size, cycle);
     }
     return 0;
   }
   if (a >= 0x500 && a < 0x600) race.bad = "record ring pointer or watermark written inside the episode";
+  if (a >= 0x680 && a < 0x700) race.bad = "channel of stash port 1 written inside the episode";
   if (a == 0x03C) {
     race_event(STAGE_DEC, a, d, cycle);
     return stash_reg_write(a, d, strb, -1);
@@ -2171,7 +2279,8 @@ void hly_model_apb_result(int addr, int data, int strb, int err) {
     e->outcome = err ? 2 : 1;
     return;
   }
-  if ((a >= 0x400 && a < 0x500 && (a & 0x1F) == 0x10) || a == 0x510) {
+  if ((a >= 0x400 && a < 0x500 && ((a & 0x1F) == 0x10 || (a & 0x1F) == 0x00)) ||
+      (a >= REC_REGS && a < REC_REGS + STASH_PORTS * REC_STRIDE && (a - REC_REGS) % REC_STRIDE == 0x10)) {
     stash_reg_write(a, (uint32_t)data, strb, err ? 2 : 1);
   }
 }
@@ -2184,7 +2293,7 @@ static int stash_apb_read(uint32_t a, uint32_t *d) {
     const ring_t *r = &st.ring[(a - 0x400) >> 5];
     uint64_t entries = ring_entries(r->held);
     switch (a & 0x1F) {
-      case 0x00: *d = r->ctrl; return 1;
+      case 0x00: *d = r->ctrl; return !ring_busy((int)((a - 0x400) >> 5));
       case 0x04: *d = r->base; return 1;
       case 0x08: *d = r->size; return 1;
       case 0x0C: *d = ptr_value(r->vis, entries); return quiet;
@@ -2194,18 +2303,19 @@ static int stash_apb_read(uint32_t a, uint32_t *d) {
       default: *d = (uint32_t)(st.loss_snap[(a - 0x400) >> 5] >> 32); return st.snap_exact;
     }
   }
-  if (a >= 0x500 && a < 0x518) {
-    uint64_t entries = ring_entries(st.rec_size);
-    switch (a) {
-      case 0x500: *d = st.rec_ctrl; return 1;
-      case 0x504: *d = st.rec_base; return 1;
-      case 0x508: *d = st.rec_size; return 1;
-      case 0x50C: *d = ptr_value(st.rec_vis, entries); return quiet;
-      case 0x510: *d = ptr_value(st.rec_cons, entries); return 1;
-      default: *d = st.rec_wmark; return 1;
+  if (a >= REC_REGS && a < REC_REGS + STASH_PORTS * REC_STRIDE && (a - REC_REGS) % REC_STRIDE < 0x18) {
+    const port_t *sp = &st.port[(a - REC_REGS) / REC_STRIDE];
+    uint64_t entries = ring_entries(sp->rec_size);
+    switch ((a - REC_REGS) % REC_STRIDE) {
+      case 0x00: *d = sp->rec_ctrl; return 1;
+      case 0x04: *d = sp->rec_base; return 1;
+      case 0x08: *d = sp->rec_size; return 1;
+      case 0x0C: *d = ptr_value(sp->rec_vis, entries); return quiet;
+      case 0x10: *d = ptr_value(sp->rec_cons, entries); return 1;
+      default: *d = sp->rec_wmark; return 1;
     }
   }
-  if (a >= 0x600 && a < 0x680) {
+  if (a >= 0x600 && a < 0x700) {
     const chan_t *c = &st.ch[(a - 0x600) >> 4];
     switch (a & 0xF) {
       case 0x0: *d = c->ctrl; return 1;
@@ -2214,8 +2324,8 @@ static int stash_apb_read(uint32_t a, uint32_t *d) {
       default: return 0;
     }
   }
-  if (a >= 0xA00 && a < 0xC00) {
-    int c = (int)((a - 0xA00) >> 6);
+  if ((a >= CH_CLASS_LO && a < CH_CLASS_LO + 0x200) || (a >= CH_CLASS_HI && a < CH_CLASS_HI + 0x200)) {
+    int c = a >= CH_CLASS_HI ? PORT_CHANNELS + (int)((a - CH_CLASS_HI) >> 6) : (int)((a - CH_CLASS_LO) >> 6);
     int k = (int)((a >> 3) & 7);
     uint64_t v = k < CLASSES ? st.class_snap[c][k] : 0;
     *d = (a & 4) ? (uint32_t)(v >> 32) : (uint32_t)v;
@@ -2224,14 +2334,17 @@ static int stash_apb_read(uint32_t a, uint32_t *d) {
   return 0;
 }
 
-/* Record ring fill level, watermark and enable */
-int64_t hly_model_stash_rec(int which) {
+/* Record ring fill level, watermark and enable of a port */
+int64_t hly_model_stash_port_rec(int port, int which) {
+  const port_t *sp = &st.port[port & 1];
   switch (which) {
-    case 0: return (int64_t)(st.rec_vis - st.rec_cons);
-    case 1: return st.rec_wmark;
-    default: return st.rec_ctrl & 1;
+    case 0: return (int64_t)(sp->rec_vis - sp->rec_cons);
+    case 1: return sp->rec_wmark;
+    default: return sp->rec_ctrl & 1;
   }
 }
+
+int64_t hly_model_stash_rec(int which) { return hly_model_stash_port_rec(0, which); }
 
 /* Ring watermark cause as the quiet pointers give it */
 int hly_model_stash_ring_wmark(void) {
@@ -2250,7 +2363,7 @@ static int replay_retired;
 
 static void replay_retire(int upto, int commit) {
   while (replay_retired < upto) {
-    burst_t *b = &st.bursts[race.base + replay_retired];
+    burst_t *b = &st.port[0].bursts[race.base + replay_retired];
     if (b->stored && b->gen == st.ring[b->ring].gen) st.ring[b->ring].vis += (uint64_t)b->lines;
     if (commit && b->txn) {
       b->txn->t_end = race.retire_cycle[replay_retired];
@@ -2258,8 +2371,8 @@ static void replay_retire(int upto, int commit) {
       txn_release(b->txn);
       b->txn = NULL;
     }
-    if (b->rec_gen == st.rec_gen) st.rec_vis++;
-    st.retired++;
+    if (b->rec_gen == st.port[0].rec_gen) st.port[0].rec_vis++;
+    st.port[0].retired++;
     replay_retired++;
   }
 }
@@ -2279,22 +2392,23 @@ static int race_apply(const race_ev_t *e, int commit, int *need_move, int *racin
     st.log_count = 0;
     st.log_over = 0;
     st.log_causes = 0;
+    memset(st.log_causes_of, 0, sizeof(st.log_causes_of));
     return 1;
   }
   if (e->addr == 0x500) {
-    st.rec_ctrl = e->value;
+    st.port[0].rec_ctrl = e->value;
     if (e->rising) {
-      st.rec_resv = 0;
-      st.rec_vis = 0;
-      st.rec_cons = 0;
-      st.rec_first = st.count;
-      st.rec_gen++;
+      st.port[0].rec_resv = 0;
+      st.port[0].rec_vis = 0;
+      st.port[0].rec_cons = 0;
+      st.port[0].rec_first = st.port[0].count;
+      st.port[0].rec_gen++;
     }
     return 1;
   }
   if (e->addr == 0x504 || e->addr == 0x508) {
-    if (e->addr == 0x504) st.rec_base = e->value;
-    else st.rec_size = e->value;
+    if (e->addr == 0x504) st.port[0].rec_base = e->value;
+    else st.port[0].rec_size = e->value;
     return 1;
   }
   if (e->addr >= 0x600 && e->addr < 0x680) {
@@ -2352,7 +2466,7 @@ static int race_final_ok(void) {
     if (st.ring[r].loss != race.final_loss[r]) return 0;
     if (ptr_value(st.ring[r].cons, ring_entries(st.ring[r].held)) != race.final_cons[r]) return 0;
   }
-  for (int c = 0; c < CHANNELS; c++) {
+  for (int c = 0; c < PORT_CHANNELS; c++) {
     if (st.ch[c].e != race.final_expect[c]) return 0;
   }
   return 1;
@@ -2362,7 +2476,7 @@ void hly_model_race_final(int ring, int64_t loss, int cons, int expect) {
   race.have_final = 1;
   race.final_loss[ring & 7] = (uint64_t)loss;
   race.final_cons[ring & 7] = (uint32_t)cons;
-  race.final_expect[ring & 7] = (uint32_t)expect;
+  race.final_expect[ring & (PORT_CHANNELS - 1)] = (uint32_t)expect;
 }
 
 /* Depth-first search over the cuts, one burst boundary at a time. The
@@ -2429,18 +2543,18 @@ static int race_dfs(int i, const int next[STAGES]) {
         ok = race_apply(&race.ev[race_order[s][k]], 0, &need_move, NULL);
       }
     }
-    if (ok && need_move >= 0 && i > 0 && st.bursts[race.base + i - 1].moved &&
-        st.bursts[race.base + i - 1].ring == need_move) {
+    if (ok && need_move >= 0 && i > 0 && st.port[0].bursts[race.base + i - 1].moved &&
+        st.port[0].bursts[race.base + i - 1].ring == need_move) {
       need_move = -1;
     }
     if (ok && i == race.npend) {
       result = need_move < 0 && race_final_ok();
-    } else if (ok && !(st.rec_ctrl & 1)) {
+    } else if (ok && !(st.port[0].rec_ctrl & 1)) {
       ok = 0;
     } else if (ok) {
       burst_t *b;
-      stash_decide(&race.pend[i], 0);
-      b = &st.bursts[race.base + i];
+      stash_decide(0, &race.pend[i], 0);
+      b = &st.port[0].bursts[race.base + i];
       if (memcmp(b->rec, race.seen[i], sizeof(b->rec)) != 0) ok = 0;
       if ((int64_t)b->rec_la != race_record_la(i)) ok = 0;
       if (need_move >= 0 && !(b->moved && b->ring == need_move)) ok = 0;
@@ -2472,7 +2586,7 @@ void hly_model_race_begin(int slack, int64_t cycle) {
   }
   race.on = 1;
   race.slack = slack;
-  race.base = st.count;
+  race.base = st.port[0].count;
   race.t_begin = cycle;
   race.npend = 0;
   race.nev = 0;
@@ -2625,7 +2739,7 @@ int hly_model_race_resolve(int64_t cycle) {
   /* search from the episode's start */
   regfile = st;
   state_restore(&race.s0);
-  st.count = race.base;
+  st.port[0].count = race.base;
   replay_retired = 0;
   race.nodes = 0;
   result = race_dfs(0, next);
@@ -2642,7 +2756,7 @@ int hly_model_race_resolve(int64_t cycle) {
 
   /* the replay that reaches the line model */
   state_restore(&race.s0);
-  st.count = race.base;
+  st.port[0].count = race.base;
   replay_retired = 0;
   race.refusals_racing = 0;
   {
@@ -2655,7 +2769,7 @@ int hly_model_race_resolve(int64_t cycle) {
           j[s]++;
         }
       }
-      if (i < race.npend) stash_decide(&race.pend[i], 1);
+      if (i < race.npend) stash_decide(0, &race.pend[i], 1);
     }
   }
   replay_retire(race.npend, 1);

@@ -50,8 +50,19 @@ int hly_model_r_beat(int64_t handle, int beat, const uint32_t *data, int resp, i
 void hly_model_r_end(int64_t handle, int64_t cycle);
 
 /* Stash: each beat of a burst as it is taken, then the header with its last
- * beat; the end returns the burst's number in burst order */
+ * beat; the end returns the burst's number in its port's burst order. The
+ * calls without a port are those of stash port 0. */
 void hly_model_stash_on(int on);
+void hly_model_stash_port_beat(int port, const uint32_t *data, int64_t keep);
+int hly_model_stash_port_end(int port, const uint32_t *user, int64_t cycle);
+void hly_model_stash_port_record(int port, int index, uint32_t *rec);
+int64_t hly_model_stash_port_record_la(int port, int index);
+int hly_model_stash_port_field(int port, int index, int which);
+int hly_model_stash_port_count(int port);
+int hly_model_stash_port_retired_count(int port);
+int hly_model_stash_port_retired(int port, int rec_prod, int64_t cycle);
+int64_t hly_model_stash_port_rec(int port, int which);
+int hly_model_stash_log_causes_of(int source);
 void hly_model_stash_beat(const uint32_t *data, int64_t keep);
 int hly_model_stash_end(const uint32_t *user, int64_t cycle);
 void hly_model_stash_record(int index, uint32_t *rec);

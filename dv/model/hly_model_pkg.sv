@@ -171,11 +171,49 @@ package hly_model_pkg;
   import "DPI-C" function longint hly_model_stash_rec(int which);
   import "DPI-C" function int hly_model_stash_ring_wmark();
   import "DPI-C" function int hly_model_stash_log_causes();
+  import "DPI-C" function int hly_model_stash_log_causes_of(int source);
   import "DPI-C" function void hly_model_errlog_add(
     int cause,
     int source,
     longint addr,
     longint cycle
+  );
+
+  // Stash by port, the calls above being those of port 0
+  import "DPI-C" function void hly_model_stash_port_beat(
+    int port,
+    input bit [511:0] data,
+    longint keep
+  );
+  import "DPI-C" function int hly_model_stash_port_end(
+    int port,
+    input bit [159:0] user,
+    longint cycle
+  );
+  import "DPI-C" function void hly_model_stash_port_record(
+    int port,
+    int index,
+    output bit [511:0] rec
+  );
+  import "DPI-C" function longint hly_model_stash_port_record_la(
+    int port,
+    int index
+  );
+  import "DPI-C" function int hly_model_stash_port_field(
+    int port,
+    int index,
+    int which
+  );
+  import "DPI-C" function int hly_model_stash_port_count(int port);
+  import "DPI-C" function int hly_model_stash_port_retired_count(int port);
+  import "DPI-C" function int hly_model_stash_port_retired(
+    int port,
+    int rec_prod,
+    longint cycle
+  );
+  import "DPI-C" function longint hly_model_stash_port_rec(
+    int port,
+    int which
   );
 
   // Register races: bursts and writes are logged, then resolved on the records

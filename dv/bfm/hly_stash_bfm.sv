@@ -5,7 +5,9 @@
 module hly_stash_bfm
   import hly_stash_pkg::*;
   import hly_model_pkg::*;
-(
+#(
+    parameter int unsigned PORT = 0
+) (
     input logic i_clk,
     input logic i_rst_n,
 
@@ -107,13 +109,18 @@ module hly_stash_bfm
   // A taken beat goes to the model, and the header with the last one
   function automatic void beat_taken();
     if (beat == 0) current.t_first = cycle;
-    if (current.model_on) hly_model_stash_beat(current.data[beat], longint'(current.keep[beat]));
+    if (current.model_on) begin
+      hly_model_stash_port_beat(int'(PORT), current.data[beat], longint'(current.keep[beat]));
+    end
     beats_sent++;
     beat++;
     if (beat == current.data.size()) begin
       current.t_last = cycle;
-      if (current.model_on) current.index = hly_model_stash_end(current.user(), cycle);
-      if (trace) $display("stash @%0d: %s taken as %0d", cycle, current.describe(), current.index);
+      if (current.model_on)
+        current.index = hly_model_stash_port_end(int'(PORT), current.user(), cycle);
+      if (trace) begin
+        $display("stash %0d @%0d: %s taken as %0d", PORT, cycle, current.describe(), current.index);
+      end
       current.done = 1'b1;
       sent.push_back(current);
       bursts_sent++;
@@ -168,8 +175,8 @@ module hly_stash_bfm
   end
 
   function automatic void report();
-    $display("stash bfm: %0d bursts, %0d beats sent, TREADY low for %0d cycles with a beat",
-             bursts_sent, beats_sent, held_cycles);
+    $display("stash bfm %0d: %0d bursts, %0d beats sent, TREADY low for %0d cycles with a beat",
+             PORT, bursts_sent, beats_sent, held_cycles);
   endfunction
 
   // ==========================================================================
@@ -178,6 +185,6 @@ module hly_stash_bfm
 
   a_tready_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(i_tready))
-  else $error("stash_bfm: X on TREADY");
+  else $error("stash_bfm %0d: X on TREADY", PORT);
 
 endmodule

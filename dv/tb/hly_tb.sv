@@ -45,94 +45,94 @@ module hly_tb;
   // Device under test
   // ==========================================================================
 
-  logic [       HOSTS-1:0]                  host_awvalid;
-  logic [       HOSTS-1:0]                  host_awready;
-  logic [       HOSTS-1:0][  HOST_ID_W-1:0] host_awid;
-  logic [       HOSTS-1:0][       PA_W-1:0] host_awaddr;
-  logic [       HOSTS-1:0][            7:0] host_awlen;
-  logic [       HOSTS-1:0][            2:0] host_awsize;
-  logic [       HOSTS-1:0][            1:0] host_awburst;
-  logic [       HOSTS-1:0]                  host_awlock;
-  logic [       HOSTS-1:0][            3:0] host_awcache;
-  logic [       HOSTS-1:0][            2:0] host_awprot;
-  logic [       HOSTS-1:0][            3:0] host_awqos;
-  logic [       HOSTS-1:0][HOST_USER_W-1:0] host_awuser;
-  logic [       HOSTS-1:0]                  host_wvalid;
-  logic [       HOSTS-1:0]                  host_wready;
-  logic [       HOSTS-1:0][HOST_DATA_W-1:0] host_wdata;
-  logic [       HOSTS-1:0][HOST_STRB_W-1:0] host_wstrb;
-  logic [       HOSTS-1:0]                  host_wlast;
-  logic [       HOSTS-1:0]                  host_bvalid;
-  logic [       HOSTS-1:0]                  host_bready;
-  logic [       HOSTS-1:0][  HOST_ID_W-1:0] host_bid;
-  logic [       HOSTS-1:0][            1:0] host_bresp;
-  logic [       HOSTS-1:0]                  host_arvalid;
-  logic [       HOSTS-1:0]                  host_arready;
-  logic [       HOSTS-1:0][  HOST_ID_W-1:0] host_arid;
-  logic [       HOSTS-1:0][       PA_W-1:0] host_araddr;
-  logic [       HOSTS-1:0][            7:0] host_arlen;
-  logic [       HOSTS-1:0][            2:0] host_arsize;
-  logic [       HOSTS-1:0][            1:0] host_arburst;
-  logic [       HOSTS-1:0]                  host_arlock;
-  logic [       HOSTS-1:0][            3:0] host_arcache;
-  logic [       HOSTS-1:0][            2:0] host_arprot;
-  logic [       HOSTS-1:0][            3:0] host_arqos;
-  logic [       HOSTS-1:0][HOST_USER_W-1:0] host_aruser;
-  logic [       HOSTS-1:0]                  host_rvalid;
-  logic [       HOSTS-1:0]                  host_rready;
-  logic [       HOSTS-1:0][  HOST_ID_W-1:0] host_rid;
-  logic [       HOSTS-1:0][HOST_DATA_W-1:0] host_rdata;
-  logic [       HOSTS-1:0][            1:0] host_rresp;
-  logic [       HOSTS-1:0]                  host_rlast;
+  logic [       HOSTS-1:0]                   host_awvalid;
+  logic [       HOSTS-1:0]                   host_awready;
+  logic [       HOSTS-1:0][   HOST_ID_W-1:0] host_awid;
+  logic [       HOSTS-1:0][        PA_W-1:0] host_awaddr;
+  logic [       HOSTS-1:0][             7:0] host_awlen;
+  logic [       HOSTS-1:0][             2:0] host_awsize;
+  logic [       HOSTS-1:0][             1:0] host_awburst;
+  logic [       HOSTS-1:0]                   host_awlock;
+  logic [       HOSTS-1:0][             3:0] host_awcache;
+  logic [       HOSTS-1:0][             2:0] host_awprot;
+  logic [       HOSTS-1:0][             3:0] host_awqos;
+  logic [       HOSTS-1:0][ HOST_USER_W-1:0] host_awuser;
+  logic [       HOSTS-1:0]                   host_wvalid;
+  logic [       HOSTS-1:0]                   host_wready;
+  logic [       HOSTS-1:0][ HOST_DATA_W-1:0] host_wdata;
+  logic [       HOSTS-1:0][ HOST_STRB_W-1:0] host_wstrb;
+  logic [       HOSTS-1:0]                   host_wlast;
+  logic [       HOSTS-1:0]                   host_bvalid;
+  logic [       HOSTS-1:0]                   host_bready;
+  logic [       HOSTS-1:0][   HOST_ID_W-1:0] host_bid;
+  logic [       HOSTS-1:0][             1:0] host_bresp;
+  logic [       HOSTS-1:0]                   host_arvalid;
+  logic [       HOSTS-1:0]                   host_arready;
+  logic [       HOSTS-1:0][   HOST_ID_W-1:0] host_arid;
+  logic [       HOSTS-1:0][        PA_W-1:0] host_araddr;
+  logic [       HOSTS-1:0][             7:0] host_arlen;
+  logic [       HOSTS-1:0][             2:0] host_arsize;
+  logic [       HOSTS-1:0][             1:0] host_arburst;
+  logic [       HOSTS-1:0]                   host_arlock;
+  logic [       HOSTS-1:0][             3:0] host_arcache;
+  logic [       HOSTS-1:0][             2:0] host_arprot;
+  logic [       HOSTS-1:0][             3:0] host_arqos;
+  logic [       HOSTS-1:0][ HOST_USER_W-1:0] host_aruser;
+  logic [       HOSTS-1:0]                   host_rvalid;
+  logic [       HOSTS-1:0]                   host_rready;
+  logic [       HOSTS-1:0][   HOST_ID_W-1:0] host_rid;
+  logic [       HOSTS-1:0][ HOST_DATA_W-1:0] host_rdata;
+  logic [       HOSTS-1:0][             1:0] host_rresp;
+  logic [       HOSTS-1:0]                   host_rlast;
 
-  logic [   MEM_PORTS-1:0]                  mem_awvalid;
-  logic [   MEM_PORTS-1:0]                  mem_awready;
-  logic [   MEM_PORTS-1:0][   MEM_ID_W-1:0] mem_awid;
-  logic [   MEM_PORTS-1:0][       PA_W-1:0] mem_awaddr;
-  logic [   MEM_PORTS-1:0][            7:0] mem_awlen;
-  logic [   MEM_PORTS-1:0][            2:0] mem_awsize;
-  logic [   MEM_PORTS-1:0][            1:0] mem_awburst;
-  logic [   MEM_PORTS-1:0]                  mem_wvalid;
-  logic [   MEM_PORTS-1:0]                  mem_wready;
-  logic [   MEM_PORTS-1:0][ MEM_DATA_W-1:0] mem_wdata;
-  logic [   MEM_PORTS-1:0][ MEM_STRB_W-1:0] mem_wstrb;
-  logic [   MEM_PORTS-1:0]                  mem_wlast;
-  logic [   MEM_PORTS-1:0]                  mem_bvalid;
-  logic [   MEM_PORTS-1:0]                  mem_bready;
-  logic [   MEM_PORTS-1:0][   MEM_ID_W-1:0] mem_bid;
-  logic [   MEM_PORTS-1:0][            1:0] mem_bresp;
-  logic [   MEM_PORTS-1:0]                  mem_arvalid;
-  logic [   MEM_PORTS-1:0]                  mem_arready;
-  logic [   MEM_PORTS-1:0][   MEM_ID_W-1:0] mem_arid;
-  logic [   MEM_PORTS-1:0][       PA_W-1:0] mem_araddr;
-  logic [   MEM_PORTS-1:0][            7:0] mem_arlen;
-  logic [   MEM_PORTS-1:0][            2:0] mem_arsize;
-  logic [   MEM_PORTS-1:0][            1:0] mem_arburst;
-  logic [   MEM_PORTS-1:0]                  mem_rvalid;
-  logic [   MEM_PORTS-1:0]                  mem_rready;
-  logic [   MEM_PORTS-1:0][   MEM_ID_W-1:0] mem_rid;
-  logic [   MEM_PORTS-1:0][ MEM_DATA_W-1:0] mem_rdata;
-  logic [   MEM_PORTS-1:0][            1:0] mem_rresp;
-  logic [   MEM_PORTS-1:0]                  mem_rlast;
+  logic [   MEM_PORTS-1:0]                   mem_awvalid;
+  logic [   MEM_PORTS-1:0]                   mem_awready;
+  logic [   MEM_PORTS-1:0][    MEM_ID_W-1:0] mem_awid;
+  logic [   MEM_PORTS-1:0][        PA_W-1:0] mem_awaddr;
+  logic [   MEM_PORTS-1:0][             7:0] mem_awlen;
+  logic [   MEM_PORTS-1:0][             2:0] mem_awsize;
+  logic [   MEM_PORTS-1:0][             1:0] mem_awburst;
+  logic [   MEM_PORTS-1:0]                   mem_wvalid;
+  logic [   MEM_PORTS-1:0]                   mem_wready;
+  logic [   MEM_PORTS-1:0][  MEM_DATA_W-1:0] mem_wdata;
+  logic [   MEM_PORTS-1:0][  MEM_STRB_W-1:0] mem_wstrb;
+  logic [   MEM_PORTS-1:0]                   mem_wlast;
+  logic [   MEM_PORTS-1:0]                   mem_bvalid;
+  logic [   MEM_PORTS-1:0]                   mem_bready;
+  logic [   MEM_PORTS-1:0][    MEM_ID_W-1:0] mem_bid;
+  logic [   MEM_PORTS-1:0][             1:0] mem_bresp;
+  logic [   MEM_PORTS-1:0]                   mem_arvalid;
+  logic [   MEM_PORTS-1:0]                   mem_arready;
+  logic [   MEM_PORTS-1:0][    MEM_ID_W-1:0] mem_arid;
+  logic [   MEM_PORTS-1:0][        PA_W-1:0] mem_araddr;
+  logic [   MEM_PORTS-1:0][             7:0] mem_arlen;
+  logic [   MEM_PORTS-1:0][             2:0] mem_arsize;
+  logic [   MEM_PORTS-1:0][             1:0] mem_arburst;
+  logic [   MEM_PORTS-1:0]                   mem_rvalid;
+  logic [   MEM_PORTS-1:0]                   mem_rready;
+  logic [   MEM_PORTS-1:0][    MEM_ID_W-1:0] mem_rid;
+  logic [   MEM_PORTS-1:0][  MEM_DATA_W-1:0] mem_rdata;
+  logic [   MEM_PORTS-1:0][             1:0] mem_rresp;
+  logic [   MEM_PORTS-1:0]                   mem_rlast;
 
-  logic                                     apb_psel;
-  logic                                     apb_penable;
-  logic                                     apb_pwrite;
-  logic [  APB_ADDR_W-1:0]                  apb_paddr;
-  logic [  APB_DATA_W-1:0]                  apb_pwdata;
-  logic [APB_DATA_W/8-1:0]                  apb_pstrb;
-  logic [             2:0]                  apb_pprot;
-  logic                                     apb_pready;
-  logic [  APB_DATA_W-1:0]                  apb_prdata;
-  logic                                     apb_pslverr;
+  logic                                      apb_psel;
+  logic                                      apb_penable;
+  logic                                      apb_pwrite;
+  logic [  APB_ADDR_W-1:0]                   apb_paddr;
+  logic [  APB_DATA_W-1:0]                   apb_pwdata;
+  logic [APB_DATA_W/8-1:0]                   apb_pstrb;
+  logic [             2:0]                   apb_pprot;
+  logic                                      apb_pready;
+  logic [  APB_DATA_W-1:0]                   apb_prdata;
+  logic                                      apb_pslverr;
 
-  logic                                     stash_tvalid;
-  logic                                     stash_tready;
-  logic [STASH_DATA_W-1:0]                  stash_tdata;
-  logic [STASH_KEEP_W-1:0]                  stash_tkeep;
-  logic                                     stash_tlast;
-  logic [STASH_USER_W-1:0]                  stash_tuser;
-  logic                                     irq;
+  logic [ STASH_PORTS-1:0]                   stash_tvalid;
+  logic [ STASH_PORTS-1:0]                   stash_tready;
+  logic [ STASH_PORTS-1:0][STASH_DATA_W-1:0] stash_tdata;
+  logic [ STASH_PORTS-1:0][STASH_KEEP_W-1:0] stash_tkeep;
+  logic [ STASH_PORTS-1:0]                   stash_tlast;
+  logic [ STASH_PORTS-1:0][STASH_USER_W-1:0] stash_tuser;
+  logic                                      irq;
 
   // A netlist has its parameters built in
 `ifdef HLY_TB_NETLIST
@@ -331,18 +331,33 @@ module hly_tb;
   end
 
   // ==========================================================================
-  // Stash BFM
+  // Stash BFMs
   // ==========================================================================
 
-  hly_stash_bfm u_stash (
+  hly_stash_bfm #(
+      .PORT(0)
+  ) u_stash (
       .i_clk   (clk),
       .i_rst_n (rst_n),
-      .o_tvalid(stash_tvalid),
-      .i_tready(stash_tready),
-      .o_tdata (stash_tdata),
-      .o_tkeep (stash_tkeep),
-      .o_tlast (stash_tlast),
-      .o_tuser (stash_tuser)
+      .o_tvalid(stash_tvalid[0]),
+      .i_tready(stash_tready[0]),
+      .o_tdata (stash_tdata[0]),
+      .o_tkeep (stash_tkeep[0]),
+      .o_tlast (stash_tlast[0]),
+      .o_tuser (stash_tuser[0])
+  );
+
+  hly_stash_bfm #(
+      .PORT(1)
+  ) u_stash1 (
+      .i_clk   (clk),
+      .i_rst_n (rst_n),
+      .o_tvalid(stash_tvalid[1]),
+      .i_tready(stash_tready[1]),
+      .o_tdata (stash_tdata[1]),
+      .o_tkeep (stash_tkeep[1]),
+      .o_tlast (stash_tlast[1]),
+      .o_tuser (stash_tuser[1])
   );
 
   // ==========================================================================
@@ -616,6 +631,7 @@ module hly_tb;
     g_host[2].u_host.flush();
     g_host[3].u_host.flush();
     u_stash.flush();
+    u_stash1.flush();
     hly_model_forget();
     repeat (cycles) @(posedge clk);
     rst_n <= 1'b1;
@@ -695,7 +711,7 @@ module hly_tb;
 
   // Checked from the second edge with reset released, so a netlist that
   // starts from unknown flops must have cleared every handshake by then
-  localparam int unsigned CONTROL_W = 5 * HOSTS + 5 * MEM_PORTS + 3;
+  localparam int unsigned CONTROL_W = 5 * HOSTS + 5 * MEM_PORTS + STASH_PORTS + 2;
 
   logic [          1:0] rst_history = 2'b00;
   bit                   unknown_seen = 1'b0;

@@ -28,41 +28,55 @@ module hly_tb_cover
   // Stash records at the crossbar
   // ==========================================================================
 
-  logic                      stash_taken;
-  hly_req_t                  stash_req;
-  hly_rec_cfg_t              rec_cfg;
-  hly_ring_cfg_t [RINGS-1:0] ring_cfg;
-  la_t                       rec_first;
-  la_t                       rec_end;
-  logic                      rec_seen;
-  logic          [      2:0] rec_class;
-  logic          [      7:0] rec_reason;
-  logic          [      2:0] rec_ring;
+  hly_ring_cfg_t [      RINGS-1:0]      ring_cfg;
+  logic          [STASH_PORTS-1:0]      rec_seen;
+  logic          [STASH_PORTS-1:0][2:0] rec_class;
+  logic          [STASH_PORTS-1:0][7:0] rec_reason;
+  logic          [STASH_PORTS-1:0][2:0] rec_ring;
 
-  assign stash_req = hly_tb.u_dut.src_req[SRC_STASH];
-  assign rec_cfg = hly_tb.u_dut.u_regs.o_rec;
   assign ring_cfg = hly_tb.u_dut.u_regs.o_ring;
-  assign rec_first = la_t'({rec_cfg.base, {LINES_MB_W{1'b0}}});
-  assign rec_end = rec_first + la_t'(ring_entries(rec_cfg.size));
 
-  assign stash_taken = hly_tb.u_dut.src_req_valid[SRC_STASH] &&
-      hly_tb.u_dut.src_req_ready[SRC_STASH];
-  assign rec_seen = rst_n && stash_taken && stash_req.op == OP_WRITE && rec_cfg.en &&
-      stash_req.la >= rec_first && stash_req.la < rec_end;
-  assign rec_class = stash_req.data[REC_WORD1+4+:3];
-  assign rec_reason = stash_req.data[REC_WORD1+8+:8];
-  assign rec_ring = stash_req.data[REC_WORD1+16+:3];
+  // Each port's records, from its own source into its own record ring
+  for (genvar p = 0; p < STASH_PORTS; p++) begin : g_port
+    hly_req_t     stash_req;
+    hly_rec_cfg_t rec_cfg;
+    la_t          rec_first;
+    la_t          rec_end;
+    logic         stash_taken;
+
+    assign stash_req = hly_tb.u_dut.src_req[SRC_STASH+p];
+    assign rec_cfg = hly_tb.u_dut.u_regs.o_rec[p];
+    assign rec_first = la_t'({rec_cfg.base, {LINES_MB_W{1'b0}}});
+    assign rec_end = rec_first + la_t'(ring_entries(rec_cfg.size));
+    assign stash_taken = hly_tb.u_dut.src_req_valid[SRC_STASH+p] &&
+        hly_tb.u_dut.src_req_ready[SRC_STASH+p];
+    assign rec_seen[p] = rst_n && stash_taken && stash_req.op == OP_WRITE && rec_cfg.en &&
+        stash_req.la >= rec_first && stash_req.la < rec_end;
+    assign rec_class[p] = stash_req.data[REC_WORD1+4+:3];
+    assign rec_reason[p] = stash_req.data[REC_WORD1+8+:8];
+    assign rec_ring[p] = stash_req.data[REC_WORD1+16+:3];
+  end
 
   // Records by class and drop reason (bit fields of word 1)
   logic [CLASSES-1:0] class_seen;
   logic [REASONS-1:0] reason_seen;
+  logic               ring_drop_full;
 
-  for (genvar c = 0; c < CLASSES; c++) begin : g_class
-    assign class_seen[c] = rec_seen && rec_class == 3'(c);
-  end
+  always_comb begin
+    class_seen     = '0;
+    reason_seen    = '0;
+    ring_drop_full = 1'b0;
+    for (int p = 0; p < STASH_PORTS; p++) begin
+      if (rec_seen[p]) begin
+        if (32'(rec_class[p]) < CLASSES) class_seen[rec_class[p]] = 1'b1;
+        if (32'(rec_reason[p]) < REASONS) reason_seen[rec_reason[p]] = 1'b1;
 
-  for (genvar r = 0; r < REASONS; r++) begin : g_reason
-    assign reason_seen[r] = rec_seen && rec_reason == 8'(r);
+        // Policy 3 acts as drop-newest
+        if (rec_reason[p] == 8'(DROP_RING_FULL) && ring_cfg[rec_ring[p]].policy[1]) begin
+          ring_drop_full = 1'b1;
+        end
+      end
+    end
   end
 
   c_class_good :
@@ -106,9 +120,8 @@ module hly_tb_cover
   logic [RINGS-1:0] ring_short;
   logic [RINGS-1:0] ring_overwrite;
   logic             port_stalled;
-  logic             ring_drop_full;
 
-  assign port_stalled = hly_tb.u_dut.i_stash_tvalid && !hly_tb.u_dut.o_stash_tready;
+  assign port_stalled = |(hly_tb.u_dut.i_stash_tvalid & ~hly_tb.u_dut.o_stash_tready);
 
   for (genvar r = 0; r < RINGS; r++) begin : g_ring
     logic [PTR_OFF_W-1:0] entries;
@@ -120,9 +133,6 @@ module hly_tb_cover
         ({1'b0, entries} - fill) < (PTR_OFF_W + 1)'(MAX_BURST_LINES);
     assign ring_overwrite[r] = hly_tb.u_dut.u_regs.i_ring_cons_set[r] && ring_cfg[r].policy == POLICY_OVERWRITE;
   end
-
-  // Policy 3 acts as drop-newest
-  assign ring_drop_full = reason_seen[DROP_RING_FULL] && ring_cfg[rec_ring].policy[1];
 
   // Backpressure: the port stalls while a ring has less room than a burst
   c_ring_backpressure :

@@ -13,12 +13,8 @@ localparam int RC_RUNS_IN_FLIGHT = 8;
 
 int rc_records_checked = 0;
 
-function automatic addr_t rc_record_addr(int index);
-  return {ST_REC_WIN_MB, 20'h0} +
-      addr_t'((hly_model_stash_record_la(index) << 6) - (longint'(ST_REC_MB) << 20));
-endfunction
-
-task automatic rc_compare_run(hly_axi_txn txn, int first, int lines, string what, ref int mismatches);
+task automatic rc_compare_run(int port, hly_axi_txn txn, int first, int lines, string what,
+                              ref int mismatches);
   bit [511:0] expected;
   bit [511:0] seen;
   if (!txn.done || txn.rdata.size() != 2 * lines) begin
@@ -27,18 +23,19 @@ task automatic rc_compare_run(hly_axi_txn txn, int first, int lines, string what
     return;
   end
   for (int k = 0; k < lines; k++) begin
-    hly_model_stash_record(first + k, expected);
+    hly_model_stash_port_record(port, first + k, expected);
     seen = {txn.rdata[2*k+1], txn.rdata[2*k]};
     rc_records_checked++;
     if (txn.resp[2*k] != 2'b00 || txn.resp[2*k+1] != 2'b00 || seen != expected) begin
       mismatches++;
       if (mismatches <= 8) begin
         tb_fail($sformatf(
-                "%s: record %0d at 0x%010h\n  read     %s\n  expected %s",
+                "%s: record %0d of port %0d at 0x%010h\n  read     %s\n  expected %s",
                 what,
                 first + k,
-                rc_record_addr(
-                    first + k
+                port,
+                st_record_addr(
+                    port, first + k
                 ),
                 st_record_text(
                     seen
@@ -52,9 +49,9 @@ task automatic rc_compare_run(hly_axi_txn txn, int first, int lines, string what
   end
 endtask
 
-// Every record of bursts [first, last] against the model. A raw read only
-// hands the records to the model, to resolve a race episode.
-task automatic rc_read_records(int first, int last, bit raw, string what);
+// Every record of a port's bursts [first, last] against the model. A raw
+// read only hands the records to the model, to resolve a race episode.
+task automatic rc_port_read_records(int port, int first, int last, bit raw, string what);
   hly_axi_txn txns[$];
   int starts[$];
   int counts[$];
@@ -66,10 +63,11 @@ task automatic rc_read_records(int first, int last, bit raw, string what);
   // Runs of consecutive slots within a page
   index = first;
   while (index <= last) begin
-    addr  = rc_record_addr(index);
+    addr  = st_record_addr(port, index);
     lines = 1;
     while (index + lines <= last && lines < RC_RUN_LINES &&
-           hly_model_stash_record_la(index + lines) == hly_model_stash_record_la(index) + lines &&
+           hly_model_stash_port_record_la(port, index + lines) ==
+           hly_model_stash_port_record_la(port, index) + lines &&
            ((addr + addr_t'(64 * lines)) & 12'hFFF) != 0) begin
       lines++;
     end
@@ -82,7 +80,7 @@ task automatic rc_read_records(int first, int last, bit raw, string what);
   for (int run = 0; run < starts.size(); run += RC_RUNS_IN_FLIGHT) begin
     txns.delete();
     for (int k = run; k < run + RC_RUNS_IN_FLIGHT && k < starts.size(); k++) begin
-      txns.push_back(make_burst(1'b0, rc_record_addr(starts[k]), 8'(2 * counts[k] - 1), 3'd5,
+      txns.push_back(make_burst(1'b0, st_record_addr(port, starts[k]), 8'(2 * counts[k] - 1), 3'd5,
                                 BURST_INCR, 6'(pick(0, 7))));
       txns[$].model_on = !raw;
       host_push(st_reader, txns[$]);
@@ -90,17 +88,25 @@ task automatic rc_read_records(int first, int last, bit raw, string what);
     foreach (txns[k]) dt_wait_done(txns[k], 50_000, $sformatf("%s: record run %0d", what, run + k));
     foreach (txns[k]) begin
       if (raw) rc_hand_run(txns[k], starts[run+k], counts[run+k], what);
-      else rc_compare_run(txns[k], starts[run+k], counts[run+k], what, mismatches);
+      else rc_compare_run(port, txns[k], starts[run+k], counts[run+k], what, mismatches);
     end
   end
   if (!raw) begin
-    $display("%s: records %0d to %0d read back in %0d runs, %0d differ", what, first, last,
-             starts.size(), mismatches);
+    $display("%s: records %0d to %0d%s read back in %0d runs, %0d differ", what, first, last,
+             port == 0 ? "" : " of port 1", starts.size(), mismatches);
   end
 endtask
 
+task automatic rc_read_records(int first, int last, bit raw, string what);
+  rc_port_read_records(0, first, last, raw, what);
+endtask
+
 task automatic rc_check_records(int first, int last, string what);
-  rc_read_records(first, last, 1'b0, what);
+  rc_port_read_records(0, first, last, 1'b0, what);
+endtask
+
+task automatic rc_port_check_records(int port, int first, int last, string what);
+  rc_port_read_records(port, first, last, 1'b0, what);
 endtask
 
 task automatic rc_hand_run(hly_axi_txn txn, int first, int lines, string what);

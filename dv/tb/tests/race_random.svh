@@ -9,12 +9,12 @@
 // 2% each of truncated, CRC-corrupt, reordered and duplicated bursts. The
 // others, the originals of duplicates and the reordered ones are intact.
 task automatic rr_bursts(int count, logic [7:0] channels, ref hly_stash_burst intact[$]);
-  hly_stash_burst held[CHANNELS];
+  hly_stash_burst held[PORT_CHANNELS];
   hly_stash_burst burst;
   int channel;
   int roll;
   for (int i = 0; i < count; i++) begin
-    do channel = pick(0, CHANNELS - 1); while (!channels[channel]);
+    do channel = pick(0, PORT_CHANNELS - 1); while (!channels[channel]);
     burst = st_burst(channel, rt_seq[channel], st_random_length());
     rt_seq[channel]++;
     burst.idle_before = pick(0, 99) < 20 ? pick(1, 30) : 0;
@@ -42,7 +42,7 @@ task automatic rr_bursts(int count, logic [7:0] channels, ref hly_stash_burst in
     end
     while (u_stash.pending() > 6) @(posedge clk);
   end
-  for (int c = 0; c < CHANNELS; c++) if (held[c] != null) st_send(held[c]);
+  for (int c = 0; c < PORT_CHANNELS; c++) if (held[c] != null) st_send(held[c]);
 endtask
 
 // ----------------------------------------------------------------------------

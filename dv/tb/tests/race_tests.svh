@@ -2,7 +2,7 @@
 // race_tests.svh : register writes racing stash bursts, directed
 // ============================================================================
 
-logic [31:0] rt_seq[CHANNELS];
+logic [31:0] rt_seq[PORT_CHANNELS];
 bit rt_running = 1'b0;
 
 // ----------------------------------------------------------------------------
@@ -33,7 +33,7 @@ task automatic rt_bursts(int count, logic [7:0] channels, int max_bytes, int que
   int channel;
   int bytes;
   for (int i = 0; i < count; i++) begin
-    do channel = pick(0, CHANNELS - 1); while (!channels[channel]);
+    do channel = pick(0, PORT_CHANNELS - 1); while (!channels[channel]);
     bytes = st_random_length();
     if (bytes > max_bytes) bytes = max_bytes;
     burst = st_burst(channel, rt_seq[channel], bytes);

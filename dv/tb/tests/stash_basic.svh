@@ -4,7 +4,7 @@
 
 task automatic test_stash_basic();
   hly_stash_burst burst;
-  logic [31:0] next_seq[CHANNELS];
+  logic [31:0] next_seq[PORT_CHANNELS];
   int bursts = 60;
   int channel;
   int last;

@@ -22,6 +22,11 @@ localparam logic [19:0] ST_REMAP_OFFSET = 20'h100;
 localparam int ST_RING_PART = 1;
 localparam int ST_REC_PART = 2;
 
+// Record ring of stash port 1 and the window that reads it
+localparam int ST_WIN_REC1 = 7;
+localparam logic [19:0] ST_REC1_WIN_MB = 20'h021;
+localparam logic [19:0] ST_REC1_MB = 20'h121;
+
 // Ring bases as programmed, for the ring data reads
 logic [19:0] st_ring_base[RINGS];
 bit st_rec_on = 1'b0;
@@ -33,6 +38,37 @@ int st_reader = 0;
 hly_axi_txn st_host_txns[$];
 
 // ----------------------------------------------------------------------------
+// Ports
+// ----------------------------------------------------------------------------
+
+function automatic void st_port_send(int port, hly_stash_burst burst);
+  if (port == 0) u_stash.push(burst);
+  else u_stash1.push(burst);
+endfunction
+
+function automatic int unsigned st_port_pending(int port);
+  return (port == 0) ? u_stash.pending() : u_stash1.pending();
+endfunction
+
+function automatic logic [15:0] st_rec_regs(int port);
+  return 16'h500 + 16'(32 * port);
+endfunction
+
+function automatic logic [19:0] st_rec_mb(int port);
+  return (port == 0) ? ST_REC_MB : ST_REC1_MB;
+endfunction
+
+function automatic logic [19:0] st_rec_win_mb(int port);
+  return (port == 0) ? ST_REC_WIN_MB : ST_REC1_WIN_MB;
+endfunction
+
+// CH_CLASS word of channel 8p + c, the channels of port 1 in their own block
+function automatic logic [15:0] st_class_addr(int channel, int cls);
+  if (channel < PORT_CHANNELS) return 16'hA00 + 16'(64 * channel + 8 * cls);
+  return 16'hE00 + 16'(64 * (channel - PORT_CHANNELS) + 8 * cls);
+endfunction
+
+// ----------------------------------------------------------------------------
 // Set-up
 // ----------------------------------------------------------------------------
 
@@ -40,13 +76,19 @@ function automatic logic [31:0] st_ring_win_ctrl(int ring, bit discard, int part
   return win_ctrl(1'b1, 1, 1'b0, part, 1'b0, discard) | (32'(ring) << 8);
 endfunction
 
-task automatic st_ring(int ring, logic [19:0] base, int size, int policy, logic [7:0] channels);
+// A ring owned by a port, with CHANNEL_MAP over that port's channels
+task automatic st_port_ring(int port, int ring, logic [19:0] base, int size, int policy,
+                            logic [7:0] channels);
   logic [15:0] regs;
   regs = 16'h400 + 16'(32 * ring);
   reg_write(regs + 16'h04, 32'(base));
   reg_write(regs + 16'h08, 32'(size));
-  reg_write(regs + 16'h00, 32'h1 | (32'(policy) << 1) | (32'(channels) << 8));
+  reg_write(regs + 16'h00, 32'h1 | (32'(policy) << 1) | (32'(port) << 3) | (32'(channels) << 8));
   st_ring_base[ring] = base;
+endtask
+
+task automatic st_ring(int ring, logic [19:0] base, int size, int policy, logic [7:0] channels);
+  st_port_ring(0, ring, base, size, policy, channels);
 endtask
 
 task automatic st_ring_off(int ring);
@@ -81,10 +123,14 @@ task automatic st_setup_windows(bit discard);
   commit_windows(10_000);
 endtask
 
+task automatic st_port_rec_enable(int port);
+  reg_write(st_rec_regs(port) + 16'h04, 32'(st_rec_mb(port)));
+  reg_write(st_rec_regs(port) + 16'h08, 32'h1);
+  reg_write(st_rec_regs(port) + 16'h00, 32'h1 | (32'(ST_REC_PART) << 5));
+endtask
+
 task automatic st_rec_enable();
-  reg_write(16'h504, 32'(ST_REC_MB));
-  reg_write(16'h508, 32'h1);
-  reg_write(16'h500, 32'h1 | (32'(ST_REC_PART) << 5));
+  st_port_rec_enable(0);
   st_rec_on = 1'b1;
 endtask
 
@@ -92,6 +138,17 @@ task automatic st_setup(bit discard);
   hly_model_stash_on(1);
   st_setup_windows(discard);
   if (!st_rec_on) st_rec_enable();
+endtask
+
+// Both ports: the windows above and the window of port 1's record ring in
+// one commit, then both record rings enabled
+task automatic st_setup_both(bit discard);
+  hly_model_stash_on(1);
+  dt_set_window(ST_WIN_REC1, win_ctrl(1'b1, 0, 1'b0, ST_REC_PART, 1'b0, 1'b0), ST_REC1_WIN_MB,
+                ST_REC1_WIN_MB, ST_REC1_MB);
+  st_setup_windows(discard);
+  if (!st_rec_on) st_rec_enable();
+  st_port_rec_enable(1);
 endtask
 
 // ----------------------------------------------------------------------------
@@ -111,59 +168,80 @@ function automatic hly_stash_burst st_burst(int channel, logic [31:0] seq, int b
 endfunction
 
 task automatic st_send(hly_stash_burst burst);
-  u_stash.push(burst);
+  st_port_send(0, burst);
 endtask
 
-task automatic st_wait_sent(longint limit, string what);
+task automatic st_port_wait_sent(int port, longint limit, string what);
   longint start;
   start = cycle;
-  while (u_stash.pending() != 0) begin
+  while (st_port_pending(port) != 0) begin
     if (cycle - start > limit) begin
       tb_fail($sformatf(
-              "%s: %0d bursts not taken after %0d cycles (TREADY %b)",
+              "%s: %0d bursts of port %0d not taken after %0d cycles (TREADY %b)",
               what,
-              u_stash.pending(),
+              st_port_pending(
+                  port
+              ),
+              port,
               limit,
-              stash_tready
+              stash_tready[port]
               ));
-      u_stash.flush();
+      if (port == 0) u_stash.flush();
+      else u_stash1.flush();
       return;
     end
     @(posedge clk);
   end
 endtask
 
-// Read REC_PROD and tell the model which bursts have retired
-task automatic st_poll_retired(string what);
+task automatic st_wait_sent(longint limit, string what);
+  st_port_wait_sent(0, limit, what);
+endtask
+
+// Read a port's REC_PROD and tell the model which bursts have retired
+task automatic st_port_poll_retired(int port, string what);
   logic [31:0] value;
   logic err;
-  u_apb.read(16'h50C, value, err);
-  if (err !== 1'b0) tb_fail($sformatf("%s: REC_PROD read answered PSLVERR", what));
-  if (hly_model_stash_retired(int'(value), cycle) != 0) begin
+  u_apb.read(st_rec_regs(port) + 16'h0C, value, err);
+  if (err !== 1'b0) tb_fail($sformatf("%s: REC_PROD of port %0d answered PSLVERR", what, port));
+  if (hly_model_stash_port_retired(port, int'(value), cycle) != 0) begin
     tb_fail($sformatf("%s: %s", what, hly_model_msg()));
   end
 endtask
 
-// Every burst sent has its record acknowledged
-task automatic st_wait_quiet(longint limit, string what);
+task automatic st_poll_retired(string what);
+  st_port_poll_retired(0, what);
+endtask
+
+// Every burst sent to the port has its record acknowledged
+task automatic st_port_wait_quiet(int port, longint limit, string what);
   longint start;
-  st_wait_sent(limit, what);
+  st_port_wait_sent(port, limit, what);
   start = cycle;
   forever begin
-    st_poll_retired(what);
-    if (hly_model_stash_retired_count() == hly_model_stash_count()) return;
+    st_port_poll_retired(port, what);
+    if (hly_model_stash_port_retired_count(port) == hly_model_stash_port_count(port)) return;
     if (cycle - start > limit) begin
       tb_fail($sformatf(
-              "%s: %0d of %0d records after %0d cycles",
+              "%s: %0d of %0d records of port %0d after %0d cycles",
               what,
-              hly_model_stash_retired_count(),
-              hly_model_stash_count(),
+              hly_model_stash_port_retired_count(
+                  port
+              ),
+              hly_model_stash_port_count(
+                  port
+              ),
+              port,
               limit
               ));
       return;
     end
     wait_cycles(20);
   end
+endtask
+
+task automatic st_wait_quiet(longint limit, string what);
+  st_port_wait_quiet(0, limit, what);
 endtask
 
 // ----------------------------------------------------------------------------
@@ -174,7 +252,7 @@ function automatic string st_record_text(bit [511:0] rec);
   return $sformatf(
       "seq %0d ch %0d class %0d reason %0d ring %0d declared %0d received %0d lost %0d offset %0d crc %08h/%08h",
       rec[31:0],
-      rec[34:32],
+      rec[35:32],
       rec[38:36],
       rec[47:40],
       rec[50:48],
@@ -195,19 +273,25 @@ task automatic st_read(addr_t addr, int lines, string what, output hly_axi_txn t
   dt_wait_done(txn, 20_000, what);
 endtask
 
-// Records of bursts [first, last] read back and compared with the model
-task automatic st_check_records(int first, int last, string what);
+// Host address of a record slot, through the window of the port's record ring
+function automatic addr_t st_record_addr(int port, int index);
+  return {st_rec_win_mb(port), 20'h0} +
+      addr_t'((hly_model_stash_port_record_la(port, index) << 6) -
+              (longint'(st_rec_mb(port)) << 20));
+endfunction
+
+// Records of a port's bursts [first, last] read back and compared with the model
+task automatic st_port_check_records(int port, int first, int last, string what);
   hly_axi_txn txn;
   bit [511:0] expected;
   bit [511:0] seen;
   addr_t addr;
   int mismatches = 0;
   for (int index = first; index <= last; index++) begin
-    addr = {ST_REC_WIN_MB, 20'h0} +
-        addr_t'((hly_model_stash_record_la(index) << 6) - (longint'(ST_REC_MB) << 20));
+    addr = st_record_addr(port, index);
     st_read(addr, 1, $sformatf("%s: record %0d", what, index), txn);
     if (!txn.done || txn.rdata.size() != 2) continue;
-    hly_model_stash_record(index, expected);
+    hly_model_stash_port_record(port, index, expected);
     seen = {txn.rdata[1], txn.rdata[0]};
     if (txn.resp[0] != 2'b00 || txn.resp[1] != 2'b00 || seen != expected) begin
       mismatches++;
@@ -228,6 +312,10 @@ task automatic st_check_records(int first, int last, string what);
     end
   end
   $display("%s: records %0d to %0d read back, %0d differ", what, first, last, mismatches);
+endtask
+
+task automatic st_check_records(int first, int last, string what);
+  st_port_check_records(0, first, last, what);
 endtask
 
 // Lines [first, first+count) of a ring read back through its window
@@ -251,13 +339,14 @@ endtask
 
 // The consumer of a ring reads what the visible producer passed and moves
 // RING_CONS over it. Ring data between the pointers is checked by the model.
-task automatic st_consume(int ring, int limit_lines, string what);
+// The retirements of the ring's own port move its visible producer.
+task automatic st_port_consume(int port, int ring, int limit_lines, string what);
   longint cons;
   longint vis;
   longint entries;
   longint lines;
   entries = hly_model_stash_ring(ring, RING_ENTRIES);
-  st_poll_retired(what);
+  st_port_poll_retired(port, what);
   cons  = hly_model_stash_ring(ring, RING_CONSUMER);
   vis   = hly_model_stash_ring(ring, RING_VISIBLE);
   lines = (vis[31] == cons[31]) ? vis[23:0] - cons[23:0] : entries - cons[23:0] + vis[23:0];
@@ -271,6 +360,10 @@ task automatic st_consume(int ring, int limit_lines, string what);
   reg_write(16'h410 + 16'(32 * ring), 32'(vis));
 endtask
 
+task automatic st_consume(int ring, int limit_lines, string what);
+  st_port_consume(0, ring, limit_lines, what);
+endtask
+
 // Pointers, E of every channel, and the class and loss counters
 task automatic st_check_regs(string what);
   logic [31:0] value;
@@ -281,26 +374,30 @@ task automatic st_check_regs(string what);
     reg_read(16'h418 + 16'(32 * ring), value);
     reg_read(16'h41C + 16'(32 * ring), value);
   end
-  reg_read(16'h50C, value);
+  for (int port = 0; port < STASH_PORTS; port++) reg_read(st_rec_regs(port) + 16'h0C, value);
   for (int channel = 0; channel < CHANNELS; channel++) begin
     reg_read(16'h608 + 16'(16 * channel), value);
     for (int cls = 0; cls < 5; cls++) begin
-      reg_read(16'hA00 + 16'(64 * channel + 8 * cls), value);
-      reg_read(16'hA04 + 16'(64 * channel + 8 * cls), value);
+      reg_read(st_class_addr(channel, cls), value);
+      reg_read(st_class_addr(channel, cls) + 16'h4, value);
     end
   end
 
   // Watermark causes from the quiet fill levels
-  reg_write(16'h020, 32'h000C_0000);
+  reg_write(16'h020, 32'h001C_0000);
   wait_cycles(4);
   reg_read(16'h020, value);
   if (value[18] !== 1'(hly_model_stash_ring_wmark())) begin
     tb_fail($sformatf("%s: INT_CAUSE.RING_WMARK %b, expected %0d", what, value[18],
                       hly_model_stash_ring_wmark()));
   end
-  if (value[19] !== (hly_model_stash_rec(2) != 0 && hly_model_stash_rec(0) >= hly_model_stash_rec(1))) begin
-    tb_fail($sformatf("%s: INT_CAUSE.REC_WMARK %b with %0d records at watermark %0d", what,
-                      value[19], hly_model_stash_rec(0), hly_model_stash_rec(1)));
+  for (int port = 0; port < STASH_PORTS; port++) begin
+    if (value[19+port] !== (hly_model_stash_port_rec(port, 2) != 0 &&
+                            hly_model_stash_port_rec(port, 0) >= hly_model_stash_port_rec(port, 1))) begin
+      tb_fail($sformatf("%s: INT_CAUSE bit %0d %b with %0d records of port %0d at watermark %0d",
+                        what, 19 + port, value[19+port], hly_model_stash_port_rec(port, 0), port,
+                        hly_model_stash_port_rec(port, 1)));
+    end
   end
   $display("%s: registers compared at cycle %0d", what, cycle);
 endtask
@@ -334,14 +431,14 @@ task automatic st_errlog_clear();
   reg_write(16'h020, 32'hFFFF_FFFF);
 endtask
 
-// Class and reason counts of bursts [first, last] by the model
-function automatic string st_summary(int first, int last);
+// Class and reason counts of a port's bursts [first, last] by the model
+function automatic string st_summary_port(int port, int first, int last);
   int by_class[5];
   int by_reason[11];
   string text;
   for (int index = first; index <= last; index++) begin
-    by_class[hly_model_stash_field(index, FIELD_CLASS)]++;
-    by_reason[hly_model_stash_field(index, FIELD_REASON)]++;
+    by_class[hly_model_stash_port_field(port, index, FIELD_CLASS)]++;
+    by_reason[hly_model_stash_port_field(port, index, FIELD_REASON)]++;
   end
   text = "classes";
   foreach (by_class[k]) text = {text, $sformatf(" %0d", by_class[k])};
@@ -350,6 +447,11 @@ function automatic string st_summary(int first, int last);
   return text;
 endfunction
 
+function automatic string st_summary(int first, int last);
+  return st_summary_port(0, first, last);
+endfunction
+
 function automatic void st_finish_report();
   u_stash.report();
+  u_stash1.report();
 endfunction

@@ -11,7 +11,7 @@ localparam logic [19:0] SF_RING4_MB = 20'h032;
 localparam int SF_WIN_RING3 = 4;
 localparam int SF_WIN_RING4 = 5;
 
-logic [31:0] sf_seq[CHANNELS];
+logic [31:0] sf_seq[PORT_CHANNELS];
 
 function automatic hly_stash_burst sf_next(int channel, int bytes);
   hly_stash_burst burst;
@@ -63,7 +63,7 @@ task automatic test_stash_faults();
   st_ring(2, SF_RING2_MB, 1, 0, 8'b0001_0000);
   st_ring(3, SF_RING3_MB, 1, 0, 8'b0100_0000);
   st_ring(4, SF_RING4_MB, 1, 2, 8'b1000_0000);
-  for (int c = 0; c < CHANNELS; c++) begin
+  for (int c = 0; c < PORT_CHANNELS; c++) begin
     sf_seq[c] = 32'(c) * 32'h0100_0000 + 32'h10;
     if (c != 5) st_channel(c, sf_seq[c], 1'b1);
   end

@@ -3,7 +3,7 @@
 // ============================================================================
 
 // Bursts of random channels, lengths and faults, with duplicates and swaps
-task automatic sr_random_bursts(int count, int fault_rate, bit big, ref logic [31:0] seq[CHANNELS]);
+task automatic sr_random_bursts(int count, int fault_rate, bit big, ref logic [31:0] seq[PORT_CHANNELS]);
   hly_stash_burst burst;
   hly_stash_burst held;
   stash_fault_e kinds[6] = '{
@@ -45,13 +45,13 @@ task automatic test_stash_random();
   int rounds = 6;
   int policy[2];
   logic [7:0] map[2];
-  logic [31:0] seq[CHANNELS];
+  logic [31:0] seq[PORT_CHANNELS];
   bit running;
   int first;
   void'($value$plusargs("ROUNDS=%d", rounds));
 
   st_setup(1'b0);
-  for (int c = 0; c < CHANNELS; c++) seq[c] = $urandom;
+  for (int c = 0; c < PORT_CHANNELS; c++) seq[c] = $urandom;
   for (int round = 0; round < rounds; round++) begin
     string what;
     what   = $sformatf("random round %0d", round);
@@ -77,7 +77,7 @@ task automatic test_stash_random();
     for (int ring = 0; ring < 2; ring++) policy[ring] = pick(0, 2);
     st_ring(0, ST_RING0_MB, 1, policy[0], map[0]);
     st_ring(1, ST_RING1_MB, pick(1, 2), policy[1], map[1] | 8'b0100_0000);
-    for (int c = 0; c < CHANNELS; c++) begin
+    for (int c = 0; c < PORT_CHANNELS; c++) begin
       int choice;
       choice = pick(0, 19);
       if (choice < 2) begin

@@ -76,10 +76,10 @@ endfunction
 
 task automatic test_stash_target3();
   localparam int LIMIT = 4000;
-  hly_stash_burst held[CHANNELS];
+  hly_stash_burst held[PORT_CHANNELS];
   hly_stash_burst burst;
   hly_stash_burst intact[$];
-  logic [31:0] seq[CHANNELS];
+  logic [31:0] seq[PORT_CHANNELS];
   int bursts = 1500;
   int channel;
   int roll;

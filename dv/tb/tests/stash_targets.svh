@@ -201,6 +201,8 @@ localparam int T1_WIN_RING = 4;
 
 task automatic test_stash_target1();
   longint cycles = 200_000;
+  longint stalls;
+  longint first_stall;
   longint start;
   longint first;
   longint last;
@@ -248,6 +250,10 @@ task automatic test_stash_target1();
   st_wait_sent(50_000, "target1");
   hosts_wait_idle(50_000);
   wait_cycles(200);
+
+  // Stopping the count clears it, so it is read first
+  stalls      = u_stash.stall_cycles;
+  first_stall = u_stash.stall_first;
   u_stash.count_stalls(1'b0);
   st_wait_quiet(100_000, "target1");
 
@@ -265,13 +271,10 @@ task automatic test_stash_target1();
   $display("target1: %0d bursts, %0d beats in %0d cycles, %.2f GB/s at 450 MHz", bursts, beats,
            last - first + 1, real'(beats) * 64.0 * 0.45 / real'(last - first + 1));
   $display("target1: %0d host reads, worst latency %0d cycles", done_count, worst);
-  $display("target1_tready_low_cycles=%0d", u_stash.stall_cycles);
-  if (u_stash.stall_cycles != 0) begin
-    tb_fail($sformatf(
-            "target1: TREADY low in %0d cycles with a beat waiting, first at %0d",
-            u_stash.stall_cycles,
-            u_stash.stall_first
-            ));
+  $display("target1_tready_low_cycles=%0d", stalls);
+  if (stalls != 0) begin
+    tb_fail($sformatf("target1: TREADY low in %0d cycles with a beat waiting, first at %0d", stalls,
+                      first_stall));
   end
   if (real'(beats) / real'(last - first + 1) < 0.88) tb_fail("target1: rate below 25.6 GB/s");
   rc_check_records(0, hly_model_stash_count() - 1, "target1");

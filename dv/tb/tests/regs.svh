@@ -5,10 +5,10 @@
 // Masks of the defined bits of each register kind
 localparam logic [31:0] REGS_WIN_CTRL_MASK = 32'h0000_1FFF;
 localparam logic [31:0] REGS_MB_MASK = 32'h000F_FFFF;
-localparam logic [31:0] REGS_INT_MASK = 32'h000F_0FFF;
+localparam logic [31:0] REGS_INT_MASK = 32'h001F_0FFF;
 
-// Cause bits checked for value. REC_WMARK is left out, because the record
-// ring at its reset watermark of 0 may count as at or above it.
+// Cause bits checked for value. REC_WMARK and REC_WMARK1 are left out,
+// because a record ring at its reset watermark of 0 may count as at or above it.
 localparam logic [31:0] REGS_CAUSE_MASK = 32'h0007_0FFF;
 localparam logic [31:0] REGS_PTR_MASK = 32'h80FF_FFFF;
 localparam logic [31:0] REGS_BW_MASK = 32'h03FF_3FFF;
@@ -146,7 +146,7 @@ function automatic void regs_build_map();
   // Rings (the ring size is left above 0 to stay within its stated range)
   for (int r = 0; r < 8; r++) begin
     base = 16'h400 + 16'(32 * r);
-    regs_add(base + 16'h00, $sformatf("RING_CTRL[%0d]", r), REGS_RW, 0, 32'h0000_FF06);
+    regs_add(base + 16'h00, $sformatf("RING_CTRL[%0d]", r), REGS_RW, 0, 32'h0000_FF0E);
     regs_add(base + 16'h04, $sformatf("RING_BASE[%0d]", r), REGS_RW, 0, REGS_MB_MASK);
     regs_add(base + 16'h08, $sformatf("RING_SIZE[%0d]", r), REGS_RW, 1, 32'h0000_00FF);
     regs_add(base + 16'h0C, $sformatf("RING_PROD[%0d]", r), REGS_RO, 0, REGS_PTR_MASK);
@@ -156,16 +156,21 @@ function automatic void regs_build_map();
     regs_add(base + 16'h1C, $sformatf("RING_LOSS_HI[%0d]", r), REGS_RO, 0, 32'hFFFF_FFFF);
   end
 
-  // Record ring
-  regs_add(16'h500, "REC_CTRL", REGS_RW, 0, 32'h0000_00E0);
-  regs_add(16'h504, "REC_BASE", REGS_RW, 0, REGS_MB_MASK);
-  regs_add(16'h508, "REC_SIZE", REGS_RW, 1, 32'h0000_00FF);
-  regs_add(16'h50C, "REC_PROD", REGS_RO, 0, REGS_PTR_MASK);
-  regs_add(16'h510, "REC_CONS", REGS_SPECIAL, 0, REGS_PTR_MASK);
-  regs_add(16'h514, "REC_WMARK", REGS_RW, 0, 32'h00FF_FFFF);
+  // Record rings, one per stash port. Port 0's names carry no suffix.
+  for (int p = 0; p < STASH_PORTS; p++) begin
+    string suffix;
+    suffix = (p == 0) ? "" : $sformatf("[%0d]", p);
+    base   = 16'h500 + 16'(32 * p);
+    regs_add(base + 16'h00, {"REC_CTRL", suffix}, REGS_RW, 0, 32'h0000_00E0);
+    regs_add(base + 16'h04, {"REC_BASE", suffix}, REGS_RW, 0, REGS_MB_MASK);
+    regs_add(base + 16'h08, {"REC_SIZE", suffix}, REGS_RW, 1, 32'h0000_00FF);
+    regs_add(base + 16'h0C, {"REC_PROD", suffix}, REGS_RO, 0, REGS_PTR_MASK);
+    regs_add(base + 16'h10, {"REC_CONS", suffix}, REGS_SPECIAL, 0, REGS_PTR_MASK);
+    regs_add(base + 16'h14, {"REC_WMARK", suffix}, REGS_RW, 0, 32'h00FF_FFFF);
+  end
 
-  // Channels
-  for (int c = 0; c < 8; c++) begin
+  // Channels, eight of each stash port
+  for (int c = 0; c < CHANNELS; c++) begin
     base = 16'h600 + 16'(16 * c);
     regs_add(base + 16'h0, $sformatf("CH_CTRL[%0d]", c), REGS_SPECIAL, 0, 32'h0000_0003);
     regs_add(base + 16'h4, $sformatf("CH_START_SEQ[%0d]", c), REGS_RW, 0, 32'hFFFF_FFFF);
@@ -190,10 +195,10 @@ function automatic void regs_build_map();
                REGS_RO, 0, 32'h0000_0000);
     end
   end
-  for (int c = 0; c < 8; c++) begin
+  for (int c = 0; c < CHANNELS; c++) begin
     for (int word = 0; word < 10; word++) begin
-      regs_add(16'hA00 + 16'(64 * c + 4 * word), $sformatf("CH_CLASS %0d word %0d", c, word),
-               REGS_RO, 0, 32'h0000_0000);
+      regs_add((c < 8 ? 16'hA00 + 16'(64 * c) : 16'hE00 + 16'(64 * (c - 8))) + 16'(4 * word),
+               $sformatf("CH_CLASS %0d word %0d", c, word), REGS_RO, 0, 32'h0000_0000);
     end
   end
   for (int p = 0; p < 8; p++) begin
@@ -310,11 +315,11 @@ task automatic test_regs();
     for (int round = 0; round < 2; round++) begin
       pattern = (round == 0) ? 32'hA5C3_5A3C : 32'h5A3C_A5C3;
       if (regs_map[i].name.substr(0, 7) == "WIN_CTRL") pattern[3:2] = 2'(round);
-      // Rings and the record ring stay disabled here
-      if (regs_map[i].name.substr(0, 8) == "RING_CTRL" || regs_map[i].name == "REC_CTRL") begin
+      // Rings and the record rings stay disabled here
+      if (regs_map[i].name.substr(0, 8) == "RING_CTRL" || regs_map[i].name.substr(0, 7) == "REC_CTRL") begin
         pattern[0] = 1'b0;
       end
-      if (regs_map[i].name.substr(0, 8) == "RING_SIZE" || regs_map[i].name == "REC_SIZE") begin
+      if (regs_map[i].name.substr(0, 8) == "RING_SIZE" || regs_map[i].name.substr(0, 7) == "REC_SIZE") begin
         pattern[7:0] = 8'(3 + 100 * round);
       end
       regs_expect_write(regs_map[i].addr, pattern, 1'b0, {regs_map[i].name, " write"});
@@ -355,6 +360,9 @@ task automatic test_regs();
       16'h300,
       16'h3FC,
       16'h518,
+      16'h51C,
+      16'h538,
+      16'h53C,
       16'h5FC,
       16'h60C,
       16'h6FC,
@@ -372,7 +380,8 @@ task automatic test_regs();
       16'hC3C,
       16'hDDC,
       16'hDFC,
-      16'hE00,
+      16'hE28,
+      16'hFFC,
       16'h1000,
       16'h8000,
       16'hFFFC
@@ -435,7 +444,7 @@ task automatic test_regs();
   // A ring takes configuration only while disabled, except a write that only clears EN
   base = 16'h460;
   regs_expect_write(base + 16'h00, 32'h0000_A503, 1'b0, "RING_CTRL[3] enable");
-  regs_expect(base + 16'h00, 32'h0000_FF07, 32'h0000_A503, "RING_CTRL[3] enabled");
+  regs_expect(base + 16'h00, 32'h0001_FF0F, 32'h0000_A503, "RING_CTRL[3] enabled");
   regs_expect(base + 16'h0C, REGS_PTR_MASK, 32'h0, "RING_PROD[3] after enable");
   regs_expect(base + 16'h10, REGS_PTR_MASK, 32'h0, "RING_CONS[3] after enable");
   regs_expect(16'h020, 32'h0004_0000, 32'h0004_0000, "RING_WMARK with fill 0 at watermark 0");
@@ -450,8 +459,18 @@ task automatic test_regs();
   regs_expect(base + 16'h14, 32'h00FF_FFFF, 32'h10, "RING_WMARK[3] written while enabled");
   regs_expect_write(16'h020, 32'h0004_0000, 1'b0, "INT_CAUSE clear RING_WMARK");
   regs_expect(16'h020, 32'h0004_0000, 32'h0, "RING_WMARK with fill 0 under watermark 16");
+  regs_expect_write(base + 16'h00, 32'h0000_A50B, 1'b1, "RING_CTRL[3] PORT while enabled");
   regs_expect_write(base + 16'h00, 32'h0000_A502, 1'b0, "RING_CTRL[3] clear EN only");
-  regs_expect(base + 16'h00, 32'h0000_FF07, 32'h0000_A502, "RING_CTRL[3] disabled");
+  regs_expect(base + 16'h00, 32'h0001_FF0F, 32'h0000_A502, "RING_CTRL[3] disabled");
+
+  // PORT changes while the idle ring is disabled, and INFLIGHT takes no write
+  regs_expect_write(base + 16'h00, 32'h0001_A50A, 1'b0, "RING_CTRL[3] PORT 1");
+  regs_expect(base + 16'h00, 32'h0001_FF0F, 32'h0000_A50A, "RING_CTRL[3] owned by port 1");
+  regs_expect_write(base + 16'h00, 32'h0000_A50B, 1'b0, "RING_CTRL[3] enable for port 1");
+  regs_expect(base + 16'h00, 32'h0001_FF0F, 32'h0000_A50B, "RING_CTRL[3] enabled for port 1");
+  regs_expect_write(base + 16'h00, 32'h0000_A50A, 1'b0, "RING_CTRL[3] port 1 clear EN only");
+  regs_expect_write(base + 16'h00, 32'h0000_A502, 1'b0, "RING_CTRL[3] back to port 0");
+  regs_expect(base + 16'h00, 32'h0001_FF0F, 32'h0000_A502, "RING_CTRL[3] owned by port 0");
   regs_expect_write(base + 16'h00, 32'h0, 1'b0, "RING_CTRL[3] restore");
   regs_expect_write(base + 16'h14, 32'h0, 1'b0, "RING_WMARK[3] restore");
 
@@ -509,6 +528,25 @@ task automatic test_regs();
   regs_expect(16'h500, 32'h0000_00E1, 32'h0000_0060, "REC_CTRL disabled");
   regs_expect_write(16'h500, 32'h0, 1'b0, "REC_CTRL restore");
   regs_expect_write(16'h514, 32'h0, 1'b0, "REC_WMARK restore");
+
+  // Port 1's record ring follows the same rules, and port 0's is left as it was
+  regs_expect_write(16'h520, 32'h0000_00A1, 1'b0, "REC_CTRL[1] enable");
+  regs_expect(16'h520, 32'h0000_00E1, 32'h0000_00A1, "REC_CTRL[1] enabled");
+  regs_expect(16'h500, 32'h0000_00E1, 32'h0, "REC_CTRL beside REC_CTRL[1]");
+  regs_expect(16'h52C, REGS_PTR_MASK, 32'h0, "REC_PROD[1] after enable");
+  regs_expect_write(16'h524, 32'h0000_0077, 1'b1, "REC_BASE[1] while enabled");
+  regs_expect_write(16'h528, 32'h0000_0002, 1'b1, "REC_SIZE[1] while enabled");
+  regs_expect_write(16'h534, 32'h0000_0005, 1'b0, "REC_WMARK[1] while enabled");
+  regs_expect(16'h534, 32'h00FF_FFFF, 32'h5, "REC_WMARK[1] written while enabled");
+  regs_expect(16'h514, 32'h00FF_FFFF, 32'h0, "REC_WMARK beside REC_WMARK[1]");
+  regs_expect_write(16'h530, 32'h0000_0009, 1'b1, "REC_CONS[1] beyond the producer");
+  regs_expect_write(16'h520, 32'h0000_0000, 1'b1, "REC_CTRL[1] clearing more than EN");
+  regs_expect_write(16'h520, 32'h0000_00A0, 1'b0, "REC_CTRL[1] clear EN only");
+  regs_expect(16'h520, 32'h0000_00E1, 32'h0000_00A0, "REC_CTRL[1] disabled");
+  regs_expect_write(16'h520, 32'h0, 1'b0, "REC_CTRL[1] restore");
+  regs_expect_write(16'h534, 32'h0, 1'b0, "REC_WMARK[1] restore");
+  regs_expect_write(16'h03C, 32'h0, 1'b0, "ERRLOG_COUNT clear after REC_CONS[1]");
+  regs_expect_write(16'h020, 32'hFFFF_FFFF, 1'b0, "INT_CAUSE clear after REC_CONS[1]");
 
   $display("regs: %0d registers in the map, %0d checks failed", regs_map.size(), regs_errors);
 endtask

@@ -137,11 +137,13 @@ static void build(int slices, int sets) {
   }
 
   // Rings. EN stays clear, because an enabled ring refuses configuration.
+  // INFLIGHT is read-only and reads 0 on the idle block, so it stays at 0.
   for (unsigned r = 0; r < HLY_RINGS; r++) {
     snprintf(name, NAME_LEN, "RING_CTRL[%u]", r);
     add(HLY_RING(r) + HLY_RING_CTRL, KIND_RW,
-        HLY_RING_CTRL_EN_MASK | HLY_RING_CTRL_POLICY_MASK | HLY_RING_CTRL_CHANNEL_MAP_MASK, 0, 0,
-        HLY_RING_CTRL_EN_MASK, name);
+        HLY_RING_CTRL_EN_MASK | HLY_RING_CTRL_POLICY_MASK | HLY_RING_CTRL_PORT_MASK |
+            HLY_RING_CTRL_CHANNEL_MAP_MASK | HLY_RING_CTRL_INFLIGHT_MASK,
+        0, 0, HLY_RING_CTRL_EN_MASK | HLY_RING_CTRL_INFLIGHT_MASK, name);
     snprintf(name, NAME_LEN, "RING_BASE[%u]", r);
     add(HLY_RING(r) + HLY_RING_BASE, KIND_RW, HLY_RING_BASE_MB_MASK, 0, 0, 0, name);
     snprintf(name, NAME_LEN, "RING_SIZE[%u]", r);
@@ -158,14 +160,22 @@ static void build(int slices, int sets) {
     add(HLY_RING(r) + HLY_RING_LOSS_HI, KIND_RO, ALL_BITS, 0, 0, 0, name);
   }
 
-  // Record ring
-  add(HLY_REC_CTRL, KIND_RW, HLY_REC_CTRL_EN_MASK | HLY_REC_CTRL_PART_MASK, 0, 0,
-      HLY_REC_CTRL_EN_MASK, "REC_CTRL");
-  add(HLY_REC_BASE, KIND_RW, HLY_REC_BASE_MB_MASK, 0, 0, 0, "REC_BASE");
-  add(HLY_REC_SIZE, KIND_RW, HLY_REC_SIZE_MB_MASK, 1, 0, 0, "REC_SIZE");
-  add(HLY_REC_PROD, KIND_RO, ptr_mask, 0, 0, 0, "REC_PROD");
-  add(HLY_REC_CONS, KIND_CONS, ptr_mask, 0, 0, 0, "REC_CONS");
-  add(HLY_REC_WMARK, KIND_RW, HLY_REC_WMARK_RECORDS_MASK, 0, 0, 0, "REC_WMARK");
+  // Record rings, one per stash port
+  for (unsigned p = 0; p < HLY_STASH_PORTS; p++) {
+    snprintf(name, NAME_LEN, "REC_CTRL[%u]", p);
+    add(HLY_REC_CTRL(p), KIND_RW, HLY_REC_CTRL_EN_MASK | HLY_REC_CTRL_PART_MASK, 0, 0,
+        HLY_REC_CTRL_EN_MASK, name);
+    snprintf(name, NAME_LEN, "REC_BASE[%u]", p);
+    add(HLY_REC_BASE(p), KIND_RW, HLY_REC_BASE_MB_MASK, 0, 0, 0, name);
+    snprintf(name, NAME_LEN, "REC_SIZE[%u]", p);
+    add(HLY_REC_SIZE(p), KIND_RW, HLY_REC_SIZE_MB_MASK, 1, 0, 0, name);
+    snprintf(name, NAME_LEN, "REC_PROD[%u]", p);
+    add(HLY_REC_PROD(p), KIND_RO, ptr_mask, 0, 0, 0, name);
+    snprintf(name, NAME_LEN, "REC_CONS[%u]", p);
+    add(HLY_REC_CONS(p), KIND_CONS, ptr_mask, 0, 0, 0, name);
+    snprintf(name, NAME_LEN, "REC_WMARK[%u]", p);
+    add(HLY_REC_WMARK(p), KIND_RW, HLY_REC_WMARK_RECORDS_MASK, 0, 0, 0, name);
+  }
 
   // Channels
   for (unsigned c = 0; c < HLY_CHANNELS; c++) {
@@ -264,9 +274,12 @@ static const constant_t constants[] = {
     SPEC(HLY_INT_MAINT_DONE, 1u << 17),
     SPEC(HLY_INT_RING_WMARK, 1u << 18),
     SPEC(HLY_INT_REC_WMARK, 1u << 19),
-    SPEC(HLY_INT_ALL, 0x000F0FFFu),
+    SPEC(HLY_INT_REC_WMARK1, 1u << 20),
+    SPEC(HLY_INT_ALL, 0x001F0FFFu),
     SPEC(HLY_ERR_SRC_STASH, 4),
     SPEC(HLY_ERR_SRC_REGS, 5),
+    SPEC(HLY_ERR_SRC_MAINT, 6),
+    SPEC(HLY_ERR_SRC_STASH1, 7),
     SPEC(HLY_ERR_SRC_SLICE(0), 8),
     SPEC(HLY_WIN_MODE_NORMAL, 0),
     SPEC(HLY_WIN_MODE_RING, 1),
@@ -274,6 +287,16 @@ static const constant_t constants[] = {
     SPEC(HLY_RING_POLICY_BACKPRESSURE, 0),
     SPEC(HLY_RING_POLICY_OVERWRITE, 1),
     SPEC(HLY_RING_POLICY_DROP_NEWEST, 2),
+    SPEC(HLY_RING_CTRL_PORT_MASK, 0x00000008u),
+    SPEC(HLY_RING_CTRL_INFLIGHT_MASK, 0x00010000u),
+    SPEC(HLY_STASH_PORTS, 2),
+    SPEC(HLY_REC_CTRL(0), 0x500),
+    SPEC(HLY_REC_WMARK(1), 0x534),
+    SPEC(HLY_CHANNELS, 16),
+    SPEC(HLY_CHANNEL(15), 0x6F0),
+    SPEC(HLY_CH_CLASS_LO(7, 4), 0xBE0),
+    SPEC(HLY_CH_CLASS_LO(8, 0), 0xE00),
+    SPEC(HLY_CH_CLASS_HI(15, 4), 0xFE4),
     SPEC(HLY_LINES_PER_MB, 16384),
     SPEC(HLY_REC_WORD_SEQ, 0),
     SPEC(HLY_REC_WORD_INFO, 1),
@@ -284,7 +307,7 @@ static const constant_t constants[] = {
     SPEC(HLY_REC_WORD_RING_OFFSET, 7),
     SPEC(HLY_REC_WORD_CRC_RECEIVED, 8),
     SPEC(HLY_REC_WORD_CRC_COMPUTED, 9),
-    SPEC(HLY_REC_INFO_CHANNEL_MASK, 0x00000007u),
+    SPEC(HLY_REC_INFO_CHANNEL_MASK, 0x0000000Fu),
     SPEC(HLY_REC_INFO_CLASS_MASK, 0x00000070u),
     SPEC(HLY_REC_INFO_DROP_MASK, 0x0000FF00u),
     SPEC(HLY_REC_INFO_RING_MASK, 0x00070000u),

@@ -134,11 +134,6 @@ module hly_tb;
   logic [ STASH_PORTS-1:0][STASH_USER_W-1:0] stash_tuser;
   logic                                      irq;
 
-  // The bench drives stash port 0, and port 1 is tied idle
-  logic [ STASH_PORTS-1:0]                  stash_port_tready;
-
-  assign stash_tready = stash_port_tready[0];
-
   // A netlist has its parameters built in
 `ifdef HLY_TB_NETLIST
   hly_llc u_dut (
@@ -189,12 +184,12 @@ module hly_tb;
       .o_host_rdata  (host_rdata),
       .o_host_rresp  (host_rresp),
       .o_host_rlast  (host_rlast),
-      .i_stash_tvalid({1'b0, stash_tvalid}),
-      .o_stash_tready(stash_port_tready),
-      .i_stash_tdata ({STASH_DATA_W'(0), stash_tdata}),
-      .i_stash_tkeep ({STASH_KEEP_W'(0), stash_tkeep}),
-      .i_stash_tlast ({1'b0, stash_tlast}),
-      .i_stash_tuser ({STASH_USER_W'(0), stash_tuser}),
+      .i_stash_tvalid(stash_tvalid),
+      .o_stash_tready(stash_tready),
+      .i_stash_tdata (stash_tdata),
+      .i_stash_tkeep (stash_tkeep),
+      .i_stash_tlast (stash_tlast),
+      .i_stash_tuser (stash_tuser),
       .o_mem_awvalid (mem_awvalid),
       .i_mem_awready (mem_awready),
       .o_mem_awid    (mem_awid),

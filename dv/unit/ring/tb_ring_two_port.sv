@@ -178,6 +178,7 @@ module tb_ring_two_port;
   int wait_count[PORTS];
   int valid_age[PORTS];
   bit grantable_prev[PORTS];
+  int short_prev[PORTS];
   hly_ring_ptr_t cons_prev[RINGS];
   int open_prev[RINGS];
   int inflight_miss[RINGS];
@@ -577,11 +578,16 @@ module tb_ring_two_port;
     if (r >= 0 && ring_cfg[r].cons != cons_prev[r]) begin
       return 1'b1;
     end
+    r = short_prev[p];
+    if (valid_age[p] > 0 && r >= 0 && ring_cfg[r].cons != cons_prev[r]) begin
+      return 1'b1;
+    end
     return valid_age[p] > 0 && can_grant(p) != grantable_prev[p];
   endfunction
 
   task automatic model_cycle();
-    bit grantable[PORTS];
+    bit grantable [PORTS];
+    int short_seen[PORTS];
 
     if (snapshot) begin
       m_snap = m_loss;
@@ -592,7 +598,8 @@ module tb_ring_two_port;
       fail("both ports granted in one cycle");
     end
     for (int p = 0; p < PORTS; p++) begin
-      grantable[p] = space_valid[p] && can_grant(p);
+      grantable[p]  = space_valid[p] && can_grant(p);
+      short_seen[p] = short_ring(p);
       if (space_ready[p] && !space_valid[p]) begin
         fail($sformatf("port %0d ready without a request", p));
       end
@@ -627,7 +634,8 @@ module tb_ring_two_port;
       fail("consumer set without a grant");
     end
     for (int p = 0; p < PORTS; p++) begin
-      valid_age[p] = (space_valid[p] && !space_ready[p]) ? valid_age[p] + 1 : 0;
+      valid_age[p]  = (space_valid[p] && !space_ready[p]) ? valid_age[p] + 1 : 0;
+      short_prev[p] = short_seen[p];
     end
 
     // Retirements of both ports
@@ -977,6 +985,7 @@ module tb_ring_two_port;
       wait_count[p] = 0;
       valid_age[p] = 0;
       grantable_prev[p] = 1'b0;
+      short_prev[p] = -1;
       last_grant[p] = -1;
       gap_check[p] = 1'b0;
     end

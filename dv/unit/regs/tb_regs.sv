@@ -1328,6 +1328,25 @@ module tb_regs;
     end
   endtask
 
+  // A write to ring 5's RING_CTRL with INFLIGHT set for one cycle, either the
+  // setup cycle or the first access cycle of the write
+  task automatic port_write_with_flag(input logic [15:0] addr, input logic [31:0] data,
+                                      input bit in_access, input logic expect_err);
+    fork
+      wr(addr, data, expect_err);
+      begin
+        if (in_access) begin
+          @(posedge clk);
+          #1;
+        end
+        ring_inflight[5] = 1'b1;
+        @(posedge clk);
+        #1;
+        ring_inflight[5] = 1'b0;
+      end
+    join
+  endtask
+
   // RING_CTRL.PORT, INFLIGHT, the refusal of a port change while bursts are
   // in flight, and stash port 1's error source
   task automatic test_ring_port();
@@ -1335,6 +1354,9 @@ module tb_regs;
     hly_err_t    entries[N_ERR];
     ctrl = 16'h400 + 16'(32 * 5);
     ring_inflight = '0;
+
+    // Watermark above any fill, so the enabled ring sets no cause
+    wr(ctrl + 16'h14, 32'h00FF_FFFF);
 
     // PORT is taken while disabled and reaches the output
     wr(ctrl, 32'h0000_F00A);
@@ -1398,6 +1420,13 @@ module tb_regs;
     check(!ring[5].port && ring[5].policy == POLICY_DROP_NEWEST,
           "port change taken after the drain");
 
+    // INFLIGHT counts in the write's first access cycle, not in its setup cycle
+    port_write_with_flag(ctrl, 32'h0000_3C0C, 1'b0, 1'b0);
+    rd(ctrl, 32'h0000_3C0C);
+    port_write_with_flag(ctrl, 32'h0000_3C04, 1'b1, 1'b1);
+    rd(ctrl, 32'h0000_3C0C);
+    check(ring[5].port, "port change refused in the flag's cycle");
+
     // Another ring's flag does not hold this ring
     ring_inflight = 8'hFF & ~8'(1 << 5);
     idle(1);
@@ -1410,6 +1439,7 @@ module tb_regs;
     end
     ring_inflight = '0;
     wr(ctrl, 32'd0);
+    wr(ctrl + 16'h14, 32'd0);
     rd(ctrl, 32'd0);
 
     // Stash port 1 logs with source 7, port 0 with source 4

@@ -140,6 +140,12 @@ task automatic st_setup(bit discard);
   if (!st_rec_on) st_rec_enable();
 endtask
 
+// Set-up for a test of one port: port 0 alone, or both record rings
+task automatic st_setup_port(int port, bit discard);
+  if (port == 0) st_setup(discard);
+  else st_setup_both(discard);
+endtask
+
 // Both ports: the windows above and the window of port 1's record ring in
 // one commit, then both record rings enabled
 task automatic st_setup_both(bit discard);
@@ -165,6 +171,16 @@ endfunction
 
 function automatic hly_stash_burst st_burst(int channel, logic [31:0] seq, int bytes);
   return make_stash_burst(channel, seq, bytes);
+endfunction
+
+// Register index of channel c of a port
+function automatic int st_port_channel(int port, int channel);
+  return PORT_CHANNELS * port + channel;
+endfunction
+
+function automatic void st_port_bubbles(int port, int unsigned percent);
+  if (port == 0) u_stash.set_bubbles(percent);
+  else u_stash1.set_bubbles(percent);
 endfunction
 
 task automatic st_send(hly_stash_burst burst);

@@ -74,37 +74,38 @@ endtask
 // A range clean over a ring while bursts land in it
 // ----------------------------------------------------------------------------
 
-task automatic test_stash_clean_race();
-  string what = "clean race";
+task automatic test_stash_clean_race(int port = 0);
+  string what;
   int bursts = 96;
   int retired_first;
   int pending;
   longint started;
   longint done;
-  st_setup(1'b0);
-  st_ring(0, ST_RING0_MB, 1, 0, 8'b0000_0001);
-  st_channel(0, 0, 1'b1);
+  what = $sformatf("clean race, port %0d", port);
+  st_setup_port(port, 1'b0);
+  st_port_ring(port, 0, ST_RING0_MB, 1, 0, 8'b0000_0001);
+  st_channel(st_port_channel(port, 0), 0, 1'b1);
   mc_maint_range(sc_ring_line(0), sc_ring_line(int'(hly_model_stash_ring(0, RING_ENTRIES)) - 1));
 
   // Start the clean once a quarter of the bursts are in
-  for (int i = 0; i < bursts; i++) st_send(st_burst(0, 32'(i), 4096));
-  while (u_stash.pending() > 3 * bursts / 4) @(posedge clk);
-  st_poll_retired(what);
-  retired_first = hly_model_stash_retired_count();
+  for (int i = 0; i < bursts; i++) st_port_send(port, st_burst(0, 32'(i), 4096));
+  while (st_port_pending(port) > 3 * bursts / 4) @(posedge clk);
+  st_port_poll_retired(port, what);
+  retired_first = hly_model_stash_port_retired_count(port);
   mc_maint_start(MC_CLEAN, MC_RANGE, 0, started);
-  pending = u_stash.pending();
+  pending = st_port_pending(port);
   if (pending == 0) tb_fail({what, ": every burst was sent before the clean started"});
   mc_maint_wait(200_000, done);
   $display("%s: %0d bursts retired before START, %0d still to send, %0d unsent at MAINT_DONE",
-           what, retired_first, pending, u_stash.pending());
-  st_wait_quiet(200_000, what);
+           what, retired_first, pending, st_port_pending(port));
+  st_port_wait_quiet(port, 200_000, what);
 
   // Lines of bursts retired before START were dirty when the walker came
   void'(sc_image_check(0, 64 * retired_first, {what, ", retired before the clean"}));
 
   // Records and ring lines through a host port
   st_check_regs(what);
-  st_check_records(0, bursts - 1, what);
+  st_port_check_records(port, 0, bursts - 1, what);
   st_check_ring(0, 0, 64 * bursts, what);
 
   // With traffic stopped a whole-cache clean leaves memory equal to the model
@@ -118,8 +119,8 @@ endtask
 // Write-back errors on ring lines being consumed
 // ----------------------------------------------------------------------------
 
-task automatic test_stash_consume_slverr();
-  string what = "consume slverr";
+task automatic test_stash_consume_slverr(int port = 0);
+  string what;
   hly_stash_burst sent[$];
   logic [31:0] info;
   logic [31:0] address;
@@ -130,17 +131,18 @@ task automatic test_stash_consume_slverr();
   longint done;
   longint failed_beats;
   addr_t logged;
-  st_setup(1'b1);
-  st_ring(0, ST_RING0_MB, 1, 0, 8'b0000_0001);
-  st_channel(0, 0, 1'b1);
+  what = $sformatf("consume slverr, port %0d", port);
+  st_setup_port(port, 1'b1);
+  st_port_ring(port, 0, ST_RING0_MB, 1, 0, 8'b0000_0001);
+  st_channel(st_port_channel(port, 0), 0, 1'b1);
 
   // Write-backs of ring lines 128 to 255 answer SLVERR
   mem_wr_err(sc_ring_line(128), sc_ring_line(256) - 1, 2'b10);
   for (int i = 0; i < 8; i++) begin
     sent.push_back(st_burst(0, 32'(i), 4096));
-    st_send(sent[i]);
+    st_port_send(port, sent[i]);
   end
-  st_wait_quiet(100_000, what);
+  st_port_wait_quiet(port, 100_000, what);
   st_errlog_clear();
   failed_beats = g_mem[0].u_mem.wr_err_beat_count + g_mem[1].u_mem.wr_err_beat_count;
 
@@ -191,28 +193,36 @@ task automatic test_stash_consume_slverr();
   sc_read_lines(224, 32, 8, sent, 1'b0, {what, ", after the clean"});
   sc_read_lines(0, 128, 64, sent, 1'b1, {what, ", lines before"});
   sc_read_lines(256, 256, 64, sent, 1'b1, {what, ", lines after"});
-  st_check_records(0, 7, what);
+  st_port_check_records(port, 0, 7, what);
 
   // The ring still takes bursts after the failed write-backs
   reg_write(16'h410, 32'(hly_model_stash_ring(0, RING_VISIBLE)));
   for (int i = 8; i < 12; i++) begin
     sent.push_back(st_burst(0, 32'(i), 4096));
-    st_send(sent[i]);
+    st_port_send(port, sent[i]);
   end
-  st_wait_quiet(100_000, what);
+  st_port_wait_quiet(port, 100_000, what);
   sc_read_lines(512, 256, 64, sent, 1'b1, {what, ", later bursts"});
   st_check_regs(what);
-  st_check_records(8, 11, what);
+  st_port_check_records(port, 8, 11, what);
 endtask
 
 initial begin
   string name;
+  int port = 0;
   if (test_selected("stash_clean_race")) name = "clean_race";
   else if (test_selected("stash_consume_slverr")) name = "consume_slverr";
+
+  // The same cases on stash port 1
+  if (name == "") begin
+    port = 1;
+    if (test_selected("stash2_clean_race")) name = "clean_race";
+    else if (test_selected("stash2_consume_slverr")) name = "consume_slverr";
+  end
   if (name != "") begin
     wait_ready();
-    if (name == "clean_race") test_stash_clean_race();
-    else test_stash_consume_slverr();
+    if (name == "clean_race") test_stash_clean_race(port);
+    else test_stash_consume_slverr(port);
     st_finish_report();
     finish_test();
   end

@@ -6,47 +6,53 @@
 // A burst that wraps the ring end and meets the consumer's line
 // ----------------------------------------------------------------------------
 
-task automatic test_stash_wrap_cons(int policy);
+task automatic test_stash_wrap_cons(int policy, int port = 0);
   string what;
   longint entries;
   hly_stash_burst burst;
-  what = $sformatf("wrap policy %0d", policy);
-  st_setup(1'b0);
-  st_ring(0, ST_RING0_MB, 1, policy, 8'b0000_0001);
-  st_channel(0, sp_seq, 1'b1);
+  int count;
+  what = $sformatf("wrap policy %0d port %0d", policy, port);
+  st_setup_port(port, 1'b0);
+  st_port_ring(port, 0, ST_RING0_MB, 1, policy, 8'b0000_0001);
+  st_channel(st_port_channel(port, 0), sp_seq, 1'b1);
   entries = hly_model_stash_ring(0, RING_ENTRIES);
 
   // Fill to 20 lines short of the ring end, then free exactly one burst's room
-  sp_send_lines(int'(entries) - 20 - 44, 1'b0);
+  sp_send_lines(int'(entries) - 20 - 44, 1'b0, port);
   burst = st_burst(0, sp_seq, 44 * 64);
   sp_seq++;
-  st_send(burst);
-  st_wait_quiet(100_000, what);
+  st_port_send(port, burst);
+  st_port_wait_quiet(port, 100_000, what);
   st_check_ring(0, int'(entries) - 20 - 64, 64, what);
   reg_write(16'h410, 32'd44);
 
   // This burst wraps and ends on the consumer's line, the next does not fit
-  st_send(st_burst(0, sp_seq, 4096));
+  st_port_send(port, st_burst(0, sp_seq, 4096));
   sp_seq++;
-  st_send(st_burst(0, sp_seq, 4096));
+  st_port_send(port, st_burst(0, sp_seq, 4096));
   sp_seq++;
+  count = hly_model_stash_port_count(port);
   if (policy == 0) begin
-    st_wait_sent(20_000, what);
+    st_port_wait_sent(port, 20_000, what);
     wait_cycles(2000);
-    st_poll_retired(what);
-    if (hly_model_stash_retired_count() != hly_model_stash_count() - 1) begin
+    st_port_poll_retired(port, what);
+    count = hly_model_stash_port_count(port);
+    if (hly_model_stash_port_retired_count(port) != count - 1) begin
       tb_fail($sformatf(
               "%s: %0d of %0d bursts retired with the last one waiting for space",
               what,
-              hly_model_stash_retired_count(),
-              hly_model_stash_count()
+              hly_model_stash_port_retired_count(
+                  port
+              ),
+              count
               ));
     end
-    sp_consume(64, what);
+    sp_consume(64, what, port);
   end
-  st_wait_quiet(100_000, what);
+  st_port_wait_quiet(port, 100_000, what);
+  count = hly_model_stash_port_count(port);
   st_check_regs(what);
-  st_check_records(hly_model_stash_count() - 3, hly_model_stash_count() - 1, what);
+  st_port_check_records(port, count - 3, count - 1, what);
   st_check_ring(0, int'(entries) - 20, 84, what);
   sp_loss_report(what);
 endtask
@@ -55,42 +61,43 @@ endtask
 // Tracker: late duplicates after a gap, first bursts swapped
 // ----------------------------------------------------------------------------
 
-task automatic test_stash_tracker();
+task automatic test_stash_tracker(int port = 0);
   hly_stash_burst bursts[$];
   logic [31:0] base;
-  st_setup(1'b0);
-  st_ring(0, ST_RING0_MB, 1, 0, 8'b0000_0011);
-  u_stash.set_bubbles(20);
+  int count;
+  st_setup_port(port, 1'b0);
+  st_port_ring(port, 0, ST_RING0_MB, 1, 0, 8'b0000_0011);
+  st_port_bubbles(port, 20);
 
   // First two bursts swapped after enable and after resync
   base = 32'hFFFF_FFFE;
-  st_channel(0, base, 1'b1);
+  st_channel(st_port_channel(port, 0), base, 1'b1);
   bursts = {st_burst(0, base + 1, 64), st_burst(0, base, 128), st_burst(0, base + 2, 64)};
-  foreach (bursts[i]) st_send(bursts[i]);
-  st_wait_quiet(20_000, "swapped after enable");
+  foreach (bursts[i]) st_port_send(port, bursts[i]);
+  st_port_wait_quiet(port, 20_000, "swapped after enable");
   st_check_regs("swapped after enable");
   base = 32'h7000_0000;
-  st_resync(0, base);
+  st_resync(st_port_channel(port, 0), base);
   bursts = {st_burst(0, base + 1, 64), st_burst(0, base, 64), st_burst(0, base + 1, 64)};
-  foreach (bursts[i]) st_send(bursts[i]);
-  st_wait_quiet(20_000, "swapped after resync");
+  foreach (bursts[i]) st_port_send(port, bursts[i]);
+  st_port_wait_quiet(port, 20_000, "swapped after resync");
   st_check_regs("swapped after resync");
 
   // X+1 arrives, a gap of 70 passes X, then X+1 again and X
   base = 32'h100;
-  st_channel(1, base, 1'b1);
+  st_channel(st_port_channel(port, 1), base, 1'b1);
   bursts = {
     st_burst(1, base + 1, 64),
     st_burst(1, base + 70, 64),
     st_burst(1, base + 1, 64),
     st_burst(1, base, 64)
   };
-  foreach (bursts[i]) st_send(bursts[i]);
-  st_wait_quiet(20_000, "duplicate after the gap");
+  foreach (bursts[i]) st_port_send(port, bursts[i]);
+  st_port_wait_quiet(port, 20_000, "duplicate after the gap");
 
   // A gap of 200 clears the history, so the resend of X+1 is late
   base = 32'h1000;
-  st_resync(1, base);
+  st_resync(st_port_channel(port, 1), base);
   bursts = {
     st_burst(1, base + 1, 64),
     st_burst(1, base + 200, 64),
@@ -98,20 +105,21 @@ task automatic test_stash_tracker();
     st_burst(1, base + 137, 64),
     st_burst(1, base + 138, 64)
   };
-  foreach (bursts[i]) st_send(bursts[i]);
-  st_wait_quiet(20_000, "late after a long gap");
+  foreach (bursts[i]) st_port_send(port, bursts[i]);
+  st_port_wait_quiet(port, 20_000, "late after a long gap");
 
   // One burst every two cycles, short bursts of both channels
-  u_stash.set_bubbles(0);
+  st_port_bubbles(port, 0);
   for (int i = 0; i < 200; i++) begin
-    st_send(st_burst(i % 2, (i % 2 == 0) ? 32'h7000_0002 + 32'(i / 2) : base + 139 + 32'(i / 2), 64
-            ));
-    st_send(st_burst(i % 2, 32'h7000_0002 + 32'(i / 3), 64));
+    st_port_send(port, st_burst(i % 2, (i % 2 == 0) ? 32'h7000_0002 + 32'(i / 2) :
+                                base + 139 + 32'(i / 2), 64));
+    st_port_send(port, st_burst(i % 2, 32'h7000_0002 + 32'(i / 3), 64));
   end
-  st_wait_quiet(50_000, "short bursts");
+  st_port_wait_quiet(port, 50_000, "short bursts");
+  count = hly_model_stash_port_count(port);
   st_check_regs("tracker");
-  st_check_records(0, hly_model_stash_count() - 1, "tracker");
-  $display("tracker: %s", st_summary(0, hly_model_stash_count() - 1));
+  st_port_check_records(port, 0, count - 1, "tracker");
+  $display("tracker, port %0d: %s", port, st_summary_port(port, 0, count - 1));
 endtask
 
 // ----------------------------------------------------------------------------
@@ -164,16 +172,17 @@ endtask
 // A burst waiting for backpressure space while its window is committed
 // ----------------------------------------------------------------------------
 
-task automatic test_stash_bp_commit();
+task automatic test_stash_bp_commit(int port = 0);
   longint entries;
   logic [31:0] status;
   longint start;
-  st_setup(1'b0);
-  st_ring(0, ST_RING0_MB, 1, 0, 8'b0000_0001);
-  st_channel(0, sp_seq, 1'b1);
+  int count;
+  st_setup_port(port, 1'b0);
+  st_port_ring(port, 0, ST_RING0_MB, 1, 0, 8'b0000_0001);
+  st_channel(st_port_channel(port, 0), sp_seq, 1'b1);
   entries = hly_model_stash_ring(0, RING_ENTRIES);
-  sp_send_lines(int'(entries) + 128, 1'b0);
-  st_wait_sent(100_000, "fill");
+  sp_send_lines(int'(entries) + 128, 1'b0, port);
+  st_port_wait_sent(port, 100_000, "fill");
   wait_cycles(3000);
 
   // The commit waits for the burst, which waits for the consumer
@@ -183,12 +192,15 @@ task automatic test_stash_bp_commit();
   wait_cycles(2000);
   reg_read(16'h008, status);
   $display("bp commit: COMMIT_PENDING %0d with a burst waiting for space", status[1]);
-  st_poll_retired("bp commit");
-  if (hly_model_stash_retired_count() != hly_model_stash_count() - 2) begin
+  st_port_poll_retired(port, "bp commit");
+  count = hly_model_stash_port_count(port);
+  if (hly_model_stash_port_retired_count(port) != count - 2) begin
     tb_fail($sformatf(
             "bp commit: %0d of %0d bursts retired, two should wait for space",
-            hly_model_stash_retired_count(),
-            hly_model_stash_count()
+            hly_model_stash_port_retired_count(
+                port
+            ),
+            count
             ));
   end
   reg_write(16'h410, 32'(hly_model_stash_ring(0, RING_VISIBLE)));
@@ -201,9 +213,10 @@ task automatic test_stash_bp_commit();
     end
   end while (status[1]);
   hly_model_commit_done();
-  st_wait_quiet(50_000, "bp commit");
+  st_port_wait_quiet(port, 50_000, "bp commit");
+  count = hly_model_stash_port_count(port);
   st_check_regs("bp commit");
-  st_check_records(hly_model_stash_count() - 8, hly_model_stash_count() - 1, "bp commit");
+  st_port_check_records(port, count - 8, count - 1, "bp commit");
   st_check_ring(0, 0, 256, "bp commit");
 endtask
 
@@ -308,6 +321,7 @@ endtask
 
 initial begin
   string name;
+  int port = 0;
   if (test_selected("stash_wrap_cons_bp")) name = "bp";
   else if (test_selected("stash_wrap_cons_ow")) name = "ow";
   else if (test_selected("stash_tracker")) name = "tracker";
@@ -316,14 +330,23 @@ initial begin
   else if (test_selected("stash_consume_race")) name = "consume_race";
   else if (test_selected("stash_full_rate")) name = "full_rate";
   else if (test_selected("stash_long_burst")) name = "long_burst";
+
+  // The same cases on stash port 1
+  if (name == "") begin
+    port = 1;
+    if (test_selected("stash2_wrap_cons_bp")) name = "bp";
+    else if (test_selected("stash2_wrap_cons_ow")) name = "ow";
+    else if (test_selected("stash2_tracker")) name = "tracker";
+    else if (test_selected("stash2_bp_commit")) name = "bp_commit";
+  end
   if (name != "") begin
     wait_ready();
     case (name)
-      "bp": test_stash_wrap_cons(0);
-      "ow": test_stash_wrap_cons(1);
-      "tracker": test_stash_tracker();
+      "bp": test_stash_wrap_cons(0, port);
+      "ow": test_stash_wrap_cons(1, port);
+      "tracker": test_stash_tracker(port);
       "rec_full": test_stash_rec_full();
-      "bp_commit": test_stash_bp_commit();
+      "bp_commit": test_stash_bp_commit(port);
       "consume_race": test_stash_consume_race();
       "long_burst": test_stash_long_burst();
       default: test_stash_full_rate();

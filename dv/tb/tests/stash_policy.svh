@@ -4,21 +4,22 @@
 
 logic [31:0] sp_seq = 32'h0;
 
-// Bursts of channel 0 summing to about `lines` ring lines
-task automatic sp_send_lines(int lines, bit sizes_random);
+// Bursts of the port's channel 0 summing to about `lines` ring lines
+task automatic sp_send_lines(int lines, bit sizes_random, int port = 0);
   hly_stash_burst burst;
   int bytes;
   while (lines > 0) begin
     bytes = sizes_random ? st_random_length() : 4096;
     burst = st_burst(0, sp_seq, bytes);
     sp_seq++;
-    st_send(burst);
+    st_port_send(port, burst);
     lines -= bytes / 64;
   end
 endtask
 
-task automatic sp_consume(int limit_lines, string what);
-  st_consume(0, limit_lines, what);
+// Ring 0, whose bursts come from the given port
+task automatic sp_consume(int limit_lines, string what, int port = 0);
+  st_port_consume(port, 0, limit_lines, what);
 endtask
 
 // Refused and accepted consumer pointer writes on a quiet ring

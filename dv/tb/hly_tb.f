@@ -6,4 +6,5 @@
 -f rtl/common/macros/macros.f
 -f dv/tb/hly_tb_bench.f
 dv/tb/hly_tb_cover.sv
+dv/tb/hly_tb_grants.sv
 dv/tb/hly_tb.sv

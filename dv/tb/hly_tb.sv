@@ -838,6 +838,7 @@ module hly_tb;
   `include "tests/race_tests.svh"
   `include "tests/race_random.svh"
   `include "tests/race_directed.svh"
+  `include "tests/stash2.svh"
 `endif
 `ifndef HLY_TB_SKIP_DIRECTED
   `include "tests/wlast.svh"

@@ -171,6 +171,65 @@ task automatic test_stash2_sp1();
 endtask
 
 // ----------------------------------------------------------------------------
+// Port 1's ring window recommitted with its line writes in flight
+// ----------------------------------------------------------------------------
+
+// The window keeps its translation and moves to another partition with ISO
+// set, so every line is read back through the same addresses
+task automatic test_stash2_recommit();
+  string what = "recommit, port 1";
+  logic [31:0] status;
+  longint start;
+  int count;
+  st_setup_both(1'b0);
+  st_port_ring(1, 1, ST_RING1_MB, 2, 1, 8'b0000_0001);
+  st_channel(st_port_channel(1, 0), 0, 1'b1);
+
+  // Port 1's lines evict each other in one way and memory takes no write
+  reg_write(16'h040 + 16'(4 * ST_RING_PART), 32'h0000_0001);
+  g_mem[0].u_mem.set_wr_hold(1'b1);
+  g_mem[1].u_mem.set_wr_hold(1'b1);
+  for (int i = 0; i < 40; i++) begin
+    st_port_send(1, st_burst(0, s2_seq[1], 4096));
+    s2_seq[1]++;
+  end
+  s2_wait_stuck(1, 200_000, what);
+
+  // The commit waits for the bursts in flight to the changed window
+  dt_set_window(ST_WIN_RING1, st_ring_win_ctrl(1, 1'b0, 3) | 32'h10, ST_RING1_MB, ST_RING1_MB + 1,
+                ST_RING1_MB + ST_REMAP_OFFSET);
+  reg_write(16'h00C, 32'h1);
+  wait_cycles(3000);
+  reg_read(16'h008, status);
+  if (!status[1]) tb_fail({what, ": commit done with the window's bursts held in flight"});
+  g_mem[0].u_mem.set_wr_hold(1'b0);
+  g_mem[1].u_mem.set_wr_hold(1'b0);
+  start = cycle;
+  do begin
+    reg_read(16'h008, status);
+    if (cycle - start > 100_000) begin
+      tb_fail({what, ": commit still pending after memory took writes again"});
+      break;
+    end
+  end while (status[1]);
+  hly_model_commit_done();
+  $display("%s: swap seen %0d cycles after memory took writes again", what, cycle - start);
+
+  // Bursts decided after the swap, then everything read back
+  reg_write(16'h040 + 16'(4 * ST_RING_PART), 32'h0000_FFFF);
+  for (int i = 0; i < 8; i++) begin
+    st_port_send(1, st_burst(0, s2_seq[1], 4096));
+    s2_seq[1]++;
+  end
+  st_port_wait_quiet(1, 200_000, what);
+  count = hly_model_stash_port_count(1);
+  st_check_regs(what);
+  st_port_check_records(1, 0, count - 1, what);
+  st_check_ring(1, 0, int'(hly_model_stash_ring(1, RING_FILL)), what);
+  st_check_errlog(what);
+endtask
+
+// ----------------------------------------------------------------------------
 // 64-byte bursts every second cycle on one port and on both
 // ----------------------------------------------------------------------------
 
@@ -286,10 +345,14 @@ initial begin
   string name;
   if (test_selected("stash2_sp1")) name = "sp1";
   else if (test_selected("stash2_sp2")) name = "sp2";
+  else if (test_selected("stash2_recommit")) name = "recommit";
   if (name != "") begin
     wait_ready();
-    if (name == "sp1") test_stash2_sp1();
-    else test_stash2_sp2();
+    case (name)
+      "sp1": test_stash2_sp1();
+      "sp2": test_stash2_sp2();
+      default: test_stash2_recommit();
+    endcase
     st_finish_report();
     finish_test();
   end

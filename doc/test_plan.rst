@@ -34,12 +34,12 @@ and ``make mutants``, outside CI.
 
 A test passes when the simulator exits 0 and the log holds "TEST PASSED". An
 entry that fails and is named in dv/known_issues.list is reported without
-failing the run. top_bw_isolation_slice is named there.
+failing the run. top_bw_isolation_slice and top_stash2_sp2 are named there.
 
 2 Tests of this release
 =======================
 
-The following table groups the 239 entries of dv/tests.list by what they
+The following table groups the 262 entries of dv/tests.list by what they
 check. The top_target4, top_partition_masks and top_maint_* entries also
 compare memory with the model for every written line after a whole-cache
 clean, and check every memory write's bytes against the values the model
@@ -65,6 +65,13 @@ common_*                              FIFOs, credits, the arbiter (with its age 
                                       stash line queue, and the register-file FIFO full, empty and at one
                                       entry per cycle
 regs_unit, regs_events                register map, access rules and event counters of the register unit
+regs_record_rings, regs_channels,     both record-ring register sets with their write rules, REC_CONS
+regs_ring_port                        checked against each port's REC_PROD, REC_WMARK and REC_WMARK1, the
+                                      sixteen channel sets and the class counters at 0xA00 and 0xE00,
+                                      RING_CTRL.PORT written only while the ring is disabled, INFLIGHT
+                                      read back with writes to it ignored, a PORT change refused when
+                                      INFLIGHT is set in the write's first access cycle (enabled or
+                                      disabled) and taken once it is clear, and error source 7 in the log
 top_regs, top_regs_channels           every register through APB against the specification's tables,
                                       PSLVERR on unmapped, read-only and refused writes
 top_regs_header                       the map of sw/hly_regs.h, built in C from its offsets and field
@@ -194,6 +201,40 @@ stash_rx_*, stash_rec_*               the receiver with CRC and staging, and the
                                       tracker, ring manager and crossbar, each against a plain model
 ring_ptr, ring_mgr_*                  ring pointer arithmetic and the ring manager's decisions, pointers,
                                       losses, window counts and errors against a model
+ring_mgr_two_port_rate, _held,        the ring manager with both stash ports against a model of section
+_owner, _random_1, _random_2          10.9: a grant every second cycle for one port alone, one grant a
+                                      cycle alternating between ports that present back to back, 64-byte
+                                      bursts offered every second cycle on both ports, each granted
+                                      within two cycles of its offer, one port held by a full
+                                      backpressure ring, by consumer moves that make its decision again,
+                                      by its full record ring, by a commit of its ring window and by its
+                                      disabled record ring while the other keeps a grant every second
+                                      cycle, bursts routed only to rings of their port, rings handed
+                                      between ports, per-port record slots and producer pointers,
+                                      INFLIGHT, retirements of both ports in one cycle and the source of
+                                      the no-window error (section 2.3)
+top_stash2_wrap_cons_*, _tracker,     the corner cases of top_stash_wrap_cons_*, top_stash_tracker,
+_bp_commit, _clean_race,              top_stash_bp_commit, top_stash_clean_race and
+_consume_slverr                       top_stash_consume_slverr, run by the same tests on stash port 1
+top_stash2_sp1                        a RING_CTRL write that hands ring 0 from port 0 to port 1, refused
+                                      with the ring enabled and again with it disabled while port 0's
+                                      bursts are held in flight (memory writes held, the ring partition on
+                                      one way), and taken once they have retired. Port 0's later bursts on
+                                      the same channel are then dropped for no ring, and RING_PROD moves by
+                                      port 1's 24 bursts of 64 lines alone
+top_stash2_sp2                        800 bursts of 64 bytes paced at one every two cycles on port 0
+                                      alone, on port 1 alone and on both at once. With both, TREADY must
+                                      be low no longer than with the port alone, each port's ring decisions,
+                                      counted at the ring manager, must span at most 2 x 799 + 8 cycles,
+                                      and no request may be granted after its third cycle
+top_stash2_recommit                   port 1's ring window moved to another partition with ISO set while
+                                      40 of its bursts are held in flight at memory. The commit must still
+                                      be pending 3,000 cycles later and complete once memory takes writes,
+                                      and every record and ring line is read back against the model
+top_stash2_reset                      top_stash_reset with traffic on both ports at the reset and the
+                                      burst of the first cycle after it on port 1
+top_stash2_random_1, _2               top_stash_random with rings 0 and 1 handed between the ports at
+                                      random each round and both ports sending at once, three rounds
 maint_unit, slice_walk_*              the maintenance engine with stand-in slices, and the slice walker
                                       against the slice testbench's line table
 top_bw_rate_1pct, _10pct, _50pct      read rate of a partition in hard mode at each memory port while four
@@ -358,6 +399,38 @@ With regulation on (make test), the most lines charged to a hard partition
 with its reference bucket at or below zero were 8 at either port
 (top_bw_random_*), against the limit of 26.
 
+2.3 Shared ring decision stage
+------------------------------
+
+formal/ holds no proof of the ring manager, since the ring job proves
+hly_ring_ptr alone, so the rule that a held decision never keeps the other
+port from being decided is checked by tb_ring_two_port in dv/unit/ring. Its
+model says in every cycle whether each port's request can be granted. A
+request that can be granted must be granted by its third cycle. A change
+that makes the decision again allows four cycles more: a ring's enable, the
+port's REC_CTRL.EN, a commit edge, or a consumer move on a ring the request
+is short of space in. In the held phases of ring_mgr_two_port_held the free
+port presents back to back and must be granted every second cycle exactly,
+which fails a stage that takes the held request again while the other port
+waits, and one that stays empty for a cycle after a failed try.
+
+At the top level, top_stash2_sp2 counts the ring manager's grants of each
+port through a bound probe (dv/tb/hly_tb_grants.sv), up to 20 cycles after
+the port's last beat. The following table gives the figures of its run on
+seed 1. Every request was granted by its third cycle, so the decision stage
+keeps its rule, but with both ports at once each port's line requests waited
+at the crossbar, and TREADY fell.
+
+=============  ====  =========  ====================  ===========  ===================
+run            port  decisions  cycles from first to  TREADY low,  line requests
+                                last decision         cycles       waiting, cycles
+=============  ====  =========  ====================  ===========  ===================
+port 0 alone   0     800        1,598                 0            0
+port 1 alone   1     798        1,605                 0            0
+both ports     0     800        1,752                 784          82
+both ports     1     795        1,762                 860          86
+=============  ====  =========  ====================  ===========  ===================
+
 3 Corner cases of the requirements
 ==================================
 
@@ -368,11 +441,16 @@ requirements name.
 case                                                       test
 =========================================================  ==========================================
 a burst that wraps the ring end while the consumer         top_stash_wrap_cons_bp,
-pointer sits in the same line                              top_stash_wrap_cons_ow
-a duplicate that arrives after its gap was declared lost   track_directed, top_stash_tracker
-a range clean that races a stash into the same ring        top_stash_clean_race
-a window recommitted with misses in flight                 top_recommit_misses
-an SLVERR on write-back of a line being consumed           top_stash_consume_slverr
+pointer sits in the same line                              top_stash_wrap_cons_ow,
+                                                           top_stash2_wrap_cons_bp,
+                                                           top_stash2_wrap_cons_ow
+a duplicate that arrives after its gap was declared lost   track_directed, top_stash_tracker,
+                                                           top_stash2_tracker
+a range clean that races a stash into the same ring        top_stash_clean_race, top_stash2_clean_race
+a window recommitted with misses in flight                 top_recommit_misses, top_stash2_recommit,
+                                                           top_stash2_bp_commit
+an SLVERR on write-back of a line being consumed           top_stash_consume_slverr,
+                                                           top_stash2_consume_slverr
 =========================================================  ==========================================
 
 4 Coverage

@@ -407,9 +407,9 @@ hly_ring_ptr alone, so the rule that a held decision never keeps the other
 port from being decided is checked by tb_ring_two_port in dv/unit/ring. Its
 model says in every cycle whether each port's request can be granted. A
 request that can be granted must be granted by its third cycle. A change
-that makes the decision again allows four cycles more: a ring's enable, the
-port's REC_CTRL.EN, a commit edge, or a consumer move on a ring the request
-is short of space in. In the held phases of ring_mgr_two_port_held the free
+that makes the decision again allows four cycles more: the enable of one of
+the port's rings, the port's REC_CTRL.EN, a commit edge, or a consumer move
+on a ring the request is short of space in. In the held phases of ring_mgr_two_port_held the free
 port presents back to back and must be granted every second cycle exactly,
 which fails a stage that takes the held request again while the other port
 waits, and one that stays empty for a cycle after a failed try.

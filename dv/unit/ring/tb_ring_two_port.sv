@@ -14,7 +14,8 @@ module tb_ring_two_port;
 
   // A request the model can grant is taken in its first or second cycle and
   // granted in the next. A change that makes its decision again (an enable
-  // edge, a consumer move on a full ring, a commit edge) allows a few more.
+  // edge of one of its port's rings, a consumer move on a full ring, a commit
+  // edge) allows a few more.
   localparam int WAIT_LIMIT = 2;
   localparam int REMAKE_SLACK = 4;
 
@@ -567,7 +568,7 @@ module tb_ring_two_port;
   function automatic bit remade(int p);
     int r;
     for (int ring_idx = 0; ring_idx < RINGS; ring_idx++) begin
-      if (ring_cfg[ring_idx].en != m_en_prev[ring_idx]) begin
+      if (ring_cfg[ring_idx].en != m_en_prev[ring_idx] && int'(ring_cfg[ring_idx].port) == p) begin
         return 1'b1;
       end
     end

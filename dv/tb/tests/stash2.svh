@@ -1,5 +1,5 @@
 // ============================================================================
-// stash2.svh : ring ownership and decision rate of both stash ports
+// stash2.svh : ring hand-over, recommit and decision rate of two stash ports
 // ============================================================================
 
 localparam logic [31:0] S2_INFLIGHT = 32'h0001_0000;
@@ -50,7 +50,7 @@ task automatic s2_wait_stuck(int port, longint limit, string what);
   logic [31:0] previous;
   logic err;
   longint start;
-  start  = cycle;
+  start    = cycle;
   previous = 32'hFFFF_FFFF;
   forever begin
     wait_cycles(1000);

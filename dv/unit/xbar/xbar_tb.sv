@@ -36,7 +36,9 @@ module xbar_tb;
   hly_rsp_t [ SLICES-1:0] slc_rsp;
   logic     [ SLICES-1:0] slc_rsp_ready;
   logic     [SOURCES-1:0] rsp_valid;
-  hly_rsp_t [SOURCES-1:0] rsp;
+  hly_rsp_t [    SOURCES-1:0] rsp;
+  hly_rsp_t [      HOSTS-1:0] host_rsp;
+  hly_ack_t [STASH_PORTS-1:0] stash_rsp;
 
   initial clk = 1'b0;
   always #1 clk = ~clk;
@@ -47,7 +49,7 @@ module xbar_tb;
   ) u_dut (
       .i_clk          (clk),
       .i_rst_n        (rst_n),
-      .i_cfg          (cfg),
+      .i_age_limit    (cfg.age_limit),
       .i_req_valid    (req_valid),
       .i_req          (req),
       .o_req_ready    (req_ready),
@@ -61,8 +63,21 @@ module xbar_tb;
       .i_slc_rsp      (slc_rsp),
       .o_slc_rsp_ready(slc_rsp_ready),
       .o_rsp_valid    (rsp_valid),
-      .o_rsp          (rsp)
+      .o_rsp          (host_rsp),
+      .o_stash_rsp    (stash_rsp)
   );
+
+  // A stash port's acknowledgement carries no data, which is taken from the
+  // response register behind it
+  always_comb begin
+    rsp[HOSTS-1:0] = host_rsp;
+    for (int unsigned port = 0; port < STASH_PORTS; port++) begin
+      rsp[SRC_STASH+port]     = u_dut.rsp_r[SRC_STASH+port];
+      rsp[SRC_STASH+port].src = stash_rsp[port].src;
+      rsp[SRC_STASH+port].tag = stash_rsp[port].tag;
+      rsp[SRC_STASH+port].err = stash_rsp[port].err;
+    end
+  end
 
   // ==========================================================================
   // Reference slice hash

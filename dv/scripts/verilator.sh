@@ -19,7 +19,7 @@ cd "$(dirname "$0")/../.."
 case "$test" in
   random | target2 | maint_random) group=traffic ;;
   regs | regs_channels | regs_header | commit_wait | recommit_misses) group=regs ;;
-  stash_*) group=stash ;;
+  stash_* | stash2_*) group=stash ;;
   target4 | partition_masks | maint_ops | maint_ring_set | maint_commit_unc | maint_full_clean | maint_reset | \
     maint_ecc | maint_scopes | maint_commit_multi | maint_regs_busy | maint_age | maint_commit_race)
     group=maint

@@ -872,4 +872,13 @@ module hly_tb;
 `endif
 `endif
 
+  // Tests of both stash ports
+`ifndef HLY_TB_SKIP_STASH
+  `include "tests/stash2_common.svh"
+  `include "tests/stash2_target.svh"
+  `include "tests/stash2_iso.svh"
+  `include "tests/stash2_faults.svh"
+  `include "tests/stash2_spill.svh"
+`endif
+
 endmodule

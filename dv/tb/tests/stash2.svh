@@ -2,9 +2,9 @@
 // stash2.svh : ring hand-over, recommit and decision rate of two stash ports
 // ============================================================================
 
-localparam logic [31:0] S2_INFLIGHT = 32'h0001_0000;
+localparam logic [31:0] TP_INFLIGHT = 32'h0001_0000;
 
-logic [31:0] s2_seq[STASH_PORTS] = '{default: 32'h0};
+logic [31:0] tp_seq[STASH_PORTS] = '{default: 32'h0};
 
 // ----------------------------------------------------------------------------
 // Helpers
@@ -12,7 +12,7 @@ logic [31:0] s2_seq[STASH_PORTS] = '{default: 32'h0};
 
 // A register write whose PSLVERR the caller checks. The model is told the
 // outcome of a write it cannot predict, as reg_write does.
-task automatic s2_write(input logic [15:0] addr, input logic [31:0] data, output logic err);
+task automatic tp_write(input logic [15:0] addr, input logic [31:0] data, output logic err);
   int predicted;
   u_apb.write(addr, data, err);
   predicted = hly_model_apb_write(int'(addr), int'(data), 'hF, apb_access_cycle());
@@ -24,28 +24,28 @@ task automatic s2_write(input logic [15:0] addr, input logic [31:0] data, output
 endtask
 
 // RING_CTRL without the model's compare, which it skips while bursts may be open
-task automatic s2_ring_ctrl(int ring, output logic [31:0] value);
+task automatic tp_ring_ctrl(int ring, output logic [31:0] value);
   logic err;
   u_apb.read(16'h400 + 16'(32 * ring), value, err);
   if (err !== 1'b0) tb_fail($sformatf("RING_CTRL of ring %0d answered PSLVERR", ring));
 endtask
 
-function automatic void s2_pace(int port, int unsigned beats_per_1000);
+function automatic void tp_pace(int port, int unsigned beats_per_1000);
   if (port == 0) u_stash.set_pace(beats_per_1000);
   else u_stash1.set_pace(beats_per_1000);
 endfunction
 
-function automatic void s2_count_stalls(int port, bit on);
+function automatic void tp_count_stalls(int port, bit on);
   if (port == 0) u_stash.count_stalls(on);
   else u_stash1.count_stalls(on);
 endfunction
 
-function automatic longint s2_stalls(int port);
+function automatic longint tp_stalls(int port);
   return (port == 0) ? u_stash.stall_cycles : u_stash1.stall_cycles;
 endfunction
 
 // Wait until the port's REC_PROD stops moving with bursts still to send
-task automatic s2_wait_stuck(int port, longint limit, string what);
+task automatic tp_wait_stuck(int port, longint limit, string what);
   logic [31:0] prod;
   logic [31:0] previous;
   logic err;
@@ -68,13 +68,13 @@ task automatic s2_wait_stuck(int port, longint limit, string what);
 endtask
 
 // Cycles in which a stash port's line request waits at the crossbar
-longint s2_xbar_wait[STASH_PORTS] = '{default: 0};
+longint tp_xbar_wait[STASH_PORTS] = '{default: 0};
 
 `ifndef HLY_TB_NETLIST
-for (genvar p = 0; p < STASH_PORTS; p++) begin : g_s2_xbar
+for (genvar p = 0; p < STASH_PORTS; p++) begin : g_tp_xbar
   always @(posedge clk) begin
     if (u_dut.src_req_valid[SRC_STASH+p] && !u_dut.src_req_ready[SRC_STASH+p]) begin
-      s2_xbar_wait[p]++;
+      tp_xbar_wait[p]++;
     end
   end
 end
@@ -103,28 +103,28 @@ task automatic test_stash2_sp1();
   g_mem[0].u_mem.set_wr_hold(1'b1);
   g_mem[1].u_mem.set_wr_hold(1'b1);
   for (int i = 0; i < 40; i++) begin
-    st_port_send(0, st_burst(0, s2_seq[0], 4096));
-    s2_seq[0]++;
+    st_port_send(0, st_burst(0, tp_seq[0], 4096));
+    tp_seq[0]++;
   end
-  s2_wait_stuck(0, 200_000, what);
+  tp_wait_stuck(0, 200_000, what);
 
   // Enabled: a port change is refused whatever INFLIGHT says
-  s2_ring_ctrl(0, value);
+  tp_ring_ctrl(0, value);
   $display("%s: RING_CTRL 0x%08h with port 0 stalled", what, value);
-  if ((value & S2_INFLIGHT) == 0) tb_fail({what, ": INFLIGHT clear with bursts in flight"});
-  s2_write(16'h400, 32'h0000_0109, err);
+  if ((value & TP_INFLIGHT) == 0) tb_fail({what, ": INFLIGHT clear with bursts in flight"});
+  tp_write(16'h400, 32'h0000_0109, err);
   if (err !== 1'b1) tb_fail({what, ": port change of an enabled ring taken"});
 
   // Disabled with bursts in flight: the change is still refused
-  s2_write(16'h400, 32'h0000_0100, err);
+  tp_write(16'h400, 32'h0000_0100, err);
   if (err !== 1'b0) tb_fail({what, ": clearing EN refused"});
-  s2_ring_ctrl(0, value);
-  if (value != (32'h0000_0100 | S2_INFLIGHT)) begin
+  tp_ring_ctrl(0, value);
+  if (value != (32'h0000_0100 | TP_INFLIGHT)) begin
     tb_fail($sformatf("%s: RING_CTRL 0x%08h after the disable, bursts in flight", what, value));
   end
-  s2_write(16'h400, 32'h0000_0108, err);
+  tp_write(16'h400, 32'h0000_0108, err);
   if (err !== 1'b1) tb_fail({what, ": port change taken with bursts in flight"});
-  s2_ring_ctrl(0, value);
+  tp_ring_ctrl(0, value);
   if (value[3] !== 1'b0) tb_fail($sformatf("%s: PORT moved by a refused write (0x%08h)", what, value));
 
   // Memory takes writes again, every burst of port 0 retires, and the change is taken
@@ -132,11 +132,11 @@ task automatic test_stash2_sp1();
   g_mem[1].u_mem.set_wr_hold(1'b0);
   st_port_wait_quiet(0, 200_000, what);
   reg_write(16'h040 + 16'(4 * ST_RING_PART), 32'h0000_FFFF);
-  s2_ring_ctrl(0, value);
+  tp_ring_ctrl(0, value);
   if (value != 32'h0000_0100) tb_fail($sformatf("%s: RING_CTRL 0x%08h once drained", what, value));
-  s2_write(16'h400, 32'h0000_0108, err);
+  tp_write(16'h400, 32'h0000_0108, err);
   if (err !== 1'b0) tb_fail({what, ": port change refused once every burst retired"});
-  s2_write(16'h400, 32'h0000_0109, err);
+  tp_write(16'h400, 32'h0000_0109, err);
   if (err !== 1'b0) tb_fail({what, ": enable on port 1 refused"});
   reg_read(16'h400, value);
 
@@ -144,10 +144,10 @@ task automatic test_stash2_sp1();
   first[0] = hly_model_stash_port_count(0);
   first[1] = hly_model_stash_port_count(1);
   for (int i = 0; i < 24; i++) begin
-    st_port_send(0, st_burst(0, s2_seq[0], 4096));
-    s2_seq[0]++;
-    st_port_send(1, st_burst(0, s2_seq[1], 4096));
-    s2_seq[1]++;
+    st_port_send(0, st_burst(0, tp_seq[0], 4096));
+    tp_seq[0]++;
+    st_port_send(1, st_burst(0, tp_seq[1], 4096));
+    tp_seq[1]++;
   end
   st_port_wait_quiet(0, 100_000, what);
   st_port_wait_quiet(1, 100_000, what);
@@ -190,10 +190,10 @@ task automatic test_stash2_recommit();
   g_mem[0].u_mem.set_wr_hold(1'b1);
   g_mem[1].u_mem.set_wr_hold(1'b1);
   for (int i = 0; i < 40; i++) begin
-    st_port_send(1, st_burst(0, s2_seq[1], 4096));
-    s2_seq[1]++;
+    st_port_send(1, st_burst(0, tp_seq[1], 4096));
+    tp_seq[1]++;
   end
-  s2_wait_stuck(1, 200_000, what);
+  tp_wait_stuck(1, 200_000, what);
 
   // The commit waits for the bursts in flight to the changed window
   dt_set_window(ST_WIN_RING1, st_ring_win_ctrl(1, 1'b0, 3) | 32'h10, ST_RING1_MB, ST_RING1_MB + 1,
@@ -218,8 +218,8 @@ task automatic test_stash2_recommit();
   // Bursts decided after the swap, then everything read back
   reg_write(16'h040 + 16'(4 * ST_RING_PART), 32'h0000_FFFF);
   for (int i = 0; i < 8; i++) begin
-    st_port_send(1, st_burst(0, s2_seq[1], 4096));
-    s2_seq[1]++;
+    st_port_send(1, st_burst(0, tp_seq[1], 4096));
+    tp_seq[1]++;
   end
   st_port_wait_quiet(1, 200_000, what);
   count = hly_model_stash_port_count(1);
@@ -235,14 +235,14 @@ endtask
 
 // Bursts sent on the given ports at once, paced at one beat every two
 // cycles. Returns each port's TREADY-low cycles and ring decisions.
-task automatic s2_stream(bit [1:0] ports, int bursts, string what, output longint stalls[2],
+task automatic tp_stream(bit [1:0] ports, int bursts, string what, output longint stalls[2],
                          output longint grants[2], output longint span[2]);
   longint xbar_start[STASH_PORTS];
   for (int p = 0; p < STASH_PORTS; p++) begin
-    xbar_start[p] = s2_xbar_wait[p];
+    xbar_start[p] = tp_xbar_wait[p];
     if (!ports[p]) continue;
-    s2_pace(p, 500);
-    s2_count_stalls(p, 1'b1);
+    tp_pace(p, 500);
+    tp_count_stalls(p, 1'b1);
   end
 `ifndef HLY_TB_NETLIST
   hly_tb_grants_pkg::start();
@@ -250,8 +250,8 @@ task automatic s2_stream(bit [1:0] ports, int bursts, string what, output longin
   for (int i = 0; i < bursts; i++) begin
     for (int p = 0; p < STASH_PORTS; p++) begin
       if (!ports[p]) continue;
-      st_port_send(p, st_burst(0, s2_seq[p], 64));
-      s2_seq[p]++;
+      st_port_send(p, st_burst(0, tp_seq[p], 64));
+      tp_seq[p]++;
     end
   end
   for (int p = 0; p < STASH_PORTS; p++) begin
@@ -266,9 +266,9 @@ task automatic s2_stream(bit [1:0] ports, int bursts, string what, output longin
     grants[p] = 0;
     span[p]   = 0;
     if (!ports[p]) continue;
-    stalls[p] = s2_stalls(p);
-    s2_count_stalls(p, 1'b0);
-    s2_pace(p, 0);
+    stalls[p] = tp_stalls(p);
+    tp_count_stalls(p, 1'b0);
+    tp_pace(p, 0);
 `ifndef HLY_TB_NETLIST
     grants[p] = hly_tb_grants_pkg::grants[p];
     span[p]   = hly_tb_grants_pkg::last[p] - hly_tb_grants_pkg::first[p];
@@ -281,7 +281,7 @@ task automatic s2_stream(bit [1:0] ports, int bursts, string what, output longin
                         what, hly_tb_grants_pkg::slow[p], p));
     end
     $display("%s: port %0d, TREADY low %0d cycles, line requests waiting at the crossbar %0d cycles",
-             what, p, stalls[p], s2_xbar_wait[p] - xbar_start[p]);
+             what, p, stalls[p], tp_xbar_wait[p] - xbar_start[p]);
 `endif
   end
   for (int p = 0; p < STASH_PORTS; p++) begin
@@ -306,12 +306,12 @@ task automatic test_stash2_sp2();
   st_channel(st_port_channel(1, 0), 0, 1'b1);
 
   // Each port alone, then both at once
-  s2_stream(2'b01, bursts, {what, ", port 0 alone"}, alone, grants, span);
-  s2_stream(2'b10, bursts, {what, ", port 1 alone"}, unused, grants, span);
+  tp_stream(2'b01, bursts, {what, ", port 0 alone"}, alone, grants, span);
+  tp_stream(2'b10, bursts, {what, ", port 1 alone"}, unused, grants, span);
   alone[1] = unused[1];
   first[0] = hly_model_stash_port_count(0);
   first[1] = hly_model_stash_port_count(1);
-  s2_stream(2'b11, bursts, {what, ", both ports"}, both, grants, span);
+  tp_stream(2'b11, bursts, {what, ", both ports"}, both, grants, span);
 
   // One decision every two cycles on each port, and no more backpressure
   // than the port shows alone

@@ -50,7 +50,7 @@ module tb_ring_two_port;
   logic           [  RINGS-1:0]              ring_inflight;
   logic                                      snapshot;
   logic           [  RINGS-1:0][COUNT_W-1:0] ring_loss;
-  hly_rec_cfg_t   [  PORTS-1:0]              rec_cfg;
+  hly_rec_ring_t  [  PORTS-1:0]              rec_cfg;
   hly_ring_ptr_t  [  PORTS-1:0]              rec_prod;
   hly_win_table_t                            win_active;
   hly_win_table_t                            win_shadow;
@@ -948,8 +948,8 @@ module tb_ring_two_port;
     commit     = 1'b0;
     traffic_on = 1'b0;
     win_shadow = '0;
-    rec_cfg[0] = '{en: 1'b0, part: 3'd5, base: 20'h12345, size: 8'd1, cons: '0, wmark: '0};
-    rec_cfg[1] = '{en: 1'b0, part: 3'd6, base: 20'h23456, size: 8'd1, cons: '0, wmark: '0};
+    rec_cfg[0] = '{en: 1'b0, part: 3'd5, base: 20'h12345, size: 8'd1, cons: '0};
+    rec_cfg[1] = '{en: 1'b0, part: 3'd6, base: 20'h23456, size: 8'd1, cons: '0};
     for (int r = 0; r < RINGS; r++) begin
       ring_cfg[r] = '{
           en: 1'b0,

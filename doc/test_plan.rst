@@ -27,19 +27,21 @@ runs end at their tenth (``ERROR_LIMIT`` of the Makefile).
 
 Most top-level entries run the test build (8 x 64). The top_layout_* entries
 run the same testbench on the layout build (2 x 64) through
-dv/tb/hly_tb_layout.f, and the seven entries of dv/tb/hly_tb_full.f run at
-full size. Those seven, and the mutant rows whose tests take longest, are
-listed in dv/regress.list and run by ``make regress`` instead of ``make test``
-and ``make mutants``, outside CI.
+dv/tb/hly_tb_layout.f, and the nine entries of dv/tb/hly_tb_full.f run at
+full size. All of them but top_stash2_target, and the mutant rows whose
+tests take longest, are listed in dv/regress.list and run by ``make regress``
+instead of ``make test`` and ``make mutants``, outside CI.
 
 A test passes when the simulator exits 0 and the log holds "TEST PASSED". An
 entry that fails and is named in dv/known_issues.list is reported without
-failing the run. top_bw_isolation_slice is named there.
+failing the run. top_bw_isolation_slice, top_stash2_target,
+top_stash2_target_full, top_stash2_iso_ring and top_stash2_iso_rec are named
+there.
 
 2 Tests of this release
 =======================
 
-The following table groups the 239 entries of dv/tests.list by what they
+The following table groups the 249 entries of dv/tests.list by what they
 check. The top_target4, top_partition_masks and top_maint_* entries also
 compare memory with the model for every written line after a whole-cache
 clean, and check every memory write's bytes against the values the model
@@ -177,6 +179,39 @@ top_stash_target1, top_stash_target3  target 1 at full size (TREADY never low fo
                                       host reads at 40%, every record against the model) and target 3
                                       (the fault mix with SRAM bit errors, every record against the
                                       model, host latency)
+top_stash2_target,                    both stash ports at 25.6 GB/s with 4 KiB bursts for 20,000 cycles
+top_stash2_target_full                (200,000 in the regress entry), each into its own 1 MiB overwrite ring
+                                      in a partition of four ways, beside random 64-byte host reads at 40%
+                                      of each host port in a partition of their own, at full size. Port 1
+                                      owns the lower-numbered ring and both rings map channel 0, so a ring
+                                      decision that ignored RING_CTRL.PORT would store into the other
+                                      port's ring. TREADY must never be low with a beat waiting on either
+                                      port, and every record of both ports, every burst stored and the
+                                      newest 256 lines of each ring are compared with the model
+top_stash2_iso_ring,                  port 1 at 25.6 GB/s into a 1 MiB overwrite ring while port 0 is held
+top_stash2_iso_rec,                   by its full 1 MiB backpressure ring with no consumer, by its full
+top_stash2_iso_commit                 record ring of 16,384 records, or by a commit that changes its ring
+                                      window's NT bit and that a memory read held in the same window keeps
+                                      pending. Port 0 is held for 52,000 cycles. Over the last 50,000 of
+                                      them it must retire nothing and keep a beat waiting in at least half
+                                      of the cycles, and port 1's TREADY must never be low with a beat
+                                      waiting. Then the consumer moves or memory lets the read go, port 0
+                                      sends 32 more bursts, every burst of port 0 is stored, and every
+                                      record of both ports matches the model (those of the full record
+                                      ring are read before its consumer moves)
+top_stash2_faults                     target 3's fault mix on both ports at once, 1,000 bursts each on
+                                      channels 0 to 3 of each port into its own backpressure ring with a
+                                      consumer, with single-bit SRAM errors and host reads and writes:
+                                      every record of both ports, no intact burst lost, every host
+                                      transaction within 4,000 cycles, ERRLOG_COUNT exactly, ERRLOG_INFO
+                                      one of the logged errors, and ERR_STASH_PROTO logged by both sources
+top_stash2_spill                      both ports into 2 MiB backpressure rings, four times the test
+                                      build's cache, whose consumers only move RING_CONS. After 12,000
+                                      cycles offered at 25.6 GB/s the offered rate of both ports steps down
+                                      by 1/20 of it, and each step settles for 2,000 cycles and then needs
+                                      6,000 cycles with TREADY never low on either port. The first such rate
+                                      is printed as stash2_spill_pair_rate_gbps. The entry fails only on a
+                                      record or ring line that differs from the model or a burst not stored
 top_stash_random_*, top_stash_reset   random rings, policies, channels, faults and host traffic, a reset
                                       in the middle of stash traffic and a burst in the first cycle after
                                       it

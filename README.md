@@ -73,6 +73,7 @@ it. Each test is an entry of dv/tests.list, and a pattern such as `top_maint_*` 
 | Record-ring watermark interrupt                                                                 | implemented and tested             | top_stash_rec_wmark, regs_unit                                                               |
 | Window, channel, ring and consumer-pointer writes during stash traffic                          | implemented and tested             | top_race_*, ring_mgr_commit, track_directed                                                  |
 | Record-ring enable and disable during stash traffic                                             | implemented and tested             | top_race_record_enable, ring_mgr_enable, ring_mgr_size_hold                                  |
+| Second stash port with its own channels and record ring, rings owned by a port, shared decision stage | implemented, two cases miss (section 5) | top_stash2_*, top_regs, top_regs_header, ring_mgr_*, stash_rec_port1                   |
 | Maintenance by range, partition or whole cache beside traffic                                   | implemented and tested             | top_maint_*, maint_unit, slice_walk_*                                                        |
 | Occupancy, hit and miss counters per partition, class counters per channel, snapshot            | implemented and tested             | regs_events, top_partition_masks, top_target4*, top_stash_faults                             |
 | Error log with exact count, interrupt causes and enables                                        | implemented and tested             | top_regs, top_race_errlog, mem_port_err_storm, top_maint_ops                                 |
@@ -132,6 +133,17 @@ run on commit 35011ed. Both commits hold the release's RTL.
 | the same working set and stream without the non-temporal hint, shared ways                    | none                                          | 40.49%                                                                     | `make regress` (top_target4_shared)   |
 | whole-cache clean of a fully dirty cache, full size                                           | 50,000 cycles or fewer                        | 41,539 cycles                                                              | `make regress` (top_maint_full_clean) |
 | W beats of write-back bursts with memory always ready                                         | one beat per cycle inside a burst             | no idle W cycle in 192 beats of 48 four-line bursts                                                                    | `make test` (mem_port_wrate)          |
+
+The two-port figures below are read from `make test` runs of commit f098575, with the RTL of the second stash port.
+The target-1 figures above were measured again there, with the stall count of top_stash_target1 read before it is
+stopped, and are unchanged.
+
+| figure                                                                                        | target                                        | measured                                                                   | make target (test)                    |
+| --------------------------------------------------------------------------------------------- | --------------------------------------------- | -------------------------------------------------------------------------- | ------------------------------------- |
+| both stash ports at 25.6 GB/s with host reads at 40%, 200,000 cycles, full size               | no backpressure                               | TREADY low with a beat waiting in 29,951 cycles of port 0 from cycle 1,634, 23.03 GB/s (section 5) | `make regress` (top_stash2_target_full) |
+| port 1 at 25.6 GB/s while port 0 is held 50,000 cycles, test build                            | no backpressure on port 1                     | none with a commit holding port 0, 7,511 cycles with its ring full and 7,495 with its record ring full (section 5) | `make test` (top_stash2_iso_*) |
+| target-3 fault mix on both ports, records, stored bursts and host requests                   | every record as the model, no good burst lost, within 4,000 cycles | 2,039 records as the model, worst request 796 cycles                      | `make test` (top_stash2_faults)       |
+| largest pair rate without backpressure with both rings spilling to memory, test build        | none, a measured limit                        | 20.53 GB/s per port (21.8 GB/s taken at 25.6 GB/s offered)                 | `make test` (top_stash2_spill)        |
 
 ### 4.2 Bandwidth regulation and class
 
@@ -229,12 +241,14 @@ The following table gives the flops of each unit from the same `make synth` run.
 
 ## 5 Known issues
 
-The following table lists the open issues of this release. One entry of dv/tests.list fails, top_bw_isolation_slice,
-and dv/known_issues.list names it.
+The following table lists the open issues of this release. Five entries of dv/tests.list fail, top_bw_isolation_slice
+and four two-port stash entries, and dv/known_issues.list names them.
 
 | issue | reason |
 | ----- | ------ |
 | Partition isolation misses when a partition's misses go to one slice | In top_bw_isolation_slice, partition A is hard-limited to 10% of a port and reads at a 512-byte stride, so every miss goes to slice 0, while partition B reads at 40% of the port and the stash runs target-1 traffic. A stays within its budget (1,283 lines in 15,000 cycles against 1,501.5), so no fill is held and the MSHR cap never acts, yet B's read throughput falls from 0.800 to 0.678 lines per cycle (15.25%, the figure must stay within 2%) and the stash port is backpressured (979 cycles). A takes about half of slice 0's issue slots, because a miss costs its lookup and the fill's tag read, tag write and data write, and the slice's host queue is first in, first out. The regulator bounds memory bandwidth, not a slice's lookup bandwidth. A cap on a partition's held and in-flight MSHRs per slice was tried as a second attempt: B came within 0.4% to 1% of its figure, but the stash port stalled for 2,100 to 2,600 cycles and the 50% rate case fell to 24% to 64% of its RATE, so it was not kept. Issue slots reserved for the stash, and an issue stage that can pass a request whose set is busy, are the likely fix (`make test TESTS=top_bw_isolation_slice`). |
+| Both stash ports at 25.6 GB/s beside host reads | In top_stash2_target and top_stash2_target_full, random 64-byte host reads at 40% of each host port into a partition of their own make both stash ports stall from about cycle 1,600, and each takes about 23.0 GB/s. Without the host reads both ports take 25.6 GB/s, and one port with them takes 25.6 GB/s (`make test TESTS=top_stash2_target`). |
+| Port 1 slowed by port 0's full ring or record ring | In top_stash2_iso_ring and top_stash2_iso_rec on the test build, where port 1's ring spills to memory, port 1 at 25.6 GB/s stalls in 15% of the 50,000 cycles in which port 0 waits on its full backpressure ring or full record ring. A commit holding port 0 leaves port 1 unhindered, and at full size the full ring does not hold port 1 (`make test TESTS='top_stash2_iso_r*'`). |
 | Equivalence holds after reset only | Every unit job starts from two cycles of reset. Without it the checker found no relation between the registers of slice 0, whose netlist may power up in states the RTL cannot reach. |
 
 ## 6 Limits and open checks

@@ -21,12 +21,12 @@ module hly_ring_mgr
     output logic          [RINGS-1:0][COUNT_W-1:0] o_ring_loss,
 
     // Record rings, one per stash port
-    input  hly_rec_cfg_t  [STASH_PORTS-1:0] i_rec,
+    input  hly_rec_ring_t [STASH_PORTS-1:0] i_rec,
     output hly_ring_ptr_t [STASH_PORTS-1:0] o_rec_prod,
 
     // Window table and commit
     input  hly_win_table_t               i_win_active,
-    input  hly_win_table_t               i_win_shadow,
+    input  hly_shadow_t                  i_win_shadow,
     input  logic           [WINDOWS-1:0] i_win_changed,
     input  logic                         i_commit_pending,
     output logic           [WINDOWS-1:0] o_win_busy,
@@ -153,9 +153,16 @@ module hly_ring_mgr
     for (int unsigned r = 0; r < RINGS; r++) begin
       ring_en[r] = i_ring[r].en;
     end
+    // A port sees only its own rings' enable edges, because a ring changes
+    // port only while disabled
     for (int unsigned p = 0; p < STASH_PORTS; p++) begin
       rec_en[p]    = i_rec[p].en;
-      en_stable[p] = (ring_en == en_r) && (rec_en[p] == rec_en_r[p]);
+      en_stable[p] = (rec_en[p] == rec_en_r[p]);
+      for (int unsigned r = 0; r < RINGS; r++) begin
+        if ((i_ring[r].port == 1'(p)) && (ring_en[r] != en_r[r])) begin
+          en_stable[p] = 1'b0;
+        end
+      end
     end
   end
 
@@ -226,7 +233,7 @@ module hly_ring_mgr
   port_t          take_port;
   port_t          last_r;
   hly_space_req_t space;
-  hly_rec_cfg_t   rec;
+  hly_rec_ring_t  rec;
   hly_ring_ptr_t  rec_rsv;
 
   always_comb begin
@@ -279,13 +286,13 @@ module hly_ring_mgr
   );
 
   hly_win_decode u_dec_shadow_first (
-      .i_table(i_win_shadow),
+      .i_table(shadow_table(i_win_shadow)),
       .i_pa   ({route.first, MB_OFF_W'(0)}),
       .o_dec  (dec_shadow_first)
   );
 
   hly_win_decode u_dec_shadow_last (
-      .i_table(i_win_shadow),
+      .i_table(shadow_table(i_win_shadow)),
       .i_pa   ({route.last, MB_OFF_W'(0)}),
       .o_dec  (dec_shadow_last)
   );
@@ -551,7 +558,7 @@ module hly_ring_mgr
     );
 
     assign unused_retire[p] = ^{
-      i_rec[p].wmark, retire_entries, retire_fill, retire_free, retire_fits, retire_short,
+      retire_entries, retire_fill, retire_free, retire_fits, retire_short,
       retire_cons_next, retire_order_ok, rec_vis_entries, rec_vis_fill, rec_vis_free,
       rec_vis_fits, rec_vis_short, rec_vis_cons_next, rec_vis_order_ok
     };
@@ -560,7 +567,7 @@ module hly_ring_mgr
   logic unused_ptr;
   assign unused_ptr = ^{
     unused_retire, dec_active_last.win, dec_active_last.pa, dec_shadow_first.win,
-    dec_shadow_first.pa, dec_shadow_last.win, dec_shadow_last.pa, rec.wmark,
+    dec_shadow_first.pa, dec_shadow_last.win, dec_shadow_last.pa,
     ring_fill, ring_free, ring_order_ok, rec_entries, rec_fill, rec_free, rec_short,
     rec_cons_next, rec_order_ok
   };

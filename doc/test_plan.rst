@@ -27,20 +27,21 @@ runs end at their tenth (``ERROR_LIMIT`` of the Makefile).
 
 Most top-level entries run the test build (8 x 64). The top_layout_* entries
 run the same testbench on the layout build (2 x 64) through
-dv/tb/hly_tb_layout.f, and the seven entries of dv/tb/hly_tb_full.f run at
-full size. Those seven, and the mutant rows whose tests take longest, are
-listed in dv/regress.list and run by ``make regress`` instead of ``make test``
-and ``make mutants``, outside CI.
+dv/tb/hly_tb_layout.f, and the nine entries of dv/tb/hly_tb_full.f run at
+full size. All of them but top_stash2_target, and the mutant rows whose
+tests take longest, are listed in dv/regress.list and run by ``make regress``
+instead of ``make test`` and ``make mutants``, outside CI.
 
 A test passes when the simulator exits 0 and the log holds "TEST PASSED". An
 entry that fails and is named in dv/known_issues.list is reported without
-failing the run. top_bw_isolation_slice and top_bw_mshr_stash are named
-there.
+failing the run. top_bw_isolation_slice, top_bw_mshr_stash, top_stash2_sp2,
+top_stash2_target, top_stash2_target_full, top_stash2_iso_ring and
+top_stash2_iso_rec are named there.
 
 2 Tests of this release
 =======================
 
-The following table groups the 246 entries of dv/tests.list by what they
+The following table groups the 270 entries of dv/tests.list by what they
 check. The top_target4, top_partition_masks and top_maint_* entries also
 compare memory with the model for every written line after a whole-cache
 clean, and check every memory write's bytes against the values the model
@@ -66,6 +67,13 @@ common_*                              FIFOs, credits, the arbiter (with its age 
                                       stash line queue, and the register-file FIFO full, empty and at one
                                       entry per cycle
 regs_unit, regs_events                register map, access rules and event counters of the register unit
+regs_record_rings, regs_channels,     both record-ring register sets with their write rules, REC_CONS
+regs_ring_port                        checked against each port's REC_PROD, REC_WMARK and REC_WMARK1, the
+                                      sixteen channel sets and the class counters at 0xA00 and 0xE00,
+                                      RING_CTRL.PORT written only while the ring is disabled, INFLIGHT
+                                      read back with writes to it ignored, a PORT change refused when
+                                      INFLIGHT is set in the write's first access cycle (enabled or
+                                      disabled) and taken once it is clear, and error source 7 in the log
 top_regs, top_regs_channels           every register through APB against the specification's tables,
                                       PSLVERR on unmapped, read-only and refused writes
 top_regs_header                       the map of sw/hly_regs.h, built in C from its offsets and field
@@ -200,6 +208,39 @@ top_stash_target1, top_stash_target3  target 1 at full size (TREADY never low fo
                                       host reads at 40%, every record against the model) and target 3
                                       (the fault mix with SRAM bit errors, every record against the
                                       model, host latency)
+top_stash2_target,                    both stash ports at 25.6 GB/s with 4 KiB bursts for 20,000 cycles
+top_stash2_target_full                (200,000 in the regress entry), each into its own 1 MiB overwrite ring
+                                      in a partition of four ways, beside random 64-byte host reads at 40%
+                                      of each host port in a partition of their own, at full size. Port 1
+                                      owns the lower-numbered ring and both rings map channel 0, so a ring
+                                      decision that ignored RING_CTRL.PORT would store into the other
+                                      port's ring. TREADY must never be low with a beat waiting on either
+                                      port, and every record of both ports, every burst stored and the
+                                      newest 256 lines of each ring are compared with the model
+top_stash2_iso_ring,                  port 1 at 25.6 GB/s into a 1 MiB overwrite ring while port 0 is held
+top_stash2_iso_rec,                   by its full 1 MiB backpressure ring with no consumer, by its full
+top_stash2_iso_commit                 record ring of 16,384 records, or by a commit that changes its ring
+                                      window's NT bit and that a memory read held in the same window keeps
+                                      pending. Port 0 is held for 52,000 cycles. Over the last 50,000 of
+                                      them it must retire nothing and keep a beat waiting in at least half
+                                      of the cycles, and port 1's TREADY must never be low with a beat
+                                      waiting. Then the consumer moves or memory lets the read go, port 0
+                                      sends 32 more bursts, every burst of port 0 is stored, and every
+                                      record of both ports matches the model (those of the full record
+                                      ring are read before its consumer moves)
+top_stash2_faults                     target 3's fault mix on both ports at once, 1,000 bursts each on
+                                      channels 0 to 3 of each port into its own backpressure ring with a
+                                      consumer, with single-bit SRAM errors and host reads and writes:
+                                      every record of both ports, no intact burst lost, every host
+                                      transaction within 4,000 cycles, ERRLOG_COUNT exactly, ERRLOG_INFO
+                                      one of the logged errors, and ERR_STASH_PROTO logged by both sources
+top_stash2_spill                      both ports into 2 MiB backpressure rings, four times the test
+                                      build's cache, whose consumers only move RING_CONS. After 12,000
+                                      cycles offered at 25.6 GB/s the offered rate of both ports steps down
+                                      by 1/20 of it, and each step settles for 2,000 cycles and then needs
+                                      6,000 cycles with TREADY never low on either port. The first such rate
+                                      is printed as stash2_spill_pair_rate_gbps. The entry fails only on a
+                                      record or ring line that differs from the model or a burst not stored
 top_stash_random_*, top_stash_reset   random rings, policies, channels, faults and host traffic, a reset
                                       in the middle of stash traffic and a burst in the first cycle after
                                       it
@@ -217,6 +258,40 @@ stash_rx_*, stash_rec_*               the receiver with CRC and staging, and the
                                       tracker, ring manager and crossbar, each against a plain model
 ring_ptr, ring_mgr_*                  ring pointer arithmetic and the ring manager's decisions, pointers,
                                       losses, window counts and errors against a model
+ring_mgr_two_port_rate, _held,        the ring manager with both stash ports against a model of section
+_owner, _random_1, _random_2          10.9: a grant every second cycle for one port alone, one grant a
+                                      cycle alternating between ports that present back to back, 64-byte
+                                      bursts offered every second cycle on both ports, each granted
+                                      within two cycles of its offer, one port held by a full
+                                      backpressure ring, by consumer moves that make its decision again,
+                                      by its full record ring, by a commit of its ring window and by its
+                                      disabled record ring while the other keeps a grant every second
+                                      cycle, bursts routed only to rings of their port, rings handed
+                                      between ports, per-port record slots and producer pointers,
+                                      INFLIGHT, retirements of both ports in one cycle and the source of
+                                      the no-window error (section 2.3)
+top_stash2_wrap_cons_*, _tracker,     the corner cases of top_stash_wrap_cons_*, top_stash_tracker,
+_bp_commit, _clean_race,              top_stash_bp_commit, top_stash_clean_race and
+_consume_slverr                       top_stash_consume_slverr, run by the same tests on stash port 1
+top_stash2_sp1                        a RING_CTRL write that hands ring 0 from port 0 to port 1, refused
+                                      with the ring enabled and again with it disabled while port 0's
+                                      bursts are held in flight (memory writes held, the ring partition on
+                                      one way), and taken once they have retired. Port 0's later bursts on
+                                      the same channel are then dropped for no ring, and RING_PROD moves by
+                                      port 1's 24 bursts of 64 lines alone
+top_stash2_sp2                        800 bursts of 64 bytes paced at one every two cycles on port 0
+                                      alone, on port 1 alone and on both at once. With both, TREADY must
+                                      be low no longer than with the port alone, each port's ring decisions,
+                                      counted at the ring manager, must span at most 2 x 799 + 8 cycles,
+                                      and no request may be granted after its third cycle
+top_stash2_recommit                   port 1's ring window moved to another partition with ISO set while
+                                      40 of its bursts are held in flight at memory. The commit must still
+                                      be pending 3,000 cycles later and complete once memory takes writes,
+                                      and every record and ring line is read back against the model
+top_stash2_reset                      top_stash_reset with traffic on both ports at the reset and the
+                                      burst of the first cycle after it on port 1
+top_stash2_random_1, _2               top_stash_random with rings 0 and 1 handed between the ports at
+                                      random each round and both ports sending at once, three rounds
 maint_unit, slice_walk_*              the maintenance engine with stand-in slices, and the slice walker
                                       against the slice testbench's line table
 top_bw_rate_1pct, _10pct, _50pct      read rate of a partition in hard mode at each memory port while four
@@ -390,6 +465,39 @@ With regulation on (make test), the most lines charged to a hard partition
 with its reference bucket at or below zero were 8 at either port
 (top_bw_random_*), against the limit of 24.
 
+2.3 Shared ring decision stage
+------------------------------
+
+formal/ holds no proof of the ring manager, since the ring job proves
+hly_ring_ptr alone, so the rule that a held decision never keeps the other
+port from being decided is checked by tb_ring_two_port in dv/unit/ring. Its
+model says in every cycle whether each port's request can be granted. A
+request that can be granted must be granted by its third cycle. A change
+that makes the decision again allows four cycles more: the enable of one of
+the port's rings, the port's REC_CTRL.EN, a commit edge, or a consumer move
+on a ring the request is short of space in. In the held phases of
+ring_mgr_two_port_held the free port presents back to back and must be
+granted every second cycle exactly, which fails a stage that takes the held
+request again while the other port waits, and one that stays empty for a
+cycle after a failed try.
+
+At the top level, top_stash2_sp2 counts the ring manager's grants of each
+port through a bound probe (dv/tb/hly_tb_grants.sv), up to 20 cycles after
+the port's last beat. The following table gives the figures of its run on
+seed 1. Every request was granted by its third cycle, so the decision stage
+keeps its rule, but with both ports at once each port's line requests waited
+at the crossbar, and TREADY fell.
+
+=============  ====  =========  ====================  ===========  ===================
+run            port  decisions  cycles from first to  TREADY low,  line requests
+                                last decision         cycles       waiting, cycles
+=============  ====  =========  ====================  ===========  ===================
+port 0 alone   0     800        1,598                 0            0
+port 1 alone   1     798        1,605                 0            0
+both ports     0     800        1,752                 784          82
+both ports     1     795        1,762                 860          86
+=============  ====  =========  ====================  ===========  ===================
+
 3 Corner cases of the requirements
 ==================================
 
@@ -400,11 +508,16 @@ requirements name.
 case                                                       test
 =========================================================  ==========================================
 a burst that wraps the ring end while the consumer         top_stash_wrap_cons_bp,
-pointer sits in the same line                              top_stash_wrap_cons_ow
-a duplicate that arrives after its gap was declared lost   track_directed, top_stash_tracker
-a range clean that races a stash into the same ring        top_stash_clean_race
-a window recommitted with misses in flight                 top_recommit_misses
-an SLVERR on write-back of a line being consumed           top_stash_consume_slverr
+pointer sits in the same line                              top_stash_wrap_cons_ow,
+                                                           top_stash2_wrap_cons_bp,
+                                                           top_stash2_wrap_cons_ow
+a duplicate that arrives after its gap was declared lost   track_directed, top_stash_tracker,
+                                                           top_stash2_tracker
+a range clean that races a stash into the same ring        top_stash_clean_race, top_stash2_clean_race
+a window recommitted with misses in flight                 top_recommit_misses, top_stash2_recommit,
+                                                           top_stash2_bp_commit
+an SLVERR on write-back of a line being consumed           top_stash_consume_slverr,
+                                                           top_stash2_consume_slverr
 =========================================================  ==========================================
 
 4 Coverage

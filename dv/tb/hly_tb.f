@@ -7,4 +7,5 @@
 -f dv/tb/hly_tb_bench.f
 dv/tb/hly_tb_issue_stats.sv
 dv/tb/hly_tb_cover.sv
+dv/tb/hly_tb_grants.sv
 dv/tb/hly_tb.sv

@@ -45,99 +45,94 @@ module hly_tb;
   // Device under test
   // ==========================================================================
 
-  logic [       HOSTS-1:0]                  host_awvalid;
-  logic [       HOSTS-1:0]                  host_awready;
-  logic [       HOSTS-1:0][  HOST_ID_W-1:0] host_awid;
-  logic [       HOSTS-1:0][       PA_W-1:0] host_awaddr;
-  logic [       HOSTS-1:0][            7:0] host_awlen;
-  logic [       HOSTS-1:0][            2:0] host_awsize;
-  logic [       HOSTS-1:0][            1:0] host_awburst;
-  logic [       HOSTS-1:0]                  host_awlock;
-  logic [       HOSTS-1:0][            3:0] host_awcache;
-  logic [       HOSTS-1:0][            2:0] host_awprot;
-  logic [       HOSTS-1:0][            3:0] host_awqos;
-  logic [       HOSTS-1:0][HOST_USER_W-1:0] host_awuser;
-  logic [       HOSTS-1:0]                  host_wvalid;
-  logic [       HOSTS-1:0]                  host_wready;
-  logic [       HOSTS-1:0][HOST_DATA_W-1:0] host_wdata;
-  logic [       HOSTS-1:0][HOST_STRB_W-1:0] host_wstrb;
-  logic [       HOSTS-1:0]                  host_wlast;
-  logic [       HOSTS-1:0]                  host_bvalid;
-  logic [       HOSTS-1:0]                  host_bready;
-  logic [       HOSTS-1:0][  HOST_ID_W-1:0] host_bid;
-  logic [       HOSTS-1:0][            1:0] host_bresp;
-  logic [       HOSTS-1:0]                  host_arvalid;
-  logic [       HOSTS-1:0]                  host_arready;
-  logic [       HOSTS-1:0][  HOST_ID_W-1:0] host_arid;
-  logic [       HOSTS-1:0][       PA_W-1:0] host_araddr;
-  logic [       HOSTS-1:0][            7:0] host_arlen;
-  logic [       HOSTS-1:0][            2:0] host_arsize;
-  logic [       HOSTS-1:0][            1:0] host_arburst;
-  logic [       HOSTS-1:0]                  host_arlock;
-  logic [       HOSTS-1:0][            3:0] host_arcache;
-  logic [       HOSTS-1:0][            2:0] host_arprot;
-  logic [       HOSTS-1:0][            3:0] host_arqos;
-  logic [       HOSTS-1:0][HOST_USER_W-1:0] host_aruser;
-  logic [       HOSTS-1:0]                  host_rvalid;
-  logic [       HOSTS-1:0]                  host_rready;
-  logic [       HOSTS-1:0][  HOST_ID_W-1:0] host_rid;
-  logic [       HOSTS-1:0][HOST_DATA_W-1:0] host_rdata;
-  logic [       HOSTS-1:0][            1:0] host_rresp;
-  logic [       HOSTS-1:0]                  host_rlast;
+  logic [       HOSTS-1:0]                   host_awvalid;
+  logic [       HOSTS-1:0]                   host_awready;
+  logic [       HOSTS-1:0][   HOST_ID_W-1:0] host_awid;
+  logic [       HOSTS-1:0][        PA_W-1:0] host_awaddr;
+  logic [       HOSTS-1:0][             7:0] host_awlen;
+  logic [       HOSTS-1:0][             2:0] host_awsize;
+  logic [       HOSTS-1:0][             1:0] host_awburst;
+  logic [       HOSTS-1:0]                   host_awlock;
+  logic [       HOSTS-1:0][             3:0] host_awcache;
+  logic [       HOSTS-1:0][             2:0] host_awprot;
+  logic [       HOSTS-1:0][             3:0] host_awqos;
+  logic [       HOSTS-1:0][ HOST_USER_W-1:0] host_awuser;
+  logic [       HOSTS-1:0]                   host_wvalid;
+  logic [       HOSTS-1:0]                   host_wready;
+  logic [       HOSTS-1:0][ HOST_DATA_W-1:0] host_wdata;
+  logic [       HOSTS-1:0][ HOST_STRB_W-1:0] host_wstrb;
+  logic [       HOSTS-1:0]                   host_wlast;
+  logic [       HOSTS-1:0]                   host_bvalid;
+  logic [       HOSTS-1:0]                   host_bready;
+  logic [       HOSTS-1:0][   HOST_ID_W-1:0] host_bid;
+  logic [       HOSTS-1:0][             1:0] host_bresp;
+  logic [       HOSTS-1:0]                   host_arvalid;
+  logic [       HOSTS-1:0]                   host_arready;
+  logic [       HOSTS-1:0][   HOST_ID_W-1:0] host_arid;
+  logic [       HOSTS-1:0][        PA_W-1:0] host_araddr;
+  logic [       HOSTS-1:0][             7:0] host_arlen;
+  logic [       HOSTS-1:0][             2:0] host_arsize;
+  logic [       HOSTS-1:0][             1:0] host_arburst;
+  logic [       HOSTS-1:0]                   host_arlock;
+  logic [       HOSTS-1:0][             3:0] host_arcache;
+  logic [       HOSTS-1:0][             2:0] host_arprot;
+  logic [       HOSTS-1:0][             3:0] host_arqos;
+  logic [       HOSTS-1:0][ HOST_USER_W-1:0] host_aruser;
+  logic [       HOSTS-1:0]                   host_rvalid;
+  logic [       HOSTS-1:0]                   host_rready;
+  logic [       HOSTS-1:0][   HOST_ID_W-1:0] host_rid;
+  logic [       HOSTS-1:0][ HOST_DATA_W-1:0] host_rdata;
+  logic [       HOSTS-1:0][             1:0] host_rresp;
+  logic [       HOSTS-1:0]                   host_rlast;
 
-  logic [   MEM_PORTS-1:0]                  mem_awvalid;
-  logic [   MEM_PORTS-1:0]                  mem_awready;
-  logic [   MEM_PORTS-1:0][   MEM_ID_W-1:0] mem_awid;
-  logic [   MEM_PORTS-1:0][       PA_W-1:0] mem_awaddr;
-  logic [   MEM_PORTS-1:0][            7:0] mem_awlen;
-  logic [   MEM_PORTS-1:0][            2:0] mem_awsize;
-  logic [   MEM_PORTS-1:0][            1:0] mem_awburst;
-  logic [   MEM_PORTS-1:0]                  mem_wvalid;
-  logic [   MEM_PORTS-1:0]                  mem_wready;
-  logic [   MEM_PORTS-1:0][ MEM_DATA_W-1:0] mem_wdata;
-  logic [   MEM_PORTS-1:0][ MEM_STRB_W-1:0] mem_wstrb;
-  logic [   MEM_PORTS-1:0]                  mem_wlast;
-  logic [   MEM_PORTS-1:0]                  mem_bvalid;
-  logic [   MEM_PORTS-1:0]                  mem_bready;
-  logic [   MEM_PORTS-1:0][   MEM_ID_W-1:0] mem_bid;
-  logic [   MEM_PORTS-1:0][            1:0] mem_bresp;
-  logic [   MEM_PORTS-1:0]                  mem_arvalid;
-  logic [   MEM_PORTS-1:0]                  mem_arready;
-  logic [   MEM_PORTS-1:0][   MEM_ID_W-1:0] mem_arid;
-  logic [   MEM_PORTS-1:0][       PA_W-1:0] mem_araddr;
-  logic [   MEM_PORTS-1:0][            7:0] mem_arlen;
-  logic [   MEM_PORTS-1:0][            2:0] mem_arsize;
-  logic [   MEM_PORTS-1:0][            1:0] mem_arburst;
-  logic [   MEM_PORTS-1:0]                  mem_rvalid;
-  logic [   MEM_PORTS-1:0]                  mem_rready;
-  logic [   MEM_PORTS-1:0][   MEM_ID_W-1:0] mem_rid;
-  logic [   MEM_PORTS-1:0][ MEM_DATA_W-1:0] mem_rdata;
-  logic [   MEM_PORTS-1:0][            1:0] mem_rresp;
-  logic [   MEM_PORTS-1:0]                  mem_rlast;
+  logic [   MEM_PORTS-1:0]                   mem_awvalid;
+  logic [   MEM_PORTS-1:0]                   mem_awready;
+  logic [   MEM_PORTS-1:0][    MEM_ID_W-1:0] mem_awid;
+  logic [   MEM_PORTS-1:0][        PA_W-1:0] mem_awaddr;
+  logic [   MEM_PORTS-1:0][             7:0] mem_awlen;
+  logic [   MEM_PORTS-1:0][             2:0] mem_awsize;
+  logic [   MEM_PORTS-1:0][             1:0] mem_awburst;
+  logic [   MEM_PORTS-1:0]                   mem_wvalid;
+  logic [   MEM_PORTS-1:0]                   mem_wready;
+  logic [   MEM_PORTS-1:0][  MEM_DATA_W-1:0] mem_wdata;
+  logic [   MEM_PORTS-1:0][  MEM_STRB_W-1:0] mem_wstrb;
+  logic [   MEM_PORTS-1:0]                   mem_wlast;
+  logic [   MEM_PORTS-1:0]                   mem_bvalid;
+  logic [   MEM_PORTS-1:0]                   mem_bready;
+  logic [   MEM_PORTS-1:0][    MEM_ID_W-1:0] mem_bid;
+  logic [   MEM_PORTS-1:0][             1:0] mem_bresp;
+  logic [   MEM_PORTS-1:0]                   mem_arvalid;
+  logic [   MEM_PORTS-1:0]                   mem_arready;
+  logic [   MEM_PORTS-1:0][    MEM_ID_W-1:0] mem_arid;
+  logic [   MEM_PORTS-1:0][        PA_W-1:0] mem_araddr;
+  logic [   MEM_PORTS-1:0][             7:0] mem_arlen;
+  logic [   MEM_PORTS-1:0][             2:0] mem_arsize;
+  logic [   MEM_PORTS-1:0][             1:0] mem_arburst;
+  logic [   MEM_PORTS-1:0]                   mem_rvalid;
+  logic [   MEM_PORTS-1:0]                   mem_rready;
+  logic [   MEM_PORTS-1:0][    MEM_ID_W-1:0] mem_rid;
+  logic [   MEM_PORTS-1:0][  MEM_DATA_W-1:0] mem_rdata;
+  logic [   MEM_PORTS-1:0][             1:0] mem_rresp;
+  logic [   MEM_PORTS-1:0]                   mem_rlast;
 
-  logic                                     apb_psel;
-  logic                                     apb_penable;
-  logic                                     apb_pwrite;
-  logic [  APB_ADDR_W-1:0]                  apb_paddr;
-  logic [  APB_DATA_W-1:0]                  apb_pwdata;
-  logic [APB_DATA_W/8-1:0]                  apb_pstrb;
-  logic [             2:0]                  apb_pprot;
-  logic                                     apb_pready;
-  logic [  APB_DATA_W-1:0]                  apb_prdata;
-  logic                                     apb_pslverr;
+  logic                                      apb_psel;
+  logic                                      apb_penable;
+  logic                                      apb_pwrite;
+  logic [  APB_ADDR_W-1:0]                   apb_paddr;
+  logic [  APB_DATA_W-1:0]                   apb_pwdata;
+  logic [APB_DATA_W/8-1:0]                   apb_pstrb;
+  logic [             2:0]                   apb_pprot;
+  logic                                      apb_pready;
+  logic [  APB_DATA_W-1:0]                   apb_prdata;
+  logic                                      apb_pslverr;
 
-  logic                                     stash_tvalid;
-  logic                                     stash_tready;
-  logic [STASH_DATA_W-1:0]                  stash_tdata;
-  logic [STASH_KEEP_W-1:0]                  stash_tkeep;
-  logic                                     stash_tlast;
-  logic [STASH_USER_W-1:0]                  stash_tuser;
-  logic                                     irq;
-
-  // The bench drives stash port 0, and port 1 is tied idle
-  logic [ STASH_PORTS-1:0]                  stash_port_tready;
-
-  assign stash_tready = stash_port_tready[0];
+  logic [ STASH_PORTS-1:0]                   stash_tvalid;
+  logic [ STASH_PORTS-1:0]                   stash_tready;
+  logic [ STASH_PORTS-1:0][STASH_DATA_W-1:0] stash_tdata;
+  logic [ STASH_PORTS-1:0][STASH_KEEP_W-1:0] stash_tkeep;
+  logic [ STASH_PORTS-1:0]                   stash_tlast;
+  logic [ STASH_PORTS-1:0][STASH_USER_W-1:0] stash_tuser;
+  logic                                      irq;
 
   // A netlist has its parameters built in
 `ifdef HLY_TB_NETLIST
@@ -189,12 +184,12 @@ module hly_tb;
       .o_host_rdata  (host_rdata),
       .o_host_rresp  (host_rresp),
       .o_host_rlast  (host_rlast),
-      .i_stash_tvalid({1'b0, stash_tvalid}),
-      .o_stash_tready(stash_port_tready),
-      .i_stash_tdata ({STASH_DATA_W'(0), stash_tdata}),
-      .i_stash_tkeep ({STASH_KEEP_W'(0), stash_tkeep}),
-      .i_stash_tlast ({1'b0, stash_tlast}),
-      .i_stash_tuser ({STASH_USER_W'(0), stash_tuser}),
+      .i_stash_tvalid(stash_tvalid),
+      .o_stash_tready(stash_tready),
+      .i_stash_tdata (stash_tdata),
+      .i_stash_tkeep (stash_tkeep),
+      .i_stash_tlast (stash_tlast),
+      .i_stash_tuser (stash_tuser),
       .o_mem_awvalid (mem_awvalid),
       .i_mem_awready (mem_awready),
       .o_mem_awid    (mem_awid),
@@ -336,18 +331,33 @@ module hly_tb;
   end
 
   // ==========================================================================
-  // Stash BFM
+  // Stash BFMs
   // ==========================================================================
 
-  hly_stash_bfm u_stash (
+  hly_stash_bfm #(
+      .PORT(0)
+  ) u_stash (
       .i_clk   (clk),
       .i_rst_n (rst_n),
-      .o_tvalid(stash_tvalid),
-      .i_tready(stash_tready),
-      .o_tdata (stash_tdata),
-      .o_tkeep (stash_tkeep),
-      .o_tlast (stash_tlast),
-      .o_tuser (stash_tuser)
+      .o_tvalid(stash_tvalid[0]),
+      .i_tready(stash_tready[0]),
+      .o_tdata (stash_tdata[0]),
+      .o_tkeep (stash_tkeep[0]),
+      .o_tlast (stash_tlast[0]),
+      .o_tuser (stash_tuser[0])
+  );
+
+  hly_stash_bfm #(
+      .PORT(1)
+  ) u_stash1 (
+      .i_clk   (clk),
+      .i_rst_n (rst_n),
+      .o_tvalid(stash_tvalid[1]),
+      .i_tready(stash_tready[1]),
+      .o_tdata (stash_tdata[1]),
+      .o_tkeep (stash_tkeep[1]),
+      .o_tlast (stash_tlast[1]),
+      .o_tuser (stash_tuser[1])
   );
 
   // ==========================================================================
@@ -621,6 +631,7 @@ module hly_tb;
     g_host[2].u_host.flush();
     g_host[3].u_host.flush();
     u_stash.flush();
+    u_stash1.flush();
     hly_model_forget();
     repeat (cycles) @(posedge clk);
     rst_n <= 1'b1;
@@ -700,7 +711,7 @@ module hly_tb;
 
   // Checked from the second edge with reset released, so a netlist that
   // starts from unknown flops must have cleared every handshake by then
-  localparam int unsigned CONTROL_W = 5 * HOSTS + 5 * MEM_PORTS + 3;
+  localparam int unsigned CONTROL_W = 5 * HOSTS + 5 * MEM_PORTS + STASH_PORTS + 2;
 
   logic [          1:0] rst_history = 2'b00;
   bit                   unknown_seen = 1'b0;
@@ -827,6 +838,7 @@ module hly_tb;
   `include "tests/race_tests.svh"
   `include "tests/race_random.svh"
   `include "tests/race_directed.svh"
+  `include "tests/stash2.svh"
 `endif
 `ifndef HLY_TB_SKIP_DIRECTED
   `include "tests/wlast.svh"
@@ -859,6 +871,15 @@ module hly_tb;
 `ifndef HLY_TB_SKIP_DIRECTED
   `include "tests/bw_tests.svh"
 `endif
+`endif
+
+  // Tests of both stash ports
+`ifndef HLY_TB_SKIP_STASH
+  `include "tests/stash2_common.svh"
+  `include "tests/stash2_target.svh"
+  `include "tests/stash2_iso.svh"
+  `include "tests/stash2_faults.svh"
+  `include "tests/stash2_spill.svh"
 `endif
 
 endmodule

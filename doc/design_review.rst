@@ -15,9 +15,10 @@ work began. Concrete cases were worked through the plan step by step
 middle of an operation), and its budgets were recomputed. Only faults that
 could be shown with a failing case were kept. A second review of the plan
 added the cases of section 3, and the protocol models added those of
-section 4. The findings of sections 5 and 6 come from reading the RTL, and
-those of section 7 from a review of the bandwidth regulation before its RTL
-was written. Every fix is part of the specification. The tests named below
+section 4. The findings of sections 5 and 6 come from reading the RTL, those of
+section 7 from a review of the bandwidth regulation before its RTL was
+written, and those of section 8 from a review of the issue window and the
+second stash port before their RTL. Every fix is part of the specification. The tests named below
 are entries of dv/tests.list and run under make test, except the full-size
 entries of dv/regress.list (top_stash_target1 here), which run under make
 regress.
@@ -475,3 +476,69 @@ its fix and its test.
      - The window is at least 20,000 cycles and 50 refills long, and the
        lower bound allows two lines.
      - top_bw_rate_min (204,800 cycles at RATE 1)
+
+8 Issue window and second stash port
+====================================
+
+The issue window of the slice (specification section 16.3) and the second
+stash port (sections 2.3 and 10) were reviewed before their RTL against the
+requirements, the plan and the released specification. The first plan kept
+a write-data FIFO beside each class queue, computed eligibility from
+registered state alone, let every stash write reserve an MSHR, moved a
+ring's port with bursts still in flight and granted ring decisions every
+second cycle whatever their port. The following table gives each finding,
+its fix and its test.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 10 30 20
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - test or run
+   * - IW-1
+     - A partial write W1 to a busy set waits in the window, a later write W2
+       to another set issues first and takes W1's data from the head of the
+       data FIFO, so two ring lines swap contents under good records.
+     - data corruption
+     - Write data and byte mask travel with their entry, in a store of four
+       lines per class whose slot the entry names and frees at issue.
+     - slice_window_data
+   * - IW-2
+     - Eligibility taken from registered state misses the op issued in the
+       previous cycle. A stash full-line write miss to set X issues in cycle
+       t and a host full-line write to another line of set X in t+1, both
+       choose one way, and the dirty ring line is lost.
+     - data corruption
+     - Eligibility is also checked against the op in the issue register, so
+       two ops of one set never issue in consecutive cycles.
+     - slice_window_consec
+   * - IW-3
+     - A regulated partition aimed at one slice holds up to HOLD_CAP MSHRs
+       and more in transit, other partitions' misses hold more, and fewer
+       than eight general MSHRs stay free. Every stash write reserves an
+       MSHR, so no stash entry is eligible and the stash port stops.
+     - target missed
+     - A full-line write reserves no MSHR. It hits, installs in its own op
+       or parks on a live MSHR with a pending entry.
+     - slice_window_nomshr, top_bw_mshr_stash (fails, see the README's known issues)
+   * - SP-1
+     - Ring 2 of port 0 has a burst granted and not retired. Software
+       disables the ring, sets PORT to 1 and enables it. Port 1's first burst
+       retires first and is taken as the skipped retirement, and port 0's
+       burst then moves RING_PROD over lines that port 1 never wrote.
+     - data corruption
+     - A RING_CTRL write that changes PORT is refused with PSLVERR while the
+       ring has granted bursts in flight, and RING_CTRL.INFLIGHT shows it.
+     - regs_ring_port, top_stash2_sp1
+   * - SP-2
+     - The decision stage grants every second cycle. With 64-byte bursts
+       every two cycles on both ports, each port gets one decision every four
+       cycles and both TREADYs fall, so one port's load slows the other.
+     - target missed
+     - The shared stage takes the other port's decision in the cycle of a
+       grant, so different ports' decisions go back to back. One port stays
+       at one decision every two cycles.
+     - ring_mgr_two_port_rate, ring_mgr_two_port_held, top_stash2_sp2 (fails on TREADY, see the README's known issues)

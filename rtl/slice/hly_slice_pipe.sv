@@ -325,6 +325,8 @@ module hly_slice_pipe
   logic           pend_wr5_r;
   pend_id_t       pend_wr_id5_r;
   logic           alloc_host4_r;
+  logic           tag_we5_r;
+  tag_row_t       tag_wdata5_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -386,19 +388,32 @@ module hly_slice_pipe
         i_park_id;
   end
 
+  // The tag write is held one more stage, so that it meets the op issued four
+  // cycles later, as the late data write does. The correction row is taken
+  // here because the queue head moves on once the correction is done.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      tag_we5_r <= 1'b0;
+    end else begin
+      tag_we5_r <= op_r[ST_WRITE].valid && (dec_r[ST_WRITE].tag_wr ||
+          (op_r[ST_WRITE].kind == KIND_FIX && op_r[ST_WRITE].tag_wr));
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    tag_wdata5_r <= (op_r[ST_WRITE].kind == KIND_FIX) ? i_fix_tag_row : tag_new4_r;
+  end
+
   // Tag RAM ports
   always_comb begin
     o_tag_en    = 1'b0;
     o_tag_we    = 1'b0;
     o_tag_set   = op_r[1].la[SB+XB-1:SB];
-    o_tag_wdata = tag_new4_r;
-    if (op_r[ST_WRITE].valid && op_r[ST_WRITE].kind == KIND_FIX) begin
-      o_tag_wdata = i_fix_tag_row;
-    end
-    if (op_r[ST_WRITE].valid && (dec_r[ST_WRITE].tag_wr || (op_r[ST_WRITE].kind == KIND_FIX && op_r[ST_WRITE].tag_wr))) begin
+    o_tag_wdata = tag_wdata5_r;
+    if (tag_we5_r) begin
       o_tag_en  = 1'b1;
       o_tag_we  = 1'b1;
-      o_tag_set = op_r[ST_WRITE].la[SB+XB-1:SB];
+      o_tag_set = op_r[ST_TAG_WR].la[SB+XB-1:SB];
     end else if (op_r[1].valid && op_r[1].tag_rd) begin
       o_tag_en = 1'b1;
     end
@@ -677,8 +692,11 @@ module hly_slice_pipe
         (op_r[ST_WRITE].kind == KIND_FIX && op_r[ST_WRITE].data_early))));
 
   a_tag_port_single :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(tag_we5_r && op_r[1].valid && op_r[1].tag_rd));
+
+  a_tag_write_reserved :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      !(op_r[ST_WRITE].valid && dec_r[ST_WRITE].tag_wr && op_r[1].valid && op_r[1].tag_rd));
+      tag_we5_r |-> op_r[ST_TAG_WR].valid && op_r[ST_TAG_WR].tag_wr);
 
   a_late_write_reserved :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

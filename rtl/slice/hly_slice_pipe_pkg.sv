@@ -24,6 +24,7 @@ package hly_slice_pipe_pkg;
   localparam int unsigned ST_DECIDE = 3;
   localparam int unsigned ST_WRITE = 4;
   localparam int unsigned ST_BUF_RD = 5;
+  localparam int unsigned ST_TAG_WR = 5;
   localparam int unsigned ST_RSP = 7;
   localparam int unsigned ST_DATA_WR = 8;
   localparam int unsigned ST_LAST = 8;

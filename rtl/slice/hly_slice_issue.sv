@@ -97,8 +97,8 @@ module hly_slice_issue
 
   track_t            track_r       [1:ST_LAST];
   track_t            track_nxt;
-  logic        [3:1] tag_busy_r;
-  logic        [3:1] tag_busy_nxt;
+  logic        [4:1] tag_busy_r;
+  logic        [4:1] tag_busy_nxt;
   logic        [7:4] data_busy_r;
   logic        [7:4] data_busy_nxt;
 
@@ -382,12 +382,7 @@ module hly_slice_issue
   // Aged visits first
   assign new_req  = (i_enable && !fix_ok && !fill_ok && !replay_ok && !(walk_ok && i_walk_aged) &&
                      !(scrub_ok && i_scrub_aged)) ? {stash_ok, host_ok} : 2'b00;
-  // A window enters the upper group with its candidate's ISO bit or age. A
-  // candidate that writes the tag array also goes first in the cycle after an
-  // op that wrote it, because the two then share a dead issue cycle.
-  assign new_iso = {
-    stash_iso || (tag_busy_r[3] && stash_op.tag_wr), host_iso || (tag_busy_r[3] && host_op.tag_wr)
-  };
+  assign new_iso  = {stash_iso, host_iso};
   assign new_take = (new_gnt != '0);
 
   hly_arb #(
@@ -482,7 +477,8 @@ module hly_slice_issue
   // ==========================================================================
 
   // Only late data writes and tag writes can meet a later op, because every
-  // op takes its tag read and early data slot at the same offsets.
+  // op takes its tag read and early data slot at the same offsets. Both land
+  // in the slots of the op issued four cycles later.
 
   always_comb begin
     track_nxt          = '0;
@@ -497,10 +493,10 @@ module hly_slice_issue
     track_nxt.rsv_rsp  = issue_op.rsv_rsp;
     track_nxt.rsv_fix  = issue_op.kind != KIND_FIX;
 
-    tag_busy_nxt       = {1'b0, tag_busy_r[3:2]};
+    tag_busy_nxt       = {1'b0, tag_busy_r[4:2]};
     data_busy_nxt      = {1'b0, data_busy_r[7:5]};
     if (issue_op.valid) begin
-      tag_busy_nxt[3]  = issue_op.tag_wr;
+      tag_busy_nxt[4]  = issue_op.tag_wr;
       data_busy_nxt[7] = issue_op.data_late;
     end
   end
@@ -609,6 +605,30 @@ module hly_slice_issue
   a_data_port_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       issue_op.valid && issue_op.data_early |-> !data_busy_r[4]);
+
+  // Port use of the ops in flight, kept apart from the reservation table
+  logic [ST_LAST:1] tag_wr_seen_r;
+  logic [ST_LAST:1] data_late_seen_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      tag_wr_seen_r    <= '0;
+      data_late_seen_r <= '0;
+    end else begin
+      tag_wr_seen_r    <= {tag_wr_seen_r[ST_LAST-1:1], issue_op.valid && issue_op.tag_wr};
+      data_late_seen_r <= {data_late_seen_r[ST_LAST-1:1], issue_op.valid && issue_op.data_late};
+    end
+  end
+
+  // The op issued now reads the tag array in stage 1 and the data array in
+  // stage ST_WRITE
+  a_tag_read_alone :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      issue_op.valid && issue_op.tag_rd |-> !tag_wr_seen_r[ST_TAG_WR-1]);
+
+  a_data_early_alone :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      issue_op.valid && issue_op.data_early |-> !data_late_seen_r[ST_DATA_WR-ST_WRITE]);
 
   // A fill or replay turned away for its set is offered again at most once,
   // when a correction of that set is queued in the same cycle

@@ -1270,10 +1270,26 @@ The oldest eligible entry is the window's candidate. Corrections, fills,
 replays and aged visits issue first, and requests wait while a fill or replay
 is on offer. The two candidates then meet in the arbiter of section 8. A
 candidate is in the upper group when it is isochronous or its age has reached
-AGE_LIMIT. A candidate that writes the tag array (a full-line write) is also
-in the upper group in the cycle after an op that wrote the tag array, because
-the tag and data writes of two such ops in consecutive cycles leave one cycle
-fewer in which no lookup can issue.
+AGE_LIMIT.
+
+The tag array and the data array are single-port RAMs. The following table
+gives the stages, counted from the issue cycle, in which an op uses them.
+
+=================  =====  =======================================================
+access             stage  ops
+=================  =====  =======================================================
+tag read           1      lookups, replays, fills, scrub and maintenance visits
+early data access  4      lookups, replays, installing fills, scrub and
+                          maintenance visits, data corrections
+tag write          5      installing fills, full-line writes, tag corrections
+late data write    8      writes and installing fills
+=================  =====  =======================================================
+
+A tag write and a late data write both fall on the slots of the op issued
+four cycles later, and the issue stage keeps a reservation table of the ops
+of the last four cycles to hold those slots. A lookup needs both slots, so a
+write or an installing fill takes its own issue cycle and one cycle in which
+no lookup can issue. A fill that does not install takes one issue cycle.
 
 The order rule keeps the requests to one set in arrival order, and with them
 the accesses to every line and the requests that park on the pending entries
@@ -1291,31 +1307,35 @@ charged to a higher-priority op or to the other class when the window had an
 eligible candidate, and otherwise to the first reason in table order that
 holds for its oldest entry. The following table gives slice 0's counts
 over the 18,000 cycles after partition A starts (section 17.4), with the
-two-entry first-in, first-out queues that the windows replaced and with the
-windows.
+two-entry first-in, first-out queues that the windows replaced, with which
+the tag array was written in stage 4, and with the windows.
 
 ===================================  ==========  ===========  ===========  ============
 reason                               host queue  host window  stash queue  stash window
 ===================================  ==========  ===========  ===========  ============
-set interlock or correction hold     5,683       978          834          539
-port slot                            5,624       7,229        3,698        4,214
-MSHR or pending entry                0           824          0            0
-write-back entry                     0           0            553          737
-response slot                        6           49           11           19
+set interlock or correction hold     5,683       959          834          601
+port slot                            5,624       4,489        3,698        2,472
+MSHR or pending entry                0           2,938        0            0
+write-back entry                     0           0            553          1,121
+response slot                        6           26           11           34
 correction-queue room                0           0            0            0
-higher-priority op or fill on offer  2,471       3,716        1,490        2,257
-lost to the other class              1,196       1,677        507          244
-all reasons                          14,980      14,473       7,093        8,010
+higher-priority op or fill on offer  2,471       3,504        1,490        1,870
+lost to the other class              1,196       1,270        507          578
+all reasons                          14,980      13,186       7,093        6,676
 ===================================  ==========  ===========  ===========  ============
 
 With the host queue the set interlock was the largest reason, just ahead of
 the port slots, and every request behind a head whose set was busy waited
 with it. The window lets requests to other sets pass, and the port slots are
 then the largest reason in both classes, as they were for the stash before.
-Over the same cycles slice 0 issues an op in 8,827 cycles (3,500 of them
+Over the same cycles slice 0 issues an op in 9,055 cycles (3,616 of them
 fills), the tag or data write of an earlier fill or write leaves no slot for a
-lookup in 8,033, and 1,140 cycles remain, so the slice is at the limit of
-section 17.4.
+lookup in 5,412, and 3,533 cycles remain. With the tag write in stage 4, a
+write or an installing fill took two later issue cycles, and the slice issued
+in 8,827 cycles and had no slot for a lookup in 8,033. With the cycles freed,
+partition A holds slice 0 at its MSHR cap in most cycles, so host requests
+also wait for an MSHR, and stash writes wait for a write-back entry in 1,121
+cycles where they waited in 737.
 
 The slice answers every request once, in any order across lines. A source may
 have several requests with one tag open in a slice at a time (the line
@@ -1710,18 +1730,28 @@ pass them in the stash window unless they share a set.
 The cap bounds MSHRs, not the slice's lookup bandwidth. A partition that
 stays within its RATE but sends every miss to one slice still takes issue
 cycles there. A miss costs its lookup and the fill, and the fill's tag and
-data writes each take a cycle in which no lookup can issue. The issue window
-lets other partitions' requests and stash writes pass the partition's
-requests whose sets are busy, but not take cycles that the slice does not
-have. In top_bw_isolation_slice, partition A reads at its RATE through
-slice 0 (1,550 lines in 15,000 cycles) and the slice has almost no free
-cycle left (section 16.3). B's read throughput falls by 5.67% (0.800 to
-0.755 lines per cycle) and the stash port is backpressured in 2,570 cycles,
-where the isolation figures are 2% and none. With the first-in, first-out
-queues that the windows replaced, A sent 1,283 lines, B's throughput fell by
-15.25% and the stash port was backpressured in 979 cycles. The regulation
-therefore isolates other partitions only from a partition whose misses spread
-over the slices of the port.
+data writes take one more cycle in which no lookup can issue (section 16.3).
+The issue window lets other partitions' requests and stash writes pass the
+partition's requests whose sets are busy, but not take cycles that the slice
+does not have. In top_bw_isolation_slice, partition A reads at its RATE
+through slice 0 (1,502 lines in 15,000 cycles). B's read throughput changes
+by +0.77% (0.800 to 0.806 lines per cycle), within the 2% that isolation
+allows, but the stash port is backpressured in 2,797 cycles, where it must
+never be. The stash writes to slice 0 wait behind A's fills, for the
+port slots of the fills and writes, and for write-back entries (section
+16.3). The following table compares these figures with those of the
+earlier designs of the slice.
+
+==================================================  =======  ========  =====================
+slice                                               A lines  B change  stash stalled (cycles)
+==================================================  =======  ========  =====================
+first-in, first-out queues, tag write in stage 4    1,283    -15.25%   979
+issue windows, tag write in stage 4                 1,550    -5.67%    2,570
+issue windows, tag write in stage 5                 1,502    +0.77%    2,797
+==================================================  =======  ========  =====================
+
+The regulation therefore isolates the stash from a partition only when that
+partition's misses spread over the slices of the port.
 
 17.5 Counters
 -------------

@@ -20,7 +20,6 @@ localparam int S2_PACE_FULL = 889;
 
 logic [31:0] s2_seq[STASH_PORTS][PORT_CHANNELS];
 bit s2_running[STASH_PORTS];
-int s2_bursts[STASH_PORTS];
 
 // ----------------------------------------------------------------------------
 // Set-up
@@ -88,7 +87,6 @@ task automatic s2_stream(int port, int bytes, int ahead);
     while (st_port_pending(port) < ahead) begin
       st_port_send(port, st_burst(0, s2_seq[port][0], bytes));
       s2_seq[port][0]++;
-      s2_bursts[port]++;
     end
     @(posedge clk);
   end
@@ -161,11 +159,11 @@ task automatic s2_check_records(int port, string what);
   end
 endtask
 
-// Every burst of the port from `first` on that the source sent intact was
-// stored, so none was lost to a full ring or a decision
-task automatic s2_check_stored(int port, int first, string what);
+// Every burst of the port was stored, so none was lost to a full ring or
+// its decision
+task automatic s2_check_stored(int port, string what);
   int lost = 0;
-  for (int index = first; index < hly_model_stash_port_count(port); index++) begin
+  for (int index = 0; index < hly_model_stash_port_count(port); index++) begin
     if (hly_model_stash_port_field(port, index, FIELD_STORED) != 1) begin
       lost++;
       if (lost <= 4) begin

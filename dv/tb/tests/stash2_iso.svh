@@ -210,7 +210,7 @@ task automatic test_stash2_iso(s2_hold_e hold);
     s2_check_records(0, what);
   end
   s2_check_records(1, what);
-  s2_check_stored(0, 0, what);
+  s2_check_stored(0, what);
   s2_check_tail(0, what);
   s2_check_tail(1, what);
   st_check_regs(what);

@@ -108,7 +108,7 @@ task automatic test_stash2_spill();
   for (int port = 0; port < STASH_PORTS; port++) st_port_wait_quiet(port, 200_000, "stash2 spill");
   for (int port = 0; port < STASH_PORTS; port++) begin
     s2_check_records(port, "stash2 spill");
-    s2_check_stored(port, 0, "stash2 spill");
+    s2_check_stored(port, "stash2 spill");
     s2_check_tail(port, "stash2 spill");
   end
   st_check_regs("stash2 spill");

@@ -102,7 +102,7 @@ task automatic test_stash2_target();
   if (done_count == 0) tb_fail("stash2 target: no host read completed");
   for (int port = 0; port < STASH_PORTS; port++) begin
     s2_check_records(port, "stash2 target");
-    s2_check_stored(port, 0, "stash2 target");
+    s2_check_stored(port, "stash2 target");
     s2_check_tail(port, "stash2 target");
   end
   st_check_regs("stash2 target");

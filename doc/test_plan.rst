@@ -464,9 +464,9 @@ cover points) and annotate/ (the sources with their counts).
 
 The cover points of the test plan are cover properties of dv/tb/hly_tb_cover.sv,
 which the top-level testbench instantiates and which reaches the design
-through hierarchical names. The stash points decode the records that the stash
-source sends to the crossbar (an OP_WRITE into the record ring, class and drop
-reason from word 1), so they need no names inside the stash units. The
+through hierarchical names. The stash points decode the records that each stash
+source sends to the crossbar (an OP_WRITE into its port's record ring, class
+and drop reason from word 1), so they need no names inside the stash units. The
 following table lists the points, whether the coverage run before the last
 entries were added to dv/coverage.list hit them, and the entry added for those
 it missed. The run of section 4.3 hits every point.
@@ -475,7 +475,7 @@ it missed. The run of section 4.3 hits every point.
 point                          condition                                              measured run            added entry
 =============================  =====================================================  ======================  ============================
 c_class_good, c_class_gap,     a record of each class (0 good to 4 corrupt) taken     all but corrupt         top_stash_faults_short
-c_class_late,                  by the crossbar from the stash source
+c_class_late,                  by the crossbar from either stash source
 c_class_duplicate,
 c_class_corrupt
 c_drop_none, c_drop_header,    a record of each drop reason (0 none to 10 ring full)  none, late and          top_stash_faults_short,
@@ -487,7 +487,7 @@ c_drop_duplicate,
 c_drop_no_ring,
 c_drop_no_window,
 c_drop_ring_full
-c_ring_backpressure            the stash port stalled while an enabled backpressure   missed                  top_stash_policy_bp_short
+c_ring_backpressure            a stash port stalled while an enabled backpressure   missed                  top_stash_policy_bp_short
                                ring has less room than a 4 KiB burst (64 lines)
 c_ring_overwrite               an overwrite ring's consumer pointer moved by a        hit
                                shortfall

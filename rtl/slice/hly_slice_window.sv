@@ -284,8 +284,9 @@ module hly_slice_window
     end
   end
 
+  // Case equality, because reads and unwritten bytes carry unknown data
   a_payload_of_entry :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_take != '0 |-> o_payload == taken_payload);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_take != '0 |-> o_payload === taken_payload);
 `endif
 
 endmodule

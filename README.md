@@ -1,12 +1,12 @@
-# Henley-LLC 1.1
+# Henley-LLC 1.2 pre-release
 
 ## 1 Design
 
 Henley-LLC is a 4 MiB last-level cache for a multi-channel digitizer SoC. It is written in SystemVerilog for one
 450 MHz clock on ASAP7 and is built from eight 512 KiB slices of 512 sets by 16 ways with 64-byte lines. Four AXI4
 host ports share the cache through a table of sixteen address windows, which gives each window its mode, partition,
-ring and remap. An AXI4-Stream stash port takes ADC bursts, checks their header, length, CRC-32 and per-channel
-sequence, and stores good bursts in rings inside the cache with one record per burst. Two AXI4 memory ports face an
+ring and remap. Two AXI4-Stream stash ports, one for each of two digitizers, take ADC bursts, check their header,
+length, CRC-32 and per-channel sequence, and store good bursts in rings inside the cache with one record per burst. Two AXI4 memory ports face an
 LPDDR5 controller, and each of them regulates the memory reads and writes of every partition with token buckets, so
 that a partition that misses heavily cannot take the bandwidth that the others need. A maintenance engine cleans and
 invalidates by range, partition or the whole cache beside traffic. Registers, rings and counters are reached over
@@ -17,7 +17,7 @@ The following table lists the ports of the top, hly_llc.
 | port      | protocol                | data | count | notes                                               |
 | --------- | ----------------------- | ---- | ----- | --------------------------------------------------- |
 | host      | AXI4 subordinate        | 256  | 4     | 6-bit IDs, 64 reads and 64 writes outstanding       |
-| stash     | AXI4-Stream subordinate | 512  | 1     | burst header in the 160-bit TUSER of the first beat |
+| stash     | AXI4-Stream subordinate | 512  | 2     | burst header in the 160-bit TUSER of the first beat |
 | memory    | AXI4 manager            | 512  | 2     | 7-bit IDs, 64 reads and 64 writes in flight         |
 | registers | APB4 completer          | 32   | 1     | 16-bit byte address                                 |
 | o_irq     | level, active high      | 1    | 1     | registered OR of the enabled interrupt causes       |
@@ -34,7 +34,7 @@ the units and the buses between them. hly_regs holds the settings that every uni
                            |                                                          v
  host 0..3 AXI4 256b --> hly_host_port x4 --+--> hly_xbar <--> hly_slice x8 <--> hly_mem_port x2 --> AXI4 512b x2
                                             |                   ^        |
- stash AXIS 512b ------> hly_stash ---------+             walks |        | events
+ stash AXIS 512b x2 ---> hly_stash x2 ------+             walks |        | events
                            ^                                    |        v
                       hly_ring_mgr                          hly_maint hly_events
                                                                 ^        |
@@ -59,6 +59,7 @@ it. Each test is an entry of dv/tests.list, and a pattern such as `top_maint_*` 
 | Crossbar with the slice hash and separate queues and credits for host and stash classes         | implemented and tested             | xbar_smoke, top_random_*                                                                     |
 | Isochronous priority with aging in every request arbiter, up to the memory ports                | implemented and tested             | top_iso_latency, common_arb, xbar_smoke, slice_iso_*, mem_port_iso, mem_port_wr_*            |
 | Slices of 512 sets by 16 ways, 2-bit RRIP within the partition's way mask                       | implemented and tested             | slice_random*, top_partition_masks, top_target4*                                             |
+| Issue window of four entries per class, same-set order, write data in fixed slots, tag writes in stage 5 | implemented and tested  | slice_window_*, slice_random*, top_bw_isolation, top_stash2_target                          |
 | Non-temporal hint, insertion at distant re-reference                                            | implemented and tested             | top_target4_shared, top_target4_shared_small                                                 |
 | 32 MSHRs per slice with secondary misses in per-line order, 8 kept for host reads               | implemented and tested             | slice_collide_*, slice_mshr_full, slice_pend_full, `make formal`                             |
 | 16-entry write-back buffer seen by every read                                                   | implemented and tested             | slice_wbb_*, slice_superseded, slice_evict_twice                                             |
@@ -73,7 +74,8 @@ it. Each test is an entry of dv/tests.list, and a pattern such as `top_maint_*` 
 | Record-ring watermark interrupt                                                                 | implemented and tested             | top_stash_rec_wmark, regs_unit                                                               |
 | Window, channel, ring and consumer-pointer writes during stash traffic                          | implemented and tested             | top_race_*, ring_mgr_commit, track_directed                                                  |
 | Record-ring enable and disable during stash traffic                                             | implemented and tested             | top_race_record_enable, ring_mgr_enable, ring_mgr_size_hold                                  |
-| Second stash port with its own channels and record ring, rings owned by a port, shared decision stage | implemented, two cases miss (section 5) | top_stash2_*, top_regs, top_regs_header, ring_mgr_*, stash_rec_port1                   |
+| Second stash port with its own channels and record ring, rings owned by a port, shared decision stage | implemented, two cases miss (section 5) | top_stash2_*, top_regs, top_regs_header, ring_mgr_two_port_*, ring_mgr_port1_*, stash_rec_port1, regs_record_rings, regs_channels |
+| RING_CTRL.PORT refused while the ring has bursts in flight, RING_CTRL.INFLIGHT                   | implemented and tested             | regs_ring_port, top_stash2_sp1                                                               |
 | Maintenance by range, partition or whole cache beside traffic                                   | implemented and tested             | top_maint_*, maint_unit, slice_walk_*                                                        |
 | Occupancy, hit and miss counters per partition, class counters per channel, snapshot            | implemented and tested             | regs_events, top_partition_masks, top_target4*, top_stash_faults                             |
 | Error log with exact count, interrupt causes and enables                                        | implemented and tested             | top_regs, top_race_errlog, mem_port_err_storm, top_maint_ops                                 |

@@ -27,21 +27,21 @@ runs end at their tenth (``ERROR_LIMIT`` of the Makefile).
 
 Most top-level entries run the test build (8 x 64). The top_layout_* entries
 run the same testbench on the layout build (2 x 64) through
-dv/tb/hly_tb_layout.f, and the nine entries of dv/tb/hly_tb_full.f run at
-full size. All of them but top_stash2_target, and the mutant rows whose
+dv/tb/hly_tb_layout.f, and the eleven entries of dv/tb/hly_tb_full.f run at
+full size. All of them but top_stash2_target, top_stash2_iso_ring_full and
+top_stash2_iso_rec_full, and the mutant rows whose
 tests take longest, are listed in dv/regress.list and run by ``make regress``
 instead of ``make test`` and ``make mutants``, outside CI.
 
 A test passes when the simulator exits 0 and the log holds "TEST PASSED". An
 entry that fails and is named in dv/known_issues.list is reported without
-failing the run. top_bw_isolation_slice, top_bw_mshr_stash, top_stash2_sp2,
-top_stash2_target, top_stash2_target_full, top_stash2_iso_ring and
-top_stash2_iso_rec are named there.
+failing the run. top_bw_isolation_slice, top_stash2_sp2, top_stash2_iso_ring
+and top_stash2_iso_rec are named there.
 
 2 Tests of this release
 =======================
 
-The following table groups the 270 entries of dv/tests.list by what they
+The following table groups the 278 entries of dv/tests.list by what they
 check. The top_target4, top_partition_masks and top_maint_* entries also
 compare memory with the model for every written line after a whole-cache
 clean, and check every memory write's bytes against the values the model
@@ -219,7 +219,9 @@ top_stash2_target_full                (200,000 in the regress entry), each into 
                                       newest 256 lines of each ring are compared with the model
 top_stash2_iso_ring,                  port 1 at 25.6 GB/s into a 1 MiB overwrite ring while port 0 is held
 top_stash2_iso_rec,                   by its full 1 MiB backpressure ring with no consumer, by its full
-top_stash2_iso_commit                 record ring of 16,384 records, or by a commit that changes its ring
+top_stash2_iso_commit,                record ring of 16,384 records, or by a commit that changes its ring
+top_stash2_iso_ring_full,             (the _full entries repeat the first two at full size, where port 1's
+top_stash2_iso_rec_full               ring stays in the cache; on the test build it spills to memory)
                                       window's NT bit and that a memory read held in the same window keeps
                                       pending. Port 0 is held for 52,000 cycles. Over the last 50,000 of
                                       them it must retire nothing and keep a beat waiting in at least half

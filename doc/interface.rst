@@ -807,7 +807,9 @@ when that burst's last line is read. A burst of 64 bytes every two cycles is
 classified without a stall. Such a stream loads the request port with exactly
 one line per cycle (ring line and record), so a cycle in which the port is
 idle is never made up, and a long run of it fills the queues ahead of the
-ring decision until TREADY falls.
+ring decision until TREADY falls. With such streams on both ports, the requests of the
+two ports to one slice also meet at its stash queue, which takes one request
+a cycle, so TREADY falls far sooner than with one port.
 
 Both ports together load the slices with up to 0.23 stash line per cycle
 each at 25.6 GB/s per port. Both ports take 4 KiB bursts at 25.6 GB/s
@@ -951,6 +953,7 @@ grant it can take the other port's request, so decisions of different ports
 are granted in consecutive cycles, and decisions of one port are granted at
 most every second cycle, as with one port. Two streams of 64-byte bursts, one
 burst every two cycles on each port, are therefore decided without a stall.
+Their line requests still meet at the slices, as section 10.6 states.
 
 A decision that cannot be granted (a backpressure ring without space, a ring
 window held by a commit, a full record ring, or a decision that is made

@@ -523,7 +523,7 @@ its fix and its test.
      - target missed
      - A full-line write reserves no MSHR. It hits, installs in its own op
        or parks on a live MSHR with a pending entry.
-     - slice_window_nomshr, top_bw_mshr_stash (fails, see the README's known issues)
+     - slice_window_nomshr, top_bw_mshr_stash
    * - SP-1
      - Ring 2 of port 0 has a burst granted and not retired. Software
        disables the ring, sets PORT to 1 and enables it. Port 1's first burst

@@ -119,53 +119,57 @@ The CI test command is `make lint test elab mutants formal`.
 ### 4.1 Targets
 
 The following table gives the measured figure of each target, with the make target and test that measured it. The
-figures of `make test` are read from the logs of the `.ci/run` of commit b3054b0, and those of `make regress` from its
-run on commit 35011ed. Both commits hold the release's RTL.
+figures of `make test` are read from the logs of the `.ci/run` of commit baac203. The full-size entries of
+`make regress` marked (1.2) were run one by one (`make test TESTS=name`) on commit baac203, whose RTL is that of this
+tree. The rows marked (1.1) come from the `make regress` run of commit 35011ed, the RTL of release 1.1, and were not
+run again on this tree.
 
 | figure                                                                                        | target                                        | measured                                                                   | make target (test)                    |
 | --------------------------------------------------------------------------------------------- | --------------------------------------------- | -------------------------------------------------------------------------- | ------------------------------------- |
-| target 1, 4 KiB stash bursts at 25.6 GB/s for 200,000 cycles, full size                       | no backpressure                               | TREADY never low in 200,278 cycles of 2,782 bursts (25.60 GB/s)            | `make regress` (top_stash_target1)    |
-| target 1, records of the same run                                                             | every record as the model                     | 2,782 of 2,782 records as the model                                        | `make regress` (top_stash_target1)    |
-| target 1, host reads at 40% into other partitions during the run                              | none                                          | worst read 107 cycles over 159,947 reads                                   | `make regress` (top_stash_target1)    |
+| target 1, 4 KiB stash bursts at 25.6 GB/s for 200,000 cycles, full size                       | no backpressure                               | (1.2) TREADY never low in 200,278 cycles of 2,782 bursts (25.60 GB/s)      | `make regress` (top_stash_target1)    |
+| target 1, records of the same run                                                             | every record as the model                     | (1.2) 2,782 of 2,782 records as the model                                  | `make regress` (top_stash_target1)    |
+| target 1, host reads at 40% into other partitions during the run                              | none                                          | (1.2) worst read 97 cycles over 159,984 reads                              | `make regress` (top_stash_target1)    |
 | target 2, first R beat of an idle read hit after the AR handshake                             | 16 cycles or fewer                            | 15 cycles at each of the four ports, at eight and at two slices            | `make test` (top_target2, top_layout_target2) |
 | target 3, records and ring data under the fault mix with SRAM bit errors                      | every record as the model, no good burst lost | every record and ring line as the model, 1,529 bursts, 238 SRAM bit errors                                                               | `make test` (top_stash_target3)       |
-| target 3, host requests under the same mix                                                    | within 4,000 cycles                           | worst request 577 cycles                                                                 | `make test` (top_stash_target3)       |
-| target 4, working-set hit rate beside a 16 MiB non-temporal stream, disjoint masks, full size | within 2 points of alone                      | 100.00% alone, 100.00% beside the stream, 100.00% beside a temporal stream | `make regress` (top_target4)          |
-| target 4, the same with both partitions on all 16 ways, full size                             | within 2 points of alone                      | 100.00% alone, 100.00% beside the non-temporal stream                      | `make regress` (top_target4_shared)   |
-| the same working set and stream without the non-temporal hint, shared ways                    | none                                          | 40.49%                                                                     | `make regress` (top_target4_shared)   |
-| whole-cache clean of a fully dirty cache, full size                                           | 50,000 cycles or fewer                        | 41,539 cycles                                                              | `make regress` (top_maint_full_clean) |
+| target 3, host requests under the same mix                                                    | within 4,000 cycles                           | worst request 755 cycles                                                                 | `make test` (top_stash_target3)       |
+| target 4, working-set hit rate beside a 16 MiB non-temporal stream, disjoint masks, full size | within 2 points of alone                      | (1.2) 100.00% alone, 100.00% beside the stream, 100.00% beside a temporal stream | `make regress` (top_target4)    |
+| target 4, the same with both partitions on all 16 ways, full size                             | within 2 points of alone                      | (1.1) 100.00% alone, 100.00% beside the non-temporal stream                | `make regress` (top_target4_shared)   |
+| the same working set and stream without the non-temporal hint, shared ways                    | none                                          | (1.1) 40.49%                                                               | `make regress` (top_target4_shared)   |
+| whole-cache clean of a fully dirty cache, full size                                           | 50,000 cycles or fewer                        | (1.1) 41,539 cycles                                                        | `make regress` (top_maint_full_clean) |
 | W beats of write-back bursts with memory always ready                                         | one beat per cycle inside a burst             | no idle W cycle in 192 beats of 48 four-line bursts                                                                    | `make test` (mem_port_wrate)          |
 
-The two-port figures below are read from `make test` runs of commit f098575, with the RTL of the second stash port.
-The target-1 figures above were measured again there, with the stall count of top_stash_target1 read before it is
-stopped, and are unchanged.
+The following table gives the figures of the second stash port, from the same runs.
 
 | figure                                                                                        | target                                        | measured                                                                   | make target (test)                    |
 | --------------------------------------------------------------------------------------------- | --------------------------------------------- | -------------------------------------------------------------------------- | ------------------------------------- |
-| both stash ports at 25.6 GB/s with host reads at 40%, 200,000 cycles, full size               | no backpressure                               | TREADY low with a beat waiting in 29,951 cycles of port 0 from cycle 1,634, 23.03 GB/s (section 5) | `make regress` (top_stash2_target_full) |
-| port 1 at 25.6 GB/s while port 0 is held 50,000 cycles, test build                            | no backpressure on port 1                     | none with a commit holding port 0, 7,511 cycles with its ring full and 7,495 with its record ring full (section 5) | `make test` (top_stash2_iso_*) |
-| target-3 fault mix on both ports, records, stored bursts and host requests                   | every record as the model, no good burst lost, within 4,000 cycles | 2,039 records as the model, worst request 796 cycles                      | `make test` (top_stash2_faults)       |
-| largest pair rate without backpressure with both rings spilling to memory, test build        | none, a measured limit                        | 20.53 GB/s per port (21.8 GB/s taken at 25.6 GB/s offered)                 | `make test` (top_stash2_spill)        |
+| both stash ports at 25.6 GB/s into 1 MiB overwrite rings, host reads at 40%, 200,000 cycles, full size | no backpressure on either port       | (1.2) TREADY never low on either port in 200,278 cycles, 2,782 bursts each (25.60 GB/s), worst host read 96 cycles | `make regress` (top_stash2_target_full) |
+| records of the same run                                                                       | every record as the model                     | (1.2) 2,782 of 2,782 records of each port as the model                     | `make regress` (top_stash2_target_full) |
+| the same mix over 20,000 cycles, full size                                                    | no backpressure on either port                | TREADY never low on either port in 20,229 cycles, 281 bursts each, every record as the model, worst host read 96 cycles                                                                  | `make test` (top_stash2_target)       |
+| port 1 at 25.6 GB/s while port 0 is held 50,000 cycles by its full ring or full record ring, full size | no backpressure on port 1             | port 1 TREADY never low over the 50,004 cycles of either hold, every record of both ports as the model                                                                   | `make test` (top_stash2_iso_ring_full, top_stash2_iso_rec_full) |
+| the same on the test build, and with a commit holding port 0                                 | no backpressure on port 1                     | none with a commit holding port 0; with its full ring or record ring, port 1 low in 7,504 and 7,507 cycles (section 5)                                                                   | `make test` (top_stash2_iso_*)        |
+| target-3 fault mix on both ports, records, stored bursts and host requests                   | every record as the model, no good burst lost, within 4,000 cycles | 1,020 and 1,026 records as the model, worst host request 623 cycles                                                      | `make test` (top_stash2_faults)       |
+| 64-byte bursts every two cycles on both ports, ring decisions                                 | one decision every two cycles per port        | every decision granted by its third cycle (800 and 795 over 1,706 cycles), TREADY low 699 and 684 cycles (section 5)                                                                        | `make test` (top_stash2_sp2)          |
+| largest pair rate without backpressure with both rings spilling to memory, test build        | none, a measured limit                        | 20.53 GB/s per port taken without backpressure, 21.69 and 21.84 GB/s taken at 25.6 GB/s offered                                                                      | `make test` (top_stash2_spill)        |
 
 ### 4.2 Bandwidth regulation and class
 
 The following table gives the figures of the bandwidth regulation and the isochronous class, each from the log of its
 test in the same `make test` run. A rate figure is the lines that one partition in hard mode, with read misses always
 waiting and no writes, sent at each memory port over the window, against RATE x cycles (98% of it minus two lines to
-RATE x cycles plus BURST plus 24 lines). The stash stall count of top_bw_isolation_slice comes from a later run of that
-entry alone on the same RTL (`make test TESTS=top_bw_isolation_slice`), because the CI run's log does not print it.
+RATE x cycles plus BURST plus 24 lines).
 
 | figure                                                                  | target                                   | measured                                                                 | make target (test)                 |
 | ----------------------------------------------------------------------- | ---------------------------------------- | ------------------------------------------------------------------------ | ---------------------------------- |
 | rate at 1% of a port (RATE 41, BURST 16), 20,000 cycles                  | 194.2 to 240.2 lines                     | 203 lines at each port (101.4%)                                          | `make test` (top_bw_rate_1pct)     |
 | rate at 10% (RATE 410, BURST 64), 20,000 cycles                          | 1,959.9 to 2,090.0 lines                 | 2,002 lines at each port (100.0%)                                        | `make test` (top_bw_rate_10pct)    |
-| rate at 50% (RATE 2048, BURST 64), 20,000 cycles                         | 9,798.0 to 10,088.0 lines                | 10,000 lines at each port (100.0%)                                       | `make test` (top_bw_rate_50pct)    |
+| rate at 50% (RATE 2048, BURST 64), 20,000 cycles                         | 9,798.0 to 10,088.0 lines                | 10,003 lines at each port (100.0%)                                       | `make test` (top_bw_rate_50pct)    |
 | rate at RATE 1, BURST 1, 204,800 cycles (50 refills)                     | 47.0 to 75.0 lines                       | 51 lines at each port (102.0%)                                           | `make test` (top_bw_rate_min)      |
-| isolation, A hard at 10% over every slice, B reading at 40%, stash at target-1 rate | B within 2%, no stash backpressure | B +0.15% (0.800 to 0.801 lines per cycle), TREADY never low with a beat waiting | `make test` (top_bw_isolation) |
-| isolation, A hard at 10% aimed at one slice                              | B within 2%, no stash backpressure       | B -15.25% (0.800 to 0.678), stash backpressured 979 cycles (section 5)   | `make test` (top_bw_isolation_slice) |
+| isolation, A hard at 10% over every slice, B reading at 40%, stash at target-1 rate | B within 2%, no stash backpressure | B +0.03% (0.800 to 0.800 lines per cycle), TREADY never low with a beat waiting | `make test` (top_bw_isolation) |
+| isolation, A hard at 10% aimed at one slice                              | B within 2%, no stash backpressure       | B +0.59% (0.800 to 0.805), stash backpressured 2,896 cycles (section 5) | `make test` (top_bw_isolation_slice) |
+| stash at the target-1 rate beside A held at the MSHR cap of one slice and B missing into it | no stash backpressure | TREADY never low with a beat waiting over 337 bursts, every record as the model | `make test` (top_bw_mshr_stash) |
 | soft mode, A alone at 10%                                                | at least 90% of its MODE off throughput  | 100.0%                                                                   | `make test` (top_bw_soft)          |
-| soft mode, A beside B                                                    | A ranked below B                         | B from 0.471 to 0.523 lines per cycle, B's mean latency from 133.2 to 120.3 cycles | `make test` (top_bw_soft) |
-| isochronous read misses beside a saturated memory port, AR to last R beat | ISO figures lower than without the bit  | mean 106.3 against 145.7 cycles, worst 120 against 163                   | `make test` (top_iso_latency)      |
+| soft mode, A beside B                                                    | A ranked below B                         | B from 0.476 to 0.527 lines per cycle, B's mean latency from 131.4 to 117.7 cycles | `make test` (top_bw_soft) |
+| isochronous read misses beside a saturated memory port, AR to last R beat | ISO figures lower than without the bit  | mean 110.5 against 171.0 cycles, worst 121 against 183                   | `make test` (top_iso_latency)      |
 
 ### 4.3 Verification
 
@@ -173,25 +177,22 @@ The following table gives the results of the checks of CI, of `make regress` and
 
 | figure                                                                       | target                                                | measured                                                         | make target     |
 | ---------------------------------------------------------------------------- | ----------------------------------------------------- | ---------------------------------------------------------------- | --------------- |
-| self-checking tests passing                                                  | all but the known issues                              | 231 of 232 entries, top_bw_isolation_slice failing (section 5)   | `make test`     |
-| full-size tests passing                                                      | all                                                   | 7 of 7 entries                                                   | `make regress`  |
-| planted test faults killed, proved equivalent or waived                      | at least 80 rows, every row settled, at most 2 waived | 136 of 136 rows, 134 killed, 2 waived                            | `make mutants`  |
-| planted test faults of the regress list                                      | every row settled                                     | 6 of 6 rows, 5 killed, 1 proved equivalent                       | `make regress`  |
+| self-checking tests passing                                                  | all but the known issues                              | 266 of 270 entries, the four of section 5 failing as known issues | `make test`     |
+| full-size tests passing                                                      | all                                                   | (1.2) 3 of 3 run: top_stash_target1, top_target4, top_stash2_target_full; the other 5 entries not run on this tree | `make regress`  |
+| planted test faults killed, proved equivalent or waived                      | at least 80 rows, every row settled, at most 2 waived | 149 of 149 rows, 147 killed, 2 waived (155 rows in the table, 6 of them in dv/regress.list) | `make mutants`  |
+| planted test faults of the regress list                                      | every row settled                                     | (1.1) 6 of 6 rows, 5 killed, 1 proved equivalent; not run on this tree | `make regress`  |
 | formal proofs of the tracker, ring pointers, MSHR lists, correction queue, bandwidth bucket and regulator vectors | every task passes          | every task of the tracker, ring pointer, MSHR, bucket and regulator vector jobs passed, the bounded ones to their depth        | `make formal`   |
-| line coverage of rtl/                                                        | 90%                                                   | 99.0% (3,827 of 3,864)                                                      | `make coverage` |
-| branch coverage of rtl/                                                      | 90%                                                   | 97.7% (1,301 of 1,332)                                                   | `make coverage` |
-| cover points of the test plan                                                | every point                                           | 36 of 36 hit over the 42 entries of dv/coverage.list                                                     | `make coverage` |
-| message model of the slice miss handling                                     | no error                                              | no error, 1,658,065 states in 79 s                               | `make model`    |
-| pipeline model of the slice, eight-entry correction queue                    | no error                                              | no error, 2,556,036 states in 117 s                              | `make model`    |
+| line coverage of rtl/                                                        | 90%                                                   | (1.1) 99.0% (3,827 of 3,864)                                                      | `make coverage` |
+| branch coverage of rtl/                                                      | 90%                                                   | (1.1) 97.7% (1,301 of 1,332)                                                   | `make coverage` |
+| cover points of the test plan                                                | every point                                           | (1.1) 36 of 36 hit over the 42 entries of dv/coverage.list                                                     | `make coverage` |
+| message model of the slice miss handling                                     | no error                                              | (1.1) no error, 1,658,065 states in 79 s                               | `make model`    |
+| pipeline model of the slice, eight-entry correction queue                    | no error                                              | (1.1) no error, 2,556,036 states in 117 s                              | `make model`    |
 
-The figures of tests, mutants and proofs come from one `.ci/run` of commit 29a6529, with an empty HOME on a clean
-clone, and a second run on commit 23e6c45 gave the same. Later commits change only the documents. The
-figures of the full-size tests and of the regress list's mutant rows come from one `make regress` run of commit
-35011ed, whose RTL is that of the release, in which row M004 failed because its host-port line was gone. That row left
-the regress list with its proof in commit ff56c2f, and the other six rows were not run again. The coverage figures
-come from a `make coverage` run of commit ff56c2f, after the coverage step of that `make regress` run had stopped
-top_regs on an address in its own check, which was fixed after that run. The top_bw_* entries are not in
-dv/coverage.list, so the figures of the regulator's files come from the other top-level entries.
+The figures of tests, mutants and proofs come from one `.ci/run` of commit baac203, with an empty HOME on a clean
+clone. The rows marked (1.1) come from runs on the RTL of release 1.1 (the `make regress` run of commit 35011ed and
+the `make coverage` run of commit ff56c2f) and were not run again on this tree. The mutant table gained rows for the
+issue window, the tag-write reservation, the shared decision stage, ring ownership by port, the per-port record path
+and the PORT refusal, and lost the five rows whose line text the changes removed (their faults have new rows).
 
 The tracker is proved by k-induction at depth 8 with windows of 4 and 8, and the ring pointers completely. The MSHR
 lists and the correction queue are proved by k-induction at 4 MSHRs and 2 queue entries and bounded to depth 8 at 32
@@ -205,52 +206,54 @@ not model the bandwidth holds.
 
 ### 4.4 Synthesis and layout
 
-The following table gives the figures of synthesis at full size, from one `make synth` run of the release's RTL, and of
-the layout build (SLICES=2, SETS=64) from the `make pnr` steps on the release's RTL and the `make equiv` and `make gls`
-runs on its routed netlist. The layout ran once to the end with hold missed at BC by 2.7 ps on one input path, and
+The following table gives the figures of synthesis at full size, from one `make synth` run of commit 1fe8bd2, whose
+synthesized RTL is that of this tree (later commits change only assertions, tests and documents). The figures of the
+layout build (SLICES=2, SETS=64) come from the `make pnr` steps on the RTL of release 1.1 and the `make equiv` and
+`make gls` runs on its routed netlist. They were not run again on this tree, which adds the issue window, the tag write
+in stage 5, the second stash port and narrower unit ports. The layout ran once to the end with hold missed at BC by 2.7 ps on one input path, and
 detailed routing and the later steps were then run again from the global routing database with the repair after
 detailed routing added. syn/README.rst section 7 gives the details.
 
 | figure                                                        | target                               | measured                                                                                | make target  |
 | ------------------------------------------------------------- | ------------------------------------ | --------------------------------------------------------------------------------------- | ------------ |
-| worst setup slack at the slow corner before layout, 450 MHz   | 0 ps or more                         | +106.8 ps, total negative slack 0 ps                                                    | `make synth` |
-| cells                                                         | none                                 | 1,960,896                                                                               | `make synth` |
-| area                                                          | none                                 | 281,873 um2 of logic and 1,772,359 um2 of macros                                        | `make synth` |
-| flops                                                         | none                                 | 442,032                                                                                 | `make synth` |
+| worst setup slack at the slow corner before layout, 450 MHz   | 0 ps or more                         | +34.8 ps, total negative slack 0 ps (worst path in memory port 0's coalescer); worst hold slack -22.5 ps on a host address input with an ideal clock, before any hold repair | `make synth` |
+| cells                                                         | none                                 | 2,159,295                                                                               | `make synth` |
+| area                                                          | none                                 | 309,815 um2 of logic and 1,786,147 um2 of macros                                        | `make synth` |
+| flops                                                         | none                                 | 487,494                                                                                 | `make synth` |
 | largest array held in flops                                   | 4,096 bits or fewer                  | within the limit, synthesis at its default memory limit of 4,096 bits                   | `make synth` |
-| routed layout build, worst setup slack at WC                  | 0 ps or more                         | +141.3 ps, total negative slack 0 ps                                                    | `make pnr`   |
-| routed layout build, worst hold slack at BC                   | 0 ps or more                         | +12.5 ps (WC hold +28.3 ps, BC setup +822.7 ps)                                         | `make pnr`   |
-| port budgets at WC and BC, from the built tree                | 0 ps or more                         | inputs: setup +288.5 ps WC, hold +13.6 ps BC; outputs: setup +363.6 ps WC, hold +42.8 ps BC | `make pnr` |
-| routing DRC violations                                        | 0                                    | 0                                                                                       | `make pnr`   |
-| die area, utilization, cells, flops, macros of the layout build | none                               | 539,083 um2, 47.7%, 1,155,879 cells, 219,295 flops, 296 macros, 63.6 min, 15.0 GiB      | `make pnr`   |
-| routed netlist against the DEF                                | the same connections                 | 4,452,382 cell pins in both, no net split or joined                                     | `make pnr`   |
-| routed netlist against the RTL, every unit and the top, after reset | proved                         | 14 of 14 units and the top proved in 237 s; the top with 23 unit input bits that no unit reads tied in both netlists | `make equiv` |
-| gate-level tests of the routed netlist from unknown flops     | pass, control outputs known after reset | 7 of 7 pass: top_target2 (15 cycles at each port), top_random_1, top_stash_basic, top_bw_rate_10pct, top_bw_reset, top_bw_commit_held, top_bw_random_1, each log matching the RTL run of the layout build line for line; 33 of 33 control bits unknown before reset | `make gls`   |
+| routed layout build, worst setup slack at WC                  | 0 ps or more                         | (1.1) +141.3 ps, total negative slack 0 ps                                                    | `make pnr`   |
+| routed layout build, worst hold slack at BC                   | 0 ps or more                         | (1.1) +12.5 ps (WC hold +28.3 ps, BC setup +822.7 ps)                                         | `make pnr`   |
+| port budgets at WC and BC, from the built tree                | 0 ps or more                         | (1.1) inputs: setup +288.5 ps WC, hold +13.6 ps BC; outputs: setup +363.6 ps WC, hold +42.8 ps BC | `make pnr` |
+| routing DRC violations                                        | 0                                    | (1.1) 0                                                                                       | `make pnr`   |
+| die area, utilization, cells, flops, macros of the layout build | none                               | (1.1) 539,083 um2, 47.7%, 1,155,879 cells, 219,295 flops, 296 macros, 63.6 min, 15.0 GiB      | `make pnr`   |
+| routed netlist against the DEF                                | the same connections                 | (1.1) 4,452,382 cell pins in both, no net split or joined                                     | `make pnr`   |
+| routed netlist against the RTL, every unit and the top, after reset | proved                         | (1.1) 14 of 14 units and the top proved in 237 s; the top with 23 unit input bits that no unit reads tied in both netlists | `make equiv` |
+| gate-level tests of the routed netlist from unknown flops     | pass, control outputs known after reset | (1.1) 7 of 7 pass: top_target2 (15 cycles at each port), top_random_1, top_stash_basic, top_bw_rate_10pct, top_bw_reset, top_bw_commit_held, top_bw_random_1, each log matching the RTL run of the layout build line for line; 33 of 33 control bits unknown before reset | `make gls`   |
 
 The following table gives the flops of each unit from the same `make synth` run.
 
 | unit         | instances | flops of all instances |
 | ------------ | --------- | ---------------------- |
-| slice        | 8         | 260,952                |
+| slice        | 8         | 285,144                |
 | host port    | 4         | 67,312                 |
-| memory port  | 2         | 41,612                 |
-| crossbar     | 1         | 38,148                 |
-| stash        | 1         | 18,912                 |
+| memory port  | 2         | 41,615                 |
+| crossbar     | 1         | 39,572                 |
+| stash        | 2         | 37,832                 |
 | events       | 1         | 7,344                  |
-| registers    | 1         | 5,054                  |
-| ring manager | 1         | 2,503                  |
+| registers    | 1         | 5,447                  |
+| ring manager | 1         | 3,033                  |
 | maintenance  | 1         | 195                    |
 
 ## 5 Known issues
 
-The following table lists the open issues of this release. Six entries of dv/tests.list fail, top_bw_isolation_slice,
-top_bw_mshr_stash and four two-port stash entries, and dv/known_issues.list names them.
+The following table lists the open issues of this tree. Four entries of dv/tests.list fail, and dv/known_issues.list
+names them.
 
 | issue | reason |
 | ----- | ------ |
-| Partition isolation misses when a partition's misses go to one slice | In top_bw_isolation_slice, partition A is hard-limited to 10% of a port and reads at a 512-byte stride, so every miss goes to slice 0, while partition B reads at 40% of the port and the stash runs target-1 traffic. A stays within its budget (1,283 lines in 15,000 cycles against 1,501.5), so no fill is held and the MSHR cap never acts, yet B's read throughput falls from 0.800 to 0.678 lines per cycle (15.25%, the figure must stay within 2%) and the stash port is backpressured (979 cycles). A takes about half of slice 0's issue slots, because a miss costs its lookup and the fill's tag read, tag write and data write, and the slice's host queue is first in, first out. The regulator bounds memory bandwidth, not a slice's lookup bandwidth. A cap on a partition's held and in-flight MSHRs per slice was tried as a second attempt: B came within 0.4% to 1% of its figure, but the stash port stalled for 2,100 to 2,600 cycles and the 50% rate case fell to 24% to 64% of its RATE, so it was not kept. Issue slots reserved for the stash, and an issue stage that can pass a request whose set is busy, are the likely fix (`make test TESTS=top_bw_isolation_slice`). |
-| Both stash ports at 25.6 GB/s beside host reads | In top_stash2_target and top_stash2_target_full, random 64-byte host reads at 40% of each host port into a partition of their own make both stash ports stall from about cycle 1,600, and each takes about 23.0 GB/s. Without the host reads both ports take 25.6 GB/s, and one port with them takes 25.6 GB/s (`make test TESTS=top_stash2_target`). |
-| Port 1 slowed by port 0's full ring or record ring | In top_stash2_iso_ring and top_stash2_iso_rec on the test build, where port 1's ring spills to memory, port 1 at 25.6 GB/s stalls in 15% of the 50,000 cycles in which port 0 waits on its full backpressure ring or full record ring. A commit holding port 0 leaves port 1 unhindered, and at full size the full ring does not hold port 1 (`make test TESTS='top_stash2_iso_r*'`). |
+| The stash port is backpressured when a partition's misses go to one slice | In top_bw_isolation_slice, partition A is hard-limited to 10% of a port and reads at a 512-byte stride, so every miss goes to slice 0, while partition B reads at 40% of the port and the stash runs target-1 traffic. With the issue window (specification section 16.3) and the tag write in stage 5, which makes a write or an installing fill cost two issue cycles instead of three, B now stays within its figure (+0.59%, against -15.25% in release 1.1), but the stash port is backpressured in 2,896 cycles, where the figure allows none. A reads at its RATE through slice 0, and the stash writes to slice 0 wait for the port slots of A's fills and writes, behind fills on offer and for write-back entries (the slice 0 wait counts are in specification section 16.3). The regulator bounds memory bandwidth, not a slice's issue cycles. A share of a slice's issue cycles per partition, or a hold of a hard-limited partition at the host ports by its misses in flight at one slice, would be needed and is not built (`make test TESTS=top_bw_isolation_slice`). |
+| Both stash ports with 64-byte bursts every two cycles | In top_stash2_sp2 every ring decision of either port is granted by its third cycle, as the shared decision stage requires (specification section 10.9), but TREADY is low in 699 and 684 cycles over 800 bursts per port, against none with either port alone. At that rate each port's request path carries exactly one line a cycle (a ring line and a record per burst), and the two ports' requests to one slice meet at its stash queue, which takes one a cycle, so a lost cycle is never made up (specification section 10.6, `make test TESTS=top_stash2_sp2`). |
+| Port 1 slowed beside a held port 0 on the test build | In top_stash2_iso_ring and top_stash2_iso_rec, port 1's 1 MiB ring is larger than the test build's 512 KiB cache and spills to memory, and port 1 at 25.6 GB/s is backpressured in about 15% of the 50,000 cycles in which port 0 waits on its full ring or full record ring. Port 1 already stalls before the hold starts. At full size, where the ring stays in the cache, port 1 is never backpressured (top_stash2_iso_ring_full, top_stash2_iso_rec_full, section 4.1). |
 | Equivalence holds after reset only | Every unit job starts from two cycles of reset. Without it the checker found no relation between the registers of slice 0, whose netlist may power up in states the RTL cannot reach. |
 
 ## 6 Limits and open checks
@@ -259,13 +262,14 @@ The design has the following limits, each stated in the specification.
 
 | limit                                                                     | reason                                                                                                                                                                        |
 | ------------------------------------------------------------------------- | ----------------------------------------------------------------------------------------------------------------------------------------------------------------------------- |
-| Back-to-back 64-byte bursts at one every two cycles fill the stash queues | Each burst needs a ring line and a record, so the request port runs at exactly one line a cycle, and TREADY falls after about 3,600 such bursts (specification section 10.6). |
-| A commit that holds one ring's burst holds every later burst              | The ring decision is made in burst order, so bursts of other rings wait behind the held one, and TREADY can fall during a commit. It cannot hang.                             |
+| Back-to-back 64-byte bursts at one every two cycles fill the stash queues | Each burst needs a ring line and a record, so the request port runs at exactly one line a cycle, and TREADY falls after about 3,600 such bursts on one port, and much sooner with both ports at that rate (section 5, specification section 10.6). |
+| A commit that holds one ring's burst holds every later burst of its port  | The ring decision of a port is made in burst order, so that port's bursts of other rings wait behind the held one, and its TREADY can fall during a commit. It cannot hang, and the other port is decided as usual.                             |
 | The ring check decodes only the first and last MiB of a ring              | A lower-numbered window over the middle of a ring is seen by neither the commit wait nor the window check (specification section 10.7, review row RC-6).                      |
 | Lines lost to an uncorrectable state entry stay in PART_OCC               | The set's valid bits are unknown after such an error (specification section 16.3). A flipped bit in a tag entry's PART field moves the decrement to another partition.        |
 | A host that holds W data behind a later read can stop a commit            | An accepted write to a changed window counts until its B, and a later read of a changed window waits for the swap, so hosts must not make such W data wait on such a read (specification section 4). |
 | While a commit is pending, a host address channel takes one address every three cycles | Each waiting address is decoded under both tables from a registered copy before its handshake (specification section 4). |
 | Host requests of a hard-limited partition can wait past 4,000 cycles      | A held fill waits for its partition's refill, and the host port's later requests and its uncached stream wait behind it (specification sections 17.3, 17.4 and 17.6). The 4,000-cycle bound of target 3 applies with every partition's mode off or soft. |
+| Pair rate when both rings spill to memory                                | Every stash line then evicts a dirty line, and the write-back buffers and memory ports set the pair rate without backpressure at 20.53 GB/s per port (section 4.1, specification section 10.6). |
 
 The following checks are weaker than the rest of the verification.
 
@@ -282,21 +286,30 @@ The following checks are weaker than the rest of the verification.
 | Record-ring watermark interrupt                     | top_stash_rec_wmark reads INT_CAUSE and o_irq at quiet points only, so the cycle in which the cause is set is not checked at the top. |
 | Two-slice build in the RTL testbench                | top_layout_target2, top_layout_random_1 and top_layout_stash_basic run the RTL of the layout build. The maintenance and stash-target tests pick slices 2 to 7 themselves and run at eight slices only. |
 | Bandwidth regulation                                | Each top_bw_* entry runs one seed and one traffic mix. The overshoot check of every entry allows the specification's BW_OVERSHOOT of 24 lines charged to an empty hard partition, where the runs show at most 8. top_bw_soft checks only that B gains over soft A, because the specification gives no figure for soft mode. The proof of formal/bw takes the number of reads in flight past the hold from the specification, not from the RTL, and the vector proof of formal/bw_vec is bounded to 15 cycles at the shipped widths. The ISO bit of write-backs is checked only for ISO set on a normal line. |
-| CI's processor time                                 | One `.ci/run` of commit 29a6529 took 23.9 minutes and 122 processor-minutes (118 user, 3.6 system) on an 8-core machine that was also running gate-level simulations, and one of commit 23e6c45 took 20.3 minutes and 114 processor-minutes, against a budget of about 150. On two cores that is at least 57 minutes of the 120 allowed. It was not measured on a two-core machine. |
+| CI's processor time                                 | One `.ci/run` of commit baac203 took 21.7 minutes and 120 processor-minutes (116 user, 4.0 system) on an 8-core machine that was also running a synthesis and three full-size simulations, against a budget of about 150. On two cores that is at least 60 minutes of the 120 allowed. It was not measured on a two-core machine. |
 | Equivalence of the layout's top                     | The top's proof ties 23 unit input bits to 0 in both netlists, because no cell of their unit reads them and the layout has no pin for them. The tie is made only after the unit's netlist is seen not to name the bit, and the unit's own proof covers its outputs with every input free (syn/README.rst section 5). |
 | Layout run in two calls                             | Detailed routing and the later steps of the layout were run again from the global routing database after the repair after detailed routing was added. The steps before it do not read that repair, but the layout is not one uninterrupted `make pnr`. |
+| Issue window and tag write stage                    | The slice tests check the order and data rules of the window by their effects at the slice's ports and by assertions in the RTL. The protocol models of `make model` model neither the window nor the tag write in stage 5 and were not run again on this tree. |
+| Second stash port at full size                      | top_stash2_target runs 20,000 cycles in CI and top_stash2_target_full 200,000 cycles under `make regress`. The port-1 corner cases, SP-1, reset and random entries run on the test build only. |
+| Coverage, models and layout of this tree            | `make coverage`, `make model`, `make pnr`, `make equiv` and `make gls` were not run on this tree, and their figures in section 4 are those of release 1.1. The new files are in dv/coverage.list (the top_bw_* entries, the two-port fault mix, spill and commit-hold entries). |
 | Mutants M016 and M022                               | They survive and are waived, with their reasons in dv/mutants/mutants.tsv.                                                                                                                                                                          |
 
 ## 7 Release
 
-Release 1.1 adds per-partition bandwidth regulation on the memory ports (specification section 17), the isochronous
-class in every request arbiter up to the memory ports, input registers at every port ahead of any decode, and port
-budgets of the layout build that follow the block's own clock tree at each corner. It contains the RTL of every
-feature in section 2, the testbench with its C reference model and bus-functional models, the formal proofs, the
-protocol models of the slice, the synthesis and layout set-up, and the register header. Every entry of
-dv/tests.list passes except top_bw_isolation_slice, a missed isolation figure (section 5), and no data corruption or
-hang is known. The layout build of the release's RTL meets setup at WC and hold at BC with no routing DRC violation,
-and its routed netlist is proved equal to the RTL unit by unit and at the top, after reset (section 4.4).
+This tree is a pre-release of 1.2. Over release 1.1 it adds the slice issue window of four entries per class with the
+tag write in stage 5 (specification section 16.3), the second stash port with its own channels and record ring, ring
+ownership by port and the shared ring decision stage (specification sections 2.3 and 10), the isochronous-first rule
+as one assertion of the common arbiter, the MSHR hold exemption kept as a count per MSHR, unit ports narrowed to the
+fields that other units read (syn/README.rst section 5), and section 8 of the design review. Every entry of
+dv/tests.list passes except the four entries of section 5, and no data corruption or hang is known. `make synth`
+meets 450 MHz at full size on this RTL. The other sign-off runs of release 1.2 (`make pnr`, `make equiv`, `make gls`,
+`make coverage`, `make model` and the whole of `make regress`) have not been run on it.
 
-The release does not contain a second stash port, ring segments locked for pre- and post-trigger capture, or records
-that merge timestamps across channels.
+Release 1.1 added per-partition bandwidth regulation on the memory ports (specification section 17), the isochronous
+class in every request arbiter up to the memory ports, input registers at every port ahead of any decode, and port
+budgets of the layout build that follow the block's own clock tree at each corner. Its layout build meets setup at WC
+and hold at BC with no routing DRC violation, and its routed netlist is proved equal to the RTL unit by unit and at
+the top, after reset (section 4.4).
+
+The tree does not contain ring segments locked for pre- and post-trigger capture, or records that merge timestamps
+across channels.

@@ -6,4 +6,5 @@
 -f rtl/common/macros/macros.f
 -f rtl/regs/regs.f
 -f rtl/ring/ring.f
++incdir+dv/unit/ring
 dv/unit/ring/tb_ring_two_port.sv

@@ -9,55 +9,18 @@ module tb_ring_mgr #(
   import hly_pkg::*;
   import hly_regs_pkg::*;
 
-  localparam int unsigned INFLIGHT = STASH_SLOTS;
   localparam int unsigned WATCHDOG = 400000;
-  localparam longint LINES_MB = longint'(1) << LINES_MB_W;
   localparam int unsigned STALL_LIMIT = 8;
 
-  // One granted burst waiting for its retirement
-  typedef struct {
-    bit stored;
-    int ring;
-    bit epoch;
-    int win;
-    int lines;
-    int gen;
-    int rec_gen;
-    longint entries;
-    longint rec_entries;
-  } burst_t;
-
-  logic                                          clk;
-  logic                                          rst_n;
-  int                                            errors;
-  int                                            cycle;
-  string                                         test_name;
-
-  // DUT ports
-  hly_ring_cfg_t  [      RINGS-1:0]              ring_cfg;
-  hly_ring_ptr_t  [      RINGS-1:0]              ring_prod;
-  logic           [      RINGS-1:0]              ring_cons_set;
-  hly_ring_ptr_t  [      RINGS-1:0]              ring_cons;
-  logic                                          snapshot;
-  logic           [      RINGS-1:0][COUNT_W-1:0] ring_loss;
+  // DUT ports of the stash port under test
   hly_rec_cfg_t                                  rec_cfg;
   hly_ring_ptr_t                                 rec_prod;
-  hly_win_table_t                                win_active;
-  hly_win_table_t                                win_shadow;
-  logic           [    WINDOWS-1:0]              win_changed;
-  logic                                          commit_pending;
-  logic                                          commit;
-  logic                                          commit_done;
-  logic           [    WINDOWS-1:0]              win_busy;
   logic                                          space_valid;
   hly_space_req_t                                space;
   logic                                          space_ready;
   hly_space_gnt_t                                space_gnt;
   logic                                          retire_valid;
   hly_retire_t                                   retire;
-  logic                                          err_valid;
-  hly_err_t                                      err;
-  logic           [      RINGS-1:0]              ring_inflight;
 
   // The model drives stash port PORT, and the other port stays idle with its
   // record ring off
@@ -87,10 +50,7 @@ module tb_ring_mgr #(
   assign space_ready = port_space_ready[PORT];
   assign space_gnt   = port_space_gnt[PORT];
 
-  initial begin
-    clk = 1'b0;
-    forever #5 clk = ~clk;
-  end
+  `include "tb_ring_common.svh"
 
   hly_ring_mgr #(
       .INFLIGHT(INFLIGHT)
@@ -121,34 +81,6 @@ module tb_ring_mgr #(
       .o_err           (err)
   );
 
-  // The register unit's commit logic holds the swap on the busy mask
-  logic cc_valid;
-  logic cc_done_r;
-
-  hly_regs_commit #(
-      .COMMIT_HOLD(2)
-  ) u_commit (
-      .i_clk     (clk),
-      .i_rst_n   (rst_n),
-      .i_shadow  (win_shadow),
-      .i_commit  (commit),
-      .i_win_busy(win_busy),
-      .o_active  (win_active),
-      .o_changed (win_changed),
-      .o_pending (commit_pending),
-      .o_done    (commit_done),
-      .o_cc_valid(cc_valid),
-      .o_cc_first(),
-      .o_cc_last (),
-      .i_cc_ready(1'b1),
-      .i_cc_done (cc_done_r)
-  );
-
-  // The commit's clean of uncached windows, answered at once
-  always_ff @(posedge clk) begin
-    cc_done_r <= rst_n && cc_valid;
-  end
-
   // ==========================================================================
   // Scenario knobs
   // ==========================================================================
@@ -168,122 +100,20 @@ module tb_ring_mgr #(
   // Model
   // ==========================================================================
 
-  hly_ring_ptr_t m_rsv                                                         [  RINGS];
-  hly_ring_ptr_t m_vis                                                         [  RINGS];
-  int            m_gen                                                         [  RINGS];
-  bit            m_epoch                                                       [  RINGS];
-  longint        m_loss                                                        [  RINGS];
-  longint        m_snap                                                        [  RINGS];
-  hly_ring_ptr_t m_cons                                                        [  RINGS];
   hly_ring_ptr_t m_rec_rsv;
   hly_ring_ptr_t m_rec_vis;
   hly_ring_ptr_t m_rec_cons;
   int            m_rec_gen;
-  int            m_win_cnt                                                     [WINDOWS];
-  burst_t        m_bursts                                                      [      $];
-  pa_t           m_errs                                                        [      $];
-  bit            m_en_prev                                                     [  RINGS];
+  burst_t        m_bursts      [$];
   bit            m_rec_en_prev;
-  bit            m_pending_prev;
   int            stall;
-  int            last_cons_move                                                [  RINGS];
 
   // Outcome counts for the coverage check at the end
   int            n_grant;
   int            n_stored;
-  int            n_record_only;
-  int            n_no_ring;
-  int            n_no_win;
-  int            n_full;
-  int            n_overwrite;
   int            n_backpressure;
   int            n_commit_hold;
   int            n_rec_full;
-  int            n_stale_retire;
-  int            n_swaps;
-
-  function automatic longint entries_of(logic [RING_SIZE_W-1:0] size);
-    return longint'(size) * LINES_MB;
-  endfunction
-
-  function automatic hly_ring_ptr_t ptr_of(longint pos, longint ring);
-    hly_ring_ptr_t result;
-    result.wrap = (pos >= ring);
-    result.off  = PTR_OFF_W'(pos % ring);
-    return result;
-  endfunction
-
-  function automatic longint pos_of(hly_ring_ptr_t ptr, longint ring);
-    return longint'(ptr.off) + (ptr.wrap ? ring : 0);
-  endfunction
-
-  function automatic longint fill_of(hly_ring_ptr_t cons, hly_ring_ptr_t prod, longint ring);
-    return (pos_of(prod, ring) - pos_of(cons, ring) + 2 * ring) % (2 * ring);
-  endfunction
-
-  function automatic hly_ring_ptr_t advance(hly_ring_ptr_t ptr, longint lines, longint ring);
-    return ptr_of((pos_of(ptr, ring) + lines) % (2 * ring), ring);
-  endfunction
-
-  // Window of one MiB under a table, -1 for none
-  function automatic int lookup(hly_win_table_t table_value, longint mb);
-    for (int w = 0; w < WINDOWS; w++) begin
-      if (table_value[w].en && longint'(table_value[w].base) <= mb &&
-          mb <= longint'(table_value[w].limit)) begin
-        return w;
-      end
-    end
-    return -1;
-  endfunction
-
-  // Lowest enabled ring of a channel of the port, -1 for none
-  function automatic int route_of(int channel);
-    for (int r = 0; r < RINGS; r++) begin
-      if (ring_cfg[r].en && ring_cfg[r].port == 1'(PORT) && ring_cfg[r].channel_map[channel]) begin
-        return r;
-      end
-    end
-    return -1;
-  endfunction
-
-  function automatic bit hits_changed(int r);
-    longint first;
-    longint last;
-    int     wins  [4];
-    first   = longint'(ring_cfg[r].base);
-    last    = first + longint'(ring_cfg[r].size) - 1;
-    wins[0] = lookup(win_active, first);
-    wins[1] = lookup(win_active, last);
-    wins[2] = lookup(win_shadow, first);
-    wins[3] = lookup(win_shadow, last);
-    foreach (wins[k]) begin
-      if (wins[k] >= 0 && win_changed[wins[k]]) begin
-        return 1'b1;
-      end
-    end
-    return 1'b0;
-  endfunction
-
-  // Window that ring r lies in under the active table, -1 when it lies in none
-  function automatic int ring_window(int r);
-    longint first;
-    longint last;
-    int     w;
-    first = longint'(ring_cfg[r].base);
-    last  = first + longint'(ring_cfg[r].size) - 1;
-    if (ring_cfg[r].size == 0 || last >= (longint'(1) << MB_W)) begin
-      return -1;
-    end
-    w = lookup(win_active, first);
-    if (w < 0 || lookup(win_active, last) != w) begin
-      return -1;
-    end
-    if (!win_active[w].cacheable || win_active[w].mode != MODE_RING ||
-        int'(win_active[w].ring) != r) begin
-      return -1;
-    end
-    return w;
-  endfunction
 
   function automatic bit rec_full();
     longint ring;
@@ -293,50 +123,20 @@ module tb_ring_mgr #(
 
   // Whether the model would grant the presented request now
   function automatic bit can_grant();
-    int r;
-    longint ring;
     if (!rec_cfg.en || rec_full()) begin
       return 1'b0;
     end
     if (!space.store) begin
       return 1'b1;
     end
-    r = route_of(int'(space.channel));
-    if (r < 0) begin
-      return 1'b1;
-    end
-    if (commit_pending && hits_changed(r)) begin
-      return 1'b0;
-    end
-    if (ring_window(r) < 0) begin
-      return 1'b1;
-    end
-    ring = entries_of(ring_cfg[r].size);
-    if (ring - fill_of(m_cons[r], m_rsv[r], ring) >= longint'(space.lines)) begin
-      return 1'b1;
-    end
-    return ring_cfg[r].policy != POLICY_BACKPRESSURE;
+    return store_grantable(route_of(PORT, int'(space.channel)), longint'(space.lines));
   endfunction
-
-  task automatic fail(string what);
-    errors++;
-    if (errors <= 20) begin
-      $error("cycle %0d: %s", cycle, what);
-    end
-  endtask
 
   // Check one grant against the model and apply it
   task automatic model_grant();
     burst_t         burst;
     hly_space_gnt_t gnt;
     int             r;
-    int             w;
-    longint         ring;
-    longint         free;
-    longint         short_lines;
-    la_t            rec_la;
-    la_t            ring_la;
-    pa_t            err_addr;
     bit             overwrite;
 
     gnt = space_gnt;
@@ -358,16 +158,7 @@ module tb_ring_mgr #(
     if (!rec_cfg.en || rec_full()) begin
       fail("grant while the record ring is disabled or full");
     end
-    rec_la = {rec_cfg.base, (LA_W - MB_W)'(0)} + la_t'(m_rec_rsv.off);
-    if (gnt.rec_la != rec_la || gnt.rec_part != rec_cfg.part) begin
-      fail($sformatf(
-           "record slot %h part %0d, model %h part %0d",
-           gnt.rec_la,
-           gnt.rec_part,
-           rec_la,
-           rec_cfg.part
-           ));
-    end
+    check_rec_slot("", gnt, rec_cfg.base, rec_cfg.part, m_rec_rsv);
     m_rec_rsv = advance(m_rec_rsv, 1, entries_of(rec_cfg.size));
 
     if (!space.store) begin
@@ -376,94 +167,15 @@ module tb_ring_mgr #(
         fail($sformatf("record-only request dropped with %s", gnt.drop.name()));
       end
     end else begin
-      r = route_of(int'(space.channel));
+      r = route_of(PORT, int'(space.channel));
       if (r < 0) begin
         n_no_ring++;
         if (gnt.drop != DROP_NO_RING) begin
           fail($sformatf("channel %0d has no ring, grant %s", space.channel, gnt.drop.name()));
         end
       end else begin
-        ring = entries_of(ring_cfg[r].size);
-        if (commit_pending && m_pending_prev && hits_changed(r)) begin
-          fail($sformatf("ring %0d granted while its window waits for a commit", r));
-        end
-        if (int'(gnt.ring) != r) begin
-          fail($sformatf("ring %0d, model %0d", gnt.ring, r));
-        end
-        w = ring_window(r);
-        free = ring - fill_of(m_cons[r], m_rsv[r], ring);
-        if (w < 0) begin
-          n_no_win++;
-          err_addr = {ring_cfg[r].base, (PA_W - MB_W)'(0)} +
-              pa_t'(longint'(m_rsv[r].off) * LINE_BYTES);
-          m_errs.push_back(err_addr);
-          if (gnt.drop != DROP_NO_WIN) begin
-            fail($sformatf("ring %0d lies in no ring window, grant %s", r, gnt.drop.name()));
-          end
-        end else if (free >= longint'(space.lines) || ring_cfg[r].policy == POLICY_OVERWRITE) begin
-          short_lines = (free >= longint'(space.lines)) ? 0 : longint'(space.lines) - free;
-          ring_la = {
-            MB_W'(longint'(ring_cfg[r].base) - longint'(win_active[w].base) +
-                            longint'(win_active[w].remap)),
-            (LA_W - MB_W)'(0)
-          };
-          if (gnt.drop != DROP_NONE || gnt.win != win_idx_t'(w) ||
-              gnt.iso != win_active[w].iso || gnt.nt != win_active[w].nt ||
-              gnt.part != win_active[w].part || gnt.epoch != m_epoch[r] ||
-              gnt.off != m_rsv[r].off || longint'(gnt.entries) != ring ||
-              gnt.ring_la != ring_la) begin
-            fail($sformatf(
-                 "stored grant ring %0d: drop %s win %0d off %0d entries %0d la %h epoch %0b, model win %0d off %0d entries %0d la %h epoch %0b",
-                 r,
-                 gnt.drop.name(),
-                 gnt.win,
-                 gnt.off,
-                 gnt.entries,
-                 gnt.ring_la,
-                 gnt.epoch,
-                 w,
-                 m_rsv[r].off,
-                 ring,
-                 ring_la,
-                 m_epoch[r]
-                 ));
-          end
-          if (short_lines > 0) begin
-            n_overwrite++;
-            overwrite = 1'b1;
-            m_cons[r] = advance(m_cons[r], short_lines, ring);
-            m_loss[r] += short_lines;
-            if (!ring_cons_set[r] || ring_cons[r] != m_cons[r]) begin
-              fail($sformatf(
-                   "overwrite of ring %0d: consumer set %0b to %h, model %h",
-                   r,
-                   ring_cons_set[r],
-                   ring_cons[r],
-                   m_cons[r]
-                   ));
-            end
-          end
-          n_stored++;
-          m_rsv[r] = advance(m_rsv[r], longint'(space.lines), ring);
-          m_win_cnt[w]++;
-          burst.stored = 1'b1;
-          burst.ring = r;
-          burst.epoch = m_epoch[r];
-          burst.win = w;
-          burst.gen = m_gen[r];
-          burst.entries = ring;
-        end else if (ring_cfg[r].policy == POLICY_BACKPRESSURE) begin
-          fail(
-              $sformatf(
-              "ring %0d backpressure burst of %0d lines granted with %0d free", r, space.lines, free
-              ));
-        end else begin
-          n_full++;
-          m_loss[r] += longint'(space.lines);
-          if (gnt.drop != DROP_FULL) begin
-            fail($sformatf("ring %0d full, grant %s", r, gnt.drop.name()));
-          end
-        end
+        grant_ring("", PORT, r, int'(space.lines), gnt, burst, overwrite);
+        n_stored += int'(burst.stored);
       end
     end
     if ((ring_cons_set != '0) != overwrite) begin
@@ -472,28 +184,20 @@ module tb_ring_mgr #(
     m_bursts.push_back(burst);
   endtask
 
-  // Retirement of the oldest burst
-  // A burst advances the visible pointers in the sizes of its grant, which
-  // the rings may no longer have when it retires after a disable.
+  // Retirement of the oldest burst, the record slot in the record ring's
+  // size at its grant
   task automatic model_retire(burst_t burst);
     if (burst.rec_gen == m_rec_gen) begin
       m_rec_vis = advance(m_rec_vis, 1, burst.rec_entries);
     end
     if (burst.stored) begin
-      m_win_cnt[burst.win]--;
-      if (burst.gen == m_gen[burst.ring]) begin
-        m_vis[burst.ring] = advance(m_vis[burst.ring], longint'(burst.lines), burst.entries);
-      end else begin
-        n_stale_retire++;
-      end
+      retire_ring(burst);
     end
   endtask
 
   // ==========================================================================
   // Cycle: model, consumers and stimulus in a fixed order at each edge
   // ==========================================================================
-
-  bit traffic_on;
 
   task automatic model_cycle();
     // Snapshot takes the losses of earlier grants
@@ -537,13 +241,7 @@ module tb_ring_mgr #(
       if (ring_cfg[r].en != m_en_prev[r]) begin
         stall = 0;
       end
-      if (ring_cfg[r].en && !m_en_prev[r]) begin
-        m_rsv[r] = '0;
-        m_vis[r] = '0;
-        m_gen[r]++;
-        m_epoch[r] = !m_epoch[r];
-      end
-      m_en_prev[r] = ring_cfg[r].en;
+      ring_enable_edge(r);
     end
     if (rec_cfg.en && !m_rec_en_prev) begin
       m_rec_rsv = '0;
@@ -562,56 +260,29 @@ module tb_ring_mgr #(
       if (m_errs.size() == 0) begin
         fail("error logged without a no-window grant");
       end else begin
-        pa_t expected;
+        nowin_t expected;
         expected = m_errs.pop_front();
         if (err.cause != ERR_STASH_NOWIN || err.src != ERR_SRC_W'(PORT ? ERR_SRC_STASH1 : ERR_SRC_STASH) ||
-            err.addr != expected) begin
+            err.addr != expected.addr) begin
           fail($sformatf(
                "error %s source %0d address %h, model address %h",
                err.cause.name(),
                err.src,
                err.addr,
-               expected
+               expected.addr
                ));
         end
       end
     end
   endtask
 
-  // Consumers, and the consumer pointer the register unit keeps. The
-  // overwrite move of the ring manager wins over a consumer write, and a
-  // consumer writes at most every third cycle, as APB allows.
+  // Consumers of the rings and of the record ring
   task automatic consumers();
-    longint ring;
-    longint avail;
-    longint step;
     for (int r = 0; r < RINGS; r++) begin
-      ring = entries_of(ring_cfg[r].size);
-      if (ring_cons_set[r]) begin
-        ring_cfg[r].cons <= ring_cons[r];
-        last_cons_move[r] = cycle;
-      end else if (ring_cfg[r].en && m_en_prev[r] && cycle - last_cons_move[r] >= 3 &&
-                   $urandom_range(
-              99
-          ) < cons_rate) begin
-        avail = fill_of(m_cons[r], m_vis[r], ring);
-        if (avail > 0) begin
-          step = longint'($urandom_range(cons_step, 1));
-          if (step > avail) begin
-            step = avail;
-          end
-          m_cons[r] = advance(m_cons[r], step, ring);
-          ring_cfg[r].cons <= m_cons[r];
-          last_cons_move[r] = cycle;
-        end
-      end
+      consume_ring(r, cons_rate, cons_step);
     end
     if (rec_cfg.en && m_rec_en_prev && $urandom_range(99) < rec_cons_rate) begin
-      ring  = entries_of(rec_cfg.size);
-      avail = fill_of(m_rec_cons, m_rec_vis, ring);
-      if (avail > 0) begin
-        m_rec_cons =
-            advance(m_rec_cons, longint'($urandom_range(int'(avail > 8 ? 8 : avail), 1)), ring);
+      if (rec_consume(m_rec_cons, m_rec_vis, rec_cfg.size)) begin
         rec_cfg.cons <= m_rec_cons;
       end
     end
@@ -621,17 +292,10 @@ module tb_ring_mgr #(
   // retirement of the oldest open burst
   task automatic stimulus();
     hly_space_req_t req;
-    burst_t         burst;
-    int             channel;
     if (!space_valid || space_ready) begin
       space_valid <= 1'b0;
       if (traffic_on && m_bursts.size() < INFLIGHT && $urandom_range(99) < req_rate) begin
-        do begin
-          channel = $urandom_range(PORT_CHANNELS - 1);
-        end while (!chan_mask[channel]);
-        req.store   = ($urandom_range(99) < store_rate);
-        req.channel = PORT_CHAN_W'(channel);
-        req.lines   = burst_lines_t'($urandom_range(4) == 0 ? 64 : $urandom_range(64, 1));
+        req = new_request(chan_mask, store_rate);
         if (one_line) begin
           req.lines = burst_lines_t'(1);
         end
@@ -642,31 +306,17 @@ module tb_ring_mgr #(
 
     retire_valid <= 1'b0;
     if (m_bursts.size() > 0 && $urandom_range(99) < retire_rate) begin
-      burst = m_bursts[0];
       retire_valid <= 1'b1;
-      retire <= '{
-          stored: burst.stored,
-          ring: ring_t'(burst.ring),
-          epoch: burst.epoch,
-          win: win_idx_t'(burst.win),
-          lines: burst_lines_t'(burst.lines)
-      };
+      retire       <= retire_of(m_bursts[0]);
     end
 
     snapshot <= ($urandom_range(99) < 3);
   endtask
 
-  // Visible pointers, sampled before the edge. They read 0 in the cycle of
-  // an enable edge, ahead of the model's reset of them at the edge.
   task automatic check_producers();
     hly_ring_ptr_t expected;
-    for (int r = 0; r < RINGS; r++) begin
-      expected = (ring_cfg[r].en && !m_en_prev[r]) ? '0 : m_vis[r];
-      if (ring_prod[r] != expected) begin
-        fail($sformatf("ring %0d producer %h, model %h", r, ring_prod[r], expected));
-      end
-    end
-    expected = (rec_cfg.en && !m_rec_en_prev) ? '0 : m_rec_vis;
+    check_ring_producers();
+    expected = prod_expected(rec_cfg.en, m_rec_en_prev, m_rec_vis);
     if (rec_prod != expected) begin
       fail($sformatf("record producer %h, model %h", rec_prod, expected));
     end
@@ -689,16 +339,7 @@ module tb_ring_mgr #(
 
   always @(negedge clk) begin
     if (rst_n) begin
-      for (int r = 0; r < RINGS; r++) begin
-        if (ring_loss[r] != COUNT_W'(m_snap[r])) begin
-          fail($sformatf("ring %0d loss %0d, model %0d", r, ring_loss[r], m_snap[r]));
-        end
-      end
-      for (int w = 0; w < WINDOWS; w++) begin
-        if (win_busy[w] != (m_win_cnt[w] != 0)) begin
-          fail($sformatf("window %0d busy %0b, model count %0d", w, win_busy[w], m_win_cnt[w]));
-        end
-      end
+      check_losses_and_windows();
       for (int r = 0; r < RINGS; r++) begin
         int open_bursts;
         open_bursts = 0;
@@ -715,115 +356,23 @@ module tb_ring_mgr #(
   // Configuration
   // ==========================================================================
 
-  hly_win_table_t shadow_value;
-
-  function automatic hly_win_t ring_win(int r, mb_t base, mb_t limit, mb_t remap);
-    hly_win_t win;
-    win           = '0;
-    win.en        = 1'b1;
-    win.cacheable = 1'b1;
-    win.mode      = MODE_RING;
-    win.ring      = ring_t'(r);
-    win.iso       = 1'(r);
-    win.nt        = 1'(r >> 1);
-    win.part      = part_t'(r + 2);
-    win.base      = base;
-    win.limit     = limit;
-    win.remap     = remap;
-    return win;
-  endfunction
-
-  // Rings at 16 MiB steps, each in its own window with a remap
-  task automatic set_ring(int r, bit en, logic [1:0] policy, logic [7:0] map,
-                          logic [RING_SIZE_W-1:0] size);
-    ring_cfg[r].en          = en;
-    ring_cfg[r].policy      = hly_policy_e'(policy);
-    ring_cfg[r].channel_map = map;
-    ring_cfg[r].base        = mb_t'(16 * r + 64);
-    ring_cfg[r].size        = size;
-    ring_cfg[r].cons        = '0;
-    ring_cfg[r].wmark       = '0;
-    m_cons[r]               = '0;
-  endtask
-
-  task automatic commit_table(hly_win_table_t value);
-    while (commit_pending) @(negedge clk);
-    win_shadow = value;
-    @(negedge clk);
-    commit = 1'b1;
-    @(negedge clk);
-    commit = 1'b0;
-    @(negedge clk);
-    while (commit_pending) @(negedge clk);
-  endtask
-
-  task automatic default_windows();
-    for (int w = 0; w < WINDOWS; w++) begin
-      shadow_value[w] = '0;
-    end
-    for (int r = 0; r < RINGS; r++) begin
-      shadow_value[r] =
-          ring_win(r, mb_t'(16 * r + 64), mb_t'(16 * r + 64 + 7), mb_t'(1000 + 16 * r));
-    end
-    shadow_value[15] = '{
-        en: 1'b1,
-        cacheable: 1'b1,
-        mode: MODE_NORMAL,
-        iso: 1'b0,
-        part: '0,
-        ring: '0,
-        nt: 1'b0,
-        discard: 1'b0,
-        base: '0,
-        limit: '1,
-        remap: '0
-    };
-    commit_table(shadow_value);
+  task automatic enable_rec();
+    rec_cfg.en   = 1'b1;
+    rec_cfg.cons = '0;
+    m_rec_cons   = '0;
   endtask
 
   task automatic reset_dut();
-    rst_n      = 1'b0;
-    commit     = 1'b0;
-    traffic_on = 1'b0;
-    win_shadow = '0;
-    rec_cfg    = '{en: 1'b0, part: 3'd5, base: 20'h12345, size: 8'd1, cons: '0, wmark: '0};
-    for (int r = 0; r < RINGS; r++) begin
-      ring_cfg[r] = '{
-          en: 1'b0,
-          policy: POLICY_BACKPRESSURE,
-          port: 1'(PORT),
-          channel_map: '0,
-          base: '0,
-          size: 8'd1,
-          cons: '0,
-          wmark: '0
-      };
-      m_rsv[r] = '0;
-      m_vis[r] = '0;
-      m_gen[r] = 0;
-      m_epoch[r] = 1'b0;
-      m_loss[r] = 0;
-      m_snap[r] = 0;
-      m_cons[r] = '0;
-      m_en_prev[r] = 1'b0;
-      last_cons_move[r] = 0;
-    end
+    reset_rings(PORT);
+    rec_cfg = '{en: 1'b0, part: 3'd5, base: 20'h12345, size: 8'd1, cons: '0, wmark: '0};
     m_rec_rsv = '0;
     m_rec_vis = '0;
     m_rec_cons = '0;
     m_rec_gen = 0;
     m_rec_en_prev = 1'b0;
-    m_pending_prev = 1'b0;
     stall = 0;
-    for (int w = 0; w < WINDOWS; w++) begin
-      m_win_cnt[w] = 0;
-    end
     m_bursts.delete();
-    m_errs.delete();
-    repeat (5) @(negedge clk);
-    rst_n <= 1'b1;
-    @(negedge clk);
-    default_windows();
+    release_reset();
     rec_cfg.en = 1'b1;
     @(negedge clk);
   endtask
@@ -851,8 +400,8 @@ module tb_ring_mgr #(
   // Each policy on its own ring, producer ahead of the consumer and behind it
   task automatic run_policies();
     for (int policy = 0; policy < 4; policy++) begin
-      set_ring(0, 1'b1, 2'(policy), 8'h0F, 8'd1);
-      set_ring(1, 1'b1, 2'(policy), 8'hF0, 8'd2);
+      set_ring(0, 1'b1, 2'(policy), 8'h0F, 8'd1, PORT);
+      set_ring(1, 1'b1, 2'(policy), 8'hF0, 8'd2, PORT);
       chan_mask = 8'hFF;
 
       // Producer faster
@@ -864,8 +413,8 @@ module tb_ring_mgr #(
       knobs(60, 95, 70, 60, 96, 60);
       repeat (5000) @(negedge clk);
       drain();
-      set_ring(0, 1'b0, 2'(policy), 8'h0F, 8'd1);
-      set_ring(1, 1'b0, 2'(policy), 8'hF0, 8'd2);
+      set_ring(0, 1'b0, 2'(policy), 8'h0F, 8'd1, PORT);
+      set_ring(1, 1'b0, 2'(policy), 8'hF0, 8'd2, PORT);
       @(negedge clk);
     end
   endtask
@@ -873,7 +422,7 @@ module tb_ring_mgr #(
   // Rings disabled and enabled again under traffic
   task automatic run_enable();
     for (int r = 0; r < 4; r++) begin
-      set_ring(r, 1'b1, 2'(r), 8'(8'h3 << (2 * r)), 8'd1);
+      set_ring(r, 1'b1, 2'(r), 8'(8'h3 << (2 * r)), 8'd1, PORT);
     end
     chan_mask = 8'hFF;
     knobs(90, 90, 40, 50, 64, 60);
@@ -885,9 +434,7 @@ module tb_ring_mgr #(
       if (ring_cfg[r].en) begin
         ring_cfg[r].en = 1'b0;
       end else begin
-        ring_cfg[r].en = 1'b1;
-        ring_cfg[r].cons = '0;
-        m_cons[r] = '0;
+        enable_ring(r);
       end
       // Twice in a row, so a burst can outlive two enables
       if ($urandom_range(3) == 0) begin
@@ -902,9 +449,7 @@ module tb_ring_mgr #(
       if ($urandom_range(20) == 0) begin
         rec_cfg.en = 1'b0;
         repeat ($urandom_range(6, 2)) @(negedge clk);
-        rec_cfg.en   = 1'b1;
-        rec_cfg.cons = '0;
-        m_rec_cons   = '0;
+        enable_rec();
       end
     end
     drain();
@@ -920,7 +465,7 @@ module tb_ring_mgr #(
     logic [RING_SIZE_W-1:0] size;
     int                     open_before;
     for (int r = 0; r < 2; r++) begin
-      set_ring(r, 1'b1, 2'd1, 8'(8'h0F << (4 * r)), 8'd2);
+      set_ring(r, 1'b1, 2'd1, 8'(8'h0F << (4 * r)), 8'd2, PORT);
     end
     chan_mask = 8'hFF;
     n_resized_retire = 0;
@@ -955,13 +500,9 @@ module tb_ring_mgr #(
       knobs(95, 95, 60, 50, 64, 80);
       repeat ($urandom_range(400, 100)) @(negedge clk);
       if (!rec_cfg.en) begin
-        rec_cfg.en   = 1'b1;
-        rec_cfg.cons = '0;
-        m_rec_cons   = '0;
+        enable_rec();
       end
-      ring_cfg[r].en   = 1'b1;
-      ring_cfg[r].cons = '0;
-      m_cons[r]        = '0;
+      enable_ring(r);
     end
     drain();
 
@@ -971,9 +512,7 @@ module tb_ring_mgr #(
     @(negedge clk);
     rec_cfg.size = 8'd2;
     @(negedge clk);
-    rec_cfg.en   = 1'b1;
-    rec_cfg.cons = '0;
-    m_rec_cons   = '0;
+    enable_rec();
     knobs(100, 20, 90, 60, 64, 95);
     traffic_on = 1'b1;
     while (m_rec_vis.off < 24'(LINES_MB + 100)) @(negedge clk);
@@ -985,13 +524,11 @@ module tb_ring_mgr #(
     n_rec_resized_retire = m_bursts.size();
     knobs(100, 20, 60, 60, 64, 95);
     repeat (200) @(negedge clk);
-    rec_cfg.en   = 1'b1;
-    rec_cfg.cons = '0;
-    m_rec_cons   = '0;
+    enable_rec();
     drain();
 
     for (int r = 0; r < 2; r++) begin
-      set_ring(r, 1'b0, 2'd0, 8'h00, 8'd1);
+      set_ring(r, 1'b0, 2'd0, 8'h00, 8'd1, PORT);
     end
     rec_cfg.en   = 1'b0;
     @(negedge clk);
@@ -1002,7 +539,7 @@ module tb_ring_mgr #(
   task automatic run_commit();
     hly_win_table_t table_value;
     for (int r = 0; r < 4; r++) begin
-      set_ring(r, 1'b1, 2'd1, 8'(8'h3 << (2 * r)), 8'(r + 1));
+      set_ring(r, 1'b1, 2'd1, 8'(8'h3 << (2 * r)), 8'(r + 1), PORT);
     end
     chan_mask = 8'hFF;
     knobs(90, 95, 30, 40, 64, 60);
@@ -1054,10 +591,10 @@ module tb_ring_mgr #(
     hly_win_table_t table_value;
     chan_mask = 8'hFF;
     knobs(80, 80, 60, 60, 64, 60);
-    set_ring(0, 1'b1, 2'd2, 8'h03, 8'd1);
-    set_ring(1, 1'b1, 2'd1, 8'h0C, 8'd12);
-    set_ring(2, 1'b1, 2'd0, 8'h30, 8'd1);
-    set_ring(3, 1'b1, 2'd1, 8'h00, 8'd1);
+    set_ring(0, 1'b1, 2'd2, 8'h03, 8'd1, PORT);
+    set_ring(1, 1'b1, 2'd1, 8'h0C, 8'd12, PORT);
+    set_ring(2, 1'b1, 2'd0, 8'h30, 8'd1, PORT);
+    set_ring(3, 1'b1, 2'd1, 8'h00, 8'd1, PORT);
     table_value = win_active;
     // Ring 1 crosses out of its window, ring 2's window names ring 3
     table_value[2].ring = 3'd3;
@@ -1090,24 +627,20 @@ module tb_ring_mgr #(
     ring_cfg[1].size = 8'd0;
     @(negedge clk);
     @(negedge clk);
-    ring_cfg[0].en = 1'b1;
-    ring_cfg[0].cons = '0;
-    ring_cfg[1].en = 1'b1;
-    ring_cfg[1].cons = '0;
-    m_cons[0] = '0;
-    m_cons[1] = '0;
+    enable_ring(0);
+    enable_ring(1);
     traffic_on = 1'b1;
     repeat (1000) @(negedge clk);
     drain();
     for (int r = 0; r < 4; r++) begin
-      set_ring(r, 1'b0, 2'd0, 8'h00, 8'd1);
+      set_ring(r, 1'b0, 2'd0, 8'h00, 8'd1, PORT);
     end
     default_windows();
   endtask
 
   // Record ring full: its consumer stops, then catches up
   task automatic run_rec_full();
-    set_ring(0, 1'b1, 2'd1, 8'hFF, 8'd1);
+    set_ring(0, 1'b1, 2'd1, 8'hFF, 8'd1, PORT);
     chan_mask = 8'hFF;
     knobs(95, 50, 80, 60, 64, 0);
     traffic_on = 1'b1;
@@ -1115,15 +648,15 @@ module tb_ring_mgr #(
     knobs(95, 50, 80, 60, 64, 90);
     repeat (6000) @(negedge clk);
     drain();
-    set_ring(0, 1'b0, 2'd1, 8'hFF, 8'd1);
+    set_ring(0, 1'b0, 2'd1, 8'hFF, 8'd1, PORT);
   endtask
 
   // One-line bursts offered back to back are granted every second cycle
   task automatic run_throughput();
     int start_grants;
     int start_cycle;
-    set_ring(0, 1'b1, 2'd1, 8'h0F, 8'd1);
-    set_ring(1, 1'b1, 2'd2, 8'h30, 8'd1);
+    set_ring(0, 1'b1, 2'd1, 8'h0F, 8'd1, PORT);
+    set_ring(1, 1'b1, 2'd2, 8'h30, 8'd1, PORT);
     chan_mask = 8'h7F;
     one_line  = 1;
     knobs(100, 80, 100, 90, 64, 100);
@@ -1143,7 +676,7 @@ module tb_ring_mgr #(
   task automatic run_random();
     // A quarter of the rings belong to the idle port, and no burst may reach them
     for (int r = 0; r < RINGS; r++) begin
-      set_ring(r, 1'($urandom_range(1)), 2'($urandom()), 8'($urandom()), 8'($urandom_range(2, 1)));
+      set_ring(r, 1'($urandom_range(1)), 2'($urandom()), 8'($urandom()), 8'($urandom_range(2, 1)), PORT);
       ring_cfg[r].port = ($urandom_range(3) == 0) ? !1'(PORT) : 1'(PORT);
     end
     chan_mask  = 8'hFF;
@@ -1186,19 +719,12 @@ module tb_ring_mgr #(
   // ==========================================================================
 
   initial begin
-    errors = 0;
+    clear_counts();
     n_grant = 0;
     n_stored = 0;
-    n_record_only = 0;
-    n_no_ring = 0;
-    n_no_win = 0;
-    n_full = 0;
-    n_overwrite = 0;
     n_backpressure = 0;
     n_commit_hold = 0;
     n_rec_full = 0;
-    n_stale_retire = 0;
-    n_swaps = 0;
     chan_mask = 8'hFF;
     one_line = 0;
     knobs(0, 0, 50, 0, 1, 0);
@@ -1217,9 +743,7 @@ module tb_ring_mgr #(
       default:    run_random();
     endcase
     repeat (10) @(negedge clk);
-    if (m_errs.size() != 0) begin
-      fail($sformatf("%0d no-window errors never logged", m_errs.size()));
-    end
+    check_errors_logged();
 
     $display(
         "grants %0d: stored %0d, record only %0d, no ring %0d, no window %0d, full %0d, overwrite %0d",
@@ -1265,19 +789,9 @@ module tb_ring_mgr #(
       fail($sformatf("only %0d grants", n_grant));
     end
 
-    if (errors == 0) begin
-      $display("TEST PASSED");
-    end else begin
-      $display("TEST FAILED: %0d errors", errors);
-      $fatal(1);
-    end
-    $finish;
+    report_result();
   end
 
-  initial begin
-    #(10 * WATCHDOG);
-    $display("TEST FAILED: watchdog");
-    $fatal(1);
-  end
+  initial watchdog();
 
 endmodule

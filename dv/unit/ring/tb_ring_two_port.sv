@@ -8,9 +8,7 @@ module tb_ring_two_port;
   import hly_regs_pkg::*;
 
   localparam int unsigned PORTS = STASH_PORTS;
-  localparam int unsigned INFLIGHT = STASH_SLOTS;
   localparam int unsigned WATCHDOG = 600000;
-  localparam longint LINES_MB = longint'(1) << LINES_MB_W;
 
   // A request the model can grant is taken in its first or second cycle and
   // granted in the next. A change that makes its decision again (an enable
@@ -19,59 +17,17 @@ module tb_ring_two_port;
   localparam int WAIT_LIMIT = 2;
   localparam int REMAKE_SLACK = 4;
 
-  typedef struct {
-    bit     stored;
-    int     ring;
-    bit     epoch;
-    int     win;
-    int     lines;
-    int     gen;
-    int     rec_gen;
-    longint entries;
-    longint rec_entries;
-  } burst_t;
+  `include "tb_ring_common.svh"
 
-  typedef struct {
-    pa_t addr;
-    int  src;
-  } nowin_t;
-
-  logic                                      clk;
-  logic                                      rst_n;
-  int                                        errors;
-  int                                        cycle;
-  string                                     test_name;
-
-  // DUT ports
-  hly_ring_cfg_t  [  RINGS-1:0]              ring_cfg;
-  hly_ring_ptr_t  [  RINGS-1:0]              ring_prod;
-  logic           [  RINGS-1:0]              ring_cons_set;
-  hly_ring_ptr_t  [  RINGS-1:0]              ring_cons;
-  logic           [  RINGS-1:0]              ring_inflight;
-  logic                                      snapshot;
-  logic           [  RINGS-1:0][COUNT_W-1:0] ring_loss;
+  // DUT ports of both stash ports
   hly_rec_ring_t  [  PORTS-1:0]              rec_cfg;
   hly_ring_ptr_t  [  PORTS-1:0]              rec_prod;
-  hly_win_table_t                            win_active;
-  hly_win_table_t                            win_shadow;
-  logic           [WINDOWS-1:0]              win_changed;
-  logic                                      commit_pending;
-  logic                                      commit;
-  logic                                      commit_done;
-  logic           [WINDOWS-1:0]              win_busy;
   logic           [  PORTS-1:0]              space_valid;
   hly_space_req_t [  PORTS-1:0]              space;
   logic           [  PORTS-1:0]              space_ready;
   hly_space_gnt_t [  PORTS-1:0]              space_gnt;
   logic           [  PORTS-1:0]              retire_valid;
   hly_retire_t    [  PORTS-1:0]              retire;
-  logic                                      err_valid;
-  hly_err_t                                  err;
-
-  initial begin
-    clk = 1'b0;
-    forever #5 clk = ~clk;
-  end
 
   hly_ring_mgr #(
       .INFLIGHT(INFLIGHT)
@@ -102,38 +58,10 @@ module tb_ring_two_port;
       .o_err           (err)
   );
 
-  // The register unit's commit logic holds the swap on the busy mask
-  logic cc_valid;
-  logic cc_done_r;
-
-  hly_regs_commit #(
-      .COMMIT_HOLD(2)
-  ) u_commit (
-      .i_clk     (clk),
-      .i_rst_n   (rst_n),
-      .i_shadow  (win_shadow),
-      .i_commit  (commit),
-      .i_win_busy(win_busy),
-      .o_active  (win_active),
-      .o_changed (win_changed),
-      .o_pending (commit_pending),
-      .o_done    (commit_done),
-      .o_cc_valid(cc_valid),
-      .o_cc_first(),
-      .o_cc_last (),
-      .i_cc_ready(1'b1),
-      .i_cc_done (cc_done_r)
-  );
-
-  always_ff @(posedge clk) begin
-    cc_done_r <= rst_n && cc_valid;
-  end
-
   // ==========================================================================
   // Scenario knobs, per port
   // ==========================================================================
 
-  bit traffic_on;
   int req_rate[PORTS];  // percent of cycles a new request is offered, 100 back to back
   int store_rate[PORTS];  // percent of requests that store
   int retire_rate[PORTS];  // percent of cycles the port's oldest burst retires
@@ -155,25 +83,13 @@ module tb_ring_two_port;
   // Model
   // ==========================================================================
 
-  hly_ring_ptr_t m_rsv[RINGS];
-  hly_ring_ptr_t m_vis[RINGS];
-  int m_gen[RINGS];
-  bit m_epoch[RINGS];
-  longint m_loss[RINGS];
-  longint m_snap[RINGS];
-  hly_ring_ptr_t m_cons[RINGS];
   int m_open[RINGS];
-  bit m_en_prev[RINGS];
-  int last_cons_move[RINGS];
   hly_ring_ptr_t m_rec_rsv[PORTS];
   hly_ring_ptr_t m_rec_vis[PORTS];
   hly_ring_ptr_t m_rec_cons[PORTS];
   int m_rec_gen[PORTS];
   bit m_rec_en_prev[PORTS];
   burst_t m_bursts[PORTS][$];
-  int m_win_cnt[WINDOWS];
-  nowin_t m_errs[$];
-  bit m_pending_prev;
 
   // Waits and what the last cycle showed
   int wait_count[PORTS];
@@ -187,106 +103,12 @@ module tb_ring_two_port;
   // Outcome counts for the checks at the end
   int n_grant[PORTS];
   int n_stored[PORTS];
-  int n_record_only;
-  int n_no_ring;
-  int n_no_win;
-  int n_full;
-  int n_overwrite;
   int n_held[PORTS];
-  int n_stale_retire;
-  int n_swaps;
   int n_dual_retire;
   int n_back_to_back;
   int n_port_moves;
   int n_inflight_seen;
   int max_offer_wait;
-
-  function automatic longint entries_of(logic [RING_SIZE_W-1:0] size);
-    return longint'(size) * LINES_MB;
-  endfunction
-
-  function automatic hly_ring_ptr_t ptr_of(longint pos, longint ring);
-    hly_ring_ptr_t result;
-    result.wrap = (pos >= ring);
-    result.off  = PTR_OFF_W'(pos % ring);
-    return result;
-  endfunction
-
-  function automatic longint pos_of(hly_ring_ptr_t ptr, longint ring);
-    return longint'(ptr.off) + (ptr.wrap ? ring : 0);
-  endfunction
-
-  function automatic longint fill_of(hly_ring_ptr_t cons, hly_ring_ptr_t prod, longint ring);
-    return (pos_of(prod, ring) - pos_of(cons, ring) + 2 * ring) % (2 * ring);
-  endfunction
-
-  function automatic hly_ring_ptr_t advance(hly_ring_ptr_t ptr, longint lines, longint ring);
-    return ptr_of((pos_of(ptr, ring) + lines) % (2 * ring), ring);
-  endfunction
-
-  function automatic int src_of(int p);
-    return (p == 0) ? ERR_SRC_STASH : ERR_SRC_STASH1;
-  endfunction
-
-  // Window of one MiB under a table, -1 for none
-  function automatic int lookup(hly_win_table_t table_value, longint mb);
-    for (int w = 0; w < WINDOWS; w++) begin
-      if (table_value[w].en && longint'(table_value[w].base) <= mb &&
-          mb <= longint'(table_value[w].limit)) begin
-        return w;
-      end
-    end
-    return -1;
-  endfunction
-
-  // Lowest enabled ring of a port's channel, -1 for none
-  function automatic int route_of(int p, int channel);
-    for (int r = 0; r < RINGS; r++) begin
-      if (ring_cfg[r].en && int'(ring_cfg[r].port) == p && ring_cfg[r].channel_map[channel]) begin
-        return r;
-      end
-    end
-    return -1;
-  endfunction
-
-  function automatic bit hits_changed(int r);
-    longint first;
-    longint last;
-    int     wins  [4];
-    first   = longint'(ring_cfg[r].base);
-    last    = first + longint'(ring_cfg[r].size) - 1;
-    wins[0] = lookup(win_active, first);
-    wins[1] = lookup(win_active, last);
-    wins[2] = lookup(win_shadow, first);
-    wins[3] = lookup(win_shadow, last);
-    foreach (wins[k]) begin
-      if (wins[k] >= 0 && win_changed[wins[k]]) begin
-        return 1'b1;
-      end
-    end
-    return 1'b0;
-  endfunction
-
-  // Window that ring r lies in under the active table, -1 when it lies in none
-  function automatic int ring_window(int r);
-    longint first;
-    longint last;
-    int     w;
-    first = longint'(ring_cfg[r].base);
-    last  = first + longint'(ring_cfg[r].size) - 1;
-    if (ring_cfg[r].size == 0 || last >= (longint'(1) << MB_W)) begin
-      return -1;
-    end
-    w = lookup(win_active, first);
-    if (w < 0 || lookup(win_active, last) != w) begin
-      return -1;
-    end
-    if (!win_active[w].cacheable || win_active[w].mode != MODE_RING ||
-        int'(win_active[w].ring) != r) begin
-      return -1;
-    end
-    return w;
-  endfunction
 
   function automatic bit rec_full(int p);
     longint ring;
@@ -314,37 +136,14 @@ module tb_ring_two_port;
 
   // Whether the model would grant port p's presented request now
   function automatic bit can_grant(int p);
-    int r;
-    longint ring;
     if (!rec_cfg[p].en || rec_full(p)) begin
       return 1'b0;
     end
     if (!space[p].store) begin
       return 1'b1;
     end
-    r = route_of(p, int'(space[p].channel));
-    if (r < 0) begin
-      return 1'b1;
-    end
-    if (commit_pending && hits_changed(r)) begin
-      return 1'b0;
-    end
-    if (ring_window(r) < 0) begin
-      return 1'b1;
-    end
-    ring = entries_of(ring_cfg[r].size);
-    if (ring - fill_of(m_cons[r], m_rsv[r], ring) >= longint'(space[p].lines)) begin
-      return 1'b1;
-    end
-    return ring_cfg[r].policy != POLICY_BACKPRESSURE;
+    return store_grantable(route_of(p, int'(space[p].channel)), longint'(space[p].lines));
   endfunction
-
-  task automatic fail(string what);
-    errors++;
-    if (errors <= 20) begin
-      $error("cycle %0d: %s", cycle, what);
-    end
-  endtask
 
   // Check one grant of port p against the model and apply it
   task automatic model_grant(int p);
@@ -352,12 +151,6 @@ module tb_ring_two_port;
     hly_space_gnt_t gnt;
     hly_space_req_t req;
     int             r;
-    int             w;
-    longint         ring;
-    longint         free;
-    longint         short_lines;
-    la_t            rec_la;
-    la_t            ring_la;
     bit             overwrite;
 
     gnt = space_gnt[p];
@@ -380,17 +173,8 @@ module tb_ring_two_port;
     if (!rec_cfg[p].en || rec_full(p)) begin
       fail($sformatf("port %0d granted while its record ring is disabled or full", p));
     end
-    rec_la = {rec_cfg[p].base, (LA_W - MB_W)'(0)} + la_t'(m_rec_rsv[p].off);
-    if (gnt.rec_la != rec_la || gnt.rec_part != rec_cfg[p].part) begin
-      fail($sformatf(
-           "port %0d record slot %h part %0d, model %h part %0d",
-           p,
-           gnt.rec_la,
-           gnt.rec_part,
-           rec_la,
-           rec_cfg[p].part
-           ));
-    end
+    check_rec_slot($sformatf("port %0d ", p), gnt, rec_cfg[p].base, rec_cfg[p].part,
+                   m_rec_rsv[p]);
     m_rec_rsv[p] = advance(m_rec_rsv[p], 1, entries_of(rec_cfg[p].size));
 
     if (!req.store) begin
@@ -419,99 +203,10 @@ module tb_ring_two_port;
                "port %0d channel %0d has no ring, grant %s", p, req.channel, gnt.drop.name()));
         end
       end else begin
-        ring = entries_of(ring_cfg[r].size);
-        if (commit_pending && m_pending_prev && hits_changed(r)) begin
-          fail($sformatf("port %0d ring %0d granted while its window waits for a commit", p, r));
-        end
-        if (int'(gnt.ring) != r) begin
-          fail($sformatf("port %0d ring %0d, model %0d", p, gnt.ring, r));
-        end
-        w = ring_window(r);
-        free = ring - fill_of(m_cons[r], m_rsv[r], ring);
-        if (w < 0) begin
-          n_no_win++;
-          m_errs.push_back('{
-                           addr: {
-                           ring_cfg[r].base
-                           ,
-                           (PA_W - MB_W)'(0)
-                           } +
-                           pa_t
-                           '(
-                           longint'(m_rsv[r].off) * LINE_BYTES
-                           ),
-                           src: src_of(p)});
-          if (gnt.drop != DROP_NO_WIN) begin
-            fail($sformatf("ring %0d lies in no ring window, grant %s", r, gnt.drop.name()));
-          end
-        end else if (free >= longint'(req.lines) || ring_cfg[r].policy == POLICY_OVERWRITE) begin
-          short_lines = (free >= longint'(req.lines)) ? 0 : longint'(req.lines) - free;
-          ring_la = {
-            MB_W'(longint'(ring_cfg[r].base) - longint'(win_active[w].base) +
-                            longint'(win_active[w].remap)),
-            (LA_W - MB_W)'(0)
-          };
-          if (gnt.drop != DROP_NONE || gnt.win != win_idx_t'(w) ||
-              gnt.iso != win_active[w].iso || gnt.nt != win_active[w].nt ||
-              gnt.part != win_active[w].part || gnt.epoch != m_epoch[r] ||
-              gnt.off != m_rsv[r].off || longint'(gnt.entries) != ring ||
-              gnt.ring_la != ring_la) begin
-            fail($sformatf(
-                 "port %0d stored grant ring %0d: drop %s win %0d off %0d entries %0d la %h epoch %0b, model win %0d off %0d entries %0d la %h epoch %0b",
-                 p,
-                 r,
-                 gnt.drop.name(),
-                 gnt.win,
-                 gnt.off,
-                 gnt.entries,
-                 gnt.ring_la,
-                 gnt.epoch,
-                 w,
-                 m_rsv[r].off,
-                 ring,
-                 ring_la,
-                 m_epoch[r]
-                 ));
-          end
-          if (short_lines > 0) begin
-            n_overwrite++;
-            overwrite = 1'b1;
-            m_cons[r] = advance(m_cons[r], short_lines, ring);
-            m_loss[r] += short_lines;
-            if (!ring_cons_set[r] || ring_cons[r] != m_cons[r]) begin
-              fail($sformatf(
-                   "overwrite of ring %0d: consumer set %0b to %h, model %h",
-                   r,
-                   ring_cons_set[r],
-                   ring_cons[r],
-                   m_cons[r]
-                   ));
-            end
-          end
+        grant_ring($sformatf("port %0d ", p), p, r, int'(req.lines), gnt, burst, overwrite);
+        if (burst.stored) begin
           n_stored[p]++;
-          m_rsv[r] = advance(m_rsv[r], longint'(req.lines), ring);
-          m_win_cnt[w]++;
           m_open[r]++;
-          burst.stored = 1'b1;
-          burst.ring = r;
-          burst.epoch = m_epoch[r];
-          burst.win = w;
-          burst.gen = m_gen[r];
-          burst.entries = ring;
-        end else if (ring_cfg[r].policy == POLICY_BACKPRESSURE) begin
-          fail($sformatf(
-               "port %0d ring %0d backpressure burst of %0d lines granted with %0d free",
-               p,
-               r,
-               req.lines,
-               free
-               ));
-        end else begin
-          n_full++;
-          m_loss[r] += longint'(req.lines);
-          if (gnt.drop != DROP_FULL) begin
-            fail($sformatf("ring %0d full, grant %s", r, gnt.drop.name()));
-          end
         end
       end
     end
@@ -543,20 +238,15 @@ module tb_ring_two_port;
     end
   endtask
 
-  // A burst advances the visible pointers in the sizes of its grant, which
-  // the rings may no longer have when it retires after a disable
+  // Retirement of port p's oldest burst, the record slot in the record
+  // ring's size at its grant
   task automatic model_retire(int p, burst_t burst);
     if (burst.rec_gen == m_rec_gen[p]) begin
       m_rec_vis[p] = advance(m_rec_vis[p], 1, burst.rec_entries);
     end
     if (burst.stored) begin
-      m_win_cnt[burst.win]--;
+      retire_ring(burst);
       m_open[burst.ring]--;
-      if (burst.gen == m_gen[burst.ring]) begin
-        m_vis[burst.ring] = advance(m_vis[burst.ring], longint'(burst.lines), burst.entries);
-      end else begin
-        n_stale_retire++;
-      end
     end
   endtask
 
@@ -651,13 +341,7 @@ module tb_ring_two_port;
 
     // Enable edges, after the grant and retirements of the same cycle
     for (int r = 0; r < RINGS; r++) begin
-      if (ring_cfg[r].en && !m_en_prev[r]) begin
-        m_rsv[r] = '0;
-        m_vis[r] = '0;
-        m_gen[r]++;
-        m_epoch[r] = !m_epoch[r];
-      end
-      m_en_prev[r] = ring_cfg[r].en;
+      ring_enable_edge(r);
       cons_prev[r] = ring_cfg[r].cons;
     end
     for (int p = 0; p < PORTS; p++) begin
@@ -694,43 +378,14 @@ module tb_ring_two_port;
     end
   endtask
 
-  // Consumers, and the consumer pointers the register unit keeps. The
-  // overwrite move wins over a consumer write, and a consumer writes at most
-  // every third cycle, as APB allows.
+  // Consumers of each port's rings and record ring
   task automatic consumers();
-    longint ring;
-    longint avail;
-    longint step;
-    int     p;
     for (int r = 0; r < RINGS; r++) begin
-      ring = entries_of(ring_cfg[r].size);
-      p = int'(ring_cfg[r].port);
-      if (ring_cons_set[r]) begin
-        ring_cfg[r].cons <= ring_cons[r];
-        last_cons_move[r] = cycle;
-      end else if (ring_cfg[r].en && m_en_prev[r] && cycle - last_cons_move[r] >= 3 &&
-                   $urandom_range(
-              99
-          ) < cons_rate[p]) begin
-        avail = fill_of(m_cons[r], m_vis[r], ring);
-        if (avail > 0) begin
-          step = longint'($urandom_range(cons_step[p], 1));
-          if (step > avail) begin
-            step = avail;
-          end
-          m_cons[r] = advance(m_cons[r], step, ring);
-          ring_cfg[r].cons <= m_cons[r];
-          last_cons_move[r] = cycle;
-        end
-      end
+      consume_ring(r, cons_rate[ring_cfg[r].port], cons_step[ring_cfg[r].port]);
     end
-    for (p = 0; p < PORTS; p++) begin
+    for (int p = 0; p < PORTS; p++) begin
       if (rec_cfg[p].en && m_rec_en_prev[p] && $urandom_range(99) < rec_cons_rate[p]) begin
-        ring  = entries_of(rec_cfg[p].size);
-        avail = fill_of(m_rec_cons[p], m_rec_vis[p], ring);
-        if (avail > 0) begin
-          m_rec_cons[p] = advance(m_rec_cons[p],
-                                  longint'($urandom_range(int'(avail > 8 ? 8 : avail), 1)), ring);
+        if (rec_consume(m_rec_cons[p], m_rec_vis[p], rec_cfg[p].size)) begin
           rec_cfg[p].cons <= m_rec_cons[p];
         end
       end
@@ -748,8 +403,6 @@ module tb_ring_two_port;
   // port, and the retirement of each port's oldest open burst
   task automatic stimulus();
     hly_space_req_t req;
-    burst_t         burst;
-    int             channel;
     for (int p = 0; p < PORTS; p++) begin
       if (traffic_on && offer_period[p] != 0 && (cycle + 1) % offer_period[p] == offer_phase[p])
       begin
@@ -758,12 +411,7 @@ module tb_ring_two_port;
       if (!space_valid[p] || space_ready[p]) begin
         space_valid[p] <= 1'b0;
         if (traffic_on && m_bursts[p].size() < INFLIGHT && wants_request(p)) begin
-          do begin
-            channel = $urandom_range(PORT_CHANNELS - 1);
-          end while (!chan_mask[p][channel]);
-          req.store   = ($urandom_range(99) < store_rate[p]);
-          req.channel = PORT_CHAN_W'(channel);
-          req.lines   = burst_lines_t'($urandom_range(4) == 0 ? 64 : $urandom_range(64, 1));
+          req = new_request(chan_mask[p], store_rate[p]);
           if (fixed_lines[p] != 0) begin
             req.lines = burst_lines_t'(fixed_lines[p]);
           end
@@ -777,32 +425,18 @@ module tb_ring_two_port;
 
       retire_valid[p] <= 1'b0;
       if (m_bursts[p].size() > 0 && $urandom_range(99) < retire_rate[p]) begin
-        burst = m_bursts[p][0];
         retire_valid[p] <= 1'b1;
-        retire[p] <= '{
-            stored: burst.stored,
-            ring: ring_t'(burst.ring),
-            epoch: burst.epoch,
-            win: win_idx_t'(burst.win),
-            lines: burst_lines_t'(burst.lines)
-        };
+        retire[p]       <= retire_of(m_bursts[p][0]);
       end
     end
     snapshot <= ($urandom_range(99) < 3);
   endtask
 
-  // Visible pointers, sampled before the edge. They read 0 in the cycle of
-  // an enable edge, ahead of the model's reset of them at the edge.
   task automatic check_producers();
     hly_ring_ptr_t expected;
-    for (int r = 0; r < RINGS; r++) begin
-      expected = (ring_cfg[r].en && !m_en_prev[r]) ? '0 : m_vis[r];
-      if (ring_prod[r] != expected) begin
-        fail($sformatf("ring %0d producer %h, model %h", r, ring_prod[r], expected));
-      end
-    end
+    check_ring_producers();
     for (int p = 0; p < PORTS; p++) begin
-      expected = (rec_cfg[p].en && !m_rec_en_prev[p]) ? '0 : m_rec_vis[p];
+      expected = prod_expected(rec_cfg[p].en, m_rec_en_prev[p], m_rec_vis[p]);
       if (rec_prod[p] != expected) begin
         fail($sformatf("port %0d record producer %h, model %h", p, rec_prod[p], expected));
       end
@@ -824,15 +458,13 @@ module tb_ring_two_port;
     end
   end
 
-  // Losses, window counts and in-flight flags after each edge. INFLIGHT may
-  // show the open count of this cycle or of the one before, and may differ
-  // from both for a single cycle.
+  // In-flight flags after each edge. INFLIGHT may show the open count of
+  // this cycle or of the one before, and may differ from both for a single
+  // cycle.
   always @(negedge clk) begin
     if (rst_n) begin
+      check_losses_and_windows();
       for (int r = 0; r < RINGS; r++) begin
-        if (ring_loss[r] != COUNT_W'(m_snap[r])) begin
-          fail($sformatf("ring %0d loss %0d, model %0d", r, ring_loss[r], m_snap[r]));
-        end
         if (ring_inflight[r] != (m_open[r] != 0) && ring_inflight[r] != (open_prev[r] != 0)) begin
           inflight_miss[r]++;
           if (inflight_miss[r] > 1) begin
@@ -845,55 +477,12 @@ module tb_ring_two_port;
         open_prev[r] = m_open[r];
         n_inflight_seen += int'(ring_inflight[r]);
       end
-      for (int w = 0; w < WINDOWS; w++) begin
-        if (win_busy[w] != (m_win_cnt[w] != 0)) begin
-          fail($sformatf("window %0d busy %0b, model count %0d", w, win_busy[w], m_win_cnt[w]));
-        end
-      end
     end
   end
 
   // ==========================================================================
   // Configuration
   // ==========================================================================
-
-  hly_win_table_t shadow_value;
-
-  function automatic hly_win_t ring_win(int r, mb_t base, mb_t limit, mb_t remap);
-    hly_win_t win;
-    win           = '0;
-    win.en        = 1'b1;
-    win.cacheable = 1'b1;
-    win.mode      = MODE_RING;
-    win.ring      = ring_t'(r);
-    win.iso       = 1'(r);
-    win.nt        = 1'(r >> 1);
-    win.part      = part_t'(r + 2);
-    win.base      = base;
-    win.limit     = limit;
-    win.remap     = remap;
-    return win;
-  endfunction
-
-  // Rings at 16 MiB steps, each in its own window with a remap
-  task automatic set_ring(int r, bit en, logic [1:0] policy, logic [7:0] map,
-                          logic [RING_SIZE_W-1:0] size, int port);
-    ring_cfg[r].en          = en;
-    ring_cfg[r].policy      = hly_policy_e'(policy);
-    ring_cfg[r].port        = 1'(port);
-    ring_cfg[r].channel_map = map;
-    ring_cfg[r].base        = mb_t'(16 * r + 64);
-    ring_cfg[r].size        = size;
-    ring_cfg[r].cons        = '0;
-    ring_cfg[r].wmark       = '0;
-    m_cons[r]               = '0;
-  endtask
-
-  task automatic enable_ring(int r);
-    ring_cfg[r].en   = 1'b1;
-    ring_cfg[r].cons = '0;
-    m_cons[r]        = '0;
-  endtask
 
   task automatic enable_rec(int p);
     rec_cfg[p].en   = 1'b1;
@@ -908,71 +497,14 @@ module tb_ring_two_port;
     @(negedge clk);
   endtask
 
-  task automatic commit_table(hly_win_table_t value);
-    while (commit_pending) @(negedge clk);
-    win_shadow = value;
-    @(negedge clk);
-    commit = 1'b1;
-    @(negedge clk);
-    commit = 1'b0;
-    @(negedge clk);
-    while (commit_pending) @(negedge clk);
-  endtask
-
-  task automatic default_windows();
-    for (int w = 0; w < WINDOWS; w++) begin
-      shadow_value[w] = '0;
-    end
-    for (int r = 0; r < RINGS; r++) begin
-      shadow_value[r] =
-          ring_win(r, mb_t'(16 * r + 64), mb_t'(16 * r + 64 + 7), mb_t'(1000 + 16 * r));
-    end
-    shadow_value[15] = '{
-        en: 1'b1,
-        cacheable: 1'b1,
-        mode: MODE_NORMAL,
-        iso: 1'b0,
-        part: '0,
-        ring: '0,
-        nt: 1'b0,
-        discard: 1'b0,
-        base: '0,
-        limit: '1,
-        remap: '0
-    };
-    commit_table(shadow_value);
-  endtask
-
   task automatic reset_dut();
-    rst_n      = 1'b0;
-    commit     = 1'b0;
-    traffic_on = 1'b0;
-    win_shadow = '0;
+    reset_rings(0);
     rec_cfg[0] = '{en: 1'b0, part: 3'd5, base: 20'h12345, size: 8'd1, cons: '0};
     rec_cfg[1] = '{en: 1'b0, part: 3'd6, base: 20'h23456, size: 8'd1, cons: '0};
     for (int r = 0; r < RINGS; r++) begin
-      ring_cfg[r] = '{
-          en: 1'b0,
-          policy: POLICY_BACKPRESSURE,
-          port: 1'b0,
-          channel_map: '0,
-          base: '0,
-          size: 8'd1,
-          cons: '0,
-          wmark: '0
-      };
-      m_rsv[r] = '0;
-      m_vis[r] = '0;
-      m_gen[r] = 0;
-      m_epoch[r] = 1'b0;
-      m_loss[r] = 0;
-      m_snap[r] = 0;
-      m_cons[r] = '0;
       m_open[r] = 0;
-      m_en_prev[r] = 1'b0;
       cons_prev[r] = '0;
       open_prev[r] = 0;
-      last_cons_move[r] = 0;
       inflight_miss[r] = 0;
     end
     for (int p = 0; p < PORTS; p++) begin
@@ -990,15 +522,7 @@ module tb_ring_two_port;
       last_grant[p] = -1;
       gap_check[p] = 1'b0;
     end
-    m_pending_prev = 1'b0;
-    for (int w = 0; w < WINDOWS; w++) begin
-      m_win_cnt[w] = 0;
-    end
-    m_errs.delete();
-    repeat (5) @(negedge clk);
-    rst_n <= 1'b1;
-    @(negedge clk);
-    default_windows();
+    release_reset();
     enable_rec(0);
     enable_rec(1);
     @(negedge clk);
@@ -1384,14 +908,7 @@ module tb_ring_two_port;
   // ==========================================================================
 
   initial begin
-    errors = 0;
-    n_record_only = 0;
-    n_no_ring = 0;
-    n_no_win = 0;
-    n_full = 0;
-    n_overwrite = 0;
-    n_stale_retire = 0;
-    n_swaps = 0;
+    clear_counts();
     n_dual_retire = 0;
     n_back_to_back = 0;
     n_port_moves = 0;
@@ -1422,9 +939,7 @@ module tb_ring_two_port;
       default: run_random();
     endcase
     repeat (10) @(negedge clk);
-    if (m_errs.size() != 0) begin
-      fail($sformatf("%0d no-window errors never logged", m_errs.size()));
-    end
+    check_errors_logged();
 
     $display("grants %0d and %0d, stored %0d and %0d", n_grant[0], n_grant[1], n_stored[0],
              n_stored[1]);
@@ -1467,19 +982,9 @@ module tb_ring_two_port;
       fail($sformatf("only %0d and %0d grants", n_grant[0], n_grant[1]));
     end
 
-    if (errors == 0) begin
-      $display("TEST PASSED");
-    end else begin
-      $display("TEST FAILED: %0d errors", errors);
-      $fatal(1);
-    end
-    $finish;
+    report_result();
   end
 
-  initial begin
-    #(10 * WATCHDOG);
-    $display("TEST FAILED: watchdog");
-    $fatal(1);
-  end
+  initial watchdog();
 
 endmodule

@@ -569,6 +569,21 @@ module tb_ring_two_port;
     repeat (4) @(negedge clk);
   endtask
 
+  // Port h held for a number of cycles while port f presents back to back
+  // and keeps a grant every second cycle
+  task automatic hold_phase(int h, int f, int cycles, string what, bit check_held,
+                            output int held);
+    int start;
+    start = n_held[h];
+    start_gap_check(f);
+    repeat (cycles) @(negedge clk);
+    stop_gap_check(f, cycles / 2 - 10, what);
+    held = n_held[h] - start;
+    if (check_held && held < cycles - 100) begin
+      fail($sformatf("%s: port %0d held %0d cycles", what, h, held));
+    end
+  endtask
+
   // Wait until port p presents a request the model holds
   task automatic wait_held(int p, int limit, string what);
     int start;
@@ -667,6 +682,7 @@ module tb_ring_two_port;
   task automatic run_held(int h);
     int f;
     int start;
+    int held;
     hly_win_table_t table_value;
     f = 1 - h;
     set_ring(0, 1'b1, 2'd0, 8'h01, 8'd1, h);
@@ -682,13 +698,7 @@ module tb_ring_two_port;
 
     // Backpressure ring full, its consumer stopped
     wait_held(h, 4000, "backpressure");
-    start = n_held[h];
-    start_gap_check(f);
-    repeat (3000) @(negedge clk);
-    stop_gap_check(f, 1490, "backpressure");
-    if (n_held[h] - start < 2900) begin
-      fail($sformatf("backpressure: port %0d held %0d cycles", h, n_held[h] - start));
-    end
+    hold_phase(h, f, 3000, "backpressure", 1'b1, held);
 
     // Consumer moves of one line that make the full-ring decision again
     knobs(h, 100, 100, 100, 40, 1, 100);
@@ -714,13 +724,7 @@ module tb_ring_two_port;
         break;
       end
     end
-    start = n_held[h];
-    start_gap_check(f);
-    repeat (3000) @(negedge clk);
-    stop_gap_check(f, 1490, "record ring full");
-    if (n_held[h] - start < 2900) begin
-      fail($sformatf("record ring full: port %0d held %0d cycles", h, n_held[h] - start));
-    end
+    hold_phase(h, f, 3000, "record ring full", 1'b1, held);
     knobs(h, 100, 100, 100, 90, 64, 100);
     repeat (2000) @(negedge clk);
 
@@ -737,13 +741,9 @@ module tb_ring_two_port;
     @(negedge clk);
     commit = 1'b0;
     wait_held(h, 400, "commit");
-    start = n_held[h];
-    start_gap_check(f);
-    repeat (3000) @(negedge clk);
-    stop_gap_check(f, 1490, "commit");
-    if (!commit_pending || n_held[h] - start < 2900) begin
-      fail($sformatf(
-           "commit: pending %0b, port %0d held %0d cycles", commit_pending, h, n_held[h] - start));
+    hold_phase(h, f, 3000, "commit", 1'b0, held);
+    if (!commit_pending || held < 2900) begin
+      fail($sformatf("commit: pending %0b, port %0d held %0d cycles", commit_pending, h, held));
     end
     knobs(h, 100, 100, 100, 90, 64, 100);
     while (commit_pending) @(negedge clk);
@@ -752,13 +752,7 @@ module tb_ring_two_port;
     // Record ring of the held port disabled, then enabled again
     rec_cfg[h].en = 1'b0;
     repeat (4) @(negedge clk);
-    start = n_held[h];
-    start_gap_check(f);
-    repeat (2000) @(negedge clk);
-    stop_gap_check(f, 990, "record ring disabled");
-    if (n_held[h] - start < 1900) begin
-      fail($sformatf("record ring disabled: port %0d held %0d cycles", h, n_held[h] - start));
-    end
+    hold_phase(h, f, 2000, "record ring disabled", 1'b1, held);
     enable_rec(h);
     start = n_grant[h];
     repeat (500) @(negedge clk);

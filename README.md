@@ -189,7 +189,8 @@ The following table gives the results of the checks of CI, of `make regress` and
 | pipeline model of the slice, eight-entry correction queue                    | no error                                              | (1.1) no error, 2,556,036 states in 117 s                              | `make model`    |
 
 The figures of tests, mutants and proofs come from one `.ci/run` of commit baac203, with an empty HOME on a clean
-clone. The rows marked (1.1) come from runs on the RTL of release 1.1 (the `make regress` run of commit 35011ed and
+clone, and a second run on commit 1a15ad4, after the ring manager's unit testbenches were restructured, gave the same
+results and the same figures in every log read for section 4. Later commits change only the documents. The rows marked (1.1) come from runs on the RTL of release 1.1 (the `make regress` run of commit 35011ed and
 the `make coverage` run of commit ff56c2f) and were not run again on this tree. The mutant table gained rows for the
 issue window, the tag-write reservation, the shared decision stage, ring ownership by port, the per-port record path
 and the PORT refusal, and lost the five rows whose line text the changes removed (their faults have new rows).
@@ -286,7 +287,7 @@ The following checks are weaker than the rest of the verification.
 | Record-ring watermark interrupt                     | top_stash_rec_wmark reads INT_CAUSE and o_irq at quiet points only, so the cycle in which the cause is set is not checked at the top. |
 | Two-slice build in the RTL testbench                | top_layout_target2, top_layout_random_1 and top_layout_stash_basic run the RTL of the layout build. The maintenance and stash-target tests pick slices 2 to 7 themselves and run at eight slices only. |
 | Bandwidth regulation                                | Each top_bw_* entry runs one seed and one traffic mix. The overshoot check of every entry allows the specification's BW_OVERSHOOT of 24 lines charged to an empty hard partition, where the runs show at most 8. top_bw_soft checks only that B gains over soft A, because the specification gives no figure for soft mode. The proof of formal/bw takes the number of reads in flight past the hold from the specification, not from the RTL, and the vector proof of formal/bw_vec is bounded to 15 cycles at the shipped widths. The ISO bit of write-backs is checked only for ISO set on a normal line. |
-| CI's processor time                                 | One `.ci/run` of commit baac203 took 21.7 minutes and 120 processor-minutes (116 user, 4.0 system) on an 8-core machine that was also running a synthesis and three full-size simulations, against a budget of about 150. On two cores that is at least 60 minutes of the 120 allowed. It was not measured on a two-core machine. |
+| CI's processor time                                 | One `.ci/run` of commit baac203 took 21.7 minutes and 120 processor-minutes (116 user, 4.0 system) on an 8-core machine that was also running a synthesis and three full-size simulations, and one of commit 1a15ad4 took 19.4 minutes and 110 processor-minutes (106 user, 4.1 system), against a budget of about 150. On two cores that is at least 55 minutes of the 120 allowed. It was not measured on a two-core machine. |
 | Equivalence of the layout's top                     | The top's proof ties 23 unit input bits to 0 in both netlists, because no cell of their unit reads them and the layout has no pin for them. The tie is made only after the unit's netlist is seen not to name the bit, and the unit's own proof covers its outputs with every input free (syn/README.rst section 5). |
 | Layout run in two calls                             | Detailed routing and the later steps of the layout were run again from the global routing database after the repair after detailed routing was added. The steps before it do not read that repair, but the layout is not one uninterrupted `make pnr`. |
 | Issue window and tag write stage                    | The slice tests check the order and data rules of the window by their effects at the slice's ports and by assertions in the RTL. The protocol models of `make model` model neither the window nor the tag write in stage 5 and were not run again on this tree. |

@@ -537,7 +537,8 @@ crossbar responses                  none, every response is alike
 ==================================  ============================================
 
 Correction writes, fills and replays keep their places above requests in the
-slice issue order (section 16.3) whatever their ISO bits, and the ISO bit
+slice issue order (section 16.3) whatever their ISO bits, except for a stash
+candidate that has waited STASH_WAIT cycles (section 16.3), and the ISO bit
 orders only requests of one arbiter. Requests of one source through one
 window all carry the same bit, so the ISO bit never reorders them (section 6.1
 gives the case of two windows that alias one address). The issue window can
@@ -1349,11 +1350,61 @@ reservations  a response slot, a pending entry and a correction-queue entry
 order         no older valid entry of the same window has the same set
 ============  ================================================================
 
-The oldest eligible entry is the window's candidate. Corrections, fills,
-replays and aged visits issue first, and requests wait while a fill or replay
-is on offer. The two candidates then meet in the arbiter of section 8. A
-candidate is in the upper group when it is isochronous or its age has reached
-AGE_LIMIT.
+The oldest eligible entry is the window's candidate. The following table
+gives the issue order, highest first. Requests and visits wait while a fill
+or replay is on offer, except a stash candidate of row 2. The host and stash
+candidates of row 6 meet in the arbiter of section 8, where a candidate is in
+the upper group when it is isochronous or its age has reached AGE_LIMIT.
+
+===  ========================================================================
+row  op
+===  ========================================================================
+1    correction write
+2    stash candidate that has waited, while no fill or replay is owed
+3    fill
+4    replay
+5    stash candidate that has waited, while a fill or replay is owed
+6    maintenance or scrub visit that has waited AGE_LIMIT cycles
+7    host and stash candidates through the arbiter of section 8
+8    maintenance or scrub visit
+===  ========================================================================
+
+Stash share. A stash candidate has waited when its entry's age has reached
+STASH_WAIT (8, a slice parameter), counted like AGE_LIMIT from the entry's
+arrival in the window. Such a candidate issues ahead of a fill or replay on
+offer and ahead of aged visits, never ahead of a correction. The precedence
+alternates. When a stash candidate that has waited issues while a fill or
+replay is on offer, a fill or replay is owed, and until a fill or replay
+issues the waited stash candidate drops to row 5, below fills and replays
+and, like any request, behind a fill or replay on offer.
+A fill or replay never waits behind more than one waited stash op at a time.
+
+While the stash window holds an entry that has waited and meets every
+condition of eligibility but the port slots, and the slots of the next three
+issue cycles are all taken by the tag and late data writes of ops already
+issued, no op issues in the current cycle with a tag write or a late data
+write, except a correction. The slot four cycles on, which is the entry's
+earliest, is then left free for it, so such an entry issues within one
+template length (four cycles) of its slots becoming its only wait, unless a
+correction, an owed fill or replay, or a set interlock intervenes.
+
+A fill or replay on offer, or a maintenance visit that writes back, that
+cannot reserve a write-back entry raises a claim. While the claim is set, no
+host or stash request that needs a write-back entry issues, so the next entry
+freed by a B response goes to the claimant. The claim is registered, and it
+clears in the cycle after a fill, replay or visit with a write-back entry
+issues, or after no such op waits for an entry. A host read needs no
+write-back entry and is not stopped by the claim.
+
+The stash class is the one source whose load on a slice the block bounds
+itself. Two stash ports at 28.8 GB/s with their records bring at most two
+lines per cycle over eight slices, a quarter of a slice's issue cycles on
+average and, because every stash write reads the tag in stage 1 and writes it
+in stage 5, half of its tag-port cycles. The precedence enforces that share
+at a loaded slice and never more, because a waited stash op is followed by an
+owed fill or replay whenever one waits. So a fill or replay waits at most for
+one waited stash op, its set interlock if that op took its set, and the
+bounds that held before the precedence (the proof figures below).
 
 The tag array and the data array are single-port RAMs. The following table
 gives the stages, counted from the issue cycle, in which an op uses them.
@@ -1805,9 +1856,11 @@ registers, the port's input queues and the uncached piece registers).
 17.4 MSHR cap
 -------------
 
-Held fills occupy MSHRs. Each slice counts, per partition, its MSHRs that are
-waiting to send and held, and raises a registered at-cap bit for a partition
-while that count is HOLD_CAP (4) or more. A host port sends no line request
+Held fills occupy MSHRs, and so do returned fills that wait at an
+overloaded slice's issue stage. Each slice counts, per partition, its MSHRs
+that are waiting to send and held, and its MSHRs that hold a returned fill not
+yet issued (whatever the partition's mode), and raises a registered at-cap
+bit for a partition while that count is HOLD_CAP (4) or more. A host port sends no line request
 of that partition to that slice while the bit is set. The port's later
 requests wait behind the held one, as the AXI order of the port requires.
 Other ports and the stash are not held. Requests already past a host port's

@@ -200,6 +200,7 @@ package hly_pkg;
   localparam int unsigned BW_COUNT_W = 24;  // sign, 11 integer and 12 fraction bits
   localparam int unsigned BW_WR_CHARGE_W = 2;  // up to two write charges a cycle
   localparam int unsigned HOLD_CAP = 4;
+  localparam int unsigned STASH_WAIT = 8;  // cycles before a stash entry outranks fills
 
   typedef enum logic [1:0] {
     BW_OFF  = 2'd0,

@@ -174,8 +174,9 @@ module tb_slice;
   la_t         host_lines            [      $];
   la_t         stash_lines           [      $];
 
-  // Answer cycle of each request, by serial number
+  // Acceptance and answer cycles of each request, by serial number
   int unsigned last_serial;
+  longint      accept_cycle          [int];
   longint      answer_cycle          [int];
 
   task automatic fail(input string what);
@@ -279,6 +280,7 @@ module tb_slice;
     entry.err_expect = item.err_expect;
     entry.accepted   = cycle;
     entry.serial     = item.serial;
+    accept_cycle[item.serial] = cycle;
     if (walk_watch) walk_touched[la] = 1'b1;
     if (pending.exists(key))
       fail($sformatf("request %0d.%0d sent twice", item.req.src, item.req.tag));

@@ -36,6 +36,8 @@ module tb_slice_mem
   int unsigned wr_delay_max = 80;
   logic        hold_fills = 1'b0;
   logic        hold_acks = 1'b0;
+  int unsigned fills_let_go = 0;
+  int unsigned acks_let_go = 0;
   logic        verbose = 1'b0;
   logic        rd_err                   [       la_t];
   logic        wr_err                   [       la_t];
@@ -225,9 +227,10 @@ module tb_slice_mem
       // One fill a cycle, any due read
       o_fill_valid <= 1'b0;
       ready_ids.delete();
-      if (!hold_fills)
+      if (!hold_fills || fills_let_go != 0)
         foreach (rd_busy[id]) if (rd_busy[id] && rd_due[id] <= cycle) ready_ids.push_back(id);
       if (ready_ids.size() != 0) begin
+        if (hold_fills) fills_let_go--;
         pick = ready_ids[$urandom_range(ready_ids.size()-1)];
         la   = rd_la[pick];
         if (verbose) $display("%0d: fill %h id %0d", $time / 2, la, pick);
@@ -243,9 +246,10 @@ module tb_slice_mem
       // One B a cycle, the bytes land with it
       o_ack_valid <= 1'b0;
       ready_ids.delete();
-      if (!hold_acks)
+      if (!hold_acks || acks_let_go != 0)
         foreach (wr_busy[id]) if (wr_busy[id] && wr_due[id] <= cycle) ready_ids.push_back(id);
       if (ready_ids.size() != 0) begin
+        if (hold_acks) acks_let_go--;
         pick = ready_ids[$urandom_range(ready_ids.size()-1)];
         la   = wr_req[pick].la;
         if (!wr_err.exists(la)) begin

@@ -3051,6 +3051,549 @@ task automatic test_window_nomshr();
 endtask
 
 // ============================================================================
+// Stash share
+// ============================================================================
+
+// A fill or replay waits for at most one waited stash op, the interlock of
+// that op's set, and the wait that held before the stash share. The last is
+// the 5 cycles of the quiet MSHR proof, which takes the port slots to be
+// free, so up to one template of slots is added for ops already issued.
+// The offer is turned away once after an op of its set, and the answer
+// comes HIT_ANSWER cycles after the issue as for a read hit.
+localparam int unsigned TEMPLATE      = 4;
+localparam int unsigned INTERLOCK     = 7;
+localparam int unsigned PROOF_WAIT    = 5;
+localparam int unsigned HIT_ANSWER    = 7;
+localparam int unsigned FILL_CAPTURE  = 1;
+localparam int unsigned STASH_OP      = 1;
+localparam int unsigned OFFER_AGAIN   = 1;
+localparam int unsigned FILL_WAIT     = PROOF_WAIT + TEMPLATE + STASH_OP + INTERLOCK + OFFER_AGAIN;
+localparam int unsigned FILL_ANSWER   = FILL_CAPTURE + FILL_WAIT + HIT_ANSWER;
+
+// A replay is ready once the fill op has passed its last stage (the late
+// data write in stage 8), one cycle after the primary's answer.
+localparam int unsigned REPLAY_ANSWER = 8 - HIT_ANSWER + FILL_WAIT + HIT_ANSWER;
+
+// Cycle of the latest fill of each line at the fill input
+longint fill_seen[la_t];
+
+always @(posedge clk) begin
+  if (rst_n && fill_valid) fill_seen[u_mem.rd_la[fill.id]] = cycle;
+end
+
+// Cycle of every B response at the slice
+longint ack_seen[$];
+
+always @(posedge clk) begin
+  if (rst_n && wr_ack_valid) ack_seen.push_back(cycle);
+end
+
+// Wait for the answers of a list of requests
+task automatic wait_serials(input int unsigned serials[$], input int unsigned limit,
+                            output logic done);
+  done = 1'b0;
+  for (int unsigned count = 0; count < limit && !done; count++) begin
+    @(posedge clk);
+    done = 1'b1;
+    foreach (serials[idx]) if (!answer_cycle.exists(serials[idx])) done = 1'b0;
+  end
+endtask
+
+function automatic int unsigned count_answered(input int unsigned serials[$]);
+  int unsigned count;
+  count = 0;
+  foreach (serials[idx]) count += answer_cycle.exists(serials[idx]);
+  return count;
+endfunction
+
+// A full-line write of a one-way partition leaves a dirty line in the set,
+// so the next install of that partition there must write it back
+task automatic dirty_victim(input int unsigned set, input part_t part);
+  la_t la;
+  la = fresh_line(set, 1'b0, part);
+  send(la, OP_WRITE, '1, random_line());
+endtask
+
+// ----------------------------------------------------------------------------
+// Waited stash writes against a backlog of fills
+// ----------------------------------------------------------------------------
+
+// Read misses of sets of their own wait for fills that memory releases
+// together. A stash write and three stash read hits reach the window while
+// the fills are on offer. A fill answers its primary read, and a read hit is
+// answered a fixed time after its issue, so the answers of the read hits and
+// fills are in issue order. The answer time of a write is not given, so the
+// write is checked only against fills that waited well behind it.
+task automatic share_round(input int unsigned round, output int unsigned passed,
+                           output int unsigned pairs);
+  la_t         reads       [$];
+  la_t         stash       [$];
+  int unsigned fill_serial [$];
+  int unsigned stash_serial[$];
+  la_t         fill_line   [int];
+  int unsigned serial;
+  int unsigned returned;
+  int unsigned between;
+  int unsigned later;
+  longint      waited_at;
+  longint      first_fill;
+  logic        done;
+
+  // Stash lines to hit
+  for (int unsigned index = 12; index < 16; index++) begin
+    stash.push_back(fresh_line((round * 16 + index) % SETS, 1'b1));
+    if (index > 12) send(stash[$], OP_WRITE, '1, random_line());
+  end
+  drain();
+
+  // Misses held at memory
+  u_mem.hold_fills   = 1'b1;
+  u_mem.rd_delay_min = 2;
+  u_mem.rd_delay_max = 4;
+  for (int unsigned index = 0; index < 12; index++) begin
+    reads.push_back(fresh_line((round * 16 + index) % SETS));
+    send_one(reads[$], OP_READ, '1, '0, serial);
+    fill_serial.push_back(serial);
+    fill_line[serial] = reads[$];
+  end
+  for (int unsigned count = 0; count < 400 && u_mem.out_host < reads.size(); count++)
+    @(posedge clk);
+  if (u_mem.out_host != reads.size())
+    fail($sformatf("round %0d: %0d of %0d misses read from memory", round, u_mem.out_host,
+                   reads.size()));
+  wait_cycles(10);
+
+  // Fills one a cycle, stash writes once three have arrived
+  first_fill = cycle;
+  u_mem.hold_fills = 1'b0;
+  returned = 0;
+  while (returned < 3 + round % 3) begin
+    @(posedge clk);
+    if (fill_valid) returned++;
+  end
+  foreach (stash[idx]) begin
+    if (idx == 0) send_one(stash[idx], OP_WRITE, '1, random_line(), serial);
+    else send_one(stash[idx], OP_READ, '1, '0, serial);
+    stash_serial.push_back(serial);
+  end
+  wait_serials(fill_serial, 600, done);
+  if (done) wait_serials(stash_serial, 600, done);
+  if (!done) begin
+    fail($sformatf("round %0d: %0d of %0d fills and %0d of 4 stash writes answered", round,
+                   count_answered(fill_serial), fill_serial.size(), count_answered(stash_serial)));
+    passed = 0;
+    pairs  = 0;
+    return;
+  end
+
+  // The first stash write went ahead of the fills on offer when it had waited
+  waited_at = accept_cycle[stash_serial[0]] + STASH_WAIT;
+  passed = 0;
+  foreach (fill_serial[idx]) begin
+    if (fill_seen[fill_line[fill_serial[idx]]] < waited_at - 1 &&
+        answer_cycle[fill_serial[idx]] > answer_cycle[stash_serial[0]])
+      passed++;
+  end
+  if (verbose) begin
+    $display("%0d: round %0d, fills from %0d, stash accepted %0d, waited %0d, answered %0d",
+             cycle, round, first_fill, accept_cycle[stash_serial[0]], waited_at,
+             answer_cycle[stash_serial[0]]);
+    foreach (fill_serial[idx])
+      $display("  fill %h returned %0d answered %0d", fill_line[fill_serial[idx]],
+               fill_seen[fill_line[fill_serial[idx]]], answer_cycle[fill_serial[idx]]);
+    foreach (stash_serial[idx])
+      $display("  stash %0d accepted %0d answered %0d", idx, accept_cycle[stash_serial[idx]],
+               answer_cycle[stash_serial[idx]]);
+  end
+  if (passed == 0)
+    fail($sformatf(
+         "round %0d: waited stash write answered in cycle %0d, after every fill returned before cycle %0d",
+         round, answer_cycle[stash_serial[0]], waited_at - 1));
+
+  // Alternation of the read hits, while a fill returned before that point
+  // was still waiting
+  pairs = 0;
+  for (int unsigned idx = 1; idx + 1 < stash_serial.size(); idx++) begin
+    between = 0;
+    later   = 0;
+    foreach (fill_serial[fill_idx]) begin
+      serial = fill_serial[fill_idx];
+      if (answer_cycle[serial] > answer_cycle[stash_serial[idx]] &&
+          answer_cycle[serial] < answer_cycle[stash_serial[idx+1]])
+        between++;
+      if (fill_seen[fill_line[serial]] < waited_at - 1 &&
+          answer_cycle[serial] > answer_cycle[stash_serial[idx+1]])
+        later++;
+    end
+    if (later != 0) pairs++;
+    if (later != 0 && between == 0)
+      fail($sformatf("round %0d: stash reads %0d and %0d answered with no fill between them (cycles %0d and %0d)",
+                     round, idx, idx + 1, answer_cycle[stash_serial[idx]],
+                     answer_cycle[stash_serial[idx+1]]));
+  end
+
+  send(stash[0], OP_READ);
+  drain();
+endtask
+
+task automatic test_stash_share();
+  int unsigned passed;
+  int unsigned pairs;
+  int unsigned total;
+  int unsigned total_pairs;
+  host_valid_pct     = 100;
+  stash_valid_pct    = 100;
+  rsp_ready_pct      = 100;
+  u_mem.rd_ready_pct = 100;
+  total       = 0;
+  total_pairs = 0;
+  for (int unsigned round = 0; round < 6; round++) begin
+    share_round(round, passed, pairs);
+    total += passed;
+    total_pairs += pairs;
+  end
+  $display("%s: the waited stash write passed %0d fills in 6 rounds, %0d read pairs met a fill backlog",
+           test_name, total, total_pairs);
+  if (total != 0 && total_pairs == 0) fail("no pair of waited stash reads met a waiting fill");
+  sweep();
+endtask
+
+// ----------------------------------------------------------------------------
+// Fill and replay bound under a continuous stash load
+// ----------------------------------------------------------------------------
+
+// Read misses wait at memory, some in the sets of the stash pool and some
+// with a second read parked on them. Stash writes to three sets then arrive
+// at full rate, which the set interlock holds to three ops in eight cycles,
+// so the window stays full of waited entries. Fills are let go one or two
+// at a time.
+task automatic test_stash_fill_bound();
+  int unsigned stash_set    [3];
+  la_t         stash_pool   [$];
+  la_t         primary      [$];
+  int unsigned primary_serial[$];
+  int unsigned parked_serial[int];
+  int unsigned parked       [$];
+  int unsigned order        [$];
+  int unsigned serial;
+  int unsigned stalled;
+  int unsigned watched;
+  int unsigned stash_before;
+  int unsigned worst_fill;
+  int unsigned worst_replay;
+  int unsigned gap;
+  la_t         la;
+  logic        stream_on;
+  logic        done;
+  host_valid_pct     = 100;
+  stash_valid_pct    = 100;
+  rsp_ready_pct      = 100;
+  u_mem.rd_ready_pct = 100;
+  u_mem.rd_delay_min = 2;
+  u_mem.rd_delay_max = 4;
+
+  // Stash lines in ways 4 to 15, host lines in ways 0 to 3
+  foreach (stash_set[idx]) begin
+    stash_set[idx] = fresh_set();
+    for (int unsigned line = 0; line < 6; line++)
+      stash_pool.push_back(fresh_line(stash_set[idx], 1'b1, 3'd2));
+  end
+
+  // Misses, three in each stash set and six elsewhere
+  u_mem.hold_fills = 1'b1;
+  for (int unsigned index = 0; index < 15; index++) begin
+    if (index < 9) la = fresh_line(stash_set[index%3], 1'b0, 3'd1);
+    else la = fresh_line(fresh_set(), 1'b0, 3'd0);
+    primary.push_back(la);
+    send_one(la, OP_READ, '1, '0, serial);
+    primary_serial.push_back(serial);
+    if (index % 3 == 1) begin
+      send_one(la, OP_READ, '1, '0, serial);
+      parked_serial[primary_serial.size()-1] = serial;
+    end
+  end
+  for (int unsigned count = 0; count < 400 && u_mem.out_host < primary.size(); count++)
+    @(posedge clk);
+  if (u_mem.out_host != primary.size())
+    fail($sformatf("%0d of %0d misses read from memory", u_mem.out_host, primary.size()));
+  while (host_q.size() != 0 || host_valid) @(posedge clk);
+  wait_cycles(20);
+
+  // Stash stream
+  stream_on = 1'b1;
+  stash_before = answered;
+  stalled = 0;
+  watched = 0;
+  fork
+    while (stream_on) send(stash_pool[$urandom_range(stash_pool.size()-1)], OP_WRITE, '1,
+                           random_line());
+    begin
+      wait_cycles(100);
+      for (int unsigned index = 0; index < primary.size(); index++) order.push_back(index);
+      order.shuffle();
+      foreach (order[idx]) begin
+        u_mem.fills_let_go += 1;
+        if (idx + 1 < order.size() && $urandom_range(3) == 0) begin
+          u_mem.fills_let_go += 1;
+          continue;
+        end
+        wait_cycles($urandom_range(30, 60));
+      end
+      wait_serials(primary_serial, 1000, done);
+      if (!done) fail("fills not answered under the stash load");
+      foreach (parked_serial[idx]) parked.push_back(parked_serial[idx]);
+      wait_serials(parked, 1000, done);
+      if (!done) fail("parked reads not answered under the stash load");
+      stream_on = 1'b0;
+    end
+    while (stream_on) begin
+      @(posedge clk);
+      watched++;
+      if (stash_valid && !stash_ready) stalled++;
+    end
+  join
+  u_mem.hold_fills = 1'b0;
+  drain();
+
+  // Bounds
+  worst_fill = 0;
+  worst_replay = 0;
+  foreach (primary_serial[idx]) begin
+    serial = primary_serial[idx];
+    if (!answer_cycle.exists(serial) || !fill_seen.exists(primary[idx])) begin
+      fail($sformatf("line %h: no fill or no answer", primary[idx]));
+      continue;
+    end
+    gap = int'(answer_cycle[serial] - fill_seen[primary[idx]]);
+    if (gap > worst_fill) worst_fill = gap;
+    if (gap > FILL_ANSWER)
+      fail($sformatf("line %h: fill in cycle %0d answered in cycle %0d, %0d cycles, bound %0d",
+                     primary[idx], fill_seen[primary[idx]], answer_cycle[serial], gap, FILL_ANSWER));
+    if (parked_serial.exists(idx)) begin
+      gap = int'(answer_cycle[parked_serial[idx]] - answer_cycle[serial]);
+      if (gap > worst_replay) worst_replay = gap;
+      if (gap > REPLAY_ANSWER)
+        fail($sformatf("line %h: parked read answered %0d cycles after the primary, bound %0d",
+                       primary[idx], gap, REPLAY_ANSWER));
+    end
+  end
+  $display(
+      "%s: %0d fills, longest fill to answer %0d (bound %0d), longest replay %0d (bound %0d), stash refused in %0d of %0d cycles, %0d stash writes answered",
+      test_name, primary.size(), worst_fill, FILL_ANSWER, worst_replay, REPLAY_ANSWER, stalled,
+      watched, answered - stash_before - primary.size() - parked_serial.size());
+
+  // Three sets admit at most three stash ops in eight cycles
+  if (2 * stalled < watched)
+    fail($sformatf("stash input refused in only %0d of %0d cycles, the load did not hold", stalled,
+                   watched));
+  sweep();
+endtask
+
+// ----------------------------------------------------------------------------
+// Write-back entries claimed by fills
+// ----------------------------------------------------------------------------
+
+// Each fill installs over a dirty line of a one-way partition. With every
+// write-back entry in flight and its B held, the fills wait with aged stash
+// writes beside them. B responses are let go one at a time, and each freed
+// entry must serve a fill before any stash write.
+task automatic test_wbb_claim();
+  int unsigned sets       [$];
+  la_t         reads      [$];
+  la_t         stash      [$];
+  la_t         held       [$];
+  int unsigned read_serial[$];
+  int unsigned stash_serial[$];
+  int unsigned serial;
+  int unsigned served;
+  int unsigned served_now;
+  int unsigned acks_before;
+  longint      freed_at;
+  longint      last_fill;
+  logic        done;
+  host_valid_pct  = 100;
+  stash_valid_pct = 100;
+  rsp_ready_pct   = 100;
+  u_mem.rd_ready_pct = 100;
+  u_mem.rd_delay_min = 2;
+  u_mem.rd_delay_max = 4;
+
+  // Dirty victims
+  for (int unsigned index = 0; index < 6; index++) begin
+    sets.push_back(fresh_set());
+    dirty_victim(sets[$], 3'd3);
+  end
+  drain();
+
+  // Every write-back entry in flight
+  hold_wbb(held);
+
+  // Read misses, then aged stash writes
+  u_mem.hold_fills = 1'b1;
+  foreach (sets[idx]) begin
+    reads.push_back(fresh_line(sets[idx], 1'b0, 3'd3));
+    send_one(reads[$], OP_READ, '1, '0, serial);
+    read_serial.push_back(serial);
+  end
+  for (int unsigned count = 0; count < 400 && u_mem.out_host < reads.size(); count++)
+    @(posedge clk);
+  if (u_mem.out_host != reads.size())
+    fail($sformatf("%0d of %0d misses read from memory", u_mem.out_host, reads.size()));
+  for (int unsigned index = 0; index < 6; index++) begin
+    stash.push_back(fresh_line(fresh_set(), 1'b1));
+    send_one(stash[$], OP_WRITE, '1, random_line(), serial);
+    stash_serial.push_back(serial);
+  end
+  wait_cycles(4 * STASH_WAIT);
+  if (count_answered(stash_serial) != 0)
+    fail($sformatf("%0d stash writes answered with every write-back entry in flight",
+                   count_answered(stash_serial)));
+
+  // Fills returned, all waiting for an entry
+  u_mem.hold_fills = 1'b0;
+  while (u_mem.out_host != 0) @(posedge clk);
+  wait_cycles(4 * STASH_WAIT);
+  if (count_answered(read_serial) != 0)
+    fail($sformatf("%0d fills answered with every write-back entry in flight",
+                   count_answered(read_serial)));
+
+  // One B at a time
+  served = 0;
+  last_fill = cycle;
+  while (served < reads.size()) begin
+    acks_before = ack_seen.size();
+    u_mem.acks_let_go = 1;
+    while (ack_seen.size() == acks_before) @(posedge clk);
+    freed_at = ack_seen[$];
+    wait_cycles(FILL_ANSWER + 1);
+    served_now = count_answered(read_serial) - served;
+    if (served_now == 0)
+      fail($sformatf("B response in cycle %0d: no fill answered within %0d cycles", freed_at,
+                     FILL_ANSWER));
+    if (count_answered(stash_serial) != 0)
+      fail($sformatf("B response in cycle %0d: a stash write took an entry while %0d fills waited",
+                     freed_at, reads.size() - served));
+    foreach (read_serial[idx]) begin
+      serial = read_serial[idx];
+      if (answer_cycle.exists(serial) && answer_cycle[serial] > freed_at &&
+          answer_cycle[serial] - freed_at > FILL_ANSWER)
+        fail($sformatf("line %h answered %0d cycles after its entry was freed, bound %0d",
+                       reads[idx], answer_cycle[serial] - freed_at, FILL_ANSWER));
+    end
+    if (served_now == 0 || count_answered(stash_serial) != 0) break;
+    served += served_now;
+  end
+
+  // The stash once the fills are served
+  u_mem.hold_acks = 1'b0;
+  wait_serials(stash_serial, 200, done);
+  if (!done)
+    fail($sformatf("%0d of %0d stash writes answered 200 cycles after the B responses resumed",
+                   count_answered(stash_serial), stash_serial.size()));
+  wait_serials(read_serial, 200, done);
+  foreach (read_serial[idx]) begin
+    foreach (stash_serial[stash_idx]) begin
+      if (answer_cycle.exists(stash_serial[stash_idx]) && answer_cycle.exists(read_serial[idx]) &&
+          answer_cycle[stash_serial[stash_idx]] < answer_cycle[read_serial[idx]])
+        fail($sformatf("stash write answered in cycle %0d before the waiting fill of %h (%0d)",
+                       answer_cycle[stash_serial[stash_idx]], reads[idx],
+                       answer_cycle[read_serial[idx]]));
+    end
+  end
+  $display("%s: %0d fills served one B response at a time, %0d stash writes answered after them",
+           test_name, served, count_answered(stash_serial));
+  drain();
+  sweep();
+endtask
+
+// ----------------------------------------------------------------------------
+// Returned fills in the MSHR cap
+// ----------------------------------------------------------------------------
+
+// Returned fills of partition 3 wait at issue for a write-back entry, with
+// no regulator hold. Partition 4 has three such fills throughout and must
+// never reach its cap.
+logic [PARTS-1:0] cap_seen;
+
+always @(posedge clk) begin
+  if (rst_n) cap_seen <= cap_seen | at_cap;
+end
+
+task automatic cap_fills(input int unsigned first, input int unsigned count, input la_t lines[$],
+                         input logic wait_fill);
+  int unsigned target;
+  target = u_mem.out_host + count;
+  for (int unsigned index = first; index < first + count; index++) send(lines[index], OP_READ);
+  if (!wait_fill) return;
+  for (int unsigned waited = 0; waited < 400; waited++) begin
+    @(posedge clk);
+    if (host_q.size() == 0 && !host_valid && u_mem.out_host == 0) break;
+  end
+  if (u_mem.out_host != 0) fail($sformatf("%0d misses not returned", u_mem.out_host));
+endtask
+
+task automatic cap_check(input logic [PARTS-1:0] expected, input string what);
+  wait_cycles(30);
+  if (at_cap != expected) fail($sformatf("%s: at-cap bits %b, expected %b", what, at_cap, expected));
+  if (cap_seen[4]) fail($sformatf("%s: partition 4 reached its cap", what));
+endtask
+
+task automatic test_at_cap_filled();
+  la_t target [$];
+  la_t other  [$];
+  la_t held   [$];
+  host_valid_pct     = 100;
+  rsp_ready_pct      = 100;
+  u_mem.rd_ready_pct = 100;
+  u_mem.rd_delay_min = 2;
+  u_mem.rd_delay_max = 4;
+  cfg.part_mask[4] = 16'h0002;
+  cap_seen = '0;
+
+  // Dirty victims for every later fill
+  for (int unsigned index = 0; index < 8; index++) begin
+    target.push_back(line_at(fresh_set(), LTAG_W'({$urandom, $urandom})));
+    dirty_victim(set_of_line(target[$]), 3'd3);
+    add_line(target[$], 1'b0, 3'd3, 1'b0);
+  end
+  for (int unsigned index = 0; index < 6; index++) begin
+    other.push_back(line_at(fresh_set(), LTAG_W'({$urandom, $urandom})));
+    dirty_victim(set_of_line(other[$]), 3'd4);
+    add_line(other[$], 1'b0, 3'd4, 1'b0);
+  end
+  drain();
+  cap_check('0, "idle");
+
+  // Filled MSHRs alone
+  hold_wbb(held);
+  cap_fills(0, 3, other, 1'b1);
+  cap_fills(0, 3, target, 1'b1);
+  foreach (target[idx]) if (idx < 3 && !line_busy(target[idx]))
+    fail($sformatf("line %h answered with every write-back entry in flight", target[idx]));
+  cap_check('0, "three filled MSHRs in each partition");
+  cap_fills(3, 1, target, 1'b1);
+  cap_check(8'b0000_1000, "four filled MSHRs of partition 3");
+  u_mem.hold_acks = 1'b0;
+  drain();
+  cap_check('0, "fills issued");
+
+  // Filled and held MSHRs together
+  hold_wbb(held);
+  cap_fills(3, 3, other, 1'b1);
+  cap_fills(4, 2, target, 1'b1);
+  bw_vec.rd_hold[3] <= 1'b1;
+  cap_fills(6, 1, target, 1'b0);
+  cap_check('0, "two filled and one held MSHR of partition 3");
+  cap_fills(7, 1, target, 1'b0);
+  cap_check(8'b0000_1000, "two filled and two held MSHRs of partition 3");
+  bw_vec.rd_hold[3] <= 1'b0;
+  u_mem.hold_acks = 1'b0;
+  drain();
+  cap_check('0, "hold and fills released");
+  sweep();
+endtask
+
+// ============================================================================
 // Selection
 // ============================================================================
 
@@ -3104,6 +3647,10 @@ task automatic run_test(input string name);
     "window_data":      test_window_data();
     "window_consec":    test_window_consec();
     "window_nomshr":    test_window_nomshr();
+    "stash_share":      test_stash_share();
+    "stash_fill_bound": test_stash_fill_bound();
+    "wbb_claim":        test_wbb_claim();
+    "at_cap_filled":    test_at_cap_filled();
     default:            $fatal(1, "unknown test %s", name);
   endcase
 endtask

@@ -41,7 +41,7 @@ and top_stash2_iso_rec are named there.
 2 Tests of this release
 =======================
 
-The following table groups the 278 entries of dv/tests.list by what they
+The following table groups the 282 entries of dv/tests.list by what they
 check. The top_target4, top_partition_masks and top_maint_* entries also
 compare memory with the model for every written line after a whole-cache
 clean, and check every memory write's bytes against the values the model
@@ -177,6 +177,33 @@ slice_window_nomshr                   full-line writes of both classes that hit,
                                       MSHR waits for a held fill, with the host pool or the stash pool full.
                                       Every hit and install is answered before the fills return, and every
                                       line reads back afterwards
+slice_stash_share                     twelve read misses of their own sets whose fills memory returns one a
+                                      cycle, with a stash write and three stash read hits arriving behind
+                                      the third to fifth fill, in six rounds. The stash write must be
+                                      answered before a fill that reached the fill input two cycles or more
+                                      before the write had waited STASH_WAIT cycles. Each later pair of
+                                      read hits must have a fill answered between them while such a fill
+                                      is still waiting (section 2.4). The write's answer time is not
+                                      given, so it is checked only against fills with a wide margin
+slice_stash_fill_bound                fifteen read misses, nine of them in the three sets of a stash pool
+                                      and five with a second read parked, whose fills are let go one or
+                                      two at a time under stash writes at full rate to those sets. Every
+                                      fill must be answered within 26 cycles of the fill input, and every
+                                      parked read within 26 cycles of its primary's answer (section 2.4).
+                                      The stash input must be refused in at least half of the cycles, as
+                                      three sets admit three stash ops in eight cycles
+slice_wbb_claim                       six fills over dirty lines of a one-way partition, waiting with six
+                                      aged stash writes while every write-back entry is in flight with its
+                                      B held. B responses are let go one at a time, and each must be
+                                      followed by a fill answer within 26 cycles and by no stash answer.
+                                      Once the B responses resume, every stash write must be answered
+                                      within 200 cycles, and none before a fill. Replays and write-back
+                                      visits are not built as claimants
+slice_at_cap_filled                   returned fills of partition 3 waiting for a write-back entry with no
+                                      read hold: the at-cap bit must be clear at three and set at four, and
+                                      with two such fills and read holds set, clear at one held MSHR and set
+                                      at two. Partition 4, with three waiting fills throughout, must never
+                                      reach its cap, and every bit must be clear once the fills issue
 track_random_*, track_directed        the sequence tracker alone against a model of section 10.2:
                                       interleaved streams with reorder, duplicates, gaps, wrap,
                                       enable, disable and resync, a lost burst arriving late, the
@@ -499,6 +526,37 @@ port 1 alone   1     798        1,605                 0            0
 both ports     0     800        1,752                 784          82
 both ports     1     795        1,762                 860          86
 =============  ====  =========  ====================  ===========  ===================
+
+2.4 Stash share in the slice
+----------------------------
+
+The slice testbench sees the issue stage only through the answers on
+o_rsp, so the stash share entries compare answer times. A fill answers its
+primary read, and a read hit is answered a fixed time after its issue, so
+among these the answer order is the issue order. The bound of
+slice_stash_fill_bound and slice_wbb_claim is a sum of the figures of
+section 16.3 of the specification, since the specification states that
+bound in words only. The following table gives its parts, counted from the
+fill at i_fill_valid, or from the B response that frees a write-back
+entry, to o_rsp_valid of the answer.
+
+==============================================================  ======
+part                                                            cycles
+==============================================================  ======
+capture of the fill or B response                               1
+wait of the MSHR proof (quiet task), with the port slots free   5
+port slots taken by ops already issued, one template            4
+issue of one waited stash op                                    1
+set interlock of that op                                        7
+offer turned away once after it                                 1
+issue to o_rsp_valid, as for a read hit (section 16.2)          7
+total                                                           26
+==============================================================  ======
+
+A parked read is answered by a replay, which is ready once the fill op has
+left its last stage (the late data write in stage 8), one cycle after the
+primary's answer. The same wait and answer time then give 26 cycles from
+the primary's answer.
 
 3 Corner cases of the requirements
 ==================================

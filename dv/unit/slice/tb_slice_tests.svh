@@ -3503,7 +3503,86 @@ task automatic test_wbb_claim();
   $display("%s: %0d fills served one B response at a time, %0d stash writes answered after them",
            test_name, served, count_answered(stash_serial));
   drain();
+  claim_by_visits();
   sweep();
+endtask
+
+// Dirty lines of partition 5 wait for a clean walk's write-backs while every
+// write-back entry is in flight and aged stash writes wait beside them. Each
+// B response let go must be followed by a write-back of one of those lines,
+// with no stash write answered until all of them have gone.
+task automatic claim_by_visits();
+  la_t         dirty       [$];
+  la_t         stash       [$];
+  la_t         held        [$];
+  int unsigned stash_serial[$];
+  int unsigned serial;
+  int unsigned written;
+  int unsigned acks_before;
+  longint      took;
+  logic        found;
+  logic        done;
+
+  // Dirty lines, then every entry in flight
+  for (int unsigned index = 0; index < 3; index++) begin
+    dirty.push_back(fresh_line(fresh_set(), 1'b0, 3'd5));
+    send(dirty[$], OP_WRITE, '1, random_line());
+  end
+  drain();
+  hold_wbb(held);
+  u_mem.wr_ready_pct = 100;
+
+  // Aged stash writes and a walk that stalls on its first write-back
+  for (int unsigned index = 0; index < 4; index++) begin
+    stash.push_back(fresh_line(fresh_set(), 1'b1));
+    send_one(stash[$], OP_WRITE, '1, random_line(), serial);
+    stash_serial.push_back(serial);
+  end
+  @(posedge clk);
+  walk_cmd   <= '{op: WALK_CLEAN, scope: WALK_PART, part: 3'd5, first: '0, last: '0};
+  walk_start <= 1'b1;
+  @(posedge clk);
+  walk_start <= 1'b0;
+  wait_cycles(8 * SETS);
+  if (count_answered(stash_serial) != 0)
+    fail($sformatf("%0d stash writes answered with every write-back entry in flight",
+                   count_answered(stash_serial)));
+
+  // One B at a time
+  wr_order.delete();
+  wr_order_on = 1'b1;
+  written = 0;
+  while (written < dirty.size()) begin
+    acks_before = ack_seen.size();
+    u_mem.acks_let_go = 1;
+    while (ack_seen.size() == acks_before) @(posedge clk);
+    for (int unsigned count = 0; count < 8 * SETS && wr_order.size() == written; count++)
+      @(posedge clk);
+    if (wr_order.size() == written) begin
+      fail($sformatf("B response in cycle %0d: no walk write-back followed", ack_seen[$]));
+      break;
+    end
+    found = 1'b0;
+    foreach (dirty[idx]) if (wr_order[written] == dirty[idx]) found = 1'b1;
+    if (!found) fail($sformatf("write-back of %h took the entry freed in cycle %0d",
+                               wr_order[written], ack_seen[$]));
+    if (count_answered(stash_serial) != 0)
+      fail($sformatf("B response in cycle %0d: a stash write took an entry while %0d walk write-backs waited",
+                     ack_seen[$], dirty.size() - written));
+    written++;
+  end
+  wr_order_on = 1'b0;
+
+  // The stash once the walk has written back
+  u_mem.hold_acks = 1'b0;
+  u_mem.wr_ready_pct = 80;
+  wait_serials(stash_serial, 200, done);
+  if (!done)
+    fail($sformatf("%0d of %0d stash writes answered 200 cycles after the B responses resumed",
+                   count_answered(stash_serial), stash_serial.size()));
+  while (!walk_done) @(posedge clk);
+  $display("%s: %0d walk write-backs served one B response at a time", test_name, written);
+  drain();
 endtask
 
 // ----------------------------------------------------------------------------

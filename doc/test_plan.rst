@@ -197,8 +197,10 @@ slice_wbb_claim                       six fills over dirty lines of a one-way pa
                                       B held. B responses are let go one at a time, and each must be
                                       followed by a fill answer within 26 cycles and by no stash answer.
                                       Once the B responses resume, every stash write must be answered
-                                      within 200 cycles, and none before a fill. Replays and write-back
-                                      visits are not built as claimants
+                                      within 200 cycles, and none before a fill. A clean walk of three
+                                      dirty lines then stalls the same way, and each B response must be
+                                      followed by one of its write-backs with no stash write answered.
+                                      Replays are not built as claimants
 slice_at_cap_filled                   returned fills of partition 3 waiting for a write-back entry with no
                                       read hold: the at-cap bit must be clear at three and set at four, and
                                       with two such fills and read holds set, clear at one held MSHR and set

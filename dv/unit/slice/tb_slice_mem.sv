@@ -36,7 +36,7 @@ module tb_slice_mem
   int unsigned wr_delay_max = 80;
   logic        hold_fills = 1'b0;
   logic        hold_acks = 1'b0;
-  int unsigned fills_let_go = 0;
+  logic        fill_let_go              [       la_t];
   int unsigned acks_let_go = 0;
   logic        verbose = 1'b0;
   logic        rd_err                   [       la_t];
@@ -227,12 +227,14 @@ module tb_slice_mem
       // One fill a cycle, any due read
       o_fill_valid <= 1'b0;
       ready_ids.delete();
-      if (!hold_fills || fills_let_go != 0)
-        foreach (rd_busy[id]) if (rd_busy[id] && rd_due[id] <= cycle) ready_ids.push_back(id);
+      foreach (rd_busy[id]) begin
+        if (rd_busy[id] && rd_due[id] <= cycle && (!hold_fills || fill_let_go.exists(rd_la[id])))
+          ready_ids.push_back(id);
+      end
       if (ready_ids.size() != 0) begin
-        if (hold_fills) fills_let_go--;
         pick = ready_ids[$urandom_range(ready_ids.size()-1)];
         la   = rd_la[pick];
+        fill_let_go.delete(la);
         if (verbose) $display("%0d: fill %h id %0d", $time / 2, la, pick);
         o_fill_valid <= 1'b1;
         o_fill.id    <= MSHR_W'(pick);

@@ -3265,8 +3265,10 @@ endtask
 // Read misses wait at memory, some in the sets of the stash pool and some
 // with a second read parked on them. Stash writes to three sets then arrive
 // at full rate, which the set interlock holds to three ops in eight cycles,
-// so the window stays full of waited entries. Fills are let go one or two
-// at a time.
+// so the window stays full of waited entries. Fills are let go one at a
+// time, or two of different sets, and each group is answered before the
+// next, because the wait of the MSHR proof covers two MSHRs and no other
+// fill of the same set.
 task automatic test_stash_fill_bound();
   int unsigned stash_set    [3];
   la_t         stash_pool   [$];
@@ -3275,6 +3277,8 @@ task automatic test_stash_fill_bound();
   int unsigned parked_serial[int];
   int unsigned parked       [$];
   int unsigned order        [$];
+  int unsigned group        [$];
+  int unsigned waiting      [$];
   int unsigned serial;
   int unsigned stalled;
   int unsigned watched;
@@ -3299,10 +3303,10 @@ task automatic test_stash_fill_bound();
       stash_pool.push_back(fresh_line(stash_set[idx], 1'b1, 3'd2));
   end
 
-  // Misses, three in each stash set and six elsewhere
+  // Misses, four in each stash set and twelve elsewhere
   u_mem.hold_fills = 1'b1;
-  for (int unsigned index = 0; index < 15; index++) begin
-    if (index < 9) la = fresh_line(stash_set[index%3], 1'b0, 3'd1);
+  for (int unsigned index = 0; index < 24; index++) begin
+    if (index < 12) la = fresh_line(stash_set[index%3], 1'b0, 3'd1);
     else la = fresh_line(fresh_set(), 1'b0, 3'd0);
     primary.push_back(la);
     send_one(la, OP_READ, '1, '0, serial);
@@ -3331,13 +3335,21 @@ task automatic test_stash_fill_bound();
       wait_cycles(100);
       for (int unsigned index = 0; index < primary.size(); index++) order.push_back(index);
       order.shuffle();
-      foreach (order[idx]) begin
-        u_mem.fills_let_go += 1;
-        if (idx + 1 < order.size() && $urandom_range(3) == 0) begin
-          u_mem.fills_let_go += 1;
-          continue;
+      while (order.size() != 0) begin
+        group.delete();
+        group.push_back(order.pop_front());
+        if (order.size() != 0 && $urandom_range(3) == 0 &&
+            set_of_line(primary[order[0]]) != set_of_line(primary[group[0]]))
+          group.push_back(order.pop_front());
+        waiting.delete();
+        foreach (group[idx]) begin
+          u_mem.fill_let_go[primary[group[idx]]] = 1'b1;
+          waiting.push_back(primary_serial[group[idx]]);
+          if (parked_serial.exists(group[idx])) waiting.push_back(parked_serial[group[idx]]);
         end
-        wait_cycles($urandom_range(30, 60));
+        wait_serials(waiting, 1000, done);
+        if (!done) fail("fills not answered under the stash load");
+        wait_cycles($urandom_range(5, 30));
       end
       wait_serials(primary_serial, 1000, done);
       if (!done) fail("fills not answered under the stash load");

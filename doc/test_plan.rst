@@ -185,9 +185,10 @@ slice_stash_share                     twelve read misses of their own sets whose
                                       read hits must have a fill answered between them while such a fill
                                       is still waiting (section 2.4). The write's answer time is not
                                       given, so it is checked only against fills with a wide margin
-slice_stash_fill_bound                fifteen read misses, nine of them in the three sets of a stash pool
-                                      and five with a second read parked, whose fills are let go one or
-                                      two at a time under stash writes at full rate to those sets. Every
+slice_stash_fill_bound                24 read misses, twelve of them in the three sets of a stash pool and
+                                      eight with a second read parked, whose fills are let go one at a
+                                      time, or two of different sets, under stash writes at full rate to
+                                      those sets. Each group is answered before the next. Every
                                       fill must be answered within 26 cycles of the fill input, and every
                                       parked read within 26 cycles of its primary's answer (section 2.4).
                                       The stash input must be refused in at least half of the cycles, as

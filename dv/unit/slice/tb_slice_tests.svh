@@ -3610,17 +3610,30 @@ always @(posedge clk) begin
   if (rst_n) cap_seen <= cap_seen | at_cap;
 end
 
-task automatic cap_fills(input int unsigned first, input int unsigned count, input la_t lines[$],
-                         input logic wait_fill);
+// Misses sent to memory, or held at their MSHRs, before any fill returns,
+// because a request waits while a returned fill is on offer
+task automatic cap_misses(input la_t lines[$], input logic sent);
   int unsigned target;
-  target = u_mem.out_host + count;
-  for (int unsigned index = first; index < first + count; index++) send(lines[index], OP_READ);
-  if (!wait_fill) return;
+  target = u_mem.out_host + (sent ? lines.size() : 0);
+  foreach (lines[idx]) send(lines[idx], OP_READ);
   for (int unsigned waited = 0; waited < 400; waited++) begin
     @(posedge clk);
-    if (host_q.size() == 0 && !host_valid && u_mem.out_host == 0) break;
+    if (host_q.size() == 0 && !host_valid && u_mem.out_host == target) break;
   end
-  if (u_mem.out_host != 0) fail($sformatf("%0d misses not returned", u_mem.out_host));
+  if (u_mem.out_host != target)
+    fail($sformatf("%0d misses at memory, %0d expected", u_mem.out_host, target));
+  wait_cycles(8);
+endtask
+
+// Fills of some lines, which must then wait for a write-back entry
+task automatic cap_release(input la_t lines[$]);
+  foreach (lines[idx]) u_mem.fill_let_go[lines[idx]] = 1'b1;
+  for (int unsigned waited = 0; waited < 100 && u_mem.fill_let_go.size() != 0; waited++)
+    @(posedge clk);
+  if (u_mem.fill_let_go.size() != 0) fail("fills not returned");
+  wait_cycles(4);
+  foreach (lines[idx]) if (!line_busy(lines[idx]))
+    fail($sformatf("line %h answered with every write-back entry in flight", lines[idx]));
 endtask
 
 task automatic cap_check(input logic [PARTS-1:0] expected, input string what);
@@ -3657,28 +3670,32 @@ task automatic test_at_cap_filled();
 
   // Filled MSHRs alone
   hold_wbb(held);
-  cap_fills(0, 3, other, 1'b1);
-  cap_fills(0, 3, target, 1'b1);
-  foreach (target[idx]) if (idx < 3 && !line_busy(target[idx]))
-    fail($sformatf("line %h answered with every write-back entry in flight", target[idx]));
+  u_mem.hold_fills = 1'b1;
+  cap_misses({other[0], other[1], other[2], target[0], target[1], target[2], target[3]}, 1'b1);
+  cap_check('0, "misses at memory");
+  cap_release({other[0], other[1], other[2], target[0], target[1], target[2]});
   cap_check('0, "three filled MSHRs in each partition");
-  cap_fills(3, 1, target, 1'b1);
+  cap_release({target[3]});
   cap_check(8'b0000_1000, "four filled MSHRs of partition 3");
-  u_mem.hold_acks = 1'b0;
+  u_mem.hold_fills = 1'b0;
+  u_mem.hold_acks  = 1'b0;
   drain();
   cap_check('0, "fills issued");
 
   // Filled and held MSHRs together
   hold_wbb(held);
-  cap_fills(3, 3, other, 1'b1);
-  cap_fills(4, 2, target, 1'b1);
+  u_mem.hold_fills = 1'b1;
+  cap_misses({other[3], other[4], other[5], target[4], target[5]}, 1'b1);
   bw_vec.rd_hold[3] <= 1'b1;
-  cap_fills(6, 1, target, 1'b0);
-  cap_check('0, "two filled and one held MSHR of partition 3");
-  cap_fills(7, 1, target, 1'b0);
+  cap_misses({target[6], target[7]}, 1'b0);
+  cap_check('0, "two held MSHRs of partition 3");
+  cap_release({other[3], other[4], other[5], target[4]});
+  cap_check('0, "one filled and two held MSHRs of partition 3");
+  cap_release({target[5]});
   cap_check(8'b0000_1000, "two filled and two held MSHRs of partition 3");
   bw_vec.rd_hold[3] <= 1'b0;
-  u_mem.hold_acks = 1'b0;
+  u_mem.hold_fills = 1'b0;
+  u_mem.hold_acks  = 1'b0;
   drain();
   cap_check('0, "hold and fills released");
   sweep();

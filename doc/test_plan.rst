@@ -203,10 +203,13 @@ slice_wbb_claim                       six fills over dirty lines of a one-way pa
                                       followed by one of its write-backs with no stash write answered.
                                       Replays are not built as claimants
 slice_at_cap_filled                   returned fills of partition 3 waiting for a write-back entry with no
-                                      read hold: the at-cap bit must be clear at three and set at four, and
-                                      with two such fills and read holds set, clear at one held MSHR and set
-                                      at two. Partition 4, with three waiting fills throughout, must never
-                                      reach its cap, and every bit must be clear once the fills issue
+                                      read hold: the at-cap bit must be clear at three and set at four.
+                                      With two MSHRs held by a read hold it must be clear at one waiting
+                                      fill and set at two. Every miss is sent before the first fill
+                                      returns, because a request waits while a fill is on offer, and
+                                      memory returns the fills line by line. Partition 4, with three
+                                      waiting fills, must never reach its cap, and every bit must be clear
+                                      once the fills issue
 track_random_*, track_directed        the sequence tracker alone against a model of section 10.2:
                                       interleaved streams with reorder, duplicates, gaps, wrap,
                                       enable, disable and resync, a lost burst arriving late, the

@@ -542,3 +542,46 @@ its fix and its test.
        grant, so different ports' decisions go back to back. One port stays
        at one decision every two cycles.
      - ring_mgr_two_port_rate, ring_mgr_two_port_held, top_stash2_sp2 (fails on TREADY, see the README's known issues)
+
+9 Stash share of a loaded slice
+===============================
+
+The stash share of the slice issue stage (specification section 16.3) and
+the count of returned fills in the MSHR cap (section 17.4) were reviewed
+before their RTL against the requirements, the plan and the released
+specification. The first plan let a stash op that had waited pass fills and
+replays without limit, and counted only held MSHRs against the cap. The
+following table gives each finding, its fix and its test.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 10 30 20
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - test or run
+   * - SS-1
+     - Both stash ports run into rings that spill to memory, the write-back
+       buffer is full and every stash entry has waited. Each entry freed by a
+       B response goes to a waiting stash write ahead of the waiting host
+       fill, so host fills never issue, their MSHRs stay taken and a commit's
+       clean visits never get an entry.
+     - hang
+     - The precedence alternates. After a waited stash op passes a fill or
+       replay on offer, a fill or replay is owed and issues before the next
+       waited stash op. A fill, replay or visit that cannot reserve a
+       write-back entry raises a claim, and the next entry freed goes to it.
+     - slice_stash_share, slice_stash_fill_bound, slice_wbb_claim,
+       top_stash2_share, ``make formal`` (mshr quiet and storm)
+   * - SS-2
+     - At an overloaded slice partition A's returned fills wait at issue. The
+       MSHR cap counts only held MSHRs, so A's waiting fills take all 32
+       MSHRs, and B's reads at that slice, then at every slice behind them,
+       wait.
+     - target missed
+     - The cap also counts a partition's MSHRs that hold a returned fill not
+       yet issued, and the sum of specification section 17.4 is restated
+       with them.
+     - slice_at_cap_filled, top_bw_share_cap

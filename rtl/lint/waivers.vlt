@@ -17,7 +17,8 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/slice/hly_slice_wbb.sv" -match "*'i_wr_a
 lint_off -rule UNUSEDSIGNAL -file "*rtl/pkg/hly_pkg.sv" -match "*function variable*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/regs/hly_regs_pkg.sv" -match "*function variable*"
 
-// Package: constants of the named configurations and of units not yet built serve the testbench and later units
+// Package: the sizes of the named builds serve the testbenches, and the maintenance error
+// source and the interrupt cause count complete the register map without an RTL reader
 lint_off -rule UNUSEDPARAM -file "*rtl/pkg/hly_pkg.sv"
 
 // Top: the maintenance engine is not built, so the register unit's maintenance command

@@ -7,10 +7,11 @@ module hly_slice
   import hly_slice_pkg::*;
   import hly_slice_pipe_pkg::*;
 #(
-    parameter int unsigned SLICE_ID   = 0,
-    parameter int unsigned SLICES     = 8,
-    parameter int unsigned SETS       = 512,
-    parameter int unsigned HOLD_LIMIT = HOLD_CAP
+    parameter int unsigned SLICE_ID         = 0,
+    parameter int unsigned SLICES           = 8,
+    parameter int unsigned SETS             = 512,
+    parameter int unsigned HOLD_LIMIT       = HOLD_CAP,
+    parameter int unsigned STASH_WAIT_LIMIT = STASH_WAIT
 ) (
     input  logic                             i_clk,
     input  logic                             i_rst_n,
@@ -58,16 +59,18 @@ module hly_slice
 
   logic        host_push_ready;
   window_vec_t host_valid;
-  window_cmd_t host_cmd         [WINDOW_ENTRIES];
+  window_cmd_t host_cmd           [WINDOW_ENTRIES];
   window_vec_t host_aged;
+  window_vec_t host_waited_unused;
   window_vec_t host_same_set;
   window_vec_t host_pick;
   payload_t    host_payload;
   window_vec_t host_take;
   logic        stash_push_ready;
   window_vec_t stash_valid;
-  window_cmd_t stash_cmd        [WINDOW_ENTRIES];
+  window_cmd_t stash_cmd          [WINDOW_ENTRIES];
   window_vec_t stash_aged;
+  window_vec_t stash_waited;
   window_vec_t stash_same_set;
   window_vec_t stash_pick;
   payload_t    stash_payload;
@@ -86,6 +89,7 @@ module hly_slice
       .o_valid     (host_valid),
       .o_cmd       (host_cmd),
       .o_aged      (host_aged),
+      .o_waited    (host_waited_unused),
       .o_same_set  (host_same_set),
       .i_pick      (host_pick),
       .o_payload   (host_payload),
@@ -93,8 +97,9 @@ module hly_slice
   );
 
   hly_slice_window #(
-      .SLICES(SLICES),
-      .SETS  (SETS)
+      .SLICES    (SLICES),
+      .SETS      (SETS),
+      .WAIT_LIMIT(STASH_WAIT_LIMIT)
   ) u_stash_win (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
@@ -105,6 +110,7 @@ module hly_slice
       .o_valid     (stash_valid),
       .o_cmd       (stash_cmd),
       .o_aged      (stash_aged),
+      .o_waited    (stash_waited),
       .o_same_set  (stash_same_set),
       .i_pick      (stash_pick),
       .o_payload   (stash_payload),
@@ -267,6 +273,7 @@ module hly_slice
       .i_stash_valid    (stash_valid),
       .i_stash_cmd      (stash_cmd),
       .i_stash_aged     (stash_aged),
+      .i_stash_waited   (stash_waited),
       .i_stash_same_set (stash_same_set),
       .o_stash_pick     (stash_pick),
       .i_stash_payload  (stash_payload),

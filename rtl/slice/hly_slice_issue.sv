@@ -23,6 +23,7 @@ module hly_slice_issue
     input  window_vec_t                           i_stash_valid,
     input  window_cmd_t                           i_stash_cmd      [WINDOW_ENTRIES],
     input  window_vec_t                           i_stash_aged,
+    input  window_vec_t                           i_stash_waited,
     input  window_vec_t                           i_stash_same_set,
     output window_vec_t                           o_stash_pick,
     input  payload_t                              i_stash_payload,
@@ -142,6 +143,19 @@ module hly_slice_issue
   op_t               issue_op;
   logic              use_gen;
   logic              use_host;
+  logic              req_take;
+
+  logic              stash_waited;
+  logic              waited_ok;
+  logic              waited_take;
+  logic              owed_r;
+  logic              owed_nxt;
+  logic              claim_r;
+  logic              claim_nxt;
+  logic              claim_wait;
+  logic              claim_served;
+  logic        [3:0] slot_taken;
+  logic              slot_hold;
 
   // ==========================================================================
   // Reservations held by ops in flight
@@ -283,8 +297,10 @@ module hly_slice_issue
   set_t             cand_set;
   logic             cand_busy;
   logic [CANDS-1:0] cand_set_busy;
-  logic             cand_slots;
-  logic             cand_res;
+  logic [CANDS-1:0] cand_slots;
+  logic [CANDS-1:0] cand_res;
+  logic [CANDS-1:0] cand_writes;
+  logic [CANDS-1:0] cand_request;
 
   always_comb begin
     cand[C_FIX]   = fix_op;
@@ -307,9 +323,10 @@ module hly_slice_issue
     };
     cand_set = '0;
     cand_busy = 1'b0;
-    cand_slots = 1'b0;
-    cand_res = 1'b0;
-    cand_ok = '0;
+    cand_slots = '0;
+    cand_res = '0;
+    cand_writes = '0;
+    cand_request = '0;
     cand_set_busy = '0;
     for (int unsigned idx = 0; idx < CANDS; idx++) begin
       // Set interlock and correction holds
@@ -328,12 +345,50 @@ module hly_slice_issue
       cand_set_busy[idx] = cand_busy;
 
       // Port slots and reservations
-      cand_slots = !(cand[idx].tag_rd && tag_busy_r[1]) &&
+      cand_slots[idx] = !(cand[idx].tag_rd && tag_busy_r[1]) &&
           !(cand[idx].data_early && data_busy_r[4]);
-      cand_res = (!cand[idx].rsv_rsp || rsp_ok) && (!cand[idx].rsv_wbb || wbb_ok) &&
+      cand_res[idx] = (!cand[idx].rsv_rsp || rsp_ok) && (!cand[idx].rsv_wbb || wbb_ok) &&
           (!cand[idx].rsv_pend || pend_ok) && (cand[idx].kind == KIND_FIX || fix_room) &&
           (!cand[idx].rsv_mshr || gen_ok || (cand[idx].host_pool && host_pool_ok));
-      cand_ok[idx] = cand_valid[idx] && !cand_busy && cand_slots && cand_res;
+
+      // Write-back claim on requests
+      cand_request[idx] = idx >= C_HOST;
+      if (cand_request[idx] && claim_r && cand[idx].rsv_wbb) begin
+        cand_res[idx] = 1'b0;
+      end
+      cand_writes[idx] = cand[idx].kind != KIND_FIX && (cand[idx].tag_wr || cand[idx].data_late);
+    end
+  end
+
+  // ==========================================================================
+  // Stash slot hold
+  // ==========================================================================
+
+  // Bit k is the lookup slot of the op issued k cycles from now
+  assign slot_taken = {
+    tag_busy_r[4] || data_busy_r[7],
+    tag_busy_r[3] || data_busy_r[6],
+    tag_busy_r[2] || data_busy_r[5],
+    tag_busy_r[1] || data_busy_r[4]
+  };
+
+  // Every op with a tag or late data write also needs the current slot, so the
+  // slot check already refuses what the hold refuses. The gate costs one input.
+  always_comb begin
+    slot_hold = 1'b0;
+    for (int unsigned entry = 0; entry < WINDOW_ENTRIES; entry++) begin
+      if (i_stash_valid[entry] && i_stash_waited[entry] && !i_stash_same_set[entry] &&
+          !cand_set_busy[C_STASH+entry] && cand_res[C_STASH+entry]) begin
+        slot_hold = 1'b1;
+      end
+    end
+    slot_hold = slot_hold && (slot_taken == '1);
+  end
+
+  always_comb begin
+    for (int unsigned idx = 0; idx < CANDS; idx++) begin
+      cand_ok[idx] = cand_valid[idx] && !cand_set_busy[idx] && cand_slots[idx] && cand_res[idx] &&
+          !(slot_hold && cand_writes[idx]);
     end
   end
 
@@ -375,14 +430,25 @@ module hly_slice_issue
   assign scrub_ok = cand_ok[C_SCRUB] && !mshr_offer;
   assign walk_ok = cand_ok[C_WALK] && !mshr_offer;
 
+  // Waited stash candidate. The waited entries are the oldest of the window,
+  // so any eligible waited entry means the candidate itself has waited, and
+  // the OR stays off the pick.
+  assign stash_waited = (stash_elig & i_stash_waited) != '0;
+
+  // Ahead of fills and replays unless one is owed, and then only with none on
+  // offer. Fill and replay eligibility imply an offer, so one select placed
+  // under the correction covers both rows.
+  assign waited_ok = stash_waited && !(owed_r && mshr_offer);
+
   // ==========================================================================
   // Priority and the host/stash arbiter
   // ==========================================================================
 
   // Aged visits first
-  assign new_req  = (i_enable && !fix_ok && !fill_ok && !replay_ok && !(walk_ok && i_walk_aged) &&
-                     !(scrub_ok && i_scrub_aged)) ? {stash_ok, host_ok} : 2'b00;
-  assign new_iso  = {stash_iso, host_iso};
+  assign new_req  = (i_enable && !fix_ok && !waited_ok && !fill_ok && !replay_ok &&
+                     !(walk_ok && i_walk_aged) && !(scrub_ok && i_scrub_aged)) ?
+      {stash_ok, host_ok} : 2'b00;
+  assign new_iso = {stash_iso, host_iso};
   assign new_take = (new_gnt != '0);
 
   hly_arb #(
@@ -411,11 +477,19 @@ module hly_slice_issue
     o_payload     = '0;
     use_gen       = 1'b0;
     use_host      = 1'b0;
+    req_take      = 1'b0;
+    waited_take   = 1'b0;
     if (!i_enable) begin
       issue_op = '0;
     end else if (fix_ok) begin
       issue_op   = fix_op;
       o_fix_take = 1'b1;
+    end else if (waited_ok) begin
+      issue_op     = stash_op;
+      o_stash_take = o_stash_pick;
+      o_payload    = i_stash_payload;
+      req_take     = 1'b1;
+      waited_take  = 1'b1;
     end else if (fill_ok) begin
       issue_op    = fill_op;
       o_fill_take = 1'b1;
@@ -429,6 +503,7 @@ module hly_slice_issue
       issue_op     = scrub_op;
       o_scrub_take = 1'b1;
     end else if (new_take) begin
+      req_take = 1'b1;
       if (new_idx) begin
         issue_op     = stash_op;
         o_stash_take = o_stash_pick;
@@ -438,17 +513,42 @@ module hly_slice_issue
         o_host_take = o_host_pick;
         o_payload   = i_host_payload;
       end
-
-      // Host read pool first
-      use_host           = issue_op.rsv_mshr && issue_op.host_pool && host_pool_ok;
-      use_gen            = issue_op.rsv_mshr && !use_host;
-      issue_op.host_pool = use_host;
     end else if (walk_ok) begin
       issue_op    = walk_op;
       o_walk_take = 1'b1;
     end else if (scrub_ok) begin
       issue_op     = scrub_op;
       o_scrub_take = 1'b1;
+    end
+
+    // Host read pool first
+    if (req_take) begin
+      use_host           = issue_op.rsv_mshr && issue_op.host_pool && host_pool_ok;
+      use_gen            = issue_op.rsv_mshr && !use_host;
+      issue_op.host_pool = use_host;
+    end
+  end
+
+  // ==========================================================================
+  // Owed fill and write-back claim
+  // ==========================================================================
+
+  assign owed_nxt = (waited_take && mshr_offer) || (owed_r && !o_fill_take && !o_replay_take);
+
+  // Raised by a fill, replay or write-back visit short of a write-back entry,
+  // and held while one of them waits until it issues with its entry
+  assign claim_wait = (i_fill_cand && fill_op.rsv_wbb) || (i_replay_cand && replay_op.rsv_wbb) ||
+      (i_walk_valid && i_walk_wb);
+  assign claim_served = (o_fill_take || o_replay_take || o_walk_take) && issue_op.rsv_wbb;
+  assign claim_nxt = claim_wait && (!wbb_ok || (claim_r && !claim_served));
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      owed_r  <= 1'b0;
+      claim_r <= 1'b0;
+    end else begin
+      owed_r  <= owed_nxt;
+      claim_r <= claim_nxt;
     end
   end
 
@@ -681,6 +781,57 @@ module hly_slice_issue
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       issue_op.valid && issue_op.kind == KIND_LOOKUP && issue_op.hdr.op == OP_WRITE &&
       issue_op.hdr.full |-> !issue_op.rsv_mshr && !use_gen && !use_host);
+
+  // --------------------------------------------------------------------------
+  // Stash share
+  // --------------------------------------------------------------------------
+
+  logic waited_pass;
+  logic mshr_take;
+  logic request_wbb_take;
+  logic request_wbb_wait;
+
+  always_comb begin
+    request_wbb_wait = 1'b0;
+    for (int unsigned entry = 0; entry < WINDOW_ENTRIES; entry++) begin
+      if ((i_host_valid[entry] && cand[C_HOST+entry].rsv_wbb) ||
+          (i_stash_valid[entry] && cand[C_STASH+entry].rsv_wbb)) begin
+        request_wbb_wait = 1'b1;
+      end
+    end
+  end
+
+  assign waited_pass = ((o_stash_take & i_stash_waited) != '0) && mshr_offer;
+  assign mshr_take = o_fill_take || o_replay_take;
+  assign request_wbb_take = ((o_host_take != '0) || (o_stash_take != '0)) && issue_op.rsv_wbb;
+
+  a_waited_not_passed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      mshr_take |-> !(stash_waited && !owed_r));
+
+  a_one_pass_per_fill :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      waited_pass |=> !waited_pass until mshr_take);
+
+  a_slot_hold :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      slot_hold |-> !(issue_op.valid && issue_op.kind != KIND_FIX &&
+                      (issue_op.tag_wr || issue_op.data_late)));
+
+  a_claim_stops_requests :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) claim_r |-> !request_wbb_take);
+
+  c_waited_passes_fill :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) waited_pass);
+
+  c_owed_fill_issues :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) owed_r && mshr_take);
+
+  c_slot_hold :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) slot_hold);
+
+  c_claim_stops_requests :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) claim_r && request_wbb_wait);
 `endif
 
 endmodule

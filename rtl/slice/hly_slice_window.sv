@@ -6,8 +6,9 @@ module hly_slice_window
   import hly_pkg::*;
   import hly_slice_pipe_pkg::*;
 #(
-    parameter int unsigned SLICES = 8,
-    parameter int unsigned SETS   = 512
+    parameter int unsigned SLICES     = 8,
+    parameter int unsigned SETS       = 512,
+    parameter int unsigned WAIT_LIMIT = STASH_WAIT
 ) (
     input  logic        i_clk,
     input  logic        i_rst_n,
@@ -18,6 +19,7 @@ module hly_slice_window
     output window_vec_t o_valid,
     output window_cmd_t o_cmd       [WINDOW_ENTRIES],
     output window_vec_t o_aged,
+    output window_vec_t o_waited,
     output window_vec_t o_same_set,
     input  window_vec_t i_pick,
     output payload_t    o_payload,
@@ -26,6 +28,7 @@ module hly_slice_window
 
   localparam int unsigned SB = $clog2(SLICES);
   localparam int unsigned XB = $clog2(SETS);
+  localparam age_t WAIT_AGE = age_t'(WAIT_LIMIT);
 
   window_vec_t  valid_r;
   window_vec_t  valid_nxt;
@@ -35,6 +38,8 @@ module hly_slice_window
   age_t         age_nxt    [WINDOW_ENTRIES];
   window_vec_t  aged_r;
   window_vec_t  aged_nxt;
+  window_vec_t  waited_r;
+  window_vec_t  waited_nxt;
   window_slot_t slot_r     [WINDOW_ENTRIES];
   window_slot_t slot_nxt   [WINDOW_ENTRIES];
   mask_t        slot_mask_r[WINDOW_ENTRIES];
@@ -76,15 +81,17 @@ module hly_slice_window
 
   // An arriving request is offered in its own cycle while the window is empty
   always_comb begin
-    o_valid = valid_r;
-    o_aged  = aged_r;
+    o_valid  = valid_r;
+    o_aged   = aged_r;
+    o_waited = waited_r;
     for (int unsigned entry = 0; entry < WINDOW_ENTRIES; entry++) begin
       o_cmd[entry] = cmd_r[entry];
     end
     if (empty) begin
-      o_valid[0] = i_push_valid;
-      o_cmd[0]   = push_cmd;
-      o_aged[0]  = (i_age_limit == '0);
+      o_valid[0]  = i_push_valid;
+      o_cmd[0]    = push_cmd;
+      o_aged[0]   = (i_age_limit == '0);
+      o_waited[0] = (WAIT_LIMIT == 0);
     end
   end
 
@@ -168,22 +175,25 @@ module hly_slice_window
         age_nxt[entry]  = age_t'(1);
         slot_nxt[entry] = free_slot;
       end
-      aged_nxt[entry] = (age_nxt[entry] >= i_age_limit);
+      aged_nxt[entry]   = (age_nxt[entry] >= i_age_limit);
+      waited_nxt[entry] = (age_nxt[entry] >= WAIT_AGE);
     end
     valid_nxt = kept | put;
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      valid_r <= '0;
-      aged_r  <= '0;
+      valid_r  <= '0;
+      aged_r   <= '0;
+      waited_r <= '0;
       for (int unsigned entry = 0; entry < WINDOW_ENTRIES; entry++) begin
         age_r[entry]  <= '0;
         slot_r[entry] <= '0;
       end
     end else begin
-      valid_r <= valid_nxt;
-      aged_r  <= aged_nxt;
+      valid_r  <= valid_nxt;
+      aged_r   <= aged_nxt;
+      waited_r <= waited_nxt;
       for (int unsigned entry = 0; entry < WINDOW_ENTRIES; entry++) begin
         age_r[entry]  <= age_nxt[entry];
         slot_r[entry] <= slot_nxt[entry];
@@ -218,11 +228,18 @@ module hly_slice_window
   initial begin
     assert (WINDOW_ENTRIES == 2 ** WINDOW_SLOT_W)
     else $fatal(1, "hly_slice_window: WINDOW_ENTRIES must be 2 ** WINDOW_SLOT_W");
+    assert (WAIT_LIMIT < 2 ** AGE_W)
+    else $fatal(1, "hly_slice_window: WAIT_LIMIT must fit an age");
   end
 
   // Valid entries from place 0 up
   a_entries_packed :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (valid_r & (valid_r + window_vec_t'(1))) == '0);
+
+  // Ages fall from place 0 up, so the waited entries are the oldest ones
+  a_waited_oldest_first :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      ((o_waited & o_valid) & ((o_waited & o_valid) + window_vec_t'(1))) == '0);
 
   a_take_valid :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

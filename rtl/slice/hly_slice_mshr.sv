@@ -58,7 +58,7 @@ module hly_slice_mshr
     MS_REPLAY = 2'd3
   } mshr_state_e;
 
-  typedef logic [MSHR_W:0] held_count_t;
+  typedef logic [MSHR_W:0] cap_count_t;
   typedef logic [$clog2(PEND_ENTRIES + 1)-1:0] park_count_t;
 
   mshr_vec_t               valid_r;
@@ -114,7 +114,8 @@ module hly_slice_mshr
   logic                    head_exempt;
   mshr_vec_t               exempt;
   mshr_vec_t               held;
-  held_count_t [PARTS-1:0] held_count;
+  mshr_vec_t               capped;
+  cap_count_t  [PARTS-1:0] cap_count;
   logic        [PARTS-1:0] at_cap_r;
 
   // ==========================================================================
@@ -252,13 +253,18 @@ module hly_slice_mshr
     end
   end
 
-  // Held MSHRs per partition
+  // At-cap count per partition
+  // Returned fills waiting at issue count in every mode, because at a loaded
+  // slice they would otherwise take every MSHR while the host ports keep sending.
   always_comb begin
+    for (int unsigned idx = 0; idx < MSHRS; idx++) begin
+      capped[idx] = valid_r[idx] &&
+          (((state_r[idx] == MS_SEND) && held[idx]) || (state_r[idx] == MS_FILLED));
+    end
     for (int unsigned part = 0; part < PARTS; part++) begin
-      held_count[part] = '0;
+      cap_count[part] = '0;
       for (int unsigned idx = 0; idx < MSHRS; idx++) begin
-        held_count[part] += held_count_t'(valid_r[idx] && (state_r[idx] == MS_SEND) &&
-                                          held[idx] && (prim_r[idx].part == part_t'(part)));
+        cap_count[part] += cap_count_t'(capped[idx] && (prim_r[idx].part == part_t'(part)));
       end
     end
   end
@@ -268,7 +274,7 @@ module hly_slice_mshr
       at_cap_r <= '0;
     end else begin
       for (int unsigned part = 0; part < PARTS; part++) begin
-        at_cap_r[part] <= (held_count[part] >= held_count_t'(HOLD_LIMIT));
+        at_cap_r[part] <= (cap_count[part] >= cap_count_t'(HOLD_LIMIT));
       end
     end
   end
@@ -597,17 +603,46 @@ module hly_slice_mshr
   )]);
 
   // At-cap bit checks
+  mshr_vec_t send_held;
+  mshr_vec_t filled;
+
+  always_comb begin
+    for (int unsigned idx = 0; idx < MSHRS; idx++) begin
+      send_held[idx] = valid_r[idx] && (state_r[idx] == MS_SEND) && held[idx];
+      filled[idx]    = valid_r[idx] && (state_r[idx] == MS_FILLED);
+    end
+  end
+
   for (genvar part = 0; part < PARTS; part++) begin : g_at_cap
+    mshr_vec_t   in_part;
+    int unsigned send_held_count;
+    int unsigned filled_count;
+
+    always_comb begin
+      for (int unsigned idx = 0; idx < MSHRS; idx++) begin
+        in_part[idx] = (prim_r[idx].part == part_t'(part));
+      end
+      send_held_count = $countones(send_held & in_part);
+      filled_count    = $countones(filled & in_part);
+    end
+
     a_at_cap_count :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
-        i_rst_n
-    ) |-> o_at_cap[part] == ($past(
-        held_count[part]
-    ) >= held_count_t'(HOLD_LIMIT)));
-    a_at_cap_held :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) o_at_cap[part] |-> $past(
-        i_rd_hold[part]
-    ));
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        send_held_count + filled_count >= HOLD_LIMIT |=> o_at_cap[part]);
+
+    a_at_cap_below :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        send_held_count + filled_count < HOLD_LIMIT |=> !o_at_cap[part]);
+
+    // Without a hold only returned fills can raise the bit
+    a_at_cap_unheld :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        !i_rd_hold[part] && (filled_count < HOLD_LIMIT) |=> !o_at_cap[part]);
+
+    c_at_cap_filled_only :
+    cover property (@(posedge i_clk) disable iff (!i_rst_n)
+        !o_at_cap[part] && (send_held_count == 0) && (filled_count >= HOLD_LIMIT) ##1
+        o_at_cap[part]);
   end
 
   // Parked entry owners

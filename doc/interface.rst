@@ -1528,6 +1528,16 @@ replay waits behind requests and visits is 0 cycles. The test build checks
 this bound under a request storm over two sets with fills returned in bursts
 (make test, slice_offer_wait).
 
+A returned fill waits in the fill buffer of hly_slice_mshr, a register file
+with one line entry per MSHR, until its fill op reads it. The memory port
+captures every R beat, because RREADY is a flop that is high in every cycle
+after reset, and a fill is one beat, which reaches its slice in the next
+cycle with a valid and no ready. The slice writes the line into its MSHR's
+entry in that cycle and marks the MSHR filled. Each MSHR has an entry, so
+the write cannot wait, and a fill that waits at issue, however long, does
+not stop the read channel for the other slices of its port. The MSHR counts
+toward the cap of section 17.4 until its fill op issues.
+
 The line read of an MSHR carries the partition and ISO bit of the MSHR's
 primary request (section 8). A write-back entry that holds a request's own
 bytes carries that request's partition and ISO bit. Such entries come from a
@@ -1859,22 +1869,48 @@ registers, the port's input queues and the uncached piece registers).
 Held fills occupy MSHRs, and so do returned fills that wait at an
 overloaded slice's issue stage. Each slice counts, per partition, its MSHRs
 that are waiting to send and held, and its MSHRs that hold a returned fill not
-yet issued (whatever the partition's mode), and raises a registered at-cap
-bit for a partition while that count is HOLD_CAP (4) or more. A host port sends no line request
-of that partition to that slice while the bit is set. The port's later
-requests wait behind the held one, as the AXI order of the port requires.
-Other ports and the stash are not held. Requests already past a host port's
-check can still allocate MSHRs: one in each host port's output register, up
-to SRC_DEPTH (2) in each host's crossbar source queue, QUEUE_DEPTH (4) in the
-crossbar's host queue for the slice, four in the slice's host issue window
-and one in each of the four lookup stages. With one host port sending a held
-partition to a slice, at most HOLD_CAP + 15 = 19 of its 32 MSHRs are held,
-which leaves the eight host-reserved MSHRs and five general MSHRs for other
-traffic. With all four host ports sending one held partition to one slice
-the bound is HOLD_CAP + 24 = 28, which can reach four of the host-reserved
-MSHRs. Stash reads and partial writes then wait at issue for a general MSHR
-until a held fill is sent, and stash full-line writes, which take no MSHR,
-pass them in the stash window unless they share a set.
+yet issued, and raises a registered at-cap bit for a partition while that
+count is HOLD_CAP (4) or more. Returned fills count in every mode, and in off
+and soft mode they are the whole count, because no MSHR is held. A host port
+sends no line request of that partition to that slice while the bit is set.
+The port's later requests wait behind the held one, as the AXI order of the
+port requires. Other ports and the stash are not held.
+
+Requests already past a host port's check can still allocate MSHRs. The
+following table gives where they wait, with one host port and with all four
+host ports sending the partition to one slice.
+
+==============================================  ========  ==========
+place                                           one port  four ports
+==============================================  ========  ==========
+host port output register                       1         4
+crossbar source queue of the host (SRC_DEPTH)   2         8
+crossbar host queue of the slice (QUEUE_DEPTH)  4         4
+host issue window of the slice                  4         4
+lookup stages                                   4         4
+total                                           15        24
+==============================================  ========  ==========
+
+The line reads of the partition that are on their way to memory when the
+count reaches HOLD_CAP also return into the count. The count therefore stays
+at or below HOLD_CAP + 15 = 19 with one host port and HOLD_CAP + 24 = 28
+with four, plus those reads. The cap does not bound the reads in flight.
+Memory latency and, in hard mode, the partition's read bucket do, and once
+the bit is set no request of the partition reaches that slice other than
+those in the table. Of the 32 MSHRs, 13 with one host port and 4 with four
+are left to other partitions and the stash, less the partition's reads in
+flight and its MSHRs that replay parked requests. Host reads take the eight
+host-reserved MSHRs first, so the capped partition fills those before any
+general MSHR, and the MSHRs left are general ones, shared by the host reads
+of other partitions and the stash's reads and partial writes. When none is
+left they wait at issue until a counted MSHR is freed. Stash full-line
+writes, which take no MSHR, pass them in the stash window unless they share
+a set.
+
+At an overloaded slice the partition's fills wait at issue, its count
+reaches HOLD_CAP, and its host ports stop its further requests to that
+slice. The partition then reads below its RATE through that slice, which a
+hard limit allows, while the reads of other partitions still find MSHRs.
 
 The cap bounds MSHRs, not the slice's lookup bandwidth. A partition that
 stays within its RATE but sends every miss to one slice still takes issue
@@ -1917,19 +1953,20 @@ No write, stash request, commit, maintenance operation or scrub waits on a
 regulator. A held fill of partition p waits at most
 (BURST + BW_OVERSHOOT + F + 1) x 4096 / RATE cycles plus the arbiter bounds,
 where F is the number of held fills of p ahead of it at the port, at most
-four slices times the bound of section 17.4. Host requests of a partition in
-hard mode, and later requests of the same host port, can therefore exceed
-the 4,000-cycle completion bound of section 15, which applies while every
-partition's mode is off or soft. The following table gives the bound for
-some settings, with F at its largest of 96 (four slices with 24 held fills
-each).
+28 (HOLD_CAP + 24, section 17.4) for each of the port's four slices, 112 in all.
+Returned fills count toward the cap as well, but they have left the port, and
+the reads in flight of section 17.4 return as such fills, so neither is part
+of F. Host requests of a partition in hard mode, and later requests of the
+same host port, can therefore exceed the 4,000-cycle completion bound of
+section 15, which applies while every partition's mode is off or soft. The
+following table gives the bound for some settings, with F at 112.
 
 ======  =====  ==================================
 RATE    BURST  wait of a held fill, in cycles
 ======  =====  ==================================
-41      16     13,686 and the arbiter bounds
-410     64     1,848 and the arbiter bounds
-2048    64     370 and the arbiter bounds
+41      16     15,286 and the arbiter bounds
+410     64     2,009 and the arbiter bounds
+2048    64     402 and the arbiter bounds
 ======  =====  ==================================
 
 17.7 Unit ports
@@ -1945,7 +1982,8 @@ hly_mem_port    i_commit_pending                                 a window commit
 hly_mem_port    o_bw_evt (hly_bw_evt_t)                          lines of the previous cycle's
                                                                  handshakes
 hly_slice       i_bw_vec (hly_bw_vec_t)                          vectors of the slice's memory port
-hly_slice       o_at_cap [PARTS]                                 held MSHRs at HOLD_CAP, registered
+hly_slice       o_at_cap [PARTS]                                 held and filled MSHRs at HOLD_CAP,
+                                                                 registered
 hly_host_port   i_at_cap [SLICES][PARTS]                         at-cap bits of every slice
 hly_host_port   i_rd_hold [PARTS]                                rd_hold of the port's memory port
 hly_events      i_bw_evt [MEM_PORTS] (hly_bw_evt_t)              charges of both memory ports

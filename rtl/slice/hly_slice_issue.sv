@@ -150,12 +150,13 @@ module hly_slice_issue
   logic              waited_take;
   logic              owed_r;
   logic              owed_nxt;
+  mshr_id_t          owed_id_r;
+  mshr_id_t          owed_id_nxt;
+  logic              owed_take;
   logic              claim_r;
   logic              claim_nxt;
   logic              claim_wait;
   logic              claim_served;
-  logic        [3:0] slot_taken;
-  logic              slot_hold;
 
   // ==========================================================================
   // Reservations held by ops in flight
@@ -299,7 +300,6 @@ module hly_slice_issue
   logic [CANDS-1:0] cand_set_busy;
   logic [CANDS-1:0] cand_slots;
   logic [CANDS-1:0] cand_res;
-  logic [CANDS-1:0] cand_writes;
   logic [CANDS-1:0] cand_request;
 
   always_comb begin
@@ -325,7 +325,6 @@ module hly_slice_issue
     cand_busy = 1'b0;
     cand_slots = '0;
     cand_res = '0;
-    cand_writes = '0;
     cand_request = '0;
     cand_set_busy = '0;
     for (int unsigned idx = 0; idx < CANDS; idx++) begin
@@ -356,39 +355,12 @@ module hly_slice_issue
       if (cand_request[idx] && claim_r && cand[idx].rsv_wbb) begin
         cand_res[idx] = 1'b0;
       end
-      cand_writes[idx] = cand[idx].kind != KIND_FIX && (cand[idx].tag_wr || cand[idx].data_late);
     end
-  end
-
-  // ==========================================================================
-  // Stash slot hold
-  // ==========================================================================
-
-  // Bit k is the lookup slot of the op issued k cycles from now
-  assign slot_taken = {
-    tag_busy_r[4] || data_busy_r[7],
-    tag_busy_r[3] || data_busy_r[6],
-    tag_busy_r[2] || data_busy_r[5],
-    tag_busy_r[1] || data_busy_r[4]
-  };
-
-  // Every op with a tag or late data write also needs the current slot, so the
-  // slot check already refuses what the hold refuses. The gate costs one input.
-  always_comb begin
-    slot_hold = 1'b0;
-    for (int unsigned entry = 0; entry < WINDOW_ENTRIES; entry++) begin
-      if (i_stash_valid[entry] && i_stash_waited[entry] && !i_stash_same_set[entry] &&
-          !cand_set_busy[C_STASH+entry] && cand_res[C_STASH+entry]) begin
-        slot_hold = 1'b1;
-      end
-    end
-    slot_hold = slot_hold && (slot_taken == '1);
   end
 
   always_comb begin
     for (int unsigned idx = 0; idx < CANDS; idx++) begin
-      cand_ok[idx] = cand_valid[idx] && !cand_set_busy[idx] && cand_slots[idx] && cand_res[idx] &&
-          !(slot_hold && cand_writes[idx]);
+      cand_ok[idx] = cand_valid[idx] && !cand_set_busy[idx] && cand_slots[idx] && cand_res[idx];
     end
   end
 
@@ -533,7 +505,19 @@ module hly_slice_issue
   // Owed fill and write-back claim
   // ==========================================================================
 
-  assign owed_nxt = (waited_take && mshr_offer) || (owed_r && !o_fill_take && !o_replay_take);
+  // The owed MSHR is the one passed, so a fill or replay of another MSHR does
+  // not pay the debt and the passed one is never passed twice
+  assign owed_take = (o_fill_take && (i_fill_id == owed_id_r)) ||
+      (o_replay_take && (i_replay_id == owed_id_r));
+
+  always_comb begin
+    owed_nxt    = owed_r && !owed_take;
+    owed_id_nxt = owed_id_r;
+    if (waited_take && mshr_offer) begin
+      owed_nxt    = 1'b1;
+      owed_id_nxt = i_fill_cand ? i_fill_id : i_replay_id;
+    end
+  end
 
   // Raised by a fill, replay or write-back visit short of a write-back entry,
   // and held while one of them waits until it issues with its entry
@@ -544,11 +528,13 @@ module hly_slice_issue
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      owed_r  <= 1'b0;
-      claim_r <= 1'b0;
+      owed_r    <= 1'b0;
+      owed_id_r <= '0;
+      claim_r   <= 1'b0;
     end else begin
-      owed_r  <= owed_nxt;
-      claim_r <= claim_nxt;
+      owed_r    <= owed_nxt;
+      owed_id_r <= owed_id_nxt;
+      claim_r   <= claim_nxt;
     end
   end
 
@@ -786,10 +772,12 @@ module hly_slice_issue
   // Stash share
   // --------------------------------------------------------------------------
 
-  logic waited_pass;
-  logic mshr_take;
-  logic request_wbb_take;
-  logic request_wbb_wait;
+  logic       waited_pass;
+  logic [3:0] slot_taken;
+  logic       slot_wait;
+  logic       mshr_take;
+  logic       request_wbb_take;
+  logic       request_wbb_wait;
 
   always_comb begin
     request_wbb_wait = 1'b0;
@@ -799,6 +787,27 @@ module hly_slice_issue
         request_wbb_wait = 1'b1;
       end
     end
+  end
+
+  // Bit k is the lookup slot of the op issued k cycles from now
+  assign slot_taken = {
+    tag_busy_r[4] || data_busy_r[7],
+    tag_busy_r[3] || data_busy_r[6],
+    tag_busy_r[2] || data_busy_r[5],
+    tag_busy_r[1] || data_busy_r[4]
+  };
+
+  // A waited stash entry short of its slots only, with the next three taken
+  always_comb begin
+    slot_wait = 1'b0;
+    for (int unsigned entry = 0; entry < WINDOW_ENTRIES; entry++) begin
+      if (i_stash_valid[entry] && i_stash_waited[entry] && !i_stash_same_set[entry] &&
+          !cand_set_busy[C_STASH+entry] && cand_res[C_STASH+entry] &&
+          !cand_slots[C_STASH+entry]) begin
+        slot_wait = 1'b1;
+      end
+    end
+    slot_wait = slot_wait && (slot_taken == '1);
   end
 
   assign waited_pass = ((o_stash_take & i_stash_waited) != '0) && mshr_offer;
@@ -811,11 +820,13 @@ module hly_slice_issue
 
   a_one_pass_per_fill :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      waited_pass |=> !waited_pass until mshr_take);
+      waited_pass |=> !waited_pass until owed_take);
 
+  // The slot four cycles on is left to the waiting stash entry, because every
+  // op but a correction needs the current lookup slot, which is taken
   a_slot_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      slot_hold |-> !(issue_op.valid && issue_op.kind != KIND_FIX &&
+      slot_wait |-> !(issue_op.valid && issue_op.kind != KIND_FIX &&
                       (issue_op.tag_wr || issue_op.data_late)));
 
   a_claim_stops_requests :
@@ -825,10 +836,13 @@ module hly_slice_issue
   cover property (@(posedge i_clk) disable iff (!i_rst_n) waited_pass);
 
   c_owed_fill_issues :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n) owed_r && mshr_take);
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) owed_r && owed_take);
+
+  c_other_fill_while_owed :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) owed_r && mshr_take && !owed_take);
 
   c_slot_hold :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n) slot_hold);
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) slot_wait);
 
   c_claim_stops_requests :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) claim_r && request_wbb_wait);

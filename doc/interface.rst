@@ -1374,19 +1374,24 @@ STASH_WAIT (8, a slice parameter), counted like AGE_LIMIT from the entry's
 arrival in the window. Such a candidate issues ahead of a fill or replay on
 offer and ahead of aged visits, never ahead of a correction. The precedence
 alternates. When a stash candidate that has waited issues while a fill or
-replay is on offer, a fill or replay is owed, and until a fill or replay
-issues the waited stash candidate drops to row 5, below fills and replays
-and, like any request, behind a fill or replay on offer.
-A fill or replay never waits behind more than one waited stash op at a time.
+replay is on offer, the MSHR of the fill or replay that it passed (the fill
+when both were on offer) is owed. Until a fill or replay of that MSHR issues,
+the waited stash candidate drops to row 5, below fills and replays and, like
+any request, behind a fill or replay on offer. A fill or replay of another
+MSHR does not clear the debt, so no fill or replay is passed twice by waited
+stash ops.
 
 While the stash window holds an entry that has waited and meets every
 condition of eligibility but the port slots, and the slots of the next three
 issue cycles are all taken by the tag and late data writes of ops already
-issued, no op issues in the current cycle with a tag write or a late data
-write, except a correction. The slot four cycles on, which is the entry's
-earliest, is then left free for it, so such an entry issues within one
-template length (four cycles) of its slots becoming its only wait, unless a
-correction, an owed fill or replay, or a set interlock intervenes.
+issued, no op other than a correction issues with a tag write or a late data
+write. No gate of its own is needed for this, because every op other than a
+correction reads the tag array in its issue cycle and so needs the lookup
+slot that the entry lacks. The slot four cycles on, which is the entry's
+earliest, is then free for it, so such an entry issues within one template
+length (four cycles) of its slots becoming its only wait, unless a
+correction, an owed fill or replay, or a set interlock comes first. The
+assertion a_slot_hold of hly_slice_issue checks the rule.
 
 A fill or replay on offer, or a maintenance visit that writes back, that
 cannot reserve a write-back entry raises a claim. While the claim is set, no
@@ -1401,10 +1406,11 @@ itself. Two stash ports at 28.8 GB/s with their records bring at most two
 lines per cycle over eight slices, a quarter of a slice's issue cycles on
 average and, because every stash write reads the tag in stage 1 and writes it
 in stage 5, half of its tag-port cycles. The precedence enforces that share
-at a loaded slice and never more, because a waited stash op is followed by an
-owed fill or replay whenever one waits. So a fill or replay waits at most for
-one waited stash op, its set interlock if that op took its set, and the
-bounds that held before the precedence (the proof figures below).
+at a loaded slice and never more, because a waited stash op that passes a
+fill or replay is followed by that fill or replay. So a fill or replay waits
+at most for one waited stash op, that op's set interlock if it took the same
+set, and the bounds that held before the precedence (the proof figures
+below).
 
 The tag array and the data array are single-port RAMs. The following table
 gives the stages, counted from the issue cycle, in which an op uses them.
@@ -1522,11 +1528,15 @@ A fill or replay is ready while its MSHR holds the fill or a parked request
 and none of its ops is in the pipeline. When the set of a ready MSHR is free
 of ops, and held by no correction in that cycle or the one before, its
 blocked bit is clear, so a fill or replay is on offer and no request or visit
-can issue. A request or visit therefore never enters the set of a ready fill
-or replay while no correction is queued, and the time that such a fill or
-replay waits behind requests and visits is 0 cycles. The test build checks
-this bound under a request storm over two sets with fills returned in bursts
-(make test, slice_offer_wait).
+can issue, except a stash candidate that has waited STASH_WAIT cycles while
+no fill or replay is owed (the stash share above). A host request or visit
+therefore never enters the set of a ready fill or replay while no correction
+is queued, and the time that such a fill or replay waits behind host
+requests and visits is 0 cycles. Behind stash requests it waits for at most
+one waited stash op, which takes a single issue cycle, and that op's set
+interlock of seven cycles when it took the same set. The test build checks
+these bounds under a request storm over two sets with fills returned in
+bursts (make test, slice_offer_wait).
 
 A returned fill waits in the fill buffer of hly_slice_mshr, a register file
 with one line entry per MSHR, until its fill op reads it. The memory port

@@ -96,7 +96,7 @@ module hly_slice_issue
     logic     rsv_fix;
   } track_t;
 
-  track_t            track_r       [1:ST_LAST];
+  track_t            track_r         [1:ST_LAST];
   track_t            track_nxt;
   logic        [4:1] tag_busy_r;
   logic        [4:1] tag_busy_nxt;
@@ -150,13 +150,13 @@ module hly_slice_issue
   logic              waited_take;
   logic              owed_r;
   logic              owed_nxt;
-  mshr_id_t          owed_id_r;
-  mshr_id_t          owed_id_nxt;
-  logic              owed_take;
   logic              claim_r;
   logic              claim_nxt;
   logic              claim_wait;
   logic              claim_served;
+  logic              host_claim_r;
+  logic              host_claim_nxt;
+  logic              host_claim_wait;
 
   // ==========================================================================
   // Reservations held by ops in flight
@@ -350,9 +350,12 @@ module hly_slice_issue
           (!cand[idx].rsv_pend || pend_ok) && (cand[idx].kind == KIND_FIX || fix_room) &&
           (!cand[idx].rsv_mshr || gen_ok || (cand[idx].host_pool && host_pool_ok));
 
-      // Write-back claim on requests
+      // Write-back claims on requests
       cand_request[idx] = idx >= C_HOST;
       if (cand_request[idx] && claim_r && cand[idx].rsv_wbb) begin
+        cand_res[idx] = 1'b0;
+      end
+      if (idx >= C_STASH && host_claim_r && cand[idx].rsv_wbb) begin
         cand_res[idx] = 1'b0;
       end
     end
@@ -505,19 +508,7 @@ module hly_slice_issue
   // Owed fill and write-back claim
   // ==========================================================================
 
-  // The owed MSHR is the one passed, so a fill or replay of another MSHR does
-  // not pay the debt and the passed one is never passed twice
-  assign owed_take = (o_fill_take && (i_fill_id == owed_id_r)) ||
-      (o_replay_take && (i_replay_id == owed_id_r));
-
-  always_comb begin
-    owed_nxt    = owed_r && !owed_take;
-    owed_id_nxt = owed_id_r;
-    if (waited_take && mshr_offer) begin
-      owed_nxt    = 1'b1;
-      owed_id_nxt = i_fill_cand ? i_fill_id : i_replay_id;
-    end
-  end
+  assign owed_nxt = (waited_take && mshr_offer) || (owed_r && !o_fill_take && !o_replay_take);
 
   // Raised by a fill, replay or write-back visit short of a write-back entry,
   // and held while one of them waits until it issues with its entry
@@ -526,15 +517,29 @@ module hly_slice_issue
   assign claim_served = (o_fill_take || o_replay_take || o_walk_take) && issue_op.rsv_wbb;
   assign claim_nxt = claim_wait && (!wbb_ok || (claim_r && !claim_served));
 
+  // An aged host write short of an entry keeps the next one from the stash,
+  // because waited stash writes would otherwise take every entry freed
+  always_comb begin
+    host_claim_wait = 1'b0;
+    for (int unsigned entry = 0; entry < WINDOW_ENTRIES; entry++) begin
+      if (i_host_valid[entry] && i_host_aged[entry] && cand[C_HOST+entry].rsv_wbb) begin
+        host_claim_wait = 1'b1;
+      end
+    end
+  end
+
+  assign host_claim_nxt = host_claim_wait &&
+      (!wbb_ok || (host_claim_r && !((o_host_take != '0) && issue_op.rsv_wbb)));
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      owed_r    <= 1'b0;
-      owed_id_r <= '0;
-      claim_r   <= 1'b0;
+      owed_r       <= 1'b0;
+      claim_r      <= 1'b0;
+      host_claim_r <= 1'b0;
     end else begin
-      owed_r    <= owed_nxt;
-      owed_id_r <= owed_id_nxt;
-      claim_r   <= claim_nxt;
+      owed_r       <= owed_nxt;
+      claim_r      <= claim_nxt;
+      host_claim_r <= host_claim_nxt;
     end
   end
 
@@ -820,7 +825,7 @@ module hly_slice_issue
 
   a_one_pass_per_fill :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      waited_pass |=> !waited_pass until owed_take);
+      waited_pass |=> !waited_pass until mshr_take);
 
   // The slot four cycles on is left to the waiting stash entry, because every
   // op but a correction needs the current lookup slot, which is taken
@@ -832,17 +837,22 @@ module hly_slice_issue
   a_claim_stops_requests :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) claim_r |-> !request_wbb_take);
 
+  a_host_claim_stops_stash :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      host_claim_r |-> !((o_stash_take != '0) && issue_op.rsv_wbb));
+
   c_waited_passes_fill :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) waited_pass);
 
   c_owed_fill_issues :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n) owed_r && owed_take);
-
-  c_other_fill_while_owed :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n) owed_r && mshr_take && !owed_take);
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) owed_r && mshr_take);
 
   c_slot_hold :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) slot_wait);
+
+  c_host_claim :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      host_claim_r && (o_host_take != '0) && issue_op.rsv_wbb);
 
   c_claim_stops_requests :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) claim_r && request_wbb_wait);

@@ -1374,12 +1374,13 @@ STASH_WAIT (8, a slice parameter), counted like AGE_LIMIT from the entry's
 arrival in the window. Such a candidate issues ahead of a fill or replay on
 offer and ahead of aged visits, never ahead of a correction. The precedence
 alternates. When a stash candidate that has waited issues while a fill or
-replay is on offer, the MSHR of the fill or replay that it passed (the fill
-when both were on offer) is owed. Until a fill or replay of that MSHR issues,
-the waited stash candidate drops to row 5, below fills and replays and, like
-any request, behind a fill or replay on offer. A fill or replay of another
-MSHR does not clear the debt, so no fill or replay is passed twice by waited
-stash ops.
+replay is on offer, a fill or replay is owed, and until a fill or replay
+issues the waited stash candidate drops to row 5, below fills and replays
+and, like any request, behind a fill or replay on offer. The fill or replay
+on offer stays on offer until it issues or its set is taken, so the one that
+a waited stash op passed normally pays the debt. When the waited stash op
+took its set, another MSHR's fill or replay may pay it instead (section
+16.3, offer rule).
 
 While the stash window holds an entry that has waited and meets every
 condition of eligibility but the port slots, and the slots of the next three
@@ -1399,18 +1400,22 @@ host or stash request that needs a write-back entry issues, so the next entry
 freed by a B response goes to the claimant. The claim is registered, and it
 clears in the cycle after a fill, replay or visit with a write-back entry
 issues, or after no such op waits for an entry. A host read needs no
-write-back entry and is not stopped by the claim.
+write-back entry and is not stopped by the claim. A host write that has
+waited AGE_LIMIT cycles in its window and cannot reserve a write-back entry
+raises a host claim in the same way. While the host claim is set, no stash
+request that needs a write-back entry issues, so the next entry freed goes
+to a host write, and waited stash writes cannot take every entry that B
+responses free while host writes wait. It clears in the cycle after a host
+write issues with its entry, or after no such host write waits.
 
 The stash class is the one source whose load on a slice the block bounds
 itself. Two stash ports at 28.8 GB/s with their records bring at most two
 lines per cycle over eight slices, a quarter of a slice's issue cycles on
 average and, because every stash write reads the tag in stage 1 and writes it
 in stage 5, half of its tag-port cycles. The precedence enforces that share
-at a loaded slice and never more, because a waited stash op that passes a
-fill or replay is followed by that fill or replay. So a fill or replay waits
-at most for one waited stash op, that op's set interlock if it took the same
-set, and the bounds that held before the precedence (the proof figures
-below).
+at a loaded slice, because a waited stash op that passes a fill or replay
+is followed by that fill or replay. The time that a fill or replay spends
+behind stash ops is stated with the offer rule below.
 
 The tag array and the data array are single-port RAMs. The following table
 gives the stages, counted from the issue cycle, in which an op uses them.
@@ -1532,11 +1537,18 @@ can issue, except a stash candidate that has waited STASH_WAIT cycles while
 no fill or replay is owed (the stash share above). A host request or visit
 therefore never enters the set of a ready fill or replay while no correction
 is queued, and the time that such a fill or replay waits behind host
-requests and visits is 0 cycles. Behind stash requests it waits for at most
-one waited stash op, which takes a single issue cycle, and that op's set
-interlock of seven cycles when it took the same set. The test build checks
-these bounds under a request storm over two sets with fills returned in
-bursts (make test, slice_offer_wait).
+requests and visits is 0 cycles. Waited stash ops are the exception. One
+may pass a fill or replay on offer and enter its set, which holds that set
+for the interlock of seven cycles, and while it is held another MSHR's fill
+or replay can pay the debt, so the next waited stash op may enter the same
+set again when it frees. The rule alone therefore does not bound the time
+that a fill or replay spends behind stash ops. The stash traffic bounds it:
+the lines of one ring, and of one record ring, reach the sets of a slice in
+order, so each of them enters a given set once in SETS of its lines at that
+slice. The test build checks the bound behind host requests and visits under
+a request storm over two sets with fills returned in bursts, and reports the
+longest wait behind stash ops and the most passes of one wait (make test,
+slice_offer_wait).
 
 A returned fill waits in the fill buffer of hly_slice_mshr, a register file
 with one line entry per MSHR, until its fill op reads it. The memory port

@@ -2077,25 +2077,37 @@ endtask
 
 // A fill or replay is ready while its MSHR holds the fill or a parked
 // request and none of its ops is in flight. Its wait is counted from then
-// to its issue, and the part of it that a request or visit spends in the
-// interlock stages of its set, having issued after the wait began, is
-// counted apart. Requests and visits wait while a fill or replay is on
-// offer, so without corrections that part is zero.
+// to its issue, and the parts of it that a host request or visit, or a stash
+// op, spends in the interlock stages of its set, having issued after the
+// wait began, are counted apart. Host requests and visits wait while a fill
+// or replay is on offer, so without corrections their part is zero. A stash
+// op that has waited STASH_WAIT cycles may pass the fill or replay on offer
+// and take its set, so the stash part and the passes are only reported.
 localparam int unsigned MS_FILLED = 2;
 localparam int unsigned MS_REPLAY = 3;
 
 int unsigned offer_wait       [MSHRS];
 longint      offer_start      [MSHRS];
 int unsigned offer_behind     [MSHRS];
+int unsigned offer_stash      [MSHRS];
+int unsigned offer_passed     [MSHRS];
 longint      low_issue        [SETS];
+longint      stash_issue      [SETS];
 int unsigned offer_wait_max   = 0;
 int unsigned offer_behind_max = 0;
+int unsigned offer_stash_max  = 0;
+int unsigned offer_passed_max = 0;
 int unsigned offer_taken      = 0;
 logic        offer_watch      = 1'b0;
+
+function automatic logic in_interlock(longint issued, longint start);
+  return issued >= start && cycle > issued && cycle - issued < hly_slice_pipe_pkg::ST_LAST;
+endfunction
 
 always @(posedge clk) begin
   logic        ready;
   logic        taken;
+  logic        offered;
   int unsigned set;
   for (int unsigned idx = 0; idx < MSHRS; idx++) begin
     ready = u_dut.u_mshr.valid_r[idx] && !u_dut.mshr_busy[idx] &&
@@ -2103,35 +2115,45 @@ always @(posedge clk) begin
          (int'(u_dut.u_mshr.state_r[idx]) == MS_REPLAY && u_dut.u_mshr.listed_r[idx]));
     taken = (u_dut.fill_take && u_dut.fill_id == MSHR_W'(idx)) ||
         (u_dut.replay_take && u_dut.replay_id == MSHR_W'(idx));
+    offered = u_dut.fill_cand ? u_dut.fill_id == MSHR_W'(idx) :
+        u_dut.replay_cand && u_dut.replay_id == MSHR_W'(idx);
     set = set_of_line(u_dut.mshr_la[idx]);
     if (!rst_n || !ready) begin
       offer_wait[idx]   = 0;
       offer_behind[idx] = 0;
+      offer_stash[idx]  = 0;
+      offer_passed[idx] = 0;
       continue;
     end
     if (offer_wait[idx] == 0) offer_start[idx] = cycle;
-    if (low_issue[set] >= offer_start[idx] && cycle > low_issue[set] &&
-        cycle - low_issue[set] < hly_slice_pipe_pkg::ST_LAST) begin
-      offer_behind[idx]++;
-    end
+    if (in_interlock(low_issue[set], offer_start[idx])) offer_behind[idx]++;
+    if (in_interlock(stash_issue[set], offer_start[idx])) offer_stash[idx]++;
+    if (offered && u_dut.stash_take != '0) offer_passed[idx]++;
     if (taken) begin
       if (offer_watch) begin
         offer_taken++;
         if (offer_wait[idx] > offer_wait_max) offer_wait_max = offer_wait[idx];
         if (offer_behind[idx] > offer_behind_max) offer_behind_max = offer_behind[idx];
+        if (offer_stash[idx] > offer_stash_max) offer_stash_max = offer_stash[idx];
+        if (offer_passed[idx] > offer_passed_max) offer_passed_max = offer_passed[idx];
       end
       offer_wait[idx]   = 0;
       offer_behind[idx] = 0;
+      offer_stash[idx]  = 0;
+      offer_passed[idx] = 0;
     end else begin
       offer_wait[idx]++;
     end
   end
 
-  // Requests and visits issued, by set
+  // Host requests and visits, and stash ops, issued by set
   if (!rst_n) begin
     foreach (low_issue[idx]) low_issue[idx] = -1;
-  end else if (u_dut.host_take || u_dut.stash_take || u_dut.scrub_take || u_dut.walk_take) begin
+    foreach (stash_issue[idx]) stash_issue[idx] = -1;
+  end else if (u_dut.host_take || u_dut.scrub_take || u_dut.walk_take) begin
     low_issue[set_of_line(u_dut.issue_op.la)] = cycle;
+  end else if (u_dut.stash_take) begin
+    stash_issue[set_of_line(u_dut.issue_op.la)] = cycle;
   end
 end
 
@@ -2167,11 +2189,13 @@ task automatic test_offer_wait();
   u_mem.hold_fills = 1'b0;
   drain();
   offer_watch = 1'b0;
-  $display("%s: %0d fills and replays, longest wait %0d cycles, longest behind requests %0d",
-           test_name, offer_taken, offer_wait_max, offer_behind_max);
+  $display({"%s: %0d fills and replays, longest wait %0d cycles, longest behind host requests ",
+            "and visits %0d, longest behind stash ops %0d, most passes of one wait %0d"},
+           test_name, offer_taken, offer_wait_max, offer_behind_max, offer_stash_max,
+           offer_passed_max);
   if (offer_taken < 1000) fail($sformatf("only %0d fills and replays", offer_taken));
   if (offer_behind_max > 0)
-    fail($sformatf("a fill or replay waited %0d cycles behind a request or visit",
+    fail($sformatf("a fill or replay waited %0d cycles behind a host request or visit",
                    offer_behind_max));
   sweep();
 endtask

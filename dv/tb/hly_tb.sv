@@ -882,4 +882,11 @@ module hly_tb;
   `include "tests/stash2_spill.svh"
 `endif
 
+  // Stash share of a loaded slice
+`ifndef HLY_TB_SKIP_STASH
+`ifndef HLY_TB_SKIP_DIRECTED
+  `include "tests/bw_share.svh"
+`endif
+`endif
+
 endmodule

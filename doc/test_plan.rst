@@ -35,13 +35,13 @@ instead of ``make test`` and ``make mutants``, outside CI.
 
 A test passes when the simulator exits 0 and the log holds "TEST PASSED". An
 entry that fails and is named in dv/known_issues.list is reported without
-failing the run. top_bw_isolation_slice, top_stash2_sp2, top_stash2_iso_ring
-and top_stash2_iso_rec are named there.
+failing the run. top_bw_isolation_slice, top_bw_share_cap, top_stash2_sp2,
+top_stash2_iso_ring and top_stash2_iso_rec are named there.
 
 2 Tests of this release
 =======================
 
-The following table groups the 278 entries of dv/tests.list by what they
+The following table groups the 279 entries of dv/tests.list by what they
 check. The top_target4, top_partition_masks and top_maint_* entries also
 compare memory with the model for every written line after a whole-cache
 clean, and check every memory write's bytes against the values the model
@@ -345,6 +345,13 @@ top_bw_mshr_stash                     A hard at RATE 41 with its fills held at t
                                       backpressured, every record must match the model, and every read
                                       of A and B must complete with the model's data. A must reach the
                                       cap and empty its bucket, and B must read during the stash run
+top_bw_share_cap                      A in MODE off reading one line at a time from hosts 0 and 1 into one
+                                      slice, beside B reading new lines at 40% of each port and target-1
+                                      stash traffic (SS-2). A is never held, so its at-cap bit at that
+                                      slice must come from returned fills waiting at issue, and it must be
+                                      set in some cycle. B's read throughput must stay within 2% of its
+                                      figure with A idle, slice 0 must answer reads of B, and the stash
+                                      port must never be backpressured
 model_unit, bfm_self                  the reference model and the BFMs themselves
 ====================================  ======================================================================
 

@@ -1447,28 +1447,28 @@ the tag array was written in stage 4, and with the windows.
 ===================================  ==========  ===========  ===========  ============
 reason                               host queue  host window  stash queue  stash window
 ===================================  ==========  ===========  ===========  ============
-set interlock or correction hold     5,683       959          834          601
-port slot                            5,624       4,489        3,698        2,472
-MSHR or pending entry                0           2,938        0            0
-write-back entry                     0           0            553          1,121
-response slot                        6           26           11           34
+set interlock or correction hold     5,683       873          834          561
+port slot                            5,624       4,652        3,698        2,626
+MSHR or pending entry                0           3,328        0            0
+write-back entry                     0           0            553          1,126
+response slot                        6           34           11           41
 correction-queue room                0           0            0            0
-higher-priority op or fill on offer  2,471       3,504        1,490        1,870
-lost to the other class              1,196       1,270        507          578
-all reasons                          14,980      13,186       7,093        6,676
+higher-priority op or fill on offer  2,471       3,431        1,490        1,915
+lost to the other class              1,196       1,278        507          578
+all reasons                          14,980      13,596       7,093        6,847
 ===================================  ==========  ===========  ===========  ============
 
 With the host queue the set interlock was the largest reason, just ahead of
 the port slots, and every request behind a head whose set was busy waited
 with it. The window lets requests to other sets pass, and the port slots are
 then the largest reason in both classes, as they were for the stash before.
-Over the same cycles slice 0 issues an op in 9,055 cycles (3,616 of them
+Over the same cycles slice 0 issues an op in 9,047 cycles (3,620 of them
 fills), the tag or data write of an earlier fill or write leaves no slot for a
-lookup in 5,412, and 3,533 cycles remain. With the tag write in stage 4, a
+lookup in 5,410, and 3,543 cycles remain. With the tag write in stage 4, a
 write or an installing fill took two later issue cycles, and the slice issued
 in 8,827 cycles and had no slot for a lookup in 8,033. With the cycles freed,
 partition A holds slice 0 at its MSHR cap in most cycles, so host requests
-also wait for an MSHR, and stash writes wait for a write-back entry in 1,121
+also wait for an MSHR, and stash writes wait for a write-back entry in 1,126
 cycles where they waited in 737.
 
 The slice answers every request once, in any order across lines. A source may
@@ -1883,9 +1883,9 @@ data writes take one more cycle in which no lookup can issue (section 16.3).
 The issue window lets other partitions' requests and stash writes pass the
 partition's requests whose sets are busy, but not take cycles that the slice
 does not have. In top_bw_isolation_slice, partition A reads at its RATE
-through slice 0 (1,502 lines in 15,000 cycles). B's read throughput changes
-by +0.77% (0.800 to 0.806 lines per cycle), within the 2% that isolation
-allows, but the stash port is backpressured in 2,797 cycles, where it must
+through slice 0 (1,500 lines in 15,000 cycles). B's read throughput changes
+by +0.59% (0.800 to 0.805 lines per cycle), within the 2% that isolation
+allows, but the stash port is backpressured in 2,896 cycles, where it must
 never be. The stash writes to slice 0 wait behind A's fills, for the
 port slots of the fills and writes, and for write-back entries (section
 16.3). The following table compares these figures with those of the
@@ -1896,7 +1896,7 @@ slice                                               A lines  B change  stash sta
 ==================================================  =======  ========  =====================
 first-in, first-out queues, tag write in stage 4    1,283    -15.25%   979
 issue windows, tag write in stage 4                 1,550    -5.67%    2,570
-issue windows, tag write in stage 5                 1,502    +0.77%    2,797
+issue windows, tag write in stage 5                 1,500    +0.59%    2,896
 ==================================================  =======  ========  =====================
 
 The regulation therefore isolates the stash from a partition only when that

@@ -1445,24 +1445,31 @@ The testbench of top_bw_isolation_slice counts, per slice and class, the
 cycles in which a window holds a request and none issues from it. A cycle is
 charged to a higher-priority op or to the other class when the window had an
 eligible candidate, and otherwise to the first reason in table order that
-holds for its oldest entry. The following table gives slice 0's counts
-over the 18,000 cycles after partition A starts (section 17.4), with the
-two-entry first-in, first-out queues that the windows replaced, with which
-the tag array was written in stage 4, and with the windows.
+holds for its oldest entry. The counter does not see the owed fill or the
+write-back claim, and a cycle that none of its reasons explains is counted as
+other. The following table gives slice 0's counts over the 18,000 cycles
+after partition A starts (section 17.4) in three designs of the slice. The
+queue columns are those of the two-entry first-in, first-out queues that the
+windows replaced, with which the tag array was written in stage 4. The window
+columns are those of the windows before the stash share, and the share
+columns those of the windows with it.
 
-===================================  ==========  ===========  ===========  ============
-reason                               host queue  host window  stash queue  stash window
-===================================  ==========  ===========  ===========  ============
-set interlock or correction hold     5,683       873          834          561
-port slot                            5,624       4,652        3,698        2,626
-MSHR or pending entry                0           3,328        0            0
-write-back entry                     0           0            553          1,126
-response slot                        6           34           11           41
-correction-queue room                0           0            0            0
-higher-priority op or fill on offer  2,471       3,431        1,490        1,915
-lost to the other class              1,196       1,278        507          578
-all reasons                          14,980      13,596       7,093        6,847
-===================================  ==========  ===========  ===========  ============
+===================================  ======  ======  ======  ======  ======  ======
+reason                               host                    stash
+-----------------------------------  ----------------------  ----------------------
+..                                   queue   window  share   queue   window  share
+===================================  ======  ======  ======  ======  ======  ======
+set interlock or correction hold     5,683   873     1,169   834     561     546
+port slot                            5,624   4,652   4,714   3,698   2,626   2,787
+MSHR or pending entry                0       3,328   2,793   0       0       0
+write-back entry                     0       0       0       553     1,126   1,303
+response slot                        6       34      26      11      41      23
+correction-queue room                0       0       0       0       0       0
+higher-priority op or fill on offer  2,471   3,431   4,029   1,490   1,915   1,556
+lost to the other class              1,196   1,278   1,169   507     578     290
+other                                0       0       0       0       0       439
+all reasons                          14,980  13,596  13,900  7,093   6,847   6,944
+===================================  ======  ======  ======  ======  ======  ======
 
 With the host queue the set interlock was the largest reason, just ahead of
 the port slots, and every request behind a head whose set was busy waited
@@ -1476,6 +1483,14 @@ in 8,827 cycles and had no slot for a lookup in 8,033. With the cycles freed,
 partition A holds slice 0 at its MSHR cap in most cycles, so host requests
 also wait for an MSHR, and stash writes wait for a write-back entry in 1,126
 cycles where they waited in 737.
+
+With the stash share the slice issues in about as many cycles (9,049, of
+them 3,546 fills), and the tag or data write of an earlier op leaves no slot
+for a lookup in 5,487. The stash loses fewer cycles to higher-priority ops
+and fills (1,556 against 1,915) and to the host class (290 against 578), but
+the port slots remain its largest reason, and it waits for a write-back
+entry in 1,303 cycles. The 439 stash cycles counted as other are waits that
+began with the share. The stash port is still backpressured (section 17.4).
 
 The slice answers every request once, in any order across lines. A source may
 have several requests with one tag open in a slice at a time (the line
@@ -1929,13 +1944,13 @@ data writes take one more cycle in which no lookup can issue (section 16.3).
 The issue window lets other partitions' requests and stash writes pass the
 partition's requests whose sets are busy, but not take cycles that the slice
 does not have. In top_bw_isolation_slice, partition A reads at its RATE
-through slice 0 (1,500 lines in 15,000 cycles). B's read throughput changes
-by +0.59% (0.800 to 0.805 lines per cycle), within the 2% that isolation
-allows, but the stash port is backpressured in 2,896 cycles, where it must
-never be. The stash writes to slice 0 wait behind A's fills, for the
-port slots of the fills and writes, and for write-back entries (section
-16.3). The following table compares these figures with those of the
-earlier designs of the slice.
+through slice 0. With the stash share of section 16.3 it sends 1,521 lines
+in 15,000 cycles, and B's read throughput changes by -1.70% (0.800 to 0.786
+lines per cycle), within the 2% that isolation allows. The stash port is
+still backpressured in 909 cycles, where it must never be, because the stash
+writes to slice 0 wait for the port slots of A's fills and writes and for
+write-back entries (section 16.3). The following table compares these
+figures with those of the earlier designs of the slice.
 
 ==================================================  =======  ========  =====================
 slice                                               A lines  B change  stash stalled (cycles)
@@ -1943,7 +1958,30 @@ slice                                               A lines  B change  stash sta
 first-in, first-out queues, tag write in stage 4    1,283    -15.25%   979
 issue windows, tag write in stage 4                 1,550    -5.67%    2,570
 issue windows, tag write in stage 5                 1,500    +0.59%    2,896
+issue windows, tag write in stage 5, stash share    1,521    -1.70%    909
 ==================================================  =======  ========  =====================
+
+In top_bw_share_cap, partition A stays in MODE off and reads one line at a
+time into slice 0 from two host ports, beside the same B and stash traffic,
+so only its returned fills can raise its at-cap bit there. The following
+table gives the figures of the 15,000 cycles with A busy, without and with
+the stash share and the count of returned fills.
+
+===================================================  ==============  ===========
+figure                                               without share   with share
+===================================================  ==============  ===========
+A lines sent at memory port 0                        2,177           2,020
+cycles with A at the cap of slice 0                  0               2,653
+most reads of A inside slice 0                       25              26
+B read throughput change against A idle              -6.80%          -23.59%
+stash stalled by the end of the phase (cycles)       3,040           0
+===================================================  ==============  ===========
+
+Returned fills now hold A at the cap and the stash port is not
+backpressured, but B loses 23.59% of its read throughput where isolation
+allows 2%. The cap does not bound A's reads in flight in MODE off, and B's
+requests at slice 0 wait behind higher-priority ops and fills on offer
+(5,645 cycles), for port slots (4,666) and for an MSHR (1,194).
 
 The regulation therefore isolates the stash from a partition only when that
 partition's misses spread over the slices of the port.

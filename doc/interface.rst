@@ -1464,16 +1464,16 @@ reason                               host                    stash
 -----------------------------------  ----------------------  ----------------------
 ..                                   queue   window  share   queue   window  share
 ===================================  ======  ======  ======  ======  ======  ======
-set interlock or correction hold     5,683   873     1,169   834     561     546
-port slot                            5,624   4,652   4,714   3,698   2,626   2,787
-MSHR or pending entry                0       3,328   2,793   0       0       0
-write-back entry                     0       0       0       553     1,126   1,303
-response slot                        6       34      26      11      41      23
+set interlock or correction hold     5,683   873     1,511   834     561     573
+port slot                            5,624   4,652   4,612   3,698   2,626   2,619
+MSHR or pending entry                0       3,328   2,771   0       0       0
+write-back entry                     0       0       0       553     1,126   1,314
+response slot                        6       34      15      11      41      16
 correction-queue room                0       0       0       0       0       0
-higher-priority op or fill on offer  2,471   3,431   4,029   1,490   1,915   1,556
-lost to the other class              1,196   1,278   1,169   507     578     290
-other                                0       0       0       0       0       439
-all reasons                          14,980  13,596  13,900  7,093   6,847   6,944
+higher-priority op or fill on offer  2,471   3,431   3,967   1,490   1,915   1,423
+lost to the other class              1,196   1,278   1,239   507     578     318
+other                                0       0       0       0       0       424
+all reasons                          14,980  13,596  14,115  7,093   6,847   6,687
 ===================================  ======  ======  ======  ======  ======  ======
 
 With the host queue the set interlock was the largest reason, just ahead of
@@ -1489,13 +1489,18 @@ partition A holds slice 0 at its MSHR cap in most cycles, so host requests
 also wait for an MSHR, and stash writes wait for a write-back entry in 1,126
 cycles where they waited in 737.
 
-With the stash share the slice issues in about as many cycles (9,049, of
-them 3,546 fills), and the tag or data write of an earlier op leaves no slot
-for a lookup in 5,487. The stash loses fewer cycles to higher-priority ops
-and fills (1,556 against 1,915) and to the host class (290 against 578), but
-the port slots remain its largest reason, and it waits for a write-back
-entry in 1,303 cycles. The 439 stash cycles counted as other are waits that
-began with the share. The stash port is still backpressured (section 17.4).
+With the stash share the slice issues in about as many cycles (9,160, of
+them 3,564 fills), and the tag or data write of an earlier op leaves no slot
+for a lookup in 5,573. The stash loses fewer cycles to higher-priority ops
+and fills (1,423 against 1,915) and to the host class (318 against 578). The
+port slots remain its largest reason and it waits for a write-back entry in
+1,314 cycles, but a stash entry that has waited STASH_WAIT cycles now issues
+ahead of fills, so no wait grows long enough to fill the staging buffer, and
+the stash port is not backpressured (section 17.4). The 424 stash cycles
+counted as other are cycles in which a waited entry could not issue for a
+reason that the counter does not see (an owed fill on offer or a claim).
+Write-back entries are not the stash's main wait, so no share of the
+write-back drain was added.
 
 The slice answers every request once, in any order across lines. A source may
 have several requests with one tag open in a slice at a time (the line
@@ -1956,13 +1961,11 @@ data writes take one more cycle in which no lookup can issue (section 16.3).
 The issue window lets other partitions' requests and stash writes pass the
 partition's requests whose sets are busy, but not take cycles that the slice
 does not have. In top_bw_isolation_slice, partition A reads at its RATE
-through slice 0. With the stash share of section 16.3 it sends 1,521 lines
-in 15,000 cycles, and B's read throughput changes by -1.70% (0.800 to 0.786
-lines per cycle), within the 2% that isolation allows. The stash port is
-still backpressured in 909 cycles, where it must never be, because the stash
-writes to slice 0 wait for the port slots of A's fills and writes and for
-write-back entries (section 16.3). The following table compares these
-figures with those of the earlier designs of the slice.
+through slice 0. With the stash share of section 16.3 it sends 1,519 lines
+in 15,000 cycles, B's read throughput changes by -0.58% (0.800 to 0.795
+lines per cycle), within the 2% that isolation allows, and the stash port is
+never backpressured, as isolation requires. The following table compares
+these figures with those of the earlier designs of the slice.
 
 ==================================================  =======  ========  =====================
 slice                                               A lines  B change  stash stalled (cycles)
@@ -1970,7 +1973,7 @@ slice                                               A lines  B change  stash sta
 first-in, first-out queues, tag write in stage 4    1,283    -15.25%   979
 issue windows, tag write in stage 4                 1,550    -5.67%    2,570
 issue windows, tag write in stage 5                 1,500    +0.59%    2,896
-issue windows, tag write in stage 5, stash share    1,521    -1.70%    909
+issue windows, tag write in stage 5, stash share    1,519    -0.58%    0
 ==================================================  =======  ========  =====================
 
 In top_bw_share_cap, partition A stays in MODE off and reads one line at a
@@ -1983,20 +1986,24 @@ the stash share and the count of returned fills.
 figure                                               without share   with share
 ===================================================  ==============  ===========
 A lines sent at memory port 0                        2,177           2,020
-cycles with A at the cap of slice 0                  0               2,653
+cycles with A at the cap of slice 0                  0               2,764
 most reads of A inside slice 0                       25              26
-B read throughput change against A idle              -6.80%          -23.59%
+B read throughput change against A idle              -6.80%          -26.91%
 stash stalled by the end of the phase (cycles)       3,040           0
 ===================================================  ==============  ===========
 
 Returned fills now hold A at the cap and the stash port is not
-backpressured, but B loses 23.59% of its read throughput where isolation
-allows 2%. The cap does not bound A's reads in flight in MODE off, and B's
-requests at slice 0 wait behind higher-priority ops and fills on offer
-(5,645 cycles), for port slots (4,666) and for an MSHR (1,194).
+backpressured, but B loses 26.91% of its read throughput where isolation
+allows 2%. The cap bounds A's MSHRs, not its share of the slice's issue
+cycles, and in MODE off nothing bounds A's reads in flight, so B's requests
+at slice 0 wait behind higher-priority ops and fills on offer (5,749
+cycles), for port slots (4,861) and for an MSHR (1,363).
 
-The regulation therefore isolates the stash from a partition only when that
-partition's misses spread over the slices of the port.
+With the stash share the stash is isolated from a partition whose misses go
+to one slice, whether that partition is regulated or not. Other partitions
+are isolated from it only while it is regulated, because the cap bounds MSHRs
+and the regulator bounds memory reads, and neither bounds a partition's
+share of one slice's issue cycles.
 
 17.5 Counters
 -------------

@@ -880,6 +880,7 @@ module hly_tb;
   `include "tests/stash2_iso.svh"
   `include "tests/stash2_faults.svh"
   `include "tests/stash2_spill.svh"
+  `include "tests/stash2_share.svh"
 `endif
 
 endmodule

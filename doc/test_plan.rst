@@ -35,13 +35,13 @@ instead of ``make test`` and ``make mutants``, outside CI.
 
 A test passes when the simulator exits 0 and the log holds "TEST PASSED". An
 entry that fails and is named in dv/known_issues.list is reported without
-failing the run. top_bw_isolation_slice, top_stash2_sp2, top_stash2_iso_ring
-and top_stash2_iso_rec are named there.
+failing the run. top_bw_isolation_slice, top_stash2_sp2, top_stash2_iso_ring,
+top_stash2_iso_rec and top_stash2_share are named there.
 
 2 Tests of this release
 =======================
 
-The following table groups the 278 entries of dv/tests.list by what they
+The following table groups the 279 entries of dv/tests.list by what they
 check. The top_target4, top_partition_masks and top_maint_* entries also
 compare memory with the model for every written line after a whole-cache
 clean, and check every memory write's bytes against the values the model
@@ -243,6 +243,21 @@ top_stash2_spill                      both ports into 2 MiB backpressure rings, 
                                       6,000 cycles with TREADY never low on either port. The first such rate
                                       is printed as stash2_spill_pair_rate_gbps. The entry fails only on a
                                       record or ring line that differs from the model or a burst not stored
+top_stash2_share                      both ports offered 25.6 GB/s into 2 MiB overwrite rings that spill
+                                      to memory, while memory answers one write burst every 8 cycles per
+                                      port, so the write-back buffers stay full, and each host reads one
+                                      line every 40 cycles from a partition that shares the rings' ways,
+                                      so most reads miss and evict dirty ring lines. After 8,000 cycles a
+                                      commit makes a window of 1,024 dirty lines non-cacheable. It must
+                                      complete within 13,930 cycles, which are the 6,250 cycles of a fully
+                                      dirty clean scaled to the test build and the write-backs of 576
+                                      lines per port at the rate that the host fills leave, and memory
+                                      must hold every line at the swap. Every host read must complete
+                                      within 4,000 cycles, open reads being checked every 250 cycles, and
+                                      every record, every burst stored and the newest 256 lines of each
+                                      ring are compared with the model. TREADY stalls are printed and not
+                                      judged, because spilling rings at that rate exceed the write-back
+                                      limit
 top_stash_random_*, top_stash_reset   random rings, policies, channels, faults and host traffic, a reset
                                       in the middle of stash traffic and a burst in the first cycle after
                                       it

@@ -574,7 +574,7 @@ following table gives each finding, its fix and its test.
        waited stash op. A fill, replay or visit that cannot reserve a
        write-back entry raises a claim, and the next entry freed goes to it.
      - slice_stash_share, slice_stash_fill_bound, slice_wbb_claim,
-       top_stash2_share, ``make formal`` (mshr quiet and storm)
+       top_stash2_share
    * - SS-2
      - At an overloaded slice partition A's returned fills wait at issue. The
        MSHR cap counts only held MSHRs, so A's waiting fills take all 32
@@ -584,4 +584,51 @@ following table gives each finding, its fix and its test.
      - The cap also counts a partition's MSHRs that hold a returned fill not
        yet issued, and the sum of specification section 17.4 is restated
        with them.
-     - slice_at_cap_filled, top_bw_share_cap
+     - slice_at_cap_filled, top_bw_isolation_slice, top_bw_share_cap (fails
+       on B's throughput with A unregulated, see the README's known issues)
+
+The tests and proofs of the rule found three more cases, which the
+following table gives with what became of each.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 10 30 20
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - test or run
+   * - SS-3
+     - Under the target-3 fault mix on both stash ports the write-back
+       buffer is full. Every entry that a B response frees can go to a host
+       write or to a waited stash write, and the waited stash write always
+       wins, so a host write waits 4,902 cycles at slice 1 and a host
+       transaction takes 11,948 cycles against the 4,000 of target 3.
+     - target missed
+     - A host write that has waited AGE_LIMIT cycles and cannot reserve a
+       write-back entry raises a host claim, and stash writes do not take
+       an entry while it is set.
+     - top_stash2_faults (worst 1,349 cycles), mutant M622
+   * - SS-4
+     - The debt named only the passed MSHR, so a waited stash op that had
+       passed one fill waited behind every other fill on offer. The
+       one-slice isolation case then backpressured the stash port in 909
+       cycles.
+     - target missed
+     - Any fill or replay that issues pays the debt, as the plan states.
+     - top_bw_isolation_slice
+   * - SS-5
+     - With any fill or replay paying the debt, a waited stash op can pass
+       a fill and take its set, another MSHR's fill pays the debt while the
+       set is held, and the next waited stash op takes the same set again
+       when it frees. A stash source free to choose any set can hold one
+       fill back without end. In slice_offer_wait a fill waited 21 cycles
+       behind stash ops of its set.
+     - lesser
+     - None in the rule. The stash traffic bounds the wait, because each
+       ring's and record ring's lines reach the sets of a slice in order
+       (specification section 16.3). A rule that kept waited stash ops out
+       of the sets of waiting fills cost the one-slice isolation case 1,686
+       cycles of stash input and was not kept.
+     - slice_offer_wait (reports the wait), ``make formal`` (mshr job)

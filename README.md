@@ -85,7 +85,8 @@ it. Each test is an entry of dv/tests.list, and a pattern such as `top_maint_*` 
 | Bandwidth regulation: read and write buckets per partition and memory port, off, soft and hard  | implemented and tested             | mem_bw_bucket, mem_port_bw, top_bw_rate_*, top_bw_soft, top_bw_change, top_bw_random_*, `make formal` |
 | Hard read holds at the MSHRs and uncached streams, exemptions, no hold while a commit is pending | implemented and tested             | slice_rd_hold, slice_rd_exempt, host_bw_hold, top_bw_overwrite_held, top_bw_commit_held      |
 | Lowest group for over-budget reads and write-backs in the slice and memory-port arbiters         | implemented and tested             | common_arb, slice_bw_low, mem_port_bw, mem_port_wr_low, mem_port_wr_age, mem_port_rd_order, top_bw_soft, top_bw_ring_writeback |
-| MSHR cap of held fills per partition and slice, at-cap hold at the host ports                   | implemented, one case misses (section 5) | slice_at_cap, host_bw_hold, top_bw_isolation, top_bw_isolation_slice                   |
+| MSHR cap of held and returned fills per partition and slice, at-cap hold at the host ports   | implemented, one case misses (section 5) | slice_at_cap, slice_at_cap_filled, host_bw_hold, top_bw_isolation_slice, top_bw_share_cap |
+| Stash share of a loaded slice: waited stash entries ahead of fills, owed fills, write-back claims of fills, visits and aged host writes | implemented and tested | slice_stash_share, slice_stash_fill_bound, slice_wbb_claim, slice_offer_wait, top_bw_isolation_slice, top_stash2_share, top_stash2_faults |
 | BW_CTRL registers with refused settings, read and write line counters per partition and port    | implemented and tested             | regs_unit, regs_events, top_regs, top_regs_header, top_bw_unc_narrow, top_bw_*               |
 
 ## 3 Use
@@ -165,7 +166,8 @@ RATE x cycles plus BURST plus 24 lines).
 | rate at 50% (RATE 2048, BURST 64), 20,000 cycles                         | 9,798.0 to 10,088.0 lines                | 10,003 lines at each port (100.0%)                                       | `make test` (top_bw_rate_50pct)    |
 | rate at RATE 1, BURST 1, 204,800 cycles (50 refills)                     | 47.0 to 75.0 lines                       | 51 lines at each port (102.0%)                                           | `make test` (top_bw_rate_min)      |
 | isolation, A hard at 10% over every slice, B reading at 40%, stash at target-1 rate | B within 2%, no stash backpressure | B +0.03% (0.800 to 0.800 lines per cycle), TREADY never low with a beat waiting | `make test` (top_bw_isolation) |
-| isolation, A hard at 10% aimed at one slice                              | B within 2%, no stash backpressure       | B +0.59% (0.800 to 0.805), stash backpressured 2,896 cycles (section 5) | `make test` (top_bw_isolation_slice) |
+| isolation, A hard at 10% aimed at one slice                              | B within 2%, no stash backpressure       | B -0.58% (0.800 to 0.795), TREADY never low with a beat waiting over 504 bursts | `make test` (top_bw_isolation_slice) |
+| A in MODE off aimed at one slice, its returned fills at the MSHR cap     | B within 2%, no stash backpressure       | B -26.91% (0.800 to 0.585), TREADY never low with a beat waiting, A at the cap in 2,764 of 15,000 cycles (section 5) | `make test` (top_bw_share_cap) |
 | stash at the target-1 rate beside A held at the MSHR cap of one slice and B missing into it | no stash backpressure | TREADY never low with a beat waiting over 337 bursts, every record as the model | `make test` (top_bw_mshr_stash) |
 | soft mode, A alone at 10%                                                | at least 90% of its MODE off throughput  | 100.0%                                                                   | `make test` (top_bw_soft)          |
 | soft mode, A beside B                                                    | A ranked below B                         | B from 0.476 to 0.527 lines per cycle, B's mean latency from 131.4 to 117.7 cycles | `make test` (top_bw_soft) |
@@ -252,7 +254,7 @@ names them.
 
 | issue | reason |
 | ----- | ------ |
-| The stash port is backpressured when a partition's misses go to one slice | In top_bw_isolation_slice, partition A is hard-limited to 10% of a port and reads at a 512-byte stride, so every miss goes to slice 0, while partition B reads at 40% of the port and the stash runs target-1 traffic. With the issue window (specification section 16.3) and the tag write in stage 5, which makes a write or an installing fill cost two issue cycles instead of three, B now stays within its figure (+0.59%, against -15.25% in release 1.1), but the stash port is backpressured in 2,896 cycles, where the figure allows none. A reads at its RATE through slice 0, and the stash writes to slice 0 wait for the port slots of A's fills and writes, behind fills on offer and for write-back entries (the slice 0 wait counts are in specification section 16.3). The regulator bounds memory bandwidth, not a slice's issue cycles. A share of a slice's issue cycles per partition, or a hold of a hard-limited partition at the host ports by its misses in flight at one slice, would be needed and is not built (`make test TESTS=top_bw_isolation_slice`). |
+| An unregulated partition aimed at one slice slows the others there | In top_bw_share_cap, partition A in MODE off reads one line at a time into slice 0 from two host ports beside partition B at 40% of a port and target-1 stash traffic. A's returned fills raise its at-cap bit at slice 0 in 2,764 of 15,000 cycles and the stash port is never backpressured, but B's read throughput falls by 26.91% against the 2% of isolation. The cap bounds A's MSHRs, not its share of slice 0's issue cycles, and nothing bounds an unregulated partition's reads in flight. With A hard-limited, B stays within its figure (top_bw_isolation_slice, section 4.2; specification section 17.4). |
 | Both stash ports with 64-byte bursts every two cycles | In top_stash2_sp2 every ring decision of either port is granted by its third cycle, as the shared decision stage requires (specification section 10.9), but TREADY is low in 699 and 684 cycles over 800 bursts per port, against none with either port alone. At that rate each port's request path carries exactly one line a cycle (a ring line and a record per burst), and the two ports' requests to one slice meet at its stash queue, which takes one a cycle, so a lost cycle is never made up (specification section 10.6, `make test TESTS=top_stash2_sp2`). |
 | Port 1 slowed beside a held port 0 on the test build | In top_stash2_iso_ring and top_stash2_iso_rec, port 1's 1 MiB ring is larger than the test build's 512 KiB cache and spills to memory, and port 1 at 25.6 GB/s is backpressured in about 15% of the 50,000 cycles in which port 0 waits on its full ring or full record ring. Port 1 already stalls before the hold starts. At full size, where the ring stays in the cache, port 1 is never backpressured (top_stash2_iso_ring_full, top_stash2_iso_rec_full, section 4.1). |
 | Equivalence holds after reset only | Every unit job starts from two cycles of reset. Without it the checker found no relation between the registers of slice 0, whose netlist may power up in states the RTL cannot reach. |
@@ -270,6 +272,7 @@ The design has the following limits, each stated in the specification.
 | A host that holds W data behind a later read can stop a commit            | An accepted write to a changed window counts until its B, and a later read of a changed window waits for the swap, so hosts must not make such W data wait on such a read (specification section 4). |
 | While a commit is pending, a host address channel takes one address every three cycles | Each waiting address is decoded under both tables from a registered copy before its handshake (specification section 4). |
 | Host requests of a hard-limited partition can wait past 4,000 cycles      | A held fill waits for its partition's refill, and the host port's later requests and its uncached stream wait behind it (specification sections 17.3, 17.4 and 17.6). The 4,000-cycle bound of target 3 applies with every partition's mode off or soft. |
+| A fill's wait behind waited stash ops is bounded by the stash traffic     | A stash entry that has waited STASH_WAIT (8) cycles issues ahead of fills and replays, and any fill or replay pays the debt that it leaves, so a waited stash op can take a waiting fill's set again after another MSHR's fill. Each ring's and record ring's lines reach a slice's sets in order, which bounds that wait, but the issue rule alone does not (specification section 16.3, design review SS-5). |
 | Pair rate when both rings spill to memory                                | Every stash line then evicts a dirty line, and the write-back buffers and memory ports set the pair rate without backpressure at 20.53 GB/s per port (section 4.1, specification section 10.6). |
 
 The following checks are weaker than the rest of the verification.

@@ -626,23 +626,33 @@ module hly_slice_mshr
       filled_count    = $countones(filled & in_part);
     end
 
+    // The counts are taken through $past, because Verilator was seen to read a
+    // combinational count in a property after the clock edge's updates.
     a_at_cap_count :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        send_held_count + filled_count >= HOLD_LIMIT |=> o_at_cap[part]);
-
-    a_at_cap_below :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        send_held_count + filled_count < HOLD_LIMIT |=> !o_at_cap[part]);
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
+        i_rst_n
+    ) |-> o_at_cap[part] == ($past(
+        send_held_count + filled_count
+    ) >= HOLD_LIMIT));
 
     // Without a hold only returned fills can raise the bit
     a_at_cap_unheld :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        !i_rd_hold[part] && (filled_count < HOLD_LIMIT) |=> !o_at_cap[part]);
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
+        i_rst_n
+    ) && !$past(
+        i_rd_hold[part]
+    ) && ($past(
+        filled_count
+    ) < HOLD_LIMIT) |-> !o_at_cap[part]);
 
     c_at_cap_filled_only :
-    cover property (@(posedge i_clk) disable iff (!i_rst_n)
-        !o_at_cap[part] && (send_held_count == 0) && (filled_count >= HOLD_LIMIT) ##1
-        o_at_cap[part]);
+    cover property (@(posedge i_clk) disable iff (!i_rst_n) $past(
+        i_rst_n
+    ) && !$past(
+        o_at_cap[part]
+    ) && ($past(
+        send_held_count
+    ) == 0) && o_at_cap[part]);
   end
 
   // Parked entry owners

@@ -29,16 +29,30 @@ const
   -- Plan 0 runs have OPS requests of set 0 and no op of another set. Plan 1
   -- runs have OPS-1 host requests, any data error and a burst of OTHERS ops
   -- of other sets, enough to fill the queue and meet its reservation limit.
-  PLANS    : 2;
+  -- Plan 2 runs have MIXED requests of set 0 and CROSS requests of other
+  -- sets through the issue windows, with no data or memory error.
+  PLANS    : 3;
   OTHERS   : 8;
+  MIXED    : 2;
+  CROSS    : 1;
+
+  -- Issue window entries per class
+  WINDOW   : 2;
 
   -- Data left in a byte by a merge over an uncorrectable word, which no
   -- write ever takes (writes take 1 to OPS)
   GARBAGE  : EVENTS;
 
-  -- Pipeline stages: tag read 1-2, compare 3, data 4-5, check 6
+  -- Pipeline stages, counted as ops issued that many cycles back. Compare
+  -- acts in stage 3 and the correction push in stage 6, and the set stays
+  -- interlocked up to stage 8.
   STAGE_CMP  : 3;
-  STAGE_LAST : 6;
+  STAGE_PUSH : 6;
+  STAGE_LAST : 8;
+
+  -- A tag write or late data write takes the port slots of the op issued
+  -- this many cycles later
+  SLOT_AHEAD : 4;
 
   -- Write-back buffer and way lock rules as settled in the message model
   HIDE_SUPERSEDED : false;
@@ -86,6 +100,10 @@ type
   -- Request kinds a requester can issue (byte writes: byte 0, bypass byte 1)
   Ask     : enum { A_RD, A_CONS, A_BRD, A_WR_LINE, A_WR_BYTE, A_BWR_LINE,
                    A_BWR_BYTE };
+
+  -- Port use of an op of another set in plan 2. A partial write takes the
+  -- same slots as a full-line write for every op of plan 2.
+  Template : enum { T_READ, T_WRITE };
 
   -- Outcome of one lookup
   Plan    : enum { P_STALL, P_PARK, P_HIT_READ, P_HIT_CONS, P_HIT_WRITE,
@@ -175,11 +193,21 @@ type
     line   : LineId;
   end;
 
+  -- Issue window entry. An entry of set 0 points at its request slot, and an
+  -- entry of set 1 carries the port use of its op.
+  Entry : record
+    valid  : boolean;
+    set    : SetId;
+    slot   : SlotId;
+    tmpl   : Template;
+    waited : boolean;
+  end;
+
   -- Op in one pipeline stage. Set 0 holds the lines. Set 1 stands for every
   -- other set, each op of which (K_OTHER) visits a set of its own with no op
   -- in flight and no correction queued, and finds a word to correct. The set
   -- interlock admits one op of set 0 at a time.
-  Kind : enum { K_REQ, K_REPLAY, K_FILL, K_FIX, K_OTHER };
+  Kind : enum { K_REQ, K_REPLAY, K_FILL, K_FIX, K_OTHER, K_PAST };
 
   PipeOp : record
     valid  : boolean;
@@ -190,12 +218,21 @@ type
     mshr   : MshrId;
     push   : boolean;
     fix    : Fix;
+    tag_wr : boolean;
+    late   : boolean;
+    wbb    : boolean;
   end;
 
 
 var
   -- Pipeline, correction queue and the ops of other sets
   pipe      : array [1..STAGE_LAST] of PipeOp;
+  owed      : boolean;
+  claim     : boolean;
+
+  -- Entry of set 1 held by its own set in the cycle being issued, false
+  -- between clock rules
+  aside     : boolean;
   fixq      : array [0..FIXQ-1] of Fix;
   fixn      : 0..FIXQ;
   fix_busy  : boolean;
@@ -209,6 +246,8 @@ var
   -- Requesters
   req       : array [ReqId] of array [SlotId] of Request;
   older     : array [ReqId] of SlotId;
+  win       : array [ReqId] of array [0..WINDOW-1] of Entry;
+  cross     : 0..CROSS;
   issued    : Count;
   writes    : Count;
   mem_errs  : 0..MEM_ERRS;
@@ -518,6 +557,8 @@ begin
   q := req[r][s];
   assert q.valid & q.taken "answer to no request";
   assert rspq < RSPQ "response queue overflow";
+  assert !(req[r][1-s].valid & older[r] = 1-s & req[r][1-s].line = q.line)
+    "request answered ahead of an older request of its line";
   rspq := rspq + 1;
 
   switch q.op
@@ -539,6 +580,7 @@ begin
 
   undefine req[r][s];
   req[r][s].valid := false;
+  older[r] := 0;
 end;
 
 procedure AnswerWrite(r : ReqId; s : SlotId);
@@ -610,6 +652,10 @@ begin
     endif;
   case WR:
     if Full(q.mask) then
+      -- Every way of the partition locked: the line goes to the buffer
+      if !exists u : WayId do VictimOk(r, u, own) end then
+        return WbbRoom(q.line) ? P_BYP_WRITE : P_STALL;
+      endif;
       return VictimOk(r, v, own) ? P_INSTALL : P_STALL;
     endif;
     if Full(OverlayMask(q.line)) then
@@ -814,7 +860,15 @@ begin
       req[r][s].valid := false;
     end;
     older[r] := 0;
+    for i : 0..WINDOW-1 do
+      undefine win[r][i];
+      win[r][i].valid := false;
+    end;
   end;
+  cross := 0;
+  owed := false;
+  claim := false;
+  aside := false;
   issued := 0;
   writes := 0;
   mem_errs := 0;
@@ -866,17 +920,25 @@ end;
 
 function RequestRoom() : boolean;
 begin
-  return plan = 0 ? issued + spent < OPS : issued < OPS-1;
+  switch plan
+  case 0: return issued + spent < OPS;
+  case 1: return issued < OPS-1;
+  else    return issued < MIXED;
+  endswitch;
 end;
 
 function ErrorRoom() : boolean;
 begin
-  return plan = 1 | issued < OPS;
+  return plan = 1 | (plan = 0 & issued < OPS);
 end;
 
 function RequestsDone() : boolean;
 begin
-  return plan = 0 ? issued + spent = OPS : issued = OPS-1;
+  switch plan
+  case 0: return issued + spent = OPS;
+  case 1: return issued = OPS-1;
+  else    return issued = MIXED & cross = CROSS;
+  endswitch;
 end;
 
 function RunOthers() : 0..OTHERS;
@@ -894,17 +956,69 @@ begin
   if plan = 1 then
     return r = 0 & (a = A_RD | a = A_WR_LINE | a = A_WR_BYTE);
   endif;
+  if plan = 2 then
+    return r = 0 ? a = A_RD : a = A_WR_LINE;
+  endif;
   return r = 0 ? (a != A_BWR_LINE & a != A_BWR_BYTE) : a = A_WR_LINE;
 end;
 
+-- Window entries are kept oldest first from place 0
+function WindowRoom(r : ReqId) : boolean;
+begin
+  return !win[r][WINDOW-1].valid;
+end;
+
+function FirstFree(r : ReqId) : 0..WINDOW-1;
+begin
+  for i : 0..WINDOW-1 do
+    if !win[r][i].valid then
+      return i;
+    endif;
+  end;
+  error "window full";
+end;
+
+procedure EnterRequest(r : ReqId; s : SlotId);
+var i : 0..WINDOW-1;
+begin
+  i := FirstFree(r);
+  win[r][i].valid := true;
+  win[r][i].set := 0;
+  win[r][i].slot := s;
+  win[r][i].waited := false;
+end;
+
+procedure EnterOther(r : ReqId; k : Template);
+var i : 0..WINDOW-1;
+begin
+  i := FirstFree(r);
+  win[r][i].valid := true;
+  win[r][i].set := 1;
+  win[r][i].tmpl := k;
+  win[r][i].waited := false;
+end;
+
+procedure Leave(r : ReqId; i : 0..WINDOW-1);
+begin
+  for j : 0..WINDOW-2 do
+    if j >= i then
+      win[r][j] := win[r][j+1];
+    endif;
+  end;
+  undefine win[r][WINDOW-1];
+  win[r][WINDOW-1].valid := false;
+end;
+
 ruleset r : ReqId; a : Ask; l : LineId do
-  rule "issue"
-    RequestRoom() & (!req[r][0].valid | !req[r][1].valid) & AskOk(r, a)
+  rule "arrive"
+    RequestRoom() & (!req[r][0].valid | !req[r][1].valid) & AskOk(r, a) &
+    WindowRoom(r)
   ==>
   var s : SlotId; o : Op;
   begin
     s := req[r][0].valid ? 1 : 0;
     older[r] := req[r][1-s].valid ? 1-s : s;
+    EnterRequest(r, s);
     switch a
     case A_RD:                 o := RD;
     case A_CONS:               o := CONS;
@@ -933,10 +1047,27 @@ ruleset r : ReqId; a : Ask; l : LineId do
   end;
 end;
 
-function IsHead(r : ReqId; s : SlotId) : boolean;
-begin
-  return req[r][s].valid & !req[r][s].taken &
-         !(req[r][1-s].valid & !req[r][1-s].taken & older[r] = 1-s);
+-- Requests of other sets, each to a set of its own, in plan 2
+ruleset r : ReqId; k : Template do
+  rule "arrive, other set"
+    plan = 2 & cross < CROSS & WindowRoom(r) & (r = 0 | k = T_WRITE)
+  ==>
+  begin
+    EnterOther(r, k);
+    cross := cross + 1;
+  end;
+end;
+
+-- Ages are not counted. The oldest stash entry that has not yet waited may
+-- reach STASH_WAIT at any time, which covers every arrival time.
+ruleset i : 0..WINDOW-1 do
+  rule "stash entry waited"
+    plan = 2 & win[1][i].valid & !win[1][i].waited &
+    (i = 0 | win[1][i-1].waited)
+  ==>
+  begin
+    win[1][i].waited := true;
+  end;
 end;
 
 -- ============================================================================
@@ -1011,7 +1142,7 @@ end;
 
 ruleset w : WayId do
   rule "data bit flip"
-    way[w].valid & !way[w].flip & errs < ERRS & QuietStages()
+    way[w].valid & !way[w].flip & errs < ERRS & plan != 2 & QuietStages()
   ==>
   begin
     way[w].flip := true;
@@ -1049,12 +1180,31 @@ begin
 end;
 
 -- ============================================================================
--- Issue stage: eligibility and reservations
+-- Issue stage: reservations and port slots
 -- ============================================================================
 
-function FreeWbb() : boolean;
+-- Issue runs after the pipeline has advanced, so pipe[k+1] holds the op
+-- issued k cycles earlier
+
+function FreeWbbs() : 0..WBBS;
+var n : 0..WBBS;
 begin
-  return exists e : WbbId do wbb[e].state = E_FREE end;
+  n := 0;
+  for e : WbbId do
+    if wbb[e].state = E_FREE then n := n + 1; endif;
+  end;
+  return n;
+end;
+
+-- Entries taken at compare, so only the ops before it hold a reservation
+function WbbOk() : boolean;
+var n : 0..STAGE_CMP;
+begin
+  n := 0;
+  for st : 2..STAGE_CMP do
+    if pipe[st].valid & pipe[st].wbb then n := n + 1; endif;
+  end;
+  return FreeWbbs() > n;
 end;
 
 function FreeMshrs() : 0..MSHRS;
@@ -1067,10 +1217,15 @@ begin
   return n;
 end;
 
--- Write-back entry needed at issue by a request of this kind
-function NeedsWbb(r : ReqId; s : SlotId) : boolean;
+function IsWrite(o : Op) : boolean;
 begin
-  return req[r][s].op = WR;
+  return o = WR | o = BWR;
+end;
+
+-- A full-line write never arms an MSHR
+function NeedsMshr(q : Request) : boolean;
+begin
+  return q.op = RD | q.op = BRD | q.op = CONS | (q.op = WR & !Full(q.mask));
 end;
 
 function Installs(m : MshrId) : boolean;
@@ -1079,54 +1234,26 @@ begin
          req[mshr[m].req][mshr[m].slot].op = RD;
 end;
 
-function FillReady(m : MshrId) : boolean;
+function FillInstalls(m : MshrId) : boolean;
 begin
-  if rd[m].state != R_RESP then
-    return false;
-  endif;
-  if mshr[m].state != M_WAIT then
-    -- Unexpected fill: let it issue so that the compare stage reports it
-    return true;
-  endif;
-  if rspq = RSPQ | (Installs(m) & !FreeWbb()) then
-    return false;
-  endif;
-  if Installs(m) then
-    return exists v : WayId do
-      VictimOk(mshr[m].req, v, OwnerOf(m)) end;
-  endif;
-  return true;
+  return mshr[m].state = M_WAIT & Installs(m);
 end;
 
-function ReplayReady(m : MshrId) : boolean;
-var p : PendId;
+-- Slots of the issue cycle that many cycles on, taken by the tag and late
+-- data writes of ops already issued
+function TagTaken(ahead : 0..SLOT_AHEAD-1) : boolean;
 begin
-  if mshr[m].state != M_REPLAY | rspq = RSPQ then
-    return false;
-  endif;
-  p := HeadPend(m);
-  return !NeedsWbb(pend[p].req, pend[p].slot) | FreeWbb();
+  return pipe[SLOT_AHEAD+1-ahead].valid & pipe[SLOT_AHEAD+1-ahead].tag_wr;
 end;
 
-function RequestReady(r : ReqId; s : SlotId) : boolean;
+function DataTaken(ahead : 0..SLOT_AHEAD-1) : boolean;
 begin
-  return IsHead(r, s) & rspq < RSPQ & FreePend() &
-         (r = 0 ? FreeMshrs() >= 1 : FreeMshrs() >= 2) &
-         (!NeedsWbb(r, s) | FreeWbb());
+  return pipe[SLOT_AHEAD+1-ahead].valid & pipe[SLOT_AHEAD+1-ahead].late;
 end;
 
-function ClassReady(r : ReqId) : boolean;
+function LookupSlots(ahead : 0..SLOT_AHEAD-1) : boolean;
 begin
-  return exists s : SlotId do RequestReady(r, s) end;
-end;
-
-procedure Start(k : Kind; t : SetId);
-begin
-  undefine pipe[1];
-  pipe[1].valid := true;
-  pipe[1].kind := k;
-  pipe[1].set := t;
-  pipe[1].push := false;
+  return !TagTaken(ahead) & !DataTaken(ahead);
 end;
 
 -- ============================================================================
@@ -1137,7 +1264,7 @@ end;
 function SetBusy(t : SetId) : boolean;
 begin
   return t = 0 &
-         exists st : 1..STAGE_LAST do pipe[st].valid & pipe[st].set = 0 end;
+         exists st : 2..STAGE_LAST do pipe[st].valid & pipe[st].set = 0 end;
 end;
 
 -- Sets with a correction queued are held until it issues
@@ -1146,12 +1273,33 @@ begin
   return ECC_HOLD & exists i : 0..FIXQ-1 do i < fixn & fixq[i].set = t end;
 end;
 
--- Queue entries reserved by the ops in flight
+function SetFree(t : SetId) : boolean;
+begin
+  return !SetBusy(t) & !Held(t);
+end;
+
+-- Queue entries reserved by the ops of the last seven cycles. The queue of
+-- the model shows a push at once, so the op that pushed in this cycle is
+-- not counted twice.
 function Reserved() : 0..STAGE_LAST;
 var n : 0..STAGE_LAST;
 begin
   n := 0;
-  for st : 1..STAGE_LAST do
+  for st : 2..STAGE_LAST do
+    if pipe[st].valid & pipe[st].kind != K_FIX &
+       !(st = STAGE_PUSH+1 & pipe[st].push) then
+      n := n + 1;
+    endif;
+  end;
+  return n;
+end;
+
+-- Ops between issue and their push, seen between clock cycles
+function Unpushed() : 0..STAGE_PUSH;
+var n : 0..STAGE_PUSH;
+begin
+  n := 0;
+  for st : 1..STAGE_PUSH do
     if pipe[st].valid & pipe[st].kind != K_FIX then
       n := n + 1;
     endif;
@@ -1160,34 +1308,16 @@ begin
 end;
 
 -- Every op but a correction reserves a queue entry at issue and keeps it
--- until its last stage
+-- until its push
 function FixRoom() : boolean;
 begin
   return !FIX_RESERVE | FIXQ - fixn > Reserved();
 end;
 
+-- Corrections write the data array in stage 4
 function FixReady() : boolean;
 begin
-  return fixn > 0 & !fix_busy & !SetBusy(fixq[0].set);
-end;
-
-function SetReady(t : SetId) : boolean;
-begin
-  return !SetBusy(t) & !Held(t) & FixRoom();
-end;
-
-procedure StartRequest(r : ReqId);
-begin
-  for s : SlotId do
-    if RequestReady(r, s) then
-      Start(K_REQ, 0);
-      pipe[1].req := r;
-      pipe[1].slot := s;
-      req[r][s].taken := true;
-      turn := 1-r;
-      return;
-    endif;
-  end;
+  return fixn > 0 & !fix_busy & !SetBusy(fixq[0].set) & !DataTaken(0);
 end;
 
 function OtherReady() : boolean;
@@ -1195,48 +1325,283 @@ begin
   return others < RunOthers() & FixRoom();
 end;
 
--- Priority: correction write, fills, replays, the two classes in turn. An
--- op of another set may take the slot of any op of set 0, as the op of any
--- class and priority that it stands for.
-procedure IssueOne(other : boolean; defer : boolean);
+-- ============================================================================
+-- Issue stage: window entries
+-- ============================================================================
+
+function EntryWrites(r : ReqId; i : 0..WINDOW-1) : boolean;
 begin
-  if FixReady() & ECC_HOLD & !defer then
-    Start(K_FIX, fixq[0].set);
-    fix_busy := true;
-    return;
+  if win[r][i].set = 0 then
+    return IsWrite(req[r][win[r][i].slot].op);
   endif;
-  if other & OtherReady() then
-    Start(K_OTHER, 1);
-    others := others + 1;
-    return;
+  return win[r][i].tmpl != T_READ;
+end;
+
+-- Eligibility of an entry, with or without its port slots and queue entry.
+-- An entry of another set is held by its own set's interlock in the cycles
+-- the clock rule chooses.
+function EntryReady(r : ReqId; i : 0..WINDOW-1; slots : boolean;
+                    room : boolean) : boolean;
+var q : Request;
+begin
+  if !win[r][i].valid | (room & !FixRoom()) | (slots & !LookupSlots(0)) then
+    return false;
   endif;
-  if SetReady(0) then
-    for m : MshrId do
-      if FillReady(m) then
-        Start(K_FILL, 0);
-        pipe[1].mshr := m;
-        return;
-      endif;
-    end;
-    for m : MshrId do
-      if ReplayReady(m) then
-        Start(K_REPLAY, 0);
-        pipe[1].mshr := m;
-        return;
-      endif;
-    end;
-    if ClassReady(turn) then
-      StartRequest(turn);
-      return;
-    elsif ClassReady(1-turn) then
-      StartRequest(1-turn);
-      return;
+  if win[r][i].set = 1 then
+    return !aside;
+  endif;
+  if exists j : 0..WINDOW-1 do
+       j < i & win[r][j].valid & win[r][j].set = 0 end then
+    return false;
+  endif;
+  q := req[r][win[r][i].slot];
+  return SetFree(0) & rspq < RSPQ & FreePend() &
+         (!IsWrite(q.op) | WbbOk()) & (!NeedsMshr(q) | FreeMshrs() >= 1);
+end;
+
+-- A waited stash entry waits only for its port slots, and the slots of the
+-- next three cycles are taken
+function SlotHold() : boolean;
+begin
+  return (exists i : 0..WINDOW-1 do
+            win[1][i].valid & win[1][i].waited &
+            EntryReady(1, i, false, true) & !LookupSlots(0) end) &
+         !LookupSlots(1) & !LookupSlots(2) & !LookupSlots(3);
+end;
+
+-- Oldest entry that can issue, WINDOW for none. The claim and the slot hold
+-- stop writes only, so a read can pass a stopped write of another set.
+function Candidate(r : ReqId; hold : boolean) : 0..WINDOW;
+begin
+  for i : 0..WINDOW-1 do
+    if EntryReady(r, i, true, true) &
+       !(EntryWrites(r, i) & (hold | claim)) then
+      return i;
     endif;
+  end;
+  return WINDOW;
+end;
+
+-- ============================================================================
+-- Issue stage: fills and replays
+-- ============================================================================
+
+-- The slice registers the blocked bit of an MSHR from the ops issued in
+-- the last six cycles and the queued corrections. Taken at the start of
+-- the clock, before the pipeline advances, the ops issued two to seven
+-- cycles back and the corrections queued now give the same bit, because a
+-- correction pushed or taken in the last cycle leaves an op of set 0 in
+-- those stages.
+function Blocked() : boolean;
+begin
+  return (exists st : 2..STAGE_LAST-1 do
+            pipe[st].valid & pipe[st].set = 0 end) | Held(0);
+end;
+
+-- The MSHR whose fill is on offer, MSHRS for none. The blocked bit misses
+-- the op issued in the last cycle, so an offer can be turned away once for
+-- its set.
+function FillOffer(blocked : boolean) : 0..MSHRS;
+begin
+  if !blocked then
+    for m : MshrId do
+      if rd[m].state = R_RESP then
+        return m;
+      endif;
+    end;
   endif;
-  if FixReady() & !defer then
-    Start(K_FIX, fixq[0].set);
-    fix_busy := true;
+  return MSHRS;
+end;
+
+function ReplayOffer(blocked : boolean) : 0..MSHRS;
+begin
+  if !blocked then
+    for m : MshrId do
+      if mshr[m].state = M_REPLAY then
+        return m;
+      endif;
+    end;
   endif;
+  return MSHRS;
+end;
+
+function ReplayWrites(m : MshrId) : boolean;
+var p : PendId;
+begin
+  p := HeadPend(m);
+  return IsWrite(req[pend[p].req][pend[p].slot].op);
+end;
+
+function FillReady(m : MshrId; hold : boolean) : boolean;
+begin
+  if !SetFree(0) | !FixRoom() | TagTaken(0) |
+     (FillInstalls(m) & (DataTaken(0) | hold)) then
+    return false;
+  endif;
+  if mshr[m].state != M_WAIT then
+    -- Unexpected fill: let it issue so that the compare stage reports it
+    return true;
+  endif;
+  if rspq = RSPQ | (Installs(m) & !WbbOk()) then
+    return false;
+  endif;
+  if Installs(m) then
+    return exists v : WayId do
+      VictimOk(mshr[m].req, v, OwnerOf(m)) end;
+  endif;
+  return true;
+end;
+
+function ReplayReady(m : MshrId; hold : boolean) : boolean;
+begin
+  return SetFree(0) & FixRoom() & LookupSlots(0) & rspq < RSPQ &
+         (!ReplayWrites(m) | (WbbOk() & !hold));
+end;
+
+-- A fill or replay on offer that needs a write-back entry and finds none
+function Claimed(f : 0..MSHRS; p : 0..MSHRS) : boolean;
+begin
+  return !WbbOk() &
+         ((f < MSHRS & FillInstalls(f)) | (p < MSHRS & ReplayWrites(p)));
+end;
+
+-- ============================================================================
+-- Issue stage: priority
+-- ============================================================================
+
+procedure Start(k : Kind; t : SetId);
+begin
+  undefine pipe[1];
+  pipe[1].valid := true;
+  pipe[1].kind := k;
+  pipe[1].set := t;
+  pipe[1].push := false;
+  pipe[1].tag_wr := false;
+  pipe[1].late := false;
+  pipe[1].wbb := false;
+end;
+
+procedure StartEntry(r : ReqId; i : 0..WINDOW-1);
+var s : SlotId; q : Request;
+begin
+  cover "entry of set 0 passes an older entry of another set"
+    i > 0 & win[r][i].set = 0;
+  cover "entry of another set passes an older entry of set 0"
+    i > 0 & win[r][i].set = 1 & win[r][0].set = 0;
+  if win[r][i].set = 0 then
+    s := win[r][i].slot;
+    q := req[r][s];
+    Start(K_REQ, 0);
+    pipe[1].req := r;
+    pipe[1].slot := s;
+    pipe[1].tag_wr := q.op = WR & Full(q.mask);
+    pipe[1].late := IsWrite(q.op);
+    pipe[1].wbb := IsWrite(q.op);
+    req[r][s].taken := true;
+  else
+    Start(K_OTHER, 1);
+    pipe[1].tag_wr := win[r][i].tmpl = T_WRITE;
+    pipe[1].late := win[r][i].tmpl != T_READ;
+  endif;
+  Leave(r, i);
+end;
+
+procedure StartFill(m : MshrId);
+begin
+  Start(K_FILL, 0);
+  pipe[1].mshr := m;
+  if FillInstalls(m) then
+    pipe[1].tag_wr := true;
+    pipe[1].late := true;
+    pipe[1].wbb := true;
+  endif;
+end;
+
+procedure StartReplay(m : MshrId);
+var p : PendId; q : Request;
+begin
+  p := HeadPend(m);
+  q := req[pend[p].req][pend[p].slot];
+  Start(K_REPLAY, 0);
+  pipe[1].mshr := m;
+  pipe[1].tag_wr := q.op = WR & Full(q.mask);
+  pipe[1].late := IsWrite(q.op);
+  pipe[1].wbb := IsWrite(q.op);
+end;
+
+procedure StartFix();
+begin
+  Start(K_FIX, fixq[0].set);
+  fix_busy := true;
+end;
+
+-- Priority: correction write, waited stash entry while nothing is owed,
+-- fill, replay, waited stash entry, the two classes in turn. Requests wait
+-- while a fill or replay is on offer, except a waited stash entry that
+-- nothing is owed to. An op of another set in plan 1 may take the slot of
+-- any op of set 0, as the op of any class and priority that it stands for.
+procedure IssueOne(other : boolean; defer : boolean; blocked : boolean);
+var hold : boolean; offer : boolean; done : boolean; waited : boolean;
+    f : 0..MSHRS; p : 0..MSHRS; host : 0..WINDOW; stash : 0..WINDOW;
+begin
+  hold := SlotHold();
+  f := FillOffer(blocked);
+  p := ReplayOffer(blocked);
+  offer := f < MSHRS | p < MSHRS;
+  host := Candidate(0, hold);
+  stash := Candidate(1, hold);
+  waited := stash < WINDOW & win[1][stash].waited;
+  done := true;
+
+  cover "request refused for want of a queue entry"
+    !FixRoom() & exists r : ReqId do exists i : 0..WINDOW-1 do
+      win[r][i].valid & win[r][i].set = 0 & EntryReady(r, i, true, false)
+    end end;
+  cover "waited stash entry waits for its port slots"
+    exists i : 0..WINDOW-1 do
+      win[1][i].valid & win[1][i].waited & EntryReady(1, i, false, true) &
+      !LookupSlots(0) end;
+  cover "write-back claim raised" claim;
+  cover "fill on offer turned away for its set"
+    f < MSHRS & SetBusy(0);
+
+  if FixReady() & ECC_HOLD & !defer then
+    StartFix();
+  elsif other & OtherReady() then
+    Start(K_OTHER, 1);
+    pipe[1].push := true;
+    others := others + 1;
+  elsif waited & !owed then
+    cover "waited stash entry passes a fill or replay on offer" offer;
+    owed := offer;
+    StartEntry(1, stash);
+  elsif f < MSHRS & FillReady(f, hold) then
+    cover "owed fill or replay ahead of a waited stash entry" owed & waited;
+    StartFill(f);
+    owed := false;
+  elsif p < MSHRS & ReplayReady(p, hold) then
+    cover "owed fill or replay ahead of a waited stash entry" owed & waited;
+    StartReplay(p);
+    owed := false;
+  elsif offer then
+    done := false;
+  elsif waited then
+    StartEntry(1, stash);
+  elsif host < WINDOW & (turn = 0 | stash = WINDOW) then
+    StartEntry(0, host);
+    turn := 1;
+  elsif stash < WINDOW then
+    StartEntry(1, stash);
+    turn := 0;
+  else
+    done := false;
+  endif;
+
+  if !done & FixReady() & !defer then
+    StartFix();
+  endif;
+
+  claim := Claimed(f, p);
 end;
 
 -- ============================================================================
@@ -1411,15 +1776,15 @@ begin
   endswitch;
 end;
 
--- The op at the last stage pushes its correction. An op of another set
--- always has one.
+-- The op at the push stage pushes its correction. An op of another set
+-- has one in plan 1 and none in plan 2.
 procedure Push();
 var o : PipeOp;
 begin
-  o := pipe[STAGE_LAST];
-  if o.kind = K_OTHER | (o.kind != K_FIX & o.push) then
+  o := pipe[STAGE_PUSH];
+  if o.kind != K_FIX & o.push then
     assert fixn < FIXQ "correction dropped, queue full";
-    if o.kind = K_OTHER then
+    if o.set = 1 then
       undefine fixq[fixn];
       fixq[fixn].set := 1;
     else
@@ -1436,19 +1801,50 @@ end;
 -- Clock: advance the pipeline, then issue into the empty stage
 -- ============================================================================
 
+-- Fields that no later stage reads are dropped, so that runs which differ
+-- only in them meet again. An op past compare keeps its set, port writes up
+-- to their slot, its correction up to its push and its queue reservation.
+procedure Settle();
+begin
+  for st : STAGE_CMP+1..STAGE_LAST do
+    if pipe[st].valid then
+      if pipe[st].kind != K_FIX then
+        pipe[st].kind := K_PAST;
+      endif;
+      undefine pipe[st].req;
+      undefine pipe[st].slot;
+      undefine pipe[st].mshr;
+      undefine pipe[st].wbb;
+      if st > SLOT_AHEAD+1 then
+        undefine pipe[st].tag_wr;
+        undefine pipe[st].late;
+      endif;
+      if st > STAGE_PUSH then
+        undefine pipe[st].fix;
+      endif;
+      if st > STAGE_PUSH+1 then
+        undefine pipe[st].push;
+      endif;
+    endif;
+  end;
+end;
+
 -- The ops of other sets come as one burst that starts in any cycle, and
 -- take every issue slot that a correction leaves until the burst ends. In
 -- plan 1 the head correction may also wait, as it does in the slice while
 -- its data port slot is taken, so that the queue can fill.
-ruleset v : WayId; other : boolean; defer : boolean do
+ruleset v : WayId; other : boolean; defer : boolean; busy : boolean do
   rule "clock"
     CompareOk(v) & (v = 0 | pipe[STAGE_CMP].valid) &
+    (!busy | exists r : ReqId do exists i : 0..WINDOW-1 do
+               win[r][i].valid & win[r][i].set = 1 end end) &
     (other ? others < RunOthers() : others = 0 | others = RunOthers()) &
-    (!defer | (plan = 1 & (fixn > 0 | pipe[STAGE_LAST].valid)))
+    (!defer | (plan = 1 & (fixn > 0 | pipe[STAGE_PUSH].valid)))
   ==>
-  var st : 0..STAGE_LAST;
+  var st : 0..STAGE_LAST; blocked : boolean;
   begin
-    if pipe[STAGE_LAST].valid then
+    blocked := Blocked();
+    if pipe[STAGE_PUSH].valid then
       Push();
     endif;
     if pipe[STAGE_CMP].valid then
@@ -1461,7 +1857,10 @@ ruleset v : WayId; other : boolean; defer : boolean do
     end;
     undefine pipe[1];
     pipe[1].valid := false;
-    IssueOne(other, defer);
+    Settle();
+    aside := busy;
+    IssueOne(other, defer, blocked);
+    aside := false;
   end;
 end;
 
@@ -1476,6 +1875,7 @@ begin
          (forall p : PendId do !pend[p].valid end) &
          (forall e : WbbId do wbb[e].state = E_FREE & wr[e].state = W_NONE end) &
          (forall st : 1..STAGE_LAST do !pipe[st].valid end) &
+         (forall r : ReqId do !win[r][0].valid end) &
          fixn = 0 & rspq = 0;
 end;
 
@@ -1541,7 +1941,25 @@ invariant "every request held exactly once"
   end end;
 
 invariant "reservations within the queue"
-  FIX_RESERVE -> fixn + Reserved() <= FIXQ;
+  FIX_RESERVE -> fixn + Unpushed() <= FIXQ;
+
+invariant "window entries packed from the oldest"
+  forall r : ReqId do forall i : 1..WINDOW-1 do
+    win[r][i].valid -> win[r][i-1].valid
+  end end;
+
+invariant "every request waits in its window until it issues"
+  forall r : ReqId do forall s : SlotId do
+    (req[r][s].valid & !req[r][s].taken) =
+      (exists i : 0..WINDOW-1 do
+         win[r][i].valid & win[r][i].set = 0 & win[r][i].slot = s end)
+  end end;
+
+invariant "one op of set 0 before compare"
+  forall st : 1..STAGE_CMP do forall u : 1..STAGE_CMP do
+    (st != u & pipe[st].valid & pipe[u].valid) ->
+      (pipe[st].set != 0 | pipe[u].set != 0)
+  end end;
 
 invariant "found uncorrectable word poisoned"
   forall w : WayId do
@@ -1549,8 +1967,9 @@ invariant "found uncorrectable word poisoned"
       (way[w].poison |
        (exists i : 0..FIXQ-1 do
           i < fixn & fixq[i].set = 0 & fixq[i].way = w & fixq[i].poison end) |
-       (exists st : STAGE_CMP+1..STAGE_LAST do
-          pipe[st].valid & pipe[st].kind != K_FIX & pipe[st].push &
+       (exists st : STAGE_CMP+1..STAGE_PUSH do
+          pipe[st].valid & pipe[st].set = 0 & pipe[st].kind != K_FIX &
+          pipe[st].push &
           pipe[st].fix.poison & pipe[st].fix.way = w end))
   end;
 
@@ -1563,10 +1982,6 @@ liveness "every run can end"
 
 cover "queue full"
   fixn = FIXQ;
-
-cover "request refused for want of a queue entry"
-  !FixRoom() & !SetBusy(0) & !Held(0) &
-  exists r : ReqId do exists s : SlotId do RequestReady(r, s) end end;
 
 cover "poison correction behind other sets"
   exists i : 1..FIXQ-1 do

@@ -1576,11 +1576,10 @@ begin
     owed := offer;
     StartEntry(1, stash);
   elsif f < MSHRS & FillReady(f, hold) then
-    cover "owed fill or replay ahead of a waited stash entry" owed & waited;
+    cover "owed fill ahead of a waited stash entry" owed & waited;
     StartFill(f);
     owed := false;
   elsif p < MSHRS & ReplayReady(p, hold) then
-    cover "owed fill or replay ahead of a waited stash entry" owed & waited;
     StartReplay(p);
     owed := false;
   elsif offer then

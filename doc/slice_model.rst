@@ -12,9 +12,10 @@ Henley-LLC slice miss handling models
 The miss handling of hly_slice is checked by two Murphi models in model/.
 slice_msg.m describes it as messages between the lookup, the MSHRs, the
 pending list, the write-back buffer and memory, with no notion of time.
-slice_pipe.m describes the tag pipeline cycle by cycle, with its set
-interlock, issue priority, reservations at issue, replays, way locks and ECC
-correction writes, and keeps the same tables and data rules. ``make model``
+slice_pipe.m describes the tag pipeline cycle by cycle, with its issue
+windows, set interlock, port slots, issue order and stash share,
+reservations at issue, replays, way locks and ECC correction writes, and
+keeps the same tables and data rules. ``make model``
 translates both with rumur, compiles them and runs each on one thread with
 limits of 300 seconds and 4 GiB. The search is exact. It uses the symmetry
 of lines, write-back entries and (in the message model) MSHRs, and no hash
@@ -74,42 +75,76 @@ line and leaves a masked write-back entry.
 2.2 Pipeline model
 ------------------
 
-slice_pipe.m runs one clock rule per cycle. An op issues into stage 1, reads
-tag and state in stages 1 and 2, decides and updates every table in stage 3
-(compare), and leaves after the data stages 4 and 5 and the check stage 6,
-where it pushes its correction write into the queue. Set 0 holds both lines.
-Set 1 stands for every other set of the slice. Each op of set 1 visits a set
-of its own, with no op in flight and no correction queued, and finds a word
-to correct there, so it holds a queue entry from issue and leaves a
-correction behind. The set interlock admits one op of set 0 at a time.
-Memory, the write-back buffer, responses and the arrival of requests run
-between clock rules in any order.
+slice_pipe.m runs one clock rule per cycle and follows the issue stage of
+section 16.3 of the specification. Stages are counted from the issue cycle.
+An op decides and updates every table three cycles after it issues, pushes
+its correction write into the queue six cycles after it issues, and keeps
+its set interlocked for seven cycles, so two ops of one set never issue
+closer than eight cycles apart. A tag write (stage 5) or a late data write
+(stage 8) takes the port slots of the op issued four cycles later, and the
+issue stage reads them from the ops of the last four cycles, as the
+reservation table of the slice does. Set 0 holds both lines. Set 1 stands
+for every other set of the slice, and each op of set 1 visits a set of its
+own. Memory, the write-back buffer, responses and the arrival of requests
+run between clock rules in any order.
 
-The following table gives the issue priority, highest first, and what each
-op reserves at issue.
+Each class reaches the issue stage through a window of two entries, kept
+oldest first and closed up behind an entry that issues. An entry is
+eligible when every condition of the following table holds, and the oldest
+eligible entry is the window's candidate.
 
-====================  =======================================================
-op                    needs at issue
-====================  =======================================================
-correction write      the head of the queue, with its set free in the pipeline
-op of set 1           a queue entry, and it takes the slot of any op of set 0
-fill                  a response slot, a write-back entry when it installs,
-                      and an unlocked way in its partition
-replay                a response slot, and a write-back entry for a write
-request, host class   an MSHR, a pending entry, a response slot, and a
-                      write-back entry for a write
-request, stash class  as the host class, leaving one MSHR for host reads
-====================  =======================================================
+============  ================================================================
+condition     met when
+============  ================================================================
+set free      no op issued in the last seven cycles and no queued correction
+              has the entry's set
+port slots    no tag write or late data write of the op issued four cycles
+              earlier falls on the entry's tag read or early data access
+reservations  a response slot, a pending entry and a correction-queue entry,
+              a write-back entry for a write and an MSHR for a read or a
+              partial write
+order         no older entry of the same window has the same set
+============  ================================================================
 
-Every op but a correction write also needs a queue entry beyond those
-reserved by the ops in flight, and ops of set 0 wait while a correction of
-set 0 is queued. The queue holds eight corrections and issues one at a time.
-The next one issues after the previous one has passed its compare stage, so
-a stream of corrections drains at one every three cycles. The two request
-classes take turns. The stash class issues full-line writes only. The
-response queue holds two responses and drains at any time. Every need at the
-compare stage must have been reserved at issue, and a stall after issue or a
-push into a full queue is reported as an error.
+The following table gives the issue order, highest first, and what each op
+needs at issue beyond the conditions above.
+
+===  =================================================  ============================================
+row  op                                                 needs at issue
+===  =================================================  ============================================
+1    correction write                                   its set free of ops, and its early data slot
+2    waited stash candidate, while nothing is owed      as any request, even with a fill or replay
+                                                        on offer
+3    fill                                               a response slot, a write-back entry and an
+                                                        unlocked way in its partition when it
+                                                        installs
+4    replay                                             a response slot, and a write-back entry for
+                                                        a write
+5    waited stash candidate, while a fill is owed       no fill or replay on offer
+6    host and stash candidates in turn                  no fill or replay on offer
+===  =================================================  ============================================
+
+A fill or replay is on offer for an MSHR that holds a returned fill or a
+parked request while its set is not blocked. The blocked bit is the
+slice's registered one. It misses the op issued in the previous cycle, so
+an offer can be turned away once for its set. Fills are offered ahead of
+replays and the lowest MSHR first. A waited stash candidate that issues
+while a fill or replay is on offer sets the owed flag, and the next fill or
+replay to issue clears it. A fill or replay on offer that needs a
+write-back entry and finds none sets the registered claim for the next
+cycle, and while it is set no write of either window issues. While a
+waited stash entry waits only for its port slots and the slots of the next
+three cycles are taken, no op but a correction issues with a tag write or
+a late data write (the slot hold).
+
+The queue holds eight corrections and issues one at a time, and the next
+one issues after the previous one has passed its compare stage. Every op
+but a correction reserves a queue entry at issue and keeps it until its
+push stage has passed, as the slice counts it. The stash class issues
+full-line writes only, and these take no MSHR. The response queue holds two
+responses and drains at any time. Every need at the compare stage must have
+been reserved at issue, and a stall after issue or a push into a full queue
+is reported as an error.
 
 A data error strikes one valid way per run, either a flipped bit or an
 uncorrectable word. A read hit on a flipped bit returns corrected data and
@@ -124,7 +159,7 @@ while stages 1 and 2 are empty. Issue reads no error state, so an error
 that strikes between issue and compare acts as one that struck before the
 issue.
 
-Each run follows one of two plans, chosen at its start.
+Each run follows one of three plans, chosen at its start.
 
 * Plan 0 checks the data rules with a queue that never fills. It has three
   requests of set 0 of any kind, line and requester (two in runs with an
@@ -133,9 +168,15 @@ Each run follows one of two plans, chosen at its start.
   (reads, full-line writes and byte writes), any data error, no failed
   memory read, and eight ops of set 1. The ops of set 1 come as one burst
   that starts in any cycle and takes every issue slot that a correction
-  leaves until it ends. The head correction may also wait any number of
-  cycles before it issues, as it does in the slice while its data port slot
-  is taken, so that the queue can fill.
+  leaves until it ends. They need and take no port slot. The head
+  correction may also wait any number of cycles before it issues, as it
+  does in the slice while its data port slot is taken, so that the queue
+  can fill.
+* Plan 2 checks the issue stage across sets. It has a host read and a stash
+  full-line write of set 0 and one request of set 1 in either window (a
+  host read or write, or a stash write), with no data or memory error. A
+  stash entry may reach STASH_WAIT at any time after it arrives, the oldest
+  first, and in any cycle the entry of set 1 may be held by its own set.
 
 3 Size
 ======
@@ -149,7 +190,11 @@ item                         size   note
 sets with lines              1
 ways                         2
 lines                        2      both in set 0
-other sets                   8      pipeline model, plan 1 only, one op each
+other sets                   8      pipeline model, plan 1, one op each, and one
+                                    request in plan 2
+issue window                 2      pipeline model, entries per class (4 in the
+                                    slice)
+pipeline stages              8      as in the slice
 correction queue             8      as in the slice
 MSHRs                        2
 pending entries              2
@@ -157,17 +202,20 @@ write-back entries           2
 requesters                   2      two requests outstanding each
 bytes per line               2      enough for partial writes and overlays
 requests per run             3      any mix of kinds, lines and requesters, 2
-                                    in runs with an uncorrectable word, and 2
-                                    host reads and writes in plan 1
-failed memory reads per run  1      none in plan 1
+                                    in runs with an uncorrectable word, 2
+                                    host reads and writes in plan 1, and a
+                                    host read and a stash write in plan 2
+failed memory reads per run  1      none in plans 1 and 2
 data errors per run          1      pipeline model only, a flipped bit or an
-                                    uncorrectable word
+                                    uncorrectable word, none in plan 2
 response queue               2      pipeline model only
 ===========================  =====  ==================================================
 
-Eight ops of other sets fill the queue by themselves. With six stages, the
-reservation limit is met as soon as two corrections are queued behind six
-ops in flight.
+Eight ops of other sets fill the queue by themselves, and with an op in
+each of the seven reserving stages the reservation limit is met while the
+queue still has room. A window of four entries would hold no more than the
+three requests of a run, so two entries per class are enough to let an
+entry of set 0 and an entry of another set pass each other.
 
 A run ends when every request is answered and every table and channel is
 empty. The model then compares the cache and memory with the reference and
@@ -189,6 +237,10 @@ models.
 * Every request that the slice has taken is held exactly once, as the
   primary of a waiting MSHR or in the pending list, until it is answered.
   An answer to a request that is not outstanding is an error.
+* In the pipeline model, no request is answered while an older request of
+  the same requester to the same line is outstanding, every request waits
+  in exactly one window entry until it issues, and the entries of a window
+  stay packed from the oldest.
 * A fill for an MSHR that is not waiting, a B response for an entry that is
   not in flight, and a memory read for an MSHR with a read outstanding are
   errors.
@@ -200,7 +252,9 @@ models.
 The pipeline model also checks the correction queue.
 
 * No correction write is pushed into a full queue, and the corrections
-  queued and the entries reserved by ops in flight never exceed eight.
+  queued and the entries reserved by ops that have not yet pushed never
+  exceed eight.
+* At most one op of set 0 is between issue and compare.
 * No correction is lost or duplicated. A correction of set 0 finds its way
   still holding the line it was made for, a data correction finds the
   flipped bit and a poison correction the uncorrectable word, and no way
@@ -220,7 +274,10 @@ argument is not checked by the tool. The checker's liveness pass checks a
 weaker property, that every reachable state can still reach the end of its
 run. It needs more than the time limit of ``make model``, so the property
 holds trivially unless CHECK_ENDS is set to true. The following table gives
-the results of ``make model MODEL_SET=CHECK_ENDS=true MODEL_TIME=1200``.
+the results of ``make model MODEL_SET=CHECK_ENDS=true MODEL_TIME=1200`` on
+the message model and on the earlier pipeline model, whose issue stage took
+the head request of each class and wrote the tag in stage 4. The pass was
+not run on the present pipeline model.
 
 ==============  ==========  ========  ========
 model           states      error     run time
@@ -232,29 +289,52 @@ slice_pipe.m    2,556,036   none      302 s
 The pipeline model must also reach each of the following states, or the run
 fails.
 
-==============================================  ==============================
-cover point                                     state
-==============================================  ==============================
-queue full                                      eight corrections queued
-request refused for want of a queue entry       a request of set 0 ready at
-                                                issue in every other way
-poison correction behind other sets             a poison correction of set 0
-                                                queued behind one of set 1
-data correction behind other sets               a data correction of set 0
-                                                queued behind one of set 1
-==============================================  ==============================
+=====================================================  ==============================
+cover point                                            state
+=====================================================  ==============================
+queue full                                             eight corrections queued
+request refused for want of a queue entry              a request of set 0 ready at
+                                                       issue in every other way
+poison correction behind other sets                    a poison correction of set 0
+                                                       queued behind one of set 1
+data correction behind other sets                      a data correction of set 0
+                                                       queued behind one of set 1
+entry of set 0 passes an older entry of another set    issue of the younger entry
+entry of another set passes an older entry of set 0    issue of the younger entry
+waited stash entry waits for its port slots            a waited stash entry eligible
+                                                       but for its port slots
+waited stash entry passes a fill or replay on offer    row 2 issues and sets the
+                                                       owed flag
+owed fill ahead of a waited stash entry                row 3 issues ahead of an
+                                                       eligible waited stash entry
+fill on offer turned away for its set                  a fill on offer whose set has
+                                                       an op in flight
+write-back claim raised                                the claim set
+=====================================================  ==============================
 
 The following table gives the results of ``make model``. The run times were
-measured on one thread of an eight-thread machine shared with other jobs,
-and they varied with its load. Both models found no error within the limits
-of the target, and every cover point of the pipeline model was reached.
+measured on one thread of an eight-thread machine shared with other jobs
+(load average 11 to 19), and they vary with its load. The message model
+found no error within the limits of the target (119 s and 140 s in two
+runs). With the default limits the pipeline model timed out after 300 s and
+about 3,140,000 states, so its figures come from ``make model
+MODELS=model/slice_pipe.m MODEL_TIME=1800``. That run
+found no property violation and no deadlock, and every cover point of the
+table above was reached. An owed replay ahead of a waited stash entry was
+not reached, and the model has no cover point for it.
 
-==============  ==========  ===========  ==============
-model           states      rules fired  run time
-==============  ==========  ===========  ==============
-slice_msg.m     1,658,065   5,410,865    94 s to 115 s
-slice_pipe.m    2,556,036   7,676,125    142 s to 152 s
-==============  ==========  ===========  ==============
+==============  ==========  ===========  ========  ==========================
+model           states      rules fired  run time  result
+==============  ==========  ===========  ========  ==========================
+slice_msg.m     1,658,065   5,410,865    119 s     no error
+slice_pipe.m    4,868,486   15,442,049   689 s     no error, over MODEL_TIME
+==============  ==========  ===========  ========  ==========================
+
+Plan 1 alone reaches 2,564,835 states. The earlier pipeline model, with
+the head-only issue stage and six stages, reached 2,556,036 states in 126 s
+on the same machine while it was nearly idle. The three plans are checked
+in one run, and the pipeline model will exceed MODEL_TIME on a loaded
+machine until it is split into two files or given a longer limit.
 
 5 What the models leave out
 ===========================
@@ -271,14 +351,21 @@ The models leave out the following, which the slice testbench must cover.
 * tag and state ECC, the maintenance walker, and scrub of the lines' own set
 * write-back errors (a B response with SLVERR)
 * RRIP, which is replaced by a free choice among the legal victims
-* the non-temporal hint, isochronous priority and aging
+* the non-temporal hint, isochronous priority and aging (the host and
+  stash candidates take turns)
 * consume-reads in overwrite-oldest rings, which act as plain reads
 * coalescing of write-backs into bursts (one B response per entry)
 * reset in mid-operation
 * bypass writes in the pipeline model (they are in the message model)
+* maintenance and scrub visits in the pipeline model, so rows 6 and 8 of
+  the issue order and the claim of a visit that writes back do not occur
+* the host-read pool of MSHRs (HOST_RD_MSHRS), because the stash class
+  issues only full-line writes, which take no MSHR
+* the round-robin order of fills and replays on offer, which are offered
+  lowest MSHR first
 
-The ops of set 1 are reduced to what the queue sees, and the following is
-left out of them for the reasons given.
+The ops of set 1 of plan 1 are reduced to what the queue sees, and the
+following is left out of them for the reasons given.
 
 * They hold no MSHR, pending entry, buffer entry or response slot. Each of
   these is a count that the issue stage compares with the reservations of
@@ -299,12 +386,34 @@ Plan 1 leaves out consume-reads, bypass reads, the stash class and failed
 memory reads. None of them pushes a correction that a host read or write
 cannot push, and plan 0 checks them with the queue below its limit.
 
-The slice has eight stages, pushes its correction in stage 7 and frees the
-entry of a correction write in stage 4. The model has six stages, pushes in
-stage 6 and frees the entry at compare. Both count every op between issue
-and its push against the queue, so the bound on the queued and reserved
-entries is the same, and the waits of the head correction in plan 1 cover
-the slower drain.
+The request of set 1 in plan 2 holds no MSHR, pending entry, buffer entry
+or response slot for the reasons above, and finds no word to correct. It
+takes the port slots of its template (none for a read, both for a write),
+and the clock rule chooses in every cycle whether its own set's interlock
+holds it, which covers every pattern of other ops in that set. Its writes
+obey the claim and the slot hold although they hold no buffer entry.
+
+The stash share is checked in plan 2 only. In plans 0 and 1 no stash entry
+reaches STASH_WAIT, so the stash class issues in turn with the host class,
+and the owed flag is never set. The model does not count ages. A stash
+entry reaches STASH_WAIT at any time after it arrives, which covers every
+real arrival time and also earlier ones, so a trace of the model may show a
+waited entry younger than eight cycles. At this size two things are never
+reached, and the slice testbench must cover them.
+
+* A write stopped by the claim. The claim is raised, but a run of plan 0
+  has no fourth request to wait behind it, and plan 2 fills no buffer
+  entry.
+* The slot hold in force. It needs writes issued in four consecutive
+  cycles, and plan 2 can issue at most three ops with writes within any
+  four cycles.
+
+The slice frees the queue entry of a correction write in stage 4 and the
+model frees it at compare, three cycles after issue. The model's queue
+shows a push in the cycle of the push and the slice's a cycle later, so
+the model does not count again the reservation of the op that has just
+pushed, and the bound on the queued and reserved entries is the same as in
+the slice.
 
 6 Counterexamples
 =================
@@ -320,11 +429,11 @@ model        MODEL_SET              first error                          states
 slice_msg    HIDE_SUPERSEDED=true   read returned a value that was       908,654
                                     never the latest (6.1)
 slice_msg    OWN_LOCK_BLOCKS=true   deadlock (6.2)                       1,151,246
-slice_pipe   ECC_HOLD=false         second correction of a way queued    523,524
+slice_pipe   ECC_HOLD=false         second correction of a way queued    1,035,938
                                     (6.3)
-slice_pipe   FIX_RESERVE=false      correction dropped, queue full       272,182
+slice_pipe   FIX_RESERVE=false      correction dropped, queue full       295,887
                                     (6.4)
-slice_pipe   MERGE_OVER_BAD=true    final contents differ from the       221,005
+slice_pipe   MERGE_OVER_BAD=true    final contents differ from the       504,141
                                     reference (6.5)
 ===========  =====================  ===================================  =========
 
@@ -462,7 +571,8 @@ take them as listed.
 7. A fill that installs waits until its partition has an unlocked way and,
    for a dirty victim, room in the write-back buffer. In the pipeline the
    issue stage checks the way locks, which are flops, before it issues the
-   fill, so a blocked fill never holds the stage.
+   fill. The fill stays on offer while it waits, so requests wait behind it
+   and the replays that release the locks issue first.
 8. Every write reserves a write-back entry at issue, not only full-line
    writes, because a partial write that meets a poisoned line needs one at
    compare. At this size the models cannot show a failure without it.
@@ -473,6 +583,25 @@ take them as listed.
    queue of PEND_ENTRIES + 1 slots.
 10. A consume-read that corrects a data error schedules no correction write,
     because it drops the line.
-11. A stash request needs two free MSHRs at issue in the models, which is
-    the rule that stash requests never take the last HOST_RD_MSHRS MSHRs at
-    model size.
+11. A stash request needs two free MSHRs at issue in the message model,
+    which is the rule that stash requests never take the last HOST_RD_MSHRS
+    MSHRs at model size. In the pipeline model a stash full-line write takes
+    no MSHR, as in the slice, and a full-line write whose partition has
+    every way locked writes the line to the buffer.
+12. The claim and the slot hold make the writes of a window ineligible, so
+    the oldest eligible entry can be a read that passes a stopped write of
+    another set.
+13. Only a waited stash candidate that issues at row 2 while a fill or
+    replay is on offer sets the owed flag, and any fill or replay that
+    issues clears it. A stash op of row 5 leaves it set.
+14. A correction write, of data or poison, uses the early data slot and
+    writes neither the tag nor late data. Tag corrections do not occur.
+15. The slots of a cycle count as taken for the slot hold when a lookup
+    could not issue in that cycle, because its tag read or its early data
+    access meets a write of an earlier op. With this reading the hold can
+    never stop an op. Every op with a tag write or a late data write (a
+    lookup that writes, an installing fill, a replay of a write) also reads
+    the tag in stage 1 and the data array in stage 4, so it cannot issue in
+    a cycle whose slots the waited entry lacks. The wait of such an entry is
+    bounded by its place in the issue order alone, and the hold adds no
+    state that a test can reach.

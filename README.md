@@ -185,8 +185,8 @@ The following table gives the results of the checks of CI, of `make regress` and
 | line coverage of rtl/                                                        | 90%                                                   | (1.1) 99.0% (3,827 of 3,864)                                                      | `make coverage` |
 | branch coverage of rtl/                                                      | 90%                                                   | (1.1) 97.7% (1,301 of 1,332)                                                   | `make coverage` |
 | cover points of the test plan                                                | every point                                           | (1.1) 36 of 36 hit over the 42 entries of dv/coverage.list                                                     | `make coverage` |
-| message model of the slice miss handling                                     | no error                                              | (1.1) no error, 1,658,065 states in 79 s                               | `make model`    |
-| pipeline model of the slice, eight-entry correction queue                    | no error                                              | (1.1) no error, 2,556,036 states in 117 s                              | `make model`    |
+| message model of the slice miss handling                                     | no error                                              | no error, 1,658,065 states in 119 s                                    | `make model`    |
+| pipeline model of the slice, issue windows, stash share, correction queue    | no error within 300 s                                 | no error, 4,868,486 states in 689 s, over the 300 s limit (doc/slice_model.rst, section 4) | `make model MODELS=model/slice_pipe.m MODEL_TIME=1800` |
 
 The figures of tests, mutants and proofs come from one `.ci/run` of commit baac203, with an empty HOME on a clean
 clone, and a second run on commit 1a15ad4, after the ring manager's unit testbenches were restructured, gave the same

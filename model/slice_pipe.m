@@ -26,12 +26,16 @@ const
   -- Correction queue of the slice
   FIXQ     : 8;
 
-  -- Plan 0 runs have OPS requests of set 0 and no op of another set. Plan 1
-  -- runs have OPS-1 host requests, any data error and a burst of OTHERS ops
-  -- of other sets, enough to fill the queue and meet its reservation limit.
-  -- Plan 2 runs have MIXED requests of set 0 and CROSS requests of other
-  -- sets through the issue windows, with no data or memory error.
-  PLANS    : 3;
+  -- Each check runs one plan. Plans 0 to 3 have OPS requests of set 0 and
+  -- no op of another set. Plans 4 to 7 have OPS-1 host requests and a burst
+  -- of OTHERS ops of other sets, enough to fill the queue and meet its
+  -- reservation limit. Even plans below 8 meet a flipped bit and odd ones
+  -- an uncorrectable word, and the first request of a run reads in plans
+  -- 0, 1, 4 and 5 and writes in plans 2, 3, 6 and 7. Plan 8 has MIXED
+  -- requests of set 0 and CROSS requests of other sets through the issue
+  -- windows beside the burst, with no data or memory error.
+  PLANS    : 9;
+  PLAN     : 0;
   OTHERS   : 8;
   MIXED    : 2;
   CROSS    : 1;
@@ -101,8 +105,8 @@ type
   Ask     : enum { A_RD, A_CONS, A_BRD, A_WR_LINE, A_WR_BYTE, A_BWR_LINE,
                    A_BWR_BYTE };
 
-  -- Port use of an op of another set in plan 2. A partial write takes the
-  -- same slots as a full-line write for every op of plan 2.
+  -- Port use of an op of another set in plan 8. A partial write takes the
+  -- same slots as a full-line write for every op of plan 8.
   Template : enum { T_READ, T_WRITE };
 
   -- Outcome of one lookup
@@ -194,7 +198,9 @@ type
   end;
 
   -- Issue window entry. An entry of set 0 points at its request slot, and an
-  -- entry of set 1 carries the port use of its op.
+  -- entry of set 1 carries the port use of its op. A stash entry has waited
+  -- once its age reaches STASH_WAIT, and a host entry once it reaches
+  -- AGE_LIMIT.
   Entry : record
     valid  : boolean;
     set    : SetId;
@@ -229,6 +235,7 @@ var
   pipe      : array [1..STAGE_LAST] of PipeOp;
   owed      : boolean;
   claim     : boolean;
+  host_claim : boolean;
 
   -- Entry of set 1 held by its own set in the cycle being issued, false
   -- between clock rules
@@ -236,7 +243,6 @@ var
   fixq      : array [0..FIXQ-1] of Fix;
   fixn      : 0..FIXQ;
   fix_busy  : boolean;
-  plan      : 0..PLANS-1;
   others    : 0..OTHERS;
   rspq      : 0..RSPQ;
   errs      : 0..ERRS;
@@ -318,6 +324,19 @@ end;
 function Full(m : Mask) : boolean;
 begin
   return forall b : ByteId do m[b] end;
+end;
+
+function IsWrite(o : Op) : boolean;
+begin
+  return o = WR | o = BWR;
+end;
+
+function EntryWrites(r : ReqId; i : 0..WINDOW-1) : boolean;
+begin
+  if win[r][i].set = 0 then
+    return IsWrite(req[r][win[r][i].slot].op);
+  endif;
+  return win[r][i].tmpl != T_READ;
 end;
 
 -- Ways a requester may allocate in: requester 1 has a one-way partition
@@ -850,9 +869,8 @@ end;
 -- Start state
 -- ============================================================================
 
-procedure Reset(next : 0..PLANS-1);
+procedure Reset();
 begin
-  plan := next;
   others := 0;
   for r : ReqId do
     for s : SlotId do
@@ -868,6 +886,7 @@ begin
   cross := 0;
   owed := false;
   claim := false;
+  host_claim := false;
   aside := false;
   issued := 0;
   writes := 0;
@@ -912,51 +931,87 @@ begin
   undefine wmask;
 end;
 
-ruleset next : 0..PLANS-1 do
-  startstate "empty"
-    Reset(next);
-  end;
+startstate "empty"
+  Reset();
+end;
+
+-- Plans
+function DataPlan() : boolean;
+begin
+  return PLAN < 4;
+end;
+
+function QueuePlan() : boolean;
+begin
+  return PLAN >= 4 & PLAN < 8;
+end;
+
+function WindowPlan() : boolean;
+begin
+  return PLAN = 8;
+end;
+
+function FlipPlan() : boolean;
+begin
+  return !WindowPlan() & PLAN % 2 = 0;
+end;
+
+function WordPlan() : boolean;
+begin
+  return !WindowPlan() & PLAN % 2 = 1;
+end;
+
+function FirstWrites() : boolean;
+begin
+  return PLAN % 4 >= 2;
 end;
 
 function RequestRoom() : boolean;
 begin
-  switch plan
-  case 0: return issued + spent < OPS;
-  case 1: return issued < OPS-1;
-  else    return issued < MIXED;
-  endswitch;
+  if DataPlan() then
+    return issued + spent < OPS;
+  elsif QueuePlan() then
+    return issued < OPS-1;
+  endif;
+  return issued < MIXED;
 end;
 
 function ErrorRoom() : boolean;
 begin
-  return plan = 1 | (plan = 0 & issued < OPS);
+  return WordPlan() & (QueuePlan() | issued < OPS);
 end;
 
 function RequestsDone() : boolean;
 begin
-  switch plan
-  case 0: return issued + spent = OPS;
-  case 1: return issued = OPS-1;
-  else    return issued = MIXED & cross = CROSS;
-  endswitch;
+  if DataPlan() then
+    return issued + spent = OPS;
+  elsif QueuePlan() then
+    return issued = OPS-1;
+  endif;
+  return issued = MIXED & cross = CROSS;
 end;
 
 function RunOthers() : 0..OTHERS;
 begin
-  return plan = 0 ? 0 : OTHERS;
+  return DataPlan() ? 0 : OTHERS;
 end;
 
 -- ============================================================================
 -- Requesters: 0 is the host class, 1 the stash class (full-line writes)
 -- ============================================================================
 
--- Plan 1 keeps the host reads and writes that meet a data error
+-- Plans 4 to 7 keep the host reads and writes that meet a data error
 function AskOk(r : ReqId; a : Ask) : boolean;
+var writes : boolean;
 begin
-  if plan = 1 then
+  writes := a = A_WR_LINE | a = A_WR_BYTE | a = A_BWR_LINE | a = A_BWR_BYTE;
+  if issued = 0 & !WindowPlan() & writes != FirstWrites() then
+    return false;
+  endif;
+  if QueuePlan() then
     return r = 0 & (a = A_RD | a = A_WR_LINE | a = A_WR_BYTE);
   endif;
-  if plan = 2 then
+  if WindowPlan() then
     return r = 0 ? a = A_RD : a = A_WR_LINE;
   endif;
   return r = 0 ? (a != A_BWR_LINE & a != A_BWR_BYTE) : a = A_WR_LINE;
@@ -1047,26 +1102,14 @@ ruleset r : ReqId; a : Ask; l : LineId do
   end;
 end;
 
--- Requests of other sets, each to a set of its own, in plan 2
+-- Requests of other sets, each to a set of its own, in plan 8
 ruleset r : ReqId; k : Template do
   rule "arrive, other set"
-    plan = 2 & cross < CROSS & WindowRoom(r) & (r = 0 | k = T_WRITE)
+    WindowPlan() & cross < CROSS & WindowRoom(r) & (r = 0 | k = T_WRITE)
   ==>
   begin
     EnterOther(r, k);
     cross := cross + 1;
-  end;
-end;
-
--- Ages are not counted. The oldest stash entry that has not yet waited may
--- reach STASH_WAIT at any time, which covers every arrival time.
-ruleset i : 0..WINDOW-1 do
-  rule "stash entry waited"
-    plan = 2 & win[1][i].valid & !win[1][i].waited &
-    (i = 0 | win[1][i-1].waited)
-  ==>
-  begin
-    win[1][i].waited := true;
   end;
 end;
 
@@ -1076,7 +1119,7 @@ end;
 
 ruleset m : MshrId; e : boolean do
   rule "memory read"
-    rd[m].state = R_REQ & (!e | (mem_errs < MEM_ERRS & plan = 0))
+    rd[m].state = R_REQ & (!e | (mem_errs < MEM_ERRS & DataPlan()))
   ==>
   begin
     rd[m].state := R_RESP;
@@ -1142,7 +1185,7 @@ end;
 
 ruleset w : WayId do
   rule "data bit flip"
-    way[w].valid & !way[w].flip & errs < ERRS & plan != 2 & QuietStages()
+    way[w].valid & !way[w].flip & errs < ERRS & FlipPlan() & QuietStages()
   ==>
   begin
     way[w].flip := true;
@@ -1207,6 +1250,18 @@ begin
   return FreeWbbs() > n;
 end;
 
+-- Entries that the ops up to compare reserve, counted before a clock.
+-- While more are free, the issue of that clock still finds one.
+function Reserving() : 0..STAGE_CMP;
+var n : 0..STAGE_CMP;
+begin
+  n := 0;
+  for st : 1..STAGE_CMP do
+    if pipe[st].valid & pipe[st].wbb then n := n + 1; endif;
+  end;
+  return n;
+end;
+
 function FreeMshrs() : 0..MSHRS;
 var n : 0..MSHRS;
 begin
@@ -1215,11 +1270,6 @@ begin
     if mshr[m].state = M_FREE then n := n + 1; endif;
   end;
   return n;
-end;
-
-function IsWrite(o : Op) : boolean;
-begin
-  return o = WR | o = BWR;
 end;
 
 -- A full-line write never arms an MSHR
@@ -1329,14 +1379,6 @@ end;
 -- Issue stage: window entries
 -- ============================================================================
 
-function EntryWrites(r : ReqId; i : 0..WINDOW-1) : boolean;
-begin
-  if win[r][i].set = 0 then
-    return IsWrite(req[r][win[r][i].slot].op);
-  endif;
-  return win[r][i].tmpl != T_READ;
-end;
-
 -- Eligibility of an entry, with or without its port slots and queue entry.
 -- An entry of another set is held by its own set's interlock in the cycles
 -- the clock rule chooses.
@@ -1359,27 +1401,53 @@ begin
          (!IsWrite(q.op) | WbbOk()) & (!NeedsMshr(q) | FreeMshrs() >= 1);
 end;
 
--- A waited stash entry waits only for its port slots, and the slots of the
--- next three cycles are taken
-function SlotHold() : boolean;
+-- The claims stop writes only, so a read can pass a stopped write of
+-- another set
+function Stopped(r : ReqId; i : 0..WINDOW-1) : boolean;
 begin
-  return (exists i : 0..WINDOW-1 do
-            win[1][i].valid & win[1][i].waited &
-            EntryReady(1, i, false, true) & !LookupSlots(0) end) &
-         !LookupSlots(1) & !LookupSlots(2) & !LookupSlots(3);
+  return EntryWrites(r, i) & (claim | (r = 1 & host_claim));
 end;
 
--- Oldest entry that can issue, WINDOW for none. The claim and the slot hold
--- stop writes only, so a read can pass a stopped write of another set.
-function Candidate(r : ReqId; hold : boolean) : 0..WINDOW;
+-- Oldest entry that can issue, WINDOW for none
+function Candidate(r : ReqId) : 0..WINDOW;
 begin
   for i : 0..WINDOW-1 do
-    if EntryReady(r, i, true, true) &
-       !(EntryWrites(r, i) & (hold | claim)) then
+    if EntryReady(r, i, true, true) & !Stopped(r, i) then
       return i;
     endif;
   end;
   return WINDOW;
+end;
+
+-- ============================================================================
+-- Ages
+-- ============================================================================
+
+-- Ages are not counted. The oldest stash entry that has not yet waited may
+-- reach STASH_WAIT at any time, which covers every arrival time.
+--
+-- Only the host claim reads the age of a host entry, so only host writes
+-- reach AGE_LIMIT, in any order and only in plans with stash writes. A host
+-- write ages only while the claim is set or the ops up to compare hold as
+-- many entries as are free. In any other state the issue of the next clock
+-- finds an entry for a write and leaves the claim clear whatever the age,
+-- because entries are freed but never taken between clocks.
+ruleset i : 0..WINDOW-1 do
+  rule "stash entry waited"
+    WindowPlan() & win[1][i].valid & !win[1][i].waited &
+    (i = 0 | win[1][i-1].waited)
+  ==>
+  begin
+    win[1][i].waited := true;
+  end;
+
+  rule "host write aged"
+    !QueuePlan() & win[0][i].valid & !win[0][i].waited & EntryWrites(0, i) &
+    (host_claim | FreeWbbs() <= Reserving())
+  ==>
+  begin
+    win[0][i].waited := true;
+  end;
 end;
 
 -- ============================================================================
@@ -1432,10 +1500,10 @@ begin
   return IsWrite(req[pend[p].req][pend[p].slot].op);
 end;
 
-function FillReady(m : MshrId; hold : boolean) : boolean;
+function FillReady(m : MshrId) : boolean;
 begin
   if !SetFree(0) | !FixRoom() | TagTaken(0) |
-     (FillInstalls(m) & (DataTaken(0) | hold)) then
+     (FillInstalls(m) & DataTaken(0)) then
     return false;
   endif;
   if mshr[m].state != M_WAIT then
@@ -1452,17 +1520,23 @@ begin
   return true;
 end;
 
-function ReplayReady(m : MshrId; hold : boolean) : boolean;
+function ReplayReady(m : MshrId) : boolean;
 begin
   return SetFree(0) & FixRoom() & LookupSlots(0) & rspq < RSPQ &
-         (!ReplayWrites(m) | (WbbOk() & !hold));
+         (!ReplayWrites(m) | WbbOk());
 end;
 
--- A fill or replay on offer that needs a write-back entry and finds none
-function Claimed(f : 0..MSHRS; p : 0..MSHRS) : boolean;
+-- Claimants of a write-back entry: a fill or replay on offer that needs
+-- one, and a host write that has waited
+function FillClaims(f : 0..MSHRS; p : 0..MSHRS) : boolean;
 begin
-  return !WbbOk() &
-         ((f < MSHRS & FillInstalls(f)) | (p < MSHRS & ReplayWrites(p)));
+  return (f < MSHRS & FillInstalls(f)) | (p < MSHRS & ReplayWrites(p));
+end;
+
+function HostClaims() : boolean;
+begin
+  return exists i : 0..WINDOW-1 do
+           win[0][i].valid & win[0][i].waited & EntryWrites(0, i) end;
 end;
 
 -- ============================================================================
@@ -1485,9 +1559,9 @@ procedure StartEntry(r : ReqId; i : 0..WINDOW-1);
 var s : SlotId; q : Request;
 begin
   cover "entry of set 0 passes an older entry of another set"
-    i > 0 & win[r][i].set = 0;
+    !WindowPlan() | (i > 0 & win[r][i].set = 0);
   cover "entry of another set passes an older entry of set 0"
-    i > 0 & win[r][i].set = 1 & win[r][0].set = 0;
+    !WindowPlan() | (i > 0 & win[r][i].set = 1 & win[r][0].set = 0);
   if win[r][i].set = 0 then
     s := win[r][i].slot;
     q := req[r][s];
@@ -1538,32 +1612,45 @@ end;
 -- Priority: correction write, waited stash entry while nothing is owed,
 -- fill, replay, waited stash entry, the two classes in turn. Requests wait
 -- while a fill or replay is on offer, except a waited stash entry that
--- nothing is owed to. An op of another set in plan 1 may take the slot of
--- any op of set 0, as the op of any class and priority that it stands for.
+-- nothing is owed to. An op of the burst may take the slot of any op of
+-- set 0, as the op of any class and priority that it stands for.
 procedure IssueOne(other : boolean; defer : boolean; blocked : boolean);
-var hold : boolean; offer : boolean; done : boolean; waited : boolean;
+var offer : boolean; done : boolean; waited : boolean; room : boolean;
+    fill_wait : boolean; host_wait : boolean;
+    fill_paid : boolean; host_paid : boolean; first : boolean;
     f : 0..MSHRS; p : 0..MSHRS; host : 0..WINDOW; stash : 0..WINDOW;
 begin
-  hold := SlotHold();
   f := FillOffer(blocked);
   p := ReplayOffer(blocked);
   offer := f < MSHRS | p < MSHRS;
-  host := Candidate(0, hold);
-  stash := Candidate(1, hold);
+  host := Candidate(0);
+  stash := Candidate(1);
   waited := stash < WINDOW & win[1][stash].waited;
+  room := WbbOk();
+  fill_wait := FillClaims(f, p);
+  host_wait := HostClaims();
+  fill_paid := false;
+  host_paid := false;
+  first := (FixReady() & ECC_HOLD & !defer) | (other & OtherReady());
   done := true;
 
+  -- Cover points of some plans only are met at once in the others
   cover "request refused for want of a queue entry"
-    !FixRoom() & exists r : ReqId do exists i : 0..WINDOW-1 do
+    DataPlan() | (!FixRoom() & exists r : ReqId do exists i : 0..WINDOW-1 do
       win[r][i].valid & win[r][i].set = 0 & EntryReady(r, i, true, false)
-    end end;
+    end end);
   cover "waited stash entry waits for its port slots"
-    exists i : 0..WINDOW-1 do
+    !WindowPlan() | exists i : 0..WINDOW-1 do
       win[1][i].valid & win[1][i].waited & EntryReady(1, i, false, true) &
       !LookupSlots(0) end;
-  cover "write-back claim raised" claim;
+  cover "write-back claim raised" !DataPlan() | claim;
+  cover "host write claim raised" !DataPlan() | host_claim;
   cover "fill on offer turned away for its set"
     f < MSHRS & SetBusy(0);
+  cover "waited stash entry passes a fill or replay on offer"
+    !WindowPlan() | (!first & waited & !owed & offer);
+  cover "owed fill ahead of a waited stash entry"
+    !WindowPlan() | (!first & waited & owed & f < MSHRS & FillReady(f));
 
   if FixReady() & ECC_HOLD & !defer then
     StartFix();
@@ -1572,14 +1659,14 @@ begin
     pipe[1].push := true;
     others := others + 1;
   elsif waited & !owed then
-    cover "waited stash entry passes a fill or replay on offer" offer;
     owed := offer;
     StartEntry(1, stash);
-  elsif f < MSHRS & FillReady(f, hold) then
-    cover "owed fill ahead of a waited stash entry" owed & waited;
+  elsif f < MSHRS & FillReady(f) then
+    fill_paid := FillInstalls(f);
     StartFill(f);
     owed := false;
-  elsif p < MSHRS & ReplayReady(p, hold) then
+  elsif p < MSHRS & ReplayReady(p) then
+    fill_paid := ReplayWrites(p);
     StartReplay(p);
     owed := false;
   elsif offer then
@@ -1587,6 +1674,7 @@ begin
   elsif waited then
     StartEntry(1, stash);
   elsif host < WINDOW & (turn = 0 | stash = WINDOW) then
+    host_paid := EntryWrites(0, host);
     StartEntry(0, host);
     turn := 1;
   elsif stash < WINDOW then
@@ -1600,7 +1688,9 @@ begin
     StartFix();
   endif;
 
-  claim := Claimed(f, p);
+  -- Write-back claims, held until their claimant issues with an entry
+  claim := fill_wait & (!room | (claim & !fill_paid));
+  host_claim := host_wait & (!room | (host_claim & !host_paid));
 end;
 
 -- ============================================================================
@@ -1775,8 +1865,8 @@ begin
   endswitch;
 end;
 
--- The op at the push stage pushes its correction. An op of another set
--- has one in plan 1 and none in plan 2.
+-- The op at the push stage pushes its correction. An op of the burst has
+-- one, and a window entry of another set has none.
 procedure Push();
 var o : PipeOp;
 begin
@@ -1830,15 +1920,15 @@ end;
 
 -- The ops of other sets come as one burst that starts in any cycle, and
 -- take every issue slot that a correction leaves until the burst ends. In
--- plan 1 the head correction may also wait, as it does in the slice while
--- its data port slot is taken, so that the queue can fill.
+-- plans 4 to 7 the head correction may also wait, as it does in the slice
+-- while its data port slot is taken, so that the queue can fill.
 ruleset v : WayId; other : boolean; defer : boolean; busy : boolean do
   rule "clock"
     CompareOk(v) & (v = 0 | pipe[STAGE_CMP].valid) &
     (!busy | exists r : ReqId do exists i : 0..WINDOW-1 do
                win[r][i].valid & win[r][i].set = 1 end end) &
     (other ? others < RunOthers() : others = 0 | others = RunOthers()) &
-    (!defer | (plan = 1 & (fixn > 0 | pipe[STAGE_PUSH].valid)))
+    (!defer | (QueuePlan() & (fixn > 0 | pipe[STAGE_PUSH].valid)))
   ==>
   var st : 0..STAGE_LAST; blocked : boolean;
   begin
@@ -1878,7 +1968,6 @@ begin
          fixn = 0 & rspq = 0;
 end;
 
-ruleset next : 0..PLANS-1 do
 rule "finish"
   RequestsDone() & others = RunOthers() & Idle()
 ==>
@@ -1895,8 +1984,7 @@ begin
       assert g = UNDEF | g = have "final contents differ from the reference";
     end;
   end;
-  Reset(next);
-end;
+  Reset();
 end;
 
 -- ============================================================================
@@ -1979,13 +2067,15 @@ liveness "every run can end"
 -- Reached states
 -- ============================================================================
 
+-- Cover points of some plans only are met at once in the others
+
 cover "queue full"
-  fixn = FIXQ;
+  !QueuePlan() | (fixn = FIXQ);
 
 cover "poison correction behind other sets"
-  exists i : 1..FIXQ-1 do
+  !(QueuePlan() & WordPlan()) | exists i : 1..FIXQ-1 do
     i < fixn & fixq[i].set = 0 & fixq[i].poison & fixq[0].set = 1 end;
 
 cover "data correction behind other sets"
-  exists i : 1..FIXQ-1 do
+  !(QueuePlan() & FlipPlan()) | exists i : 1..FIXQ-1 do
     i < fixn & fixq[i].set = 0 & !fixq[i].poison & fixq[0].set = 1 end;

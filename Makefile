@@ -196,22 +196,30 @@ gls:
 # -----------------------------------------------------------------------------
 
 # Each model runs on one thread, with a time limit in seconds and a memory
-# limit in KiB. MODEL_SET sets constants of the models the other way, for
-# example MODEL_SET='ECC_HOLD=false', in a copy under $(BUILD)/model.
+# limit in KiB. A model with a PLANS constant runs once per plan, with PLAN
+# set to each value in turn, and every run has the full limits. MODEL_PLANS
+# picks some of the plans, for example MODEL_PLANS='4 6'. MODEL_SET sets
+# constants of the models the other way, for example
+# MODEL_SET='ECC_HOLD=false', in a copy under $(BUILD)/model.
 MODELS      ?= $(wildcard model/*.m)
 MODEL_TIME  ?= 300
 MODEL_MEM   ?= 4194304
+MODEL_PLANS ?=
 MODEL_SET   ?=
 
 model:
 	@mkdir -p $(BUILD)/model
 	@command -v rumur >/dev/null || { echo "model: rumur not found"; exit 1; }
 	@set -e; for m in $(MODELS); do \
-	  n=$$(basename $$m .m); \
+	  plans=$$(sed -n 's/^ *PLANS *: *\([0-9]*\);.*/\1/p' $$m); \
+	  runs=$$(seq 0 $$(( $${plans:-1} - 1 ))); \
+	  [ -z "$$plans" ] || [ -z "$(MODEL_PLANS)" ] || runs="$(MODEL_PLANS)"; \
+	  for plan in $$runs; do \
+	  n=$$(basename $$m .m)$${plans:+_plan$$plan}; \
 	  log=$(BUILD)/model/$$n.log; \
 	  src=$(BUILD)/model/$$n.m; \
 	  cp $$m $$src; \
-	  for set in $(MODEL_SET); do \
+	  for set in $${plans:+PLAN=$$plan} $(MODEL_SET); do \
 	    key=$${set%%=*}; value=$${set#*=}; \
 	    grep -q "^ *$$key *: .*;" $$src || { echo "model $$n: no constant $$key"; exit 1; }; \
 	    sed -i "s/^\( *$$key *: *\)[^;]*;/\1$$value;/" $$src; \
@@ -229,6 +237,7 @@ model:
 	  if [ $$rc -ne 0 ] || ! grep -q 'No error found' $$log; then \
 	    echo "model $$n: failed, see $$log"; exit 1; \
 	  fi; \
+	  done; \
 	done
 
 clean:

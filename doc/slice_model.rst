@@ -17,7 +17,9 @@ windows, set interlock, port slots, issue order and stash share,
 reservations at issue, replays, way locks and ECC correction writes, and
 keeps the same tables and data rules. ``make model``
 translates both with rumur, compiles them and runs each on one thread with
-limits of 300 seconds and 4 GiB. The search is exact. It uses the symmetry
+limits of 300 seconds and 4 GiB. The pipeline model is translated and run
+once for each of its nine plans (section 2.2), and each run has the full
+limits. The search is exact. It uses the symmetry
 of lines, write-back entries and (in the message model) MSHRs, and no hash
 compaction. The target fails on a
 property violation, a deadlock, a cover point not reached, a time-out, a
@@ -130,12 +132,20 @@ slice's registered one. It misses the op issued in the previous cycle, so
 an offer can be turned away once for its set. Fills are offered ahead of
 replays and the lowest MSHR first. A waited stash candidate that issues
 while a fill or replay is on offer sets the owed flag, and the next fill or
-replay to issue clears it. A fill or replay on offer that needs a
-write-back entry and finds none sets the registered claim for the next
-cycle, and while it is set no write of either window issues. While a
-waited stash entry waits only for its port slots and the slots of the next
-three cycles are taken, no op but a correction issues with a tag write or
-a late data write (the slot hold).
+replay to issue clears it, whichever MSHR it belongs to.
+
+Two registered claims keep write-back entries for ops that would otherwise
+lose them. The write-back claim is set by a fill or replay on offer that
+needs an entry and finds none. It stays set while such a fill or replay is
+on offer, until one of them issues with its entry, and while it is set no
+write of either window issues. The host claim is set by a host write that
+has waited AGE_LIMIT cycles while no entry can be reserved. It stays set
+while such a write waits, until a host write issues, and while it is set no
+stash write issues. A host read is stopped by neither claim.
+
+The slot hold has no gate in the model, as in the slice. Every op but a
+correction reads the tag in its issue cycle and needs the lookup slots, so
+no such op can issue in a cycle whose slots a waited stash entry lacks.
 
 The queue holds eight corrections and issues one at a time, and the next
 one issues after the previous one has passed its compare stage. Every op
@@ -159,24 +169,53 @@ while stages 1 and 2 are empty. Issue reads no error state, so an error
 that strikes between issue and compare acts as one that struck before the
 issue.
 
-Each run follows one of three plans, chosen at its start.
+The model checks one plan per run, chosen by the constant PLAN. Plans 0 to
+3 check the data rules with a queue that never fills. They have three
+requests of set 0 of any kind, line and requester (two in runs with an
+uncorrectable word), one failed memory read and no op of set 1. Plans 4 to
+7 check the queue at its limit. They have two host requests of set 0
+(reads, full-line writes and byte writes), no failed memory read, and a
+burst of eight ops of set 1. The burst starts in any cycle and takes every
+issue slot that a correction leaves until it ends. Its ops need and take no
+port slot. The head correction may also wait any number of cycles before
+it issues, as it does in the slice while its data port slot is taken, so
+that the queue can fill. Plan 8 checks the issue stage across sets and the
+stash share. It has a host read and a stash full-line write of set 0, one
+request of set 1 in either window (a host read or write, or a stash write)
+and the burst, with no data or memory error. In any cycle the entry of set
+1 may be held by its own set.
 
-* Plan 0 checks the data rules with a queue that never fills. It has three
-  requests of set 0 of any kind, line and requester (two in runs with an
-  uncorrectable word), one failed memory read and no op of set 1.
-* Plan 1 checks the queue at its limit. It has two host requests of set 0
-  (reads, full-line writes and byte writes), any data error, no failed
-  memory read, and eight ops of set 1. The ops of set 1 come as one burst
-  that starts in any cycle and takes every issue slot that a correction
-  leaves until it ends. They need and take no port slot. The head
-  correction may also wait any number of cycles before it issues, as it
-  does in the slice while its data port slot is taken, so that the queue
-  can fill.
-* Plan 2 checks the issue stage across sets. It has a host read and a stash
-  full-line write of set 0 and one request of set 1 in either window (a
-  host read or write, or a stash write), with no data or memory error. A
-  stash entry may reach STASH_WAIT at any time after it arrives, the oldest
-  first, and in any cycle the entry of set 1 may be held by its own set.
+Plans 0 to 7 are split by the data error that a run can meet and by its
+first request, so that each run stays within the time limit. The following
+table gives the split. The runs of each group of four together have every
+run of the one plan that they replace, because a run meets at most one data
+error and its first request either reads or writes. Runs with no data error
+are checked in both plans of their first request.
+
+====  =============  ==================  =====================
+plan  checks         data error          first request
+====  =============  ==================  =====================
+0     data rules     flipped bit         read
+1     data rules     uncorrectable word  read
+2     data rules     flipped bit         write
+3     data rules     uncorrectable word  write
+4     queue limit    flipped bit         read
+5     queue limit    uncorrectable word  read
+6     queue limit    flipped bit         write
+7     queue limit    uncorrectable word  write
+8     issue stage    none                any
+====  =============  ==================  =====================
+
+The model counts no ages. A stash entry may reach STASH_WAIT at any time
+after it arrives, the oldest first, in plan 8. A host write may reach
+AGE_LIMIT at any time after it arrives in plans 0 to 3 and 8, but only in a
+state in which the host claim is set or the ops up to compare reserve as
+many write-back entries as are free. Only the host claim reads the age of a
+host entry, and in every other state the next clock leaves the claim clear
+whatever the age, because entries are freed but never taken between clocks.
+The restriction therefore removes no behaviour of the claim. Plans 4 to 7
+have no stash request for the host claim to stop, and their host writes do
+not age.
 
 3 Size
 ======
@@ -190,8 +229,8 @@ item                         size   note
 sets with lines              1
 ways                         2
 lines                        2      both in set 0
-other sets                   8      pipeline model, plan 1, one op each, and one
-                                    request in plan 2
+other sets                   8      pipeline model, plans 4 to 8, one op each,
+                                    and one request in plan 8
 issue window                 2      pipeline model, entries per class (4 in the
                                     slice)
 pipeline stages              8      as in the slice
@@ -203,11 +242,13 @@ requesters                   2      two requests outstanding each
 bytes per line               2      enough for partial writes and overlays
 requests per run             3      any mix of kinds, lines and requesters, 2
                                     in runs with an uncorrectable word, 2
-                                    host reads and writes in plan 1, and a
-                                    host read and a stash write in plan 2
-failed memory reads per run  1      none in plans 1 and 2
+                                    host reads and writes in plans 4 to 7,
+                                    and a host read and a stash write in
+                                    plan 8
+failed memory reads per run  1      none in plans 4 to 8
 data errors per run          1      pipeline model only, a flipped bit or an
-                                    uncorrectable word, none in plan 2
+                                    uncorrectable word by plan, none in
+                                    plan 8
 response queue               2      pipeline model only
 ===========================  =====  ==================================================
 
@@ -286,55 +327,62 @@ slice_msg.m     1,658,065   none      161 s
 slice_pipe.m    2,556,036   none      302 s
 ==============  ==========  ========  ========
 
-The pipeline model must also reach each of the following states, or the run
-fails.
+The pipeline model must also reach each of the following states in the
+plans given, or the run fails. In the other plans the condition of the
+cover point is met at once.
 
-=====================================================  ==============================
-cover point                                            state
-=====================================================  ==============================
-queue full                                             eight corrections queued
-request refused for want of a queue entry              a request of set 0 ready at
+=====================================================  ==============================  =======
+cover point                                            state                           plans
+=====================================================  ==============================  =======
+queue full                                             eight corrections queued        4 to 7
+request refused for want of a queue entry              a request of set 0 ready at     4 to 8
                                                        issue in every other way
-poison correction behind other sets                    a poison correction of set 0
+poison correction behind other sets                    a poison correction of set 0    5, 7
                                                        queued behind one of set 1
-data correction behind other sets                      a data correction of set 0
+data correction behind other sets                      a data correction of set 0      4, 6
                                                        queued behind one of set 1
-entry of set 0 passes an older entry of another set    issue of the younger entry
-entry of another set passes an older entry of set 0    issue of the younger entry
-waited stash entry waits for its port slots            a waited stash entry eligible
+entry of set 0 passes an older entry of another set    issue of the younger entry      8
+entry of another set passes an older entry of set 0    issue of the younger entry      8
+waited stash entry waits for its port slots            a waited stash entry eligible   8
                                                        but for its port slots
-waited stash entry passes a fill or replay on offer    row 2 issues and sets the
+waited stash entry passes a fill or replay on offer    row 2 issues and sets the       8
                                                        owed flag
-owed fill ahead of a waited stash entry                row 3 issues ahead of an
+owed fill ahead of a waited stash entry                row 3 issues ahead of an        8
                                                        eligible waited stash entry
-fill on offer turned away for its set                  a fill on offer whose set has
+fill on offer turned away for its set                  a fill on offer whose set has   all
                                                        an op in flight
-write-back claim raised                                the claim set
-=====================================================  ==============================
+write-back claim raised                                the write-back claim set        0 to 3
+host write claim raised                                the host claim set              0 to 3
+=====================================================  ==============================  =======
 
-The following table gives the results of ``make model``. The run times were
-measured on one thread of an eight-thread machine shared with other jobs
-(load average 11 to 19), and they vary with its load. The message model
-found no error within the limits of the target (119 s and 140 s in two
-runs). With the default limits the pipeline model timed out after 300 s and
-about 3,140,000 states, so its figures come from ``make model
-MODELS=model/slice_pipe.m MODEL_TIME=1800``. That run
-found no property violation and no deadlock, and every cover point of the
-table above was reached. An owed replay ahead of a waited stash entry was
-not reached, and the model has no cover point for it.
+The following table gives the results of one ``make model`` run, which
+passed. The run times were measured on one thread of an eight-thread
+machine shared with other jobs (load average 12 to 22), and they vary with
+its load. Every run found no property violation and no deadlock, and
+reached every cover point of its plans. An owed replay ahead of a waited
+stash entry was not reached, and the model has no cover point for it.
 
-==============  ==========  ===========  ========  ==========================
-model           states      rules fired  run time  result
-==============  ==========  ===========  ========  ==========================
-slice_msg.m     1,658,065   5,410,865    119 s     no error
-slice_pipe.m    4,868,486   15,442,049   689 s     no error, over MODEL_TIME
-==============  ==========  ===========  ========  ==========================
+==============  ==========  ===========  ========  ========
+model and plan  states      rules fired  run time  result
+==============  ==========  ===========  ========  ========
+slice_msg.m     1,658,065   5,410,865    104 s     no error
+slice_pipe.m 0  885,750     2,286,724    66 s      no error
+slice_pipe.m 1  526,847     1,243,633    63 s      no error
+slice_pipe.m 2  1,230,504   3,446,649    84 s      no error
+slice_pipe.m 3  677,331     1,746,022    46 s      no error
+slice_pipe.m 4  648,117     2,216,316    71 s      no error
+slice_pipe.m 5  696,621     2,414,474    70 s      no error
+slice_pipe.m 6  1,125,740   3,849,370    111 s     no error
+slice_pipe.m 7  1,222,748   4,245,686    125 s     no error
+slice_pipe.m 8  521,397     1,559,650    45 s      no error
+==============  ==========  ===========  ========  ========
 
-Plan 1 alone reaches 2,564,835 states. The earlier pipeline model, with
-the head-only issue stage and six stages, reached 2,556,036 states in 126 s
-on the same machine while it was nearly idle. The three plans are checked
-in one run, and the pipeline model will exceed MODEL_TIME on a loaded
-machine until it is split into two files or given a longer limit.
+The nine runs of the pipeline model took 681 s of checking in all, and the
+whole target 18 minutes with translation and compilation. In an earlier
+series of the same plans on the machine at a load average of 13 to 19, the
+slowest run was plan 6 at 163 s, which leaves about half of MODEL_TIME. The
+pipeline model in one run of three plans, before the split, reached
+4,868,486 states in 689 s.
 
 5 What the models leave out
 ===========================
@@ -351,8 +399,8 @@ The models leave out the following, which the slice testbench must cover.
 * tag and state ECC, the maintenance walker, and scrub of the lines' own set
 * write-back errors (a B response with SLVERR)
 * RRIP, which is replaced by a free choice among the legal victims
-* the non-temporal hint, isochronous priority and aging (the host and
-  stash candidates take turns)
+* the non-temporal hint, isochronous priority and the arbiter's aging (the
+  host and stash candidates take turns)
 * consume-reads in overwrite-oldest rings, which act as plain reads
 * coalescing of write-backs into bursts (one B response per entry)
 * reset in mid-operation
@@ -364,13 +412,13 @@ The models leave out the following, which the slice testbench must cover.
 * the round-robin order of fills and replays on offer, which are offered
   lowest MSHR first
 
-The ops of set 1 of plan 1 are reduced to what the queue sees, and the
-following is left out of them for the reasons given.
+The ops of the burst are reduced to what the queue sees, and the following
+is left out of them for the reasons given.
 
 * They hold no MSHR, pending entry, buffer entry or response slot. Each of
   these is a count that the issue stage compares with the reservations of
   the ops in flight, as it does for the queue, so other sets can only make
-  an op of set 0 wait at issue, which plan 1 shows through the queue.
+  an op of set 0 wait at issue, which plans 4 to 7 show through the queue.
 * They always find a word to correct. An op that finds none returns its
   entry at its last stage, which leaves more room than the modelled op.
 * They never visit a held set or one with an op in flight. Such an op waits
@@ -382,31 +430,41 @@ following is left out of them for the reasons given.
   queue fills, can meet the limit after the burst, and can push its
   correction behind every correction of the burst.
 
-Plan 1 leaves out consume-reads, bypass reads, the stash class and failed
-memory reads. None of them pushes a correction that a host read or write
-cannot push, and plan 0 checks them with the queue below its limit.
+Each plan leaves out the following, which another plan checks or which is
+left out for the reason given.
 
-The request of set 1 in plan 2 holds no MSHR, pending entry, buffer entry
+* Plans 0 to 3 leave out ops of other sets and the stash share. No stash
+  entry reaches STASH_WAIT, so the stash class issues in turn with the host
+  class and the owed flag is never set.
+* Plans 4 to 7 leave out consume-reads, bypass reads, the stash class,
+  failed memory reads and the host claim. None of them pushes a correction
+  that a host read or write cannot push, and plans 0 to 3 check them with
+  the queue below its limit.
+* Plan 8 leaves out data and memory errors, host requests of set 0 other
+  than reads, and a second request of set 1.
+* Each plan of 0 to 7 leaves out the data error of its partner plan, whose
+  runs are otherwise the same, and the first request of the other kind.
+
+The request of set 1 in plan 8 holds no MSHR, pending entry, buffer entry
 or response slot for the reasons above, and finds no word to correct. It
 takes the port slots of its template (none for a read, both for a write),
 and the clock rule chooses in every cycle whether its own set's interlock
 holds it, which covers every pattern of other ops in that set. Its writes
-obey the claim and the slot hold although they hold no buffer entry.
+obey the claims although they hold no buffer entry, and a host write of set
+1 can raise the host claim.
 
-The stash share is checked in plan 2 only. In plans 0 and 1 no stash entry
-reaches STASH_WAIT, so the stash class issues in turn with the host class,
-and the owed flag is never set. The model does not count ages. A stash
-entry reaches STASH_WAIT at any time after it arrives, which covers every
-real arrival time and also earlier ones, so a trace of the model may show a
-waited entry younger than eight cycles. At this size two things are never
-reached, and the slice testbench must cover them.
+The stash share is checked in plan 8 only. The model's waited entry may be
+younger than eight cycles in a trace, because a stash entry reaches
+STASH_WAIT at any time after it arrives, which covers every real arrival
+time and also earlier ones. At this size two things are never reached, and
+the slice testbench must cover them.
 
-* A write stopped by the claim. The claim is raised, but a run of plan 0
-  has no fourth request to wait behind it, and plan 2 fills no buffer
-  entry.
-* The slot hold in force. It needs writes issued in four consecutive
-  cycles, and plan 2 can issue at most three ops with writes within any
-  four cycles.
+* A write stopped by a claim. Both claims are raised in plans 0 to 3, but
+  no run has a write that is ready in every other way while one is set,
+  and plan 8 fills no buffer entry.
+* The slot hold. It needs writes issued in four consecutive cycles, and
+  plan 8 can issue at most three ops with writes within any four cycles.
+  The model therefore has no check of the rule.
 
 The slice frees the queue entry of a correction write in stage 4 and the
 model frees it at compare, three cycles after issue. The model's queue
@@ -421,21 +479,26 @@ the slice.
 Each counterexample below was found with one constant of a model set the
 other way. The models now hold the fix. The following table gives the first
 error that each model now reports with each of its constants set the other
-way, from ``make model MODELS=model/NAME.m MODEL_SET=...``.
+way, from ``make model MODELS=model/NAME.m MODEL_SET=...``. The pipeline
+model's runs stop at the first plan with an error. FIX_RESERVE was checked
+with ``MODEL_PLANS='4 5 6 7'``, because the queue never fills in plans 0 to
+3, and MERGE_OVER_BAD found no error in plan 0, which has no uncorrectable
+word. The pipeline model's figures are those of this tree, and the message
+model's were not run again.
 
-===========  =====================  ===================================  =========
-model        MODEL_SET              first error                          states
-===========  =====================  ===================================  =========
-slice_msg    HIDE_SUPERSEDED=true   read returned a value that was       908,654
+===========  =====================  ===================================  ====  =========  ====
+model        MODEL_SET              first error                          plan  states     time
+===========  =====================  ===================================  ====  =========  ====
+slice_msg    HIDE_SUPERSEDED=true   read returned a value that was             908,654
                                     never the latest (6.1)
-slice_msg    OWN_LOCK_BLOCKS=true   deadlock (6.2)                       1,151,246
-slice_pipe   ECC_HOLD=false         second correction of a way queued    1,035,938
+slice_msg    OWN_LOCK_BLOCKS=true   deadlock (6.2)                             1,151,246
+slice_pipe   ECC_HOLD=false         second correction of a way queued    0     453,339    40 s
                                     (6.3)
-slice_pipe   FIX_RESERVE=false      correction dropped, queue full       295,887
+slice_pipe   FIX_RESERVE=false      correction dropped, queue full       4     206,788    17 s
                                     (6.4)
-slice_pipe   MERGE_OVER_BAD=true    final contents differ from the       504,141
+slice_pipe   MERGE_OVER_BAD=true    final contents differ from the       1     197,529    13 s
                                     reference (6.5)
-===========  =====================  ===================================  =========
+===========  =====================  ===================================  ====  =========  ====
 
 6.1 Superseded entry hidden from lookups
 ----------------------------------------
@@ -481,12 +544,12 @@ The cases were found with ECC_HOLD set to false in slice_pipe.m, which issues
 correction writes last and without the set hold. The first error that the
 model reports is a second correction of one way.
 
-1. A full-line write of line L1 installs L1, dirty, in way 0. Two reads of
-   L1 follow it.
+1. A read of line L1 misses, and its fill installs L1 in way 0. Two more
+   reads of L1 follow it.
 2. A bit of way 0 flips.
-3. The first read hits way 0, returns corrected data and schedules a
+3. The second read hits way 0, returns corrected data and schedules a
    correction write.
-4. The second read issues before the correction write, finds the same
+4. The third read issues before the correction write, finds the same
    flipped bit and pushes a second correction of way 0, so the one error
    is corrected twice.
 
@@ -514,13 +577,14 @@ correction write issues.
 
 The case was found with FIX_RESERVE set to false in slice_pipe.m, which lets
 an op issue without a queue entry for the correction it may push. It needs
-the eight entries and the burst of plan 1.
+the eight entries and the burst of plans 4 to 7.
 
-1. A full-line write of line L1 issues and installs L1, dirty, in way 0. A
+1. A read of line L1 misses, and its fill installs L1 in way 0. A second
    read of L1 waits behind it.
 2. Eight ops of other sets issue in the next eight cycles.
-3. The read issues right after them. The head correction waits for its port
-   slot for a few cycles, and a bit of way 0 flips.
+3. The second read issues right after them, while the head correction
+   waits for its port slot. A bit of way 0 flips before the read reaches
+   compare.
 4. The read hits way 0, returns corrected data and schedules a correction.
 5. When the read reaches its last stage, the eight corrections of the burst
    fill the queue, and the read pushes its correction into the full queue.
@@ -535,8 +599,8 @@ The case was found with MERGE_OVER_BAD set to true in slice_pipe.m, which
 merges a partial write into a line whose word is uncorrectable and clears
 its poison, as for a good line.
 
-1. A full-line write of line L1 installs L1, dirty, in way 0, and a write
-   of byte 0 of L1 follows it.
+1. A read of line L1 misses, and its fill installs L1, clean, in way 0. A
+   write of byte 0 of L1 waits behind it for the set.
 2. A word of way 0 becomes uncorrectable.
 3. The byte write hits way 0. The merge writes the line back with new check
    bits, so the corrupt byte 1 becomes good data of a dirty line.
@@ -588,20 +652,15 @@ take them as listed.
     MSHRs at model size. In the pipeline model a stash full-line write takes
     no MSHR, as in the slice, and a full-line write whose partition has
     every way locked writes the line to the buffer.
-12. The claim and the slot hold make the writes of a window ineligible, so
-    the oldest eligible entry can be a read that passes a stopped write of
-    another set.
+12. The claims make the writes of a window ineligible, so the oldest
+    eligible entry can be a read that passes a stopped write of another
+    set.
 13. Only a waited stash candidate that issues at row 2 while a fill or
     replay is on offer sets the owed flag, and any fill or replay that
     issues clears it. A stash op of row 5 leaves it set.
 14. A correction write, of data or poison, uses the early data slot and
     writes neither the tag nor late data. Tag corrections do not occur.
-15. The slots of a cycle count as taken for the slot hold when a lookup
-    could not issue in that cycle, because its tag read or its early data
-    access meets a write of an earlier op. With this reading the hold can
-    never stop an op. Every op with a tag write or a late data write (a
-    lookup that writes, an installing fill, a replay of a write) also reads
-    the tag in stage 1 and the data array in stage 4, so it cannot issue in
-    a cycle whose slots the waited entry lacks. The wait of such an entry is
-    bounded by its place in the issue order alone, and the hold adds no
-    state that a test can reach.
+15. A host write of set 1 in plan 8 counts as a write for the host claim.
+    It raises the claim when it has waited and no entry can be reserved,
+    and its issue clears the claim like that of a host write of set 0,
+    although it holds no buffer entry.

@@ -185,8 +185,8 @@ The following table gives the results of the checks of CI, of `make regress` and
 | line coverage of rtl/                                                        | 90%                                                   | (1.1) 99.0% (3,827 of 3,864)                                                      | `make coverage` |
 | branch coverage of rtl/                                                      | 90%                                                   | (1.1) 97.7% (1,301 of 1,332)                                                   | `make coverage` |
 | cover points of the test plan                                                | every point                                           | (1.1) 36 of 36 hit over the 42 entries of dv/coverage.list                                                     | `make coverage` |
-| message model of the slice miss handling                                     | no error                                              | no error, 1,658,065 states in 119 s                                    | `make model`    |
-| pipeline model of the slice, issue windows, stash share, correction queue    | no error within 300 s                                 | no error, 4,868,486 states in 689 s, over the 300 s limit (doc/slice_model.rst, section 4) | `make model MODELS=model/slice_pipe.m MODEL_TIME=1800` |
+| message model of the slice miss handling                                     | no error                                              | no error, 1,658,065 states in 104 s                                    | `make model`    |
+| pipeline model of the slice, issue windows, stash share, correction queue    | no error within 300 s per plan                        | no error in each of the nine plans, 7,535,055 states in all, the largest plan 1,222,748 states in 125 s (doc/slice_model.rst, section 4) | `make model`    |
 
 The figures of tests, mutants and proofs come from one `.ci/run` of commit baac203, with an empty HOME on a clean
 clone, and a second run on commit 1a15ad4, after the ring manager's unit testbenches were restructured, gave the same
@@ -202,8 +202,8 @@ MSHRs and 8 entries. At 2 MSHRs, a fill or replay waits 5 cycles or fewer withou
 bucket is proved at small widths with refill, saturation at BURST, the floor and the overshoot bound (Formal proofs,
 section 4). The regulator's rd_hold, rd_low and wr_low vectors are proved against a reference bucket by PDR at small
 widths over two and eight partitions, and checked to 15 cycles from reset at the shipped widths (Formal proofs, section
-5). The models were run by `make model` outside CI, on model files unchanged since commit 7859122. They do
-not model the bandwidth holds.
+5). The models were run by one `make model` outside CI on this tree, which checks the pipeline model in nine runs,
+one per plan, each within the 300 s limit. They do not model the bandwidth holds.
 
 ### 4.4 Synthesis and layout
 
@@ -290,9 +290,9 @@ The following checks are weaker than the rest of the verification.
 | CI's processor time                                 | One `.ci/run` of commit baac203 took 21.7 minutes and 120 processor-minutes (116 user, 4.0 system) on an 8-core machine that was also running a synthesis and three full-size simulations, and one of commit 1a15ad4 took 19.4 minutes and 110 processor-minutes (106 user, 4.1 system), against a budget of about 150. On two cores that is at least 55 minutes of the 120 allowed. It was not measured on a two-core machine. |
 | Equivalence of the layout's top                     | The top's proof ties 23 unit input bits to 0 in both netlists, because no cell of their unit reads them and the layout has no pin for them. The tie is made only after the unit's netlist is seen not to name the bit, and the unit's own proof covers its outputs with every input free (syn/README.rst section 5). |
 | Layout run in two calls                             | Detailed routing and the later steps of the layout were run again from the global routing database after the repair after detailed routing was added. The steps before it do not read that repair, but the layout is not one uninterrupted `make pnr`. |
-| Issue window and tag write stage                    | The slice tests check the order and data rules of the window by their effects at the slice's ports and by assertions in the RTL. The protocol models of `make model` model neither the window nor the tag write in stage 5 and were not run again on this tree. |
+| Issue window and tag write stage                    | The slice tests check the order and data rules of the window by their effects at the slice's ports and by assertions in the RTL. The pipeline model of `make model` has windows of two entries per class, the tag write in stage 5 and the stash share with both write-back claims, but no maintenance or scrub visit, no aging in the host and stash arbiter, and never reaches a write stopped by a claim or the condition of the slot hold (doc/slice_model.rst, section 5). |
 | Second stash port at full size                      | top_stash2_target runs 20,000 cycles in CI and top_stash2_target_full 200,000 cycles under `make regress`. The port-1 corner cases, SP-1, reset and random entries run on the test build only. |
-| Coverage, models and layout of this tree            | `make coverage`, `make model`, `make pnr`, `make equiv` and `make gls` were not run on this tree, and their figures in section 4 are those of release 1.1. The new files are in dv/coverage.list (the top_bw_* entries, the two-port fault mix, spill and commit-hold entries). |
+| Coverage and layout of this tree                    | `make coverage`, `make pnr`, `make equiv` and `make gls` were not run on this tree, and their figures in section 4 are those of release 1.1. The new files are in dv/coverage.list (the top_bw_* entries, the two-port fault mix, spill and commit-hold entries). |
 | Mutants M016 and M022                               | They survive and are waived, with their reasons in dv/mutants/mutants.tsv.                                                                                                                                                                          |
 
 ## 7 Release
@@ -304,7 +304,7 @@ as one assertion of the common arbiter, the MSHR hold exemption kept as a count 
 fields that other units read (syn/README.rst section 5), and section 8 of the design review. Every entry of
 dv/tests.list passes except the four entries of section 5, and no data corruption or hang is known. `make synth`
 meets 450 MHz at full size on this RTL. The other sign-off runs of release 1.2 (`make pnr`, `make equiv`, `make gls`,
-`make coverage`, `make model` and the whole of `make regress`) have not been run on it.
+`make coverage` and the whole of `make regress`) have not been run on it.
 
 Release 1.1 added per-partition bandwidth regulation on the memory ports (specification section 17), the isochronous
 class in every request arbiter up to the memory ports, input registers at every port ahead of any decode, and port

@@ -26,19 +26,37 @@ const
   -- Correction queue of the slice
   FIXQ     : 8;
 
-  -- Plan 0 runs have OPS requests of set 0 and no op of another set. Plan 1
-  -- runs have OPS-1 host requests, any data error and a burst of OTHERS ops
-  -- of other sets, enough to fill the queue and meet its reservation limit.
-  PLANS    : 2;
+  -- Each check runs one plan. Plans 0 to 3 have OPS requests of set 0 and
+  -- no op of another set. Plans 4 to 7 have OPS-1 host requests and a burst
+  -- of OTHERS ops of other sets, enough to fill the queue and meet its
+  -- reservation limit. Even plans below 8 meet a flipped bit and odd ones
+  -- an uncorrectable word, and the first request of a run reads in plans
+  -- 0, 1, 4 and 5 and writes in plans 2, 3, 6 and 7. Plan 8 has MIXED
+  -- requests of set 0 and CROSS requests of other sets through the issue
+  -- windows beside the burst, with no data or memory error.
+  PLANS    : 9;
+  PLAN     : 0;
   OTHERS   : 8;
+  MIXED    : 2;
+  CROSS    : 1;
+
+  -- Issue window entries per class
+  WINDOW   : 2;
 
   -- Data left in a byte by a merge over an uncorrectable word, which no
   -- write ever takes (writes take 1 to OPS)
   GARBAGE  : EVENTS;
 
-  -- Pipeline stages: tag read 1-2, compare 3, data 4-5, check 6
+  -- Pipeline stages, counted as ops issued that many cycles back. Compare
+  -- acts in stage 3 and the correction push in stage 6, and the set stays
+  -- interlocked up to stage 8.
   STAGE_CMP  : 3;
-  STAGE_LAST : 6;
+  STAGE_PUSH : 6;
+  STAGE_LAST : 8;
+
+  -- A tag write or late data write takes the port slots of the op issued
+  -- this many cycles later
+  SLOT_AHEAD : 4;
 
   -- Write-back buffer and way lock rules as settled in the message model
   HIDE_SUPERSEDED : false;
@@ -86,6 +104,10 @@ type
   -- Request kinds a requester can issue (byte writes: byte 0, bypass byte 1)
   Ask     : enum { A_RD, A_CONS, A_BRD, A_WR_LINE, A_WR_BYTE, A_BWR_LINE,
                    A_BWR_BYTE };
+
+  -- Port use of an op of another set in plan 8. A partial write takes the
+  -- same slots as a full-line write for every op of plan 8.
+  Template : enum { T_READ, T_WRITE };
 
   -- Outcome of one lookup
   Plan    : enum { P_STALL, P_PARK, P_HIT_READ, P_HIT_CONS, P_HIT_WRITE,
@@ -175,11 +197,23 @@ type
     line   : LineId;
   end;
 
+  -- Issue window entry. An entry of set 0 points at its request slot, and an
+  -- entry of set 1 carries the port use of its op. A stash entry has waited
+  -- once its age reaches STASH_WAIT, and a host entry once it reaches
+  -- AGE_LIMIT.
+  Entry : record
+    valid  : boolean;
+    set    : SetId;
+    slot   : SlotId;
+    tmpl   : Template;
+    waited : boolean;
+  end;
+
   -- Op in one pipeline stage. Set 0 holds the lines. Set 1 stands for every
   -- other set, each op of which (K_OTHER) visits a set of its own with no op
   -- in flight and no correction queued, and finds a word to correct. The set
   -- interlock admits one op of set 0 at a time.
-  Kind : enum { K_REQ, K_REPLAY, K_FILL, K_FIX, K_OTHER };
+  Kind : enum { K_REQ, K_REPLAY, K_FILL, K_FIX, K_OTHER, K_PAST };
 
   PipeOp : record
     valid  : boolean;
@@ -190,16 +224,25 @@ type
     mshr   : MshrId;
     push   : boolean;
     fix    : Fix;
+    tag_wr : boolean;
+    late   : boolean;
+    wbb    : boolean;
   end;
 
 
 var
   -- Pipeline, correction queue and the ops of other sets
   pipe      : array [1..STAGE_LAST] of PipeOp;
+  owed      : boolean;
+  claim     : boolean;
+  host_claim : boolean;
+
+  -- Entry of set 1 held by its own set in the cycle being issued, false
+  -- between clock rules
+  aside     : boolean;
   fixq      : array [0..FIXQ-1] of Fix;
   fixn      : 0..FIXQ;
   fix_busy  : boolean;
-  plan      : 0..PLANS-1;
   others    : 0..OTHERS;
   rspq      : 0..RSPQ;
   errs      : 0..ERRS;
@@ -209,6 +252,8 @@ var
   -- Requesters
   req       : array [ReqId] of array [SlotId] of Request;
   older     : array [ReqId] of SlotId;
+  win       : array [ReqId] of array [0..WINDOW-1] of Entry;
+  cross     : 0..CROSS;
   issued    : Count;
   writes    : Count;
   mem_errs  : 0..MEM_ERRS;
@@ -279,6 +324,19 @@ end;
 function Full(m : Mask) : boolean;
 begin
   return forall b : ByteId do m[b] end;
+end;
+
+function IsWrite(o : Op) : boolean;
+begin
+  return o = WR | o = BWR;
+end;
+
+function EntryWrites(r : ReqId; i : 0..WINDOW-1) : boolean;
+begin
+  if win[r][i].set = 0 then
+    return IsWrite(req[r][win[r][i].slot].op);
+  endif;
+  return win[r][i].tmpl != T_READ;
 end;
 
 -- Ways a requester may allocate in: requester 1 has a one-way partition
@@ -518,6 +576,8 @@ begin
   q := req[r][s];
   assert q.valid & q.taken "answer to no request";
   assert rspq < RSPQ "response queue overflow";
+  assert !(req[r][1-s].valid & older[r] = 1-s & req[r][1-s].line = q.line)
+    "request answered ahead of an older request of its line";
   rspq := rspq + 1;
 
   switch q.op
@@ -539,6 +599,7 @@ begin
 
   undefine req[r][s];
   req[r][s].valid := false;
+  older[r] := 0;
 end;
 
 procedure AnswerWrite(r : ReqId; s : SlotId);
@@ -610,6 +671,10 @@ begin
     endif;
   case WR:
     if Full(q.mask) then
+      -- Every way of the partition locked: the line goes to the buffer
+      if !exists u : WayId do VictimOk(r, u, own) end then
+        return WbbRoom(q.line) ? P_BYP_WRITE : P_STALL;
+      endif;
       return VictimOk(r, v, own) ? P_INSTALL : P_STALL;
     endif;
     if Full(OverlayMask(q.line)) then
@@ -804,9 +869,8 @@ end;
 -- Start state
 -- ============================================================================
 
-procedure Reset(next : 0..PLANS-1);
+procedure Reset();
 begin
-  plan := next;
   others := 0;
   for r : ReqId do
     for s : SlotId do
@@ -814,7 +878,16 @@ begin
       req[r][s].valid := false;
     end;
     older[r] := 0;
+    for i : 0..WINDOW-1 do
+      undefine win[r][i];
+      win[r][i].valid := false;
+    end;
   end;
+  cross := 0;
+  owed := false;
+  claim := false;
+  host_claim := false;
+  aside := false;
   issued := 0;
   writes := 0;
   mem_errs := 0;
@@ -858,53 +931,149 @@ begin
   undefine wmask;
 end;
 
-ruleset next : 0..PLANS-1 do
-  startstate "empty"
-    Reset(next);
-  end;
+startstate "empty"
+  Reset();
+end;
+
+-- Plans
+function DataPlan() : boolean;
+begin
+  return PLAN < 4;
+end;
+
+function QueuePlan() : boolean;
+begin
+  return PLAN >= 4 & PLAN < 8;
+end;
+
+function WindowPlan() : boolean;
+begin
+  return PLAN = 8;
+end;
+
+function FlipPlan() : boolean;
+begin
+  return !WindowPlan() & PLAN % 2 = 0;
+end;
+
+function WordPlan() : boolean;
+begin
+  return !WindowPlan() & PLAN % 2 = 1;
+end;
+
+function FirstWrites() : boolean;
+begin
+  return PLAN % 4 >= 2;
 end;
 
 function RequestRoom() : boolean;
 begin
-  return plan = 0 ? issued + spent < OPS : issued < OPS-1;
+  if DataPlan() then
+    return issued + spent < OPS;
+  elsif QueuePlan() then
+    return issued < OPS-1;
+  endif;
+  return issued < MIXED;
 end;
 
 function ErrorRoom() : boolean;
 begin
-  return plan = 1 | issued < OPS;
+  return WordPlan() & (QueuePlan() | issued < OPS);
 end;
 
 function RequestsDone() : boolean;
 begin
-  return plan = 0 ? issued + spent = OPS : issued = OPS-1;
+  if DataPlan() then
+    return issued + spent = OPS;
+  elsif QueuePlan() then
+    return issued = OPS-1;
+  endif;
+  return issued = MIXED & cross = CROSS;
 end;
 
 function RunOthers() : 0..OTHERS;
 begin
-  return plan = 0 ? 0 : OTHERS;
+  return DataPlan() ? 0 : OTHERS;
 end;
 
 -- ============================================================================
 -- Requesters: 0 is the host class, 1 the stash class (full-line writes)
 -- ============================================================================
 
--- Plan 1 keeps the host reads and writes that meet a data error
+-- Plans 4 to 7 keep the host reads and writes that meet a data error
 function AskOk(r : ReqId; a : Ask) : boolean;
+var writes : boolean;
 begin
-  if plan = 1 then
+  writes := a = A_WR_LINE | a = A_WR_BYTE | a = A_BWR_LINE | a = A_BWR_BYTE;
+  if issued = 0 & !WindowPlan() & writes != FirstWrites() then
+    return false;
+  endif;
+  if QueuePlan() then
     return r = 0 & (a = A_RD | a = A_WR_LINE | a = A_WR_BYTE);
+  endif;
+  if WindowPlan() then
+    return r = 0 ? a = A_RD : a = A_WR_LINE;
   endif;
   return r = 0 ? (a != A_BWR_LINE & a != A_BWR_BYTE) : a = A_WR_LINE;
 end;
 
+-- Window entries are kept oldest first from place 0
+function WindowRoom(r : ReqId) : boolean;
+begin
+  return !win[r][WINDOW-1].valid;
+end;
+
+function FirstFree(r : ReqId) : 0..WINDOW-1;
+begin
+  for i : 0..WINDOW-1 do
+    if !win[r][i].valid then
+      return i;
+    endif;
+  end;
+  error "window full";
+end;
+
+procedure EnterRequest(r : ReqId; s : SlotId);
+var i : 0..WINDOW-1;
+begin
+  i := FirstFree(r);
+  win[r][i].valid := true;
+  win[r][i].set := 0;
+  win[r][i].slot := s;
+  win[r][i].waited := false;
+end;
+
+procedure EnterOther(r : ReqId; k : Template);
+var i : 0..WINDOW-1;
+begin
+  i := FirstFree(r);
+  win[r][i].valid := true;
+  win[r][i].set := 1;
+  win[r][i].tmpl := k;
+  win[r][i].waited := false;
+end;
+
+procedure Leave(r : ReqId; i : 0..WINDOW-1);
+begin
+  for j : 0..WINDOW-2 do
+    if j >= i then
+      win[r][j] := win[r][j+1];
+    endif;
+  end;
+  undefine win[r][WINDOW-1];
+  win[r][WINDOW-1].valid := false;
+end;
+
 ruleset r : ReqId; a : Ask; l : LineId do
-  rule "issue"
-    RequestRoom() & (!req[r][0].valid | !req[r][1].valid) & AskOk(r, a)
+  rule "arrive"
+    RequestRoom() & (!req[r][0].valid | !req[r][1].valid) & AskOk(r, a) &
+    WindowRoom(r)
   ==>
   var s : SlotId; o : Op;
   begin
     s := req[r][0].valid ? 1 : 0;
     older[r] := req[r][1-s].valid ? 1-s : s;
+    EnterRequest(r, s);
     switch a
     case A_RD:                 o := RD;
     case A_CONS:               o := CONS;
@@ -933,10 +1102,15 @@ ruleset r : ReqId; a : Ask; l : LineId do
   end;
 end;
 
-function IsHead(r : ReqId; s : SlotId) : boolean;
-begin
-  return req[r][s].valid & !req[r][s].taken &
-         !(req[r][1-s].valid & !req[r][1-s].taken & older[r] = 1-s);
+-- Requests of other sets, each to a set of its own, in plan 8
+ruleset r : ReqId; k : Template do
+  rule "arrive, other set"
+    WindowPlan() & cross < CROSS & WindowRoom(r) & (r = 0 | k = T_WRITE)
+  ==>
+  begin
+    EnterOther(r, k);
+    cross := cross + 1;
+  end;
 end;
 
 -- ============================================================================
@@ -945,7 +1119,7 @@ end;
 
 ruleset m : MshrId; e : boolean do
   rule "memory read"
-    rd[m].state = R_REQ & (!e | (mem_errs < MEM_ERRS & plan = 0))
+    rd[m].state = R_REQ & (!e | (mem_errs < MEM_ERRS & DataPlan()))
   ==>
   begin
     rd[m].state := R_RESP;
@@ -1011,7 +1185,7 @@ end;
 
 ruleset w : WayId do
   rule "data bit flip"
-    way[w].valid & !way[w].flip & errs < ERRS & QuietStages()
+    way[w].valid & !way[w].flip & errs < ERRS & FlipPlan() & QuietStages()
   ==>
   begin
     way[w].flip := true;
@@ -1049,12 +1223,43 @@ begin
 end;
 
 -- ============================================================================
--- Issue stage: eligibility and reservations
+-- Issue stage: reservations and port slots
 -- ============================================================================
 
-function FreeWbb() : boolean;
+-- Issue runs after the pipeline has advanced, so pipe[k+1] holds the op
+-- issued k cycles earlier
+
+function FreeWbbs() : 0..WBBS;
+var n : 0..WBBS;
 begin
-  return exists e : WbbId do wbb[e].state = E_FREE end;
+  n := 0;
+  for e : WbbId do
+    if wbb[e].state = E_FREE then n := n + 1; endif;
+  end;
+  return n;
+end;
+
+-- Entries taken at compare, so only the ops before it hold a reservation
+function WbbOk() : boolean;
+var n : 0..STAGE_CMP;
+begin
+  n := 0;
+  for st : 2..STAGE_CMP do
+    if pipe[st].valid & pipe[st].wbb then n := n + 1; endif;
+  end;
+  return FreeWbbs() > n;
+end;
+
+-- Entries that the ops up to compare reserve, counted before a clock.
+-- While more are free, the issue of that clock still finds one.
+function Reserving() : 0..STAGE_CMP;
+var n : 0..STAGE_CMP;
+begin
+  n := 0;
+  for st : 1..STAGE_CMP do
+    if pipe[st].valid & pipe[st].wbb then n := n + 1; endif;
+  end;
+  return n;
 end;
 
 function FreeMshrs() : 0..MSHRS;
@@ -1067,10 +1272,10 @@ begin
   return n;
 end;
 
--- Write-back entry needed at issue by a request of this kind
-function NeedsWbb(r : ReqId; s : SlotId) : boolean;
+-- A full-line write never arms an MSHR
+function NeedsMshr(q : Request) : boolean;
 begin
-  return req[r][s].op = WR;
+  return q.op = RD | q.op = BRD | q.op = CONS | (q.op = WR & !Full(q.mask));
 end;
 
 function Installs(m : MshrId) : boolean;
@@ -1079,54 +1284,26 @@ begin
          req[mshr[m].req][mshr[m].slot].op = RD;
 end;
 
-function FillReady(m : MshrId) : boolean;
+function FillInstalls(m : MshrId) : boolean;
 begin
-  if rd[m].state != R_RESP then
-    return false;
-  endif;
-  if mshr[m].state != M_WAIT then
-    -- Unexpected fill: let it issue so that the compare stage reports it
-    return true;
-  endif;
-  if rspq = RSPQ | (Installs(m) & !FreeWbb()) then
-    return false;
-  endif;
-  if Installs(m) then
-    return exists v : WayId do
-      VictimOk(mshr[m].req, v, OwnerOf(m)) end;
-  endif;
-  return true;
+  return mshr[m].state = M_WAIT & Installs(m);
 end;
 
-function ReplayReady(m : MshrId) : boolean;
-var p : PendId;
+-- Slots of the issue cycle that many cycles on, taken by the tag and late
+-- data writes of ops already issued
+function TagTaken(ahead : 0..SLOT_AHEAD-1) : boolean;
 begin
-  if mshr[m].state != M_REPLAY | rspq = RSPQ then
-    return false;
-  endif;
-  p := HeadPend(m);
-  return !NeedsWbb(pend[p].req, pend[p].slot) | FreeWbb();
+  return pipe[SLOT_AHEAD+1-ahead].valid & pipe[SLOT_AHEAD+1-ahead].tag_wr;
 end;
 
-function RequestReady(r : ReqId; s : SlotId) : boolean;
+function DataTaken(ahead : 0..SLOT_AHEAD-1) : boolean;
 begin
-  return IsHead(r, s) & rspq < RSPQ & FreePend() &
-         (r = 0 ? FreeMshrs() >= 1 : FreeMshrs() >= 2) &
-         (!NeedsWbb(r, s) | FreeWbb());
+  return pipe[SLOT_AHEAD+1-ahead].valid & pipe[SLOT_AHEAD+1-ahead].late;
 end;
 
-function ClassReady(r : ReqId) : boolean;
+function LookupSlots(ahead : 0..SLOT_AHEAD-1) : boolean;
 begin
-  return exists s : SlotId do RequestReady(r, s) end;
-end;
-
-procedure Start(k : Kind; t : SetId);
-begin
-  undefine pipe[1];
-  pipe[1].valid := true;
-  pipe[1].kind := k;
-  pipe[1].set := t;
-  pipe[1].push := false;
+  return !TagTaken(ahead) & !DataTaken(ahead);
 end;
 
 -- ============================================================================
@@ -1137,7 +1314,7 @@ end;
 function SetBusy(t : SetId) : boolean;
 begin
   return t = 0 &
-         exists st : 1..STAGE_LAST do pipe[st].valid & pipe[st].set = 0 end;
+         exists st : 2..STAGE_LAST do pipe[st].valid & pipe[st].set = 0 end;
 end;
 
 -- Sets with a correction queued are held until it issues
@@ -1146,12 +1323,33 @@ begin
   return ECC_HOLD & exists i : 0..FIXQ-1 do i < fixn & fixq[i].set = t end;
 end;
 
--- Queue entries reserved by the ops in flight
+function SetFree(t : SetId) : boolean;
+begin
+  return !SetBusy(t) & !Held(t);
+end;
+
+-- Queue entries reserved by the ops of the last seven cycles. The queue of
+-- the model shows a push at once, so the op that pushed in this cycle is
+-- not counted twice.
 function Reserved() : 0..STAGE_LAST;
 var n : 0..STAGE_LAST;
 begin
   n := 0;
-  for st : 1..STAGE_LAST do
+  for st : 2..STAGE_LAST do
+    if pipe[st].valid & pipe[st].kind != K_FIX &
+       !(st = STAGE_PUSH+1 & pipe[st].push) then
+      n := n + 1;
+    endif;
+  end;
+  return n;
+end;
+
+-- Ops between issue and their push, seen between clock cycles
+function Unpushed() : 0..STAGE_PUSH;
+var n : 0..STAGE_PUSH;
+begin
+  n := 0;
+  for st : 1..STAGE_PUSH do
     if pipe[st].valid & pipe[st].kind != K_FIX then
       n := n + 1;
     endif;
@@ -1160,34 +1358,16 @@ begin
 end;
 
 -- Every op but a correction reserves a queue entry at issue and keeps it
--- until its last stage
+-- until its push
 function FixRoom() : boolean;
 begin
   return !FIX_RESERVE | FIXQ - fixn > Reserved();
 end;
 
+-- Corrections write the data array in stage 4
 function FixReady() : boolean;
 begin
-  return fixn > 0 & !fix_busy & !SetBusy(fixq[0].set);
-end;
-
-function SetReady(t : SetId) : boolean;
-begin
-  return !SetBusy(t) & !Held(t) & FixRoom();
-end;
-
-procedure StartRequest(r : ReqId);
-begin
-  for s : SlotId do
-    if RequestReady(r, s) then
-      Start(K_REQ, 0);
-      pipe[1].req := r;
-      pipe[1].slot := s;
-      req[r][s].taken := true;
-      turn := 1-r;
-      return;
-    endif;
-  end;
+  return fixn > 0 & !fix_busy & !SetBusy(fixq[0].set) & !DataTaken(0);
 end;
 
 function OtherReady() : boolean;
@@ -1195,48 +1375,322 @@ begin
   return others < RunOthers() & FixRoom();
 end;
 
--- Priority: correction write, fills, replays, the two classes in turn. An
--- op of another set may take the slot of any op of set 0, as the op of any
--- class and priority that it stands for.
-procedure IssueOne(other : boolean; defer : boolean);
+-- ============================================================================
+-- Issue stage: window entries
+-- ============================================================================
+
+-- Eligibility of an entry, with or without its port slots and queue entry.
+-- An entry of another set is held by its own set's interlock in the cycles
+-- the clock rule chooses.
+function EntryReady(r : ReqId; i : 0..WINDOW-1; slots : boolean;
+                    room : boolean) : boolean;
+var q : Request;
 begin
-  if FixReady() & ECC_HOLD & !defer then
-    Start(K_FIX, fixq[0].set);
-    fix_busy := true;
-    return;
+  if !win[r][i].valid | (room & !FixRoom()) | (slots & !LookupSlots(0)) then
+    return false;
   endif;
-  if other & OtherReady() then
-    Start(K_OTHER, 1);
-    others := others + 1;
-    return;
+  if win[r][i].set = 1 then
+    return !aside;
   endif;
-  if SetReady(0) then
-    for m : MshrId do
-      if FillReady(m) then
-        Start(K_FILL, 0);
-        pipe[1].mshr := m;
-        return;
-      endif;
-    end;
-    for m : MshrId do
-      if ReplayReady(m) then
-        Start(K_REPLAY, 0);
-        pipe[1].mshr := m;
-        return;
-      endif;
-    end;
-    if ClassReady(turn) then
-      StartRequest(turn);
-      return;
-    elsif ClassReady(1-turn) then
-      StartRequest(1-turn);
-      return;
+  if exists j : 0..WINDOW-1 do
+       j < i & win[r][j].valid & win[r][j].set = 0 end then
+    return false;
+  endif;
+  q := req[r][win[r][i].slot];
+  return SetFree(0) & rspq < RSPQ & FreePend() &
+         (!IsWrite(q.op) | WbbOk()) & (!NeedsMshr(q) | FreeMshrs() >= 1);
+end;
+
+-- The claims stop writes only, so a read can pass a stopped write of
+-- another set
+function Stopped(r : ReqId; i : 0..WINDOW-1) : boolean;
+begin
+  return EntryWrites(r, i) & (claim | (r = 1 & host_claim));
+end;
+
+-- Oldest entry that can issue, WINDOW for none
+function Candidate(r : ReqId) : 0..WINDOW;
+begin
+  for i : 0..WINDOW-1 do
+    if EntryReady(r, i, true, true) & !Stopped(r, i) then
+      return i;
     endif;
+  end;
+  return WINDOW;
+end;
+
+-- ============================================================================
+-- Ages
+-- ============================================================================
+
+-- Ages are not counted. The oldest stash entry that has not yet waited may
+-- reach STASH_WAIT at any time, which covers every arrival time.
+--
+-- Only the host claim reads the age of a host entry, so only host writes
+-- reach AGE_LIMIT, in any order and only in plans with stash writes. A host
+-- write ages only while the claim is set or the ops up to compare hold as
+-- many entries as are free. In any other state the issue of the next clock
+-- finds an entry for a write and leaves the claim clear whatever the age,
+-- because entries are freed but never taken between clocks.
+ruleset i : 0..WINDOW-1 do
+  rule "stash entry waited"
+    WindowPlan() & win[1][i].valid & !win[1][i].waited &
+    (i = 0 | win[1][i-1].waited)
+  ==>
+  begin
+    win[1][i].waited := true;
+  end;
+
+  rule "host write aged"
+    !QueuePlan() & win[0][i].valid & !win[0][i].waited & EntryWrites(0, i) &
+    (host_claim | FreeWbbs() <= Reserving())
+  ==>
+  begin
+    win[0][i].waited := true;
+  end;
+end;
+
+-- ============================================================================
+-- Issue stage: fills and replays
+-- ============================================================================
+
+-- The slice registers the blocked bit of an MSHR from the ops issued in
+-- the last six cycles and the queued corrections. Taken at the start of
+-- the clock, before the pipeline advances, the ops issued two to seven
+-- cycles back and the corrections queued now give the same bit, because a
+-- correction pushed or taken in the last cycle leaves an op of set 0 in
+-- those stages.
+function Blocked() : boolean;
+begin
+  return (exists st : 2..STAGE_LAST-1 do
+            pipe[st].valid & pipe[st].set = 0 end) | Held(0);
+end;
+
+-- The MSHR whose fill is on offer, MSHRS for none. The blocked bit misses
+-- the op issued in the last cycle, so an offer can be turned away once for
+-- its set.
+function FillOffer(blocked : boolean) : 0..MSHRS;
+begin
+  if !blocked then
+    for m : MshrId do
+      if rd[m].state = R_RESP then
+        return m;
+      endif;
+    end;
   endif;
-  if FixReady() & !defer then
-    Start(K_FIX, fixq[0].set);
-    fix_busy := true;
+  return MSHRS;
+end;
+
+function ReplayOffer(blocked : boolean) : 0..MSHRS;
+begin
+  if !blocked then
+    for m : MshrId do
+      if mshr[m].state = M_REPLAY then
+        return m;
+      endif;
+    end;
   endif;
+  return MSHRS;
+end;
+
+function ReplayWrites(m : MshrId) : boolean;
+var p : PendId;
+begin
+  p := HeadPend(m);
+  return IsWrite(req[pend[p].req][pend[p].slot].op);
+end;
+
+function FillReady(m : MshrId) : boolean;
+begin
+  if !SetFree(0) | !FixRoom() | TagTaken(0) |
+     (FillInstalls(m) & DataTaken(0)) then
+    return false;
+  endif;
+  if mshr[m].state != M_WAIT then
+    -- Unexpected fill: let it issue so that the compare stage reports it
+    return true;
+  endif;
+  if rspq = RSPQ | (Installs(m) & !WbbOk()) then
+    return false;
+  endif;
+  if Installs(m) then
+    return exists v : WayId do
+      VictimOk(mshr[m].req, v, OwnerOf(m)) end;
+  endif;
+  return true;
+end;
+
+function ReplayReady(m : MshrId) : boolean;
+begin
+  return SetFree(0) & FixRoom() & LookupSlots(0) & rspq < RSPQ &
+         (!ReplayWrites(m) | WbbOk());
+end;
+
+-- Claimants of a write-back entry: a fill or replay on offer that needs
+-- one, and a host write that has waited
+function FillClaims(f : 0..MSHRS; p : 0..MSHRS) : boolean;
+begin
+  return (f < MSHRS & FillInstalls(f)) | (p < MSHRS & ReplayWrites(p));
+end;
+
+function HostClaims() : boolean;
+begin
+  return exists i : 0..WINDOW-1 do
+           win[0][i].valid & win[0][i].waited & EntryWrites(0, i) end;
+end;
+
+-- ============================================================================
+-- Issue stage: priority
+-- ============================================================================
+
+procedure Start(k : Kind; t : SetId);
+begin
+  undefine pipe[1];
+  pipe[1].valid := true;
+  pipe[1].kind := k;
+  pipe[1].set := t;
+  pipe[1].push := false;
+  pipe[1].tag_wr := false;
+  pipe[1].late := false;
+  pipe[1].wbb := false;
+end;
+
+procedure StartEntry(r : ReqId; i : 0..WINDOW-1);
+var s : SlotId; q : Request;
+begin
+  cover "entry of set 0 passes an older entry of another set"
+    !WindowPlan() | (i > 0 & win[r][i].set = 0);
+  cover "entry of another set passes an older entry of set 0"
+    !WindowPlan() | (i > 0 & win[r][i].set = 1 & win[r][0].set = 0);
+  if win[r][i].set = 0 then
+    s := win[r][i].slot;
+    q := req[r][s];
+    Start(K_REQ, 0);
+    pipe[1].req := r;
+    pipe[1].slot := s;
+    pipe[1].tag_wr := q.op = WR & Full(q.mask);
+    pipe[1].late := IsWrite(q.op);
+    pipe[1].wbb := IsWrite(q.op);
+    req[r][s].taken := true;
+  else
+    Start(K_OTHER, 1);
+    pipe[1].tag_wr := win[r][i].tmpl = T_WRITE;
+    pipe[1].late := win[r][i].tmpl != T_READ;
+  endif;
+  Leave(r, i);
+end;
+
+procedure StartFill(m : MshrId);
+begin
+  Start(K_FILL, 0);
+  pipe[1].mshr := m;
+  if FillInstalls(m) then
+    pipe[1].tag_wr := true;
+    pipe[1].late := true;
+    pipe[1].wbb := true;
+  endif;
+end;
+
+procedure StartReplay(m : MshrId);
+var p : PendId; q : Request;
+begin
+  p := HeadPend(m);
+  q := req[pend[p].req][pend[p].slot];
+  Start(K_REPLAY, 0);
+  pipe[1].mshr := m;
+  pipe[1].tag_wr := q.op = WR & Full(q.mask);
+  pipe[1].late := IsWrite(q.op);
+  pipe[1].wbb := IsWrite(q.op);
+end;
+
+procedure StartFix();
+begin
+  Start(K_FIX, fixq[0].set);
+  fix_busy := true;
+end;
+
+-- Priority: correction write, waited stash entry while nothing is owed,
+-- fill, replay, waited stash entry, the two classes in turn. Requests wait
+-- while a fill or replay is on offer, except a waited stash entry that
+-- nothing is owed to. An op of the burst may take the slot of any op of
+-- set 0, as the op of any class and priority that it stands for.
+procedure IssueOne(other : boolean; defer : boolean; blocked : boolean);
+var offer : boolean; done : boolean; waited : boolean; room : boolean;
+    fill_wait : boolean; host_wait : boolean;
+    fill_paid : boolean; host_paid : boolean; first : boolean;
+    f : 0..MSHRS; p : 0..MSHRS; host : 0..WINDOW; stash : 0..WINDOW;
+begin
+  f := FillOffer(blocked);
+  p := ReplayOffer(blocked);
+  offer := f < MSHRS | p < MSHRS;
+  host := Candidate(0);
+  stash := Candidate(1);
+  waited := stash < WINDOW & win[1][stash].waited;
+  room := WbbOk();
+  fill_wait := FillClaims(f, p);
+  host_wait := HostClaims();
+  fill_paid := false;
+  host_paid := false;
+  first := (FixReady() & ECC_HOLD & !defer) | (other & OtherReady());
+  done := true;
+
+  -- Cover points of some plans only are met at once in the others
+  cover "request refused for want of a queue entry"
+    DataPlan() | (!FixRoom() & exists r : ReqId do exists i : 0..WINDOW-1 do
+      win[r][i].valid & win[r][i].set = 0 & EntryReady(r, i, true, false)
+    end end);
+  cover "waited stash entry waits for its port slots"
+    !WindowPlan() | exists i : 0..WINDOW-1 do
+      win[1][i].valid & win[1][i].waited & EntryReady(1, i, false, true) &
+      !LookupSlots(0) end;
+  cover "write-back claim raised" !DataPlan() | claim;
+  cover "host write claim raised" !DataPlan() | host_claim;
+  cover "fill on offer turned away for its set"
+    f < MSHRS & SetBusy(0);
+  cover "waited stash entry passes a fill or replay on offer"
+    !WindowPlan() | (!first & waited & !owed & offer);
+  cover "owed fill ahead of a waited stash entry"
+    !WindowPlan() | (!first & waited & owed & f < MSHRS & FillReady(f));
+
+  if FixReady() & ECC_HOLD & !defer then
+    StartFix();
+  elsif other & OtherReady() then
+    Start(K_OTHER, 1);
+    pipe[1].push := true;
+    others := others + 1;
+  elsif waited & !owed then
+    owed := offer;
+    StartEntry(1, stash);
+  elsif f < MSHRS & FillReady(f) then
+    fill_paid := FillInstalls(f);
+    StartFill(f);
+    owed := false;
+  elsif p < MSHRS & ReplayReady(p) then
+    fill_paid := ReplayWrites(p);
+    StartReplay(p);
+    owed := false;
+  elsif offer then
+    done := false;
+  elsif waited then
+    StartEntry(1, stash);
+  elsif host < WINDOW & (turn = 0 | stash = WINDOW) then
+    host_paid := EntryWrites(0, host);
+    StartEntry(0, host);
+    turn := 1;
+  elsif stash < WINDOW then
+    StartEntry(1, stash);
+    turn := 0;
+  else
+    done := false;
+  endif;
+
+  if !done & FixReady() & !defer then
+    StartFix();
+  endif;
+
+  -- Write-back claims, held until their claimant issues with an entry
+  claim := fill_wait & (!room | (claim & !fill_paid));
+  host_claim := host_wait & (!room | (host_claim & !host_paid));
 end;
 
 -- ============================================================================
@@ -1411,15 +1865,15 @@ begin
   endswitch;
 end;
 
--- The op at the last stage pushes its correction. An op of another set
--- always has one.
+-- The op at the push stage pushes its correction. An op of the burst has
+-- one, and a window entry of another set has none.
 procedure Push();
 var o : PipeOp;
 begin
-  o := pipe[STAGE_LAST];
-  if o.kind = K_OTHER | (o.kind != K_FIX & o.push) then
+  o := pipe[STAGE_PUSH];
+  if o.kind != K_FIX & o.push then
     assert fixn < FIXQ "correction dropped, queue full";
-    if o.kind = K_OTHER then
+    if o.set = 1 then
       undefine fixq[fixn];
       fixq[fixn].set := 1;
     else
@@ -1436,19 +1890,50 @@ end;
 -- Clock: advance the pipeline, then issue into the empty stage
 -- ============================================================================
 
+-- Fields that no later stage reads are dropped, so that runs which differ
+-- only in them meet again. An op past compare keeps its set, port writes up
+-- to their slot, its correction up to its push and its queue reservation.
+procedure Settle();
+begin
+  for st : STAGE_CMP+1..STAGE_LAST do
+    if pipe[st].valid then
+      if pipe[st].kind != K_FIX then
+        pipe[st].kind := K_PAST;
+      endif;
+      undefine pipe[st].req;
+      undefine pipe[st].slot;
+      undefine pipe[st].mshr;
+      undefine pipe[st].wbb;
+      if st > SLOT_AHEAD+1 then
+        undefine pipe[st].tag_wr;
+        undefine pipe[st].late;
+      endif;
+      if st > STAGE_PUSH then
+        undefine pipe[st].fix;
+      endif;
+      if st > STAGE_PUSH+1 then
+        undefine pipe[st].push;
+      endif;
+    endif;
+  end;
+end;
+
 -- The ops of other sets come as one burst that starts in any cycle, and
 -- take every issue slot that a correction leaves until the burst ends. In
--- plan 1 the head correction may also wait, as it does in the slice while
--- its data port slot is taken, so that the queue can fill.
-ruleset v : WayId; other : boolean; defer : boolean do
+-- plans 4 to 7 the head correction may also wait, as it does in the slice
+-- while its data port slot is taken, so that the queue can fill.
+ruleset v : WayId; other : boolean; defer : boolean; busy : boolean do
   rule "clock"
     CompareOk(v) & (v = 0 | pipe[STAGE_CMP].valid) &
+    (!busy | exists r : ReqId do exists i : 0..WINDOW-1 do
+               win[r][i].valid & win[r][i].set = 1 end end) &
     (other ? others < RunOthers() : others = 0 | others = RunOthers()) &
-    (!defer | (plan = 1 & (fixn > 0 | pipe[STAGE_LAST].valid)))
+    (!defer | (QueuePlan() & (fixn > 0 | pipe[STAGE_PUSH].valid)))
   ==>
-  var st : 0..STAGE_LAST;
+  var st : 0..STAGE_LAST; blocked : boolean;
   begin
-    if pipe[STAGE_LAST].valid then
+    blocked := Blocked();
+    if pipe[STAGE_PUSH].valid then
       Push();
     endif;
     if pipe[STAGE_CMP].valid then
@@ -1461,7 +1946,10 @@ ruleset v : WayId; other : boolean; defer : boolean do
     end;
     undefine pipe[1];
     pipe[1].valid := false;
-    IssueOne(other, defer);
+    Settle();
+    aside := busy;
+    IssueOne(other, defer, blocked);
+    aside := false;
   end;
 end;
 
@@ -1476,10 +1964,10 @@ begin
          (forall p : PendId do !pend[p].valid end) &
          (forall e : WbbId do wbb[e].state = E_FREE & wr[e].state = W_NONE end) &
          (forall st : 1..STAGE_LAST do !pipe[st].valid end) &
+         (forall r : ReqId do !win[r][0].valid end) &
          fixn = 0 & rspq = 0;
 end;
 
-ruleset next : 0..PLANS-1 do
 rule "finish"
   RequestsDone() & others = RunOthers() & Idle()
 ==>
@@ -1496,8 +1984,7 @@ begin
       assert g = UNDEF | g = have "final contents differ from the reference";
     end;
   end;
-  Reset(next);
-end;
+  Reset();
 end;
 
 -- ============================================================================
@@ -1541,7 +2028,25 @@ invariant "every request held exactly once"
   end end;
 
 invariant "reservations within the queue"
-  FIX_RESERVE -> fixn + Reserved() <= FIXQ;
+  FIX_RESERVE -> fixn + Unpushed() <= FIXQ;
+
+invariant "window entries packed from the oldest"
+  forall r : ReqId do forall i : 1..WINDOW-1 do
+    win[r][i].valid -> win[r][i-1].valid
+  end end;
+
+invariant "every request waits in its window until it issues"
+  forall r : ReqId do forall s : SlotId do
+    (req[r][s].valid & !req[r][s].taken) =
+      (exists i : 0..WINDOW-1 do
+         win[r][i].valid & win[r][i].set = 0 & win[r][i].slot = s end)
+  end end;
+
+invariant "one op of set 0 before compare"
+  forall st : 1..STAGE_CMP do forall u : 1..STAGE_CMP do
+    (st != u & pipe[st].valid & pipe[u].valid) ->
+      (pipe[st].set != 0 | pipe[u].set != 0)
+  end end;
 
 invariant "found uncorrectable word poisoned"
   forall w : WayId do
@@ -1549,8 +2054,9 @@ invariant "found uncorrectable word poisoned"
       (way[w].poison |
        (exists i : 0..FIXQ-1 do
           i < fixn & fixq[i].set = 0 & fixq[i].way = w & fixq[i].poison end) |
-       (exists st : STAGE_CMP+1..STAGE_LAST do
-          pipe[st].valid & pipe[st].kind != K_FIX & pipe[st].push &
+       (exists st : STAGE_CMP+1..STAGE_PUSH do
+          pipe[st].valid & pipe[st].set = 0 & pipe[st].kind != K_FIX &
+          pipe[st].push &
           pipe[st].fix.poison & pipe[st].fix.way = w end))
   end;
 
@@ -1561,17 +2067,15 @@ liveness "every run can end"
 -- Reached states
 -- ============================================================================
 
-cover "queue full"
-  fixn = FIXQ;
+-- Cover points of some plans only are met at once in the others
 
-cover "request refused for want of a queue entry"
-  !FixRoom() & !SetBusy(0) & !Held(0) &
-  exists r : ReqId do exists s : SlotId do RequestReady(r, s) end end;
+cover "queue full"
+  !QueuePlan() | (fixn = FIXQ);
 
 cover "poison correction behind other sets"
-  exists i : 1..FIXQ-1 do
+  !(QueuePlan() & WordPlan()) | exists i : 1..FIXQ-1 do
     i < fixn & fixq[i].set = 0 & fixq[i].poison & fixq[0].set = 1 end;
 
 cover "data correction behind other sets"
-  exists i : 1..FIXQ-1 do
+  !(QueuePlan() & FlipPlan()) | exists i : 1..FIXQ-1 do
     i < fixn & fixq[i].set = 0 & !fixq[i].poison & fixq[0].set = 1 end;

@@ -209,20 +209,20 @@ one per plan, each within the 300 s limit. They do not model the bandwidth holds
 
 ### 4.4 Synthesis and layout
 
-The following table gives the figures of synthesis at full size, from one `make synth` run of commit 1fe8bd2, whose
-synthesized RTL is that of this tree (later commits change only assertions, tests and documents). The figures of the
-layout build (SLICES=2, SETS=64) come from the `make pnr` steps on the RTL of release 1.1 and the `make equiv` and
-`make gls` runs on its routed netlist. They were not run again on this tree, which adds the issue window, the tag write
-in stage 5, the second stash port and narrower unit ports. The layout ran once to the end with hold missed at BC by 2.7 ps on one input path, and
-detailed routing and the later steps were then run again from the global routing database with the repair after
-detailed routing added. syn/README.rst section 7 gives the details.
+The following table gives the figures of synthesis at full size, from one `make synth` run of commit ff73a8a, whose
+synthesized RTL is that of this tree. The figures of the layout build (SLICES=2, SETS=64) come from the `make pnr`
+steps on the RTL of release 1.1 and the `make equiv` and `make gls` runs on its routed netlist. They were not run again
+on this tree, which adds the issue window, the tag write in stage 5, the second stash port, the stash share and
+narrower unit ports. The layout ran once to the end with hold missed at BC by 2.7 ps on one input path, and detailed
+routing and the later steps were then run again from the global routing database with the repair after detailed
+routing added. syn/README.rst section 7 gives the details.
 
 | figure                                                        | target                               | measured                                                                                | make target  |
 | ------------------------------------------------------------- | ------------------------------------ | --------------------------------------------------------------------------------------- | ------------ |
-| worst setup slack at the slow corner before layout, 450 MHz   | 0 ps or more                         | +34.8 ps, total negative slack 0 ps (worst path in memory port 0's coalescer); worst hold slack -22.5 ps on a host address input with an ideal clock, before any hold repair | `make synth` |
-| cells                                                         | none                                 | 2,159,295                                                                               | `make synth` |
-| area                                                          | none                                 | 309,815 um2 of logic and 1,786,147 um2 of macros                                        | `make synth` |
-| flops                                                         | none                                 | 487,494                                                                                 | `make synth` |
+| worst setup slack at the slow corner before layout, 450 MHz   | 0 ps or more                         | -17.3 ps at one end point, total negative slack -17 ps (section 5): stash port 1's record slot pointer to the ring decision register; worst hold slack -22.5 ps on a host address input with an ideal clock, before any hold repair | `make synth` |
+| cells                                                         | none                                 | 2,155,650                                                                               | `make synth` |
+| area                                                          | none                                 | 309,228 um2 of logic and 1,786,147 um2 of macros                                        | `make synth` |
+| flops                                                         | none                                 | 487,550                                                                                 | `make synth` |
 | largest array held in flops                                   | 4,096 bits or fewer                  | within the limit, synthesis at its default memory limit of 4,096 bits                   | `make synth` |
 | routed layout build, worst setup slack at WC                  | 0 ps or more                         | (1.1) +141.3 ps, total negative slack 0 ps                                                    | `make pnr`   |
 | routed layout build, worst hold slack at BC                   | 0 ps or more                         | (1.1) +12.5 ps (WC hold +28.3 ps, BC setup +822.7 ps)                                         | `make pnr`   |
@@ -237,7 +237,7 @@ The following table gives the flops of each unit from the same `make synth` run.
 
 | unit         | instances | flops of all instances |
 | ------------ | --------- | ---------------------- |
-| slice        | 8         | 285,144                |
+| slice        | 8         | 285,200                |
 | host port    | 4         | 67,312                 |
 | memory port  | 2         | 41,615                 |
 | crossbar     | 1         | 39,572                 |
@@ -257,6 +257,7 @@ names them.
 | An unregulated partition aimed at one slice slows the others there | In top_bw_share_cap, partition A in MODE off reads one line at a time into slice 0 from two host ports beside partition B at 40% of a port and target-1 stash traffic. A's returned fills raise its at-cap bit at slice 0 in 2,764 of 15,000 cycles and the stash port is never backpressured, but B's read throughput falls by 26.91% against the 2% of isolation. The cap bounds A's MSHRs, not its share of slice 0's issue cycles, and nothing bounds an unregulated partition's reads in flight. With A hard-limited, B stays within its figure (top_bw_isolation_slice, section 4.2; specification section 17.4). |
 | Both stash ports with 64-byte bursts every two cycles | In top_stash2_sp2 every ring decision of either port is granted by its third cycle, as the shared decision stage requires (specification section 10.9), but TREADY is low in 699 and 684 cycles over 800 bursts per port, against none with either port alone. At that rate each port's request path carries exactly one line a cycle (a ring line and a record per burst), and the two ports' requests to one slice meet at its stash queue, which takes one a cycle, so a lost cycle is never made up (specification section 10.6, `make test TESTS=top_stash2_sp2`). |
 | Port 1 slowed beside a held port 0 on the test build | In top_stash2_iso_ring and top_stash2_iso_rec, port 1's 1 MiB ring is larger than the test build's 512 KiB cache and spills to memory, and port 1 at 25.6 GB/s is backpressured in about 15% of the 50,000 cycles in which port 0 waits on its full ring or full record ring. Port 1 already stalls before the hold starts. At full size, where the ring stays in the cache, port 1 is never backpressured (top_stash2_iso_ring_full, top_stash2_iso_rec_full, section 4.1). |
+| Full-size synthesis misses 450 MHz on one path | `make synth` of this tree reports -17.3 ps at the slow corner at one end point, from stash port 1's record slot pointer (alloc_ptr_r of hly_stash_retire) through the port's ready for a ring request to the ring manager's decision register (dec_r). The same units met +34.8 ps in the `make synth` run of commit 1fe8bd2, and the path is not in the slice, whose issue stage is what this tree changed since then. The path has to be cut by a register in the RTL, which is not done (section 4.4). |
 | Equivalence holds after reset only | Every unit job starts from two cycles of reset. Without it the checker found no relation between the registers of slice 0, whose netlist may power up in states the RTL cannot reach. |
 
 ## 6 Limits and open checks
@@ -302,12 +303,14 @@ The following checks are weaker than the rest of the verification.
 
 This tree is a pre-release of 1.2. Over release 1.1 it adds the slice issue window of four entries per class with the
 tag write in stage 5 (specification section 16.3), the second stash port with its own channels and record ring, ring
-ownership by port and the shared ring decision stage (specification sections 2.3 and 10), the isochronous-first rule
-as one assertion of the common arbiter, the MSHR hold exemption kept as a count per MSHR, unit ports narrowed to the
-fields that other units read (syn/README.rst section 5), and section 8 of the design review. Every entry of
-dv/tests.list passes except the four entries of section 5, and no data corruption or hang is known. `make synth`
-meets 450 MHz at full size on this RTL. The other sign-off runs of release 1.2 (`make pnr`, `make equiv`, `make gls`,
-`make coverage` and the whole of `make regress`) have not been run on it.
+ownership by port and the shared ring decision stage (specification sections 2.3 and 10), the stash share of a loaded
+slice with its owed fills and write-back claims, returned fills in the MSHR cap (specification sections 16.3 and 17.4),
+the isochronous-first rule as one assertion of the common arbiter, the MSHR hold exemption kept as a count per MSHR,
+unit ports narrowed to the fields that other units read (syn/README.rst section 5), and sections 8 and 9 of the design
+review. Every entry of dv/tests.list passes except the four entries of section 5, and no data corruption or hang is
+known. `make model` passes on this tree. The full-size synthesis of this RTL misses 450 MHz on one path (section 4.4),
+and `make pnr`, `make equiv`, `make gls`, `make coverage` and the rest of `make regress` have not been run to the end on
+it, so release 1.2 is not closed.
 
 Release 1.1 added per-partition bandwidth regulation on the memory ports (specification section 17), the isochronous
 class in every request arbiter up to the memory ports, input registers at every port ahead of any decode, and port

@@ -1547,7 +1547,11 @@ lower priority never takes the set of a waiting MSHR and an MSHR whose set
 is held never holds back the others. At the reduced sizes of the MSHR proof
 (make formal) a ready fill or replay waits at most 5 cycles without
 corrections and visits, and at most 14 cycles in the first 28 cycles from
-reset with them.
+reset with them. The issue model of that proof has no stash share. With a
+waited-stash source free to choose any line in every cycle the wait of a
+fill has no bound (the case of the next paragraph), so the proof's figures
+hold for the stash share only together with the stash traffic argument
+below, which no proof covers.
 
 A fill or replay is ready while its MSHR holds the fill or a parked request
 and none of its ops is in the pipeline. When the set of a ready MSHR is free

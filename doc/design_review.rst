@@ -631,4 +631,5 @@ following table gives with what became of each.
        (specification section 16.3). A rule that kept waited stash ops out
        of the sets of waiting fills cost the one-slice isolation case 1,686
        cycles of stash input and was not kept.
-     - slice_offer_wait (reports the wait), ``make formal`` (mshr job)
+     - slice_offer_wait (reports the wait); no proof covers the traffic
+       bound

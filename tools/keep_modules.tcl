@@ -1,5 +1,5 @@
 # =============================================================================
-# keep_modules.tcl : laypnr hook keeping the units' ports and logic
+# keep_modules.tcl : laypnr hook keeping the units' ports
 # =============================================================================
 
 # Buffers, clock trees and rebuilt logic stay on one side of each unit port,
@@ -8,15 +8,3 @@
 # that edits the netlist.
 set_opt_config -keep_module_ports 1
 report_opt_config
-
-# The floorplan step removes logic that no top output reads, which leaves a
-# unit output that the top ignores without a driver, and the check of that
-# unit then refuses the netlist. The step is skipped for this reason, at the
-# cost of the few cells behind such outputs.
-rename ::eliminate_dead_logic ::eliminate_dead_logic_skipped
-proc ::eliminate_dead_logic {args} {
-  puts "eliminate_dead_logic skipped: unit outputs keep their drivers"
-}
-
-# Unit outputs that the top does not read keep their drivers
-source [file join [file dirname [file normalize [info script]]] .. syn unit_outputs.tcl]

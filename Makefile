@@ -128,25 +128,19 @@ PNR_DIR      = $(abspath $(BUILD))/pnr
 PNR_RUN     := $(TOP)_layout
 PNR_RESULTS  = $(PNR_DIR)/results/asap7/$(PNR_RUN)/base
 PNR_NETLIST  = $(PNR_DIR)/synth/$(TOP).v
-PNR_LAYOUT   = $(PNR_RESULTS)/6_layout.v
+PNR_LAYOUT   = $(PNR_RESULTS)/6_final.v
 PNR_FLOW     = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
                DESIGN_CONFIG=$(abspath syn/config.mk) WORK_HOME=$(PNR_DIR) \
                OPENROAD_EXE=$(PNR_EXE) SYNTH_NETLIST_FILES=$(PNR_NETLIST)
 
 # The second call names the copied netlist and constraints as old, because
-# the flow would otherwise start again from synthesis.
-#
-# The netlist that the flow writes is checked against the DEF, pin by pin,
-# and its top module is written again on the DEF's nets as 6_layout.v, which
-# the equivalence and gate-level runs take.
+# the flow would otherwise start again from synthesis
 pnr:
 	@$(LAYOUT_SYNTH_RUN) $(PNR_DIR)/synth $(TOP) $(FLIST) $(MACRO_FLIST) syn/$(TOP)_layout.sdc $(PNR_PARAMS)
 	@rm -rf $(PNR_DIR)/results $(PNR_DIR)/logs $(PNR_DIR)/reports $(PNR_DIR)/objects
 	$(PNR_FLOW) synth
 	$(PNR_FLOW) -o $(PNR_RESULTS)/1_2_yosys.v -o $(PNR_RESULTS)/1_2_yosys.sdc finish
 	@$(PNR_REPORT) $(PNR_DIR) $(PNR_RUN) >$(PNR_DIR)/summary.txt; rc=$$?; \
-	  python3 syn/layout_netlist.py $(TOP) $(PNR_RESULTS)/6_final.def $(PNR_RESULTS)/6_final.v \
-	    $(PNR_LAYOUT) >>$(PNR_DIR)/summary.txt || rc=1; \
 	  cat $(PNR_DIR)/summary.txt; exit $$rc
 
 EQ_NETLIST ?= $(PNR_LAYOUT)

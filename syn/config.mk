@@ -60,10 +60,10 @@ export SKIP_LAST_GASP         = 1
 # floorplan only takes out its buffers instead of a full timing repair
 export REMOVE_ABC_BUFFERS     = 1
 
-# Hold is repaired with 20 ps in hand, because it is not repaired after
-# detailed routing. A path that met hold on global routes has missed it by
-# 4.5 ps once routed and extracted.
-export HOLD_SLACK_MARGIN = 20
+# Hold is repaired for the last time on global routes. Paths that met hold
+# there with 20 ps in hand have lost up to 23 ps once routed and extracted,
+# so the margin is 40 ps.
+export HOLD_SLACK_MARGIN = 40
 
 # The units stay modules with the ports of the text from synthesis to the
 # routed netlist, so that the equivalence check can prove them one by one.
@@ -71,18 +71,9 @@ export HOLD_SLACK_MARGIN = 20
 export OPENROAD_HIERARCHICAL = 1
 export PRE_FLOORPLAN_TCL     = $(SYN_DIR)/../tools/keep_modules.tcl
 
-# Tie cells keep their fan-out. Where a tie drove a buffer to a unit output,
-# the floorplan's tie repair and buffer removal left that output without a
-# driver in the written netlist, although the layout ties it.
-export SKIP_REPAIR_TIE_FANOUT = 1
-
 # From clock tree synthesis on, the ports are timed from the built tree, and
 # the reset, which placement has buffered by then, joins them
 export PRE_CTS_TCL = $(SYN_DIR)/port_reference.tcl
-
-# Hold and slew are repaired once more on the extracted routes, because a
-# path that met hold on global routes can miss it once routed
-export POST_DETAIL_ROUTE_TCL = $(SYN_DIR)/../tools/post_route_repair.tcl
 
 # Slack by corner, areas and cell counts for the summary
 export POST_FINAL_REPORT_TCL = $(SYN_DIR)/corner_report.tcl

@@ -22,9 +22,8 @@ SYNTH_RUN    := tools/synth.sh
 PNR_EXE      := /usr/local/bin/laypnr
 EQ_CMD       := eqcheck
 
-# Layout build: netlist and reference, report reader, equivalence run
+# Layout build: netlist and references, equivalence run
 LAYOUT_SYNTH_RUN := tools/layout_synth.sh
-PNR_REPORT       := python3 tools/pnr_report.py
 EQ_RUN           := tools/layout_eqcheck.sh
 
 # Gate-level simulation: timing checks off, cell models as library files

@@ -140,7 +140,7 @@ pnr:
 	@rm -rf $(PNR_DIR)/results $(PNR_DIR)/logs $(PNR_DIR)/reports $(PNR_DIR)/objects
 	$(PNR_FLOW) synth
 	$(PNR_FLOW) -o $(PNR_RESULTS)/1_2_yosys.v -o $(PNR_RESULTS)/1_2_yosys.sdc finish
-	@$(PNR_REPORT) $(PNR_DIR) $(PNR_RUN) >$(PNR_DIR)/summary.txt; rc=$$?; \
+	@python3 syn/pnr_report.py $(PNR_DIR) $(PNR_RUN) >$(PNR_DIR)/summary.txt; rc=$$?; \
 	  cat $(PNR_DIR)/summary.txt; exit $$rc
 
 EQ_NETLIST ?= $(PNR_LAYOUT)

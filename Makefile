@@ -148,8 +148,8 @@ EQ_NETLIST ?= $(PNR_LAYOUT)
 equiv:
 	@$(EQ_RUN) $(BUILD)/equiv $(PNR_DIR)/synth $(EQ_NETLIST) $(TOP)
 
-GLS_TESTS       ?= top_target2 top_random_1 top_stash_basic top_bw_rate_10pct top_bw_reset \
-                   top_bw_commit_held top_bw_random_1
+GLS_TESTS       ?= top_target2 top_random_1 top_stash_basic top_stash2_random_1 top_bw_rate_10pct \
+                   top_bw_reset top_bw_commit_held top_bw_random_1
 GLS_NETLIST     ?= $(PNR_LAYOUT)
 GLS_LIMIT       ?= 7200
 GLS_CELL_MODELS  = $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*RVT*.v) \

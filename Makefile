@@ -128,7 +128,7 @@ PNR_DIR      = $(abspath $(BUILD))/pnr
 PNR_RUN     := $(TOP)_layout
 PNR_RESULTS  = $(PNR_DIR)/results/asap7/$(PNR_RUN)/base
 PNR_NETLIST  = $(PNR_DIR)/synth/$(TOP).v
-PNR_LAYOUT   = $(PNR_RESULTS)/6_final.v
+PNR_FINAL    = $(PNR_RESULTS)/6_final.v
 PNR_FLOW     = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
                DESIGN_CONFIG=$(abspath syn/config.mk) WORK_HOME=$(PNR_DIR) \
                OPENROAD_EXE=$(PNR_EXE) SYNTH_NETLIST_FILES=$(PNR_NETLIST)
@@ -143,14 +143,14 @@ pnr:
 	@python3 syn/pnr_report.py $(PNR_DIR) $(PNR_RUN) >$(PNR_DIR)/summary.txt; rc=$$?; \
 	  cat $(PNR_DIR)/summary.txt; exit $$rc
 
-EQ_NETLIST ?= $(PNR_LAYOUT)
+EQ_NETLIST ?= $(PNR_FINAL)
 
 equiv:
 	@$(EQ_RUN) $(BUILD)/equiv $(PNR_DIR)/synth $(EQ_NETLIST) $(TOP)
 
 GLS_TESTS       ?= top_target2 top_random_1 top_stash_basic top_stash2_random_1 top_bw_rate_10pct \
                    top_bw_reset top_bw_commit_held top_bw_random_1
-GLS_NETLIST     ?= $(PNR_LAYOUT)
+GLS_NETLIST     ?= $(PNR_FINAL)
 GLS_LIMIT       ?= 7200
 GLS_CELL_MODELS  = $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*RVT*.v) \
                    $(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v

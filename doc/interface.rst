@@ -1374,12 +1374,13 @@ STASH_WAIT (8, a slice parameter), counted like AGE_LIMIT from the entry's
 arrival in the window. Such a candidate issues ahead of a fill or replay on
 offer and ahead of aged visits, never ahead of a correction. The precedence
 alternates. When a stash candidate that has waited issues while a fill or
-replay is on offer, the MSHR of the fill or replay that it passed (the fill
-when both were on offer) is owed. Until a fill or replay of that MSHR issues,
-the waited stash candidate drops to row 5, below fills and replays and, like
-any request, behind a fill or replay on offer. A fill or replay of another
-MSHR does not clear the debt, so no fill or replay is passed twice by waited
-stash ops.
+replay is on offer, a fill or replay is owed, and until a fill or replay
+issues the waited stash candidate drops to row 5, below fills and replays
+and, like any request, behind a fill or replay on offer. The fill or replay
+on offer stays on offer until it issues or its set is taken, so the one that
+a waited stash op passed normally pays the debt. When the waited stash op
+took its set, another MSHR's fill or replay may pay it instead (section
+16.3, offer rule).
 
 While the stash window holds an entry that has waited and meets every
 condition of eligibility but the port slots, and the slots of the next three
@@ -1399,18 +1400,22 @@ host or stash request that needs a write-back entry issues, so the next entry
 freed by a B response goes to the claimant. The claim is registered, and it
 clears in the cycle after a fill, replay or visit with a write-back entry
 issues, or after no such op waits for an entry. A host read needs no
-write-back entry and is not stopped by the claim.
+write-back entry and is not stopped by the claim. A host write that has
+waited AGE_LIMIT cycles in its window and cannot reserve a write-back entry
+raises a host claim in the same way. While the host claim is set, no stash
+request that needs a write-back entry issues, so the next entry freed goes
+to a host write, and waited stash writes cannot take every entry that B
+responses free while host writes wait. It clears in the cycle after a host
+write issues with its entry, or after no such host write waits.
 
 The stash class is the one source whose load on a slice the block bounds
 itself. Two stash ports at 28.8 GB/s with their records bring at most two
 lines per cycle over eight slices, a quarter of a slice's issue cycles on
 average and, because every stash write reads the tag in stage 1 and writes it
 in stage 5, half of its tag-port cycles. The precedence enforces that share
-at a loaded slice and never more, because a waited stash op that passes a
-fill or replay is followed by that fill or replay. So a fill or replay waits
-at most for one waited stash op, that op's set interlock if it took the same
-set, and the bounds that held before the precedence (the proof figures
-below).
+at a loaded slice, because a waited stash op that passes a fill or replay
+is followed by that fill or replay. The time that a fill or replay spends
+behind stash ops is stated with the offer rule below.
 
 The tag array and the data array are single-port RAMs. The following table
 gives the stages, counted from the issue cycle, in which an op uses them.
@@ -1445,37 +1450,57 @@ The testbench of top_bw_isolation_slice counts, per slice and class, the
 cycles in which a window holds a request and none issues from it. A cycle is
 charged to a higher-priority op or to the other class when the window had an
 eligible candidate, and otherwise to the first reason in table order that
-holds for its oldest entry. The following table gives slice 0's counts
-over the 18,000 cycles after partition A starts (section 17.4), with the
-two-entry first-in, first-out queues that the windows replaced, with which
-the tag array was written in stage 4, and with the windows.
+holds for its oldest entry. The counter does not see the owed fill or the
+write-back claim, and a cycle that none of its reasons explains is counted as
+other. The following table gives slice 0's counts over the 18,000 cycles
+after partition A starts (section 17.4) in three designs of the slice. The
+queue columns are those of the two-entry first-in, first-out queues that the
+windows replaced, with which the tag array was written in stage 4. The window
+columns are those of the windows before the stash share, and the share
+columns those of the windows with it.
 
-===================================  ==========  ===========  ===========  ============
-reason                               host queue  host window  stash queue  stash window
-===================================  ==========  ===========  ===========  ============
-set interlock or correction hold     5,683       959          834          601
-port slot                            5,624       4,489        3,698        2,472
-MSHR or pending entry                0           2,938        0            0
-write-back entry                     0           0            553          1,121
-response slot                        6           26           11           34
-correction-queue room                0           0            0            0
-higher-priority op or fill on offer  2,471       3,504        1,490        1,870
-lost to the other class              1,196       1,270        507          578
-all reasons                          14,980      13,186       7,093        6,676
-===================================  ==========  ===========  ===========  ============
+===================================  ======  ======  ======  ======  ======  ======
+reason                               host                    stash
+-----------------------------------  ----------------------  ----------------------
+..                                   queue   window  share   queue   window  share
+===================================  ======  ======  ======  ======  ======  ======
+set interlock or correction hold     5,683   873     1,511   834     561     573
+port slot                            5,624   4,652   4,612   3,698   2,626   2,619
+MSHR or pending entry                0       3,328   2,771   0       0       0
+write-back entry                     0       0       0       553     1,126   1,314
+response slot                        6       34      15      11      41      16
+correction-queue room                0       0       0       0       0       0
+higher-priority op or fill on offer  2,471   3,431   3,967   1,490   1,915   1,423
+lost to the other class              1,196   1,278   1,239   507     578     318
+other                                0       0       0       0       0       424
+all reasons                          14,980  13,596  14,115  7,093   6,847   6,687
+===================================  ======  ======  ======  ======  ======  ======
 
 With the host queue the set interlock was the largest reason, just ahead of
 the port slots, and every request behind a head whose set was busy waited
 with it. The window lets requests to other sets pass, and the port slots are
 then the largest reason in both classes, as they were for the stash before.
-Over the same cycles slice 0 issues an op in 9,055 cycles (3,616 of them
+Over the same cycles slice 0 issues an op in 9,047 cycles (3,620 of them
 fills), the tag or data write of an earlier fill or write leaves no slot for a
-lookup in 5,412, and 3,533 cycles remain. With the tag write in stage 4, a
+lookup in 5,410, and 3,543 cycles remain. With the tag write in stage 4, a
 write or an installing fill took two later issue cycles, and the slice issued
 in 8,827 cycles and had no slot for a lookup in 8,033. With the cycles freed,
 partition A holds slice 0 at its MSHR cap in most cycles, so host requests
-also wait for an MSHR, and stash writes wait for a write-back entry in 1,121
+also wait for an MSHR, and stash writes wait for a write-back entry in 1,126
 cycles where they waited in 737.
+
+With the stash share the slice issues in about as many cycles (9,160, of
+them 3,564 fills), and the tag or data write of an earlier op leaves no slot
+for a lookup in 5,573. The stash loses fewer cycles to higher-priority ops
+and fills (1,423 against 1,915) and to the host class (318 against 578). The
+port slots remain its largest reason and it waits for a write-back entry in
+1,314 cycles, but a stash entry that has waited STASH_WAIT cycles now issues
+ahead of fills, so no wait grows long enough to fill the staging buffer, and
+the stash port is not backpressured (section 17.4). The 424 stash cycles
+counted as other are cycles in which a waited entry could not issue for a
+reason that the counter does not see (an owed fill on offer or a claim).
+Write-back entries are not the stash's main wait, so no share of the
+write-back drain was added.
 
 The slice answers every request once, in any order across lines. A source may
 have several requests with one tag open in a slice at a time (the line
@@ -1532,11 +1557,18 @@ can issue, except a stash candidate that has waited STASH_WAIT cycles while
 no fill or replay is owed (the stash share above). A host request or visit
 therefore never enters the set of a ready fill or replay while no correction
 is queued, and the time that such a fill or replay waits behind host
-requests and visits is 0 cycles. Behind stash requests it waits for at most
-one waited stash op, which takes a single issue cycle, and that op's set
-interlock of seven cycles when it took the same set. The test build checks
-these bounds under a request storm over two sets with fills returned in
-bursts (make test, slice_offer_wait).
+requests and visits is 0 cycles. Waited stash ops are the exception. One
+may pass a fill or replay on offer and enter its set, which holds that set
+for the interlock of seven cycles, and while it is held another MSHR's fill
+or replay can pay the debt, so the next waited stash op may enter the same
+set again when it frees. The rule alone therefore does not bound the time
+that a fill or replay spends behind stash ops. The stash traffic bounds it:
+the lines of one ring, and of one record ring, reach the sets of a slice in
+order, so each of them enters a given set once in SETS of its lines at that
+slice. The test build checks the bound behind host requests and visits under
+a request storm over two sets with fills returned in bursts, and reports the
+longest wait behind stash ops and the most passes of one wait (make test,
+slice_offer_wait).
 
 A returned fill waits in the fill buffer of hly_slice_mshr, a register file
 with one line entry per MSHR, until its fill op reads it. The memory port
@@ -1929,24 +1961,49 @@ data writes take one more cycle in which no lookup can issue (section 16.3).
 The issue window lets other partitions' requests and stash writes pass the
 partition's requests whose sets are busy, but not take cycles that the slice
 does not have. In top_bw_isolation_slice, partition A reads at its RATE
-through slice 0 (1,502 lines in 15,000 cycles). B's read throughput changes
-by +0.77% (0.800 to 0.806 lines per cycle), within the 2% that isolation
-allows, but the stash port is backpressured in 2,797 cycles, where it must
-never be. The stash writes to slice 0 wait behind A's fills, for the
-port slots of the fills and writes, and for write-back entries (section
-16.3). The following table compares these figures with those of the
-earlier designs of the slice.
+through slice 0. With the stash share of section 16.3 it sends 1,519 lines
+in 15,000 cycles, B's read throughput changes by -0.58% (0.800 to 0.795
+lines per cycle), within the 2% that isolation allows, and the stash port is
+never backpressured, as isolation requires. The following table compares
+these figures with those of the earlier designs of the slice.
 
 ==================================================  =======  ========  =====================
 slice                                               A lines  B change  stash stalled (cycles)
 ==================================================  =======  ========  =====================
 first-in, first-out queues, tag write in stage 4    1,283    -15.25%   979
 issue windows, tag write in stage 4                 1,550    -5.67%    2,570
-issue windows, tag write in stage 5                 1,502    +0.77%    2,797
+issue windows, tag write in stage 5                 1,500    +0.59%    2,896
+issue windows, tag write in stage 5, stash share    1,519    -0.58%    0
 ==================================================  =======  ========  =====================
 
-The regulation therefore isolates the stash from a partition only when that
-partition's misses spread over the slices of the port.
+In top_bw_share_cap, partition A stays in MODE off and reads one line at a
+time into slice 0 from two host ports, beside the same B and stash traffic,
+so only its returned fills can raise its at-cap bit there. The following
+table gives the figures of the 15,000 cycles with A busy, without and with
+the stash share and the count of returned fills.
+
+===================================================  ==============  ===========
+figure                                               without share   with share
+===================================================  ==============  ===========
+A lines sent at memory port 0                        2,177           2,020
+cycles with A at the cap of slice 0                  0               2,764
+most reads of A inside slice 0                       25              26
+B read throughput change against A idle              -6.80%          -26.91%
+stash stalled by the end of the phase (cycles)       3,040           0
+===================================================  ==============  ===========
+
+Returned fills now hold A at the cap and the stash port is not
+backpressured, but B loses 26.91% of its read throughput where isolation
+allows 2%. The cap bounds A's MSHRs, not its share of the slice's issue
+cycles, and in MODE off nothing bounds A's reads in flight, so B's requests
+at slice 0 wait behind higher-priority ops and fills on offer (5,749
+cycles), for port slots (4,861) and for an MSHR (1,363).
+
+With the stash share the stash is isolated from a partition whose misses go
+to one slice, whether that partition is regulated or not. Other partitions
+are isolated from it only while it is regulated, because the cap bounds MSHRs
+and the regulator bounds memory reads, and neither bounds a partition's
+share of one slice's issue cycles.
 
 17.5 Counters
 -------------

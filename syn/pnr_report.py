@@ -83,13 +83,35 @@ def run_costs(log_dir):
 
 
 def cell_counts(netlist):
-    cells = flops = macros = 0
-    for master in re.findall(r"^\s+(\w+)\s+\S+\s*\($", read(netlist), re.MULTILINE):
-        if master.endswith("_ASAP7_75t_R"):
-            cells += 1
-            flops += master.startswith("DFF")
-        elif master.startswith("fake"):
-            macros += 1
+    """Cells, flops and macros of the netlist, summed over its module tree."""
+    modules = {}
+    for name, body in re.findall(r"^module (\S+)\s*\((.*?)^endmodule", read(netlist),
+                                 re.MULTILINE | re.DOTALL):
+        counts = [0, 0, 0, []]
+        for master in re.findall(r"^\s+(\\?\S+)\s+\\?\S+\s+\(\.", body, re.MULTILINE):
+            if master.endswith("_ASAP7_75t_R"):
+                counts[0] += 1
+                counts[1] += master.startswith(("DFF", "ASYNC_DFF"))
+            elif master.startswith("fake"):
+                counts[2] += 1
+            else:
+                counts[3].append(master)
+        modules[name] = counts
+    children = {child for counts in modules.values() for child in counts[3]}
+    tops = [name for name in modules if name not in children]
+    if len(tops) != 1:
+        raise ReportError(f"no single top module in {netlist}")
+
+    def total(name):
+        if name not in modules:
+            raise ReportError(f"module {name} of {netlist} is not defined")
+        cells, flops, macros, subs = modules[name]
+        for sub in subs:
+            sub_cells, sub_flops, sub_macros = total(sub)
+            cells, flops, macros = cells + sub_cells, flops + sub_flops, macros + sub_macros
+        return cells, flops, macros
+
+    cells, flops, macros = total(tops[0])
     if cells == 0:
         raise ReportError(f"no cells in {netlist}")
     return cells, flops, macros

@@ -119,20 +119,22 @@ The CI test command is `make lint test elab mutants formal`.
 
 ### 4.1 Targets
 
-The following table gives the measured figure of each target, with the make target and test that measured it. The
-figures of `make test` are read from the logs of the `.ci/run` of commit baac203. The full-size entries of
-`make regress` marked (1.2) were run one by one (`make test TESTS=name`) on commit baac203, whose RTL is that of this
-tree. The rows marked (1.1) come from the `make regress` run of commit 35011ed, the RTL of release 1.1, and were not
-run again on this tree.
+The following table gives the measured figure of each target, with the make target and test that measured it. Target
+2 and target 3 are read from the logs of a `.ci/run` of commit 6183b72, whose RTL differs from this tree's only in
+assertions, and the other rows of `make test` from the `.ci/run` of commit baac203, the RTL before the stash share,
+except where a row names this tree. The full-size entries of `make regress` marked (this tree) were run one by one
+(`make test TESTS=name`) on the RTL of this tree, those marked (1.2) on commit baac203, and those marked (1.1) in the
+`make regress` run of commit 35011ed, the RTL of release 1.1. The (1.2) and (1.1) rows were not run again on this
+tree.
 
 | figure                                                                                        | target                                        | measured                                                                   | make target (test)                    |
 | --------------------------------------------------------------------------------------------- | --------------------------------------------- | -------------------------------------------------------------------------- | ------------------------------------- |
-| target 1, 4 KiB stash bursts at 25.6 GB/s for 200,000 cycles, full size                       | no backpressure                               | (1.2) TREADY never low in 200,278 cycles of 2,782 bursts (25.60 GB/s)      | `make regress` (top_stash_target1)    |
-| target 1, records of the same run                                                             | every record as the model                     | (1.2) 2,782 of 2,782 records as the model                                  | `make regress` (top_stash_target1)    |
-| target 1, host reads at 40% into other partitions during the run                              | none                                          | (1.2) worst read 97 cycles over 159,984 reads                              | `make regress` (top_stash_target1)    |
+| target 1, 4 KiB stash bursts at 25.6 GB/s for 200,000 cycles, full size                       | no backpressure                               | (this tree) TREADY never low in 200,278 cycles of 2,782 bursts (25.60 GB/s)      | `make regress` (top_stash_target1)    |
+| target 1, records of the same run                                                             | every record as the model                     | (this tree) 2,782 of 2,782 records as the model                                  | `make regress` (top_stash_target1)    |
+| target 1, host reads at 40% into other partitions during the run                              | none                                          | (this tree) worst read 97 cycles over 159,984 reads                              | `make regress` (top_stash_target1)    |
 | target 2, first R beat of an idle read hit after the AR handshake                             | 16 cycles or fewer                            | 15 cycles at each of the four ports, at eight and at two slices            | `make test` (top_target2, top_layout_target2) |
 | target 3, records and ring data under the fault mix with SRAM bit errors                      | every record as the model, no good burst lost | every record and ring line as the model, 1,529 bursts, 238 SRAM bit errors                                                               | `make test` (top_stash_target3)       |
-| target 3, host requests under the same mix                                                    | within 4,000 cycles                           | worst request 755 cycles                                                                 | `make test` (top_stash_target3)       |
+| target 3, host requests under the same mix                                                    | within 4,000 cycles                           | worst request 706 cycles                                                                 | `make test` (top_stash_target3)       |
 | target 4, working-set hit rate beside a 16 MiB non-temporal stream, disjoint masks, full size | within 2 points of alone                      | (1.2) 100.00% alone, 100.00% beside the stream, 100.00% beside a temporal stream | `make regress` (top_target4)    |
 | target 4, the same with both partitions on all 16 ways, full size                             | within 2 points of alone                      | (1.1) 100.00% alone, 100.00% beside the non-temporal stream                | `make regress` (top_target4_shared)   |
 | the same working set and stream without the non-temporal hint, shared ways                    | none                                          | (1.1) 40.49%                                                               | `make regress` (top_target4_shared)   |
@@ -143,12 +145,12 @@ The following table gives the figures of the second stash port, from the same ru
 
 | figure                                                                                        | target                                        | measured                                                                   | make target (test)                    |
 | --------------------------------------------------------------------------------------------- | --------------------------------------------- | -------------------------------------------------------------------------- | ------------------------------------- |
-| both stash ports at 25.6 GB/s into 1 MiB overwrite rings, host reads at 40%, 200,000 cycles, full size | no backpressure on either port       | (1.2) TREADY never low on either port in 200,278 cycles, 2,782 bursts each (25.60 GB/s), worst host read 96 cycles | `make regress` (top_stash2_target_full) |
-| records of the same run                                                                       | every record as the model                     | (1.2) 2,782 of 2,782 records of each port as the model                     | `make regress` (top_stash2_target_full) |
+| both stash ports at 25.6 GB/s into 1 MiB overwrite rings, host reads at 40%, 200,000 cycles, full size | no backpressure on either port       | (this tree) TREADY never low on either port in 200,278 cycles, 2,782 bursts each (25.60 GB/s), worst host read 114 cycles | `make regress` (top_stash2_target_full) |
+| records of the same run                                                                       | every record as the model                     | (this tree) 2,782 of 2,782 records of each port as the model                     | `make regress` (top_stash2_target_full) |
 | the same mix over 20,000 cycles, full size                                                    | no backpressure on either port                | TREADY never low on either port in 20,229 cycles, 281 bursts each, every record as the model, worst host read 96 cycles                                                                  | `make test` (top_stash2_target)       |
 | port 1 at 25.6 GB/s while port 0 is held 50,000 cycles by its full ring or full record ring, full size | no backpressure on port 1             | port 1 TREADY never low over the 50,004 cycles of either hold, every record of both ports as the model                                                                   | `make test` (top_stash2_iso_ring_full, top_stash2_iso_rec_full) |
 | the same on the test build, and with a commit holding port 0                                 | no backpressure on port 1                     | none with a commit holding port 0; with its full ring or record ring, port 1 low in 7,504 and 7,507 cycles (section 5)                                                                   | `make test` (top_stash2_iso_*)        |
-| target-3 fault mix on both ports, records, stored bursts and host requests                   | every record as the model, no good burst lost, within 4,000 cycles | 1,020 and 1,026 records as the model, worst host request 623 cycles                                                      | `make test` (top_stash2_faults)       |
+| target-3 fault mix on both ports, records, stored bursts and host requests                   | every record as the model, no good burst lost, within 4,000 cycles | 1,020 and 1,026 records as the model, worst host request 1,349 cycles on this tree (623 before the stash share)                                                      | `make test` (top_stash2_faults)       |
 | 64-byte bursts every two cycles on both ports, ring decisions                                 | one decision every two cycles per port        | every decision granted by its third cycle (800 and 795 over 1,706 cycles), TREADY low 699 and 684 cycles (section 5)                                                                        | `make test` (top_stash2_sp2)          |
 | largest pair rate without backpressure with both rings spilling to memory, test build        | none, a measured limit                        | 20.53 GB/s per port taken without backpressure, 21.69 and 21.84 GB/s taken at 25.6 GB/s offered                                                                      | `make test` (top_stash2_spill)        |
 

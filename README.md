@@ -181,9 +181,9 @@ The following table gives the results of the checks of CI, of `make regress` and
 
 | figure                                                                       | target                                                | measured                                                         | make target     |
 | ---------------------------------------------------------------------------- | ----------------------------------------------------- | ---------------------------------------------------------------- | --------------- |
-| self-checking tests passing                                                  | all but the known issues                              | 266 of 270 entries, the four of section 5 failing as known issues | `make test`     |
+| self-checking tests passing                                                  | all but the known issues                              | (baac203) 266 of 270 entries; on this tree's RTL, 209 of the first 210 entries of one `.ci/run` of commit 6183b72, the one failure top_stash2_sp2 of section 5 (that run had not ended when this was written) | `make test`     |
 | full-size tests passing                                                      | all                                                   | (1.2) 3 of 3 run: top_stash_target1, top_target4, top_stash2_target_full; the other 5 entries not run on this tree | `make regress`  |
-| planted test faults killed, proved equivalent or waived                      | at least 80 rows, every row settled, at most 2 waived | 149 of 149 rows, 147 killed, 2 waived (155 rows in the table, 6 of them in dv/regress.list) | `make mutants`  |
+| planted test faults killed, proved equivalent or waived                      | at least 80 rows, every row settled, at most 2 waived | (baac203) 149 of 149 rows, 147 killed, 2 waived; the rows added for the stash share and the MSHR cap (M617 to M622) all killed on this tree's RTL (160 rows in the table, 6 of them in dv/regress.list) | `make mutants`  |
 | planted test faults of the regress list                                      | every row settled                                     | (1.1) 6 of 6 rows, 5 killed, 1 proved equivalent; not run on this tree | `make regress`  |
 | formal proofs of the tracker, ring pointers, MSHR lists, correction queue, bandwidth bucket and regulator vectors | every task passes          | every task of the tracker, ring pointer, MSHR, bucket and regulator vector jobs passed, the bounded ones to their depth        | `make formal`   |
 | line coverage of rtl/                                                        | 90%                                                   | (1.1) 99.0% (3,827 of 3,864)                                                      | `make coverage` |
@@ -192,9 +192,10 @@ The following table gives the results of the checks of CI, of `make regress` and
 | message model of the slice miss handling                                     | no error                                              | no error, 1,658,065 states in 104 s                                    | `make model`    |
 | pipeline model of the slice, issue windows, stash share, correction queue    | no error within 300 s per plan                        | no error in each of the nine plans, 7,535,055 states in all, the largest plan 1,222,748 states in 125 s (doc/slice_model.rst, section 4) | `make model`    |
 
-The figures of tests, mutants and proofs come from one `.ci/run` of commit baac203, with an empty HOME on a clean
-clone, and a second run on commit 1a15ad4, after the ring manager's unit testbenches were restructured, gave the same
-results and the same figures in every log read for section 4. Later commits change only the documents. The rows marked (1.1) come from runs on the RTL of release 1.1 (the `make regress` run of commit 35011ed and
+The figures marked baac203 come from one `.ci/run` of that commit, with an empty HOME on a clean clone, before the
+stash share. A `.ci/run` of commit 6183b72 on a clean clone with an empty HOME was started on a machine that was also
+running the layout and synthesis of this tree, and had not ended when this was written, so this tree's CI time and
+processor time were not measured. The rows marked (1.1) come from runs on the RTL of release 1.1 (the `make regress` run of commit 35011ed and
 the `make coverage` run of commit ff56c2f) and were not run again on this tree. The mutant table gained rows for the
 issue window, the tag-write reservation, the shared decision stage, ring ownership by port, the per-port record path
 and the PORT refusal, and lost the five rows whose line text the changes removed (their faults have new rows).
@@ -292,7 +293,7 @@ The following checks are weaker than the rest of the verification.
 | Record-ring watermark interrupt                     | top_stash_rec_wmark reads INT_CAUSE and o_irq at quiet points only, so the cycle in which the cause is set is not checked at the top. |
 | Two-slice build in the RTL testbench                | top_layout_target2, top_layout_random_1 and top_layout_stash_basic run the RTL of the layout build. The maintenance and stash-target tests pick slices 2 to 7 themselves and run at eight slices only. |
 | Bandwidth regulation                                | Each top_bw_* entry runs one seed and one traffic mix. The overshoot check of every entry allows the specification's BW_OVERSHOOT of 24 lines charged to an empty hard partition, where the runs show at most 8. top_bw_soft checks only that B gains over soft A, because the specification gives no figure for soft mode. The proof of formal/bw takes the number of reads in flight past the hold from the specification, not from the RTL, and the vector proof of formal/bw_vec is bounded to 15 cycles at the shipped widths. The ISO bit of write-backs is checked only for ISO set on a normal line. |
-| CI's processor time                                 | One `.ci/run` of commit baac203 took 21.7 minutes and 120 processor-minutes (116 user, 4.0 system) on an 8-core machine that was also running a synthesis and three full-size simulations, and one of commit 1a15ad4 took 19.4 minutes and 110 processor-minutes (106 user, 4.1 system), against a budget of about 150. On two cores that is at least 55 minutes of the 120 allowed. It was not measured on a two-core machine. |
+| CI's processor time                                 | One `.ci/run` of commit baac203 took 21.7 minutes and 120 processor-minutes (116 user, 4.0 system) on an 8-core machine that was also running a synthesis and three full-size simulations, and one of commit 1a15ad4 took 19.4 minutes and 110 processor-minutes (106 user, 4.1 system), against a budget of about 150. On two cores that is at least 55 minutes of the 120 allowed. It was not measured on a two-core machine. This tree adds six slice entries, top_bw_share_cap, top_stash2_share and six mutant rows, and its `.ci/run` time was not measured. |
 | Equivalence of the layout's top                     | Release 1.1 proved its top with 23 unit input bits tied, on a netlist rebuilt from the DEF. This tree's flow keeps the flow's own netlist and ties nothing, and `make equiv` has not been run on it, so whether the flow's netlist proves equal is open (syn/README.rst section 5). |
 | Layout of this tree                                 | One uninterrupted `make pnr` met setup at WC and hold at BC with no routing DRC violation (section 4.4), but its summary, `make equiv` and `make gls` were not run or read. |
 | Issue window and tag write stage                    | The slice tests check the order and data rules of the window by their effects at the slice's ports and by assertions in the RTL. The pipeline model of `make model` has windows of two entries per class, the tag write in stage 5 and the stash share with both write-back claims, but no maintenance or scrub visit, no aging in the host and stash arbiter, and never reaches a write stopped by a claim or the condition of the slot hold (doc/slice_model.rst, section 5). |

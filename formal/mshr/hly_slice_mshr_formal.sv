@@ -6,8 +6,9 @@ module hly_slice_mshr_formal
   import hly_pkg::*;
   import hly_slice_pipe_pkg::*;
 #(
-    parameter int unsigned LINE_SEL_W   = 2,
-    parameter int unsigned SERVE_BOUND = 1
+    parameter int unsigned LINE_SEL_W  = 2,
+    parameter int unsigned SERVE_BOUND = 1,
+    parameter int unsigned GAP         = 1
 ) (
     input logic                      i_clk,
     input logic                      i_rst_n,
@@ -20,6 +21,9 @@ module hly_slice_mshr_formal
     input logic                      i_scrub_take,
     input logic                      i_walk_take,
     input logic     [LINE_SEL_W-1:0] i_visit_line,
+    input logic                      i_stash_wait,
+    input logic     [LINE_SEL_W-1:0] i_stash_line,
+    input logic                      i_stash_take,
     input logic                      i_push,
     input logic     [           1:0] i_outcome,
     input logic                      i_ovl,
@@ -37,6 +41,17 @@ module hly_slice_mshr_formal
 );
 
   localparam int unsigned STAGES = ST_WRITE;
+  localparam int unsigned TAIL = ST_LAST - 1 - ST_WRITE;
+  localparam int unsigned LINES = 2 ** LINE_SEL_W;
+
+  // With the stash share a set is held for the slice's whole interlock,
+  // otherwise only for the stages that reach the MSHRs, which allows more
+  // traces.
+`ifdef SHARE
+  localparam int unsigned LOCK = ST_LAST - 1;
+`else
+  localparam int unsigned LOCK = ST_WRITE;
+`endif
   localparam int unsigned RSV_W = FIX_W + $clog2(STAGES + 1);
   localparam int unsigned TICKET_W = PEND_W + 1;
   localparam int unsigned FIX_PTR_W = $clog2(FIX_DEPTH);
@@ -49,7 +64,8 @@ module hly_slice_mshr_formal
     REC_FILL   = 3'd2,
     REC_FIX    = 3'd3,
     REC_SCRUB  = 3'd4,
-    REC_WALK   = 3'd5
+    REC_WALK   = 3'd5,
+    REC_STASH  = 3'd6
   } rec_kind_e;
 
   // Outcomes chosen at the write stage, any other answers the op
@@ -116,6 +132,13 @@ module hly_slice_mshr_formal
   rec_t                   rec_r            [      STAGES];
   rec_t                   issue_rec;
   la_t                    new_la;
+  la_t                    stash_la;
+  logic        [TAIL-1:0] tail_valid_r;
+  logic        [TAIL-1:0] tail_stash_r;
+  la_t                    tail_la_r        [        TAIL];
+  logic        [LOCK-1:0] lock_valid;
+  logic        [LOCK-1:0] lock_stash;
+  la_t                    lock_la          [        LOCK];
   logic                   issue_line_free;
   logic                   issue_held;
   rec_t                   wr_rec;
@@ -226,12 +249,28 @@ module hly_slice_mshr_formal
   // Issue stage
   // ==========================================================================
 
-  // One op issues per cycle, a replay, fill or correction only when offered,
-  // and no op issues while an op of its line is in stages 1 to 4 (set
-  // interlock). Ops other than corrections also wait while a correction of
-  // their line is queued, and while the queue has no entry beyond those
-  // reserved by the ops in flight.
-  assign new_la = la_t'(i_new_line);
+  // One op issues per cycle, a replay, fill or correction only when offered
+  // and a stash write only while a waited one is present. No op issues
+  // while an op of its line is in the interlock stages, and ops other than
+  // corrections also wait while a correction of their line is queued, and
+  // while the queue has no entry beyond those reserved by the ops in flight.
+  assign new_la   = la_t'(i_new_line);
+  assign stash_la = la_t'(i_stash_line);
+
+  // Interlock stages
+  always_comb begin
+    for (int unsigned stage = 0; stage < LOCK; stage++) begin
+      if (stage < STAGES) begin
+        lock_valid[stage] = rec_r[stage].valid;
+        lock_stash[stage] = rec_r[stage].kind == REC_STASH;
+        lock_la[stage]    = rec_r[stage].la;
+      end else begin
+        lock_valid[stage] = tail_valid_r[stage-STAGES];
+        lock_stash[stage] = tail_stash_r[stage-STAGES];
+        lock_la[stage]    = tail_la_r[stage-STAGES];
+      end
+    end
+  end
 
   always_comb begin
     issue_rec = '0;
@@ -243,6 +282,10 @@ module hly_slice_mshr_formal
       issue_rec.valid = 1'b1;
       issue_rec.kind  = i_walk_take ? REC_WALK : REC_SCRUB;
       issue_rec.la    = la_t'(i_visit_line);
+    end else if (i_stash_take) begin
+      issue_rec.valid = 1'b1;
+      issue_rec.kind  = REC_STASH;
+      issue_rec.la    = stash_la;
     end else if (i_fill_take) begin
       issue_rec.valid = 1'b1;
       issue_rec.kind  = REC_FILL;
@@ -261,8 +304,8 @@ module hly_slice_mshr_formal
     end
 
     issue_line_free = 1'b1;
-    for (int unsigned stage = 0; stage < STAGES; stage++) begin
-      if (rec_r[stage].valid && rec_r[stage].la == issue_rec.la) begin
+    for (int unsigned stage = 0; stage < LOCK; stage++) begin
+      if (lock_valid[stage] && lock_la[stage] == issue_rec.la) begin
         issue_line_free = 1'b0;
       end
     end
@@ -284,8 +327,8 @@ module hly_slice_mshr_formal
     fix_room = RSV_W'(fix_free_count) > fix_reserved;
 
     fix_line_free = 1'b1;
-    for (int unsigned stage = 0; stage < STAGES; stage++) begin
-      if (rec_r[stage].valid && rec_r[stage].la == fix_head.la) begin
+    for (int unsigned stage = 0; stage < LOCK; stage++) begin
+      if (lock_valid[stage] && lock_la[stage] == fix_head.la) begin
         fix_line_free = 1'b0;
       end
     end
@@ -304,7 +347,8 @@ module hly_slice_mshr_formal
 
   always_comb begin
     assume (32'(i_new) + 32'(i_replay_take) + 32'(i_fill_take) + 32'(i_fix_take) +
-            32'(i_scrub_take) + 32'(i_walk_take) <= 1);
+            32'(i_scrub_take) + 32'(i_walk_take) + 32'(i_stash_take) <= 1);
+    assume (!i_stash_take || i_stash_wait);
     assume (!i_replay_take || replay_cand);
     assume (!i_fill_take || fill_cand);
     assume (!i_fix_take || fix_valid);
@@ -318,10 +362,19 @@ module hly_slice_mshr_formal
       for (int unsigned stage = 0; stage < STAGES; stage++) begin
         rec_r[stage] <= '0;
       end
+      tail_valid_r <= '0;
     end else begin
       rec_r[0] <= issue_rec;
       for (int unsigned stage = 1; stage < STAGES; stage++) begin
         rec_r[stage] <= rec_r[stage-1];
+      end
+      tail_valid_r[0] <= wr_rec.valid;
+      tail_stash_r[0] <= wr_rec.kind == REC_STASH;
+      tail_la_r[0]    <= wr_rec.la;
+      for (int unsigned stage = 1; stage < TAIL; stage++) begin
+        tail_valid_r[stage] <= tail_valid_r[stage-1];
+        tail_stash_r[stage] <= tail_stash_r[stage-1];
+        tail_la_r[stage]    <= tail_la_r[stage-1];
       end
       rec_r[1].hit    <= 1'b0;
       rec_r[1].hit_id <= '0;
@@ -345,13 +398,13 @@ module hly_slice_mshr_formal
 
   // Lines under interlock or hold, registered as the issue stage does, so
   // an op issued now or a hold pushed now is seen a cycle late. The entry
-  // that retires now is left out, because here a correction retires in the
-  // last interlock stage, where in the slice the stages still cover its set.
+  // that retires now is left out, because a correction retires at the write
+  // stage, where the later stages still cover its set.
   always_comb begin
     blocked_nxt = '0;
     for (int unsigned idx = 0; idx < MSHRS; idx++) begin
-      for (int unsigned stage = 0; stage < STAGES - 1; stage++) begin
-        if (rec_r[stage].valid && rec_r[stage].la == mshr_la[idx]) begin
+      for (int unsigned stage = 0; stage < LOCK - 1; stage++) begin
+        if (lock_valid[stage] && lock_la[stage] == mshr_la[idx]) begin
           blocked_nxt[idx] = 1'b1;
         end
       end
@@ -437,6 +490,13 @@ module hly_slice_mshr_formal
     if (wr_rec.valid && wr_rec.kind == REC_FILL) begin
       cmd.fill_done = 1'b1;
       cmd.install   = i_install;
+    end
+
+    // A stash write takes no MSHR, so it installs or parks
+    if (wr_rec.valid && wr_rec.kind == REC_STASH && wr_rec.hit) begin
+      cmd.park = 1'b1;
+      cmd.id   = wr_rec.hit_id;
+      park     = 1'b1;
     end
   end
 
@@ -541,35 +601,47 @@ module hly_slice_mshr_formal
   // Service progress
   // ==========================================================================
 
-  // The issue priority of the slice is assumed: a correction whose line is
-  // free goes first, then a fill and then a replay whose line is free, not
-  // held and has queue room. Requests and visits issue only when no
-  // correction can and no fill or replay is on offer. Port slots, the
-  // response queue and the write-back buffer are taken to be free.
+  // The issue priority of the slice is assumed. Port slots, response slots
+  // and write-back entries are taken to be free, so the write-back claims
+  // never rise.
   localparam int unsigned WAIT_W = 6;
+  localparam int unsigned GAP_W = $clog2(GAP + 1);
 
   logic [WAIT_W-1:0] wait_r           [MSHRS];
   mshr_vec_t         waiting;
+  logic              mshr_offer;
   logic              fill_line_free;
   logic              fill_held;
   logic              fill_ok;
   logic              replay_line_free;
   logic              replay_held;
   logic              replay_ok;
+  logic              stash_line_free;
+  logic              stash_held;
+  logic              stash_ok;
+  logic              waited_ok;
+  logic              owed_r;
+  logic              owed_nxt;
+  logic [ GAP_W-1:0] gap_r            [LINES];
 
   always_comb begin
     fill_line_free   = 1'b1;
     replay_line_free = 1'b1;
-    for (int unsigned stage = 0; stage < STAGES; stage++) begin
-      if (rec_r[stage].valid && rec_r[stage].la == mshr_la[fill_id]) begin
+    stash_line_free  = 1'b1;
+    for (int unsigned stage = 0; stage < LOCK; stage++) begin
+      if (lock_valid[stage] && lock_la[stage] == mshr_la[fill_id]) begin
         fill_line_free = 1'b0;
       end
-      if (rec_r[stage].valid && rec_r[stage].la == mshr_la[replay_id]) begin
+      if (lock_valid[stage] && lock_la[stage] == mshr_la[replay_id]) begin
         replay_line_free = 1'b0;
+      end
+      if (lock_valid[stage] && lock_la[stage] == stash_la) begin
+        stash_line_free = 1'b0;
       end
     end
     fill_held   = 1'b0;
     replay_held = 1'b0;
+    stash_held  = 1'b0;
     for (int unsigned idx = 0; idx < FIX_DEPTH; idx++) begin
       if (hold_valid[idx] && hold_la[idx] == mshr_la[fill_id]) begin
         fill_held = 1'b1;
@@ -577,28 +649,78 @@ module hly_slice_mshr_formal
       if (hold_valid[idx] && hold_la[idx] == mshr_la[replay_id]) begin
         replay_held = 1'b1;
       end
+      if (hold_valid[idx] && hold_la[idx] == stash_la) begin
+        stash_held = 1'b1;
+      end
     end
-    fill_ok   = fill_cand && fill_line_free && !fill_held && fix_room;
-    replay_ok = replay_cand && replay_line_free && !replay_held && fix_room;
+    fill_ok    = fill_cand && fill_line_free && !fill_held && fix_room;
+    replay_ok  = replay_cand && replay_line_free && !replay_held && fix_room;
+    stash_ok   = i_stash_wait && stash_line_free && !stash_held && fix_room;
+    mshr_offer = fill_cand || replay_cand;
+
+    // A waited stash op passes an offer unless a fill or replay is owed
+    waited_ok = stash_ok && !(owed_r && mshr_offer);
   end
 
+  // Owed fill or replay, paid by any fill or replay
+  assign owed_nxt = (i_stash_take && mshr_offer) || (owed_r && !i_fill_take && !i_replay_take);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      owed_r <= 1'b0;
+    end else begin
+      owed_r <= owed_nxt;
+    end
+  end
+
+  // Stash traffic, at most one waited stash op per line in GAP cycles
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int unsigned line = 0; line < LINES; line++) begin
+        gap_r[line] <= '0;
+      end
+    end else begin
+      for (int unsigned line = 0; line < LINES; line++) begin
+        if (i_stash_take && 32'(i_stash_line) == line) begin
+          gap_r[line] <= GAP_W'(GAP - 1);
+        end else if (gap_r[line] != '0) begin
+          gap_r[line] <= gap_r[line] - 1'b1;
+        end
+      end
+    end
+  end
+
+  // Issue order
 `ifdef PROGRESS
   always_comb begin
 `ifdef QUIET
     assume (!i_push && !i_scrub_take && !i_walk_take);
 `endif
+`ifdef SHARE
+    assume (!i_stash_wait || gap_r[i_stash_line] == '0);
+`else
+    assume (!i_stash_wait);
+`endif
     if (fix_ready) begin
       assume (i_fix_take);
+    end else if (waited_ok) begin
+      assume (i_stash_take);
     end else if (fill_ok) begin
       assume (i_fill_take);
     end else if (replay_ok) begin
       assume (i_replay_take);
     end else begin
-      assume (!i_fill_take && !i_replay_take);
+      assume (!i_fill_take && !i_replay_take && !i_stash_take);
     end
     if (i_new || i_scrub_take || i_walk_take) begin
-      assume (!fix_ready && !fill_cand && !replay_cand);
+      assume (!fix_ready && !mshr_offer);
     end
+  end
+`else
+  // Stash writes take the write-stage paths of new requests, which the order
+  // tasks cover already
+  always_comb begin
+    assume (!i_stash_take);
   end
 `endif
 
@@ -708,7 +830,8 @@ module hly_slice_mshr_formal
   always_comb begin
     check_search = 1'b1;
     for (int unsigned stage = 1; stage < STAGES; stage++) begin
-      if (rec_r[stage].valid && rec_r[stage].kind == REC_NEW) begin
+      if (rec_r[stage].valid &&
+          (rec_r[stage].kind == REC_NEW || rec_r[stage].kind == REC_STASH)) begin
         for (int unsigned idx = 0; idx < MSHRS; idx++) begin
           if ((mshr_valid[idx] && mshr_la[idx] == rec_r[stage].la) !=
               (rec_r[stage].hit && 32'(rec_r[stage].hit_id) == idx)) begin
@@ -870,8 +993,51 @@ module hly_slice_mshr_formal
     check_quiet = (u_fix.valid_r == '0) && !u_fix.issued_r;
     for (int unsigned stage = 0; stage < STAGES; stage++) begin
       if (rec_r[stage].valid && rec_r[stage].kind != REC_NEW && rec_r[stage].kind != REC_REPLAY &&
-          rec_r[stage].kind != REC_FILL) begin
+          rec_r[stage].kind != REC_FILL && rec_r[stage].kind != REC_STASH) begin
         check_quiet = 1'b0;
+      end
+    end
+  end
+
+  // Interlock stages hold distinct lines of the task, and each gap count is
+  // the age of the last waited stash op of its line
+  logic check_lock;
+
+  always_comb begin
+    check_lock = 1'b1;
+    for (int unsigned idx = 0; idx < MSHRS; idx++) begin
+      if (mshr_valid[idx] && mshr_la[idx] >= la_t'(LINES)) begin
+        check_lock = 1'b0;
+      end
+    end
+    for (int unsigned idx = 0; idx < FIX_DEPTH; idx++) begin
+      if (hold_valid[idx] && hold_la[idx] >= la_t'(LINES)) begin
+        check_lock = 1'b0;
+      end
+    end
+    for (int unsigned stage = 0; stage < LOCK; stage++) begin
+      if (lock_valid[stage] && lock_la[stage] >= la_t'(LINES)) begin
+        check_lock = 1'b0;
+      end
+      for (int unsigned later = stage + 1; later < LOCK; later++) begin
+        if (lock_valid[stage] && lock_valid[later] && lock_la[stage] == lock_la[later]) begin
+          check_lock = 1'b0;
+        end
+      end
+    end
+    for (int unsigned line = 0; line < LINES; line++) begin
+      for (int unsigned stage = 0; stage < LOCK; stage++) begin
+        if (lock_valid[stage] && lock_stash[stage] && lock_la[stage] == la_t'(line) &&
+            stage + 1 < GAP && 32'(gap_r[line]) != GAP - 1 - stage) begin
+          check_lock = 1'b0;
+        end
+        if (gap_r[line] != '0 && 32'(gap_r[line]) == GAP - 1 - stage &&
+            !(lock_valid[stage] && lock_stash[stage] && lock_la[stage] == la_t'(line))) begin
+          check_lock = 1'b0;
+        end
+      end
+      if (32'(gap_r[line]) >= GAP) begin
+        check_lock = 1'b0;
       end
     end
   end
@@ -904,6 +1070,9 @@ module hly_slice_mshr_formal
     if (i_rst_n) begin
 `ifdef PROGRESS
       assert (check_progress);
+`endif
+`ifdef SHARE
+      assert (check_lock);
 `endif
 `ifdef QUIET
       assert (check_quiet);
@@ -1021,6 +1190,11 @@ module hly_slice_mshr_formal
 `ifdef PROGRESS
   a_service_progress :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) check_progress);
+`endif
+
+`ifdef SHARE
+  a_lock_stages :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) check_lock);
 `endif
 `endif
 

@@ -1545,9 +1545,11 @@ the offer is turned away once. Waiting MSHRs are offered in round-robin order,
 and requests and visits wait while a fill or replay is on offer, so an op of
 lower priority never takes the set of a waiting MSHR and an MSHR whose set
 is held never holds back the others. At the reduced sizes of the MSHR proof
-(make formal) a ready fill or replay waits at most 5 cycles without
-corrections and visits, and at most 14 cycles in the first 28 cycles from
-reset with them.
+(make formal, two MSHRs and two lines) a ready fill or replay waits at most
+16 cycles without corrections and visits when a waited stash op enters a
+line at most once in 12 cycles. Without that limit a wait of 17 cycles
+occurs. With corrections and visits but no stash ops it waits at most 14
+cycles in the first 28 cycles from reset.
 
 A fill or replay is ready while its MSHR holds the fill or a parked request
 and none of its ops is in the pipeline. When the set of a ready MSHR is free

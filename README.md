@@ -197,8 +197,10 @@ and the PORT refusal, and lost the five rows whose line text the changes removed
 
 The tracker is proved by k-induction at depth 8 with windows of 4 and 8, and the ring pointers completely. The MSHR
 lists and the correction queue are proved by k-induction at 4 MSHRs and 2 queue entries and bounded to depth 8 at 32
-MSHRs and 8 entries. At 2 MSHRs, a fill or replay waits 5 cycles or fewer without correction pushes and visits
-(k-induction at depth 12), and 14 cycles or fewer with them (bounded to depth 28, 2 queue entries). The bandwidth
+MSHRs and 8 entries. At 2 MSHRs and 2 lines, a fill or replay waits 16 cycles or fewer with the stash share and
+without correction pushes and visits, when a waited stash op enters a line at most once in 12 cycles (k-induction at
+depth 18), and 14 cycles or fewer with correction pushes and visits but no stash ops (bounded to depth 28, 2 queue
+entries). The bandwidth
 bucket is proved at small widths with refill, saturation at BURST, the floor and the overshoot bound (Formal proofs,
 section 4). The regulator's rd_hold, rd_low and wr_low vectors are proved against a reference bucket by PDR at small
 widths over two and eight partitions, and checked to 15 cycles from reset at the shipped widths (Formal proofs, section
@@ -280,7 +282,7 @@ The following checks are weaker than the rest of the verification.
 | Record-ring enable racing bursts (RC-3)             | top_race_record_enable never changes REC_SIZE, so the rule that REC_PROD keeps the size of the grant is checked in ring_mgr_size_hold only.                                                                                                          |
 | Consumer write in the cycle of an overwrite move    | top_race_cons_move finds the move cycle from earlier writes and assumes that identical bursts into an identically full ring move in the same cycle.                                                                                                  |
 | Error-log order of two sources in one cycle         | top_race_errlog_two takes the cycle in which a DECERR sets its INT_CAUSE bit as the cycle it reaches the log, which the specification states for the refused consumer write only.                                                                    |
-| MSHR progress bound                                 | Proved by k-induction (wait of 5 cycles or fewer) without correction pushes and visits, and only bounded (depth 28, wait of 14 cycles or fewer) with them, at 2 MSHRs (2 queue entries in the bounded case). The proof models the issue stage's offer rule itself (Formal proofs, section 2). |
+| MSHR progress bound                                 | Proved by k-induction (wait of 16 cycles or fewer) with waited stash ops and without correction pushes and visits, under the assumption that a waited stash op enters a line at most once in 12 cycles. Without that limit a wait of 17 cycles occurs. Only bounded (depth 28, wait of 14 cycles or fewer) with correction pushes and visits, and then without stash ops and with 4 of the 7 interlock stages. With both, the wait of one fill lasted to the end of every depth tried (up to 60). All at 2 MSHRs and 2 lines (2 queue entries in the bounded case). The proof models the issue stage's offer rule itself (Formal proofs, section 2). |
 | Offer rule of the slice's issue stage               | slice_offer_wait bounds the cycles that a ready fill or replay spends behind requests and visits (0 in the specification, 14 to 35 with the rule removed by mutant M401). The whole wait of a fill is not bounded by a test, because a bound from the design's rules comes to hundreds of cycles. |
 | Progress of the slice models                        | The liveness pass (`make model MODEL_SET=CHECK_ENDS=true MODEL_TIME=1200`) finds no error but runs outside `make model`, and shows only that every run can end.                                                                                       |
 | Isochronous priority                                | top_iso_latency compares host read misses through an ISO window with the same run with the bit clear, at one load (hosts 0 to 2 with 64 reads open each on memory port 0). With 32 reads open per host the means differ by 0.1 cycle. The memory port's write and coalescing arbiters are checked on AW and at the slice input queues against a reference of the class rule (mem_port_wr_*, mem_port_order_*, test plan section 2.1), and the slice's write-back buffer issue order by unit assertions only. |

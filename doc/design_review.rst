@@ -631,5 +631,6 @@ following table gives with what became of each.
        (specification section 16.3). A rule that kept waited stash ops out
        of the sets of waiting fills cost the one-slice isolation case 1,686
        cycles of stash input and was not kept.
-     - slice_offer_wait (reports the wait); no proof covers the traffic
-       bound
+     - slice_offer_wait (reports the wait), ``make formal`` (mshr quiet
+       task: 16 cycles with one stash op per line in 12 cycles, and a wait
+       of 17 without that limit); no bound with corrections

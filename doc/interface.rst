@@ -1545,13 +1545,14 @@ the offer is turned away once. Waiting MSHRs are offered in round-robin order,
 and requests and visits wait while a fill or replay is on offer, so an op of
 lower priority never takes the set of a waiting MSHR and an MSHR whose set
 is held never holds back the others. At the reduced sizes of the MSHR proof
-(make formal) a ready fill or replay waits at most 5 cycles without
-corrections and visits, and at most 14 cycles in the first 28 cycles from
-reset with them. The issue model of that proof has no stash share. With a
-waited-stash source free to choose any line in every cycle the wait of a
-fill has no bound (the case of the next paragraph), so the proof's figures
-hold for the stash share only together with the stash traffic argument
-below, which no proof covers.
+(make formal, two MSHRs and two lines) a ready fill or replay waits at most
+16 cycles without corrections and visits when a waited stash op enters a
+line at most once in 12 cycles. Without that limit a wait of 17 cycles
+occurs. With corrections and visits but no stash ops it waits at most 14
+cycles in the first 28 cycles from reset. With corrections, visits and
+waited stash ops together no bound was found to a depth of 56, even with
+one stash op per line in 200 cycles, because the correction that a stash
+op pushes holds the line while another MSHR pays the debt.
 
 A fill or replay is ready while its MSHR holds the fill or a parked request
 and none of its ops is in the pipeline. When the set of a ready MSHR is free

@@ -181,7 +181,7 @@ The following table gives the results of the checks of CI, of `make regress` and
 
 | figure                                                                       | target                                                | measured                                                         | make target     |
 | ---------------------------------------------------------------------------- | ----------------------------------------------------- | ---------------------------------------------------------------- | --------------- |
-| self-checking tests passing                                                  | all but the known issues                              | (baac203) 266 of 270 entries; on this tree's RTL, 209 of the first 210 entries of one `.ci/run` of commit 6183b72, the one failure top_stash2_sp2 of section 5 (that run had not ended when this was written) | `make test`     |
+| self-checking tests passing                                                  | all but the known issues                              | (baac203) 266 of 270 entries; on this tree's RTL, 228 of the first 229 entries that ended in one `.ci/run` of commit 6183b72, the one failure top_stash2_sp2 of section 5 (that run was stopped there, before its elaboration, mutant and formal steps) | `make test`     |
 | full-size tests passing                                                      | all                                                   | (1.2) 3 of 3 run: top_stash_target1, top_target4, top_stash2_target_full; the other 5 entries not run on this tree | `make regress`  |
 | planted test faults killed, proved equivalent or waived                      | at least 80 rows, every row settled, at most 2 waived | (baac203) 149 of 149 rows, 147 killed, 2 waived; the rows added for the stash share and the MSHR cap (M617 to M622) all killed on this tree's RTL (160 rows in the table, 6 of them in dv/regress.list) | `make mutants`  |
 | planted test faults of the regress list                                      | every row settled                                     | (1.1) 6 of 6 rows, 5 killed, 1 proved equivalent; not run on this tree | `make regress`  |
@@ -194,7 +194,7 @@ The following table gives the results of the checks of CI, of `make regress` and
 
 The figures marked baac203 come from one `.ci/run` of that commit, with an empty HOME on a clean clone, before the
 stash share. A `.ci/run` of commit 6183b72 on a clean clone with an empty HOME was started on a machine that was also
-running the layout and synthesis of this tree, and had not ended when this was written, so this tree's CI time and
+running the layout and synthesis of this tree, and was stopped after 232 test entries, so this tree's CI time and
 processor time were not measured. The rows marked (1.1) come from runs on the RTL of release 1.1 (the `make regress` run of commit 35011ed and
 the `make coverage` run of commit ff56c2f) and were not run again on this tree. The mutant table gained rows for the
 issue window, the tag-write reservation, the shared decision stage, ring ownership by port, the per-port record path

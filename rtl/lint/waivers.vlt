@@ -21,10 +21,6 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/regs/hly_regs_pkg.sv" -match "*function 
 // source and the interrupt cause count complete the register map without an RTL reader
 lint_off -rule UNUSEDPARAM -file "*rtl/pkg/hly_pkg.sv"
 
-// Top: the maintenance engine is not built, so the register unit's maintenance command
-// has no reader yet
-lint_off -rule PINCONNECTEMPTY -file "*rtl/top/hly_llc.sv"
-
 // Stash back end: queue fill counts stay open where credits bound the queues, and
 // the retirement reads only the tag of an acknowledgement
 lint_off -rule PINCONNECTEMPTY -file "*rtl/stash/hly_stash_issue.sv"

@@ -63,8 +63,12 @@ def worst_paths(text):
 def route_drc(log_dir, report_dir):
     counts = need(r"Number of violations\s*=\s*(\d+)",
                   read(os.path.join(log_dir, "5_2_route.log")), "violation count of the router")
-    listed = read(os.path.join(report_dir, "5_route_drc.rpt")).count("violation type:") \
-        if os.path.isfile(os.path.join(report_dir, "5_route_drc.rpt")) else 0
+    # The router leaves its list empty when it ends without violations
+    listed = 0
+    drc_report = os.path.join(report_dir, "5_route_drc.rpt")
+    if os.path.isfile(drc_report):
+        with open(drc_report, encoding="utf-8", errors="replace") as handle:
+            listed = handle.read().count("violation type:")
     return int(counts[-1]), listed
 
 

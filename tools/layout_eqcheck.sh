@@ -76,6 +76,14 @@ while read -r instance ref_module net_module; do
 done <"$out/units.txt"
 sed -E "$rename" "$out/in/net.$top.v" >"$out/in/glue.$top.v"
 
+# A unit input bit that no cell of the unit reads can be left on a wire
+# without a driver in the routed top. Such bits are tied to 0 in both top
+# netlists once the unit's netlist is seen not to read them, and the unit's
+# own proof covers the rest.
+python3 "$(dirname "$0")/../syn/glue_cuts.py" "$out/in/$top.v" "$out/in/$top.v.boxes" \
+  "$out/in/glue.$top.v" "$out/units.txt" "$out/in" "$out/in/cut.$top.v" "$out/in/cutglue.$top.v" \
+  >"$out/glue_cuts.txt"
+
 libs=""
 for lib in AO_RVT_SS_nldm_211120.lib.gz INVBUF_RVT_SS_nldm_220122.lib.gz \
   OA_RVT_SS_nldm_211120.lib.gz SEQ_RVT_SS_nldm_220123.lib SIMPLE_RVT_SS_nldm_211120.lib.gz; do
@@ -120,7 +128,7 @@ threads: $threads
 JOB
 }
 
-write_job "$top" "$top" "$top" "'in/glue.$top.v'"
+write_job "$top" "$top" "$top" "'in/cutglue.$top.v'" "in/cut.$top.v"
 while read -r instance ref_module net_module; do
   ref_top=$(sed -nE "s/^\/\/ $ref_module: (\w+) .*/\1/p" "$out/in/$top.v.boxes")
   write_job "$ref_module" "${ref_top:-$ref_module}" "$net_module" "'in/net.$net_module.v'"
@@ -196,6 +204,7 @@ worst=0
     echo "only $found of $expected jobs left a result"
     [[ $worst -ne 0 ]] || worst=5
   fi
+  tail -n 1 "$out/glue_cuts.txt"
   echo "eq_wall_s $(($(date +%s) - start))"
   echo "result: $(verdict "$worst")"
 } >"$out/summary.txt"

@@ -164,6 +164,8 @@ def main():
             ("die and core area", f"{metrics['finish__design__die__area']:.0f} um2, "
              f"{metrics['finish__design__core__area']:.0f} um2"),
             ("utilization", f"{100 * metrics['finish__design__instance__utilization']:.1f}%"),
+            ("pins over the slew limit", f"{metrics['finish__timing__drv__max_slew']}, worst "
+             f"slack {100 * metrics['finish__timing__drv__max_slew_limit']:.1f}% of the limit"),
         ]
     except KeyError as error:
         raise ReportError(f"no metric {error} in 6_report.json") from error

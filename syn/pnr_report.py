@@ -63,8 +63,12 @@ def worst_paths(text):
 def route_drc(log_dir, report_dir):
     counts = need(r"Number of violations\s*=\s*(\d+)",
                   read(os.path.join(log_dir, "5_2_route.log")), "violation count of the router")
-    listed = read(os.path.join(report_dir, "5_route_drc.rpt")).count("violation type:") \
-        if os.path.isfile(os.path.join(report_dir, "5_route_drc.rpt")) else 0
+    # The router leaves its list empty when it ends without violations
+    listed = 0
+    drc_report = os.path.join(report_dir, "5_route_drc.rpt")
+    if os.path.isfile(drc_report):
+        with open(drc_report, encoding="utf-8", errors="replace") as handle:
+            listed = handle.read().count("violation type:")
     return int(counts[-1]), listed
 
 
@@ -160,6 +164,8 @@ def main():
             ("die and core area", f"{metrics['finish__design__die__area']:.0f} um2, "
              f"{metrics['finish__design__core__area']:.0f} um2"),
             ("utilization", f"{100 * metrics['finish__design__instance__utilization']:.1f}%"),
+            ("pins over the slew limit", f"{metrics['finish__timing__drv__max_slew']}, worst "
+             f"slack {100 * metrics['finish__timing__drv__max_slew_limit']:.1f}% of the limit"),
         ]
     except KeyError as error:
         raise ReportError(f"no metric {error} in 6_report.json") from error

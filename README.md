@@ -218,9 +218,9 @@ The following table gives the figures of synthesis at full size, from one `make 
 synthesized RTL is that of this tree. The figures of the layout build (SLICES=2, SETS=64) come from one uninterrupted
 `make pnr` with the layout settings of this tree on the RTL of commit da81656, whose synthesized RTL is that of this
 tree, read from its summary.
-`make equiv` and `make gls` were not run on its netlist, and their rows give the figures of release 1.1, whose layout
-flow rebuilt the routed netlist from the DEF and tied unread unit inputs for the top's proof. This tree's flow takes
-the flow's own netlist 6_final.v with neither step, and that netlist has not been proved equal to the RTL yet.
+`make equiv` and `make gls` ran on that run's own routed netlist 6_final.v (syn/README.rst gives their figures). The
+netlist is no longer rebuilt from the DEF, but the top's proof still ties one unit input that the routed top leaves
+undriven (syn/glue_cuts.py). `make synth` and `make coverage` were not run to a pass on this tree.
 
 | figure                                                        | target                               | measured                                                                                | make target  |
 | ------------------------------------------------------------- | ------------------------------------ | --------------------------------------------------------------------------------------- | ------------ |
@@ -234,8 +234,8 @@ the flow's own netlist 6_final.v with neither step, and that netlist has not bee
 | port budgets at WC and BC, from the built tree                | 0 ps or more                         | inputs: setup +232.1 ps WC, hold +22.5 ps BC; outputs: setup +350.6 ps WC, hold +49.9 ps BC | `make pnr`   |
 | routing DRC violations                                        | 0                                    | 0                                                                                       | `make pnr`   |
 | die area, utilization, cells, flops, macros of the layout build | none                               | 607,854 um2, 48.4%, 1,305,840 cells, 246,810 flops, 324 macros, 73.5 min in one call, 14.3 GiB | `make pnr`   |
-| routed netlist against the RTL, every unit and the top, after reset | proved                         | (1.1) 14 of 14 units and the top proved in 237 s; the top with 23 unit input bits that no unit reads tied in both netlists | `make equiv` |
-| gate-level tests of the routed netlist from unknown flops     | pass, control outputs known after reset | (1.1) 7 of 7 pass: top_target2 (15 cycles at each port), top_random_1, top_stash_basic, top_bw_rate_10pct, top_bw_reset, top_bw_commit_held, top_bw_random_1, each log matching the RTL run of the layout build line for line; 33 of 33 control bits unknown before reset | `make gls`   |
+| routed netlist against the RTL, every unit and the top, after reset | proved                         | 16 of 16 jobs proved in 559 s, the top with one unread unit input tied | `make equiv` |
+| gate-level tests of the routed netlist from unknown flops     | pass, control outputs known after reset | 8 of 8 pass, top_stash2_random_1 among them for stash port 1, each log matching its RTL run | `make gls`   |
 
 The following table gives the flops of each unit from the same `make synth` run.
 
@@ -296,8 +296,8 @@ The following checks are weaker than the rest of the verification.
 | Two-slice build in the RTL testbench                | top_layout_target2, top_layout_random_1 and top_layout_stash_basic run the RTL of the layout build. The maintenance and stash-target tests pick slices 2 to 7 themselves and run at eight slices only. |
 | Bandwidth regulation                                | Each top_bw_* entry runs one seed and one traffic mix. The overshoot check of every entry allows the specification's BW_OVERSHOOT of 24 lines charged to an empty hard partition, where the runs show at most 8. top_bw_soft checks only that B gains over soft A, because the specification gives no figure for soft mode. The proof of formal/bw takes the number of reads in flight past the hold from the specification, not from the RTL, and the vector proof of formal/bw_vec is bounded to 15 cycles at the shipped widths. The ISO bit of write-backs is checked only for ISO set on a normal line. |
 | CI's processor time                                 | One `.ci/run` of commit baac203 took 21.7 minutes and 120 processor-minutes (116 user, 4.0 system) on an 8-core machine that was also running a synthesis and three full-size simulations, and one of commit 1a15ad4 took 19.4 minutes and 110 processor-minutes (106 user, 4.1 system), against a budget of about 150. On two cores that is at least 55 minutes of the 120 allowed. It was not measured on a two-core machine. This tree adds four slice entries, top_bw_share_cap, top_stash2_share and six mutant rows, and its `.ci/run` time was not measured. |
-| Equivalence of the layout's top                     | Release 1.1 proved its top with 23 unit input bits tied, on a netlist rebuilt from the DEF. This tree's flow keeps the flow's own netlist and ties nothing, and `make equiv` has not been run on it, so whether the flow's netlist proves equal is open (syn/README.rst section 5). |
-| Layout of this tree                                 | One uninterrupted `make pnr` met setup at WC and hold at BC with no routing DRC violation (section 4.4), but `make equiv` and `make gls` were not run on its netlist. |
+| Equivalence of the layout's top                     | The top's proof ties one ring manager input bit (i_win_active[1155]) that no cell reads and the routed top leaves undriven, and 60 unit output bits that no reader uses keep the floorplan's dead-logic removal skipped (syn/README.rst). Narrowing those ports in the RTL would remove both. |
+| Layout of this tree                                 | `make pnr`, `make equiv` and `make gls` passed on this RTL, but full-size `make synth` misses by 17.3 ps (section 5) and `make coverage` was not run, so release 1.2 is not closed. |
 | Issue window and tag write stage                    | The slice tests check the order and data rules of the window by their effects at the slice's ports and by assertions in the RTL. The pipeline model of `make model` has windows of two entries per class, the tag write in stage 5 and the stash share with both write-back claims, but no maintenance or scrub visit, no aging in the host and stash arbiter, and never reaches a write stopped by a claim or the condition of the slot hold (doc/slice_model.rst, section 5). |
 | Second stash port at full size                      | top_stash2_target runs 20,000 cycles in CI and top_stash2_target_full 200,000 cycles under `make regress`. The port-1 corner cases, SP-1, reset and random entries run on the test build only. |
 | Coverage and layout of this tree                    | `make coverage`, `make equiv`, `make gls` and the maintenance and target-4 entries of `make regress` were not run to the end on this tree, and their figures in section 4 are those of release 1.1. `make pnr` ran once on it (section 4.4). The new files are in dv/coverage.list (the top_bw_* entries, the two-port fault mix, spill and commit-hold entries). |

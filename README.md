@@ -110,7 +110,7 @@ The following table lists the make targets.
 | `make regress`                       | the entries and mutant rows of dv/regress.list, then `make coverage`, at every release (outside CI)             |
 | `make model`                         | the two Murphi models of the slice (outside CI, needs the Debian package rumur)                                 |
 | `make synth`                         | synthesis and static timing of the full build at 450 MHz (outside CI)                                           |
-| `make pnr`, `make equiv`, `make gls` | layout of the layout build, its equivalence with the RTL, and seven top-level tests on its netlist (outside CI) |
+| `make pnr`, `make equiv`, `make gls` | layout of the layout build, its equivalence with the RTL, and eight top-level tests on its netlist (outside CI) |
 | `make sim`                           | one simulation, for example `make sim SIM_F=dv/unit/xbar/xbar_tb.f SIM_TOP=xbar_tb SEED=3`                      |
 
 The CI test command is `make lint test elab mutants formal`.
@@ -300,7 +300,7 @@ The following checks are weaker than the rest of the verification.
 | Layout of this tree                                 | `make pnr`, `make equiv` and `make gls` passed on this RTL, but full-size `make synth` misses by 17.3 ps (section 5) and `make coverage` was not run, so release 1.2 is not closed. |
 | Issue window and tag write stage                    | The slice tests check the order and data rules of the window by their effects at the slice's ports and by assertions in the RTL. The pipeline model of `make model` has windows of two entries per class, the tag write in stage 5 and the stash share with both write-back claims, but no maintenance or scrub visit, no aging in the host and stash arbiter, and never reaches a write stopped by a claim or the condition of the slot hold (doc/slice_model.rst, section 5). |
 | Second stash port at full size                      | top_stash2_target runs 20,000 cycles in CI and top_stash2_target_full 200,000 cycles under `make regress`. The port-1 corner cases, SP-1, reset and random entries run on the test build only. |
-| Coverage and layout of this tree                    | `make coverage`, `make equiv`, `make gls` and the maintenance and target-4 entries of `make regress` were not run to the end on this tree, and their figures in section 4 are those of release 1.1. `make pnr` ran once on it (section 4.4). The new files are in dv/coverage.list (the top_bw_* entries, the two-port fault mix, spill and commit-hold entries). |
+| Coverage and layout of this tree                    | `make coverage` and the maintenance and target-4 entries of `make regress` were not run to the end on this tree, and their figures in section 4 are those of release 1.1. `make pnr`, `make equiv` and `make gls` ran on it (section 4.4). The new files are in dv/coverage.list (the top_bw_* entries, the two-port fault mix, spill and commit-hold entries). |
 | Mutants M016 and M022                               | They survive and are waived, with their reasons in dv/mutants/mutants.tsv.                                                                                                                                                                          |
 
 ## 7 Release
@@ -313,8 +313,8 @@ the isochronous-first rule as one assertion of the common arbiter, the MSHR hold
 unit ports narrowed to the fields that other units read (syn/README.rst section 5), and sections 8 and 9 of the design
 review. Every entry of dv/tests.list passes except the four entries of section 5, and no data corruption or hang is
 known. `make model` passes on this tree. The full-size synthesis of this RTL misses 450 MHz on one path (section 4.4),
-and `make pnr`, `make equiv`, `make gls`, `make coverage` and the rest of `make regress` have not been run to the end on
-it, so release 1.2 is not closed.
+and `make coverage` and the target-4 and maintenance entries of `make regress` have not been run to the end on it, so
+release 1.2 is not closed. Its layout build passes `make pnr`, `make equiv` and `make gls` (section 4.4).
 
 Release 1.1 added per-partition bandwidth regulation on the memory ports (specification section 17), the isochronous
 class in every request arbiter up to the memory ports, input registers at every port ahead of any decode, and port

@@ -300,7 +300,6 @@ module hly_slice_issue
   logic [CANDS-1:0] cand_set_busy;
   logic [CANDS-1:0] cand_slots;
   logic [CANDS-1:0] cand_res;
-  logic [CANDS-1:0] cand_request;
 
   always_comb begin
     cand[C_FIX]   = fix_op;
@@ -325,7 +324,6 @@ module hly_slice_issue
     cand_busy = 1'b0;
     cand_slots = '0;
     cand_res = '0;
-    cand_request = '0;
     cand_set_busy = '0;
     for (int unsigned idx = 0; idx < CANDS; idx++) begin
       // Set interlock and correction holds
@@ -351,8 +349,7 @@ module hly_slice_issue
           (!cand[idx].rsv_mshr || gen_ok || (cand[idx].host_pool && host_pool_ok));
 
       // Write-back claims on requests
-      cand_request[idx] = idx >= C_HOST;
-      if (cand_request[idx] && claim_r && cand[idx].rsv_wbb) begin
+      if (idx >= C_HOST && claim_r && cand[idx].rsv_wbb) begin
         cand_res[idx] = 1'b0;
       end
       if (idx >= C_STASH && host_claim_r && cand[idx].rsv_wbb) begin

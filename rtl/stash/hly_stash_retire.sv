@@ -59,6 +59,9 @@ module hly_stash_retire
   logic                              retire;
   logic                              rec_credit;
   burst_lines_t                      rec_need;
+  slot_ptr_t                         used_now;
+  logic                              full_nxt;
+  logic                              full_r;
 
   logic                              ack_valid_r;
   slot_t                             ack_slot_r;
@@ -73,11 +76,28 @@ module hly_stash_retire
   rec_entry_t                        fifo_head;
   logic                              fifo_pop;
 
-  assign alloc_slot    = alloc_ptr_r[STASH_SLOT_W-1:0];
-  assign rec_slot      = rec_ptr_r[STASH_SLOT_W-1:0];
-  assign ret_slot      = ret_ptr_r[STASH_SLOT_W-1:0];
+  assign alloc_slot = alloc_ptr_r[STASH_SLOT_W-1:0];
+  assign rec_slot   = rec_ptr_r[STASH_SLOT_W-1:0];
+  assign ret_slot   = ret_ptr_r[STASH_SLOT_W-1:0];
 
-  assign o_alloc_ready = (alloc_ptr_r ^ ret_ptr_r) != {1'b1, {STASH_SLOT_W{1'b0}}};
+  // Registered full flag
+  //
+  // The ready leaves a flop, because the ring manager's decision reads it in
+  // the same cycle. The flag is exact: slots are taken only by alloc and freed
+  // only by retire, and both are known here one cycle ahead.
+  assign used_now   = alloc_ptr_r - ret_ptr_r;
+  assign full_nxt   = !retire && (used_now == slot_ptr_t'(STASH_SLOTS)
+                                  || (used_now == slot_ptr_t'(STASH_SLOTS - 1) && alloc));
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      full_r <= 1'b0;
+    end else begin
+      full_r <= full_nxt;
+    end
+  end
+
+  assign o_alloc_ready = !full_r;
   assign o_alloc_slot  = alloc_slot;
   assign alloc         = i_alloc_valid && o_alloc_ready;
 
@@ -256,6 +276,9 @@ module hly_stash_retire
 `ifndef SYNTHESIS
   slot_ptr_t used;
   assign used = alloc_ptr_r - ret_ptr_r;
+
+  a_full_exact :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) full_r == (used == slot_ptr_t'(STASH_SLOTS)));
 
   a_slot_count :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(used) <= STASH_SLOTS);

@@ -98,12 +98,13 @@ module hly_mem_coal
   logic                                    alloc;
   logic        [    SLOT_W-1:0]            fill_slot;
 
-  // Input registers, so the ready of each slice comes from a count alone.
+  // Input registers, so the ready of each slice comes from a count alone. The
+  // head is a register of its own, because the slot match behind the arbiter
+  // has no time left for a read-pointer mux.
   for (genvar slc = 0; slc < NS; slc++) begin : g_in
-    hly_fifo #(
-        .T     (hly_mem_wr_t),
-        .DEPTH (2),
-        .BYPASS(1'b0)
+    hly_fifo_reg #(
+        .T    (hly_mem_wr_t),
+        .DEPTH(2)
     ) u_in_fifo (
         .i_clk       (i_clk),
         .i_rst_n     (i_rst_n),
@@ -113,6 +114,8 @@ module hly_mem_coal
         .o_pop_valid (in_valid[slc]),
         .o_pop_data  (in_head[slc]),
         .i_pop_ready (in_pop[slc]),
+        .o_next_valid(),
+        .o_next_data (),
         .o_count     ()
     );
   end

@@ -214,20 +214,21 @@ one per plan, each within the 300 s limit. They do not model the bandwidth holds
 
 ### 4.4 Synthesis and layout
 
-The following table gives the figures of synthesis at full size, from one `make synth` run of commit ff73a8a, whose
-synthesized RTL is that of this tree. The figures of the layout build (SLICES=2, SETS=64) come from one uninterrupted
-`make pnr` with the layout settings of this tree on the RTL of commit da81656, whose synthesized RTL is that of this
-tree, read from its summary.
+The following table gives the figures of synthesis at full size, from one `make synth` run of commit 304525d, 638 s
+of synthesis at a peak of 5.3 GiB and 168 s of static timing. The figures of the layout build (SLICES=2, SETS=64) come from one uninterrupted
+`make pnr` with the layout settings of this tree on the RTL of commit da81656, read from its summary. That RTL
+differs from this tree's in two places that the full-size synthesis needed: the stash's slot ready leaves a
+register, and the memory port's write coalescer reads its input queues from a registered head.
 `make equiv` and `make gls` ran on that run's own routed netlist 6_final.v (syn/README.rst gives their figures). The
 netlist is no longer rebuilt from the DEF, but the top's proof still ties one unit input that the routed top leaves
-undriven (syn/glue_cuts.py). `make synth` and `make coverage` were not run to a pass on this tree.
+undriven (syn/glue_cuts.py). `make coverage` was not run on this tree.
 
 | figure                                                        | target                               | measured                                                                                | make target  |
 | ------------------------------------------------------------- | ------------------------------------ | --------------------------------------------------------------------------------------- | ------------ |
-| worst setup slack at the slow corner before layout, 450 MHz   | 0 ps or more                         | -17.3 ps at one end point, total negative slack -17 ps (section 5): stash port 1's record slot pointer to the ring decision register; worst hold slack -22.5 ps on a host address input with an ideal clock, before any hold repair | `make synth` |
-| cells                                                         | none                                 | 2,155,650                                                                               | `make synth` |
-| area                                                          | none                                 | 309,228 um2 of logic and 1,786,147 um2 of macros                                        | `make synth` |
-| flops                                                         | none                                 | 487,550                                                                                 | `make synth` |
+| worst setup slack at the slow corner before layout, 450 MHz   | 0 ps or more                         | +34.2 ps, total negative slack 0 ps; worst hold slack -22.5 ps on a host address input with an ideal clock, before any hold repair | `make synth` |
+| cells                                                         | none                                 | 2,152,092                                                                               | `make synth` |
+| area                                                          | none                                 | 309,160 um2 of logic, 1,026 macros                                                      | `make synth` |
+| flops                                                         | none                                 | 487,543                                                                                 | `make synth` |
 | largest array held in flops                                   | 4,096 bits or fewer                  | within the limit, synthesis at its default memory limit of 4,096 bits                   | `make synth` |
 | routed layout build, worst setup slack at WC                  | 0 ps or more                         | +116.1 ps, total negative slack 0 ps                                                    | `make pnr`   |
 | routed layout build, worst hold slack at BC                   | 0 ps or more                         | +22.5 ps (WC hold +27.5 ps, BC setup +848.5 ps)                                          | `make pnr`   |
@@ -243,9 +244,9 @@ The following table gives the flops of each unit from the same `make synth` run.
 | ------------ | --------- | ---------------------- |
 | slice        | 8         | 285,200                |
 | host port    | 4         | 67,312                 |
-| memory port  | 2         | 41,615                 |
+| memory port  | 2         | 41,606                 |
 | crossbar     | 1         | 39,572                 |
-| stash        | 2         | 37,832                 |
+| stash        | 2         | 37,834                 |
 | events       | 1         | 7,344                  |
 | registers    | 1         | 5,447                  |
 | ring manager | 1         | 3,033                  |
@@ -261,7 +262,6 @@ names them.
 | An unregulated partition aimed at one slice slows the others there | In top_bw_share_cap, partition A in MODE off reads one line at a time into slice 0 from two host ports beside partition B at 40% of a port and target-1 stash traffic. A's returned fills raise its at-cap bit at slice 0 in 2,764 of 15,000 cycles and the stash port is never backpressured, but B's read throughput falls by 26.91% against the 2% of isolation. The cap bounds A's MSHRs, not its share of slice 0's issue cycles, and nothing bounds an unregulated partition's reads in flight. With A hard-limited, B stays within its figure (top_bw_isolation_slice, section 4.2; specification section 17.4). |
 | Both stash ports with 64-byte bursts every two cycles | In top_stash2_sp2 every ring decision of either port is granted by its third cycle, as the shared decision stage requires (specification section 10.9), but TREADY is low in 699 and 684 cycles over 800 bursts per port, against none with either port alone. At that rate each port's request path carries exactly one line a cycle (a ring line and a record per burst), and the two ports' requests to one slice meet at its stash queue, which takes one a cycle, so a lost cycle is never made up (specification section 10.6, `make test TESTS=top_stash2_sp2`). |
 | Port 1 slowed beside a held port 0 on the test build | In top_stash2_iso_ring and top_stash2_iso_rec, port 1's 1 MiB ring is larger than the test build's 512 KiB cache and spills to memory, and port 1 at 25.6 GB/s is backpressured in about 15% of the 50,000 cycles in which port 0 waits on its full ring or full record ring. Port 1 already stalls before the hold starts. At full size, where the ring stays in the cache, port 1 is never backpressured (top_stash2_iso_ring_full, top_stash2_iso_rec_full, section 4.1). |
-| Full-size synthesis misses 450 MHz on one path | `make synth` of this tree reports -17.3 ps at the slow corner at one end point, from stash port 1's record slot pointer (alloc_ptr_r of hly_stash_retire) through the port's ready for a ring request to the ring manager's decision register (dec_r). The same units met +34.8 ps in the `make synth` run of commit 1fe8bd2, and the path is not in the slice, whose issue stage is what this tree changed since then. The path has to be cut by a register in the RTL, which is not done (section 4.4). |
 | Equivalence holds after reset only | Every unit job starts from two cycles of reset. Without it the checker found no relation between the registers of slice 0, whose netlist may power up in states the RTL cannot reach. |
 
 ## 6 Limits and open checks
@@ -297,7 +297,7 @@ The following checks are weaker than the rest of the verification.
 | Bandwidth regulation                                | Each top_bw_* entry runs one seed and one traffic mix. The overshoot check of every entry allows the specification's BW_OVERSHOOT of 24 lines charged to an empty hard partition, where the runs show at most 8. top_bw_soft checks only that B gains over soft A, because the specification gives no figure for soft mode. The proof of formal/bw takes the number of reads in flight past the hold from the specification, not from the RTL, and the vector proof of formal/bw_vec is bounded to 15 cycles at the shipped widths. The ISO bit of write-backs is checked only for ISO set on a normal line. |
 | CI's processor time                                 | One `.ci/run` of commit baac203 took 21.7 minutes and 120 processor-minutes (116 user, 4.0 system) on an 8-core machine that was also running a synthesis and three full-size simulations, and one of commit 1a15ad4 took 19.4 minutes and 110 processor-minutes (106 user, 4.1 system), against a budget of about 150. On two cores that is at least 55 minutes of the 120 allowed. It was not measured on a two-core machine. This tree adds four slice entries, top_bw_share_cap, top_stash2_share and six mutant rows, and its `.ci/run` time was not measured. |
 | Equivalence of the layout's top                     | The top's proof ties one ring manager input bit (i_win_active[1155]) that no cell reads and the routed top leaves undriven, and 60 unit output bits that no reader uses keep the floorplan's dead-logic removal skipped (syn/README.rst). Narrowing those ports in the RTL would remove both. |
-| Layout of this tree                                 | `make pnr`, `make equiv` and `make gls` passed on this RTL, but full-size `make synth` misses by 17.3 ps (section 5) and `make coverage` was not run, so release 1.2 is not closed. |
+| Layout of this tree                                 | `make pnr`, `make equiv` and `make gls` passed on the RTL of commit da81656, before the two timing changes of section 4.4, and `make coverage` was not run, so release 1.2 is not closed. |
 | Issue window and tag write stage                    | The slice tests check the order and data rules of the window by their effects at the slice's ports and by assertions in the RTL. The pipeline model of `make model` has windows of two entries per class, the tag write in stage 5 and the stash share with both write-back claims, but no maintenance or scrub visit, no aging in the host and stash arbiter, and never reaches a write stopped by a claim or the condition of the slot hold (doc/slice_model.rst, section 5). |
 | Second stash port at full size                      | top_stash2_target runs 20,000 cycles in CI and top_stash2_target_full 200,000 cycles under `make regress`. The port-1 corner cases, SP-1, reset and random entries run on the test build only. |
 | Coverage and layout of this tree                    | `make coverage` and the maintenance and target-4 entries of `make regress` were not run to the end on this tree, and their figures in section 4 are those of release 1.1. `make pnr`, `make equiv` and `make gls` ran on it (section 4.4). The new files are in dv/coverage.list (the top_bw_* entries, the two-port fault mix, spill and commit-hold entries). |
@@ -312,9 +312,10 @@ slice with its owed fills and write-back claims, returned fills in the MSHR cap 
 the isochronous-first rule as one assertion of the common arbiter, the MSHR hold exemption kept as a count per MSHR,
 unit ports narrowed to the fields that other units read (syn/README.rst section 5), and sections 8 and 9 of the design
 review. Every entry of dv/tests.list passes except the four entries of section 5, and no data corruption or hang is
-known. `make model` passes on this tree. The full-size synthesis of this RTL misses 450 MHz on one path (section 4.4),
-and `make coverage` and the target-4 and maintenance entries of `make regress` have not been run to the end on it, so
-release 1.2 is not closed. Its layout build passes `make pnr`, `make equiv` and `make gls` (section 4.4).
+known. `make model` passes on this tree, and its full-size synthesis meets 450 MHz (section 4.4). `make coverage` and
+the target-4 and maintenance entries of `make regress` have not been run to the end on it, and the layout build
+passed `make pnr`, `make equiv` and `make gls` on the RTL before its two timing changes, so release 1.2 is not
+closed.
 
 Release 1.1 added per-partition bandwidth regulation on the memory ports (specification section 17), the isochronous
 class in every request arbiter up to the memory ports, input registers at every port ahead of any decode, and port

@@ -122,10 +122,8 @@ The CI test command is `make lint test elab mutants formal`.
 The following table gives the measured figure of each target, with the make target and test that measured it. Target
 2 and target 3 are read from the logs of a `.ci/run` of commit 6183b72, whose RTL differs from this tree's only in
 assertions, and the other rows of `make test` from the `.ci/run` of commit baac203, the RTL before the stash share,
-except where a row names this tree. The full-size entries of `make regress` marked (this tree) were run one by one
-(`make test TESTS=name`) on the RTL of this tree, those marked (1.2) on commit baac203, and those marked (1.1) in the
-`make regress` run of commit 35011ed, the RTL of release 1.1. The (1.2) and (1.1) rows were not run again on this
-tree.
+except where a row names this tree. The full-size entries of `make regress`, marked (this tree), come from one
+`make regress` run of commit 1b6b7b1, whose RTL is that of this tree.
 
 | figure                                                                                        | target                                        | measured                                                                   | make target (test)                    |
 | --------------------------------------------------------------------------------------------- | --------------------------------------------- | -------------------------------------------------------------------------- | ------------------------------------- |
@@ -135,10 +133,10 @@ tree.
 | target 2, first R beat of an idle read hit after the AR handshake                             | 16 cycles or fewer                            | 15 cycles at each of the four ports, at eight and at two slices            | `make test` (top_target2, top_layout_target2) |
 | target 3, records and ring data under the fault mix with SRAM bit errors                      | every record as the model, no good burst lost | every record and ring line as the model, 1,529 bursts, 238 SRAM bit errors                                                               | `make test` (top_stash_target3)       |
 | target 3, host requests under the same mix                                                    | within 4,000 cycles                           | worst request 706 cycles                                                                 | `make test` (top_stash_target3)       |
-| target 4, working-set hit rate beside a 16 MiB non-temporal stream, disjoint masks, full size | within 2 points of alone                      | (1.2) 100.00% alone, 100.00% beside the stream, 100.00% beside a temporal stream | `make regress` (top_target4)    |
-| target 4, the same with both partitions on all 16 ways, full size                             | within 2 points of alone                      | (1.1) 100.00% alone, 100.00% beside the non-temporal stream                | `make regress` (top_target4_shared)   |
-| the same working set and stream without the non-temporal hint, shared ways                    | none                                          | (1.1) 40.49%                                                               | `make regress` (top_target4_shared)   |
-| whole-cache clean of a fully dirty cache, full size                                           | 50,000 cycles or fewer                        | (1.1) 41,539 cycles                                                        | `make regress` (top_maint_full_clean) |
+| target 4, working-set hit rate beside a 16 MiB non-temporal stream, disjoint masks, full size | within 2 points of alone                      | (this tree) 100.00% alone, 100.00% beside the stream, 100.00% beside a temporal stream | `make regress` (top_target4)    |
+| target 4, the same with both partitions on all 16 ways, full size                             | within 2 points of alone                      | (this tree) 100.00% alone, 100.00% beside the non-temporal stream                | `make regress` (top_target4_shared)   |
+| the same working set and stream without the non-temporal hint, shared ways                    | none                                          | (this tree) 42.76%                                                               | `make regress` (top_target4_shared)   |
+| whole-cache clean of a fully dirty cache, full size                                           | 50,000 cycles or fewer                        | (this tree) 41,539 cycles                                                        | `make regress` (top_maint_full_clean) |
 | W beats of write-back bursts with memory always ready                                         | one beat per cycle inside a burst             | no idle W cycle in 192 beats of 48 four-line bursts                                                                    | `make test` (mem_port_wrate)          |
 
 The following table gives the figures of the second stash port, from the same runs.
@@ -182,9 +180,9 @@ The following table gives the results of the checks of CI, of `make regress` and
 | figure                                                                       | target                                                | measured                                                         | make target     |
 | ---------------------------------------------------------------------------- | ----------------------------------------------------- | ---------------------------------------------------------------- | --------------- |
 | self-checking tests passing                                                  | all but the known issues                              | (baac203) 266 of 270 entries; on this tree's RTL, 228 of the first 229 entries that ended in one `.ci/run` of commit 6183b72, the one failure top_stash2_sp2 of section 5 (that run was stopped there, before its elaboration, mutant and formal steps) | `make test`     |
-| full-size tests passing                                                      | all                                                   | (1.2) 3 of 3 run: top_stash_target1, top_target4, top_stash2_target_full; the other 5 entries not run on this tree | `make regress`  |
+| full-size tests passing                                                      | all                                                   | (this tree) 8 of 8 | `make regress`  |
 | planted test faults killed, proved equivalent or waived                      | at least 80 rows, every row settled, at most 2 waived | (baac203) 149 of 149 rows, 147 killed, 2 waived; the rows added for the stash share and the MSHR cap (M617 to M622) all killed on this tree's RTL (160 rows in the table, 6 of them in dv/regress.list) | `make mutants`  |
-| planted test faults of the regress list                                      | every row settled                                     | (1.1) 6 of 6 rows, 5 killed, 1 proved equivalent; not run on this tree | `make regress`  |
+| planted test faults of the regress list                                      | every row settled                                     | (this tree) 6 of 6 rows, 5 killed, 1 proved equivalent | `make regress`  |
 | formal proofs of the tracker, ring pointers, MSHR lists, correction queue, bandwidth bucket and regulator vectors | every task passes          | every task of the tracker, ring pointer, MSHR, bucket and regulator vector jobs passed, the bounded ones to their depth        | `make formal`   |
 | line coverage of rtl/                                                        | 90%                                                   | (1.1) 99.0% (3,827 of 3,864)                                                      | `make coverage` |
 | branch coverage of rtl/                                                      | 90%                                                   | (1.1) 97.7% (1,301 of 1,332)                                                   | `make coverage` |
@@ -300,7 +298,7 @@ The following checks are weaker than the rest of the verification.
 | Layout of this tree                                 | `make pnr`, `make equiv` and `make gls` passed on the RTL of commit da81656, before the two timing changes of section 4.4, and `make coverage` was not run, so release 1.2 is not closed. |
 | Issue window and tag write stage                    | The slice tests check the order and data rules of the window by their effects at the slice's ports and by assertions in the RTL. The pipeline model of `make model` has windows of two entries per class, the tag write in stage 5 and the stash share with both write-back claims, but no maintenance or scrub visit, no aging in the host and stash arbiter, and never reaches a write stopped by a claim or the condition of the slot hold (doc/slice_model.rst, section 5). |
 | Second stash port at full size                      | top_stash2_target runs 20,000 cycles in CI and top_stash2_target_full 200,000 cycles under `make regress`. The port-1 corner cases, SP-1, reset and random entries run on the test build only. |
-| Coverage and layout of this tree                    | `make coverage` and the maintenance and target-4 entries of `make regress` were not run to the end on this tree, and their figures in section 4 are those of release 1.1. `make pnr`, `make equiv` and `make gls` ran on it (section 4.4). The new files are in dv/coverage.list (the top_bw_* entries, the two-port fault mix, spill and commit-hold entries). |
+| Coverage and layout of this tree                    | The test entries and mutant rows of `make regress` ran on this tree, but its coverage step was not run to the end, and the coverage figures in section 4 are those of release 1.1. `make pnr`, `make equiv` and `make gls` ran on the RTL before the two timing changes (section 4.4). The new files are in dv/coverage.list (the top_bw_* entries, the two-port fault mix, spill and commit-hold entries). |
 | Mutants M016 and M022                               | They survive and are waived, with their reasons in dv/mutants/mutants.tsv.                                                                                                                                                                          |
 
 ## 7 Release
@@ -312,8 +310,8 @@ slice with its owed fills and write-back claims, returned fills in the MSHR cap 
 the isochronous-first rule as one assertion of the common arbiter, the MSHR hold exemption kept as a count per MSHR,
 unit ports narrowed to the fields that other units read (syn/README.rst section 5), and sections 8 and 9 of the design
 review. Every entry of dv/tests.list passes except the four entries of section 5, and no data corruption or hang is
-known. `make model` passes on this tree, and its full-size synthesis meets 450 MHz (section 4.4). `make coverage` and
-the target-4 and maintenance entries of `make regress` have not been run to the end on it, and the layout build
+known. `make model` passes on this tree, and its full-size synthesis meets 450 MHz (section 4.4). The test entries
+and mutant rows of `make regress` pass on it, but its coverage step has not been run to the end, and the layout build
 passed `make pnr`, `make equiv` and `make gls` on the RTL before its two timing changes, so release 1.2 is not
 closed.
 

@@ -214,9 +214,7 @@ one per plan, each within the 300 s limit. They do not model the bandwidth holds
 
 The following table gives the figures of synthesis at full size, from one `make synth` run of commit 304525d, 638 s
 of synthesis at a peak of 5.3 GiB and 168 s of static timing. The figures of the layout build (SLICES=2, SETS=64) come from one uninterrupted
-`make pnr` with the layout settings of this tree on the RTL of commit da81656, read from its summary. That RTL
-differs from this tree's in two places that the full-size synthesis needed: the stash's slot ready leaves a
-register, and the memory port's write coalescer reads its input queues from a registered head.
+`make pnr` of commit 304525d, whose RTL is that of this tree, read from its summary.
 `make equiv` and `make gls` ran on that run's own routed netlist 6_final.v (syn/README.rst gives their figures). The
 netlist is no longer rebuilt from the DEF, but the top's proof still ties one unit input that the routed top leaves
 undriven (syn/glue_cuts.py). `make coverage` was not run on this tree.
@@ -228,12 +226,12 @@ undriven (syn/glue_cuts.py). `make coverage` was not run on this tree.
 | area                                                          | none                                 | 309,160 um2 of logic, 1,026 macros                                                      | `make synth` |
 | flops                                                         | none                                 | 487,543                                                                                 | `make synth` |
 | largest array held in flops                                   | 4,096 bits or fewer                  | within the limit, synthesis at its default memory limit of 4,096 bits                   | `make synth` |
-| routed layout build, worst setup slack at WC                  | 0 ps or more                         | +116.1 ps, total negative slack 0 ps                                                    | `make pnr`   |
-| routed layout build, worst hold slack at BC                   | 0 ps or more                         | +22.5 ps (WC hold +27.5 ps, BC setup +848.5 ps)                                          | `make pnr`   |
-| port budgets at WC and BC, from the built tree                | 0 ps or more                         | inputs: setup +232.1 ps WC, hold +22.5 ps BC; outputs: setup +350.6 ps WC, hold +49.9 ps BC | `make pnr`   |
+| routed layout build, worst setup slack at WC                  | 0 ps or more                         | +97.7 ps, total negative slack 0 ps                                                     | `make pnr`   |
+| routed layout build, worst hold slack at BC                   | 0 ps or more                         | +17.9 ps (WC hold +21.8 ps, BC setup +841.4 ps)                                          | `make pnr`   |
+| port budgets at WC and BC, from the built tree                | 0 ps or more                         | inputs: setup +288.3 ps WC, hold +19.8 ps BC; outputs: setup +425.7 ps WC, hold +55.4 ps BC | `make pnr`   |
 | routing DRC violations                                        | 0                                    | 0                                                                                       | `make pnr`   |
-| die area, utilization, cells, flops, macros of the layout build | none                               | 607,854 um2, 48.4%, 1,305,840 cells, 246,810 flops, 324 macros, 73.5 min in one call, 14.3 GiB | `make pnr`   |
-| routed netlist against the RTL, every unit and the top, after reset | proved                         | 16 of 16 jobs proved in 559 s, the top with one unread unit input tied | `make equiv` |
+| die area, utilization, cells, flops, macros of the layout build | none                               | 607,962 um2, 48.4%, 1,307,008 cells, 246,810 flops, 324 macros, 52.8 min of flow in one call, 14.5 GiB | `make pnr`   |
+| routed netlist against the RTL, every unit and the top, after reset | proved                         | 15 of 16 jobs proved in 295 s, the top with three unread unit inputs tied; the crossbar's job refused, two crossbar output bits that no unit reads have no driver in the routed netlist (section 5) | `make equiv` |
 | gate-level tests of the routed netlist from unknown flops     | pass, control outputs known after reset | 8 of 8 pass, top_stash2_random_1 among them for stash port 1, each log matching its RTL run | `make gls`   |
 
 The following table gives the flops of each unit from the same `make synth` run.
@@ -260,6 +258,7 @@ names them.
 | An unregulated partition aimed at one slice slows the others there | In top_bw_share_cap, partition A in MODE off reads one line at a time into slice 0 from two host ports beside partition B at 40% of a port and target-1 stash traffic. A's returned fills raise its at-cap bit at slice 0 in 2,764 of 15,000 cycles and the stash port is never backpressured, but B's read throughput falls by 26.91% against the 2% of isolation. The cap bounds A's MSHRs, not its share of slice 0's issue cycles, and nothing bounds an unregulated partition's reads in flight. With A hard-limited, B stays within its figure (top_bw_isolation_slice, section 4.2; specification section 17.4). |
 | Both stash ports with 64-byte bursts every two cycles | In top_stash2_sp2 every ring decision of either port is granted by its third cycle, as the shared decision stage requires (specification section 10.9), but TREADY is low in 699 and 684 cycles over 800 bursts per port, against none with either port alone. At that rate each port's request path carries exactly one line a cycle (a ring line and a record per burst), and the two ports' requests to one slice meet at its stash queue, which takes one a cycle, so a lost cycle is never made up (specification section 10.6, `make test TESTS=top_stash2_sp2`). |
 | Port 1 slowed beside a held port 0 on the test build | In top_stash2_iso_ring and top_stash2_iso_rec, port 1's 1 MiB ring is larger than the test build's 512 KiB cache and spills to memory, and port 1 at 25.6 GB/s is backpressured in about 15% of the 50,000 cycles in which port 0 waits on its full ring or full record ring. Port 1 already stalls before the hold starts. At full size, where the ring stays in the cache, port 1 is never backpressured (top_stash2_iso_ring_full, top_stash2_iso_rec_full, section 4.1). |
+| Crossbar equivalence refused on the routed netlist | In `make equiv` of this tree's layout run, the crossbar's job was refused: the routed crossbar leaves o_rsp bits 2093 and 2094 (bits 521 and 522 of the response to host port 3, which host port 3 does not read) without a driver. The other 15 jobs, the top's among them, proved. The run of the same flow on the RTL of commit da81656 proved all 16. The cause is in the RTL, which keeps unit outputs that no unit reads (syn/README.rst section 8). |
 | Equivalence holds after reset only | Every unit job starts from two cycles of reset. Without it the checker found no relation between the registers of slice 0, whose netlist may power up in states the RTL cannot reach. |
 
 ## 6 Limits and open checks
@@ -294,7 +293,7 @@ The following checks are weaker than the rest of the verification.
 | Two-slice build in the RTL testbench                | top_layout_target2, top_layout_random_1 and top_layout_stash_basic run the RTL of the layout build. The maintenance and stash-target tests pick slices 2 to 7 themselves and run at eight slices only. |
 | Bandwidth regulation                                | Each top_bw_* entry runs one seed and one traffic mix. The overshoot check of every entry allows the specification's BW_OVERSHOOT of 24 lines charged to an empty hard partition, where the runs show at most 8. top_bw_soft checks only that B gains over soft A, because the specification gives no figure for soft mode. The proof of formal/bw takes the number of reads in flight past the hold from the specification, not from the RTL, and the vector proof of formal/bw_vec is bounded to 15 cycles at the shipped widths. The ISO bit of write-backs is checked only for ISO set on a normal line. |
 | CI's processor time                                 | One `.ci/run` of commit baac203 took 21.7 minutes and 120 processor-minutes (116 user, 4.0 system) on an 8-core machine that was also running a synthesis and three full-size simulations, and one of commit 1a15ad4 took 19.4 minutes and 110 processor-minutes (106 user, 4.1 system), against a budget of about 150. On two cores that is at least 55 minutes of the 120 allowed. It was not measured on a two-core machine. This tree adds four slice entries, top_bw_share_cap, top_stash2_share and six mutant rows, and its `.ci/run` time was not measured. |
-| Equivalence of the layout's top                     | The top's proof ties one ring manager input bit (i_win_active[1155]) that no cell reads and the routed top leaves undriven, and 60 unit output bits that no reader uses keep the floorplan's dead-logic removal skipped (syn/README.rst). Narrowing those ports in the RTL would remove both. |
+| Equivalence of the layout's top                     | The top's proof ties three unit input bits that no cell reads and the routed top leaves undriven (two response bits of host port 3 and i_win_active[352] of the ring manager), and 60 unit output bits that no reader uses keep the floorplan's dead-logic removal skipped (syn/README.rst). Narrowing those ports in the RTL would remove both. |
 | Layout of this tree                                 | `make pnr`, `make equiv` and `make gls` passed on the RTL of commit da81656, before the two timing changes of section 4.4, and `make coverage` was not run, so release 1.2 is not closed. |
 | Issue window and tag write stage                    | The slice tests check the order and data rules of the window by their effects at the slice's ports and by assertions in the RTL. The pipeline model of `make model` has windows of two entries per class, the tag write in stage 5 and the stash share with both write-back claims, but no maintenance or scrub visit, no aging in the host and stash arbiter, and never reaches a write stopped by a claim or the condition of the slot hold (doc/slice_model.rst, section 5). |
 | Second stash port at full size                      | top_stash2_target runs 20,000 cycles in CI and top_stash2_target_full 200,000 cycles under `make regress`. The port-1 corner cases, SP-1, reset and random entries run on the test build only. |

@@ -264,7 +264,9 @@ In a window with DISCARD set and MODE normal or ring, a read that covers all
 64 bytes of a line consumes that line. The line is returned and then dropped
 from the cache without write-back, and its value is undefined until it is
 written again. A read of part of a line never consumes. In a window whose
-RING uses the overwrite-oldest policy, a whole-line read is a plain read.
+RING uses the overwrite or the capture policy, a whole-line read is a plain
+read, because the producer can overwrite the line between the read and its
+drop.
 
 Uncached accesses do not see cached copies. Software must clean and
 invalidate a range before its window is made non-cacheable. The result of an
@@ -571,6 +573,7 @@ consumer pointer write refused (section 10.8)             PSLVERR    ERR_CONS_RE
 stash protocol fault (partial beat, early or late TLAST)  record     ERR_STASH_PROTO
 unmapped register, write to a read-only register          PSLVERR    none
 refused register write (section 13)                       PSLVERR    none
+refused trigger write (section 10.10)                     PSLVERR    none
 ========================================================  =========  =========================
 
 A transaction that hits no window answers DECERR even when its burst is also
@@ -711,9 +714,16 @@ policy           action when the burst does not fit
 1 overwrite      the consumer pointer advances by the shortfall, added to RING_LOSS
 2 drop-newest    the burst is dropped with reason ring full, and its lines are
                  added to RING_LOSS
+3 capture        the ring is split into segments, and the burst is stored in the
+                 active segment over its oldest lines (section 10.10)
 ===============  ===================================================================
 
-POLICY 3 acts as drop-newest.
+A capture ring never lacks space, so it never holds its port and never drops
+a burst for space, and it adds nothing to RING_LOSS. POLICY 3 selected
+drop-newest in earlier versions of this specification, and a ring that needs
+drop-newest must now use POLICY 2. Section 10.10 gives the placement and
+pointers of a capture ring, and the rules of free space and of the consumer
+pointer below apply to the other policies.
 
 Free space is counted from the ring's reserved producer pointer, which moves
 when space is granted. RING_PROD shows the visible producer pointer, which
@@ -772,7 +782,9 @@ word   content
 7      ring offset of the first line, in lines (0 when not stored)
 8      received CRC
 9      computed CRC
-10-15  zero
+10     segment in bits 3:0, trigger burst in bit 8, end burst in bit 9
+       (section 10.10)
+11-15  zero
 =====  ======================================================================
 
 Classes are 0 good, 1 gap, 2 late, 3 duplicate and 4 corrupt. Drop reasons
@@ -780,7 +792,9 @@ are 0 none, 1 header, 2 partial beat, 3 truncated, 4 overlong, 5 CRC,
 6 late, 7 duplicate, 8 no ring, 9 no window and 10 ring full. A good or gap
 burst dropped at its ring decision keeps its class, and its tracker update
 stands. The ring field is the chosen ring, or 0 for no-ring and for bursts
-that are not good or gap. CH_CLASS counts every burst by its class.
+that are not good or gap. CH_CLASS counts every burst by its class. Word 10
+is nonzero only for a burst stored in a capture ring, and for every other
+burst it reads 0.
 
 10.5 Stash and consumer on one line
 -----------------------------------
@@ -788,7 +802,8 @@ that are not good or gap. CH_CLASS counts every burst by its class.
 The consumer reads only lines between its pointer and the producer pointer,
 whose bursts are complete. A stash write to a line and a consumer read of it
 therefore meet only when the producer has passed the consumer, in the
-overwrite policy, where the read returns either burst's data. A range clean
+overwrite policy, or in the active segment of a capture ring, where the read
+returns either burst's data. A range clean
 that meets a stash into the same ring writes back the lines that are dirty
 when its walker visits their set.
 
@@ -896,7 +911,8 @@ lines are written at their old offsets through the old translation. Those
 lines are issued ahead of the lines of every burst granted after the enable,
 so a later burst that writes the same line overwrites them, and a consumer
 that reads only from RING_CONS to RING_PROD never sees them. RING_LOSS keeps
-counting across both edges.
+counting across both edges. Section 10.10 gives the capture state that the
+edges change.
 
 **Record ring enable.** Clearing a port's REC_CTRL.EN lowers that port's
 TREADY from cycle T+1 and stops that port's ring decisions, so its bursts
@@ -973,6 +989,180 @@ a grant that fails because its decision is made again, the stage takes the
 other port's waiting request and takes the failed port's request again in
 the next cycle. When the other port has no request, the failed port's
 request is decided again in the cycle of the failed grant, as with one port.
+
+10.10 Trigger capture
+---------------------
+
+A ring with POLICY 3 captures the bursts around a trigger. It is split into
+2^K equal segments, where K is the ring's CAP_CTRL.LOG2_SEGS (1 to 4), and a
+segment holds L = RING_SIZE x 16,384 / 2^K lines, so it is at least 1,024
+lines (64 KiB). Segment s holds the ring offsets from s x L to (s + 1) x L - 1.
+Each segment is in one of the following states.
+
+========  ===============================================================
+state     meaning
+========  ===============================================================
+active    takes the ring's stored bursts (exactly one segment)
+reserved  chosen by the open trigger, becomes active at its end burst
+closing   the previous active segment, from the end burst's grant to its
+          retirement
+locked    holds a finished capture and is never written until it is freed
+free      none of the above
+========  ===============================================================
+
+**Placement.** Bursts are stored in the active segment in burst order. The
+reserved producer pointer lies in the active segment, and a burst's lines go
+to the offsets that follow it, wrapping from the segment's last line to its
+first as a burst wraps at the ring end in the other policies. The active
+segment therefore holds the latest L lines of the ring and overwrites its
+oldest lines without waiting. Overwritten lines are the purpose of the policy
+and are not added to RING_LOSS. The ring decision of a capture ring does not
+read RING_CONS, which software can write as for a drop-newest ring to no
+effect, and a capture ring never sets the RING_WMARK cause. A decision still
+waits for a full record ring and for a window commit, and a burst is still
+dropped with reason no-window as section 10.3 states.
+
+RING_PROD moves when a stored burst retires, as in the other policies, to
+the offset that follows the burst's last line in its segment. Its wrap bit
+toggles when the burst wraps at its segment's end. When the retiring burst
+lies in another segment than RING_PROD, which happens for the first burst
+after a segment change, RING_PROD moves to that segment's first line plus the
+burst's lines and keeps its wrap bit.
+
+**Trigger.** Software starts a capture by writing 1 to the ring's
+CAP_TRIGGER. A write whose first access cycle is T is accepted when all of the
+following hold in cycle T.
+
+* The ring's RING_CTRL.EN is 1 and its POLICY is 3.
+* No trigger of the ring is open (CAP_STATUS.STATE is 0).
+* A segment other than the active one is free.
+
+An accepted write opens the trigger and reserves the first free segment after
+the active one in ring order (active + 1, active + 2 and so on, modulo 2^K).
+Any other write that sets bit 0 is refused. It answers PSLVERR, changes no
+capture state, adds 1 to the ring's CAP_MISSED and sets INT_CAUSE bit 21
+(CAP_MISS), and the active segment goes on capturing. Every transfer after the
+refused write reads the new count and the cause. A CAP_TRIGGER write that
+does not set bit 0, or whose PSTRB[0] is low, changes nothing and is accepted.
+
+The trigger burst is the first burst stored in the ring whose grant falls in
+cycle T+1 or later. A burst granted in cycle T or before is a pre-trigger
+burst. The cycle of a grant is not seen at the ports, so the order against the
+write is free within the bounds of section 10.7. The trigger burst is never a
+burst already counted in REC_PROD by a read sampled before cycle T, and it is
+never later than the ring's first stored burst whose last beat was taken after
+cycle T. A burst that is not stored (dropped with reason no-window) neither
+takes the trigger nor counts as a post-trigger line.
+
+**Post-trigger lines and the end burst.** From the trigger burst on, the ring
+counts the lines it stores, those of the trigger burst included. The burst
+that brings the count to CAP_POST or more is the end burst, so when CAP_POST
+is at most the trigger burst's lines, the trigger burst is also the end
+burst. CAP_POST lies from 0 to L - 64, so the lines from the trigger burst's
+first line to the end burst's last line never exceed L, and the trigger
+burst is never overwritten by its own post-trigger data.
+
+**Segment change and lock.** At the end burst's grant the reserved segment
+becomes active and the reserved producer pointer moves to its first line, so
+the next stored burst of the ring is stored there. The old active segment is
+closing until the end burst retires. In the cycle after that retirement, which
+is the cycle in which RING_PROD and REC_PROD first show the end burst, the
+closing segment is locked, the trigger closes and CAP_STATUS shows both.
+INT_CAUSE bit 22 (CAP_LOCK) is set in that cycle or the next. The lines of a
+locked segment are complete in the cache or in memory, because every burst
+stored in the segment retired before the end burst. A trigger stays open from
+its acceptance until its segment locks, so a ring has at most one closing
+segment, a closing segment is never reserved, and a trigger written while a
+segment is closing is refused and counted.
+
+The following table gives the trigger state that CAP_STATUS.STATE reads.
+
+=====  ========  ============================================================
+value  name      meaning
+=====  ========  ============================================================
+0      idle      no open trigger
+1      armed     trigger accepted, trigger burst not yet granted
+2      post      trigger burst granted, end burst not yet granted
+3      closing   end burst granted and not yet retired
+=====  ========  ============================================================
+
+**Reading and freeing.** Software reads a locked segment through the ring's
+window in any order. Whole-line reads of a capture ring's window are never
+consumed, also in a window with DISCARD set (section 3), because the active
+segment can overwrite a line between the read and its drop. Software frees
+segments by writing their bits to CAP_FREE. A bit of a segment that is not
+locked is ignored, as is a bit at or above 2^K. A CAP_FREE write whose first
+access cycle is T frees the segments that are locked in cycle T+1, which
+includes a closing segment whose end burst retired in cycle T or before, and
+every later transfer sees them free. A CAP_FREE write is never refused.
+Software frees only the segments that CAP_STATUS shows locked.
+
+**Settings.** CAP_CTRL and CAP_POST are writable only while the ring is
+disabled. A CAP_CTRL write whose LOG2_SEGS lies outside 1 to 4 is refused. A
+CAP_POST write whose value exceeds L - 64, for the held RING_SIZE and
+LOG2_SEGS, is refused. RING_SIZE and LOG2_SEGS can change after CAP_POST, so
+a RING_CTRL write that sets EN with POLICY 3 is refused when CAP_POST exceeds
+L - 64 for the held RING_SIZE and LOG2_SEGS, which includes every ring of
+size 0. Each check uses the written word merged with the held word under
+PSTRB. These refusals answer PSLVERR as in section 13 and are not counted in
+CAP_MISSED.
+
+**Enable and disable.** The RING_CTRL write that sets EN (cycle T, section
+10.7) clears the locked mask and the closing segment, makes segment 0 active,
+and closes any open trigger with its reserved segment, so every later
+transfer reads CAP_STATUS as 0. Disabling the ring stops its grants from
+cycle T+1 as section 10.7 states. An open trigger stays open while the ring is
+disabled, and the bursts granted before the disable retire and move RING_PROD,
+so an end burst among them locks its closing segment and sets CAP_LOCK as
+usual. A retirement that passes after an enable without moving the producer
+pointer changes no capture state. It never locks a segment or sets CAP_LOCK,
+also when it is the end burst of a trigger that the enable closed. The
+settings, the locked mask and CAP_MISSED are kept while the ring is disabled,
+and CAP_FREE acts then as well.
+
+**Records.** Every burst still yields exactly one record. A burst stored in a
+capture ring gives in word 10 the segment that it was stored in, bit 8 for the
+trigger burst and bit 9 for the end burst. A trigger burst that is also the
+end burst sets both. Word 7 still gives the ring offset of the first line. A
+capture therefore runs in the record ring from a trigger burst to the next
+end burst, and the offsets and lengths of the records give which earlier
+lines of the segment were overwritten.
+
+**Races.** The following table gives the outcome of each event that can meet
+a trigger write whose first access cycle is T.
+
+==================================  ==========================================================
+event                               outcome
+==================================  ==========================================================
+stored burst of the ring granted    a pre-trigger burst, and the trigger burst is granted in
+in cycle T                          cycle T+1 or later
+CAP_FREE write                      APB carries one transfer at a time, so a free and a trigger
+                                    never share an access cycle, and a trigger written after a
+                                    free sees the freed segments
+end burst retires in cycle T        the trigger is refused and counted, because STATE reads 3
+                                    in cycle T
+RING_CTRL write that clears EN      a trigger written after it is refused and counted. A
+                                    trigger accepted before it stays open, takes a trigger
+                                    burst only when one is granted before the disable, and is
+                                    closed by the next enable
+window commit                       the commit changes no capture state. The trigger burst is
+                                    the first stored burst granted after cycle T on either side
+                                    of the swap, with the translation of its own grant. The swap
+                                    waits for the records of the bursts granted into a changed
+                                    window, so a segment whose end burst was granted into it is
+                                    locked when STATUS.COMMIT_PENDING reads 0
+every other segment locked          the trigger is refused and counted, and the active segment
+                                    goes on capturing. A trigger after a CAP_FREE of a locked
+                                    segment is accepted
+record ring disabled or full        the trigger stays armed until a burst of the ring is granted
+==================================  ==========================================================
+
+**Reset.** A reset in a post-trigger phase ends the capture without a lock or
+CAP_LOCK, and the data of every segment is lost with the cache contents
+(section 14). After reset every ring is disabled, CAP_CTRL.LOG2_SEGS is 1,
+CAP_POST is 0, and CAP_STATUS and CAP_MISSED read 0. A trigger written in the
+first cycle after reset is refused because its ring is disabled, and
+CAP_MISSED then reads 1.
 
 11 Maintenance
 ==============
@@ -1062,7 +1252,14 @@ bit    name              set by
 18     RING_WMARK        an enabled ring's fill level at or above its watermark
 19     REC_WMARK         stash port 0's enabled record ring at or above its watermark
 20     REC_WMARK1        stash port 1's enabled record ring at or above its watermark
+21     CAP_MISS          a refused CAP_TRIGGER write (section 10.10)
+22     CAP_LOCK          a capture segment locked at its end burst's retirement
 =====  ================  ==================================================
+
+CAP_MISS and CAP_LOCK are set by an event, not by a condition, and the ring
+is found in CAP_MISSED and CAP_STATUS. The missed-trigger counters are 32 bits
+wide, saturate at 0xFFFFFFFF, count from reset and are read directly, without
+the snapshot. Enabling a ring does not clear its counter.
 
 13 Registers
 ============
@@ -1113,8 +1310,9 @@ EN is accepted. Enabling a ring sets both pointers to 0. A write that
 changes PORT is refused while INFLIGHT reads 1 (section 10.3). The write
 changes PORT when bit 3 of its value, merged with the held word under PSTRB,
 differs from the held PORT, and INFLIGHT is sampled in its first access cycle.
-Writes to INFLIGHT are ignored. CHANNEL_MAP bit c selects channel c of the
-ring's port. The following table gives one ring.
+A write that sets EN with POLICY 3 is refused when the ring's CAP_POST is out
+of range (section 10.10). Writes to INFLIGHT are ignored. CHANNEL_MAP bit c
+selects channel c of the ring's port. The following table gives one ring.
 
 =======  ============  ======  ====  =======================================================
 offset   name          reset   type  fields
@@ -1129,6 +1327,29 @@ offset   name          reset   type  fields
 +0x18    RING_LOSS_LO  0       RO    lines lost, bits 31:0
 +0x1C    RING_LOSS_HI  0       RO    lines lost, bits 63:32
 =======  ============  ======  ====  =======================================================
+
+The capture registers of ring r are at 0x300 + 32r (section 10.10).
+CAP_CTRL and CAP_POST are writable only while the ring is disabled, and
+offsets +0x18 and +0x1C are unmapped. The following table gives the capture
+registers of one ring.
+
+=======  ============  ======  ====  =======================================================
+offset   name          reset   type  fields
+=======  ============  ======  ====  =======================================================
++0x00    CAP_CTRL      1       RW    2:0 LOG2_SEGS, 2^LOG2_SEGS segments, refused outside
+                                     1 to 4
++0x04    CAP_POST      0       RW    23:0 post-trigger lines, refused above segment lines
+                                     minus 64
++0x08    CAP_TRIGGER   -       WO    0 write 1 to trigger, refused when not accepted
++0x0C    CAP_FREE      -       WO    15:0 write 1 to free a locked segment
++0x10    CAP_STATUS    0       RO    15:0 LOCKED, 19:16 ACTIVE, 23:20 RESERVED,
+                                     27:24 CLOSING, 29:28 STATE
++0x14    CAP_MISSED    0       RO    31:0 refused triggers (saturating)
+=======  ============  ======  ====  =======================================================
+
+LOCKED has bit s set for each locked segment s. RESERVED gives the reserved
+segment while STATE is 1 or 2, CLOSING gives the closing segment while STATE
+is 3, and each reads 0 otherwise.
 
 Each stash port p has its own record ring, whose registers are at
 0x500 + 32p. REC_CTRL, REC_BASE and REC_SIZE are writable only while that
@@ -1260,8 +1481,11 @@ hly_regs               * APB4, without PPROT and PADDR bits 1:0
                        * o_irq
                        * o_cc_valid, o_cc_first, o_cc_last, i_cc_ready, i_cc_done (the commit's
                          clean-invalidate ranges to hly_maint)
+                       * o_cap, o_cap_trigger, o_cap_free, i_cap_status, i_cap_lock,
+                         o_cap_miss, i_cap_missed (capture, tables below)
 hly_events             * i_evt (one hly_slice_evt_t per slice), i_snapshot, o_part_count
                        * i_bw_evt (one hly_bw_evt_t per memory port), o_mem_count
+                       * i_cap_miss, o_cap_missed
 hly_host_port          * AXI4 subordinate s_*, without AxLOCK, AxCACHE, AxPROT and AxQOS
                        * i_win_active, i_win_shadow, i_win_changed, i_commit_pending,
                          o_win_busy
@@ -1295,6 +1519,51 @@ hly_mem_port           * the memory ports of each served slice, mirrored
                        * i_cfg (hly_mem_cfg_t)
                        * o_err_valid, o_err
 =====================  ==========================================================================
+
+The capture policy (section 10.10) adds signals between the register unit,
+the ring manager and the event unit. Each is an array of RINGS entries, and
+each pulse lasts one cycle. The following table lists the signals from the
+register unit to the ring manager.
+
+================  ================  ===================================================
+hly_regs          hly_ring_mgr      content
+================  ================  ===================================================
+o_cap             i_cap             hly_cap_cfg_t of each ring (LOG2_SEGS and CAP_POST),
+                                    changed only while the ring is disabled
+o_cap_trigger     i_cap_trigger     pulse in cycle T+1 of an accepted CAP_TRIGGER write
+o_cap_free        i_cap_free        hly_seg_mask_t, the written CAP_FREE bits in cycle
+                                    T+1 and 0 otherwise
+================  ================  ===================================================
+
+The following table lists the signals from the ring manager to the register
+unit. The register unit reads o_cap_status in cycle T to accept or refuse a
+trigger write, and it holds INT_CAUSE.
+
+================  ================  ===================================================
+hly_ring_mgr      hly_regs          content
+================  ================  ===================================================
+o_cap_status      i_cap_status      hly_cap_status_t from flops (STATE, ACTIVE,
+                                    RESERVED, CLOSING and LOCKED of CAP_STATUS)
+o_cap_lock        i_cap_lock        pulse in the cycle after an end burst's retirement
+                                    that locks a segment
+================  ================  ===================================================
+
+The following table lists the signals between the register unit and the
+event unit, which holds the missed-trigger counters.
+
+================  ================  ===================================================
+from              to                content
+================  ================  ===================================================
+hly_regs          hly_events        o_cap_miss to i_cap_miss, pulse in cycle T+1 of a
+                                    refused CAP_TRIGGER write
+hly_events        hly_regs          o_cap_missed to i_cap_missed, the 32-bit counts read
+                                    by CAP_MISSED
+================  ================  ===================================================
+
+The register unit sets cfg.ring_overwrite for a ring with POLICY 1 or 3, so a
+host port never consumes a line of a capture ring (section 3). The space grant
+and the retirement between the stash and the ring manager carry the capture
+fields of section 16.5.
 
 16.2 Latency budget
 -------------------
@@ -1749,6 +2018,8 @@ hly_ring_mgr           * i_ring (hly_ring_cfg_t), o_ring_prod, o_ring_cons_set, 
                        * i_space_valid[STASH_PORTS], i_space, o_space_ready, o_space_gnt
                        * i_retire_valid[STASH_PORTS], i_retire
                        * i_rec[STASH_PORTS] (hly_rec_ring_t), o_rec_prod[STASH_PORTS]
+                       * i_cap, i_cap_trigger, i_cap_free, o_cap_status, o_cap_lock
+                         (section 16.1)
                        * o_err_valid, o_err (source of the port whose decision logged)
 hly_maint              * i_cmd (hly_maint_cmd_t), o_busy, o_done (one cycle), o_kept
                        * i_cc_valid, i_cc_first, i_cc_last, o_cc_ready, o_cc_done (the
@@ -1762,12 +2033,34 @@ hly_slice (walker)     * i_walk_start (one cycle), i_walk
 =====================  ==========================================================================
 
 A space grant gives the ring's translated line address of ring line 0
-(ring_la), the offset of the burst's first line and the ring's size in lines
-(entries), so line k of the burst goes to ring_la + ((off + k) mod entries).
+(ring_la), the ring offset of the burst's first line (off), the ring offset
+of the first line of the burst's segment (seg_base) and the size in lines of
+that segment (entries), so line k of the burst goes to ring_la + seg_base +
+((off - seg_base + k) mod entries). For a ring with POLICY 0 to 2 the segment
+is the whole ring, with seg_base 0 and entries the ring's size.
 It also gives the record slot's line address (rec_la), the drop reason
 (DROP_NONE, DROP_NO_RING, DROP_NO_WIN or DROP_FULL for a stored burst) and
-the window, ISO, NT and partition that the ring lines use. A request with
-store clear reserves a record slot only and is granted with DROP_NONE.
+the window, ISO, NT and partition that the ring lines use. For a burst stored
+in a capture ring it also gives the segment number (seg) and the trigger-burst
+and end-burst flags (trig_burst and end_burst), which are 0 for every other
+grant. The stash writes them to record word 10 and returns seg and end_burst
+with the burst's retirement (hly_retire_t). The ring manager moves RING_PROD
+by seg and locks the closing segment on end_burst, except for a retirement
+that passes after an enable. A request with store clear reserves a record
+slot only and is granted with DROP_NONE. The following table lists the
+capture fields of the grant and the retirement.
+
+================  ===========  ==============================================================
+struct            field        content
+================  ===========  ==============================================================
+hly_space_gnt_t   seg          segment of the burst (seg_t), 0 outside a capture ring
+hly_space_gnt_t   seg_base     ring offset of the segment's first line, 0 outside a capture
+                               ring
+hly_space_gnt_t   trig_burst   the burst is the trigger burst
+hly_space_gnt_t   end_burst    the burst is the end burst
+hly_retire_t      seg          seg of the burst's grant
+hly_retire_t      end_burst    end_burst of the burst's grant
+================  ===========  ==============================================================
 
 The ring manager registers each decision and grants it in the next cycle, so
 o_space_ready of a port rises no sooner than the second cycle of its request,
@@ -1779,7 +2072,12 @@ meets a move of the ring's consumer pointer, is made again. The manager counts
 each ring's stored bursts in flight when the ring is enabled and lets that
 many retirements pass without moving the new producer pointer, so the epoch
 bit of the grant and of the retirement serves only as a check. An overwrite
-move is given on o_ring_cons_set in the grant cycle.
+move is given on o_ring_cons_set in the grant cycle. A trigger pulse on
+i_cap_trigger in the cycle of a grant arms the ring for that grant, so a
+burst granted in cycle T+1 of the write is the trigger burst, and the
+trigger-burst and end-burst flags are set from the capture state at the
+grant. The segment base is registered when a segment becomes active, so the
+decision stage selects it without computing it.
 
 Stash requests are full-line OP_WRITE requests of source SRC_STASH + PORT
 (4 for port 0, 5 for port 1), and the slice treats both sources as the

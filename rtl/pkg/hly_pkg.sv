@@ -141,12 +141,11 @@ package hly_pkg;
     MODE_RSVD   = 2'd3
   } hly_mode_e;
 
-  // Reserved value 3 drops newest
   typedef enum logic [1:0] {
     POLICY_BACKPRESSURE = 2'd0,
     POLICY_OVERWRITE    = 2'd1,
     POLICY_DROP_NEWEST  = 2'd2,
-    POLICY_RSVD         = 2'd3
+    POLICY_CAPTURE      = 2'd3
   } hly_policy_e;
 
   // AxUSER non-temporal hint
@@ -376,7 +375,9 @@ package hly_pkg;
   localparam int unsigned INT_RING_WMARK = 18;
   localparam int unsigned INT_REC_WMARK = 19;
   localparam int unsigned INT_REC_WMARK1 = 20;
-  localparam int unsigned INT_CAUSES = 21;
+  localparam int unsigned INT_CAP_MISS = 21;
+  localparam int unsigned INT_CAP_LOCK = 22;
+  localparam int unsigned INT_CAUSES = 23;
 
   typedef struct packed {
     hly_err_cause_e       cause;
@@ -484,13 +485,58 @@ package hly_pkg;
     logic [SEQ_BITS-1:0] lost;
   } hly_track_res_t;
 
-  // Ring decision: request and grant
+  // ==========================================================================
+  // Trigger capture
+  // ==========================================================================
+
+  localparam int unsigned SEGS = 16;
+  localparam int unsigned SEG_W = 4;
+  localparam int unsigned LOG2_SEGS_W = 3;
+  localparam int unsigned LOG2_SEGS_MIN = 1;
+  localparam int unsigned LOG2_SEGS_MAX = 4;
+  localparam int unsigned CAP_MISSED_W = 32;
+
+  typedef logic [SEG_W-1:0] seg_t;
+  typedef logic [SEGS-1:0] seg_mask_t;
+  typedef logic [LOG2_SEGS_W-1:0] log2_segs_t;
+
+  // Trigger state as CAP_STATUS.STATE reads it
+  typedef enum logic [1:0] {
+    CAP_IDLE    = 2'd0,
+    CAP_ARMED   = 2'd1,
+    CAP_POST    = 2'd2,
+    CAP_CLOSING = 2'd3
+  } hly_cap_state_e;
+
+  // CAP_POST never exceeds segment lines minus BURST_LINES
+  typedef struct packed {
+    log2_segs_t log2_segs;
+    ring_off_t  post;
+  } hly_cap_cfg_t;
+
+  localparam hly_cap_cfg_t CAP_CFG_RESET = '{log2_segs: log2_segs_t'(1), post: '0};
+
+  // reserved and closing read 0 outside the states that hold them
+  typedef struct packed {
+    hly_cap_state_e state;
+    seg_t           active;
+    seg_t           reserved;
+    seg_t           closing;
+    seg_mask_t      locked;
+  } hly_cap_status_t;
+
+  // ==========================================================================
+  // Ring decision and retirement
+  // ==========================================================================
+
   typedef struct packed {
     logic                   store;
     logic [PORT_CHAN_W-1:0] channel;
-    burst_lines_t      lines;
+    burst_lines_t           lines;
   } hly_space_req_t;
 
+  // A stored burst's lines wrap inside its segment, which is the whole ring
+  // outside the capture policy
   typedef struct packed {
     hly_drop_e drop;
     ring_t     ring;
@@ -504,6 +550,10 @@ package hly_pkg;
     la_t       ring_la;
     la_t       rec_la;
     part_t     rec_part;
+    seg_t      seg;
+    ring_off_t seg_base;
+    logic      trig_burst;
+    logic      end_burst;
   } hly_space_gnt_t;
 
   // Oldest burst's retirement
@@ -513,6 +563,8 @@ package hly_pkg;
     logic         epoch;
     win_idx_t     win;
     burst_lines_t lines;
+    seg_t         seg;
+    logic         end_burst;
   } hly_retire_t;
 
   // ==========================================================================

@@ -166,6 +166,9 @@ module hly_stash_issue
     o_alloc_rec.body.off = stored ? i_space_gnt.off : '0;
     o_alloc_rec.body.crc = dec.burst.hdr.crc;
     o_alloc_rec.body.crc_calc = dec.burst.crc_calc;
+    o_alloc_rec.body.seg = '0;
+    o_alloc_rec.body.trig_burst = 1'b0;
+    o_alloc_rec.body.end_burst = 1'b0;
     o_alloc_rec.rec_la = i_space_gnt.rec_la;
     o_alloc_rec.rec_part = i_space_gnt.rec_part;
   end
@@ -177,6 +180,8 @@ module hly_stash_issue
     o_alloc_ret.epoch  = i_space_gnt.epoch;
     o_alloc_ret.win    = i_space_gnt.win;
     o_alloc_ret.lines  = dec.burst.lines;
+    o_alloc_ret.seg    = '0;
+    o_alloc_ret.end_burst = 1'b0;
   end
 
   assign o_alloc_valid   = decide;
@@ -197,6 +202,12 @@ module hly_stash_issue
     work.iso     = i_space_gnt.iso;
     work.nt      = i_space_gnt.nt;
   end
+
+  // Capture fields of the grant, not read by the issue stage
+  logic unused_capture;
+  assign unused_capture = ^{
+    i_space_gnt.seg, i_space_gnt.seg_base, i_space_gnt.trig_burst, i_space_gnt.end_burst
+  };
 
   // ==========================================================================
   // Staging read-out

@@ -28,6 +28,9 @@ package hly_stash_rec_pkg;
     ring_off_t          off;
     logic [31:0]        crc;
     logic [31:0]        crc_calc;
+    seg_t               seg;
+    logic               trig_burst;
+    logic               end_burst;
   } hly_rec_body_t;
 
   typedef struct packed {
@@ -79,6 +82,7 @@ package hly_stash_rec_pkg;
     words[7] = 32'(fields.off);
     words[8] = fields.crc;
     words[9] = fields.crc_calc;
+    words[10] = {22'd0, fields.end_burst, fields.trig_burst, 4'd0, fields.seg};
     return line_t'(words);
   endfunction
 

@@ -423,7 +423,9 @@ function automatic hly_retire_t retire_of(burst_t burst);
       ring: ring_t'(burst.ring),
       epoch: burst.epoch,
       win: win_idx_t'(burst.win),
-      lines: burst_lines_t'(burst.lines)
+      lines: burst_lines_t'(burst.lines),
+      seg: '0,
+      end_burst: 1'b0
   };
 endfunction
 

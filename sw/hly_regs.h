@@ -74,6 +74,8 @@
 #define HLY_INT_RING_WMARK              (1u << 18)
 #define HLY_INT_REC_WMARK               (1u << 19)
 #define HLY_INT_REC_WMARK1              (1u << 20)
+#define HLY_INT_CAP_MISS                (1u << 21)
+#define HLY_INT_CAP_LOCK                (1u << 22)
 #define HLY_INT_ALL                     0x001F0FFFu
 
 // ============================================================================
@@ -221,6 +223,7 @@
 #define HLY_RING_POLICY_BACKPRESSURE    0u
 #define HLY_RING_POLICY_OVERWRITE       1u
 #define HLY_RING_POLICY_DROP_NEWEST     2u
+#define HLY_RING_POLICY_CAPTURE         3u
 
 #define HLY_RING_BASE_MB_SHIFT          0
 #define HLY_RING_BASE_MB_MASK           0x000FFFFFu
@@ -236,6 +239,57 @@
 
 #define HLY_RING_WMARK_LINES_SHIFT      0
 #define HLY_RING_WMARK_LINES_MASK       0x00FFFFFFu
+
+// ============================================================================
+// Trigger capture, one register block per ring
+// ============================================================================
+
+#define HLY_CAP(r)                      (0x300u + 32u * (unsigned)(r))
+
+// Offsets inside one block
+#define HLY_CAP_CTRL                    0x00u
+#define HLY_CAP_POST                    0x04u
+#define HLY_CAP_TRIGGER                 0x08u
+#define HLY_CAP_FREE                    0x0Cu
+#define HLY_CAP_STATUS                  0x10u
+#define HLY_CAP_MISSED                  0x14u
+
+#define HLY_CAP_CTRL_LOG2_SEGS_SHIFT    0
+#define HLY_CAP_CTRL_LOG2_SEGS_MASK     0x00000007u
+#define HLY_CAP_CTRL_RESET              1u
+#define HLY_CAP_LOG2_SEGS_MIN           1u
+#define HLY_CAP_LOG2_SEGS_MAX           4u
+
+#define HLY_CAP_POST_LINES_SHIFT        0
+#define HLY_CAP_POST_LINES_MASK         0x00FFFFFFu
+
+#define HLY_CAP_TRIGGER_GO_SHIFT        0
+#define HLY_CAP_TRIGGER_GO_MASK         0x00000001u
+
+#define HLY_CAP_FREE_SEGS_SHIFT         0
+#define HLY_CAP_FREE_SEGS_MASK          0x0000FFFFu
+
+#define HLY_CAP_STATUS_LOCKED_SHIFT     0
+#define HLY_CAP_STATUS_LOCKED_MASK      0x0000FFFFu
+#define HLY_CAP_STATUS_ACTIVE_SHIFT     16
+#define HLY_CAP_STATUS_ACTIVE_MASK      0x000F0000u
+#define HLY_CAP_STATUS_RESERVED_SHIFT   20
+#define HLY_CAP_STATUS_RESERVED_MASK    0x00F00000u
+#define HLY_CAP_STATUS_CLOSING_SHIFT    24
+#define HLY_CAP_STATUS_CLOSING_MASK     0x0F000000u
+#define HLY_CAP_STATUS_STATE_SHIFT      28
+#define HLY_CAP_STATUS_STATE_MASK       0x30000000u
+
+#define HLY_CAP_STATE_IDLE              0u
+#define HLY_CAP_STATE_ARMED             1u
+#define HLY_CAP_STATE_POST              2u
+#define HLY_CAP_STATE_CLOSING           3u
+
+// Lines of one segment, and the largest CAP_POST for it
+#define HLY_CAP_SEG_LINES(size_mb, log2_segs) \
+  ((HLY_LINES_PER_MB * (unsigned)(size_mb)) >> (unsigned)(log2_segs))
+#define HLY_CAP_POST_MAX(size_mb, log2_segs) \
+  (HLY_CAP_SEG_LINES(size_mb, log2_segs) - 64u)
 
 // ============================================================================
 // Record rings, one per stash port
@@ -271,6 +325,7 @@
 #define HLY_REC_WORD_RING_OFFSET        7u
 #define HLY_REC_WORD_CRC_RECEIVED       8u
 #define HLY_REC_WORD_CRC_COMPUTED       9u
+#define HLY_REC_WORD_CAPTURE            10u
 
 #define HLY_REC_INFO_CHANNEL_SHIFT      0
 #define HLY_REC_INFO_CHANNEL_MASK       0x0000000Fu
@@ -280,6 +335,13 @@
 #define HLY_REC_INFO_DROP_MASK          0x0000FF00u
 #define HLY_REC_INFO_RING_SHIFT         16
 #define HLY_REC_INFO_RING_MASK          0x00070000u
+
+#define HLY_REC_CAPTURE_SEG_SHIFT       0
+#define HLY_REC_CAPTURE_SEG_MASK        0x0000000Fu
+#define HLY_REC_CAPTURE_TRIGGER_SHIFT   8
+#define HLY_REC_CAPTURE_TRIGGER_MASK    0x00000100u
+#define HLY_REC_CAPTURE_END_SHIFT       9
+#define HLY_REC_CAPTURE_END_MASK        0x00000200u
 
 #define HLY_CLASS_GOOD                  0u
 #define HLY_CLASS_GAP                   1u

@@ -115,14 +115,14 @@ module hly_stash_issue
   // Ring decision
   // ==========================================================================
 
-  logic            dec_valid;
-  joined_t         dec;
-  logic            work_push_ready;
-  logic            store;
-  logic            decide;
-  logic            stored;
-  hly_drop_e       drop;
-  hly_stage_work_t work;
+  logic             dec_valid;
+  joined_t          dec;
+  logic             work_room;
+  logic             store;
+  logic             decide;
+  logic             stored;
+  hly_drop_e        drop;
+  hly_stage_grant_t work;
 
   hly_fifo #(
       .T     (joined_t),
@@ -143,7 +143,7 @@ module hly_stash_issue
   // Ring space for stored bursts
   assign store           = (dec.res.cls == CLASS_GOOD) || (dec.res.cls == CLASS_GAP);
 
-  assign o_space_valid   = dec_valid && i_alloc_ready && work_push_ready;
+  assign o_space_valid   = dec_valid && i_alloc_ready && work_room;
   assign o_space.store   = store;
   assign o_space.channel = dec.burst.hdr.channel;
   assign o_space.lines   = dec.burst.lines;
@@ -166,9 +166,9 @@ module hly_stash_issue
     o_alloc_rec.body.off = stored ? i_space_gnt.off : '0;
     o_alloc_rec.body.crc = dec.burst.hdr.crc;
     o_alloc_rec.body.crc_calc = dec.burst.crc_calc;
-    o_alloc_rec.body.seg = '0;
-    o_alloc_rec.body.trig_burst = 1'b0;
-    o_alloc_rec.body.end_burst = 1'b0;
+    o_alloc_rec.body.seg = stored ? i_space_gnt.seg : '0;
+    o_alloc_rec.body.trig_burst = stored && i_space_gnt.trig_burst;
+    o_alloc_rec.body.end_burst = stored && i_space_gnt.end_burst;
     o_alloc_rec.rec_la = i_space_gnt.rec_la;
     o_alloc_rec.rec_part = i_space_gnt.rec_part;
   end
@@ -180,8 +180,8 @@ module hly_stash_issue
     o_alloc_ret.epoch  = i_space_gnt.epoch;
     o_alloc_ret.win    = i_space_gnt.win;
     o_alloc_ret.lines  = dec.burst.lines;
-    o_alloc_ret.seg    = '0;
-    o_alloc_ret.end_burst = 1'b0;
+    o_alloc_ret.seg    = i_space_gnt.seg;
+    o_alloc_ret.end_burst = i_space_gnt.end_burst;
   end
 
   assign o_alloc_valid   = decide;
@@ -191,23 +191,58 @@ module hly_stash_issue
 
   // Staging work
   always_comb begin
-    work.slot    = i_alloc_slot;
-    work.stored  = stored;
-    work.first   = dec.burst.first;
-    work.lines   = dec.burst.lines;
-    work.ring_la = i_space_gnt.ring_la;
-    work.off     = i_space_gnt.off;
-    work.entries = i_space_gnt.entries;
-    work.part    = i_space_gnt.part;
-    work.iso     = i_space_gnt.iso;
-    work.nt      = i_space_gnt.nt;
+    work.slot     = i_alloc_slot;
+    work.stored   = stored;
+    work.first    = dec.burst.first;
+    work.lines    = dec.burst.lines;
+    work.ring_la  = i_space_gnt.ring_la;
+    work.off      = i_space_gnt.off;
+    work.seg_base = i_space_gnt.seg_base;
+    work.entries  = i_space_gnt.entries;
+    work.part     = i_space_gnt.part;
+    work.iso      = i_space_gnt.iso;
+    work.nt       = i_space_gnt.nt;
   end
 
-  // Capture fields of the grant, not read by the issue stage
-  logic unused_capture;
-  assign unused_capture = ^{
-    i_space_gnt.seg, i_space_gnt.seg_base, i_space_gnt.trig_burst, i_space_gnt.end_burst
-  };
+  // ==========================================================================
+  // Work register
+  // ==========================================================================
+
+  // The grant arrives straight from the ring manager's decision register, so
+  // the segment end is added behind this register and not on the way in. The
+  // credit counts the register and the queue together.
+  logic             work_valid_r;
+  hly_stage_grant_t work_r;
+  hly_stage_work_t  work_push;
+  logic             work_push_ready;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      work_valid_r <= 1'b0;
+    end else begin
+      work_valid_r <= decide;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (decide) begin
+      work_r <= work;
+    end
+  end
+
+  always_comb begin
+    work_push.slot     = work_r.slot;
+    work_push.stored   = work_r.stored;
+    work_push.first    = work_r.first;
+    work_push.lines    = work_r.lines;
+    work_push.ring_la  = work_r.ring_la;
+    work_push.off      = work_r.off;
+    work_push.seg_base = work_r.seg_base;
+    work_push.seg_end  = work_r.seg_base + work_r.entries;
+    work_push.part     = work_r.part;
+    work_push.iso      = work_r.iso;
+    work_push.nt       = work_r.nt;
+  end
 
   // ==========================================================================
   // Staging read-out
@@ -228,14 +263,25 @@ module hly_stash_issue
   burst_lines_t    release_r;
   hly_line_side_t  side;
 
+  hly_credit #(
+      .MAX(WORK_DEPTH)
+  ) u_work_credit (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_take (decide),
+      .i_give (work_pop),
+      .o_avail(work_room),
+      .o_count()
+  );
+
   hly_fifo_reg #(
       .T    (hly_stage_work_t),
       .DEPTH(WORK_DEPTH)
   ) u_work_fifo (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
-      .i_push_valid(decide),
-      .i_push_data (work),
+      .i_push_valid(work_valid_r),
+      .i_push_data (work_push),
       .o_push_ready(work_push_ready),
       .o_pop_valid (work_valid),
       .o_pop_data  (work_head),
@@ -253,9 +299,9 @@ module hly_stash_issue
   assign last_line = (line_idx_r + burst_lines_t'(1)) == work_head.lines;
   assign work_pop = skip || (read && last_line);
 
-  // Ring position, wrapping
+  // Ring position, wrapping inside the segment
   assign ring_idx = (line_idx_r == '0) ? work_head.off : ring_idx_r;
-  assign ring_idx_nxt = (ring_idx + ring_off_t'(1) == work_head.entries) ? '0 :
+  assign ring_idx_nxt = (ring_idx + ring_off_t'(1) == work_head.seg_end) ? work_head.seg_base :
       ring_idx + ring_off_t'(1);
 
   always_ff @(posedge i_clk) begin
@@ -399,9 +445,34 @@ module hly_stash_issue
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       decide && stored |-> dec.burst.lines != '0 && int'(dec.burst.lines) <= BURST_LINES);
 
-  a_grant_in_ring :
+  a_grant_in_segment :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      decide && stored |-> i_space_gnt.off < i_space_gnt.entries);
+      decide && stored |-> i_space_gnt.entries != '0 &&
+      ring_off_t'(i_space_gnt.off - i_space_gnt.seg_base) < i_space_gnt.entries);
+
+  a_capture_only_stored :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      decide && !stored |-> i_space_gnt.seg == '0 && !i_space_gnt.trig_burst &&
+      !i_space_gnt.end_burst);
+
+  a_record_capture_zero :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_alloc_valid && !o_alloc_ret.stored |-> o_alloc_rec.body.seg == '0 &&
+      !o_alloc_rec.body.trig_burst && !o_alloc_rec.body.end_burst);
+
+  a_work_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) work_valid_r |-> work_push_ready);
+
+  a_line_in_segment :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      read |-> ring_off_t'(ring_idx - work_head.seg_base) <
+      ring_off_t'(work_head.seg_end - work_head.seg_base));
+
+  a_line_address :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      read |-> side.la == work_head.ring_la + la_t'(work_head.seg_base) +
+      (la_t'(ring_off_t'(work_head.off - work_head.seg_base)) + la_t'(line_idx_r)) %
+      la_t'(ring_off_t'(work_head.seg_end - work_head.seg_base)));
 
   a_release_at_most_burst :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(o_release) <= BURST_LINES);

@@ -33,6 +33,7 @@ module tb_stash_rec #(
   typedef struct {
     bit             stored;
     hly_space_gnt_t gnt;
+    int             ring_lines;
   } decision_t;
 
   typedef struct {
@@ -47,6 +48,7 @@ module tb_stash_rec #(
   int                                                           cycle;
   int                                                           errors;
   int                                                           mode;
+  bit                                                           capture;
   int                                                           bursts;
 
   // ==========================================================================
@@ -191,6 +193,11 @@ module tb_stash_rec #(
     body.off       = decisions[index].stored ? grant.off : '0;
     body.crc       = 32'hC0DE_0000 + 32'(index);
     body.crc_calc  = 32'hFEED_0000 + 32'(index);
+    if (decisions[index].stored) begin
+      body.seg        = grant.seg;
+      body.trig_burst = grant.trig_burst;
+      body.end_burst  = grant.end_burst;
+    end
     return record_line(body);
   endfunction
 
@@ -281,7 +288,30 @@ module tb_stash_rec #(
   // Ring manager: grants with every drop reason
   // ==========================================================================
 
+  // A capture run places the bursts in one segment of a ring whose size and
+  // segment count change every few stored bursts. Each new layout starts near
+  // the segment's end, so that bursts soon wrap to its first line.
   int ring_off;
+  int cap_lines;
+  int cap_segs;
+  int cap_active;
+  int cap_left;
+  int cap_wraps;
+  int cap_inner_wraps;
+  int cap_trig;
+  int cap_end;
+  int cap_both;
+  int cap_ret_end;
+
+  function automatic void new_layout();
+    int seg_lines;
+    cap_lines  = 16384 * (($urandom_range(0, 3) == 3) ? 5 : $urandom_range(1, 3));
+    cap_segs   = 1 << $urandom_range(1, 4);
+    cap_active = $urandom_range(0, cap_segs - 1);
+    seg_lines  = cap_lines / cap_segs;
+    ring_off   = cap_active * seg_lines + seg_lines - $urandom_range(1, 2 * BURST_LINES);
+    cap_left   = $urandom_range(4, 16);
+  endfunction
 
   always @(negedge clk) begin
     automatic int roll = $urandom_range(0, 19);
@@ -289,7 +319,7 @@ module tb_stash_rec #(
     gnt         = '0;
     if (space_valid) begin
       if (!space.store || mode != MODE_RANDOM || roll < 16) gnt.drop = DROP_NONE;
-      else if (roll < 18) gnt.drop = DROP_FULL;
+      else if (roll < 18) gnt.drop = capture ? DROP_NONE : DROP_FULL;
       else if (roll < 19) gnt.drop = DROP_NO_WIN;
       else gnt.drop = DROP_NO_RING;
       gnt.ring     = RING_W'(space.channel);
@@ -303,18 +333,49 @@ module tb_stash_rec #(
       gnt.ring_la  = RING_LA + la_t'(space.channel) * la_t'(34'h10_0000);
       gnt.rec_la   = REC_LA + la_t'(decided);
       gnt.rec_part = PART_W'(7 - decided % 8);
+      if (capture && space.store && gnt.drop == DROP_NONE) begin
+        automatic int seg_lines = cap_lines / cap_segs;
+        roll           = $urandom_range(0, 7);
+        gnt.entries    = ring_off_t'(seg_lines);
+        gnt.seg_base   = ring_off_t'(cap_active * seg_lines);
+        gnt.seg        = seg_t'(cap_active);
+        gnt.trig_burst = (roll == 0) || (roll == 2);
+        gnt.end_burst  = (roll == 1) || (roll == 2);
+      end
     end
   end
 
   always @(posedge clk) begin
     if (rst_n && space_valid && space_ready) begin
       decision_t decision;
-      decision.gnt    = gnt;
-      decision.stored = space.store && (gnt.drop == DROP_NONE);
+      decision.gnt        = gnt;
+      decision.stored     = space.store && (gnt.drop == DROP_NONE);
+      decision.ring_lines = capture ? cap_lines : ENTRIES;
       if (space.lines != burst_lines_t'(plan[decided].lines)) fail("space request lines");
       if (space.store != stores(decided)) fail("space request store");
       if (space.channel != PORT_CHAN_W'(plan[decided].channel)) fail("space request channel");
-      if (decision.stored) ring_off = (ring_off + plan[decided].lines) % ENTRIES;
+      if (decision.stored && !capture) ring_off = (ring_off + plan[decided].lines) % ENTRIES;
+      if (decision.stored && capture) begin
+        automatic int base = int'(gnt.seg_base);
+        automatic int size = int'(gnt.entries);
+        automatic int span = int'(gnt.off) - base + plan[decided].lines;
+        if (span > size) begin
+          cap_wraps++;
+          if (base != 0 && base + size != cap_lines) cap_inner_wraps++;
+        end
+        ring_off = base + span % size;
+        cap_trig += int'(gnt.trig_burst);
+        cap_end += int'(gnt.end_burst);
+        cap_both += int'(gnt.trig_burst && gnt.end_burst);
+
+        // An end burst moves the ring to the next segment's first line
+        if (gnt.end_burst) begin
+          cap_active = (cap_active + 1) % cap_segs;
+          ring_off   = cap_active * size;
+        end
+        cap_left--;
+        if (cap_left == 0) new_layout();
+      end
       counts[plan[decided].channel][plan[decided].cls]++;
       decisions.push_back(decision);
       decided++;
@@ -357,13 +418,18 @@ module tb_stash_rec #(
   task automatic check_line();
     int index;
     int ring_index;
+    int base;
+    int size;
     while (data_burst < decided && !decisions[data_burst].stored) data_burst++;
     index = data_burst;
     if (index >= decided) begin
       fail("ring line before its ring decision");
       return;
     end
-    ring_index = (int'(decisions[index].gnt.off) + data_line) % ENTRIES;
+    base = int'(decisions[index].gnt.seg_base);
+    size = int'(decisions[index].gnt.entries);
+    ring_index = base + (int'(decisions[index].gnt.off) - base + data_line) % size;
+    if (ring_index >= decisions[index].ring_lines) fail("ring index past the ring end");
     if (req.la != decisions[index].gnt.ring_la + la_t'(ring_index)) begin
       fail($sformatf("burst %0d line %0d address %h", index, data_line, req.la));
     end
@@ -430,6 +496,11 @@ module tb_stash_rec #(
             retire.win != decisions[index].gnt.win) begin
           fail($sformatf("burst %0d retirement fields", index));
         end
+        if (retire.seg != decisions[index].gnt.seg ||
+            retire.end_burst != decisions[index].gnt.end_burst) begin
+          fail($sformatf("burst %0d retirement capture fields", index));
+        end
+        cap_ret_end += int'(retire.end_burst);
       end
       ret_burst++;
     end
@@ -475,11 +546,15 @@ module tb_stash_rec #(
     errors    = 0;
     cycle     = 0;
     mode      = MODE_RANDOM;
+    capture   = 1'b0;
     bursts    = 600;
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "random";
     if (test_name == "rate_4k") mode = MODE_4K;
     else if (test_name == "rate_64") mode = MODE_64;
+    else if (test_name == "capture") capture = 1'b1;
     else if (test_name != "random") $fatal(1, "unknown test %s", test_name);
+    ring_off = 0;
+    if (capture) new_layout();
     void'($value$plusargs("BURSTS=%d", bursts));
     make_plan();
     repeat (5) @(posedge clk);
@@ -510,6 +585,15 @@ module tb_stash_rec #(
     if (ret_burst != bursts) fail($sformatf("%0d of %0d bursts retired", ret_burst, bursts));
     if (rec_burst != bursts) fail($sformatf("%0d of %0d records sent", rec_burst, bursts));
     if (held != 0) fail($sformatf("%0d staging lines never released", held));
+
+    // Capture cases that the run must have met
+    if (capture) begin
+      $display("capture: %0d wraps, %0d inside the ring, %0d trigger, %0d end, %0d both",
+               cap_wraps, cap_inner_wraps, cap_trig, cap_end, cap_both);
+      if (cap_inner_wraps < 5) fail("too few wraps at a segment end inside the ring");
+      if (cap_trig == 0 || cap_end == 0 || cap_both == 0) fail("a capture flag never granted");
+      if (cap_ret_end != cap_end) fail("end bursts granted and retired differ");
+    end
 
     // Ring lines and records leave at up to one line per cycle
     if (mode == MODE_4K) allowed = bursts * (BURST_LINES + 1) + 200;

@@ -306,6 +306,10 @@ top_race_*                            register writes that meet stash bursts in 
                                       random mix under the target-3 fault mix
 stash_rx_*, stash_rec_*               the receiver with CRC and staging, and the back end with stand-in
                                       tracker, ring manager and crossbar, each against a plain model
+stash_rec_capture_*                   the back end with capture grants on both ports: ring lines that
+                                      wrap at a segment end inside the ring for segments of 1,024 to
+                                      40,960 lines, record word 10 and the retirement's seg and
+                                      end_burst, each computed from the grant
 ring_ptr, ring_mgr_*                  ring pointer arithmetic and the ring manager's decisions, pointers,
                                       losses, window counts and errors against a model
 ring_mgr_two_port_rate, _held,        the ring manager with both stash ports against a model of section

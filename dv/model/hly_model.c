@@ -730,7 +730,7 @@ int hly_model_apb_write(int addr, int data, int strb, int64_t cycle) {
 
   /* ring policy feeds the consume rule */
   if (a >= 0x400 && a < 0x500 && (a & 0x1F) == 0 && (strb & 1)) {
-    m.ring_overwrite[(a - 0x400) >> 5] = ((d >> 1) & 3) == 1;
+    m.ring_overwrite[(a - 0x400) >> 5] = ((d >> 1) & 3) == 1 || ((d >> 1) & 3) == 3;
   }
   {
     int predicted = stash_apb_write(a, d, strb, cycle);
@@ -1285,6 +1285,14 @@ typedef struct {
   uint64_t rec_la;
   int rec_gen;
   txn_t *txn;
+  int64_t t_last;
+
+  /* capture ring: queued, settled, known retired, trigger and end burst */
+  int cap;
+  int cap_settled;
+  int cap_retired;
+  int cap_trig;
+  int cap_end;
 } burst_t;
 
 /* One stash port: its record ring, its bursts in burst order and the burst
@@ -1479,7 +1487,10 @@ static void state_restore(const stash_state_t *saved) {
   }
 }
 
+static void cap_forget(void);
+
 static void stash_forget(void) {
+  cap_forget();
   for (int q = 0; q < STASH_PORTS; q++) free(st.port[q].bursts);
   memset(&st, 0, sizeof(st));
   for (int r = 0; r < RINGS; r++) {
@@ -1493,7 +1504,10 @@ static void stash_forget(void) {
   race.nev = 0;
 }
 
-static int stash_overwrite(int ring) { return ((st.ring[ring].ctrl >> 1) & 3) == 1; }
+static int stash_overwrite(int ring) {
+  uint32_t policy = (st.ring[ring].ctrl >> 1) & 3;
+  return policy == 1 || policy == 3;
+}
 
 static int stash_quiet(void) {
   if (race.on) return 0;
@@ -1707,6 +1721,679 @@ static int ring_busy(int ring) {
 }
 
 /* ----------------------------------------------------------------------------
+ * Trigger capture
+ * ----------------------------------------------------------------------------
+ * A capture ring's stored bursts wait in its queue until their place is
+ * settled. A burst is settled once no trigger can still make it, or a burst
+ * before it, a trigger or end burst: when it is known retired, or when it
+ * lies before, on or after the open trigger's burst. Settling places its lines
+ * and gives words 7 and 10 of its record. While no trigger is open a burst's
+ * lines are also placed at once where it would go without a segment change,
+ * so that reads during capture see them, and moved when it settles elsewhere.
+ * The trigger burst of a trigger written during traffic is the first stored
+ * burst granted after the write, which the ports do not show. It is taken
+ * from the records as they are checked (hly_model_cap_seen). */
+
+#define CAP_REGS        0x300u
+#define CAP_STRIDE      0x20u
+#define CAP_SEGS_MAX    16
+#define CAP_MISS        (1u << 21)
+#define CAP_LOCK        (1u << 22)
+#define REC_WORD_SEG    10
+
+enum { CAP_IDLE, CAP_ARMED, CAP_POST, CAP_CLOSING };
+
+enum { CAPF_STATUS, CAPF_MISSED, CAPF_LINES, CAPF_UNSETTLED, CAPF_UNRESOLVED, CAPF_TRIGGER, CAPF_END, CAPF_LOCKS,
+       CAPF_CURSOR };
+
+typedef struct {
+  int port;
+  int index;
+  int lines;
+  int gen;
+  uint32_t ring_mb;
+  uint32_t win_base;
+  uint32_t win_remap;
+  uint64_t seg_lines;
+  uint8_t (*data)[LINE_BYTES];
+  txn_t *txn;
+  int placed;
+  uint32_t where;
+} cap_entry_t;
+
+typedef struct {
+  /* registers */
+  uint32_t ctrl;
+  uint32_t post;
+  uint32_t missed;
+  int size_zero;
+
+  /* enabled as a capture ring, and the segment size of that period */
+  int on;
+  int gen;
+  uint64_t seg_lines;
+  uint64_t entries;
+
+  /* settled state, in burst order */
+  uint32_t locked;
+  int active;
+  int reserved;
+  int closing;
+  int state;
+  uint64_t pos;
+  uint64_t counted;
+  uint32_t prod;
+  int end_index;
+  int early_lock;
+  uint32_t unsure;
+
+  /* open trigger */
+  int64_t trig_cycle;
+  int trig_port;
+  int lo;
+  int hi;
+  int chosen;
+  int next;
+
+  /* results */
+  int last_trigger;
+  int last_end;
+  int locks;
+
+  cap_entry_t *queue;
+  int head;
+  int count;
+  int cap;
+
+  /* latest settled data of every ring line */
+  uint8_t (*image)[LINE_BYTES];
+  int *owner;
+} cap_ring_t;
+
+static cap_ring_t cap[RINGS];
+static uint32_t cap_causes;
+static char cap_fault[512];
+
+static line_t *line_find(uint64_t la);
+
+static void cap_fail(const char *text) {
+  if (!cap_fault[0]) snprintf(cap_fault, sizeof(cap_fault), "%s", text);
+}
+
+static void cap_free_queue(cap_ring_t *c, int release) {
+  for (int i = c->head; i < c->count; i++) {
+    free(c->queue[i].data);
+    if (release && c->queue[i].txn) txn_release(c->queue[i].txn);
+  }
+  c->head = 0;
+  c->count = 0;
+}
+
+/* Registers and state after reset; lines and transactions are already gone */
+static void cap_forget(void) {
+  for (int r = 0; r < RINGS; r++) {
+    cap_ring_t *c = &cap[r];
+    cap_free_queue(c, 0);
+    free(c->queue);
+    free(c->image);
+    free(c->owner);
+    memset(c, 0, sizeof(*c));
+    c->ctrl = 1;
+    c->closing = -1;
+    c->end_index = -1;
+    c->early_lock = -1;
+    c->chosen = -1;
+    c->hi = -1;
+    c->last_trigger = -1;
+    c->last_end = -1;
+  }
+  cap_causes = 0;
+  cap_fault[0] = 0;
+}
+
+static uint64_t cap_lines_of(uint32_t size, uint32_t log2) {
+  return (ring_entries(size) >> (log2 & 7));
+}
+
+static int cap_post_ok(int r, uint32_t post, uint32_t log2) {
+  uint64_t lines = cap[r].size_zero ? 0 : cap_lines_of(st.ring[r].size, log2);
+  return lines >= 64 && (uint64_t)post <= lines - 64;
+}
+
+static int cap_segments(const cap_ring_t *c) { return 1 << (c->ctrl & 7); }
+
+static uint64_t cap_line_la(const cap_entry_t *e, uint64_t offset) {
+  uint64_t pa = ((uint64_t)e->ring_mb << 20) + 64 * offset;
+  uint64_t tmb = (((pa >> 20) & MB_MASK) - e->win_base + e->win_remap) & MB_MASK;
+  return ((tmb << 20) | (pa & 0xFFFFFull)) >> 6;
+}
+
+/* Ring offset of line k of a burst whose first line is at `first` */
+static uint64_t cap_line_offset(const cap_entry_t *e, uint32_t first, int k) {
+  uint64_t seg = first / e->seg_lines;
+  return seg * e->seg_lines + (first - seg * e->seg_lines + (uint64_t)k) % e->seg_lines;
+}
+
+static void cap_place(cap_entry_t *e, uint32_t first) {
+  for (int k = 0; k < e->lines; k++) stash_line(e->txn, cap_line_la(e, cap_line_offset(e, first, k)), k, e->data[k]);
+  e->placed = 1;
+  e->where = first;
+}
+
+static void cap_unplace(cap_entry_t *e) {
+  for (int k = 0; k < e->lines; k++) {
+    line_t *l = line_find(cap_line_la(e, cap_line_offset(e, e->where, k)));
+    rec_t **link;
+    if (!l) continue;
+    link = &l->recs;
+    while (*link && !((*link)->txn == e->txn && (*link)->seq == k && !(*link)->consume)) link = &(*link)->next;
+    if (*link) {
+      rec_t *gone = *link;
+      *link = gone->next;
+      l->records--;
+      txn_release(gone->txn);
+      free(gone);
+    }
+  }
+  e->placed = 0;
+}
+
+/* Words 7 and 10 of a capture record, in the model and in its record line */
+static void cap_record_words(burst_t *b, txn_t *t, int settled) {
+  line_t *l = line_find(b->rec_la);
+  rec_t *r;
+  if (!l || !t) return;
+  for (r = l->recs; r && !(r->txn == t && r->seq == 64); r = r->next) {
+  }
+  if (!r) return;
+  for (int k = 0; k < LINE_BYTES; k++) r->val[k] = (uint8_t)(b->rec[k / 4] >> (8 * (k % 4)));
+  if (wr_err_block(b->rec_la)) return;
+  if (settled) r->wild &= ~0x00000F00F0000000ull;
+  else r->wild |= 0x00000F00F0000000ull;
+}
+
+/* RING_PROD and the lock at the retirement of a settled burst */
+static void cap_retire(int r, burst_t *b, int index) {
+  cap_ring_t *c = &cap[r];
+  uint64_t seg_lines = c->seg_lines;
+  uint64_t seg = b->offset / seg_lines;
+  uint64_t prod_seg = (c->prod & PTR_OFF_MASK) / seg_lines;
+  uint64_t next = b->offset - seg * seg_lines + (uint64_t)b->lines;
+  if (b->gen != st.ring[r].gen || !c->on) return;
+  if (seg != prod_seg) {
+    c->prod = (uint32_t)(seg * seg_lines + (uint64_t)b->lines) | (c->prod & PTR_WRAP);
+  } else {
+    uint32_t wrap = (c->prod & PTR_WRAP) ^ (next >= seg_lines ? PTR_WRAP : 0);
+    c->prod = (uint32_t)(seg * seg_lines + next % seg_lines) | wrap;
+  }
+  if (b->cap_end && index != c->early_lock) {
+    c->locked |= 1u << seg;
+    if (c->state == CAP_CLOSING) c->state = CAP_IDLE;
+    c->closing = -1;
+    c->end_index = -1;
+    c->locks++;
+    cap_causes |= CAP_LOCK;
+  }
+}
+
+/* Next segment after the active one that is free, or -1 */
+static int cap_free_segment(const cap_ring_t *c) {
+  int segs = cap_segments(c);
+  for (int k = 1; k < segs; k++) {
+    int s = (c->active + k) % segs;
+    if (!((c->locked >> s) & 1) && s != c->closing) return s;
+  }
+  return -1;
+}
+
+/* Whether burst i of the trigger's port is a stored burst of ring r that
+ * could take the open trigger */
+static int cap_candidate(int r, int i) {
+  const port_t *sp = &st.port[cap[r].trig_port];
+  const burst_t *b;
+  if (i < 0 || i >= sp->count) return 0;
+  b = &sp->bursts[i];
+  return b->cap && b->ring == r && b->gen == cap[r].gen;
+}
+
+/* The open trigger is tied to a burst when only one candidate is left */
+static void cap_resolve(int r) {
+  cap_ring_t *c = &cap[r];
+  const port_t *sp = &st.port[c->trig_port];
+  int first = -1;
+  if (c->state != CAP_ARMED || c->chosen >= 0 || c->next) return;
+  for (int i = c->lo; i < sp->count && first < 0; i++) {
+    if (cap_candidate(r, i)) first = i;
+  }
+  if (first < 0) c->next = 1;
+  else if (first == c->hi) c->chosen = first;
+}
+
+static void cap_settle(int r, int force);
+
+/* A capture burst decided: queued, then settled or placed where it would go */
+static void cap_decided(int port, int index, const pend_t *p, const win_t *win) {
+  burst_t *b = &st.port[port].bursts[index];
+  int r = b->ring;
+  cap_ring_t *c = &cap[r];
+  cap_entry_t *e;
+  if (c->count == c->cap) {
+    c->cap = c->cap ? 2 * c->cap : 256;
+    c->queue = (cap_entry_t *)realloc(c->queue, (size_t)c->cap * sizeof(cap_entry_t));
+    if (!c->queue) {
+      fprintf(stderr, "hly_model: out of memory\n");
+      exit(2);
+    }
+  }
+  e = &c->queue[c->count++];
+  memset(e, 0, sizeof(*e));
+  e->port = port;
+  e->index = index;
+  e->lines = b->lines;
+  e->gen = b->gen;
+  e->ring_mb = st.ring[r].base & MB_MASK;
+  e->win_base = win->base;
+  e->win_remap = win->remap;
+  e->seg_lines = c->seg_lines;
+  e->data = (uint8_t (*)[LINE_BYTES])xcalloc((size_t)b->lines, LINE_BYTES);
+  memcpy(e->data, p->data, (size_t)b->lines * LINE_BYTES);
+  e->txn = b->txn;
+  e->txn->refs++;
+  cap_record_words(b, e->txn, 0);
+
+  if (c->state == CAP_ARMED && c->chosen < 0 && !c->next && c->hi < 0 && p->t_last > c->trig_cycle) {
+    c->hi = index;
+  }
+  cap_resolve(r);
+  cap_settle(r, 0);
+
+  if (c->head < c->count && c->state != CAP_ARMED && c->state != CAP_POST) {
+    uint64_t pos = c->pos;
+    for (int i = c->head; i < c->count - 1; i++) pos = (pos + (uint64_t)c->queue[i].lines) % c->seg_lines;
+    b->offset = (uint32_t)((uint64_t)c->active * c->seg_lines + pos);
+    b->rec[7] = b->offset;
+    b->rec[REC_WORD_SEG] = (uint32_t)c->active;
+    cap_record_words(b, e->txn, 0);
+    cap_place(e, b->offset);
+  }
+}
+
+static void cap_settle(int r, int force) {
+  cap_ring_t *c = &cap[r];
+  while (c->head < c->count) {
+    cap_entry_t *e = &c->queue[c->head];
+    burst_t *b = &st.port[e->port].bursts[e->index];
+    int trig = 0;
+    int end = 0;
+    uint32_t first;
+    if (c->state == CAP_ARMED) {
+      if (c->chosen >= 0) trig = e->index == c->chosen;
+      else if (e->index < c->lo) trig = 0;
+      else if (c->next) trig = 1;
+      else if (!force) break;
+    } else if (c->state != CAP_POST && !b->cap_retired && !force) {
+      break;
+    }
+
+    first = (uint32_t)((uint64_t)c->active * c->seg_lines + c->pos);
+    b->offset = first;
+    b->rec[7] = first;
+    b->rec[REC_WORD_SEG] = (uint32_t)c->active;
+    if (trig) {
+      b->cap_trig = 1;
+      b->rec[REC_WORD_SEG] |= 0x100;
+      c->state = CAP_POST;
+      c->counted = 0;
+      c->chosen = e->index;
+      c->last_trigger = e->index;
+    }
+    if (c->state == CAP_POST) {
+      c->counted += (uint64_t)b->lines;
+      end = c->counted >= c->post;
+    }
+    if (end) {
+      b->cap_end = 1;
+      b->rec[REC_WORD_SEG] |= 0x200;
+      c->closing = c->active;
+      c->active = c->reserved;
+      c->reserved = 0;
+      c->state = CAP_CLOSING;
+      c->pos = 0;
+      c->end_index = e->index;
+      c->last_end = e->index;
+      c->chosen = -1;
+      c->next = 0;
+    } else {
+      c->pos = (c->pos + (uint64_t)b->lines) % c->seg_lines;
+    }
+
+    if (e->placed && e->where != first) cap_unplace(e);
+    if (!e->placed) cap_place(e, first);
+    if (c->image && e->gen == c->gen) {
+      for (int k = 0; k < e->lines; k++) {
+        uint64_t off = cap_line_offset(e, first, k);
+        memcpy(c->image[off], e->data[k], LINE_BYTES);
+        c->owner[off] = e->index;
+      }
+    }
+    b->cap_settled = 1;
+    cap_record_words(b, e->txn, 1);
+    if (b->cap_retired) cap_retire(r, b, e->index);
+    txn_release(e->txn);
+    free(e->data);
+    c->head++;
+  }
+  if (c->head == c->count) {
+    c->head = 0;
+    c->count = 0;
+  }
+}
+
+/* The RING_CTRL write that sets EN: bursts of the old period settle in it,
+ * then the capture state starts again */
+static void cap_enable(int r) {
+  cap_ring_t *c = &cap[r];
+  if (c->state == CAP_ARMED && c->chosen < 0 && !c->next) {
+    for (int i = c->head; i < c->count; i++) {
+      if (c->queue[i].index >= c->lo) {
+        cap_fail("ring enabled while bursts that could hold its trigger have unchecked records");
+        break;
+      }
+    }
+  }
+  if (c->seg_lines) cap_settle(r, 1);
+  c->on = ((st.ring[r].ctrl >> 1) & 3) == 3;
+  c->gen = st.ring[r].gen;
+  c->entries = ring_entries(st.ring[r].held);
+  c->seg_lines = cap_lines_of(st.ring[r].held, c->ctrl);
+  c->locked = 0;
+  c->active = 0;
+  c->reserved = 0;
+  c->closing = -1;
+  c->state = CAP_IDLE;
+  c->pos = 0;
+  c->counted = 0;
+  c->prod = 0;
+  c->end_index = -1;
+  c->early_lock = -1;
+  c->unsure = 0;
+  c->chosen = -1;
+  c->next = 0;
+  c->hi = -1;
+  free(c->image);
+  free(c->owner);
+  c->image = NULL;
+  c->owner = NULL;
+  if (c->on) {
+    c->image = (uint8_t (*)[LINE_BYTES])xcalloc((size_t)c->entries, LINE_BYTES);
+    c->owner = (int *)xcalloc((size_t)c->entries, sizeof(int));
+    for (uint64_t k = 0; k < c->entries; k++) c->owner[k] = -1;
+  }
+}
+
+/* Where the next stored burst goes while no segment change is due */
+static uint64_t cap_cursor(int r) {
+  const cap_ring_t *c = &cap[r];
+  uint64_t pos = c->pos;
+  if (!c->seg_lines) return 0;
+  for (int i = c->head; i < c->count; i++) pos = (pos + (uint64_t)c->queue[i].lines) % c->seg_lines;
+  return (uint64_t)c->active * c->seg_lines + pos;
+}
+
+/* RING_CONS of a capture ring is checked against RING_PROD as for the other
+ * policies and moves nothing */
+static int cap_quiet(int r);
+
+static int cap_cons_write(int r, uint32_t value, uint32_t addr, int outcome) {
+  const cap_ring_t *c = &cap[r];
+  uint64_t span = 2 * c->entries;
+  uint64_t off = value & PTR_OFF_MASK;
+  uint64_t pos = off + ((value & PTR_WRAP) ? c->entries : 0);
+  uint64_t cons = st.ring[r].cons % span;
+  uint64_t prod = (c->prod & PTR_OFF_MASK) + ((c->prod & PTR_WRAP) ? c->entries : 0);
+  int taken;
+  if (outcome < 0) {
+    if (!cap_quiet(r)) return PRED_UNKNOWN;
+    taken = off < c->entries && (pos + span - cons) % span <= (prod + span - cons) % span;
+  } else {
+    taken = outcome == 1 && off < c->entries;
+  }
+  if (taken) {
+    st.ring[r].cons = pos;
+    return 0;
+  }
+  stash_log_at(ERR_CONS_REFUSED, LOG_SRC_REGS, addr, apb_write_cycle < 0 ? -1 : apb_write_cycle + 2);
+  return 1;
+}
+
+static int cap_quiet(int r) {
+  const cap_ring_t *c = &cap[r];
+  return stash_quiet() && c->head == c->count && !(c->state == CAP_ARMED && c->chosen < 0 && !c->next);
+}
+
+static uint32_t cap_status(int r) {
+  const cap_ring_t *c = &cap[r];
+  uint32_t v = c->locked & 0xFFFFu;
+  v |= (uint32_t)(c->active & 15) << 16;
+  if (c->state == CAP_ARMED || c->state == CAP_POST) v |= (uint32_t)(c->reserved & 15) << 20;
+  if (c->state == CAP_CLOSING && c->closing >= 0) v |= (uint32_t)(c->closing & 15) << 24;
+  v |= (uint32_t)c->state << 28;
+  return v;
+}
+
+/* A CAP_TRIGGER write; `outcome` as for cons_write */
+static int cap_trigger(int r, int outcome) {
+  cap_ring_t *c = &cap[r];
+  const ring_t *ring = &st.ring[r];
+  int accept;
+  if (c->state == CAP_CLOSING) {
+    /* The end burst may have retired before the write, or not */
+    cap_ring_t after = *c;
+    after.locked |= 1u << after.closing;
+    after.closing = -1;
+    if (cap_free_segment(&after) >= 0) {
+      if (outcome < 0) return PRED_UNKNOWN;
+      if (outcome == 1) {
+        c->locked = after.locked;
+        c->closing = -1;
+        c->state = CAP_IDLE;
+        c->early_lock = c->end_index;
+        c->end_index = -1;
+        c->locks++;
+        cap_causes |= CAP_LOCK;
+      }
+    }
+  } else if (c->state == CAP_ARMED && c->chosen < 0 && !c->next) {
+    /* An unresolved trigger may have run to its lock */
+    if (outcome < 0) return PRED_UNKNOWN;
+    if (outcome == 1) cap_fail("trigger accepted while the ring's previous trigger burst is unresolved");
+  }
+  accept = (ring->ctrl & 1) && ((ring->ctrl >> 1) & 3) == 3 && c->on && c->state == CAP_IDLE &&
+           cap_free_segment(c) >= 0;
+  if (outcome == 1 && !accept) cap_fail("trigger accepted where the model refuses it");
+  if (!accept) {
+    if (c->missed != 0xFFFFFFFFu) c->missed++;
+    cap_causes |= CAP_MISS;
+    return 1;
+  }
+  {
+    const port_t *sp = &st.port[(ring->ctrl >> 3) & 1];
+    c->reserved = cap_free_segment(c);
+    c->state = CAP_ARMED;
+    c->trig_cycle = apb_write_cycle;
+    c->trig_port = (int)((ring->ctrl >> 3) & 1);
+    c->lo = sp->rec_first + (int)sp->rec_vis;
+    if (c->early_lock >= c->lo) c->lo = c->early_lock + 1;
+    c->hi = -1;
+    c->chosen = -1;
+    c->next = 0;
+    for (int i = c->lo; i < sp->count && c->hi < 0; i++) {
+      if (cap_candidate(r, i) && sp->bursts[i].t_last > c->trig_cycle) c->hi = i;
+    }
+    cap_resolve(r);
+    cap_settle(r, 0);
+  }
+  return 0;
+}
+
+/* Capture registers of ring r; -1 where the outcome is not predicted */
+static int cap_reg_write(uint32_t a, uint32_t d, int strb, int outcome) {
+  int r = (int)((a - CAP_REGS) / CAP_STRIDE);
+  cap_ring_t *c = &cap[r];
+  int enabled = st.ring[r].ctrl & 1;
+  switch ((a - CAP_REGS) % CAP_STRIDE) {
+    case 0x00: {
+      uint32_t next = merge_strb(c->ctrl, d, strb) & 7u;
+      if (enabled || next < 1 || next > 4) return 1;
+      c->ctrl = next;
+      return 0;
+    }
+    case 0x04: {
+      uint32_t next = merge_strb(c->post, d, strb) & PTR_OFF_MASK;
+      if (enabled || !cap_post_ok(r, next, c->ctrl)) return 1;
+      c->post = next;
+      return 0;
+    }
+    case 0x08:
+      if (!(strb & 1) || !(d & 1)) return 0;
+      return cap_trigger(r, outcome);
+    case 0x0C: {
+      uint32_t mask = merge_strb(0, d, strb) & 0xFFFFu & (uint32_t)((1u << cap_segments(c)) - 1);
+      if (c->state == CAP_CLOSING && c->closing >= 0 && ((mask >> c->closing) & 1)) c->unsure |= 1u << c->closing;
+      c->locked &= ~mask;
+      return 0;
+    }
+    default: return 1;
+  }
+}
+
+static int cap_reg_read(uint32_t a, uint32_t *d) {
+  int r = (int)((a - CAP_REGS) / CAP_STRIDE);
+  const cap_ring_t *c = &cap[r];
+  switch ((a - CAP_REGS) % CAP_STRIDE) {
+    case 0x00: *d = c->ctrl; return 1;
+    case 0x04: *d = c->post; return 1;
+    case 0x08:
+    case 0x0C: *d = 0; return 1;
+    case 0x10: *d = cap_status(r); return cap_quiet(r) && !c->unsure;
+    case 0x14: *d = c->missed; return 1;
+    default: return 0;
+  }
+}
+
+/* Every ring with a queue tries to settle after retirements */
+static void cap_settle_all(void) {
+  for (int r = 0; r < RINGS; r++) {
+    if (cap[r].count > cap[r].head) cap_settle(r, 0);
+  }
+}
+
+/* The record of burst `index` as read back. A trigger flag ties the open
+ * trigger to the burst when it may take it, and a missing flag rules the
+ * burst out. 0 when the record is settled, 2 while it is not, 1 on a fault. */
+int hly_model_cap_seen(int port, int index, const uint32_t *rec) {
+  port_t *sp = &st.port[port & 1];
+  burst_t *b;
+  int flagged = (rec[REC_WORD_SEG] >> 8) & 1;
+  if (cap_fault[0]) {
+    snprintf(m.msg, sizeof(m.msg), "capture: %s", cap_fault);
+    return 1;
+  }
+  if (index < 0 || index >= sp->count) return 0;
+  b = &sp->bursts[index];
+  if (b->cap && !b->cap_settled) {
+    int r = b->ring;
+    cap_ring_t *c = &cap[r];
+    int open = c->state == CAP_ARMED && c->chosen < 0 && !c->next && c->trig_port == (port & 1) &&
+               cap_candidate(r, index) && index >= c->lo;
+    if (flagged) {
+      if (!open || (c->hi >= 0 && index > c->hi)) {
+        snprintf(m.msg, sizeof(m.msg),
+                 "port %d burst %d: trigger flag on a burst that cannot take a trigger of ring %d "
+                 "(candidates from %d to %d)", port & 1, index, r, c->lo, c->hi);
+        return 1;
+      }
+      c->chosen = index;
+    } else if (open) {
+      int earlier = 0;
+      if (index == c->hi) {
+        snprintf(m.msg, sizeof(m.msg),
+                 "port %d burst %d: no trigger flag, but it is ring %d's first stored burst whose last "
+                 "beat came after the trigger write of cycle %lld", port & 1, index, r, (long long)c->trig_cycle);
+        return 1;
+      }
+      for (int i = c->lo; i < index && !earlier; i++) earlier = cap_candidate(r, i);
+      if (!earlier) c->lo = index + 1;
+      cap_resolve(r);
+    }
+    cap_settle(r, 0);
+    if (!b->cap_settled) return 2;
+  }
+  if (flagged && !(b->cap && b->cap_trig)) {
+    snprintf(m.msg, sizeof(m.msg), "port %d burst %d: trigger flag on a burst that is not a trigger burst",
+             port & 1, index);
+    return 1;
+  }
+  if (rec[REC_WORD_SEG] != b->rec[REC_WORD_SEG]) {
+    snprintf(m.msg, sizeof(m.msg), "port %d burst %d: record word 10 0x%08x, expected 0x%08x", port & 1, index,
+             rec[REC_WORD_SEG], b->rec[REC_WORD_SEG]);
+    return 1;
+  }
+  return 0;
+}
+
+int hly_model_cap_causes(void) { return (int)cap_causes; }
+
+int64_t hly_model_cap_ring(int ring, int which) {
+  const cap_ring_t *c = &cap[ring & 7];
+  switch (which) {
+    case CAPF_STATUS: return cap_status(ring & 7);
+    case CAPF_MISSED: return c->missed;
+    case CAPF_LINES: return (int64_t)c->seg_lines;
+    case CAPF_UNSETTLED: return c->count - c->head;
+    case CAPF_UNRESOLVED: return c->state == CAP_ARMED && c->chosen < 0 && !c->next;
+    case CAPF_TRIGGER: return c->last_trigger;
+    case CAPF_END: return c->last_end;
+    case CAPF_LOCKS: return c->locks;
+    case CAPF_CURSOR: return (int64_t)((uint64_t)c->active * c->seg_lines + c->pos);
+    default: return -1;
+  }
+}
+
+/* Settled content of a capture ring's line: the burst that wrote it last, or
+ * -1 when no burst of the enabled period has */
+int hly_model_cap_line(int ring, int offset, uint32_t *data) {
+  const cap_ring_t *c = &cap[ring & 7];
+  memset(data, 0, LINE_BYTES);
+  if (!c->image || offset < 0 || (uint64_t)offset >= c->entries) return -1;
+  for (int k = 0; k < LINE_BYTES; k++) data[k / 4] |= (uint32_t)c->image[offset][k] << (8 * (k % 4));
+  return c->owner[offset];
+}
+
+/* CAP_STATUS as read: a LOCKED bit freed while its segment was closing is
+ * taken from the read, the rest is compared. 0 when it matches. */
+int hly_model_cap_status_seen(int ring, int value) {
+  cap_ring_t *c = &cap[ring & 7];
+  uint32_t expected;
+  if (cap_fault[0]) {
+    snprintf(m.msg, sizeof(m.msg), "capture: %s", cap_fault);
+    return 1;
+  }
+  if (!cap_quiet(ring & 7)) return 0;
+  if (c->unsure && c->state == CAP_IDLE) {
+    c->locked = (c->locked & ~c->unsure) | ((uint32_t)value & c->unsure);
+    c->unsure = 0;
+  }
+  expected = cap_status(ring & 7);
+  if ((uint32_t)value != expected) {
+    snprintf(m.msg, sizeof(m.msg), "ring %d CAP_STATUS 0x%08x, expected 0x%08x", ring & 7, (uint32_t)value,
+             expected);
+    return 1;
+  }
+  return 0;
+}
+
+/* ----------------------------------------------------------------------------
  * Bursts
  * ---------------------------------------------------------------------------- */
 
@@ -1733,6 +2420,8 @@ static int stash_decide(int port, const pend_t *p, int commit) {
   int len_ok;
   int declared;
   int crc_beats;
+  int index;
+  win_t capture_win = {0};
   uint32_t crc = 0xFFFFFFFFu;
 
   if (sp->count == sp->cap) {
@@ -1746,6 +2435,7 @@ static int stash_decide(int port, const pend_t *p, int commit) {
   b = &sp->bursts[sp->count];
   memset(b, 0, sizeof(*b));
   memcpy(b->hdr, p->hdr, sizeof(b->hdr));
+  b->t_last = p->t_last;
   if (p->t_last > m.now) m.now = p->t_last;
 
   /* Header, beats and CRC */
@@ -1797,7 +2487,15 @@ static int stash_decide(int port, const pend_t *p, int commit) {
       if (ring_window(r, &win) < 0) {
         b->reason = DROP_NO_WIN;
         stash_log(ERR_STASH_NOWIN, log_source(port),
-                  ((uint64_t)(ring->base & MB_MASK) << 20) + 64 * (ring->resv % entries));
+                  ((uint64_t)(ring->base & MB_MASK) << 20) +
+                      64 * (cap[r].on ? cap_cursor(r) : ring->resv % entries));
+      } else if (cap[r].on) {
+        b->stored = 1;
+        b->gen = ring->gen;
+        b->offset = (uint32_t)cap_cursor(r);
+        b->cap = commit && !race.on;
+        if (!b->cap) race.bad = "a burst into a capture ring inside the episode";
+        capture_win = win;
       } else if ((uint64_t)b->lines > free_lines && ((ring->ctrl >> 1) & 3) >= 2) {
         b->reason = DROP_FULL;
         ring->loss += (uint64_t)b->lines;
@@ -1842,7 +2540,9 @@ static int stash_decide(int port, const pend_t *p, int commit) {
     stash_line(b->txn, b->rec_la, 64, bytes);
   }
 
-  return sp->count++;
+  index = sp->count++;
+  if (b->cap) cap_decided(port, index, p, &capture_win);
+  return index;
 }
 
 int hly_model_stash_port_end(int port, const uint32_t *user, int64_t cycle) {
@@ -1986,8 +2686,14 @@ int hly_model_stash_port_retired(int port, int rec_prod, int64_t cycle) {
     return 1;
   }
   while (sp->rec_vis < target) {
-    burst_t *b = &sp->bursts[sp->rec_first + (int)sp->rec_vis];
-    if (b->stored && b->gen == st.ring[b->ring].gen) st.ring[b->ring].vis += (uint64_t)b->lines;
+    int index = sp->rec_first + (int)sp->rec_vis;
+    burst_t *b = &sp->bursts[index];
+    if (b->cap) {
+      b->cap_retired = 1;
+      if (b->cap_settled) cap_retire(b->ring, b, index);
+    } else if (b->stored && b->gen == st.ring[b->ring].gen) {
+      st.ring[b->ring].vis += (uint64_t)b->lines;
+    }
     if (b->txn) {
       b->txn->t_end = cycle;
       b->txn->done = 1;
@@ -1997,6 +2703,7 @@ int hly_model_stash_port_retired(int port, int rec_prod, int64_t cycle) {
     sp->rec_vis++;
     sp->retired++;
   }
+  cap_settle_all();
   return 0;
 }
 
@@ -2014,6 +2721,7 @@ int hly_model_stash_errlog(int which) {
 int64_t hly_model_stash_ring(int ring, int which) {
   const ring_t *r = &st.ring[ring & 7];
   uint64_t entries = ring_entries(r->held);
+  if (cap[ring & 7].on && which <= 1) return which == 0 ? (int64_t)cap_cursor(ring & 7) : cap[ring & 7].prod;
   switch (which) {
     case 0: return ptr_value(r->resv, entries);
     case 1: return ptr_value(r->vis, entries);
@@ -2074,6 +2782,11 @@ static int cons_write(uint64_t *cons, uint64_t vis, uint64_t resv, uint64_t entr
 
 static int stash_reg_write(uint32_t a, uint32_t d, int strb, int outcome) {
   int enabled;
+  if (a >= CAP_REGS && a < 0x400) return cap_reg_write(a, d, strb, outcome);
+  if (a == 0x020) {
+    cap_causes &= ~merge_strb(0, d, strb);
+    return -1;
+  }
   if (a == 0x03C) {
     st.log_valid = 0;
     st.log_addr = 0;
@@ -2098,7 +2811,13 @@ static int stash_reg_write(uint32_t a, uint32_t d, int strb, int outcome) {
     switch (reg) {
       case 0x00: {
         uint32_t next = merge_strb(r->ctrl, d, strb) & RING_CTRL_MASK;
+        int ring = (int)((a - 0x400) >> 5);
         int verdict;
+
+        /* A capture ring is not enabled with a CAP_POST beyond its segment */
+        if (!(r->ctrl & 1) && (next & 1) && ((next >> 1) & 3) == 3 && !cap_post_ok(ring, cap[ring].post, cap[ring].ctrl)) {
+          return 1;
+        }
 
         /* A new owner is refused while bursts of the old one are in flight */
         if (!(r->ctrl & 1) && ((next ^ r->ctrl) & RING_CTRL_PORT)) {
@@ -2112,6 +2831,7 @@ static int stash_reg_write(uint32_t a, uint32_t d, int strb, int outcome) {
           r->cons = 0;
           r->gen++;
           r->held = r->size;
+          cap_enable(ring);
         }
         return verdict;
       }
@@ -2122,11 +2842,16 @@ static int stash_reg_write(uint32_t a, uint32_t d, int strb, int outcome) {
       case 0x08: {
         uint32_t next = merge_strb(r->size, d, strb) & 0xFF;
         if (r->ctrl & 1) return 1;
+        cap[(a - 0x400) >> 5].size_zero = next == 0;
         if (next == 0) return -1;
         r->size = next;
         return 0;
       }
       case 0x10:
+        if (cap[(a - 0x400) >> 5].on) {
+          return cap_cons_write((int)((a - 0x400) >> 5), merge_strb(ptr_value(r->cons, entries), d, strb), a,
+                                outcome);
+        }
         return cons_write(&r->cons, r->vis, r->resv, entries, merge_strb(ptr_value(r->cons, entries), d, strb),
                           a, outcome);
       case 0x14: r->wmark = merge_strb(r->wmark, d, strb) & PTR_OFF_MASK; return 0;
@@ -2279,6 +3004,10 @@ void hly_model_apb_result(int addr, int data, int strb, int err) {
     e->outcome = err ? 2 : 1;
     return;
   }
+  if (a >= CAP_REGS && a < 0x400 && (a & 0x1F) == 0x08) {
+    cap_reg_write(a, (uint32_t)data, strb, err ? 2 : 1);
+    return;
+  }
   if ((a >= 0x400 && a < 0x500 && ((a & 0x1F) == 0x10 || (a & 0x1F) == 0x00)) ||
       (a >= REC_REGS && a < REC_REGS + STASH_PORTS * REC_STRIDE && (a - REC_REGS) % REC_STRIDE == 0x10)) {
     stash_reg_write(a, (uint32_t)data, strb, err ? 2 : 1);
@@ -2289,9 +3018,14 @@ static int stash_apb_read(uint32_t a, uint32_t *d) {
   int quiet = stash_quiet();
   if (!st.on) return 0;
   if (a == 0x030 || a == 0x034 || a == 0x038 || a == 0x03C) return 0;
+  if (a >= CAP_REGS && a < 0x400) return cap_reg_read(a, d);
   if (a >= 0x400 && a < 0x500) {
     const ring_t *r = &st.ring[(a - 0x400) >> 5];
     uint64_t entries = ring_entries(r->held);
+    if (cap[(a - 0x400) >> 5].on && (a & 0x1F) == 0x0C) {
+      *d = cap[(a - 0x400) >> 5].prod;
+      return cap_quiet((int)((a - 0x400) >> 5));
+    }
     switch (a & 0x1F) {
       case 0x00: *d = r->ctrl; return !ring_busy((int)((a - 0x400) >> 5));
       case 0x04: *d = r->base; return 1;
@@ -2349,6 +3083,7 @@ int64_t hly_model_stash_rec(int which) { return hly_model_stash_port_rec(0, whic
 /* Ring watermark cause as the quiet pointers give it */
 int hly_model_stash_ring_wmark(void) {
   for (int r = 0; r < RINGS; r++) {
+    if (cap[r].on) continue;
     if ((st.ring[r].ctrl & 1) && st.ring[r].vis - st.ring[r].cons >= st.ring[r].wmark) return 1;
   }
   return 0;

@@ -81,6 +81,15 @@ int hly_model_stash_ring_wmark(void);
 int hly_model_stash_log_causes(void);
 void hly_model_errlog_add(int cause, int source, int64_t addr, int64_t cycle);
 
+/* Trigger capture: a record as read back ties or rules out the open trigger
+ * (0 settled, 2 not yet, 1 fault), the expected CAP_MISS and CAP_LOCK causes,
+ * ring figures, the settled content of a ring line and CAP_STATUS as read */
+int hly_model_cap_seen(int port, int index, const uint32_t *rec);
+int hly_model_cap_causes(void);
+int64_t hly_model_cap_ring(int ring, int which);
+int hly_model_cap_line(int ring, int offset, uint32_t *data);
+int hly_model_cap_status_seen(int ring, int value);
+
 /* Register races: an episode logs bursts and stash register writes, and is
  * resolved against the records read back */
 void hly_model_race_begin(int slack, int64_t cycle);

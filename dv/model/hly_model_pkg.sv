@@ -216,6 +216,38 @@ package hly_model_pkg;
     int which
   );
 
+  // Capture figures of hly_model_cap_ring
+  localparam int CAPF_STATUS = 0;
+  localparam int CAPF_MISSED = 1;
+  localparam int CAPF_LINES = 2;
+  localparam int CAPF_UNSETTLED = 3;
+  localparam int CAPF_UNRESOLVED = 4;
+  localparam int CAPF_TRIGGER = 5;
+  localparam int CAPF_END = 6;
+  localparam int CAPF_LOCKS = 7;
+  localparam int CAPF_CURSOR = 8;
+
+  // Trigger capture
+  import "DPI-C" function int hly_model_cap_seen(
+    int port,
+    int index,
+    input bit [511:0] rec
+  );
+  import "DPI-C" function int hly_model_cap_causes();
+  import "DPI-C" function longint hly_model_cap_ring(
+    int ring,
+    int which
+  );
+  import "DPI-C" function int hly_model_cap_line(
+    int ring,
+    int offset,
+    output bit [511:0] data
+  );
+  import "DPI-C" function int hly_model_cap_status_seen(
+    int ring,
+    int value
+  );
+
   // Register races: bursts and writes are logged, then resolved on the records
   import "DPI-C" function void hly_model_race_begin(
     int slack,

@@ -890,4 +890,9 @@ module hly_tb;
 `endif
 `endif
 
+  // Trigger capture contents
+`ifndef HLY_TB_SKIP_STASH
+  `include "tests/capture_content.svh"
+`endif
+
 endmodule

@@ -76,7 +76,7 @@
 #define HLY_INT_REC_WMARK1              (1u << 20)
 #define HLY_INT_CAP_MISS                (1u << 21)
 #define HLY_INT_CAP_LOCK                (1u << 22)
-#define HLY_INT_ALL                     0x001F0FFFu
+#define HLY_INT_ALL                     0x007F0FFFu
 
 // ============================================================================
 // Error log

@@ -5,11 +5,11 @@
 // Masks of the defined bits of each register kind
 localparam logic [31:0] REGS_WIN_CTRL_MASK = 32'h0000_1FFF;
 localparam logic [31:0] REGS_MB_MASK = 32'h000F_FFFF;
-localparam logic [31:0] REGS_INT_MASK = 32'h001F_0FFF;
+localparam logic [31:0] REGS_INT_MASK = 32'h007F_0FFF;
 
 // Cause bits checked for value. REC_WMARK and REC_WMARK1 are left out,
 // because a record ring at its reset watermark of 0 may count as at or above it.
-localparam logic [31:0] REGS_CAUSE_MASK = 32'h0007_0FFF;
+localparam logic [31:0] REGS_CAUSE_MASK = 32'h0067_0FFF;
 localparam logic [31:0] REGS_PTR_MASK = 32'h80FF_FFFF;
 localparam logic [31:0] REGS_BW_MASK = 32'h03FF_3FFF;
 
@@ -154,6 +154,18 @@ function automatic void regs_build_map();
     regs_add(base + 16'h14, $sformatf("RING_WMARK[%0d]", r), REGS_RW, 0, 32'h00FF_FFFF);
     regs_add(base + 16'h18, $sformatf("RING_LOSS_LO[%0d]", r), REGS_RO, 0, 32'hFFFF_FFFF);
     regs_add(base + 16'h1C, $sformatf("RING_LOSS_HI[%0d]", r), REGS_RO, 0, 32'hFFFF_FFFF);
+  end
+
+  // Capture blocks. CAP_POST is left out of the pattern writes, which lie
+  // above its limit.
+  for (int r = 0; r < 8; r++) begin
+    base = 16'h300 + 16'(32 * r);
+    regs_add(base + 16'h00, $sformatf("CAP_CTRL[%0d]", r), REGS_RW, 1, 32'h0000_0007);
+    regs_add(base + 16'h04, $sformatf("CAP_POST[%0d]", r), REGS_SPECIAL, 0, 32'h00FF_FFFF);
+    regs_add(base + 16'h08, $sformatf("CAP_TRIGGER[%0d]", r), REGS_WO, 0, 32'hFFFF_FFFF);
+    regs_add(base + 16'h0C, $sformatf("CAP_FREE[%0d]", r), REGS_WO, 0, 32'hFFFF_FFFF);
+    regs_add(base + 16'h10, $sformatf("CAP_STATUS[%0d]", r), REGS_RO, 0, 32'h3FFF_FFFF);
+    regs_add(base + 16'h14, $sformatf("CAP_MISSED[%0d]", r), REGS_RO, 0, 32'hFFFF_FFFF);
   end
 
   // Record rings, one per stash port. Port 0's names carry no suffix.
@@ -357,7 +369,8 @@ task automatic test_regs();
       16'h02C,
       16'h060,
       16'h0FC,
-      16'h300,
+      16'h318,
+      16'h31C,
       16'h3FC,
       16'h518,
       16'h51C,

@@ -890,4 +890,9 @@ module hly_tb;
 `endif
 `endif
 
+  // Trigger capture registers, races and reset
+`ifndef HLY_TB_SKIP_STASH
+  `include "tests/capture_regs.svh"
+`endif
+
 endmodule

@@ -285,7 +285,9 @@ task automatic cr_trigger(bit accept, string what);
   end
 endtask
 
-// Every transfer after a refused trigger sees the count and the cause
+// Every transfer after a refused trigger sees the count and the cause. The
+// count saturates at 0xFFFFFFFF, which no simulation reaches, so only its
+// steps are checked.
 task automatic cr_refused(string what);
   cr_missed[cr_ring]++;
   cr_miss_owed = 1'b1;
@@ -513,6 +515,10 @@ task automatic cr_checkpoint(string what);
   cr_expect(cr_ring_reg(cr_ring, 16'h0C), 32'h80FF_FFFF, {cr_exp_wrap, 7'h0, 24'(cr_exp_prod)}, {
             what, ", RING_PROD"});
   cr_expect_missed(cr_ring, what);
+  if (cr_flags_seen != cr_exp_triggers - int'(cr_exp_state == CR_ARMED)) begin
+    tb_fail($sformatf("%s: %0d trigger flags for %0d accepted triggers, STATE %0d", what,
+                      cr_flags_seen, cr_exp_triggers, cr_exp_state));
+  end
   reg_read(16'h020, cause);
   if (cause[CR_CAP_MISS] !== cr_miss_owed) begin
     tb_fail($sformatf("%s: INT_CAUSE 0x%08h, CAP_MISS expected %b", what, cause, cr_miss_owed));

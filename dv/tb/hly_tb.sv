@@ -895,4 +895,9 @@ module hly_tb;
   `include "tests/capture_content.svh"
 `endif
 
+  // Trigger capture registers, races and reset
+`ifndef HLY_TB_SKIP_STASH
+  `include "tests/capture_regs.svh"
+`endif
+
 endmodule

@@ -296,7 +296,6 @@ module hly_regs
       .i_check          (write),
       .i_sel            (sel),
       .i_wdata          (wdata_r),
-      .i_strb           (strb_r),
       .i_byte_mask      (byte_mask),
       .i_shadow         (shadow_r),
       .i_bw             (cfg_r.bw),
@@ -376,7 +375,7 @@ module hly_regs
           cfg_nxt.bw[unit] = '{mode: hly_bw_mode_e'(value[1:0]), rate: value[13:2], burst: value[25:16]};
         end
         K_WIN_SHADOW: begin
-          shadow_nxt[sel.unit] = win_write(shadow_r[sel.unit], sel.word[1:0], value[MB_W-1:0]);
+          shadow_nxt[sel.unit] = win_write(shadow_r[sel.unit], sel.word[1:0], value);
         end
         K_MAINT: begin
           case (sel.word[2:0])

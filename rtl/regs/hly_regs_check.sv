@@ -6,36 +6,31 @@ module hly_regs_check
   import hly_pkg::*;
   import hly_regs_pkg::*;
 (
-    input  logic                              i_clk,
-    input  logic                              i_rst_n,
-    input  logic                              i_check,
-    input  reg_sel_t                          i_sel,
-    input  logic           [  APB_DATA_W-1:0] i_wdata,
-    input  logic           [APB_DATA_W/8-1:0] i_strb,
-    input  reg_word_t                         i_byte_mask,
-    input  hly_win_table_t                    i_shadow,
-    input  hly_bw_cfg_t    [       PARTS-1:0] i_bw,
-    input  hly_ring_cfg_t  [       RINGS-1:0] i_ring,
-    input  logic           [       RINGS-1:0] i_ring_inflight,
-    input  logic           [ STASH_PORTS-1:0] i_rec_en,
-    input  part_t          [ STASH_PORTS-1:0] i_rec_part,
-    input  ring_size_t     [ STASH_PORTS-1:0] i_rec_size,
-    input  hly_ring_ptr_t  [ STASH_PORTS-1:0] i_rec_cons,
-    input  hly_ring_ptr_t  [       RINGS-1:0] i_ring_prod,
-    input  hly_ring_ptr_t  [ STASH_PORTS-1:0] i_rec_prod,
-    output logic                              o_read_only,
-    output logic                              o_refused,
-    output logic                              o_pend_check,
-    output logic                              o_maint_check,
-    output logic                              o_ring_cons_check,
-    output logic                              o_rec_cons_check,
-    output logic           [       RINGS-1:0] o_ring_fits,
-    output logic           [ STASH_PORTS-1:0] o_rec_fits
+    input  logic                             i_clk,
+    input  logic                             i_rst_n,
+    input  logic                             i_check,
+    input  reg_sel_t                         i_sel,
+    input  logic           [ APB_DATA_W-1:0] i_wdata,
+    input  reg_word_t                        i_byte_mask,
+    input  hly_win_table_t                   i_shadow,
+    input  hly_bw_cfg_t    [      PARTS-1:0] i_bw,
+    input  hly_ring_cfg_t  [      RINGS-1:0] i_ring,
+    input  logic           [      RINGS-1:0] i_ring_inflight,
+    input  logic           [STASH_PORTS-1:0] i_rec_en,
+    input  part_t          [STASH_PORTS-1:0] i_rec_part,
+    input  ring_size_t     [STASH_PORTS-1:0] i_rec_size,
+    input  hly_ring_ptr_t  [STASH_PORTS-1:0] i_rec_cons,
+    input  hly_ring_ptr_t  [      RINGS-1:0] i_ring_prod,
+    input  hly_ring_ptr_t  [STASH_PORTS-1:0] i_rec_prod,
+    output logic                             o_read_only,
+    output logic                             o_refused,
+    output logic                             o_pend_check,
+    output logic                             o_maint_check,
+    output logic                             o_ring_cons_check,
+    output logic                             o_rec_cons_check,
+    output logic           [      RINGS-1:0] o_ring_fits,
+    output logic           [STASH_PORTS-1:0] o_rec_fits
 );
-
-  localparam reg_word_t WIN_MODE_BITS = reg_word_t'(12);
-  localparam reg_word_t RING_CTRL_FIELDS = ring_ctrl_word(1'b1, '1, 1'b1, '1, 1'b0);
-  localparam reg_word_t REC_CTRL_FIELDS = rec_ctrl_word(1'b1, '1);
 
   // Current values
   unit_idx_t                        unit;
@@ -45,12 +40,13 @@ module hly_regs_check
   reg_word_t                        win_ctrl;
 
   // Merged write values
-  reg_word_t                        win_value;
-  reg_word_t                        bw_word_value;
+  reg_layout_t                      written;
+  reg_layout_t                      win_value;
+  reg_layout_t                      bw_word_value;
   hly_bw_cfg_t                      bw_value;
   logic                             unused_bw_bits;
-  reg_word_t                        ring_word;
-  reg_word_t                        rec_word;
+  reg_layout_t                      ring_word;
+  reg_layout_t                      rec_word;
   hly_ring_ptr_t  [      RINGS-1:0] ring_value;
   hly_ring_ptr_t  [STASH_PORTS-1:0] rec_value;
 
@@ -70,8 +66,7 @@ module hly_regs_check
 
   assign unit      = i_sel.unit[UNIT_IDX_W-1:0];
   assign port      = i_sel.unit[0];
-  assign ring_ctrl = ring_ctrl_word(i_ring[unit].en, i_ring[unit].policy, i_ring[unit].port,
-                                    i_ring[unit].channel_map, 1'b0);
+  assign ring_ctrl = ring_ctrl_word(i_ring[unit], 1'b0);
   assign rec_ctrl  = rec_ctrl_word(i_rec_en[port], i_rec_part[port]);
   assign win_ctrl  = win_word(i_shadow[i_sel.unit], WIN_CTRL);
 
@@ -80,7 +75,7 @@ module hly_regs_check
   always_comb begin
     for (int unsigned r = 0; r < RINGS; r++) begin
       hly_cons_span_t [1:0] spans;
-      ring_value[r] = merge_ptr(i_ring[r].cons, i_wdata[31], i_wdata[PTR_OFF_W-1:0], i_strb);
+      ring_value[r] = merge_ptr(i_ring[r].cons, i_wdata, i_byte_mask);
       spans = cons_spans(i_ring[r].cons, i_ring_prod[r], i_ring[r].size);
       ring_span[r] = spans[ring_value[r].wrap!=i_ring[r].cons.wrap];
       o_ring_fits[r] = cons_in_span(ring_span[r], ring_value[r].off, i_ring[r].size);
@@ -90,32 +85,32 @@ module hly_regs_check
   always_comb begin
     for (int unsigned p = 0; p < STASH_PORTS; p++) begin
       hly_cons_span_t [1:0] spans;
-      rec_value[p] = merge_ptr(i_rec_cons[p], i_wdata[31], i_wdata[PTR_OFF_W-1:0], i_strb);
+      rec_value[p] = merge_ptr(i_rec_cons[p], i_wdata, i_byte_mask);
       spans = cons_spans(i_rec_cons[p], i_rec_prod[p], i_rec_size[p]);
       rec_span[p] = spans[rec_value[p].wrap!=i_rec_cons[p].wrap];
       o_rec_fits[p] = cons_in_span(rec_span[p], rec_value[p].off, i_rec_size[p]);
     end
   end
 
+  assign written = i_wdata & i_byte_mask;
   assign win_value = merge(win_ctrl, i_wdata, i_byte_mask);
-  assign mode_three_write = ((win_value & WIN_MODE_BITS) == WIN_MODE_BITS);
+  assign mode_three_write = (win_value.win_ctrl.mode == MODE_RSVD);
   assign bw_word_value = merge(bw_word(i_bw[unit]), i_wdata, i_byte_mask);
-  assign bw_value = '{
-          mode: hly_bw_mode_e'(bw_word_value[1:0]),
-          rate: bw_word_value[13:2],
-          burst: bw_word_value[25:16]
-      };
-  assign unused_bw_bits = ^{bw_word_value[31:26], bw_word_value[15:14]};
+  assign bw_value = bw_from_word(bw_word_value.bw_ctrl);
+  assign unused_bw_bits = ^{bw_word_value.bw_ctrl.rsvd_high, bw_word_value.bw_ctrl.rsvd_low};
 
   // Only a write that clears EN alone, fields compared, reaches an enabled ring
   assign ring_word = merge(ring_ctrl, i_wdata, i_byte_mask);
   assign rec_word = merge(rec_ctrl, i_wdata, i_byte_mask);
-  assign ring_clears_en = ((ring_word & RING_CTRL_FIELDS) == (ring_ctrl & ~reg_word_t'(1)));
-  assign rec_clears_en = ((rec_word & REC_CTRL_FIELDS) == (rec_ctrl & ~reg_word_t'(1)));
+  assign ring_clears_en = !ring_word.ring_ctrl.en
+      && (ring_word.ring_ctrl.policy == i_ring[unit].policy)
+      && (ring_word.ring_ctrl.port == i_ring[unit].port)
+      && (ring_word.ring_ctrl.channel_map == i_ring[unit].channel_map);
+  assign rec_clears_en = !rec_word.rec_ctrl.en && (rec_word.rec_ctrl.part == i_rec_part[port]);
 
   // A ring keeps its port while it has granted bursts that have not retired,
   // also when it is disabled
-  assign ring_port_held = (ring_word[3] != i_ring[unit].port) && i_ring_inflight[unit];
+  assign ring_port_held = (ring_word.ring_ctrl.port != i_ring[unit].port) && i_ring_inflight[unit];
 
   // ==========================================================================
   // Checks by register
@@ -162,7 +157,7 @@ module hly_regs_check
         case (i_sel.word[2:0])
           MAINT_STATUS, MAINT_KEPT: o_read_only = 1'b1;
           // START reads as zero, so only the written bit counts
-          MAINT_CMD: o_maint_check = i_strb[3] && i_wdata[31];
+          MAINT_CMD: o_maint_check = written.maint_cmd.start;
           default: o_refused = 1'b0;
         endcase
       end

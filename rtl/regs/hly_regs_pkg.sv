@@ -61,9 +61,6 @@ package hly_regs_pkg;
   localparam logic [2:0] MAINT_STATUS = 3'd5;
   localparam logic [2:0] MAINT_KEPT = 3'd6;
 
-  // Implemented interrupt cause bits
-  localparam logic [31:0] INT_MASK = ((32'd1 << ERR_CAUSES) - 32'd1) | (32'h1F << INT_COMMIT_DONE);
-
   // ==========================================================================
   // Ring pointers
   // ==========================================================================
@@ -170,10 +167,250 @@ package hly_regs_pkg;
   } hly_part_count_t;
 
   // ==========================================================================
-  // Register decode
+  // Register layouts
   // ==========================================================================
 
   typedef logic [APB_DATA_W-1:0] reg_word_t;
+
+  // Line address as MAINT_*_LO (address 31:6) and MAINT_*_HI (address 39:32)
+  localparam int unsigned LA_LOW_W = APB_DATA_W - LINE_OFF_W;
+  localparam int unsigned LA_HIGH_W = LA_W - LA_LOW_W;
+
+  typedef struct packed {
+    logic [LA_HIGH_W-1:0] high;
+    logic [LA_LOW_W-1:0]  low;
+  } la_words_t;
+
+  // Byte address as ERRLOG_ADDR_LO and ERRLOG_ADDR_HI
+  typedef struct packed {
+    logic [PA_W-APB_DATA_W-1:0] high;
+    logic [APB_DATA_W-1:0]      low;
+  } pa_words_t;
+
+  // 64-bit counter as its LO and HI words
+  typedef struct packed {
+    logic [APB_DATA_W-1:0] high;
+    logic [APB_DATA_W-1:0] low;
+  } count_words_t;
+
+  // Global registers
+  typedef struct packed {
+    logic [15:0] rsvd;
+    logic [7:0]  ways;
+    logic [3:0]  log2_sets;
+    logic [3:0]  log2_slices;
+  } reg_config_t;
+
+  typedef struct packed {
+    logic [28:0] rsvd;
+    logic        maint_busy;
+    logic        commit_pending;
+    logic        init_done;
+  } reg_status_t;
+
+  typedef struct packed {
+    logic [30:0] rsvd;
+    logic        commit;
+  } reg_commit_t;
+
+  typedef struct packed {
+    logic [23:0] rsvd;
+    age_t        cycles;
+  } reg_age_limit_t;
+
+  typedef struct packed {
+    logic [23:0]           rsvd;
+    logic [COALESCE_W-1:0] cycles;
+  } reg_coalesce_wait_t;
+
+  typedef struct packed {
+    logic [7:0]         rsvd;
+    logic [SCRUB_W-1:0] cycles;
+  } reg_scrub_interval_t;
+
+  // INT_CAUSE and INT_ENABLE
+  typedef struct packed {
+    logic [APB_DATA_W-INT_CAUSES-1:0]      rsvd_high;
+    logic                                  rec_wmark1;
+    logic                                  rec_wmark;
+    logic                                  ring_wmark;
+    logic                                  maint_done;
+    logic                                  commit_done;
+    logic [INT_COMMIT_DONE-ERR_CAUSES-1:0] rsvd_low;
+    logic [ERR_CAUSES-1:0]                 err_cause;
+  } reg_int_t;
+
+  typedef struct packed {
+    logic                 valid;
+    logic [18:0]          rsvd_high;
+    logic [ERR_SRC_W-1:0] source;
+    logic [2:0]           rsvd_low;
+    hly_err_cause_e       cause;
+  } reg_errlog_info_t;
+
+  typedef struct packed {
+    logic [23:0]                rsvd;
+    logic [PA_W-APB_DATA_W-1:0] addr;
+  } reg_errlog_addr_hi_t;
+
+  typedef struct packed {
+    logic                   overflow;
+    logic [ERR_COUNT_W-1:0] count;
+  } reg_errlog_count_t;
+
+  typedef struct packed {
+    logic [15:0] rsvd;
+    way_mask_t   way_mask;
+  } reg_part_mask_t;
+
+  typedef struct packed {
+    logic [5:0]            rsvd_high;
+    logic [BW_BURST_W-1:0] burst;
+    logic [1:0]            rsvd_low;
+    logic [BW_RATE_W-1:0]  rate;
+    hly_bw_mode_e          mode;
+  } reg_bw_ctrl_t;
+
+  // Windows
+  typedef struct packed {
+    logic [18:0] rsvd;
+    logic        discard;
+    logic        nt;
+    ring_t       ring;
+    part_t       part;
+    logic        iso;
+    hly_mode_e   mode;
+    logic        cacheable;
+    logic        en;
+  } reg_win_ctrl_t;
+
+  // WIN_BASE, WIN_LIMIT, WIN_REMAP, RING_BASE and REC_BASE
+  typedef struct packed {
+    logic [11:0] rsvd;
+    mb_t         pa;
+  } reg_pa_mb_t;
+
+  // Rings and record rings
+  typedef struct packed {
+    logic [14:0]              rsvd_high;
+    logic                     inflight;
+    logic [PORT_CHANNELS-1:0] channel_map;
+    logic [3:0]               rsvd_low;
+    logic                     port;
+    hly_policy_e              policy;
+    logic                     en;
+  } reg_ring_ctrl_t;
+
+  typedef struct packed {
+    logic [23:0] rsvd_high;
+    part_t       part;
+    logic [3:0]  rsvd_low;
+    logic        en;
+  } reg_rec_ctrl_t;
+
+  // RING_SIZE and REC_SIZE
+  typedef struct packed {
+    logic [23:0]            rsvd;
+    logic [RING_SIZE_W-1:0] size;
+  } reg_ring_size_t;
+
+  // RING_PROD, RING_CONS, REC_PROD and REC_CONS
+  typedef struct packed {
+    logic                 wrap;
+    logic [6:0]           rsvd;
+    logic [PTR_OFF_W-1:0] offset;
+  } reg_ring_ptr_t;
+
+  // RING_WMARK and REC_WMARK
+  typedef struct packed {
+    logic [7:0]           rsvd;
+    logic [PTR_OFF_W-1:0] fill_level;
+  } reg_ring_wmark_t;
+
+  // Channels
+  typedef struct packed {
+    logic [29:0] rsvd;
+    logic        resync;
+    logic        en;
+  } reg_ch_ctrl_t;
+
+  // Maintenance
+  typedef struct packed {
+    logic             start;
+    logic [23:0]      rsvd;
+    part_t            part;
+    hly_maint_scope_e scope;
+    hly_maint_op_e    op;
+  } reg_maint_cmd_t;
+
+  // MAINT_START_LO and MAINT_END_LO
+  typedef struct packed {
+    logic [LA_LOW_W-1:0]   addr;
+    logic [LINE_OFF_W-1:0] rsvd;
+  } reg_maint_addr_lo_t;
+
+  // MAINT_START_HI and MAINT_END_HI
+  typedef struct packed {
+    logic [23:0]          rsvd;
+    logic [LA_HIGH_W-1:0] addr;
+  } reg_maint_addr_hi_t;
+
+  typedef struct packed {
+    logic [30:0] rsvd;
+    logic        busy;
+  } reg_maint_status_t;
+
+  // Events
+  typedef struct packed {
+    logic [30:0] rsvd;
+    logic        snapshot;
+  } reg_evt_snapshot_t;
+
+  // A register word seen through each layout. Every member is one word wide,
+  // so a layout that drifts from 32 bits fails to compile.
+  typedef union packed {
+    reg_word_t           word;
+    reg_config_t         configuration;
+    reg_status_t         status;
+    reg_commit_t         commit;
+    reg_age_limit_t      age_limit;
+    reg_coalesce_wait_t  coalesce_wait;
+    reg_scrub_interval_t scrub_interval;
+    reg_int_t            int_cause;
+    reg_errlog_info_t    errlog_info;
+    reg_errlog_addr_hi_t errlog_addr_hi;
+    reg_errlog_count_t   errlog_count;
+    reg_part_mask_t      part_mask;
+    reg_bw_ctrl_t        bw_ctrl;
+    reg_win_ctrl_t       win_ctrl;
+    reg_pa_mb_t          pa_mb;
+    reg_ring_ctrl_t      ring_ctrl;
+    reg_rec_ctrl_t       rec_ctrl;
+    reg_ring_size_t      ring_size;
+    reg_ring_ptr_t       ring_ptr;
+    reg_ring_wmark_t     ring_wmark;
+    reg_ch_ctrl_t        ch_ctrl;
+    reg_maint_cmd_t      maint_cmd;
+    reg_maint_addr_lo_t  maint_addr_lo;
+    reg_maint_addr_hi_t  maint_addr_hi;
+    reg_maint_status_t   maint_status;
+    reg_evt_snapshot_t   evt_snapshot;
+  } reg_layout_t;
+
+  // Implemented interrupt cause bits
+  localparam reg_int_t INT_MASK = '{
+      err_cause: '1,
+      commit_done: 1'b1,
+      maint_done: 1'b1,
+      ring_wmark: 1'b1,
+      rec_wmark: 1'b1,
+      rec_wmark1: 1'b1,
+      default: '0
+  };
+
+  // ==========================================================================
+  // Register decode
+  // ==========================================================================
 
   typedef enum logic [4:0] {
     K_NONE,
@@ -316,57 +553,91 @@ package hly_regs_pkg;
   // ==========================================================================
 
   function automatic reg_word_t win_word(hly_win_t win, logic [1:0] word);
+    reg_layout_t result;
+    result = '0;
     case (word)
       WIN_CTRL: begin
-        return {
-          19'd0, win.discard, win.nt, win.ring, win.part, win.iso, win.mode, win.cacheable, win.en
-        };
+        result.win_ctrl.en        = win.en;
+        result.win_ctrl.cacheable = win.cacheable;
+        result.win_ctrl.mode      = win.mode;
+        result.win_ctrl.iso       = win.iso;
+        result.win_ctrl.part      = win.part;
+        result.win_ctrl.ring      = win.ring;
+        result.win_ctrl.nt        = win.nt;
+        result.win_ctrl.discard   = win.discard;
       end
-      WIN_BASE:  return reg_word_t'(win.base);
-      WIN_LIMIT: return reg_word_t'(win.limit);
-      WIN_REMAP: return reg_word_t'(win.remap);
-      default:   return '0;
+      WIN_BASE:  result.pa_mb.pa = win.base;
+      WIN_LIMIT: result.pa_mb.pa = win.limit;
+      WIN_REMAP: result.pa_mb.pa = win.remap;
+      default:   result = '0;
     endcase
+    return result.word;
   endfunction
 
-  function automatic hly_win_t win_write(hly_win_t win, logic [1:0] word, logic [MB_W-1:0] value);
+  function automatic hly_win_t win_write(hly_win_t win, logic [1:0] word, reg_layout_t value);
     hly_win_t result;
     result = win;
     case (word)
       WIN_CTRL: begin
-        result.en        = value[0];
-        result.cacheable = value[1];
-        result.mode      = hly_mode_e'(value[3:2]);
-        result.iso       = value[4];
-        result.part      = value[7:5];
-        result.ring      = value[10:8];
-        result.nt        = value[11];
-        result.discard   = value[12];
+        result.en        = value.win_ctrl.en;
+        result.cacheable = value.win_ctrl.cacheable;
+        result.mode      = value.win_ctrl.mode;
+        result.iso       = value.win_ctrl.iso;
+        result.part      = value.win_ctrl.part;
+        result.ring      = value.win_ctrl.ring;
+        result.nt        = value.win_ctrl.nt;
+        result.discard   = value.win_ctrl.discard;
       end
-      WIN_BASE:  result.base = value[MB_W-1:0];
-      WIN_LIMIT: result.limit = value[MB_W-1:0];
-      WIN_REMAP: result.remap = value[MB_W-1:0];
+      WIN_BASE:  result.base = value.pa_mb.pa;
+      WIN_LIMIT: result.limit = value.pa_mb.pa;
+      WIN_REMAP: result.remap = value.pa_mb.pa;
       default:   result = win;
     endcase
     return result;
   endfunction
 
   function automatic reg_word_t ptr_word(hly_ring_ptr_t ptr);
-    return {ptr.wrap, 7'd0, ptr.off};
+    reg_layout_t result;
+    result                 = '0;
+    result.ring_ptr.wrap   = ptr.wrap;
+    result.ring_ptr.offset = ptr.off;
+    return result.word;
   endfunction
 
-  function automatic reg_word_t ring_ctrl_word(logic en, logic [1:0] policy, logic port,
-                                               logic [PORT_CHANNELS-1:0] channel_map,
-                                               logic inflight);
-    return {15'd0, inflight, channel_map, 4'd0, port, policy, en};
+  function automatic hly_ring_ptr_t ptr_from_word(reg_ring_ptr_t word);
+    return '{wrap: word.wrap, off: word.offset};
+  endfunction
+
+  function automatic reg_word_t ring_ctrl_word(hly_ring_cfg_t ring, logic inflight);
+    reg_layout_t result;
+    result                       = '0;
+    result.ring_ctrl.en          = ring.en;
+    result.ring_ctrl.policy      = ring.policy;
+    result.ring_ctrl.port        = ring.port;
+    result.ring_ctrl.channel_map = ring.channel_map;
+    result.ring_ctrl.inflight    = inflight;
+    return result.word;
   endfunction
 
   function automatic reg_word_t rec_ctrl_word(logic en, part_t part);
-    return {24'd0, part, 4'd0, en};
+    reg_layout_t result;
+    result               = '0;
+    result.rec_ctrl.en   = en;
+    result.rec_ctrl.part = part;
+    return result.word;
   endfunction
 
   function automatic reg_word_t bw_word(hly_bw_cfg_t bw);
-    return {6'd0, bw.burst, 2'd0, bw.rate, bw.mode};
+    reg_layout_t result;
+    result               = '0;
+    result.bw_ctrl.mode  = bw.mode;
+    result.bw_ctrl.rate  = bw.rate;
+    result.bw_ctrl.burst = bw.burst;
+    return result.word;
+  endfunction
+
+  function automatic hly_bw_cfg_t bw_from_word(reg_bw_ctrl_t word);
+    return '{mode: word.mode, rate: word.rate, burst: word.burst};
   endfunction
 
   // Settings under which a partition could never read again
@@ -375,8 +646,8 @@ package hly_regs_pkg;
         || ((bw.mode != BW_OFF) && (bw.burst == '0));
   endfunction
 
-  function automatic reg_word_t count_word(logic [COUNT_W-1:0] count, logic high);
-    return high ? count[63:32] : count[31:0];
+  function automatic reg_word_t count_word(count_words_t count, logic high);
+    return high ? count.high : count.low;
   endfunction
 
   // A new consumer pointer must lie from the consumer to the producer in ring order
@@ -436,20 +707,11 @@ package hly_regs_pkg;
     return (old & ~mask) | (value & mask);
   endfunction
 
-  // Pointer write with byte strobes, offset in bytes 0 to 2 and wrap in byte 3
-  function automatic hly_ring_ptr_t merge_ptr(hly_ring_ptr_t ptr, logic wrap,
-                                              logic [PTR_OFF_W-1:0] off, logic [3:0] strb);
-    hly_ring_ptr_t result;
-    result = ptr;
-    for (int unsigned lane = 0; lane < PTR_OFF_W / 8; lane++) begin
-      if (strb[lane]) begin
-        result.off[lane*8+:8] = off[lane*8+:8];
-      end
-    end
-    if (strb[3]) begin
-      result.wrap = wrap;
-    end
-    return result;
+  function automatic hly_ring_ptr_t merge_ptr(hly_ring_ptr_t ptr, reg_word_t value,
+                                              reg_word_t mask);
+    reg_layout_t result;
+    result = merge(ptr_word(ptr), value, mask);
+    return ptr_from_word(result.ring_ptr);
   endfunction
 
   function automatic hly_rec_ring_t rec_ring(hly_rec_cfg_t rec);

@@ -98,8 +98,7 @@ module hly_regs_ring
       K_RING: begin
         case (i_sel.word[2:0])
           RING_CTRL: begin
-            o_rdata = ring_ctrl_word(ring_r[unit].en, ring_r[unit].policy, ring_r[unit].port,
-                                     ring_r[unit].channel_map, i_ring_inflight[unit]);
+            o_rdata = ring_ctrl_word(ring_r[unit], i_ring_inflight[unit]);
           end
           RING_BASE:    o_rdata = reg_word_t'(ring_r[unit].base);
           RING_SIZE:    o_rdata = reg_word_t'(ring_r[unit].size);

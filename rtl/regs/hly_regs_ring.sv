@@ -66,6 +66,7 @@ module hly_regs_ring
   hly_chan_cfg_t [   CHANNELS-1:0] chan_r;
   hly_chan_cfg_t [   CHANNELS-1:0] chan_nxt;
 
+  reg_layout_t                     value;
   unit_idx_t                       unit;
   logic                            port;
   logic          [     CHAN_W-1:0] channel;
@@ -80,10 +81,11 @@ module hly_regs_ring
   hly_ring_ptr_t [STASH_PORTS-1:0] rec_cons;
   ptr_off_t      [STASH_PORTS-1:0] rec_wmark;
 
+  assign value      = i_value;
   assign unit       = i_sel.unit[UNIT_IDX_W-1:0];
   assign port       = i_sel.unit[0];
   assign channel    = i_sel.unit[CHAN_W-1:0];
-  assign cons_value = '{wrap: i_value[31], off: i_value[PTR_OFF_W-1:0]};
+  assign cons_value = ptr_from_word(value.ring_ptr);
   assign ring_write = i_write && (i_sel.kind == K_RING);
   assign rec_write  = i_write && (i_sel.kind == K_REC);
   assign chan_write = i_write && (i_sel.kind == K_CHAN);
@@ -100,11 +102,11 @@ module hly_regs_ring
           RING_CTRL: begin
             o_rdata = ring_ctrl_word(ring_r[unit], i_ring_inflight[unit]);
           end
-          RING_BASE:    o_rdata = reg_word_t'(ring_r[unit].base);
-          RING_SIZE:    o_rdata = reg_word_t'(ring_r[unit].size);
+          RING_BASE:    o_rdata = reg_pa_mb_t'{pa: ring_r[unit].base, default: '0};
+          RING_SIZE:    o_rdata = reg_ring_size_t'{size: ring_r[unit].size, default: '0};
           RING_PROD:    o_rdata = ptr_word(i_ring_prod[unit]);
           RING_CONS:    o_rdata = ptr_word(ring_r[unit].cons);
-          RING_WMARK:   o_rdata = reg_word_t'(ring_r[unit].wmark);
+          RING_WMARK:   o_rdata = reg_ring_wmark_t'{fill_level: ring_r[unit].wmark, default: '0};
           RING_LOSS_LO: o_rdata = count_word(i_ring_loss[unit], 1'b0);
           default:      o_rdata = count_word(i_ring_loss[unit], 1'b1);
         endcase
@@ -112,16 +114,16 @@ module hly_regs_ring
       K_REC: begin
         case (i_sel.word[2:0])
           REC_CTRL: o_rdata = rec_ctrl_word(rec_r[port].en, rec_r[port].part);
-          REC_BASE: o_rdata = reg_word_t'(rec_r[port].base);
-          REC_SIZE: o_rdata = reg_word_t'(rec_r[port].size);
+          REC_BASE: o_rdata = reg_pa_mb_t'{pa: rec_r[port].base, default: '0};
+          REC_SIZE: o_rdata = reg_ring_size_t'{size: rec_r[port].size, default: '0};
           REC_PROD: o_rdata = ptr_word(i_rec_prod[port]);
           REC_CONS: o_rdata = ptr_word(rec_r[port].cons);
-          default:  o_rdata = reg_word_t'(rec_r[port].wmark);
+          default:  o_rdata = reg_ring_wmark_t'{fill_level: rec_r[port].wmark, default: '0};
         endcase
       end
       K_CHAN: begin
         case (i_sel.word[1:0])
-          CH_CTRL:      o_rdata = reg_word_t'(chan_r[channel].en);
+          CH_CTRL:      o_rdata = reg_ch_ctrl_t'{en: chan_r[channel].en, default: '0};
           CH_START_SEQ: o_rdata = chan_r[channel].start_seq;
           default:      o_rdata = i_ch_expect[channel];
         endcase
@@ -146,18 +148,18 @@ module hly_regs_ring
     if (ring_write) begin
       case (i_sel.word[2:0])
         RING_CTRL: begin
-          ring_nxt[unit].en          = i_value[0];
-          ring_nxt[unit].policy      = hly_policy_e'(i_value[2:1]);
-          ring_nxt[unit].port        = i_value[3];
-          ring_nxt[unit].channel_map = i_value[15:8];
-          if (i_value[0] && !ring_r[unit].en) begin
+          ring_nxt[unit].en          = value.ring_ctrl.en;
+          ring_nxt[unit].policy      = value.ring_ctrl.policy;
+          ring_nxt[unit].port        = value.ring_ctrl.port;
+          ring_nxt[unit].channel_map = value.ring_ctrl.channel_map;
+          if (value.ring_ctrl.en && !ring_r[unit].en) begin
             ring_nxt[unit].cons = '0;
           end
         end
-        RING_BASE:  ring_nxt[unit].base = i_value[MB_W-1:0];
-        RING_SIZE:  ring_nxt[unit].size = i_value[RING_SIZE_W-1:0];
+        RING_BASE:  ring_nxt[unit].base = value.pa_mb.pa;
+        RING_SIZE:  ring_nxt[unit].size = value.ring_size.size;
         RING_CONS:  ring_nxt[unit].cons = cons_value;
-        RING_WMARK: ring_nxt[unit].wmark = i_value[PTR_OFF_W-1:0];
+        RING_WMARK: ring_nxt[unit].wmark = value.ring_wmark.fill_level;
         default:    ring_nxt[unit].wmark = ring_r[unit].wmark;
       endcase
     end
@@ -173,16 +175,16 @@ module hly_regs_ring
     if (rec_write) begin
       case (i_sel.word[2:0])
         REC_CTRL: begin
-          rec_nxt[port].en   = i_value[0];
-          rec_nxt[port].part = i_value[7:5];
-          if (i_value[0] && !rec_r[port].en) begin
+          rec_nxt[port].en   = value.rec_ctrl.en;
+          rec_nxt[port].part = value.rec_ctrl.part;
+          if (value.rec_ctrl.en && !rec_r[port].en) begin
             rec_nxt[port].cons = '0;
           end
         end
-        REC_BASE:  rec_nxt[port].base = i_value[MB_W-1:0];
-        REC_SIZE:  rec_nxt[port].size = i_value[RING_SIZE_W-1:0];
+        REC_BASE:  rec_nxt[port].base = value.pa_mb.pa;
+        REC_SIZE:  rec_nxt[port].size = value.ring_size.size;
         REC_CONS:  rec_nxt[port].cons = cons_value;
-        REC_WMARK: rec_nxt[port].wmark = i_value[PTR_OFF_W-1:0];
+        REC_WMARK: rec_nxt[port].wmark = value.ring_wmark.fill_level;
         default:   rec_nxt[port].wmark = rec_r[port].wmark;
       endcase
     end
@@ -190,8 +192,8 @@ module hly_regs_ring
     // Channels
     if (chan_write) begin
       if (i_sel.word[1:0] == CH_CTRL) begin
-        chan_nxt[channel].en     = i_value[0];
-        chan_nxt[channel].resync = i_value[1];
+        chan_nxt[channel].en     = value.ch_ctrl.en;
+        chan_nxt[channel].resync = value.ch_ctrl.resync;
       end else begin
         chan_nxt[channel].start_seq = i_value;
       end
@@ -259,17 +261,17 @@ module hly_regs_ring
 
   a_enable_clears_cons :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      ring_write && (i_sel.word[2:0] == RING_CTRL) && i_value[0] && !ring_r[unit].en
+      ring_write && (i_sel.word[2:0] == RING_CTRL) && value.ring_ctrl.en && !ring_r[unit].en
       && !i_ring_cons_set[unit] |=> ring_r[$past(unit)].cons == '0);
 
   a_port_moves_when_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      ring_write && (i_sel.word[2:0] == RING_CTRL) && (i_value[3] != ring_r[unit].port)
+      ring_write && (i_sel.word[2:0] == RING_CTRL) && (value.ring_ctrl.port != ring_r[unit].port)
       |-> !ring_r[unit].en && !i_ring_inflight[unit]);
 
   a_rec_enable_clears_cons :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      rec_write && (i_sel.word[2:0] == REC_CTRL) && i_value[0] && !rec_r[port].en
+      rec_write && (i_sel.word[2:0] == REC_CTRL) && value.rec_ctrl.en && !rec_r[port].en
       |=> rec_r[$past(port)].cons == '0);
 `endif
 

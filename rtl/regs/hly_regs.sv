@@ -77,7 +77,12 @@ module hly_regs
   localparam int unsigned SLICE_BITS = $clog2(SLICES);
   localparam int unsigned SET_BITS = $clog2(SETS);
   localparam int unsigned STRB_W = APB_DATA_W / 8;
-  localparam reg_word_t CONFIG_VALUE = {16'd0, 8'(WAYS), 4'(SET_BITS), 4'(SLICE_BITS)};
+  localparam reg_config_t CONFIG_VALUE = '{
+      ways: 8'(WAYS),
+      log2_sets: 4'(SET_BITS),
+      log2_slices: 4'(SLICE_BITS),
+      default: '0
+  };
 
   typedef logic [APB_ADDR_W-1:2] word_addr_t;
   typedef logic [COUNT_W-1:0] count_t;
@@ -104,7 +109,7 @@ module hly_regs
   reg_word_t                        byte_mask;
   reg_word_t                        rdata;
   reg_word_t                        ring_rdata;
-  reg_word_t                        value;
+  reg_layout_t                      value;
   logic                             write;
   logic                             read_only;
   logic                             field_refused;
@@ -144,6 +149,10 @@ module hly_regs
   hly_rec_cfg_t   [STASH_PORTS-1:0] rec;
   hly_maint_cmd_t                   maint_r;
   hly_maint_cmd_t                   maint_nxt;
+  la_words_t                        maint_first;
+  la_words_t                        maint_first_nxt;
+  la_words_t                        maint_last;
+  la_words_t                        maint_last_nxt;
   logic                             maint_busy;
   logic                             snapshot_r;
   logic                             snapshot_nxt;
@@ -154,6 +163,7 @@ module hly_regs
   // Error log
   logic                             log_valid;
   hly_err_t                         log_entry;
+  pa_words_t                        log_addr;
   logic           [ERR_COUNT_W-1:0] log_count;
   logic                             log_overflow;
   logic           [ ERR_CAUSES-1:0] err_cause_set;
@@ -225,22 +235,40 @@ module hly_regs
     end
   end
 
+  assign log_addr    = log_entry.addr;
+  assign maint_first = maint_r.first;
+  assign maint_last  = maint_r.last;
+
   always_comb begin
     rdata = '0;
     case (sel.kind)
       K_ID:          rdata = ID_VALUE;
       K_CONFIG:      rdata = CONFIG_VALUE;
-      K_STATUS:      rdata = {29'd0, maint_busy, pending, i_init_done};
-      K_AGE_LIMIT:   rdata = reg_word_t'(cfg_r.age_limit);
-      K_COALESCE:    rdata = reg_word_t'(cfg_r.coalesce_wait);
-      K_SCRUB:       rdata = reg_word_t'(cfg_r.scrub_interval);
+      K_STATUS: begin
+        rdata = reg_status_t'{
+            maint_busy: maint_busy,
+            commit_pending: pending,
+            init_done: i_init_done,
+            default: '0
+        };
+      end
+      K_AGE_LIMIT:   rdata = reg_age_limit_t'{cycles: cfg_r.age_limit, default: '0};
+      K_COALESCE:    rdata = reg_coalesce_wait_t'{cycles: cfg_r.coalesce_wait, default: '0};
+      K_SCRUB:       rdata = reg_scrub_interval_t'{cycles: cfg_r.scrub_interval, default: '0};
       K_INT_CAUSE:   rdata = int_cause_r;
       K_INT_ENABLE:  rdata = int_enable_r;
-      K_ERR_INFO:    rdata = {log_valid, 19'd0, log_entry.src, 3'd0, log_entry.cause};
-      K_ERR_ADDR_LO: rdata = log_entry.addr[31:0];
-      K_ERR_ADDR_HI: rdata = reg_word_t'(log_entry.addr[PA_W-1:32]);
-      K_ERR_COUNT:   rdata = {log_overflow, log_count};
-      K_PART_MASK:   rdata = reg_word_t'(cfg_r.part_mask[unit]);
+      K_ERR_INFO: begin
+        rdata = reg_errlog_info_t'{
+            valid: log_valid,
+            source: log_entry.src,
+            cause: log_entry.cause,
+            default: '0
+        };
+      end
+      K_ERR_ADDR_LO: rdata = log_addr.low;
+      K_ERR_ADDR_HI: rdata = reg_errlog_addr_hi_t'{addr: log_addr.high, default: '0};
+      K_ERR_COUNT:   rdata = reg_errlog_count_t'{overflow: log_overflow, count: log_count};
+      K_PART_MASK:   rdata = reg_part_mask_t'{way_mask: cfg_r.part_mask[unit], default: '0};
       K_WIN_SHADOW:  rdata = win_word(shadow_r[sel.unit], sel.word[1:0]);
       K_WIN_ACTIVE:  rdata = win_word(active[sel.unit], sel.word[1:0]);
       K_RING, K_REC, K_CHAN: begin
@@ -248,12 +276,20 @@ module hly_regs
       end
       K_MAINT: begin
         case (sel.word[2:0])
-          MAINT_CMD:      rdata = {25'd0, maint_r.part, maint_r.scope, maint_r.op};
-          MAINT_START_LO: rdata = {maint_r.first[25:0], 6'd0};
-          MAINT_START_HI: rdata = reg_word_t'(maint_r.first[LA_W-1:26]);
-          MAINT_END_LO:   rdata = {maint_r.last[25:0], 6'd0};
-          MAINT_END_HI:   rdata = reg_word_t'(maint_r.last[LA_W-1:26]);
-          MAINT_STATUS:   rdata = reg_word_t'(maint_busy);
+          MAINT_CMD: begin
+            rdata = reg_maint_cmd_t'{
+                start: 1'b0,
+                part: maint_r.part,
+                scope: maint_r.scope,
+                op: maint_r.op,
+                default: '0
+            };
+          end
+          MAINT_START_LO: rdata = reg_maint_addr_lo_t'{addr: maint_first.low, default: '0};
+          MAINT_START_HI: rdata = reg_maint_addr_hi_t'{addr: maint_first.high, default: '0};
+          MAINT_END_LO:   rdata = reg_maint_addr_lo_t'{addr: maint_last.low, default: '0};
+          MAINT_END_HI:   rdata = reg_maint_addr_hi_t'{addr: maint_last.high, default: '0};
+          MAINT_STATUS:   rdata = reg_maint_status_t'{busy: maint_busy, default: '0};
           default:        rdata = i_maint_kept;
         endcase
       end
@@ -359,43 +395,45 @@ module hly_regs
     cfg_nxt         = cfg_r;
     int_enable_nxt  = int_enable_r;
     maint_nxt       = maint_r;
+    maint_first_nxt = maint_first;
+    maint_last_nxt  = maint_last;
     snapshot_nxt    = 1'b0;
     log_clear       = 1'b0;
     maint_nxt.start = 1'b0;
 
     if (accept) begin
       case (sel.kind)
-        K_AGE_LIMIT:  cfg_nxt.age_limit = value[AGE_W-1:0];
-        K_COALESCE:   cfg_nxt.coalesce_wait = value[COALESCE_W-1:0];
-        K_SCRUB:      cfg_nxt.scrub_interval = value[SCRUB_W-1:0];
-        K_INT_ENABLE: int_enable_nxt = value & INT_MASK;
+        K_AGE_LIMIT:  cfg_nxt.age_limit = value.age_limit.cycles;
+        K_COALESCE:   cfg_nxt.coalesce_wait = value.coalesce_wait.cycles;
+        K_SCRUB:      cfg_nxt.scrub_interval = value.scrub_interval.cycles;
+        K_INT_ENABLE: int_enable_nxt = value.word & INT_MASK;
         K_ERR_COUNT:  log_clear = 1'b1;
-        K_PART_MASK:  cfg_nxt.part_mask[unit] = value[WAYS-1:0];
-        K_BW_CTRL: begin
-          cfg_nxt.bw[unit] = '{mode: hly_bw_mode_e'(value[1:0]), rate: value[13:2], burst: value[25:16]};
-        end
+        K_PART_MASK:  cfg_nxt.part_mask[unit] = value.part_mask.way_mask;
+        K_BW_CTRL:    cfg_nxt.bw[unit] = bw_from_word(value.bw_ctrl);
         K_WIN_SHADOW: begin
           shadow_nxt[sel.unit] = win_write(shadow_r[sel.unit], sel.word[1:0], value);
         end
         K_MAINT: begin
           case (sel.word[2:0])
             MAINT_CMD: begin
-              maint_nxt.op    = hly_maint_op_e'(value[1:0]);
-              maint_nxt.scope = hly_maint_scope_e'(value[3:2]);
-              maint_nxt.part  = value[6:4];
-              maint_nxt.start = value[31];
+              maint_nxt.op    = value.maint_cmd.op;
+              maint_nxt.scope = value.maint_cmd.scope;
+              maint_nxt.part  = value.maint_cmd.part;
+              maint_nxt.start = value.maint_cmd.start;
             end
-            MAINT_START_LO: maint_nxt.first[25:0] = value[31:6];
-            MAINT_START_HI: maint_nxt.first[LA_W-1:26] = value[LA_W-27:0];
-            MAINT_END_LO:   maint_nxt.last[25:0] = value[31:6];
-            default:        maint_nxt.last[LA_W-1:26] = value[LA_W-27:0];
+            MAINT_START_LO: maint_first_nxt.low = value.maint_addr_lo.addr;
+            MAINT_START_HI: maint_first_nxt.high = value.maint_addr_hi.addr;
+            MAINT_END_LO:   maint_last_nxt.low = value.maint_addr_lo.addr;
+            default:        maint_last_nxt.high = value.maint_addr_hi.addr;
           endcase
         end
-        K_SNAPSHOT:   snapshot_nxt = value[0];
+        K_SNAPSHOT:   snapshot_nxt = value.evt_snapshot.snapshot;
         default:      snapshot_nxt = 1'b0;
       endcase
     end
 
+    maint_nxt.first        = maint_first_nxt;
+    maint_nxt.last         = maint_last_nxt;
     cfg_nxt.ring_overwrite = overwrite_nxt;
   end
 
@@ -452,7 +490,8 @@ module hly_regs
   // Window commit
   // ==========================================================================
 
-  assign commit = accept && sel.kind == K_COMMIT && strb_r[0] && wdata_r[0];
+  // COMMIT reads as zero, so the merged value holds only the written bit
+  assign commit = accept && sel.kind == K_COMMIT && value.commit.commit;
 
   hly_regs_commit #(
       .COMMIT_HOLD(COMMIT_HOLD)
@@ -505,15 +544,16 @@ module hly_regs
 
   // Events set causes ahead of a clear in the same cycle
   always_comb begin
-    reg_word_t set;
+    reg_int_t  set;
     reg_word_t clear;
-    set                  = reg_word_t'(err_cause_set);
-    set[INT_COMMIT_DONE] = commit_done;
-    set[INT_MAINT_DONE]  = i_maint_done;
-    set[INT_RING_WMARK]  = ring_wmark;
-    set[INT_REC_WMARK]   = rec_wmark[0];
-    set[INT_REC_WMARK1]  = rec_wmark[1];
-    clear                = '0;
+    set             = '0;
+    set.err_cause   = err_cause_set;
+    set.commit_done = commit_done;
+    set.maint_done  = i_maint_done;
+    set.ring_wmark  = ring_wmark;
+    set.rec_wmark   = rec_wmark[0];
+    set.rec_wmark1  = rec_wmark[1];
+    clear           = '0;
     if (accept && sel.kind == K_INT_CAUSE) begin
       clear = wdata_r & byte_mask;
     end
@@ -553,12 +593,12 @@ module hly_regs
   // ==========================================================================
 
 `ifndef SYNTHESIS
-  logic                           access;
-  logic                           write_error;
-  logic           [WINDOWS-1:0]   mode_three;
-  hly_ring_cfg_t  [  RINGS-1:0]   ring_kept;
-  hly_chan_cfg_t  [CHANNELS-1:0]  chan_kept;
-  hly_maint_cmd_t                 maint_kept;
+  logic                          access;
+  logic                          write_error;
+  logic           [ WINDOWS-1:0] mode_three;
+  hly_ring_cfg_t  [   RINGS-1:0] ring_kept;
+  hly_chan_cfg_t  [CHANNELS-1:0] chan_kept;
+  hly_maint_cmd_t                maint_kept;
 
   assign access      = i_apb_psel && i_apb_penable;
   assign write_error = write && error;
@@ -645,12 +685,25 @@ module hly_regs
                            ##2 log_valid && (log_count != '0));
 
   a_refused_write_changes_nothing :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      write_error |=> (shadow_r == $past(shadow_r)) && (ring == $past(ring_kept))
-                      && (rec == $past(rec)) && (o_chan == $past(chan_kept))
-                      && (maint_r == $past(maint_kept))
-                      && (cfg_r == $past(cfg_r)) && (int_enable_r == $past(int_enable_r))
-                      && !snapshot_r && !$past(commit) && !$past(log_clear));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) write_error |=> (shadow_r == $past(
+      shadow_r
+  )) && (ring == $past(
+      ring_kept
+  )) && (rec == $past(
+      rec
+  )) && (o_chan == $past(
+      chan_kept
+  )) && (maint_r == $past(
+      maint_kept
+  )) && (cfg_r == $past(
+      cfg_r
+  )) && (int_enable_r == $past(
+      int_enable_r
+  )) && !snapshot_r && !$past(
+      commit
+  ) && !$past(
+      log_clear
+  ));
 `endif
 
 endmodule

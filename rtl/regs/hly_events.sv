@@ -1,5 +1,5 @@
 // ============================================================================
-// hly_events.sv : per-partition cache and memory line counters
+// hly_events.sv : partition, memory line and missed-trigger counters
 // ============================================================================
 
 module hly_events
@@ -16,7 +16,11 @@ module hly_events
     input  hly_bw_evt_t     [MEM_PORTS-1:0]                 i_bw_evt,
     input  logic                                            i_snapshot,
     output hly_part_count_t [    PARTS-1:0]                 o_part_count,
-    output hly_mem_count_t  [    PARTS-1:0][MEM_PORTS-1:0] o_mem_count
+    output hly_mem_count_t  [    PARTS-1:0][MEM_PORTS-1:0] o_mem_count,
+
+    // Missed triggers
+    input  logic [RINGS-1:0]                   i_cap_miss,
+    output logic [RINGS-1:0][CAP_MISSED_W-1:0] o_cap_missed
 );
 
   localparam int unsigned HIGH_W = COUNT_W - LOW_W;
@@ -71,6 +75,9 @@ module hly_events
   high_t           [    PARTS-1:0][MEM_PORTS-1:0] wr_high_r;
   logic            [    PARTS-1:0][MEM_PORTS-1:0] wr_carry_r;
   hly_mem_count_t  [    PARTS-1:0][MEM_PORTS-1:0] mem_snap_r;
+
+  // Missed triggers, read directly without the snapshot
+  logic            [    RINGS-1:0][CAP_MISSED_W-1:0] missed_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -213,8 +220,27 @@ module hly_events
     end
   end
 
+  // ==========================================================================
+  // Missed triggers
+  // ==========================================================================
+
+  // A miss in cycle T+1 of its write is read by the next transfer, so the
+  // pulse is counted without an input stage
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      missed_r <= '0;
+    end else begin
+      for (int unsigned r = 0; r < RINGS; r++) begin
+        if (i_cap_miss[r] && (missed_r[r] != '1)) begin
+          missed_r[r] <= missed_r[r] + CAP_MISSED_W'(1);
+        end
+      end
+    end
+  end
+
   assign o_part_count = snap_r;
   assign o_mem_count  = mem_snap_r;
+  assign o_cap_missed = missed_r;
 
   // ==========================================================================
   // Assertions
@@ -240,6 +266,20 @@ module hly_events
   a_snapshot_holds :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       !$past(i_snapshot) |-> $stable(snap_r) && $stable(mem_snap_r));
+
+  for (genvar r = 0; r < RINGS; r++) begin : g_ring
+    a_missed_never_wraps :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) missed_r[r] >= $past(missed_r[r]));
+
+    a_missed_counts :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        $past(i_cap_miss[r]) && ($past(missed_r[r]) != '1)
+        |-> missed_r[r] == $past(missed_r[r]) + CAP_MISSED_W'(1));
+
+    a_missed_holds :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        !$past(i_cap_miss[r]) |-> $stable(missed_r[r]));
+  end
 
   a_bw_evt_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(i_bw_evt));

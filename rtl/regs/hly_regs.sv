@@ -50,6 +50,15 @@ module hly_regs
     output hly_rec_ring_t [STASH_PORTS-1:0]              o_rec,
     input  hly_ring_ptr_t [STASH_PORTS-1:0]              i_rec_prod,
 
+    // Trigger capture
+    output hly_cap_cfg_t    [RINGS-1:0]                   o_cap,
+    output logic            [RINGS-1:0]                   o_cap_trigger,
+    output seg_mask_t       [RINGS-1:0]                   o_cap_free,
+    input  hly_cap_status_t [RINGS-1:0]                   i_cap_status,
+    input  logic            [RINGS-1:0]                   i_cap_lock,
+    output logic            [RINGS-1:0]                   o_cap_miss,
+    input  logic            [RINGS-1:0][CAP_MISSED_W-1:0] i_cap_missed,
+
     // Channel settings
     output hly_chan_cfg_t [CHANNELS-1:0]                           o_chan,
     input  logic          [CHANNELS-1:0][  SEQ_W-1:0]              i_ch_expect,
@@ -109,6 +118,8 @@ module hly_regs
   reg_word_t                        byte_mask;
   reg_word_t                        rdata;
   reg_word_t                        ring_rdata;
+  reg_word_t                        cap_rdata;
+  reg_word_t                        written;
   reg_layout_t                      value;
   logic                             write;
   logic                             read_only;
@@ -122,6 +133,7 @@ module hly_regs
   logic                             cons_race;
   logic                             cons_bad;
   logic                             cons_refused;
+  logic                             trigger_refused;
   logic                             refused;
   logic                             error;
   logic                             accept;
@@ -159,6 +171,9 @@ module hly_regs
   logic           [      RINGS-1:0] overwrite_nxt;
   logic                             ring_wmark;
   logic           [STASH_PORTS-1:0] rec_wmark;
+  hly_cap_cfg_t   [      RINGS-1:0] cap;
+  logic                             cap_miss;
+  logic                             cap_lock;
 
   // Error log
   logic                             log_valid;
@@ -274,6 +289,7 @@ module hly_regs
       K_RING, K_REC, K_CHAN: begin
         rdata = ring_rdata;
       end
+      K_CAP:         rdata = cap_rdata;
       K_MAINT: begin
         case (sel.word[2:0])
           MAINT_CMD: begin
@@ -336,6 +352,7 @@ module hly_regs
       .i_shadow         (shadow_r),
       .i_bw             (cfg_r.bw),
       .i_ring           (ring),
+      .i_cap            (cap),
       .i_ring_inflight  (i_ring_inflight),
       .i_rec_en         (rec_en),
       .i_rec_part       (rec_part),
@@ -358,13 +375,15 @@ module hly_regs
   assign cons_race = ring_cons_check && i_ring_cons_set[unit];
   assign cons_bad = (ring_cons_check && !ring_fits[unit]) || (rec_cons_check && !rec_fits[port]);
   assign cons_refused = cons_bad || cons_race;
-  assign refused = field_refused || (pend_check && pending) || (maint_check && maint_busy);
+  assign refused = field_refused || trigger_refused || (pend_check && pending)
+      || (maint_check && maint_busy);
   assign error = (sel.kind == K_NONE) || (write_r && (read_only || refused || cons_refused));
   assign accept = write && !error;
 
   // Every writable register reads back what it holds, so its read word is the
   // base that the strobes merge into
   assign value = merge(rdata, wdata_r, byte_mask);
+  assign written = wdata_r & byte_mask;
 
   // ==========================================================================
   // Response
@@ -487,6 +506,32 @@ module hly_regs
   );
 
   // ==========================================================================
+  // Trigger capture
+  // ==========================================================================
+
+  hly_regs_cap u_cap (
+      .i_clk            (i_clk),
+      .i_rst_n          (i_rst_n),
+      .i_check          (write),
+      .i_write          (accept),
+      .i_sel            (sel),
+      .i_value          (value),
+      .i_written        (written),
+      .o_rdata          (cap_rdata),
+      .o_trigger_refused(trigger_refused),
+      .i_ring           (ring),
+      .o_cap            (cap),
+      .o_cap_trigger    (o_cap_trigger),
+      .o_cap_free       (o_cap_free),
+      .i_cap_status     (i_cap_status),
+      .i_cap_lock       (i_cap_lock),
+      .o_cap_miss       (o_cap_miss),
+      .i_cap_missed     (i_cap_missed),
+      .o_cause_miss     (cap_miss),
+      .o_cause_lock     (cap_lock)
+  );
+
+  // ==========================================================================
   // Window commit
   // ==========================================================================
 
@@ -553,9 +598,11 @@ module hly_regs
     set.ring_wmark  = ring_wmark;
     set.rec_wmark   = rec_wmark[0];
     set.rec_wmark1  = rec_wmark[1];
+    set.cap_miss    = cap_miss;
+    set.cap_lock    = cap_lock;
     clear           = '0;
     if (accept && sel.kind == K_INT_CAUSE) begin
-      clear = wdata_r & byte_mask;
+      clear = written;
     end
     int_cause_nxt = ((int_cause_r & ~clear) | set) & INT_MASK;
   end
@@ -580,6 +627,7 @@ module hly_regs
   assign o_commit_pending = pending;
   assign o_cfg            = cfg_r;
   assign o_ring           = ring;
+  assign o_cap            = cap;
   assign o_maint          = maint_r;
   assign o_evt_snapshot   = snapshot_r;
   assign o_irq            = irq_r;
@@ -691,6 +739,8 @@ module hly_regs
       ring_kept
   )) && (rec == $past(
       rec
+  )) && (cap == $past(
+      cap
   )) && (o_chan == $past(
       chan_kept
   )) && (maint_r == $past(

@@ -15,6 +15,7 @@ module hly_regs_check
     input  hly_win_table_t                   i_shadow,
     input  hly_bw_cfg_t    [      PARTS-1:0] i_bw,
     input  hly_ring_cfg_t  [      RINGS-1:0] i_ring,
+    input  hly_cap_cfg_t   [      RINGS-1:0] i_cap,
     input  logic           [      RINGS-1:0] i_ring_inflight,
     input  logic           [STASH_PORTS-1:0] i_rec_en,
     input  part_t          [STASH_PORTS-1:0] i_rec_part,
@@ -49,6 +50,8 @@ module hly_regs_check
   reg_layout_t                      rec_word;
   hly_ring_ptr_t  [      RINGS-1:0] ring_value;
   hly_ring_ptr_t  [STASH_PORTS-1:0] rec_value;
+  reg_layout_t                      cap_ctrl_value;
+  reg_layout_t    [      RINGS-1:0] cap_post_value;
 
   // Consumer order
   hly_cons_span_t [      RINGS-1:0] ring_span;
@@ -59,6 +62,9 @@ module hly_regs_check
   logic                             ring_port_held;
   logic                             rec_clears_en;
   logic                             mode_three_write;
+  logic                             capture_enable;
+  logic           [      RINGS-1:0] post_fits;
+  logic           [      RINGS-1:0] post_value_fits;
 
   // ==========================================================================
   // Merged values
@@ -92,6 +98,22 @@ module hly_regs_check
     end
   end
 
+  // CAP_POST against the segment of the held RING_SIZE and LOG2_SEGS, as
+  // held for a capture enable and as written for a CAP_POST write
+  always_comb begin
+    for (int unsigned r = 0; r < RINGS; r++) begin
+      post_fits[r] = cap_post_fits(i_cap[r].post, i_ring[r].size, i_cap[r].log2_segs);
+      cap_post_value[r] =
+          merge(reg_cap_post_t'{lines: i_cap[r].post, default: '0}, i_wdata, i_byte_mask);
+      post_value_fits[r] =
+          cap_post_fits(cap_post_value[r].cap_post.lines, i_ring[r].size, i_cap[r].log2_segs);
+    end
+  end
+
+  assign cap_ctrl_value = merge(
+      reg_cap_ctrl_t'{log2_segs: i_cap[unit].log2_segs, default: '0}, i_wdata, i_byte_mask
+  );
+
   assign written = i_wdata & i_byte_mask;
   assign win_value = merge(win_ctrl, i_wdata, i_byte_mask);
   assign mode_three_write = (win_value.win_ctrl.mode == MODE_RSVD);
@@ -107,6 +129,7 @@ module hly_regs_check
       && (ring_word.ring_ctrl.port == i_ring[unit].port)
       && (ring_word.ring_ctrl.channel_map == i_ring[unit].channel_map);
   assign rec_clears_en = !rec_word.rec_ctrl.en && (rec_word.rec_ctrl.part == i_rec_part[port]);
+  assign capture_enable = ring_word.ring_ctrl.en && (ring_word.ring_ctrl.policy == POLICY_CAPTURE);
 
   // A ring keeps its port while it has granted bursts that have not retired,
   // also when it is disabled
@@ -139,8 +162,21 @@ module hly_regs_check
           RING_PROD, RING_LOSS_LO, RING_LOSS_HI: o_read_only = 1'b1;
           RING_CONS: o_ring_cons_check = 1'b1;
           RING_WMARK: o_refused = 1'b0;
-          RING_CTRL: o_refused = (i_ring[unit].en && !ring_clears_en) || ring_port_held;
+          RING_CTRL: begin
+            o_refused = (i_ring[unit].en && !ring_clears_en) || ring_port_held
+                || (capture_enable && !post_fits[unit]);
+          end
           default: o_refused = i_ring[unit].en;
+        endcase
+      end
+      K_CAP: begin
+        case (i_sel.word[2:0])
+          CAP_CTRL_WORD: begin
+            o_refused = i_ring[unit].en || !cap_log2_segs_valid(cap_ctrl_value.cap_ctrl.log2_segs);
+          end
+          CAP_POST_WORD:                   o_refused = i_ring[unit].en || !post_value_fits[unit];
+          CAP_TRIGGER_WORD, CAP_FREE_WORD: o_refused = 1'b0;
+          default:                         o_read_only = 1'b1;
         endcase
       end
       K_REC: begin

@@ -42,6 +42,15 @@ package hly_regs_pkg;
   localparam logic [2:0] RING_LOSS_LO = 3'd6;
   localparam logic [2:0] RING_LOSS_HI = 3'd7;
 
+  // The capture words carry a suffix, because hly_pkg names the trigger
+  // states CAP_IDLE to CAP_CLOSING
+  localparam logic [2:0] CAP_CTRL_WORD = 3'd0;
+  localparam logic [2:0] CAP_POST_WORD = 3'd1;
+  localparam logic [2:0] CAP_TRIGGER_WORD = 3'd2;
+  localparam logic [2:0] CAP_FREE_WORD = 3'd3;
+  localparam logic [2:0] CAP_STATUS_WORD = 3'd4;
+  localparam logic [2:0] CAP_MISSED_WORD = 3'd5;
+
   localparam logic [2:0] REC_CTRL = 3'd0;
   localparam logic [2:0] REC_BASE = 3'd1;
   localparam logic [2:0] REC_SIZE = 3'd2;
@@ -231,6 +240,8 @@ package hly_regs_pkg;
   // INT_CAUSE and INT_ENABLE
   typedef struct packed {
     logic [APB_DATA_W-INT_CAUSES-1:0]      rsvd_high;
+    logic                                  cap_lock;
+    logic                                  cap_miss;
     logic                                  rec_wmark1;
     logic                                  rec_wmark;
     logic                                  ring_wmark;
@@ -327,6 +338,40 @@ package hly_regs_pkg;
     logic [PTR_OFF_W-1:0] fill_level;
   } reg_ring_wmark_t;
 
+  // Trigger capture
+  typedef struct packed {
+    logic [APB_DATA_W-LOG2_SEGS_W-1:0] rsvd;
+    log2_segs_t                        log2_segs;
+  } reg_cap_ctrl_t;
+
+  typedef struct packed {
+    logic [APB_DATA_W-RING_OFF_W-1:0] rsvd;
+    ring_off_t                        lines;
+  } reg_cap_post_t;
+
+  typedef struct packed {
+    logic [30:0] rsvd;
+    logic        go;
+  } reg_cap_trigger_t;
+
+  typedef struct packed {
+    logic [APB_DATA_W-SEGS-1:0] rsvd;
+    seg_mask_t                  segs;
+  } reg_cap_free_t;
+
+  typedef struct packed {
+    logic [1:0]     rsvd;
+    hly_cap_state_e state;
+    seg_t           closing;
+    seg_t           reserved;
+    seg_t           active;
+    seg_mask_t      locked;
+  } reg_cap_status_t;
+
+  typedef struct packed {
+    logic [CAP_MISSED_W-1:0] count;
+  } reg_cap_missed_t;
+
   // Channels
   typedef struct packed {
     logic [29:0] rsvd;
@@ -389,6 +434,12 @@ package hly_regs_pkg;
     reg_ring_size_t      ring_size;
     reg_ring_ptr_t       ring_ptr;
     reg_ring_wmark_t     ring_wmark;
+    reg_cap_ctrl_t       cap_ctrl;
+    reg_cap_post_t       cap_post;
+    reg_cap_trigger_t    cap_trigger;
+    reg_cap_free_t       cap_free;
+    reg_cap_status_t     cap_status;
+    reg_cap_missed_t     cap_missed;
     reg_ch_ctrl_t        ch_ctrl;
     reg_maint_cmd_t      maint_cmd;
     reg_maint_addr_lo_t  maint_addr_lo;
@@ -405,6 +456,8 @@ package hly_regs_pkg;
       ring_wmark: 1'b1,
       rec_wmark: 1'b1,
       rec_wmark1: 1'b1,
+      cap_miss: 1'b1,
+      cap_lock: 1'b1,
       default: '0
   };
 
@@ -431,6 +484,7 @@ package hly_regs_pkg;
     K_WIN_SHADOW,
     K_WIN_ACTIVE,
     K_RING,
+    K_CAP,
     K_REC,
     K_CHAN,
     K_MAINT,
@@ -489,6 +543,13 @@ package hly_regs_pkg;
           result.kind = (addr[9:8] == 2'h1) ? K_WIN_SHADOW : K_WIN_ACTIVE;
           result.unit = addr[7:4];
           result.word = {2'b0, addr[3:2]};
+        end
+        4'h3: begin
+          if (addr[4:2] <= CAP_MISSED_WORD) begin
+            result.kind = K_CAP;
+            result.unit = {1'b0, addr[7:5]};
+            result.word = {1'b0, addr[4:2]};
+          end
         end
         4'h4: begin
           result.kind = K_RING;
@@ -712,6 +773,38 @@ package hly_regs_pkg;
     reg_layout_t result;
     result = merge(ptr_word(ptr), value, mask);
     return ptr_from_word(result.ring_ptr);
+  endfunction
+
+  // Trigger capture
+  function automatic reg_word_t cap_status_word(hly_cap_status_t status);
+    reg_layout_t result;
+    result                     = '0;
+    result.cap_status.state    = status.state;
+    result.cap_status.closing  = status.closing;
+    result.cap_status.reserved = status.reserved;
+    result.cap_status.active   = status.active;
+    result.cap_status.locked   = status.locked;
+    return result.word;
+  endfunction
+
+  // Segments of a ring split 2^log2_segs ways
+  function automatic seg_mask_t cap_segs(log2_segs_t log2_segs);
+    logic [SEGS:0] segs;
+    segs = ~({(SEGS + 1) {1'b1}} << (1 << log2_segs));
+    return segs[SEGS-1:0];
+  endfunction
+
+  function automatic logic cap_log2_segs_valid(log2_segs_t log2_segs);
+    return (log2_segs >= log2_segs_t'(LOG2_SEGS_MIN)) && (log2_segs <= log2_segs_t'(LOG2_SEGS_MAX));
+  endfunction
+
+  // CAP_POST may not pass the segment's lines less one burst. The sum is
+  // compared, so a segment shorter than a burst refuses every value.
+  function automatic logic cap_post_fits(ring_off_t post, logic [RING_SIZE_W-1:0] size,
+                                         log2_segs_t log2_segs);
+    logic [RING_OFF_W:0] seg_lines;
+    seg_lines = {1'b0, ring_entries(size) >> log2_segs};
+    return ({1'b0, post} + (RING_OFF_W + 1)'(BURST_LINES)) <= seg_lines;
   endfunction
 
   function automatic hly_rec_ring_t rec_ring(hly_rec_cfg_t rec);

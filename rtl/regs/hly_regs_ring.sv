@@ -31,7 +31,7 @@ module hly_regs_ring
     output hly_chan_cfg_t [CHANNELS-1:0]             o_chan,
     input  logic          [CHANNELS-1:0][SEQ_W-1:0] i_ch_expect,
 
-    // Policy flags of the settings, in step with the rings
+    // Rings whose window lines are never consumed, in step with the rings
     output logic [RINGS-1:0] o_overwrite_nxt,
 
     // Watermark causes
@@ -241,7 +241,7 @@ module hly_regs_ring
 
   always_comb begin
     for (int unsigned r = 0; r < RINGS; r++) begin
-      o_overwrite_nxt[r] = (ring_nxt[r].policy == POLICY_OVERWRITE);
+      o_overwrite_nxt[r] = ring_nxt[r].policy inside {POLICY_OVERWRITE, POLICY_CAPTURE};
     end
   end
 

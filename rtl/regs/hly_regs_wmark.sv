@@ -30,7 +30,8 @@ module hly_regs_wmark
 
   // Fill levels are registered, then compared a cycle later. A ring counts
   // only from its third enabled cycle, so the pointers cleared on enable have
-  // reached the fill stage.
+  // reached the fill stage. A capture ring overwrites without reading
+  // RING_CONS, so its fill level means nothing and it never counts.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       ring_on_r    <= '0;
@@ -41,6 +42,7 @@ module hly_regs_wmark
       for (int unsigned r = 0; r < RINGS; r++) begin
         ring_on_r[r] <= {ring_on_r[r][0] && i_ring[r].en, i_ring[r].en};
         ring_wmark_r[r] <= i_ring[r].en && ring_on_r[r][1]
+                         && (i_ring[r].policy != POLICY_CAPTURE)
                          && (ring_fill_r[r] >= {1'b0, i_ring[r].wmark});
       end
       for (int unsigned p = 0; p < STASH_PORTS; p++) begin
@@ -69,12 +71,17 @@ module hly_regs_wmark
 
 `ifndef SYNTHESIS
   logic [RINGS-1:0] ring_en;
+  logic [RINGS-1:0] ring_capture;
 
   always_comb begin
     for (int unsigned r = 0; r < RINGS; r++) begin
-      ring_en[r] = i_ring[r].en;
+      ring_en[r]      = i_ring[r].en;
+      ring_capture[r] = (i_ring[r].policy == POLICY_CAPTURE);
     end
   end
+
+  a_no_capture_mark :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (ring_wmark_r & $past(ring_capture)) == '0);
 
   a_ring_mark_needs_enable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (ring_wmark_r & ~$past(ring_en)) == '0);

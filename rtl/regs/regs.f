@@ -8,5 +8,6 @@ rtl/regs/hly_regs_commit.sv
 rtl/regs/hly_regs_wmark.sv
 rtl/regs/hly_regs_check.sv
 rtl/regs/hly_regs_ring.sv
+rtl/regs/hly_regs_cap.sv
 rtl/regs/hly_regs.sv
 rtl/regs/hly_events.sv

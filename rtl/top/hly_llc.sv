@@ -183,6 +183,25 @@ module hly_llc
   hly_regs_pkg::hly_mem_count_t [PARTS-1:0][MEM_PORTS-1:0] mem_count;
   hly_slice_evt_t [SLICES-1:0] slice_evt;
 
+  // Trigger capture
+  hly_cap_cfg_t [RINGS-1:0] cap_cfg;
+  logic [RINGS-1:0] cap_trigger;
+  seg_mask_t [RINGS-1:0] cap_free;
+  hly_cap_status_t [RINGS-1:0] cap_status;
+  logic [RINGS-1:0] cap_lock;
+  logic [RINGS-1:0] cap_miss;
+  logic [RINGS-1:0][CAP_MISSED_W-1:0] cap_missed;
+
+  // The ring manager has no capture ports yet. Every ring reads as idle with
+  // segment 0 active and nothing locked, and the settings and pulses for the
+  // ring manager are left unread.
+  localparam hly_cap_status_t CAP_STATUS_IDLE = '{state: CAP_IDLE, default: '0};
+
+  logic unused_cap;
+  assign cap_status = {RINGS{CAP_STATUS_IDLE}};
+  assign cap_lock   = '0;
+  assign unused_cap = ^{cap_cfg, cap_trigger, cap_free};
+
   hly_events #(
       .SLICES(SLICES)
   ) u_events (
@@ -192,7 +211,9 @@ module hly_llc
       .i_bw_evt    (bw_evt),
       .i_snapshot  (evt_snapshot),
       .o_part_count(part_count),
-      .o_mem_count (mem_count)
+      .o_mem_count (mem_count),
+      .i_cap_miss  (cap_miss),
+      .o_cap_missed(cap_missed)
   );
 
   hly_regs #(
@@ -228,6 +249,13 @@ module hly_llc
       .i_ring_inflight (ring_inflight),
       .o_rec           (rec_cfg),
       .i_rec_prod      (rec_prod),
+      .o_cap           (cap_cfg),
+      .o_cap_trigger   (cap_trigger),
+      .o_cap_free      (cap_free),
+      .i_cap_status    (cap_status),
+      .i_cap_lock      (cap_lock),
+      .o_cap_miss      (cap_miss),
+      .i_cap_missed    (cap_missed),
       .o_chan          (chan_cfg),
       .i_ch_expect     (ch_expect),
       .i_ch_class      (ch_class),

@@ -27,6 +27,9 @@ module tb_events_check #(
   logic                                            snapshot;
   hly_part_count_t [    PARTS-1:0]                 counts;
   hly_mem_count_t  [    PARTS-1:0][MEM_PORTS-1:0] mem_counts;
+  logic            [    RINGS-1:0]                 cap_miss;
+  logic            [    RINGS-1:0][CAP_MISSED_W-1:0] cap_missed;
+  logic            [    RINGS-1:0][CAP_MISSED_W-1:0] missed_preset;
 
   longint                       rd_lines      [  PARTS] [MEM_PORTS];
   longint                       wr_lines      [  PARTS] [MEM_PORTS];
@@ -48,6 +51,10 @@ module tb_events_check #(
   int unsigned                  snapshots;
   int unsigned                  negative_seen;
 
+  // Missed triggers, counted the edge after each pulse and held at the top
+  longint                       missed        [  RINGS];
+  int unsigned                  top_pulses;
+
   hly_events #(
       .SLICES(SLICES),
       .LOW_W (LOW_W),
@@ -59,7 +66,9 @@ module tb_events_check #(
       .i_bw_evt    (bw_evt),
       .i_snapshot  (snapshot),
       .o_part_count(counts),
-      .o_mem_count (mem_counts)
+      .o_mem_count (mem_counts),
+      .i_cap_miss  (cap_miss),
+      .o_cap_missed(cap_missed)
   );
 
   // Occupancy is kept in OCC_W bits and read sign-extended
@@ -156,6 +165,11 @@ module tb_events_check #(
     snapshots     = 0;
     negative_seen = 0;
     busy_pct      = 50;
+    cap_miss      = '0;
+    top_pulses    = 0;
+    for (int r = 0; r < RINGS; r++) begin
+      missed[r] = 0;
+    end
     for (int p = 0; p < PARTS; p++) begin
       occ[p]    = 0;
       hits[p]   = 0;
@@ -183,6 +197,24 @@ module tb_events_check #(
       random_events(busy_pct);
       random_charges(busy_pct);
       snapshot = ($urandom_range(31) == 0);
+      for (int r = 0; r < RINGS; r++) begin
+        cap_miss[r] = ($urandom_range(99) < busy_pct / 4);
+        if (cap_miss[r]) begin
+          top_pulses += int'(missed[r] == longint'(32'hFFFF_FFFF));
+          missed[r] = (missed[r] < longint'(32'hFFFF_FFFF)) ? missed[r] + 1 : missed[r];
+        end
+      end
+
+      // Halfway through, every counter is preset a few counts below its top
+      if (cycle == CYCLES / 2) begin
+        cap_miss = '0;
+        for (int r = 0; r < RINGS; r++) begin
+          missed_preset[r] = 32'hFFFF_FFFF - 32'($urandom_range(40));
+          missed[r] = longint'(missed_preset[r]);
+        end
+        $assertoff(0, u_dut.g_ring);
+        force u_dut.missed_r = missed_preset;
+      end
 
       // A snapshot taken now holds the totals from LATENCY cycles back
       if (snapshot) begin
@@ -217,6 +249,20 @@ module tb_events_check #(
         snapshots++;
       end
       #1;
+      if (cycle == CYCLES / 2) begin
+        release u_dut.missed_r;
+      end
+      if (cycle == CYCLES / 2 + 1) begin
+        $asserton(0, u_dut.g_ring);
+      end
+
+      for (int r = 0; r < RINGS; r++) begin
+        if (cap_missed[r] !== CAP_MISSED_W'(missed[r])) begin
+          $error("events S%0d L%0d: ring %0d missed %h, expected %h", SLICES, LOW_W, r,
+                 cap_missed[r], CAP_MISSED_W'(missed[r]));
+          o_errors++;
+        end
+      end
 
       // Snapshot registers hold between snapshots
       if (expect_valid) begin
@@ -242,6 +288,11 @@ module tb_events_check #(
           end
         end
       end
+    end
+    if (top_pulses < RINGS) begin
+      $error("events S%0d L%0d: %0d pulses at the top of the missed counters", SLICES, LOW_W,
+             top_pulses);
+      o_errors++;
     end
     if (snapshots < CYCLES / 64 || negative_seen == 0) begin
       $error("events S%0d L%0d: %0d snapshots, %0d negative occupancy reads", SLICES, LOW_W,

@@ -14,7 +14,7 @@ module tb_regs;
   // Expected map values, typed in from the specification
   localparam logic [31:0] EXP_ID = 32'h484C_5901;
   localparam logic [31:0] EXP_CONFIG = 32'h0000_1063;
-  localparam logic [31:0] EXP_INT_BITS = 32'h001F_0FFF;
+  localparam logic [31:0] EXP_INT_BITS = 32'h007F_0FFF;
   localparam logic [31:0] EXP_WIN_CTRL_BITS = 32'h0000_1FFF;
   localparam int unsigned SRC_REGS = 5;
   localparam int unsigned CAUSE_CONS_REFUSED = 10;
@@ -73,6 +73,15 @@ module tb_regs;
   hly_mem_count_t  [   PARTS-1:0][MEM_PORTS-1:0]            mem_count;
   logic                                                     irq;
 
+  // Trigger capture
+  hly_cap_cfg_t    [   RINGS-1:0]                           cap;
+  logic            [   RINGS-1:0]                           cap_trigger;
+  seg_mask_t       [   RINGS-1:0]                           cap_free;
+  hly_cap_status_t [   RINGS-1:0]                           cap_status;
+  logic            [   RINGS-1:0]                           cap_lock;
+  logic            [   RINGS-1:0]                           cap_miss;
+  logic            [   RINGS-1:0][CAP_MISSED_W-1:0]         cap_missed;
+
   // Pulses seen since the last look
   int                                                       snapshot_pulses;
   int                                                       maint_starts;
@@ -116,6 +125,13 @@ module tb_regs;
       .i_ring_inflight (ring_inflight),
       .o_rec           (rec),
       .i_rec_prod      (rec_prod),
+      .o_cap           (cap),
+      .o_cap_trigger   (cap_trigger),
+      .o_cap_free      (cap_free),
+      .i_cap_status    (cap_status),
+      .i_cap_lock      (cap_lock),
+      .o_cap_miss      (cap_miss),
+      .i_cap_missed    (cap_missed),
       .o_chan          (chan),
       .i_ch_expect     (ch_expect),
       .i_ch_class      (ch_class),
@@ -132,6 +148,22 @@ module tb_regs;
       .i_part_count    (part_count),
       .i_mem_count     (mem_count),
       .o_irq           (irq)
+  );
+
+  // The event unit holds the missed-trigger counters. Its other counters are
+  // left idle.
+  hly_events #(
+      .SLICES(8)
+  ) u_events (
+      .i_clk       (clk),
+      .i_rst_n     (rst_n),
+      .i_evt       ('0),
+      .i_bw_evt    ('0),
+      .i_snapshot  (1'b0),
+      .o_part_count(),
+      .o_mem_count (),
+      .i_cap_miss  (cap_miss),
+      .o_cap_missed(cap_missed)
   );
 
   // The unit sends the shadow table's ranges only, and the other fields of
@@ -311,6 +343,12 @@ module tb_regs;
       end
     end
     for (int r = 0; r < RINGS; r++) begin
+      rd(16'h300 + 16'(32 * r), 32'd1);
+      rd(16'h304 + 16'(32 * r), 32'd0);
+      rd(16'h308 + 16'(32 * r), 32'd0);
+      rd(16'h30C + 16'(32 * r), 32'd0);
+      rd(16'h310 + 16'(32 * r), 32'd0);
+      rd(16'h314 + 16'(32 * r), 32'd0);
       rd(16'h400 + 16'(32 * r), 32'd0);
       rd(16'h408 + 16'(32 * r), 32'd1);
       rd(16'h410 + 16'(32 * r), 32'd0);
@@ -341,7 +379,10 @@ module tb_regs;
         16'h02C,
         16'h060,
         16'h0FC,
-        16'h300,
+        16'h318,
+        16'h31C,
+        16'h338,
+        16'h3F8,
         16'h3FC,
         16'h518,
         16'h538,
@@ -386,6 +427,10 @@ module tb_regs;
         16'h038,
         16'h200,
         16'h2F4,
+        16'h310,
+        16'h314,
+        16'h3F0,
+        16'h3F4,
         16'h40C,
         16'h418,
         16'h41C,
@@ -1050,6 +1095,8 @@ module tb_regs;
       mask[16'h10C+16'(16*w)] = 32'h000F_FFFF;
     end
     for (int r = 0; r < RINGS; r++) begin
+      mask[16'h300+16'(32*r)] = 32'h0000_0007;
+      mask[16'h304+16'(32*r)] = 32'h00FF_FFFF;
       mask[16'h400+16'(32*r)] = 32'h0000_FF0F;
       mask[16'h404+16'(32*r)] = 32'h000F_FFFF;
       mask[16'h408+16'(32*r)] = 32'h0000_00FF;
@@ -1102,6 +1149,16 @@ module tb_regs;
       if (addr[15:8] == 8'h04 && model[{addr[15:5], 5'h00}][0]
           && (addr[4:0] == 5'h04 || addr[4:0] == 5'h08
               || (addr[4:0] == 5'h00 && merged != (model[addr] & ~32'd1)))) begin
+        expect_err = 1'b1;
+      end
+      if (addr[15:8] == 8'h04 && addr[4:0] == 5'h00 && merged[0] && merged[2:1] == 2'd3
+          && !post_fits(model[addr-16'h100+16'h4], model[addr+16'h8], model[addr-16'h100])) begin
+        expect_err = 1'b1;
+      end
+      if (addr[15:8] == 8'h03 && (model[addr[15:0]+16'h100-16'(addr[4:0])][0]
+          || (addr[4:0] == 5'h00 && (merged < 1 || merged > 4))
+          || (addr[4:0] == 5'h04 && !post_fits(merged, model[addr+16'h104], model[addr-16'h4]))))
+      begin
         expect_err = 1'b1;
       end
       if (addr[15:5] == 11'h006 && bw_refused(merged)) begin
@@ -1477,6 +1534,609 @@ module tb_regs;
   endtask
 
   // ==========================================================================
+  // Trigger capture
+  // ==========================================================================
+
+  localparam int unsigned LINES_PER_MB = 16384;
+  localparam int unsigned BURST = 64;
+  localparam logic [31:0] INT_CAP_MISS_BIT = 32'h0020_0000;
+  localparam logic [31:0] INT_CAP_LOCK_BIT = 32'h0040_0000;
+  localparam logic [31:0] INT_RING_WMARK_BIT = 32'h0004_0000;
+
+  // Pulse kinds in the pulse log
+  localparam logic [7:0] PULSE_TRIGGER = 8'd1;
+  localparam logic [7:0] PULSE_MISS = 8'd2;
+  localparam logic [7:0] PULSE_FREE = 8'd3;
+
+  int          cycle;
+  int          first_access;
+
+  // Counter values forced into the event unit
+  logic [RINGS-1:0][CAP_MISSED_W-1:0] missed_preset;
+
+  logic        setup_seen;
+  int          pulse_cycle[$];
+  logic [31:0] pulse_what [$];
+
+  // Every capture pulse, with its cycle, and the first access cycle of the
+  // latest transfer
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      cycle      = 0;
+      setup_seen = 1'b0;
+    end else begin
+      if (psel && penable && setup_seen) begin
+        first_access = cycle;
+      end
+      setup_seen = psel && !penable;
+      for (int r = 0; r < RINGS; r++) begin
+        if (cap_trigger[r]) begin
+          pulse_cycle.push_back(cycle);
+          pulse_what.push_back({PULSE_TRIGGER, 8'(r), 16'h0000});
+        end
+        if (cap_miss[r]) begin
+          pulse_cycle.push_back(cycle);
+          pulse_what.push_back({PULSE_MISS, 8'(r), 16'h0000});
+        end
+        if (cap_free[r] != '0) begin
+          pulse_cycle.push_back(cycle);
+          pulse_what.push_back({PULSE_FREE, 8'(r), cap_free[r]});
+        end
+      end
+      cycle++;
+    end
+  end
+
+  function automatic logic [15:0] cap_addr(int r, int word);
+    return 16'h300 + 16'(32 * r + 4 * word);
+  endfunction
+
+  function automatic logic [15:0] ring_addr(int r, int word);
+    return 16'h400 + 16'(32 * r + 4 * word);
+  endfunction
+
+  // Largest CAP_POST of a ring, below zero when a segment is shorter than a burst
+  function automatic longint post_limit(logic [31:0] size, logic [31:0] log2_segs);
+    return longint'((size * LINES_PER_MB) >> log2_segs) - longint'(BURST);
+  endfunction
+
+  function automatic logic post_fits(logic [31:0] post, logic [31:0] size, logic [31:0] log2_segs);
+    return longint'(post) <= post_limit(size, log2_segs);
+  endfunction
+
+  function automatic logic [31:0] status_word(hly_cap_status_t status);
+    return 32'(status.locked) | 32'(status.active) << 16 | 32'(status.reserved) << 20
+        | 32'(status.closing) << 24 | 32'(status.state) << 28;
+  endfunction
+
+  // A random status that keeps the field rules: RESERVED only while armed or
+  // post, CLOSING only while closing, segments below 2^K
+  function automatic hly_cap_status_t random_status(int log2_segs, int idle_pct);
+    hly_cap_status_t status;
+    int              segs;
+    segs          = 1 << log2_segs;
+    status        = '0;
+    status.state  = ($urandom_range(99) < idle_pct) ? CAP_IDLE : hly_cap_state_e'($urandom_range(3));
+    status.active = seg_t'($urandom_range(segs - 1));
+    case ($urandom_range(3))
+      0:       status.locked = '0;
+      1:       status.locked = seg_mask_t'((1 << segs) - 1);
+      2:       status.locked = seg_mask_t'((1 << segs) - 1) & ~(seg_mask_t'(1) << $urandom_range(segs - 1));
+      default: status.locked = seg_mask_t'($urandom) & seg_mask_t'((1 << segs) - 1);
+    endcase
+    if (status.state inside {CAP_ARMED, CAP_POST}) begin
+      status.reserved = seg_t'($urandom_range(segs - 1));
+    end
+    if (status.state == CAP_CLOSING) begin
+      status.closing = seg_t'($urandom_range(segs - 1));
+    end
+    return status;
+  endfunction
+
+  // Acceptance rule of a trigger write: an enabled capture ring with no open
+  // trigger and a free segment besides the active one
+  function automatic logic trigger_accepted(logic [31:0] ring_ctrl, int log2_segs,
+                                            hly_cap_status_t status);
+    if (!ring_ctrl[0] || ring_ctrl[2:1] != 2'd3 || status.state != CAP_IDLE) begin
+      return 1'b0;
+    end
+    for (int seg = 0; seg < (1 << log2_segs); seg++) begin
+      if (seg != int'(status.active) && !status.locked[seg]) begin
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  task automatic clear_pulses();
+    pulse_cycle.delete();
+    pulse_what.delete();
+  endtask
+
+  // The pulses of the latest transfer, each in the cycle after its first
+  // access cycle
+  task automatic check_pulses(input logic [31:0] expected[$], input string what);
+    idle(2);
+    check(pulse_what.size() == expected.size(), $sformatf(
+          "%s: %0d capture pulses, %0d expected", what, pulse_what.size(), expected.size()));
+    for (int idx = 0; idx < expected.size() && idx < pulse_what.size(); idx++) begin
+      check(pulse_what[idx] == expected[idx], $sformatf(
+            "%s: pulse %h, %h expected", what, pulse_what[idx], expected[idx]));
+      check(pulse_cycle[idx] == first_access + 1, $sformatf(
+            "%s: pulse in cycle %0d, first access cycle %0d", what, pulse_cycle[idx], first_access));
+    end
+    clear_pulses();
+  endtask
+
+  task automatic cap_write(input logic [15:0] addr, input logic [31:0] data, input logic [3:0] strb,
+                           input logic expect_err, input logic [31:0] expected[$],
+                           input string what);
+    clear_pulses();
+    wr(addr, data, expect_err, strb);
+    check_pulses(expected, what);
+  endtask
+
+  // Refused trigger, CAP_MISSED on the next transfer and the missed count of
+  // the other rings
+  task automatic check_missed(input longint missed[RINGS]);
+    for (int r = 0; r < RINGS; r++) begin
+      rd(cap_addr(r, 5), 32'(missed[r]));
+    end
+  endtask
+
+  task automatic test_capture();
+    logic            [31:0] ring_ctrl[RINGS];
+    logic            [31:0] ring_size[RINGS];
+    logic            [31:0] log2_segs[RINGS];
+    logic            [31:0] post     [RINGS];
+    longint                 missed   [RINGS];
+    logic            [31:0] none     [$];
+    logic            [31:0] pulses   [$];
+    logic            [31:0] data;
+    logic            [31:0] merged;
+    logic            [31:0] strobe_bits;
+    logic            [ 3:0] strb;
+    logic                   expect_err;
+    logic                   go;
+    logic                   accepted;
+    int                     r;
+    int                     word;
+    int                     triggers;
+    int                     misses;
+    int                     refusals;
+    int                     access;
+    hly_cap_status_t        status;
+
+    none = {};
+    for (int ring_idx = 0; ring_idx < RINGS; ring_idx++) begin
+      ring_ctrl[ring_idx] = 32'd0;
+      ring_size[ring_idx] = 32'd1;
+      log2_segs[ring_idx] = 32'd1;
+      post[ring_idx]      = 32'd0;
+      missed[ring_idx]    = 0;
+    end
+    cap_status = '0;
+    cap_lock   = '0;
+
+    // A trigger on a disabled ring right after reset is refused and counted
+    clear_pulses();
+    wr(cap_addr(0, 2), 32'd1, 1'b1);
+    access = first_access;
+    rd(cap_addr(0, 5), 32'd1);
+    rd(16'h020, INT_CAP_MISS_BIT);
+    missed[0] = 1;
+    check(pulse_what.size() == 1 && pulse_what[0] == {PULSE_MISS, 8'd0, 16'h0000}
+          && pulse_cycle[0] == access + 1, "miss pulse of the first trigger");
+    clear_pulses();
+    wr(16'h020, 32'hFFFF_FFFF);
+
+    // Reset values of every ring
+    for (int ring_idx = 0; ring_idx < RINGS; ring_idx++) begin
+      rd(cap_addr(ring_idx, 0), 32'd1);
+      rd(cap_addr(ring_idx, 1), 32'd0);
+      rd(cap_addr(ring_idx, 2), 32'd0);
+      rd(cap_addr(ring_idx, 3), 32'd0);
+      rd(cap_addr(ring_idx, 4), 32'd0);
+      check(cap[ring_idx].log2_segs == 3'd1 && cap[ring_idx].post == '0,
+            $sformatf("capture settings of ring %0d after reset", ring_idx));
+      wr(ring_addr(ring_idx, 5), 32'h00FF_FFFF);
+    end
+    check_missed(missed);
+
+    // ------------------------------------------------------------------------
+    // Settings: random writes of RING_CTRL, RING_SIZE, CAP_CTRL and CAP_POST
+    // ------------------------------------------------------------------------
+
+    refusals = 0;
+    repeat (1500) begin
+      r = $urandom_range(RINGS - 1);
+      word = $urandom_range(3);
+      strb = ($urandom_range(1) == 0) ? 4'hF : 4'($urandom);
+      for (int lane = 0; lane < 4; lane++) begin
+        strobe_bits[lane*8+:8] = {8{strb[lane]}};
+      end
+      case (word)
+        // RING_CTRL, mostly enabling or disabling a capture ring
+        0: begin
+          data = rand32();
+          if ($urandom_range(3) != 0) begin
+            data[2:1] = 2'd3;
+          end
+          merged = ((ring_ctrl[r] & ~strobe_bits) | (data & strobe_bits)) & 32'h0000_FF0F;
+          if (ring_ctrl[r][0]) begin
+            expect_err = (merged != (ring_ctrl[r] & ~32'd1));
+          end else begin
+            expect_err = merged[0] && merged[2:1] == 2'd3 && !post_fits(
+                post[r], ring_size[r], log2_segs[r]);
+          end
+          wr(ring_addr(r, 0), data, expect_err, strb);
+          if (!expect_err) ring_ctrl[r] = merged;
+        end
+        // RING_SIZE, small sizes and 0 most often
+        1: begin
+          data = rand32();
+          if ($urandom_range(1) == 0) begin
+            data[7:0] = 8'($urandom_range(3));
+          end
+          merged = ((ring_size[r] & ~strobe_bits) | (data & strobe_bits)) & 32'h0000_00FF;
+          expect_err = ring_ctrl[r][0];
+          wr(ring_addr(r, 2), data, expect_err, strb);
+          if (!expect_err) ring_size[r] = merged;
+        end
+        // CAP_CTRL
+        2: begin
+          data = rand32();
+          merged = ((log2_segs[r] & ~strobe_bits) | (data & strobe_bits)) & 32'h0000_0007;
+          expect_err = ring_ctrl[r][0] || merged < 1 || merged > 4;
+          wr(cap_addr(r, 0), data, expect_err, strb);
+          if (!expect_err) log2_segs[r] = merged;
+        end
+        // CAP_POST at, around and far from its limit
+        default: begin
+          case ($urandom_range(5))
+            0: data = 32'(post_limit(ring_size[r], log2_segs[r]));
+            1: data = 32'(post_limit(ring_size[r], log2_segs[r]) + 1);
+            2: data = 32'(post_limit(ring_size[r], log2_segs[r]) - 1);
+            3: data = 32'd0;
+            4: data = rand32() & 32'h0000_FFFF;
+            default: data = rand32();
+          endcase
+          merged = ((post[r] & ~strobe_bits) | (data & strobe_bits)) & 32'h00FF_FFFF;
+          expect_err = ring_ctrl[r][0] || !post_fits(merged, ring_size[r], log2_segs[r]);
+          wr(cap_addr(r, 1), data, expect_err, strb);
+          if (!expect_err) post[r] = merged;
+        end
+      endcase
+      refusals += int'(expect_err);
+      if ($urandom_range(15) == 0) begin
+        rd(ring_addr(r, 0), ring_ctrl[r]);
+        rd(ring_addr(r, 2), ring_size[r]);
+        rd(cap_addr(r, 0), log2_segs[r]);
+        rd(cap_addr(r, 1), post[r]);
+        check(cap[r].log2_segs == 3'(log2_segs[r]) && cap[r].post == 24'(post[r]),
+              $sformatf("capture settings of ring %0d", r));
+      end
+    end
+    $display("capture settings: %0d refusals", refusals);
+    check(refusals > 200, $sformatf("capture settings: %0d refusals", refusals));
+    check(pulse_what.size() == 0, "settings writes give no capture pulse");
+    for (int ring_idx = 0; ring_idx < RINGS; ring_idx++) begin
+      rd(ring_addr(ring_idx, 0), ring_ctrl[ring_idx]);
+      rd(ring_addr(ring_idx, 2), ring_size[ring_idx]);
+      rd(cap_addr(ring_idx, 0), log2_segs[ring_idx]);
+      rd(cap_addr(ring_idx, 1), post[ring_idx]);
+    end
+
+    // Settings refusals answer PSLVERR, log nothing and set no cause
+    rd(16'h03C, 32'd0);
+    rd(16'h020, 32'd0);
+
+    // Directed cases on ring 6: the limit of 1 MiB in two and in sixteen
+    // segments, a shrink after CAP_POST, and size 0
+    r = 6;
+    wr(ring_addr(r, 0), ring_ctrl[r] & ~32'd1);
+    wr(ring_addr(r, 0), 32'd0);
+    wr(ring_addr(r, 2), 32'd1);
+    wr(cap_addr(r, 0), 32'd1);
+    wr(cap_addr(r, 1), 32'd8129, 1'b1);
+    wr(cap_addr(r, 1), 32'd8128);
+    wr(cap_addr(r, 0), 32'd4);
+    wr(ring_addr(r, 0), 32'h0000_0107, 1'b1);
+    wr(ring_addr(r, 0), 32'h0000_0007, 1'b1, 4'b0001);
+    wr(ring_addr(r, 0), 32'h0000_0106);
+    rd(ring_addr(r, 0), 32'h0000_0106);
+    wr(ring_addr(r, 0), 32'h0000_0105);
+    rd(ring_addr(r, 0), 32'h0000_0105);
+    wr(cap_addr(r, 0), 32'd1, 1'b1);
+    wr(cap_addr(r, 1), 32'd0, 1'b1);
+    wr(ring_addr(r, 0), 32'h0000_0104);
+    wr(cap_addr(r, 1), 32'd960);
+    wr(ring_addr(r, 0), 32'h0000_0107);
+    rd(ring_addr(r, 0), 32'h0000_0107);
+    wr(cap_addr(r, 1), 32'd960, 1'b1);
+    wr(cap_addr(r, 0), 32'd4, 1'b1);
+    wr(ring_addr(r, 0), 32'h0000_0106);
+    wr(cap_addr(r, 0), 32'd5, 1'b1);
+    wr(cap_addr(r, 0), 32'd0, 1'b1);
+    wr(cap_addr(r, 0), 32'h0000_0100, 1'b1, 4'b0001);
+    wr(cap_addr(r, 0), 32'h0000_0103, 1'b0, 4'b0010);
+    rd(cap_addr(r, 0), 32'd4);
+    wr(ring_addr(r, 2), 32'd0);
+    wr(cap_addr(r, 1), 32'd0, 1'b1);
+    wr(ring_addr(r, 0), 32'h0000_0107, 1'b1);
+    wr(ring_addr(r, 0), 32'h0000_0105);
+    wr(ring_addr(r, 0), 32'h0000_0104);
+    wr(ring_addr(r, 2), 32'd255);
+    wr(cap_addr(r, 1), 32'h0003_FBC0);
+    rd(cap_addr(r, 1), 32'h0003_FBC0);
+    wr(cap_addr(r, 1), 32'h0003_FBC1, 1'b1);
+    wr(cap_addr(r, 1), 32'hFF00_0000);
+    rd(cap_addr(r, 1), 32'h0000_0000);
+    check(cap[r].log2_segs == 3'd4 && cap[r].post == 24'd0, "ring 6 capture settings");
+    ring_ctrl[r] = 32'h0000_0104;
+    ring_size[r] = 32'd255;
+    log2_segs[r] = 32'd4;
+    post[r]      = 32'd0;
+    rd(16'h03C, 32'd0);
+    check(pulse_what.size() == 0, "directed settings give no capture pulse");
+
+    // ------------------------------------------------------------------------
+    // The window flag and the watermark of each policy
+    // ------------------------------------------------------------------------
+
+    r = 2;
+    wr(ring_addr(r, 0), ring_ctrl[r] & ~32'd1);
+    wr(ring_addr(r, 2), 32'd1);
+    wr(cap_addr(r, 1), 32'd0);
+    wr(ring_addr(r, 5), 32'd0);
+    wr(16'h020, 32'hFFFF_FFFF);
+    for (int policy = 0; policy < 4; policy++) begin
+      wr(ring_addr(r, 0), 32'(policy) << 1);
+      idle(1);
+      check(cfg.ring_overwrite[r] == (policy == 1 || policy == 3), $sformatf(
+            "overwrite flag of a disabled ring with policy %0d", policy));
+      wr(ring_addr(r, 0), 32'(policy) << 1 | 32'd1);
+      idle(6);
+      check(cfg.ring_overwrite[r] == (policy == 1 || policy == 3), $sformatf(
+            "overwrite flag of an enabled ring with policy %0d", policy));
+      rd(16'h020, (policy == 3) ? 32'd0 : INT_RING_WMARK_BIT);
+      wr(ring_addr(r, 0), 32'(policy) << 1);
+      idle(2);
+      wr(16'h020, 32'hFFFF_FFFF);
+      rd(16'h020, 32'd0);
+    end
+    ring_prod[r] = '{wrap: 1'b1, off: 24'd5000};
+    wr(ring_addr(r, 0), 32'h0000_0007);
+    idle(6);
+    rd(16'h020, 32'd0);
+    wr(ring_addr(r, 0), 32'h0000_0006);
+    ring_prod[r] = '0;
+    wr(ring_addr(r, 5), 32'h00FF_FFFF);
+    ring_ctrl[r] = 32'h0000_0006;
+    ring_size[r] = 32'd1;
+    post[r]      = 32'd0;
+
+    // ------------------------------------------------------------------------
+    // Triggers
+    // ------------------------------------------------------------------------
+
+    // Rings 0 to 3 capture with 2 to 16 segments, ring 4 captures disabled,
+    // rings 5 and 6 use other policies, and ring 7 stays off
+    for (int ring_idx = 0; ring_idx < RINGS; ring_idx++) begin
+      wr(ring_addr(ring_idx, 0), ring_ctrl[ring_idx] & ~32'd1);
+      wr(ring_addr(ring_idx, 0), 32'd0);
+      wr(ring_addr(ring_idx, 2), 32'(1 + ring_idx));
+      wr(cap_addr(ring_idx, 0), 32'((ring_idx % 4) + 1));
+      wr(cap_addr(ring_idx, 1), 32'd0);
+      ring_size[ring_idx] = 32'(1 + ring_idx);
+      log2_segs[ring_idx] = 32'((ring_idx % 4) + 1);
+      post[ring_idx]      = 32'd0;
+      case (ring_idx)
+        0, 1, 2, 3: ring_ctrl[ring_idx] = 32'h0000_0007;
+        4:          ring_ctrl[ring_idx] = 32'h0000_0006;
+        5:          ring_ctrl[ring_idx] = 32'h0000_0005;
+        6:          ring_ctrl[ring_idx] = 32'h0000_0003;
+        default:    ring_ctrl[ring_idx] = 32'h0000_0000;
+      endcase
+      wr(ring_addr(ring_idx, 0), ring_ctrl[ring_idx]);
+    end
+    wr(16'h020, 32'hFFFF_FFFF);
+
+    triggers = 0;
+    misses   = 0;
+    repeat (1200) begin
+      r = ($urandom_range(3) == 0) ? $urandom_range(RINGS - 1) : $urandom_range(3);
+      for (int ring_idx = 0; ring_idx < RINGS; ring_idx++) begin
+        cap_status[ring_idx] = random_status(int'(log2_segs[ring_idx]), 50);
+      end
+      data = rand32();
+      if ($urandom_range(7) != 0) begin
+        data[0] = 1'b1;
+      end
+      strb = ($urandom_range(3) != 0) ? 4'hF : 4'($urandom);
+      go = data[0] && strb[0];
+      accepted = trigger_accepted(ring_ctrl[r], int'(log2_segs[r]), cap_status[r]);
+      expect_err = go && !accepted;
+      pulses = {};
+      if (go) begin
+        pulses.push_back({accepted ? PULSE_TRIGGER : PULSE_MISS, 8'(r), 16'h0000});
+      end
+      cap_write(cap_addr(r, 2), data, strb, expect_err, pulses, $sformatf(
+                "trigger on ring %0d", r));
+      missed[r] += longint'(expect_err);
+      triggers += int'(go && accepted);
+      misses += int'(expect_err);
+
+      // The count and the cause are there on the next transfer
+      if (expect_err || $urandom_range(7) == 0) begin
+        if ($urandom_range(1) == 0) begin
+          rd(cap_addr(r, 5), 32'(missed[r]));
+        end else begin
+          rd(16'h020, (misses > 0) ? INT_CAP_MISS_BIT : 32'd0);
+        end
+      end
+      if ($urandom_range(31) == 0) begin
+        wr(16'h020, INT_CAP_MISS_BIT);
+        misses = 0;
+      end
+    end
+    $display("capture triggers: %0d accepted, %0d missed", triggers, missed.sum());
+    check(triggers > 100, $sformatf("%0d triggers accepted", triggers));
+    check_missed(missed);
+    rd(16'h03C, 32'd0);
+    wr(16'h020, 32'hFFFF_FFFF);
+
+    // An open trigger, a lone locked free segment, a disabled ring
+    r = 1;
+    status = '{state: CAP_IDLE, active: 4'd2, reserved: '0, closing: '0, locked: 16'h000B};
+    cap_status[r] = status;
+    cap_write(cap_addr(r, 2), 32'd1, 4'hF, 1'b1, '{{PULSE_MISS, 8'(r), 16'h0000}},
+              "every other segment locked");
+    status.locked = 16'h0009;
+    cap_status[r] = status;
+    cap_write(cap_addr(r, 2), 32'd1, 4'hF, 1'b0, '{{PULSE_TRIGGER, 8'(r), 16'h0000}},
+              "segment 1 freed");
+    status.locked = 16'hFFF0;
+    cap_status[r] = status;
+    cap_write(cap_addr(r, 2), 32'd1, 4'hF, 1'b0, '{{PULSE_TRIGGER, 8'(r), 16'h0000}},
+              "locked bits above 2^K do not matter");
+    status = '{state: CAP_CLOSING, active: 4'd0, reserved: '0, closing: 4'd3, locked: 16'h0000};
+    cap_status[r] = status;
+    cap_write(cap_addr(r, 2), 32'd1, 4'hF, 1'b1, '{{PULSE_MISS, 8'(r), 16'h0000}},
+              "trigger while a segment is closing");
+    missed[r] += 2;
+    r = 4;
+    cap_status[r] = '0;
+    cap_write(cap_addr(r, 2), 32'd1, 4'hF, 1'b1, '{{PULSE_MISS, 8'(r), 16'h0000}},
+              "disabled capture ring");
+    cap_write(cap_addr(r, 2), 32'hFFFF_FFFE, 4'hF, 1'b0, none, "write without bit 0");
+    cap_write(cap_addr(r, 2), 32'hFFFF_FFFF, 4'hE, 1'b0, none, "write without PSTRB[0]");
+    missed[r] += 1;
+    check_missed(missed);
+
+    // The status counts in the first access cycle, not in the setup cycle
+    r = 0;
+    for (int in_access = 0; in_access < 2; in_access++) begin
+      cap_status[r] = (in_access == 0) ? '{state: CAP_ARMED, reserved: 4'd1, default: '0} : '0;
+      clear_pulses();
+      fork
+        wr(cap_addr(r, 2), 32'd1, 1'(in_access));
+        begin
+          @(posedge clk);
+          #1;
+          cap_status[r] = (in_access == 0) ? '0 : '{state: CAP_ARMED, reserved: 4'd1, default: '0};
+        end
+      join
+      pulses = {};
+      pulses.push_back({(in_access == 0) ? PULSE_TRIGGER : PULSE_MISS, 8'(r), 16'h0000});
+      check_pulses(pulses, "trigger against the status of its first access cycle");
+      missed[r] += in_access;
+    end
+    cap_status = '0;
+    check_missed(missed);
+
+    // ------------------------------------------------------------------------
+    // CAP_FREE, CAP_STATUS and the write-only and read-only words
+    // ------------------------------------------------------------------------
+
+    repeat (300) begin
+      r = $urandom_range(RINGS - 1);
+      data = ($urandom_range(3) == 0) ? 32'd0 : rand32();
+      strb = ($urandom_range(1) == 0) ? 4'hF : 4'($urandom);
+      for (int lane = 0; lane < 4; lane++) begin
+        strobe_bits[lane*8+:8] = {8{strb[lane]}};
+      end
+      pulses = {};
+      if ((data & strobe_bits & 32'h0000_FFFF) != '0) begin
+        pulses.push_back({PULSE_FREE, 8'(r), 16'(data & strobe_bits)});
+      end
+      cap_write(cap_addr(r, 3), data, strb, 1'b0, pulses, $sformatf("free on ring %0d", r));
+    end
+
+    for (int ring_idx = 0; ring_idx < RINGS; ring_idx++) begin
+      cap_status[ring_idx] = random_status($urandom_range(1, 4), 30);
+    end
+    for (int ring_idx = 0; ring_idx < RINGS; ring_idx++) begin
+      rd(cap_addr(ring_idx, 4), status_word(cap_status[ring_idx]));
+      rd(cap_addr(ring_idx, 2), 32'd0);
+      rd(cap_addr(ring_idx, 3), 32'd0);
+      cap_write(cap_addr(ring_idx, 4), 32'hFFFF_FFFF, 4'hF, 1'b1, none, "CAP_STATUS write");
+      cap_write(cap_addr(ring_idx, 5), 32'hFFFF_FFFF, 4'hF, 1'b1, none, "CAP_MISSED write");
+      cap_write(cap_addr(ring_idx, 6), 32'hFFFF_FFFF, 4'hF, 1'b1, none, "offset 0x18 write");
+      rd(cap_addr(ring_idx, 7), 32'd0, 1'b1);
+    end
+    cap_status = '0;
+    check_missed(missed);
+
+    // ------------------------------------------------------------------------
+    // Saturation of CAP_MISSED, from a preset three below the top
+    // ------------------------------------------------------------------------
+
+    // The preset moves the counter without a pulse, so the check that it
+    // holds between pulses is off for that edge
+    r = 7;
+    missed_preset = u_events.missed_r;
+    missed_preset[r] = 32'hFFFF_FFFC;
+    $assertoff(0, u_events.g_ring[7].a_missed_holds);
+    force u_events.missed_r = missed_preset;
+    @(posedge clk);
+    #1;
+    release u_events.missed_r;
+    @(posedge clk);
+    #1;
+    $asserton(0, u_events.g_ring[7].a_missed_holds);
+    missed[r] = 64'h0_FFFF_FFFC;
+    repeat (6) begin
+      cap_write(cap_addr(r, 2), 32'd1, 4'hF, 1'b1, '{{PULSE_MISS, 8'(r), 16'h0000}},
+                "trigger near saturation");
+      missed[r] = (missed[r] < 64'h0_FFFF_FFFF) ? missed[r] + 1 : missed[r];
+      rd(cap_addr(r, 5), 32'(missed[r]));
+    end
+    check(missed[r] == 64'h0_FFFF_FFFF, "model reaches saturation");
+    check_missed(missed);
+
+    // ------------------------------------------------------------------------
+    // CAP_MISS and CAP_LOCK causes and the interrupt
+    // ------------------------------------------------------------------------
+
+    wr(16'h020, 32'hFFFF_FFFF);
+    rd(16'h020, 32'd0);
+    wr(16'h024, INT_CAP_LOCK_BIT);
+    for (int ring_idx = 0; ring_idx < RINGS; ring_idx++) begin
+      @(posedge clk);
+      #1;
+      cap_lock[ring_idx] = 1'b1;
+      @(posedge clk);
+      #1;
+      cap_lock[ring_idx] = 1'b0;
+      idle(2);
+      check(irq, $sformatf("irq after a lock on ring %0d", ring_idx));
+      rd(16'h020, INT_CAP_LOCK_BIT);
+      wr(16'h020, INT_CAP_LOCK_BIT);
+      idle(2);
+      rd(16'h020, 32'd0);
+      check(!irq, "irq drops after CAP_LOCK clears");
+    end
+    wr(cap_addr(5, 2), 32'd1, 1'b1);
+    missed[5] += 1;
+    rd(16'h020, INT_CAP_MISS_BIT);
+    check(!irq, "CAP_MISS masked");
+    wr(16'h024, INT_CAP_MISS_BIT);
+    idle(2);
+    check(irq, "irq after an enabled CAP_MISS");
+    wr(16'h020, INT_CAP_MISS_BIT);
+    wr(16'h024, 32'd0);
+    rd(16'h020, 32'd0);
+    check_missed(missed);
+    rd(16'h03C, 32'd0);
+
+    // Disable every ring
+    for (int ring_idx = 0; ring_idx < RINGS; ring_idx++) begin
+      wr(ring_addr(ring_idx, 0), ring_ctrl[ring_idx] & ~32'd1);
+    end
+  endtask
+
+  // ==========================================================================
   // Sequence
   // ==========================================================================
 
@@ -1504,6 +2164,8 @@ module tb_regs;
     ring_loss     = '0;
     ring_inflight = '0;
     rec_prod      = '0;
+    cap_status    = '0;
+    cap_lock      = '0;
     ch_expect     = '0;
     ch_class      = '0;
     maint_busy    = 1'b0;
@@ -1523,6 +2185,7 @@ module tb_regs;
       "record_rings": test_record_rings();
       "channels": test_channels();
       "ring_port": test_ring_port();
+      "capture": test_capture();
       default: begin
         test_reset_values();
         test_unmapped();

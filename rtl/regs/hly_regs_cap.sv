@@ -150,10 +150,10 @@ module hly_regs_cap
 
   always_comb begin
     for (int unsigned r = 0; r < RINGS; r++) begin
-      ring_en[r] = i_ring[r].en;
+      ring_en[r]    = i_ring[r].en;
       segs_valid[r] = cap_log2_segs_valid(cap_r[r].log2_segs);
-      post_bad[r] = i_ring[r].en && (i_ring[r].policy == POLICY_CAPTURE) &&
-          !cap_post_fits(cap_r[r].post, i_ring[r].size, cap_r[r].log2_segs);
+      post_bad[r]   = i_ring[r].en && (i_ring[r].policy == POLICY_CAPTURE)
+          && !cap_post_fits(cap_r[r].post, i_ring[r].size, cap_r[r].log2_segs);
       status_bad[r] = ((i_cap_status[r].reserved != '0)
                        && !(i_cap_status[r].state inside {CAP_ARMED, CAP_POST}))
           || ((i_cap_status[r].closing != '0) && (i_cap_status[r].state != CAP_CLOSING));
@@ -165,31 +165,25 @@ module hly_regs_cap
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (trigger_r & ~$past(ready)) == '0);
 
   a_trigger_from_write :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (trigger_r != '0) |-> $past(
-      i_write && trigger
-  ));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (trigger_r != '0) |-> $past(i_write && trigger));
 
   a_miss_when_not_ready :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (miss_r & $past(ready)) == '0);
 
   a_trigger_or_miss :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
-      trigger_r | miss_r
-  ) && ((trigger_r & miss_r) == '0));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      $onehot0(trigger_r | miss_r) && ((trigger_r & miss_r) == '0));
 
   a_free_from_write :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (free_r != '0) |-> $past(
-      i_write && cap_access && (i_sel.word[2:0] == CAP_FREE_WORD)
-  ));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (free_r != '0) |-> $past(i_write && cap_access && (i_sel.word[2:0] == CAP_FREE_WORD)));
 
   // Settings
   for (genvar r = 0; r < RINGS; r++) begin : g_ring
     a_settings_while_disabled :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
-        ring_en[r]
-    ) |-> $stable(
-        cap_r[r]
-    ));
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        $past(ring_en[r]) |-> $stable(cap_r[r]));
   end
 
   a_log2_segs_in_range :

@@ -81,7 +81,8 @@ module hly_regs_wmark
   end
 
   a_no_capture_mark :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (ring_wmark_r & $past(ring_capture)) == '0);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (ring_wmark_r & $past(ring_capture)) == '0);
 
   a_ring_mark_needs_enable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (ring_wmark_r & ~$past(ring_en)) == '0);

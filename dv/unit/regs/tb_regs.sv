@@ -1613,16 +1613,21 @@ module tb_regs;
   // post, CLOSING only while closing, segments below 2^K
   function automatic hly_cap_status_t random_status(int log2_segs, int idle_pct);
     hly_cap_status_t status;
+    seg_mask_t       all_segs;
     int              segs;
     segs          = 1 << log2_segs;
     status        = '0;
-    status.state  = ($urandom_range(99) < idle_pct) ? CAP_IDLE : hly_cap_state_e'($urandom_range(3));
+    status.state  = hly_cap_state_e'($urandom_range(3));
+    if ($urandom_range(99) < idle_pct) begin
+      status.state = CAP_IDLE;
+    end
     status.active = seg_t'($urandom_range(segs - 1));
+    all_segs      = seg_mask_t'((1 << segs) - 1);
     case ($urandom_range(3))
       0:       status.locked = '0;
-      1:       status.locked = seg_mask_t'((1 << segs) - 1);
-      2:       status.locked = seg_mask_t'((1 << segs) - 1) & ~(seg_mask_t'(1) << $urandom_range(segs - 1));
-      default: status.locked = seg_mask_t'($urandom) & seg_mask_t'((1 << segs) - 1);
+      1:       status.locked = all_segs;
+      2:       status.locked = all_segs & ~(seg_mask_t'(1) << $urandom_range(segs - 1));
+      default: status.locked = seg_mask_t'($urandom) & all_segs;
     endcase
     if (status.state inside {CAP_ARMED, CAP_POST}) begin
       status.reserved = seg_t'($urandom_range(segs - 1));
@@ -1663,7 +1668,8 @@ module tb_regs;
       check(pulse_what[idx] == expected[idx], $sformatf(
             "%s: pulse %h, %h expected", what, pulse_what[idx], expected[idx]));
       check(pulse_cycle[idx] == first_access + 1, $sformatf(
-            "%s: pulse in cycle %0d, first access cycle %0d", what, pulse_cycle[idx], first_access));
+            "%s: pulse in cycle %0d, first access cycle %0d", what, pulse_cycle[idx],
+            first_access));
     end
     clear_pulses();
   endtask

@@ -38,6 +38,7 @@ module hly_ring_ptr_prove #(
       .N_W   (N_W)
   ) u_ptr (
       .i_size     (i_size),
+      .i_shift    ('0),
       .i_cons     (i_cons),
       .i_prod     (i_prod),
       .i_lines    (i_lines),

@@ -16,6 +16,11 @@ module hly_ring_decide
     input logic          [STASH_PORTS-1:0] i_en_stable,
     input logic          [STASH_PORTS-1:0] i_rec_rise,
 
+    // Capture settings, trigger pulses and segment state
+    input hly_cap_cfg_t  [RINGS-1:0] i_cap,
+    input logic          [RINGS-1:0] i_cap_trigger,
+    input hly_ring_seg_t [RINGS-1:0] i_seg,
+
     // Reserved pointers
     input hly_ring_ptr_t [      RINGS-1:0] i_ring_rsv,
     input logic          [      RINGS-1:0] i_ring_epoch,
@@ -37,6 +42,8 @@ module hly_ring_decide
     output logic          [STASH_PORTS-1:0] o_port_grant,
     output port_t                           o_dec_port,
     output hly_ring_dec_t                   o_dec,
+    output logic                            o_trig_burst,
+    output logic                            o_end_burst,
 
     // Overwrite consumer moves
     output logic          [RINGS-1:0] o_ring_cons_set,
@@ -90,6 +97,7 @@ module hly_ring_decide
             route_nxt[p][ch].first   = i_ring[r].base;
             route_nxt[p][ch].last    = span_end[r][MB_W-1:0];
             route_nxt[p][ch].size    = i_ring[r].size;
+            route_nxt[p][ch].log2_segs = i_cap[r].log2_segs;
           end
         end
       end
@@ -202,6 +210,8 @@ module hly_ring_decide
   // Free space and placement
   // ==========================================================================
 
+  logic                          capture;
+  hly_ring_seg_t                 seg;
   hly_ring_ptr_t                 ring_rsv;
   hly_ring_ptr_t                 ring_cons;
   ring_off_t                     ring_off;
@@ -213,11 +223,16 @@ module hly_ring_decide
   logic                          rec_fits;
   hly_ring_ptr_t                 rec_next;
 
+  assign capture   = (route.policy == POLICY_CAPTURE);
+  assign seg       = i_seg[route.ring];
   assign ring_rsv  = i_ring_rsv[route.ring];
   assign ring_cons = i_ring[route.ring].cons;
 
   hly_ring_space u_space (
       .i_ring_size     (route.size),
+      .i_capture       (capture),
+      .i_log2_segs     (route.log2_segs),
+      .i_seg_base      (seg.active_base),
       .i_ring_rsv      (ring_rsv),
       .i_ring_cons     (ring_cons),
       .i_lines         (space.lines),
@@ -241,6 +256,16 @@ module hly_ring_decide
   // The taken request is decided in one cycle and granted in the next. The
   // ports own disjoint rings and record rings, so a grant of one port never
   // changes what the other port's decision in the same cycle reads.
+  //
+  // A capture ring is always stored. Its trigger state and post-trigger count
+  // change only at its own grants, which never fall between its decision and
+  // grant, and a trigger pulse in the grant cycle still arms the grant.
+  logic takes_all;
+  logic cap_reach;
+
+  assign takes_all = (route.policy == POLICY_OVERWRITE) || capture;
+  assign cap_reach = ({1'b0, seg.need} <= (RING_OFF_W + 1)'(space.lines));
+
   always_comb begin
     dec_nxt              = '0;
     go                   = 1'b0;
@@ -252,8 +277,9 @@ module hly_ring_decide
     dec_nxt.cons_next    = ring_cons_next;
     dec_nxt.prod_next    = ring_next;
     dec_nxt.lost_lines   = space.lines;
+    dec_nxt.lines        = space.lines;
     dec_nxt.err_mb       = route.first;
-    dec_nxt.err_off      = ring_rsv.off;
+    dec_nxt.err_off      = ring_off;
 
     if (take_any && i_en_stable[take_port] && rec.en && rec_fits) begin
       if (!space.store) begin
@@ -268,7 +294,7 @@ module hly_ring_decide
           go               = 1'b1;
           dec_nxt.gnt.drop = DROP_NO_WIN;
           dec_nxt.nowin    = 1'b1;
-        end else if (ring_fits || route.policy == POLICY_OVERWRITE) begin
+        end else if (ring_fits || takes_all) begin
           go                  = 1'b1;
           dec_nxt.stored      = 1'b1;
           dec_nxt.gnt.epoch   = i_ring_epoch[route.ring];
@@ -278,10 +304,18 @@ module hly_ring_decide
           dec_nxt.gnt.part    = dec_active_first.win.part;
           dec_nxt.gnt.off     = ring_off;
           dec_nxt.gnt.ring_la = dec_active_first.pa[PA_W-1:LINE_OFF_W];
-          dec_nxt.cons_check  = !ring_fits;
-          dec_nxt.overwrite   = !ring_fits;
-          dec_nxt.lost        = !ring_fits;
+          dec_nxt.cons_check  = !ring_fits && !capture;
+          dec_nxt.overwrite   = !ring_fits && !capture;
+          dec_nxt.lost        = !ring_fits && !capture;
           dec_nxt.lost_lines  = ring_short;
+          if (capture) begin
+            dec_nxt.gnt.seg      = seg.active;
+            dec_nxt.gnt.seg_base = seg.active_base;
+            dec_nxt.cap          = 1'b1;
+            dec_nxt.cap_armed    = (seg.state == CAP_ARMED) || i_cap_trigger[route.ring];
+            dec_nxt.cap_post     = (seg.state == CAP_POST);
+            dec_nxt.cap_reach    = cap_reach;
+          end
         end else if (route.policy != POLICY_BACKPRESSURE) begin
           go                 = 1'b1;
           dec_nxt.gnt.drop   = DROP_FULL;
@@ -301,11 +335,20 @@ module hly_ring_decide
 
   assign cons_moved = (i_ring[dec_r.gnt.ring].cons != dec_r.cons_used);
 
+  // Trigger and end burst flags from the capture state at the grant
+  logic trig_burst;
+  logic end_burst;
+
+  assign trig_burst = dec_r.cap && (dec_r.cap_armed || i_cap_trigger[dec_r.gnt.ring]);
+  assign end_burst  = dec_r.cap && dec_r.cap_reach && (trig_burst || dec_r.cap_post);
+
   always_comb begin
     for (int unsigned p = 0; p < STASH_PORTS; p++) begin
       o_space_ready[p] = grant_r && (dec_port_r == port_t'(p)) && i_en_stable[p]
           && !(dec_r.cons_check && cons_moved);
       o_space_gnt[p] = dec_r.gnt;
+      o_space_gnt[p].trig_burst = trig_burst;
+      o_space_gnt[p].end_burst = end_burst;
     end
   end
 
@@ -328,6 +371,8 @@ module hly_ring_decide
   assign o_port_grant = port_grant;
   assign o_dec_port   = dec_port_r;
   assign o_dec        = dec_r;
+  assign o_trig_burst = trig_burst;
+  assign o_end_burst  = end_burst;
 
   // ==========================================================================
   // Overwrite consumer moves

@@ -42,6 +42,13 @@ module hly_ring_mgr
     input logic        [STASH_PORTS-1:0] i_retire_valid,
     input hly_retire_t [STASH_PORTS-1:0] i_retire,
 
+    // Trigger capture
+    input  hly_cap_cfg_t    [RINGS-1:0] i_cap,
+    input  logic            [RINGS-1:0] i_cap_trigger,
+    input  seg_mask_t       [RINGS-1:0] i_cap_free,
+    output hly_cap_status_t [RINGS-1:0] o_cap_status,
+    output logic            [RINGS-1:0] o_cap_lock,
+
     // Error report
     output logic     o_err_valid,
     output hly_err_t o_err
@@ -56,6 +63,10 @@ module hly_ring_mgr
   logic          [STASH_PORTS-1:0] port_grant;
   port_t                           dec_port;
   hly_ring_dec_t                   dec;
+  logic                            trig_burst;
+  logic                            end_burst;
+  logic          [STASH_PORTS-1:0] retire_moved;
+  hly_ring_seg_t [      RINGS-1:0] seg;
 
   // ==========================================================================
   // Enable edges
@@ -82,6 +93,9 @@ module hly_ring_mgr
       .i_rec           (i_rec),
       .i_en_stable     (en_stable),
       .i_rec_rise      (rec_rise),
+      .i_cap           (i_cap),
+      .i_cap_trigger   (i_cap_trigger),
+      .i_seg           (seg),
       .i_ring_rsv      (ring_rsv),
       .i_ring_epoch    (ring_epoch),
       .i_rec_rsv       (rec_rsv),
@@ -96,6 +110,8 @@ module hly_ring_mgr
       .o_port_grant    (port_grant),
       .o_dec_port      (dec_port),
       .o_dec           (dec),
+      .o_trig_burst    (trig_burst),
+      .o_end_burst     (end_burst),
       .o_ring_cons_set (o_ring_cons_set),
       .o_ring_cons     (o_ring_cons),
       .o_err_valid     (o_err_valid),
@@ -115,11 +131,14 @@ module hly_ring_mgr
       .i_rec          (i_rec),
       .i_ring_rise    (ring_rise),
       .i_rec_rise     (rec_rise),
+      .i_cap          (i_cap),
       .i_port_grant   (port_grant),
       .i_dec_port     (dec_port),
       .i_dec          (dec),
+      .i_end_burst    (end_burst),
       .i_retire_valid (i_retire_valid),
       .i_retire       (i_retire),
+      .o_retire_moved (retire_moved),
       .o_ring_rsv     (ring_rsv),
       .o_ring_epoch   (ring_epoch),
       .o_rec_rsv      (rec_rsv),
@@ -129,6 +148,29 @@ module hly_ring_mgr
       .o_win_busy     (o_win_busy),
       .i_snapshot     (i_snapshot),
       .o_ring_loss    (o_ring_loss)
+  );
+
+  // ==========================================================================
+  // Capture segments
+  // ==========================================================================
+
+  hly_ring_seg u_seg (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_ring        (i_ring),
+      .i_cap         (i_cap),
+      .i_ring_rise   (ring_rise),
+      .i_cap_trigger (i_cap_trigger),
+      .i_cap_free    (i_cap_free),
+      .o_cap_status  (o_cap_status),
+      .o_cap_lock    (o_cap_lock),
+      .i_port_grant  (port_grant),
+      .i_dec         (dec),
+      .i_trig_burst  (trig_burst),
+      .i_end_burst   (end_burst),
+      .i_retire_moved(retire_moved),
+      .i_retire      (i_retire),
+      .o_seg         (seg)
   );
 
 endmodule

@@ -3,28 +3,32 @@
 // ============================================================================
 
 module hly_ring_ptr #(
-    parameter int unsigned OFF_W  = 24,
-    parameter int unsigned SIZE_W = 8,
-    parameter int unsigned UNIT_W = 14,
-    parameter int unsigned N_W    = 7
+    parameter int unsigned OFF_W   = 24,
+    parameter int unsigned SIZE_W  = 8,
+    parameter int unsigned UNIT_W  = 14,
+    parameter int unsigned N_W     = 7,
+    parameter int unsigned SHIFT_W = 3
 ) (
-    input  logic [SIZE_W-1:0] i_size,
-    input  logic [   OFF_W:0] i_cons,
-    input  logic [   OFF_W:0] i_prod,
-    input  logic [   N_W-1:0] i_lines,
-    input  logic [   OFF_W:0] i_value,
-    output logic [ OFF_W-1:0] o_entries,
-    output logic [   OFF_W:0] o_fill,
-    output logic [   OFF_W:0] o_free,
-    output logic              o_fits,
-    output logic [   N_W-1:0] o_short,
-    output logic [   OFF_W:0] o_next,
-    output logic [   OFF_W:0] o_cons_next,
-    output logic              o_order_ok
+    input  logic [ SIZE_W-1:0] i_size,
+    input  logic [SHIFT_W-1:0] i_shift,
+    input  logic [    OFF_W:0] i_cons,
+    input  logic [    OFF_W:0] i_prod,
+    input  logic [    N_W-1:0] i_lines,
+    input  logic [    OFF_W:0] i_value,
+    output logic [  OFF_W-1:0] o_entries,
+    output logic [    OFF_W:0] o_fill,
+    output logic [    OFF_W:0] o_free,
+    output logic               o_fits,
+    output logic [    N_W-1:0] o_short,
+    output logic [    OFF_W:0] o_next,
+    output logic [    OFF_W:0] o_cons_next,
+    output logic               o_order_ok
 );
 
   // Pointers carry the wrap bit above the offset. Both offsets must lie below the
   // entries, the fill at most the entries and a burst no longer than the ring.
+  // A capture segment is taken as a ring of its own, 2^i_shift of them to the
+  // ring, with offsets from the segment's first line.
   typedef logic [OFF_W:0] wide_t;
 
   if (SIZE_W + UNIT_W > OFF_W) begin : g_width_check
@@ -44,7 +48,7 @@ module hly_ring_ptr #(
   wide_t             step;
   logic              over;
 
-  assign entries = OFF_W'({i_size, {UNIT_W{1'b0}}});
+  assign entries = OFF_W'({i_size, {UNIT_W{1'b0}}}) >> i_shift;
   assign entries_wide = {1'b0, entries};
   assign lines_wide = wide_t'(i_lines);
   assign cons_wrap = i_cons[OFF_W];

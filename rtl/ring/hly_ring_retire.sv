@@ -17,15 +17,18 @@ module hly_ring_retire
     input hly_rec_ring_t [STASH_PORTS-1:0] i_rec,
     input logic          [      RINGS-1:0] i_ring_rise,
     input logic          [STASH_PORTS-1:0] i_rec_rise,
+    input hly_cap_cfg_t  [      RINGS-1:0] i_cap,
 
     // Granted decision
     input logic          [STASH_PORTS-1:0] i_port_grant,
     input port_t                           i_dec_port,
     input hly_ring_dec_t                   i_dec,
+    input logic                            i_end_burst,
 
     // Burst retirements
-    input logic        [STASH_PORTS-1:0] i_retire_valid,
-    input hly_retire_t [STASH_PORTS-1:0] i_retire,
+    input  logic        [STASH_PORTS-1:0] i_retire_valid,
+    input  hly_retire_t [STASH_PORTS-1:0] i_retire,
+    output logic        [STASH_PORTS-1:0] o_retire_moved,
 
     // Reserved pointers to the decision stage
     output hly_ring_ptr_t [      RINGS-1:0] o_ring_rsv,
@@ -98,17 +101,23 @@ module hly_ring_retire
 
   // A ring can be resized while disabled, but bursts granted before the disable
   // still advance its visible pointer in their own geometry.
-  logic [      RINGS-1:0][RING_SIZE_W-1:0] size_r;
-  logic [STASH_PORTS-1:0][RING_SIZE_W-1:0] rec_size_r;
+  logic       [      RINGS-1:0][RING_SIZE_W-1:0] size_r;
+  logic       [      RINGS-1:0]                  cap_r;
+  log2_segs_t [      RINGS-1:0]                  log2_segs_r;
+  logic       [STASH_PORTS-1:0][RING_SIZE_W-1:0] rec_size_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      size_r     <= '0;
-      rec_size_r <= '0;
+      size_r      <= '0;
+      cap_r       <= '0;
+      log2_segs_r <= '0;
+      rec_size_r  <= '0;
     end else begin
       for (int unsigned r = 0; r < RINGS; r++) begin
         if (i_ring[r].en) begin
-          size_r[r] <= i_ring[r].size;
+          size_r[r]      <= i_ring[r].size;
+          cap_r[r]       <= (i_ring[r].policy == POLICY_CAPTURE);
+          log2_segs_r[r] <= i_cap[r].log2_segs;
         end
       end
       for (int unsigned p = 0; p < STASH_PORTS; p++) begin
@@ -119,11 +128,26 @@ module hly_ring_retire
     end
   end
 
-  wide_t [STASH_PORTS-1:0] retire_next;
-  wide_t [STASH_PORTS-1:0] rec_vis_next;
-  logic  [STASH_PORTS-1:0] unused_retire;
+  // A capture ring's visible pointer is also kept from the first line of its
+  // segment, with the segment and its base
+  hly_ring_ptr_t [      RINGS-1:0] seg_vis_r;
+  hly_ring_ptr_t [      RINGS-1:0] seg_vis_nxt;
+  seg_t          [      RINGS-1:0] vis_seg_r;
+  seg_t          [      RINGS-1:0] vis_seg_nxt;
+  ring_off_t     [      RINGS-1:0] vis_base_r;
+  ring_off_t     [      RINGS-1:0] vis_base_nxt;
+
+  wide_t         [STASH_PORTS-1:0] retire_next;
+  wide_t         [STASH_PORTS-1:0] rec_vis_next;
+  logic          [STASH_PORTS-1:0] unused_retire;
+  hly_ring_ptr_t [STASH_PORTS-1:0] cap_vis_next;
+  hly_ring_ptr_t [STASH_PORTS-1:0] cap_seg_vis_next;
+  ring_off_t     [STASH_PORTS-1:0] cap_base_next;
 
   for (genvar p = 0; p < STASH_PORTS; p++) begin : g_retire
+    ring_t                         retire_ring;
+    logic                          retire_cap;
+    ring_off_t                     retire_base;
     hly_ring_ptr_t                 retire_vis;
     logic          [PTR_OFF_W-1:0] retire_entries;
     wide_t                         retire_fill;
@@ -140,7 +164,9 @@ module hly_ring_retire
     wide_t                         rec_vis_cons_next;
     logic                          rec_vis_order_ok;
 
-    assign retire_vis = vis_r[i_retire[p].ring];
+    assign retire_ring = i_retire[p].ring;
+    assign retire_cap  = cap_r[retire_ring];
+    assign retire_vis  = retire_cap ? seg_vis_r[retire_ring] : vis_r[retire_ring];
 
     hly_ring_ptr #(
         .OFF_W (PTR_OFF_W),
@@ -148,7 +174,8 @@ module hly_ring_retire
         .UNIT_W(LINES_MB_W),
         .N_W   (BURST_LINES_W)
     ) u_ring_retire (
-        .i_size     (size_r[i_retire[p].ring]),
+        .i_size     (size_r[retire_ring]),
+        .i_shift    (retire_cap ? log2_segs_r[retire_ring] : '0),
         .i_cons     (retire_vis),
         .i_prod     (retire_vis),
         .i_lines    (i_retire[p].lines),
@@ -170,6 +197,7 @@ module hly_ring_retire
         .N_W   (BURST_LINES_W)
     ) u_rec_retire (
         .i_size     (rec_size_r[p]),
+        .i_shift    ('0),
         .i_cons     (rec_vis_r[p]),
         .i_prod     (rec_vis_r[p]),
         .i_lines    (burst_lines_t'(1)),
@@ -184,6 +212,23 @@ module hly_ring_retire
         .o_order_ok (rec_vis_order_ok)
     );
 
+    // Capture ring: within the segment of the pointer, or from the first line
+    // of the burst's own segment after a segment change
+    assign retire_base = seg_base_of(
+        i_retire[p].seg, size_r[retire_ring], log2_segs_r[retire_ring]
+    );
+
+    always_comb begin
+      if (i_retire[p].seg == vis_seg_r[retire_ring]) begin
+        cap_seg_vis_next[p] = retire_next[p];
+        cap_base_next[p]    = vis_base_r[retire_ring];
+      end else begin
+        cap_seg_vis_next[p] = {vis_r[retire_ring].wrap, PTR_OFF_W'(i_retire[p].lines)};
+        cap_base_next[p]    = retire_base;
+      end
+      cap_vis_next[p] = {cap_seg_vis_next[p].wrap, cap_base_next[p] + cap_seg_vis_next[p].off};
+    end
+
     assign unused_retire[p] = ^{
       retire_entries, retire_fill, retire_free, retire_fits, retire_short,
       retire_cons_next, retire_order_ok, rec_vis_entries, rec_vis_fill, rec_vis_free,
@@ -196,7 +241,9 @@ module hly_ring_retire
     unused_retire, i_dec.gnt.drop, i_dec.gnt.rec_la, i_dec.gnt.rec_part, i_dec.gnt.epoch,
     i_dec.gnt.iso, i_dec.gnt.nt, i_dec.gnt.part, i_dec.gnt.off, i_dec.gnt.ring_la,
     i_dec.gnt.entries, i_dec.cons_check, i_dec.overwrite, i_dec.cons_used, i_dec.cons_next,
-    i_dec.nowin, i_dec.err_mb, i_dec.err_off
+    i_dec.nowin, i_dec.err_mb, i_dec.err_off, i_dec.gnt.seg, i_dec.gnt.seg_base,
+    i_dec.gnt.trig_burst, i_dec.gnt.end_burst, i_dec.lines, i_dec.cap, i_dec.cap_armed,
+    i_dec.cap_post, i_dec.cap_reach, i_retire[0].end_burst, i_retire[STASH_PORTS-1].end_burst
   };
 
   // ==========================================================================
@@ -217,6 +264,9 @@ module hly_ring_retire
   always_comb begin
     rsv_nxt          = rsv_r;
     vis_nxt          = vis_r;
+    seg_vis_nxt      = seg_vis_r;
+    vis_seg_nxt      = vis_seg_r;
+    vis_base_nxt     = vis_base_r;
     inflight_nxt     = inflight_r;
     stale_nxt        = stale_r;
     rec_rsv_nxt      = rec_rsv_r;
@@ -230,8 +280,12 @@ module hly_ring_retire
       rec_rsv_nxt[i_dec_port]      = i_dec.rec_next;
       rec_inflight_nxt[i_dec_port] = rec_inflight_nxt[i_dec_port] + cnt_t'(1);
     end
+    // An end burst moves a capture ring to the first line of its new segment
     if (ring_grant) begin
-      rsv_nxt[i_dec.gnt.ring]      = i_dec.prod_next;
+      rsv_nxt[i_dec.gnt.ring] = i_dec.prod_next;
+      if (i_end_burst) begin
+        rsv_nxt[i_dec.gnt.ring].off = '0;
+      end
       inflight_nxt[i_dec.gnt.ring] = inflight_nxt[i_dec.gnt.ring] + cnt_t'(1);
       win_cnt_nxt[i_dec.gnt.win]   = win_cnt_nxt[i_dec.gnt.win] + win_cnt_t'(1);
     end
@@ -251,6 +305,11 @@ module hly_ring_retire
         win_cnt_nxt[i_retire[p].win]   = win_cnt_nxt[i_retire[p].win] - win_cnt_t'(1);
         if (stale_r[i_retire[p].ring] != '0) begin
           stale_nxt[i_retire[p].ring] = stale_r[i_retire[p].ring] - cnt_t'(1);
+        end else if (cap_r[i_retire[p].ring]) begin
+          vis_nxt[i_retire[p].ring]      = cap_vis_next[p];
+          seg_vis_nxt[i_retire[p].ring]  = cap_seg_vis_next[p];
+          vis_seg_nxt[i_retire[p].ring]  = i_retire[p].seg;
+          vis_base_nxt[i_retire[p].ring] = cap_base_next[p];
         end else begin
           vis_nxt[i_retire[p].ring] = retire_next[p];
         end
@@ -260,9 +319,12 @@ module hly_ring_retire
     // Enable edges
     for (int unsigned r = 0; r < RINGS; r++) begin
       if (i_ring_rise[r]) begin
-        rsv_nxt[r]   = '0;
-        vis_nxt[r]   = '0;
-        stale_nxt[r] = inflight_nxt[r];
+        rsv_nxt[r]      = '0;
+        vis_nxt[r]      = '0;
+        seg_vis_nxt[r]  = '0;
+        vis_seg_nxt[r]  = '0;
+        vis_base_nxt[r] = '0;
+        stale_nxt[r]    = inflight_nxt[r];
       end
     end
     for (int unsigned p = 0; p < STASH_PORTS; p++) begin
@@ -278,6 +340,9 @@ module hly_ring_retire
     if (!i_rst_n) begin
       rsv_r          <= '0;
       vis_r          <= '0;
+      seg_vis_r      <= '0;
+      vis_seg_r      <= '0;
+      vis_base_r     <= '0;
       epoch_r        <= '0;
       inflight_r     <= '0;
       stale_r        <= '0;
@@ -289,6 +354,9 @@ module hly_ring_retire
     end else begin
       rsv_r          <= rsv_nxt;
       vis_r          <= vis_nxt;
+      seg_vis_r      <= seg_vis_nxt;
+      vis_seg_r      <= vis_seg_nxt;
+      vis_base_r     <= vis_base_nxt;
       epoch_r        <= epoch_r ^ i_ring_rise;
       inflight_r     <= inflight_nxt;
       stale_r        <= stale_nxt;
@@ -297,6 +365,12 @@ module hly_ring_retire
       rec_inflight_r <= rec_inflight_nxt;
       rec_stale_r    <= rec_stale_nxt;
       win_cnt_r      <= win_cnt_nxt;
+    end
+  end
+
+  always_comb begin
+    for (int unsigned p = 0; p < STASH_PORTS; p++) begin
+      o_retire_moved[p] = ring_retire[p] && (stale_r[i_retire[p].ring] == '0);
     end
   end
 
@@ -376,10 +450,10 @@ module hly_ring_retire
 
   always_comb begin
     for (int unsigned r = 0; r < RINGS; r++) begin
-      ring_ordered[r] = !(i_ring[r].en && !i_ring_rise[r]) || (stale_r[r] != '0) ||
+      ring_ordered[r] = !(i_ring[r].en && !i_ring_rise[r]) || (stale_r[r] != '0) || cap_r[r] ||
           (ring_distance(vis_r[r], rsv_r[r], ring_entries(i_ring[r].size)) <=
            {1'b0, ring_entries(i_ring[r].size)});
-      ring_fill_ok[r] = !(i_ring[r].en && !i_ring_rise[r]) ||
+      ring_fill_ok[r] = !(i_ring[r].en && !i_ring_rise[r]) || cap_r[r] ||
           (ring_distance(i_ring[r].cons, rsv_r[r], ring_entries(i_ring[r].size)) <=
            {1'b0, ring_entries(i_ring[r].size)});
     end

@@ -8,6 +8,9 @@ module hly_ring_space
 (
     // Ring of the request
     input  logic          [RING_SIZE_W-1:0] i_ring_size,
+    input  logic                            i_capture,
+    input  log2_segs_t                      i_log2_segs,
+    input  ring_off_t                       i_seg_base,
     input  hly_ring_ptr_t                   i_ring_rsv,
     input  hly_ring_ptr_t                   i_ring_cons,
     input  burst_lines_t                    i_lines,
@@ -28,9 +31,19 @@ module hly_ring_space
 
   typedef logic [PTR_OFF_W:0] wide_t;
 
+  logic          [PTR_OFF_W-1:0] whole_entries;
+  hly_ring_ptr_t                 whole_next;
   wide_t                         ring_fill;
   wide_t                         ring_free;
   logic                          ring_order_ok;
+  logic          [PTR_OFF_W-1:0] seg_entries;
+  hly_ring_ptr_t                 seg_next;
+  wide_t                         seg_fill;
+  wide_t                         seg_free;
+  logic                          seg_fits;
+  burst_lines_t                  seg_short;
+  hly_ring_ptr_t                 seg_cons_next;
+  logic                          seg_order_ok;
   logic          [PTR_OFF_W-1:0] rec_entries;
   wide_t                         rec_fill;
   wide_t                         rec_free;
@@ -42,9 +55,6 @@ module hly_ring_space
   // Ring
   // ==========================================================================
 
-  // A burst is placed at the reserved producer pointer
-  assign o_ring_off = i_ring_rsv.off;
-
   hly_ring_ptr #(
       .OFF_W (PTR_OFF_W),
       .SIZE_W(RING_SIZE_W),
@@ -52,19 +62,56 @@ module hly_ring_space
       .N_W   (BURST_LINES_W)
   ) u_ring_space (
       .i_size     (i_ring_size),
+      .i_shift    ('0),
       .i_cons     (i_ring_cons),
       .i_prod     (i_ring_rsv),
       .i_lines    (i_lines),
       .i_value    (i_ring_cons),
-      .o_entries  (o_ring_entries),
+      .o_entries  (whole_entries),
       .o_fill     (ring_fill),
       .o_free     (ring_free),
       .o_fits     (o_ring_fits),
       .o_short    (o_ring_short),
-      .o_next     (o_ring_next),
+      .o_next     (whole_next),
       .o_cons_next(o_ring_cons_next),
       .o_order_ok (ring_order_ok)
   );
+
+  // ==========================================================================
+  // Capture segment
+  // ==========================================================================
+
+  // The reserved pointer of a capture ring counts from its active segment's
+  // first line. Free space is not read, because the segment is overwritten.
+  hly_ring_ptr #(
+      .OFF_W (PTR_OFF_W),
+      .SIZE_W(RING_SIZE_W),
+      .UNIT_W(LINES_MB_W),
+      .N_W   (BURST_LINES_W)
+  ) u_seg_space (
+      .i_size     (i_ring_size),
+      .i_shift    (i_log2_segs),
+      .i_cons     (i_ring_rsv),
+      .i_prod     (i_ring_rsv),
+      .i_lines    (i_lines),
+      .i_value    (i_ring_rsv),
+      .o_entries  (seg_entries),
+      .o_fill     (seg_fill),
+      .o_free     (seg_free),
+      .o_fits     (seg_fits),
+      .o_short    (seg_short),
+      .o_next     (seg_next),
+      .o_cons_next(seg_cons_next),
+      .o_order_ok (seg_order_ok)
+  );
+
+  // ==========================================================================
+  // Placement
+  // ==========================================================================
+
+  assign o_ring_off     = i_capture ? i_seg_base + i_ring_rsv.off : i_ring_rsv.off;
+  assign o_ring_entries = i_capture ? seg_entries : whole_entries;
+  assign o_ring_next    = i_capture ? seg_next : whole_next;
 
   // ==========================================================================
   // Record ring
@@ -77,6 +124,7 @@ module hly_ring_space
       .N_W   (BURST_LINES_W)
   ) u_rec_space (
       .i_size     (i_rec_size),
+      .i_shift    ('0),
       .i_cons     (i_rec_cons),
       .i_prod     (i_rec_rsv),
       .i_lines    (burst_lines_t'(1)),
@@ -93,7 +141,8 @@ module hly_ring_space
 
   logic unused_ptr;
   assign unused_ptr = ^{
-    ring_fill, ring_free, ring_order_ok, rec_entries, rec_fill, rec_free, rec_short,
+    ring_fill, ring_free, ring_order_ok, seg_fill, seg_free, seg_fits, seg_short, seg_cons_next,
+    seg_order_ok, rec_entries, rec_fill, rec_free, rec_short,
     rec_cons_next, rec_order_ok
   };
 

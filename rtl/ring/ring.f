@@ -8,4 +8,5 @@ rtl/ring/hly_ring_edge.sv
 rtl/ring/hly_ring_space.sv
 rtl/ring/hly_ring_decide.sv
 rtl/ring/hly_ring_retire.sv
+rtl/ring/hly_ring_seg.sv
 rtl/ring/hly_ring_mgr.sv

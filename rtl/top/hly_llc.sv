@@ -402,6 +402,16 @@ module hly_llc
   // Ring manager
   // ==========================================================================
 
+  // Capture settings, triggers and frees stay at their reset values until the
+  // register unit drives them, and the capture status and lock pulses go unread.
+  hly_cap_cfg_t    [RINGS-1:0] ring_cap;
+  hly_cap_status_t [RINGS-1:0] ring_cap_status;
+  logic            [RINGS-1:0] ring_cap_lock;
+  logic                        unused_cap;
+
+  assign ring_cap   = {RINGS{CAP_CFG_RESET}};
+  assign unused_cap = ^{ring_cap_status, ring_cap_lock};
+
   hly_ring_mgr u_ring_mgr (
       .i_clk           (i_clk),
       .i_rst_n         (i_rst_n),
@@ -425,6 +435,11 @@ module hly_llc
       .o_space_gnt     (space_gnt),
       .i_retire_valid  (retire_valid),
       .i_retire        (retire),
+      .i_cap           (ring_cap),
+      .i_cap_trigger   ('0),
+      .i_cap_free      ('0),
+      .o_cap_status    (ring_cap_status),
+      .o_cap_lock      (ring_cap_lock),
       .o_err_valid     (err_valid[ERR_RING]),
       .o_err           (err[ERR_RING])
   );

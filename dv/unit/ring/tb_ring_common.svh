@@ -16,6 +16,9 @@ typedef struct {
   int     rec_gen;
   longint entries;
   longint rec_entries;
+  bit     cap;
+  int     seg;
+  bit     end_burst;
 } burst_t;
 
 // No-window error expected in the log
@@ -47,6 +50,13 @@ logic                                      commit_done;
 logic           [WINDOWS-1:0]              win_busy;
 logic                                      err_valid;
 hly_err_t                                  err;
+
+// DUT ports of trigger capture
+hly_cap_cfg_t    [  RINGS-1:0]             cap_cfg;
+logic            [  RINGS-1:0]             cap_trigger;
+seg_mask_t       [  RINGS-1:0]             cap_free;
+hly_cap_status_t [  RINGS-1:0]             cap_status;
+logic            [  RINGS-1:0]             cap_lock;
 
 initial begin
   clk = 1'b0;
@@ -100,6 +110,15 @@ int            m_win_cnt     [WINDOWS];
 nowin_t        m_errs        [      $];
 bit            m_pending_prev;
 
+// Capture model: trigger state, segments, post-trigger lines and lock pulses due
+int            m_cap_state   [  RINGS];
+int            m_active      [  RINGS];
+int            m_reserved    [  RINGS];
+int            m_closing     [  RINGS];
+int            m_locked      [  RINGS];
+longint        m_post_count  [  RINGS];
+bit            m_lock_due    [  RINGS];
+
 // Outcome counts of both testbenches
 int            n_record_only;
 int            n_no_ring;
@@ -108,6 +127,19 @@ int            n_full;
 int            n_overwrite;
 int            n_stale_retire;
 int            n_swaps;
+int            n_cap_stored;
+int            n_trig_burst;
+int            n_end_burst;
+int            n_trig_end_burst;
+int            n_seg_wrap;
+int            n_seg_change;
+int            n_lock;
+int            n_free;
+int            n_closing;
+int            n_cap_refused;
+int            n_cap_pass;
+int            n_pulse_on_grant;
+int            n_lock_ring[RINGS];
 
 function automatic longint entries_of(logic [RING_SIZE_W-1:0] size);
   return longint'(size) * LINES_MB;
@@ -196,6 +228,237 @@ function automatic int ring_window(int r);
   return w;
 endfunction
 
+// ============================================================================
+// Capture model
+// ============================================================================
+
+// Lines of one segment of ring r: RING_SIZE x 16,384 / 2^LOG2_SEGS
+function automatic longint seg_lines_of(int r);
+  return entries_of(ring_cfg[r].size) / (longint'(1) << cap_cfg[r].log2_segs);
+endfunction
+
+function automatic int segs_of(int r);
+  return 1 << cap_cfg[r].log2_segs;
+endfunction
+
+// First free segment after the active one in ring order, -1 for none
+function automatic int first_free_seg(int r);
+  int seg;
+  for (int step = 1; step < segs_of(r); step++) begin
+    seg = (m_active[r] + step) % segs_of(r);
+    if (!m_locked[r][seg] && !(m_cap_state[r] == 3 && seg == m_closing[r]) &&
+        !((m_cap_state[r] == 1 || m_cap_state[r] == 2) && seg == m_reserved[r])) begin
+      return seg;
+    end
+  end
+  return -1;
+endfunction
+
+// The register unit's check of a trigger write in its first access cycle
+function automatic bit trigger_accepted(int r);
+  return ring_cfg[r].en && ring_cfg[r].policy == POLICY_CAPTURE && m_cap_state[r] == 0 &&
+      first_free_seg(r) >= 0;
+endfunction
+
+// Trigger pulse of this cycle: the trigger opens and reserves a segment
+task automatic cap_pulses();
+  for (int r = 0; r < RINGS; r++) begin
+    if (cap_trigger[r]) begin
+      if (m_cap_state[r] != 0 || first_free_seg(r) < 0) begin
+        fail($sformatf("ring %0d trigger pulse in state %0d", r, m_cap_state[r]));
+      end
+      m_reserved[r]  = first_free_seg(r);
+      m_cap_state[r] = 1;
+    end
+  end
+endtask
+
+// Frees of this cycle take the segments locked now, before any lock of this
+// cycle's retirements
+task automatic cap_frees();
+  for (int r = 0; r < RINGS; r++) begin
+    if ((m_locked[r] & int'(cap_free[r])) != 0) begin
+      n_free++;
+    end
+    m_locked[r] &= ~int'(cap_free[r]);
+  end
+endtask
+
+// Grant of a stored burst in capture ring r
+task automatic grant_capture(string who, int r, int lines, hly_space_gnt_t gnt,
+                             inout burst_t burst);
+  longint seg_lines;
+  longint base;
+  longint rel;
+  bit     trig;
+  bit     last;
+
+  seg_lines = seg_lines_of(r);
+  base = longint'(m_active[r]) * seg_lines;
+  n_cap_stored++;
+
+  // Trigger and end burst
+  trig = 1'b0;
+  last = 1'b0;
+  if (m_cap_state[r] == 1) begin
+    trig = 1'b1;
+    m_post_count[r] = lines;
+    m_cap_state[r] = 2;
+    last = (m_post_count[r] >= longint'(cap_cfg[r].post));
+  end else if (m_cap_state[r] == 2) begin
+    m_post_count[r] += lines;
+    last = (m_post_count[r] >= longint'(cap_cfg[r].post));
+  end
+  if (gnt.off != PTR_OFF_W'(m_rsv[r].off) || longint'(gnt.entries) != seg_lines ||
+      int'(gnt.seg) != m_active[r] || longint'(gnt.seg_base) != base ||
+      gnt.trig_burst != trig || gnt.end_burst != last) begin
+    fail($sformatf(
+         "%scapture grant ring %0d: off %0d entries %0d seg %0d base %0d trig %0b end %0b, model off %0d entries %0d seg %0d base %0d trig %0b end %0b",
+         who, r, gnt.off, gnt.entries, gnt.seg, gnt.seg_base, gnt.trig_burst, gnt.end_burst,
+         m_rsv[r].off, seg_lines, m_active[r], base, trig, last));
+  end
+  n_trig_burst += int'(trig);
+  n_pulse_on_grant += int'(trig && cap_trigger[r]);
+  n_end_burst += int'(last);
+  n_trig_end_burst += int'(trig && last);
+
+  burst.cap = 1'b1;
+  burst.seg = m_active[r];
+  burst.end_burst = last;
+  burst.entries = seg_lines;
+
+  // Placement wraps at the segment's end, and the end burst moves the
+  // reserved pointer to the first line of the reserved segment
+  rel = longint'(m_rsv[r].off) - base + lines;
+  if (rel >= seg_lines) begin
+    rel -= seg_lines;
+    m_rsv[r].wrap = !m_rsv[r].wrap;
+    n_seg_wrap++;
+  end
+  m_rsv[r].off = PTR_OFF_W'(base + rel);
+  if (last) begin
+    m_closing[r]   = m_active[r];
+    m_active[r]    = m_reserved[r];
+    m_cap_state[r] = 3;
+    m_rsv[r].off   = PTR_OFF_W'(longint'(m_active[r]) * seg_lines);
+    n_seg_change++;
+  end
+endtask
+
+// Visible pointer of a capture ring at a retirement. A burst of another
+// segment than the pointer's moves it to that segment's first line plus the
+// burst's lines.
+task automatic retire_capture(burst_t burst);
+  longint base;
+  longint rel;
+  int     r;
+  r = burst.ring;
+  base = longint'(burst.seg) * burst.entries;
+  if (longint'(m_vis[r].off) / burst.entries == longint'(burst.seg)) begin
+    rel = longint'(m_vis[r].off) - base + burst.lines;
+    if (rel >= burst.entries) begin
+      rel -= burst.entries;
+      m_vis[r].wrap = !m_vis[r].wrap;
+    end
+    m_vis[r].off = PTR_OFF_W'(base + rel);
+  end else begin
+    m_vis[r].off = PTR_OFF_W'(base + burst.lines);
+  end
+
+  // The end burst's retirement locks the closing segment in the next cycle
+  if (burst.end_burst) begin
+    if (m_cap_state[r] != 3) begin
+      fail($sformatf("ring %0d end burst retired in state %0d", r, m_cap_state[r]));
+    end
+    m_locked[r][m_closing[r]] = 1'b1;
+    m_cap_state[r] = 0;
+    m_lock_due[r] = 1'b1;
+    n_lock++;
+    n_lock_ring[r]++;
+  end
+endtask
+
+// Enable edge: segment 0 active, nothing locked or closing and no trigger
+task automatic cap_enable_edge(int r);
+  m_cap_state[r] = 0;
+  m_active[r]    = 0;
+  m_reserved[r]  = 0;
+  m_closing[r]   = 0;
+  m_locked[r]    = 0;
+  if (m_lock_due[r]) begin
+    m_lock_due[r] = 1'b0;
+    n_lock--;
+    n_lock_ring[r]--;
+    n_cap_pass++;
+  end
+endtask
+
+// Status and lock pulses against the model, sampled before the edge
+task automatic check_capture();
+  hly_cap_status_t expected;
+  for (int r = 0; r < RINGS; r++) begin
+    expected.state    = hly_cap_state_e'(m_cap_state[r]);
+    expected.active   = seg_t'(m_active[r]);
+    expected.reserved = (m_cap_state[r] == 1 || m_cap_state[r] == 2) ? seg_t'(m_reserved[r]) : '0;
+    expected.closing  = (m_cap_state[r] == 3) ? seg_t'(m_closing[r]) : '0;
+    expected.locked   = seg_mask_t'(m_locked[r]);
+    if (cap_status[r] != expected) begin
+      fail($sformatf(
+           "ring %0d capture status state %0d active %0d reserved %0d closing %0d locked %h, model %0d %0d %0d %0d %h",
+           r, cap_status[r].state, cap_status[r].active, cap_status[r].reserved,
+           cap_status[r].closing, cap_status[r].locked, expected.state, expected.active,
+           expected.reserved, expected.closing, expected.locked));
+    end
+    if (cap_lock[r] != m_lock_due[r]) begin
+      fail($sformatf("ring %0d lock pulse %0b, model %0b", r, cap_lock[r], m_lock_due[r]));
+    end
+    m_lock_due[r] = 1'b0;
+    n_closing += int'(m_cap_state[r] == 3);
+  end
+endtask
+
+// Register writes of capture, one APB transfer at a time: a trigger or a free
+// is checked in its first access cycle T and reaches the ring manager in T+1
+int cap_rate;  // per mille of cycles a trigger is written
+int free_rate;  // per mille of cycles a free is written
+int apb_last;
+int trig_wait[RINGS];
+seg_mask_t free_wait[RINGS];
+
+task automatic cap_stimulus();
+  cap_trigger <= '0;
+  cap_free    <= '0;
+  for (int r = 0; r < RINGS; r++) begin
+    if (trig_wait[r] != 0) begin
+      cap_trigger[r] <= 1'b1;
+      trig_wait[r] = 0;
+    end
+    if (free_wait[r] != '0) begin
+      cap_free[r] <= free_wait[r];
+      free_wait[r] = '0;
+    end
+  end
+  if (cycle - apb_last >= 3) begin
+    int r;
+    r = $urandom_range(RINGS - 1);
+    if ($urandom_range(999) < cap_rate) begin
+      apb_last = cycle;
+      if (trigger_accepted(r)) begin
+        trig_wait[r] = 1;
+      end else begin
+        n_cap_refused++;
+      end
+    end else if ($urandom_range(999) < free_rate) begin
+      apb_last = cycle;
+      // Locked segments mostly, with bits of other segments that are ignored
+      free_wait[r] = seg_mask_t'(m_locked[r]) & seg_mask_t'($urandom());
+      if ($urandom_range(3) == 0) begin
+        free_wait[r] |= seg_mask_t'($urandom());
+      end
+    end
+  end
+endtask
+
 // Whether the model would grant a store of this many lines routed to ring r
 function automatic bit store_grantable(int r, longint lines);
   longint ring;
@@ -267,6 +530,27 @@ task automatic grant_ring(string who, int p, int r, int lines, hly_space_gnt_t g
     if (gnt.drop != DROP_NO_WIN) begin
       fail($sformatf("ring %0d lies in no ring window, grant %s", r, gnt.drop.name()));
     end
+
+    // Capture: stored without reading free space
+  end else if (ring_cfg[r].policy == POLICY_CAPTURE) begin
+    ring_la = {
+      MB_W'(longint'(ring_cfg[r].base) - longint'(win_active[w].base) +
+                      longint'(win_active[w].remap)),
+      (LA_W - MB_W)'(0)
+    };
+    if (gnt.drop != DROP_NONE || gnt.win != win_idx_t'(w) ||
+        gnt.iso != win_active[w].iso || gnt.nt != win_active[w].nt ||
+        gnt.part != win_active[w].part || gnt.epoch != m_epoch[r] || gnt.ring_la != ring_la) begin
+      fail($sformatf("%scapture grant ring %0d: drop %s win %0d la %h, model win %0d la %h", who,
+                     r, gnt.drop.name(), gnt.win, gnt.ring_la, w, ring_la));
+    end
+    grant_capture(who, r, lines, gnt, burst);
+    m_win_cnt[w]++;
+    burst.stored = 1'b1;
+    burst.ring = r;
+    burst.epoch = m_epoch[r];
+    burst.win = w;
+    burst.gen = m_gen[r];
 
     // Stored, with an overwrite where the ring is short
   end else if (free >= longint'(lines) || ring_cfg[r].policy == POLICY_OVERWRITE) begin
@@ -340,10 +624,13 @@ endtask
 // a disable.
 task automatic retire_ring(burst_t burst);
   m_win_cnt[burst.win]--;
-  if (burst.gen == m_gen[burst.ring]) begin
+  if (burst.gen == m_gen[burst.ring] && burst.cap) begin
+    retire_capture(burst);
+  end else if (burst.gen == m_gen[burst.ring]) begin
     m_vis[burst.ring] = advance(m_vis[burst.ring], longint'(burst.lines), burst.entries);
   end else begin
     n_stale_retire++;
+    n_cap_pass += int'(burst.end_burst);
   end
 endtask
 
@@ -354,6 +641,7 @@ task automatic ring_enable_edge(int r);
     m_vis[r] = '0;
     m_gen[r]++;
     m_epoch[r] = !m_epoch[r];
+    cap_enable_edge(r);
   end
   m_en_prev[r] = ring_cfg[r].en;
 endtask
@@ -424,8 +712,8 @@ function automatic hly_retire_t retire_of(burst_t burst);
       epoch: burst.epoch,
       win: win_idx_t'(burst.win),
       lines: burst_lines_t'(burst.lines),
-      seg: '0,
-      end_burst: 1'b0
+      seg: seg_t'(burst.seg),
+      end_burst: burst.end_burst
   };
 endfunction
 
@@ -497,6 +785,7 @@ task automatic set_ring(int r, bit en, logic [1:0] policy, logic [7:0] map,
   ring_cfg[r].cons        = '0;
   ring_cfg[r].wmark       = '0;
   m_cons[r]               = '0;
+  cap_cfg[r]              = CAP_CFG_RESET;
 endtask
 
 task automatic enable_ring(int r);
@@ -570,7 +859,22 @@ task automatic reset_rings(int port);
     m_cons[r] = '0;
     m_en_prev[r] = 1'b0;
     last_cons_move[r] = 0;
+    cap_cfg[r] = CAP_CFG_RESET;
+    m_cap_state[r] = 0;
+    m_active[r] = 0;
+    m_reserved[r] = 0;
+    m_closing[r] = 0;
+    m_locked[r] = 0;
+    m_post_count[r] = 0;
+    m_lock_due[r] = 1'b0;
+    trig_wait[r] = 0;
+    free_wait[r] = '0;
   end
+  cap_trigger = '0;
+  cap_free = '0;
+  cap_rate = 0;
+  free_rate = 0;
+  apb_last = 0;
   m_pending_prev = 1'b0;
   for (int w = 0; w < WINDOWS; w++) begin
     m_win_cnt[w] = 0;
@@ -594,6 +898,19 @@ task automatic clear_counts();
   n_overwrite = 0;
   n_stale_retire = 0;
   n_swaps = 0;
+  n_cap_stored = 0;
+  n_trig_burst = 0;
+  n_end_burst = 0;
+  n_trig_end_burst = 0;
+  n_seg_wrap = 0;
+  n_seg_change = 0;
+  n_lock = 0;
+  n_free = 0;
+  n_closing = 0;
+  n_cap_refused = 0;
+  n_cap_pass = 0;
+  n_pulse_on_grant = 0;
+  n_lock_ring = '{default: 0};
 endtask
 
 task automatic check_errors_logged();

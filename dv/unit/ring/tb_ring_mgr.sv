@@ -77,6 +77,11 @@ module tb_ring_mgr #(
       .o_space_gnt     (port_space_gnt),
       .i_retire_valid  (port_retire_valid),
       .i_retire        (port_retire),
+      .i_cap           (cap_cfg),
+      .i_cap_trigger   (cap_trigger),
+      .i_cap_free      (cap_free),
+      .o_cap_status    (cap_status),
+      .o_cap_lock      (cap_lock),
       .o_err_valid     (err_valid),
       .o_err           (err)
   );
@@ -95,6 +100,7 @@ module tb_ring_mgr #(
   int            commit_rate;  // per mille of cycles a commit is started
   int            chan_mask;  // channels requests use
   int            one_line;  // every burst is one line
+  int            fixed_lines;  // lines of every burst, 0 for random lengths
 
   // ==========================================================================
   // Model
@@ -150,7 +156,10 @@ module tb_ring_mgr #(
         gen: 0,
         rec_gen: m_rec_gen,
         entries: 0,
-        rec_entries: entries_of(rec_cfg.size)
+        rec_entries: entries_of(rec_cfg.size),
+        cap: 1'b0,
+        seg: 0,
+        end_burst: 1'b0
     };
     n_grant++;
 
@@ -205,6 +214,7 @@ module tb_ring_mgr #(
       m_snap = m_loss;
     end
 
+    cap_pulses();
     if (space_valid && space_ready) begin
       model_grant();
       stall = 0;
@@ -232,6 +242,7 @@ module tb_ring_mgr #(
       stall = 0;
     end
 
+    cap_frees();
     if (retire_valid) begin
       model_retire(m_bursts.pop_front());
     end
@@ -299,6 +310,9 @@ module tb_ring_mgr #(
         if (one_line) begin
           req.lines = burst_lines_t'(1);
         end
+        if (fixed_lines != 0) begin
+          req.lines = burst_lines_t'(fixed_lines);
+        end
         space_valid <= 1'b1;
         space       <= req;
       end
@@ -331,9 +345,11 @@ module tb_ring_mgr #(
     end else begin
       cycle <= cycle + 1;
       check_producers();
+      check_capture();
       model_cycle();
       consumers();
       stimulus();
+      cap_stimulus();
     end
   end
 
@@ -672,6 +688,217 @@ module tb_ring_mgr #(
     one_line = 0;
   endtask
 
+  // ==========================================================================
+  // Capture scenarios
+  // ==========================================================================
+
+  // Capture ring r with 2^log2_segs segments and CAP_POST of post lines
+  task automatic set_capture(int r, logic [7:0] map, logic [RING_SIZE_W-1:0] size,
+                             int log2_segs, longint post);
+    set_ring(r, 1'b0, 2'd3, map, size, PORT);
+    @(negedge clk);
+    cap_cfg[r].log2_segs = log2_segs_t'(log2_segs);
+    cap_cfg[r].post      = ring_off_t'(post);
+    @(negedge clk);
+    enable_ring(r);
+  endtask
+
+  task automatic capture_off(int r);
+    ring_cfg[r].en = 1'b0;
+    @(negedge clk);
+  endtask
+
+  // Placement and wrap inside a segment, for every segment count and a ring
+  // whose segments are not a power of two in lines
+  task automatic run_cap_wrap();
+    chan_mask = 8'hFF;
+    for (int log2_segs = 1; log2_segs <= 4; log2_segs++) begin
+      set_capture(0, 8'h0F, 8'd1, log2_segs, 100);
+      set_capture(1, 8'hF0, 8'd3, log2_segs, 0);
+      knobs(90, 95, 70, 20, 16, 60);
+      traffic_on = 1'b1;
+      cap_rate   = 0;
+      repeat (4000) @(negedge clk);
+
+      // Triggers and frees move the active segment
+      cap_rate  = 20;
+      free_rate = 20;
+      repeat (8000) @(negedge clk);
+      cap_rate  = 0;
+      free_rate = 0;
+      drain();
+      capture_off(0);
+      capture_off(1);
+    end
+  endtask
+
+  // End bursts at CAP_POST of 0, of one burst and of a segment less one burst
+  int n_end_at[3];
+  int n_trig_end_at[3];
+
+  task automatic run_cap_post();
+    longint seg_lines;
+    longint post;
+    chan_mask = 8'hFF;
+    for (int pick = 0; pick < 3; pick++) begin
+      for (int lengths = 0; lengths < 2; lengths++) begin
+        int ends_before;
+        int trig_ends_before;
+        seg_lines = (longint'(2) * LINES_MB) >> 2;
+        post = (pick == 0) ? 0 : (pick == 1) ? 64 : seg_lines - 64;
+        set_capture(0, 8'hFF, 8'd2, 2, post);
+        fixed_lines = (lengths == 0) ? 64 : 0;
+        knobs(95, 90, 80, 20, 16, 60);
+        ends_before      = n_end_burst;
+        trig_ends_before = n_trig_end_burst;
+        traffic_on       = 1'b1;
+        cap_rate         = 40;
+        free_rate        = 60;
+        repeat (pick == 2 ? 30000 : 6000) @(negedge clk);
+        cap_rate  = 0;
+        free_rate = 0;
+        drain();
+        n_end_at[pick] += n_end_burst - ends_before;
+        n_trig_end_at[pick] += n_trig_end_burst - trig_ends_before;
+        capture_off(0);
+      end
+    end
+    fixed_lines = 0;
+  endtask
+
+  // Slow retirements keep a segment closing, and triggers written then are
+  // refused
+  task automatic run_cap_lock();
+    chan_mask = 8'hFF;
+    set_capture(0, 8'h0F, 8'd1, 3, 64);
+    set_capture(1, 8'hF0, 8'd1, 1, 0);
+    traffic_on = 1'b1;
+    for (int step = 0; step < 40; step++) begin
+      knobs(90, 95, 2, 20, 16, 60);
+      cap_rate  = 100;
+      free_rate = 50;
+      repeat (600) @(negedge clk);
+      knobs(90, 95, 80, 20, 16, 60);
+      repeat (300) @(negedge clk);
+    end
+    cap_rate  = 0;
+    free_rate = 0;
+    drain();
+    capture_off(0);
+    capture_off(1);
+  endtask
+
+  // Disable and enable with the end burst in flight: its retirement passes
+  // without a lock. Every other round the end burst retires while the ring is
+  // disabled and locks as usual.
+  task automatic run_cap_enable();
+    chan_mask = 8'hFF;
+    for (int round = 0; round < 80; round++) begin
+      int wait_cycles;
+      set_capture(0, 8'hFF, 8'd1, 2, longint'($urandom_range(256)));
+      knobs(90, 95, 0, 20, 16, 60);
+      traffic_on = 1'b1;
+      repeat (20) @(negedge clk);
+
+      // Trigger written while nothing retires
+      while (cycle - apb_last < 3) @(negedge clk);
+      apb_last = cycle;
+      trig_wait[0] = trigger_accepted(0);
+      wait_cycles = 0;
+      while (m_cap_state[0] != 3 && wait_cycles < 400) begin
+        @(negedge clk);
+        wait_cycles++;
+      end
+      traffic_on = 1'b0;
+      repeat (4) @(negedge clk);
+      ring_cfg[0].en = 1'b0;
+      repeat ($urandom_range(6, 1)) @(negedge clk);
+      if (round % 2 == 1) begin
+        knobs(0, 0, 80, 20, 16, 60);
+        while (m_bursts.size() != 0) @(negedge clk);
+      end
+      enable_ring(0);
+      repeat ($urandom_range(3)) @(negedge clk);
+      knobs(90, 95, 80, 20, 16, 60);
+      traffic_on = 1'b1;
+      repeat (40) @(negedge clk);
+      drain();
+      capture_off(0);
+      // Locked segments are freed between rounds
+      while (cycle - apb_last < 3) @(negedge clk);
+      apb_last = cycle;
+      free_wait[0] = '1;
+      repeat (4) @(negedge clk);
+    end
+  endtask
+
+  // Frees of locked segments and of others, which are ignored, and triggers
+  // refused while every other segment is locked
+  task automatic run_cap_free();
+    chan_mask = 8'hFF;
+    set_capture(0, 8'h0F, 8'd1, 1, 0);
+    set_capture(1, 8'hF0, 8'd2, 4, 32);
+    knobs(90, 95, 70, 20, 16, 60);
+    traffic_on = 1'b1;
+    for (int step = 0; step < 20; step++) begin
+      cap_rate  = 200;
+      free_rate = 5;
+      repeat (1500) @(negedge clk);
+      cap_rate  = 20;
+      free_rate = 300;
+      repeat (1500) @(negedge clk);
+    end
+    cap_rate  = 0;
+    free_rate = 0;
+    drain();
+    capture_off(0);
+    capture_off(1);
+  endtask
+
+  // Capture rings among the others, with triggers, frees and enable toggles
+  task automatic run_cap_random();
+    for (int r = 0; r < RINGS; r++) begin
+      int log2_segs;
+      set_ring(r, 1'b0, ($urandom_range(1) == 0) ? 2'd3 : 2'($urandom()), 8'($urandom()),
+               8'($urandom_range(2, 1)), PORT);
+      log2_segs = $urandom_range(4, 1);
+      cap_cfg[r].log2_segs = log2_segs_t'(log2_segs);
+      cap_cfg[r].post = ring_off_t'($urandom_range(
+          int'((entries_of(ring_cfg[r].size) >> log2_segs) - 64)));
+      if ($urandom_range(2) == 0) begin
+        cap_cfg[r].post = ring_off_t'($urandom_range(128));
+      end
+    end
+    @(negedge clk);
+    for (int r = 0; r < RINGS; r++) begin
+      if ($urandom_range(3) != 0) begin
+        enable_ring(r);
+      end
+    end
+    chan_mask  = 8'hFF;
+    traffic_on = 1'b1;
+    for (int step = 0; step < 60; step++) begin
+      knobs($urandom_range(100, 20), $urandom_range(100, 50), $urandom_range(90, 5),
+            ($urandom_range(1) == 0) ? 0 : $urandom_range(90, 5), $urandom_range(128, 1),
+            $urandom_range(90, 20));
+      cap_rate  = $urandom_range(100);
+      free_rate = $urandom_range(100);
+      repeat ($urandom_range(2000, 200)) @(negedge clk);
+      if ($urandom_range(2) == 0) begin
+        int r;
+        r = $urandom_range(RINGS - 1);
+        if (ring_cfg[r].en) begin
+          ring_cfg[r].en = 1'b0;
+        end else begin
+          enable_ring(r);
+        end
+      end
+    end
+    cap_rate  = 0;
+    free_rate = 0;
+    drain();
+  endtask
+
   // Everything at once
   task automatic run_random();
     // A quarter of the rings belong to the idle port, and no burst may reach them
@@ -727,6 +954,9 @@ module tb_ring_mgr #(
     n_rec_full = 0;
     chan_mask = 8'hFF;
     one_line = 0;
+    fixed_lines = 0;
+    n_end_at = '{0, 0, 0};
+    n_trig_end_at = '{0, 0, 0};
     knobs(0, 0, 50, 0, 1, 0);
     if (!$value$plusargs("TEST=%s", test_name)) begin
       test_name = "random";
@@ -740,6 +970,12 @@ module tb_ring_mgr #(
       "rec_full": run_rec_full();
       "throughput": run_throughput();
       "size_hold": run_size_hold();
+      "cap_wrap": run_cap_wrap();
+      "cap_post": run_cap_post();
+      "cap_lock": run_cap_lock();
+      "cap_enable": run_cap_enable();
+      "cap_free": run_cap_free();
+      "cap_random": run_cap_random();
       default:    run_random();
     endcase
     repeat (10) @(negedge clk);
@@ -751,6 +987,10 @@ module tb_ring_mgr #(
     $display(
         "waits: backpressure %0d, commit %0d, record ring %0d; stale retirements %0d, swaps %0d",
         n_backpressure, n_commit_hold, n_rec_full, n_stale_retire, n_swaps);
+    $display(
+        "capture: stored %0d, trigger %0d (on the pulse's cycle %0d), end %0d (both %0d), wraps %0d, segment changes %0d, locks %0d, frees %0d, closing cycles %0d, refused %0d, passed %0d",
+        n_cap_stored, n_trig_burst, n_pulse_on_grant, n_end_burst, n_trig_end_burst, n_seg_wrap,
+        n_seg_change, n_lock, n_free, n_closing, n_cap_refused, n_cap_pass);
 
     // Each scenario must reach the cases it is for
     case (test_name)
@@ -778,6 +1018,37 @@ module tb_ring_mgr #(
       end
       "throughput": begin
         if (n_stored == 0 || n_no_ring == 0) fail("throughput: no stored or no-ring grant");
+      end
+      "cap_wrap": begin
+        if (n_seg_wrap < 8 || n_seg_change == 0 || n_lock == 0) begin
+          fail("cap_wrap: too few segment wraps or no segment change");
+        end
+      end
+      "cap_post": begin
+        for (int pick = 0; pick < 3; pick++) begin
+          if (n_end_at[pick] == 0) fail($sformatf("cap_post: no end burst at POST pick %0d", pick));
+        end
+        if (n_trig_end_at[0] == 0 || n_trig_end_at[1] == 0 || n_trig_end_at[2] != 0) begin
+          fail("cap_post: trigger bursts that end their capture not as expected");
+        end
+      end
+      "cap_lock": begin
+        if (n_lock < 20 || n_closing < 1000 || n_cap_refused == 0 || n_pulse_on_grant == 0) begin
+          fail("cap_lock: too few locks, closing cycles, refusals or pulses on a grant");
+        end
+      end
+      "cap_enable": begin
+        if (n_cap_pass < 20 || n_lock < 20) fail("cap_enable: too few passed or locked end bursts");
+      end
+      "cap_free": begin
+        if (n_free < 20 || n_cap_refused < 20 || n_lock < 20) begin
+          fail("cap_free: too few frees, refusals or locks");
+        end
+      end
+      "cap_random": begin
+        if (n_lock == 0 || n_free == 0 || n_seg_wrap == 0 || n_stored == n_cap_stored) begin
+          fail("cap_random: capture and other rings not both exercised");
+        end
       end
       default: begin
         if (n_stored == 0 || n_overwrite + n_full + n_backpressure == 0) begin

@@ -14,6 +14,7 @@ module tb_ring_ptr;
   typedef logic [OFF_W:0] ptr_t;
 
   logic [SIZE_W-1:0] size;
+  logic [       2:0] shift;
   ptr_t              cons;
   ptr_t              prod;
   logic [   N_W-1:0] lines;
@@ -35,6 +36,7 @@ module tb_ring_ptr;
       .N_W   (N_W)
   ) u_dut (
       .i_size     (size),
+      .i_shift    (shift),
       .i_cons     (cons),
       .i_prod     (prod),
       .i_lines    (lines),
@@ -78,7 +80,7 @@ module tb_ring_ptr;
     ptr_t   m_next;
     ptr_t   m_cons_next;
     #1;
-    ring        = longint'(size) * (longint'(1) << UNIT_W);
+    ring        = (longint'(size) * (longint'(1) << UNIT_W)) >> shift;
     c           = pos_of(cons, ring);
     p           = pos_of(prod, ring);
     m_fill      = (p - c + 2 * ring) % (2 * ring);
@@ -98,8 +100,8 @@ module tb_ring_ptr;
       errors++;
       if (errors < 10) begin
         $error(
-            "%s: size %0d cons %h prod %h lines %0d value %h: entries %0d fill %0d free %0d fits %0b short %0d next %h cons_next %h order %0b, model fill %0d free %0d fits %0b short %0d next %h cons_next %h order %0b",
-            kind, size, cons, prod, lines, value, entries, fill, free, fits, short_lines, next,
+            "%s: size %0d shift %0d cons %h prod %h lines %0d value %h: entries %0d fill %0d free %0d fits %0b short %0d next %h cons_next %h order %0b, model fill %0d free %0d fits %0b short %0d next %h cons_next %h order %0b",
+            kind, size, shift, cons, prod, lines, value, entries, fill, free, fits, short_lines, next,
             cons_next, order_ok, m_fill, m_free, m_fits, m_short, m_next, m_cons_next, m_order);
       end
     end
@@ -109,7 +111,8 @@ module tb_ring_ptr;
   // Cases
   // ==========================================================================
 
-  // Random ring, consumer and fill, with the fill often at an edge
+  // Random ring or capture segment, consumer and fill, with the fill often at
+  // an edge
   task automatic random_case();
     longint ring;
     longint c;
@@ -120,7 +123,8 @@ module tb_ring_ptr;
     if ($urandom_range(3) == 0) begin
       size = SIZE_W'($urandom_range(2, 1));
     end
-    ring = longint'(size) * (longint'(1) << UNIT_W);
+    shift = ($urandom_range(1) == 0) ? 3'd0 : 3'($urandom_range(4, 1));
+    ring = (longint'(size) * (longint'(1) << UNIT_W)) >> shift;
     pick = $urandom_range(5);
     case (pick)
       0: c = 0;
@@ -163,8 +167,9 @@ module tb_ring_ptr;
   // Every fill and length on the smallest ring, around the wrap point
   task automatic edge_cases();
     longint ring;
-    size = SIZE_W'(1);
-    ring = longint'(1) << UNIT_W;
+    size  = SIZE_W'(1);
+    shift = 3'd0;
+    ring  = longint'(1) << UNIT_W;
     for (longint c = ring - 70; c < ring + 70; c += 23) begin
       for (longint f = 0; f <= ring; f += (f < 80 || f > ring - 80) ? 1 : 997) begin
         for (int n = 1; n <= MAX_LINES; n += 21) begin

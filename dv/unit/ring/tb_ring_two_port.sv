@@ -54,6 +54,11 @@ module tb_ring_two_port;
       .o_space_gnt     (space_gnt),
       .i_retire_valid  (retire_valid),
       .i_retire        (retire),
+      .i_cap           (cap_cfg),
+      .i_cap_trigger   (cap_trigger),
+      .i_cap_free      (cap_free),
+      .o_cap_status    (cap_status),
+      .o_cap_lock      (cap_lock),
       .o_err_valid     (err_valid),
       .o_err           (err)
   );
@@ -124,7 +129,7 @@ module tb_ring_two_port;
       return -1;
     end
     r = route_of(p, int'(space[p].channel));
-    if (r < 0 || ring_window(r) < 0) begin
+    if (r < 0 || ring_window(r) < 0 || ring_cfg[r].policy == POLICY_CAPTURE) begin
       return -1;
     end
     ring = entries_of(ring_cfg[r].size);
@@ -165,7 +170,10 @@ module tb_ring_two_port;
         gen: 0,
         rec_gen: m_rec_gen[p],
         entries: 0,
-        rec_entries: entries_of(rec_cfg[p].size)
+        rec_entries: entries_of(rec_cfg[p].size),
+        cap: 1'b0,
+        seg: 0,
+        end_burst: 1'b0
     };
     n_grant[p]++;
 
@@ -316,6 +324,7 @@ module tb_ring_two_port;
         wait_count[p] = 0;
       end
     end
+    cap_pulses();
     for (int p = 0; p < PORTS; p++) begin
       if (space_valid[p] && space_ready[p]) begin
         model_grant(p);
@@ -329,7 +338,8 @@ module tb_ring_two_port;
       short_prev[p] = short_seen[p];
     end
 
-    // Retirements of both ports
+    // Frees, then retirements of both ports
+    cap_frees();
     if (retire_valid == '1) begin
       n_dual_retire++;
     end
@@ -452,9 +462,11 @@ module tb_ring_two_port;
     end else begin
       cycle <= cycle + 1;
       check_producers();
+      check_capture();
       model_cycle();
       consumers();
       stimulus();
+      cap_stimulus();
     end
   end
 
@@ -819,6 +831,48 @@ module tb_ring_two_port;
     drain();
   endtask
 
+  // Capture rings on both ports, one-line and full bursts back to back, with
+  // triggers, frees and enable toggles
+  task automatic run_cap();
+    set_ring(0, 1'b0, 2'd3, 8'h0F, 8'd1, 0);
+    set_ring(1, 1'b0, 2'd3, 8'h0F, 8'd1, 1);
+    set_ring(2, 1'b0, 2'd1, 8'hF0, 8'd1, 0);
+    set_ring(3, 1'b0, 2'd3, 8'hF0, 8'd2, 1);
+    cap_cfg[0] = '{log2_segs: log2_segs_t'(2), post: ring_off_t'(200)};
+    cap_cfg[1] = '{log2_segs: log2_segs_t'(1), post: ring_off_t'(0)};
+    cap_cfg[3] = '{log2_segs: log2_segs_t'(4), post: ring_off_t'(64)};
+    @(negedge clk);
+    for (int r = 0; r < 4; r++) begin
+      enable_ring(r);
+    end
+    for (int p = 0; p < PORTS; p++) begin
+      chan_mask[p] = 8'hFF;
+    end
+    traffic_on = 1'b1;
+    for (int step = 0; step < 30; step++) begin
+      for (int p = 0; p < PORTS; p++) begin
+        knobs(p, 100, 100, $urandom_range(95, 30), 20, 16, 80);
+        fixed_lines[p] = (step % 3 == 0) ? 1 : (step % 3 == 1) ? 64 : 0;
+      end
+      cap_rate  = $urandom_range(300, 50);
+      free_rate = $urandom_range(300, 50);
+      repeat ($urandom_range(1500, 500)) @(negedge clk);
+      if (step % 5 == 4) begin
+        int r;
+        r = (step % 2 == 0) ? 0 : 3;
+        ring_cfg[r].en = 1'b0;
+        repeat ($urandom_range(8, 1)) @(negedge clk);
+        enable_ring(r);
+      end
+    end
+    cap_rate  = 0;
+    free_rate = 0;
+    for (int p = 0; p < PORTS; p++) begin
+      fixed_lines[p] = 0;
+    end
+    drain();
+  endtask
+
   // Everything at once on both ports
   task automatic run_random();
     for (int r = 0; r < RINGS; r++) begin
@@ -930,6 +984,7 @@ module tb_ring_two_port;
         run_held(1);
       end
       "owner": run_owner();
+      "cap":   run_cap();
       default: run_random();
     endcase
     repeat (10) @(negedge clk);
@@ -943,6 +998,10 @@ module tb_ring_two_port;
         "held cycles %0d and %0d; stale retirements %0d, swaps %0d, both ports retiring %0d cycles",
         n_held[0], n_held[1], n_stale_retire, n_swaps, n_dual_retire);
     $display("rings handed over %0d", n_port_moves);
+    $display(
+        "capture: stored %0d, trigger %0d (on the pulse's cycle %0d), end %0d, wraps %0d, locks %0d (rings 0, 1 and 3: %0d, %0d, %0d), frees %0d, passed %0d",
+        n_cap_stored, n_trig_burst, n_pulse_on_grant, n_end_burst, n_seg_wrap, n_lock,
+        n_lock_ring[0], n_lock_ring[1], n_lock_ring[3], n_free, n_cap_pass);
 
     // Each scenario must reach the cases it is for
     if (n_dual_retire == 0) begin
@@ -964,6 +1023,12 @@ module tb_ring_two_port;
       end
       "owner": begin
         if (n_port_moves < 100) fail("owner: too few rings handed over");
+      end
+      "cap": begin
+        if (n_lock_ring[0] < 5 || n_lock_ring[1] < 5 || n_lock_ring[3] < 5 || n_free < 5 ||
+            n_pulse_on_grant == 0 || n_seg_wrap == 0 || n_overwrite == 0) begin
+          fail("cap: a capture ring of a port never locked, or no free, wrap or overwrite");
+        end
       end
       default: begin
         if (n_stored[0] == 0 || n_stored[1] == 0 || n_overwrite + n_full + n_held[0] == 0 ||

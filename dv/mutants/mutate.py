@@ -35,6 +35,7 @@ TESTS = [
     ("rtl/ring/hly_ring_ptr.sv", "ring_ptr"),
     ("rtl/ring/hly_ring_decide.sv", "ring_mgr_two_port_random_1"),
     ("rtl/ring/hly_ring_edge.sv", "ring_mgr_two_port_random_1"),
+    ("rtl/ring/hly_ring_seg.sv", "ring_mgr_cap_random_1"),
     ("rtl/ring/", "ring_mgr_random_1"),
     ("rtl/maint/", "maint_unit"),
     ("rtl/regs/hly_events.sv", "regs_events"),

@@ -788,6 +788,8 @@ module tb_ring_mgr #(
     capture_off(1);
   endtask
 
+  int n_rise_retire;
+
   // Disable and enable with the end burst in flight: its retirement passes
   // without a lock. Every other round the end burst retires while the ring is
   // disabled and locks as usual.
@@ -816,6 +818,22 @@ module tb_ring_mgr #(
       if (round % 2 == 1) begin
         knobs(0, 0, 80, 20, 16, 60);
         while (m_bursts.size() != 0) @(negedge clk);
+      end
+
+      // The end burst retires in the cycle in which the enable reaches the
+      // ring manager, which is after the enable
+      if (round % 4 == 2 && m_cap_state[0] == 3) begin
+        knobs(0, 0, 0, 20, 16, 60);
+        while (m_bursts.size() != 0 && !m_bursts[0].end_burst) begin
+          retire_rate = 100;
+          @(negedge clk);
+          retire_rate = 0;
+          @(negedge clk);
+        end
+        retire_rate = 100;
+        @(negedge clk);
+        retire_rate = 0;
+        n_rise_retire += int'(m_bursts.size() != 0);
       end
       enable_ring(0);
       repeat ($urandom_range(3)) @(negedge clk);
@@ -956,6 +974,7 @@ module tb_ring_mgr #(
     one_line = 0;
     fixed_lines = 0;
     n_end_at = '{0, 0, 0};
+    n_rise_retire = 0;
     n_trig_end_at = '{0, 0, 0};
     knobs(0, 0, 50, 0, 1, 0);
     if (!$value$plusargs("TEST=%s", test_name)) begin
@@ -1038,7 +1057,9 @@ module tb_ring_mgr #(
         end
       end
       "cap_enable": begin
-        if (n_cap_pass < 20 || n_lock < 20) fail("cap_enable: too few passed or locked end bursts");
+        if (n_cap_pass < 20 || n_lock < 20 || n_rise_retire < 5) begin
+          fail("cap_enable: too few passed or locked end bursts");
+        end
       end
       "cap_free": begin
         if (n_free < 20 || n_cap_refused < 20 || n_lock < 20) begin

@@ -184,23 +184,13 @@ module hly_llc
   hly_slice_evt_t [SLICES-1:0] slice_evt;
 
   // Trigger capture
-  hly_cap_cfg_t [RINGS-1:0] cap_cfg;
-  logic [RINGS-1:0] cap_trigger;
-  seg_mask_t [RINGS-1:0] cap_free;
-  hly_cap_status_t [RINGS-1:0] cap_status;
-  logic [RINGS-1:0] cap_lock;
-  logic [RINGS-1:0] cap_miss;
-  logic [RINGS-1:0][CAP_MISSED_W-1:0] cap_missed;
-
-  // The ring manager has no capture ports yet. Every ring reads as idle with
-  // segment 0 active and nothing locked, and the settings and pulses for the
-  // ring manager are left unread.
-  localparam hly_cap_status_t CAP_STATUS_IDLE = '{state: CAP_IDLE, default: '0};
-
-  logic unused_cap;
-  assign cap_status = {RINGS{CAP_STATUS_IDLE}};
-  assign cap_lock   = '0;
-  assign unused_cap = ^{cap_cfg, cap_trigger, cap_free};
+  hly_cap_cfg_t    [RINGS-1:0]                   cap_cfg;
+  logic            [RINGS-1:0]                   cap_trigger;
+  seg_mask_t       [RINGS-1:0]                   cap_free;
+  hly_cap_status_t [RINGS-1:0]                   cap_status;
+  logic            [RINGS-1:0]                   cap_lock;
+  logic            [RINGS-1:0]                   cap_miss;
+  logic            [RINGS-1:0][CAP_MISSED_W-1:0] cap_missed;
 
   hly_events #(
       .SLICES(SLICES)
@@ -430,16 +420,6 @@ module hly_llc
   // Ring manager
   // ==========================================================================
 
-  // Capture settings, triggers and frees stay at their reset values until the
-  // register unit drives them, and the capture status and lock pulses go unread.
-  hly_cap_cfg_t    [RINGS-1:0] ring_cap;
-  hly_cap_status_t [RINGS-1:0] ring_cap_status;
-  logic            [RINGS-1:0] ring_cap_lock;
-  logic                        unused_cap;
-
-  assign ring_cap   = {RINGS{CAP_CFG_RESET}};
-  assign unused_cap = ^{ring_cap_status, ring_cap_lock};
-
   hly_ring_mgr u_ring_mgr (
       .i_clk           (i_clk),
       .i_rst_n         (i_rst_n),
@@ -463,11 +443,11 @@ module hly_llc
       .o_space_gnt     (space_gnt),
       .i_retire_valid  (retire_valid),
       .i_retire        (retire),
-      .i_cap           (ring_cap),
-      .i_cap_trigger   ('0),
-      .i_cap_free      ('0),
-      .o_cap_status    (ring_cap_status),
-      .o_cap_lock      (ring_cap_lock),
+      .i_cap           (cap_cfg),
+      .i_cap_trigger   (cap_trigger),
+      .i_cap_free      (cap_free),
+      .o_cap_status    (cap_status),
+      .o_cap_lock      (cap_lock),
       .o_err_valid     (err_valid[ERR_RING]),
       .o_err           (err[ERR_RING])
   );

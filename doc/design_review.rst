@@ -634,3 +634,54 @@ following table gives with what became of each.
      - slice_offer_wait (reports the wait), ``make formal`` (mshr quiet
        task: 16 cycles with one stash op per line in 12 cycles, and a wait
        of 17 without that limit); no bound with corrections
+
+10 Trigger capture
+==================
+
+The capture policy (specification section 10.10) was reviewed before its
+RTL against the requirements, the plan and the released specification. The
+plan let a trigger reserve a segment that was still closing, let a late
+retirement lock a segment after an enable, and consumed whole-line reads of
+a capture ring as for a ring that waits. The following table gives each
+finding, its fix and its test.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 10 30 20
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - test or run
+   * - TC-1
+     - With two segments, trigger T1's end burst is granted into segment 0
+       and segment 1 becomes active. T2 is written before the end burst
+       retires, so segment 0 is not yet locked, and T2 reserves it. Segment
+       0 locks, becomes active again at T2's end burst, and the stash
+       overwrites a locked capture.
+     - data corruption
+     - A trigger stays open until its segment locks, so T2 is refused,
+       counted in CAP_MISSED and reported by CAP_MISS, and a ring has at
+       most one closing segment.
+     - top_cap_closing_p0, top_cap_closing_p1, ring_mgr_cap_lock,
+       regs_capture
+   * - TC-2
+     - An end burst is granted into segment 0, software disables and
+       enables the ring before it retires, the enable makes segment 0
+       active, and the late retirement then locks segment 0 while it is
+       active.
+     - data corruption
+     - Enable clears the closing segment, and a retirement that passes
+       after an enable without moving the producer pointer never locks a
+       segment or raises CAP_LOCK.
+     - top_cap_reenable_p0, top_cap_reenable_p1, ring_mgr_cap_enable
+   * - TC-3
+     - A host reads a capture ring's active segment through a discard
+       window. The producer wraps and writes line L, the read reaches the
+       slice after that write, returns the new burst's line and drops it,
+       and no counter shows the loss.
+     - data loss
+     - Whole-line reads of a capture ring are never consumed, as for an
+       overwrite ring.
+     - top_capture_discard, top_capture_discard_p1, regs_capture

@@ -3,21 +3,24 @@
 // ============================================================================
 
 module hly_ring_ptr_prove #(
-    parameter int unsigned OFF_W  = 5,
-    parameter int unsigned SIZE_W = 2,
-    parameter int unsigned UNIT_W = 3,
-    parameter int unsigned N_W    = 4
+    parameter int unsigned OFF_W   = 6,
+    parameter int unsigned SIZE_W  = 2,
+    parameter int unsigned UNIT_W  = 4,
+    parameter int unsigned N_W     = 4,
+    parameter int unsigned SHIFT_W = 3
 ) (
-    input logic              i_clk,
-    input logic [SIZE_W-1:0] i_size,
-    input logic [   OFF_W:0] i_cons,
-    input logic [   OFF_W:0] i_prod,
-    input logic [   N_W-1:0] i_lines,
-    input logic [   OFF_W:0] i_value
+    input logic               i_clk,
+    input logic [ SIZE_W-1:0] i_size,
+    input logic [SHIFT_W-1:0] i_shift,
+    input logic [    OFF_W:0] i_cons,
+    input logic [    OFF_W:0] i_prod,
+    input logic [    N_W-1:0] i_lines,
+    input logic [    OFF_W:0] i_value
 );
 
   // Positions run over [0, 2E) with the wrap bit worth E, and every
-  // reference value below is taken in that space
+  // reference value below is taken in that space. E is the segment, which is
+  // the whole ring at shift 0.
   localparam int unsigned POS_W = OFF_W + 2;
 
   typedef logic [POS_W-1:0] pos_t;
@@ -32,13 +35,14 @@ module hly_ring_ptr_prove #(
   logic             order_ok;
 
   hly_ring_ptr #(
-      .OFF_W (OFF_W),
-      .SIZE_W(SIZE_W),
-      .UNIT_W(UNIT_W),
-      .N_W   (N_W)
+      .OFF_W  (OFF_W),
+      .SIZE_W (SIZE_W),
+      .UNIT_W (UNIT_W),
+      .N_W    (N_W),
+      .SHIFT_W(SHIFT_W)
   ) u_ptr (
       .i_size     (i_size),
-      .i_shift    ('0),
+      .i_shift    (i_shift),
       .i_cons     (i_cons),
       .i_prod     (i_prod),
       .i_lines    (i_lines),
@@ -99,7 +103,7 @@ module hly_ring_ptr_prove #(
     return from + step;
   endfunction
 
-  assign ring = pos_t'(i_size) << UNIT_W;
+  assign ring = (pos_t'(i_size) << UNIT_W) >> i_shift;
   assign cons_pos = pos_of(i_cons, ring);
   assign prod_pos = pos_of(i_prod, ring);
   assign value_pos = pos_of(i_value, ring);
@@ -113,10 +117,13 @@ module hly_ring_ptr_prove #(
   assign next_fill = ahead(cons_pos, next_pos, ring);
   assign in_ring = pos_t'(i_value[OFF_W-1:0]) < ring;
 
-  // Pointers the ring manager can hold: offsets inside the ring, fill at most
-  // the ring and a burst no longer than the ring
-  assign legal = (i_size != '0) && (pos_t'(i_cons[OFF_W-1:0]) < ring) &&
-                 (pos_t'(i_prod[OFF_W-1:0]) < ring) && (ref_fill <= ring) && (lines_pos <= ring);
+  // Pointers the ring manager can hold: offsets inside the segment, fill at
+  // most the segment and a burst no longer than the segment. A shift above
+  // UNIT_W would leave a segment of part of an entry, which the shipped sizes
+  // never give.
+  assign legal = (i_size != '0) && (i_shift <= SHIFT_W'(UNIT_W)) &&
+                 (pos_t'(i_cons[OFF_W-1:0]) < ring) && (pos_t'(i_prod[OFF_W-1:0]) < ring) &&
+                 (ref_fill <= ring) && (lines_pos <= ring);
 
   // ==========================================================================
   // Properties, immediate

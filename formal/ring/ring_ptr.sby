@@ -2,8 +2,8 @@
 # ring_ptr.sby : proof of the ring pointer arithmetic at small sizes
 # =============================================================================
 # The pointer module has no state, so a two-step induction is a complete
-# proof. The sizes are a 5-bit offset, a 2-bit size in units of 8 entries and
-# bursts of up to 15 lines.
+# proof. The sizes are a 6-bit offset, a 2-bit size in units of 16 entries,
+# segment shifts of 0 to 4 and bursts of up to 15 lines.
 
 [tasks]
 prove

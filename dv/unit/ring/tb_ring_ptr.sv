@@ -10,6 +10,7 @@ module tb_ring_ptr;
   localparam int unsigned N_W = 7;
   localparam int unsigned MAX_LINES = 64;
   localparam int unsigned CASES = 40000;
+  localparam int unsigned PROVE_CYCLES = 40000;
 
   typedef logic [OFF_W:0] ptr_t;
 
@@ -50,6 +51,87 @@ module tb_ring_ptr;
       .o_cons_next(cons_next),
       .o_order_ok (order_ok)
   );
+
+  // ==========================================================================
+  // Proof wrapper at the proof's sizes
+  // ==========================================================================
+
+  localparam int unsigned P_OFF_W = 6;
+  localparam int unsigned P_SIZE_W = 2;
+  localparam int unsigned P_UNIT_W = 4;
+  localparam int unsigned P_N_W = 4;
+
+  typedef logic [P_OFF_W:0] p_ptr_t;
+
+  logic                  clk = 1'b0;
+  logic   [P_SIZE_W-1:0] p_size;
+  logic   [         2:0] p_shift;
+  p_ptr_t                p_cons;
+  p_ptr_t                p_prod;
+  logic   [   P_N_W-1:0] p_lines;
+  p_ptr_t                p_value;
+  int                    p_legal;
+  int                    p_segment;
+
+  always #1 clk = ~clk;
+
+  hly_ring_ptr_prove #(
+      .OFF_W  (P_OFF_W),
+      .SIZE_W (P_SIZE_W),
+      .UNIT_W (P_UNIT_W),
+      .N_W    (P_N_W),
+      .SHIFT_W(3)
+  ) u_prove (
+      .i_clk  (clk),
+      .i_size (p_size),
+      .i_shift(p_shift),
+      .i_cons (p_cons),
+      .i_prod (p_prod),
+      .i_lines(p_lines),
+      .i_value(p_value)
+  );
+
+  always @(posedge clk) begin
+    if (u_prove.legal) begin
+      p_legal++;
+      if (p_shift != '0) begin
+        p_segment++;
+      end
+    end
+  end
+
+  function automatic p_ptr_t p_ptr_of(int pos, int ring);
+    p_ptr_t result;
+    result[P_OFF_W] = (pos >= ring);
+    result[P_OFF_W-1:0] = P_OFF_W'(pos % ring);
+    return result;
+  endfunction
+
+  // Mostly legal pointers of a random ring or segment, now and then any value
+  task automatic prove_cycles();
+    int ring;
+    int c;
+    int f;
+    for (int unsigned i = 0; i < PROVE_CYCLES; i++) begin
+      @(negedge clk);
+      p_size  = P_SIZE_W'($urandom_range(3, 1));
+      p_shift = 3'($urandom_range(4));
+      ring    = (int'(p_size) << P_UNIT_W) >> p_shift;
+      c       = $urandom_range(2 * ring - 1);
+      f       = $urandom_range(ring);
+      p_cons  = p_ptr_of(c, ring);
+      p_prod  = p_ptr_of((c + f) % (2 * ring), ring);
+      p_lines = P_N_W'($urandom_range((ring < 15) ? ring : 15));
+      p_value = p_ptr_of($urandom_range(2 * ring - 1), ring);
+      if ($urandom_range(7) == 0) begin
+        p_value[P_OFF_W-1:0] = P_OFF_W'($urandom());
+      end
+      if ($urandom_range(15) == 0) begin
+        {p_size, p_shift, p_cons, p_prod, p_lines} = $urandom();
+      end
+    end
+    @(negedge clk);
+  endtask
 
   // ==========================================================================
   // Position model
@@ -101,8 +183,9 @@ module tb_ring_ptr;
       if (errors < 10) begin
         $error(
             "%s: size %0d shift %0d cons %h prod %h lines %0d value %h: entries %0d fill %0d free %0d fits %0b short %0d next %h cons_next %h order %0b, model fill %0d free %0d fits %0b short %0d next %h cons_next %h order %0b",
-            kind, size, shift, cons, prod, lines, value, entries, fill, free, fits, short_lines, next,
-            cons_next, order_ok, m_fill, m_free, m_fits, m_short, m_next, m_cons_next, m_order);
+            kind, size, shift, cons, prod, lines, value, entries, fill, free, fits, short_lines,
+            next, cons_next, order_ok, m_fill, m_free, m_fits, m_short, m_next, m_cons_next,
+            m_order);
       end
     end
   endtask
@@ -124,8 +207,8 @@ module tb_ring_ptr;
       size = SIZE_W'($urandom_range(2, 1));
     end
     shift = ($urandom_range(1) == 0) ? 3'd0 : 3'($urandom_range(4, 1));
-    ring = (longint'(size) * (longint'(1) << UNIT_W)) >> shift;
-    pick = $urandom_range(5);
+    ring  = (longint'(size) * (longint'(1) << UNIT_W)) >> shift;
+    pick  = $urandom_range(5);
     case (pick)
       0: c = 0;
       1: c = ring - 1;
@@ -184,10 +267,19 @@ module tb_ring_ptr;
   endtask
 
   initial begin
-    errors = 0;
+    errors    = 0;
+    p_legal   = 0;
+    p_segment = 0;
+    {p_size, p_shift, p_cons, p_prod, p_lines, p_value} = '0;
     edge_cases();
     for (int unsigned i = 0; i < CASES; i++) begin
       random_case();
+    end
+    prove_cycles();
+    $display("proof wrapper: %0d legal cycles, %0d of them in a segment", p_legal, p_segment);
+    if (p_segment < PROVE_CYCLES / 2) begin
+      errors++;
+      $error("proof wrapper: too few legal segment cycles");
     end
     if (errors == 0) begin
       $display("TEST PASSED");

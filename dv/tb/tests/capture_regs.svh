@@ -74,6 +74,7 @@ hly_stash_burst cr_sent[$];
 bit [511:0] cr_records[int];
 int cr_first = 0;
 int cr_rec_base = 0;
+int cr_model_next = 0;
 
 // Ring enables, accepted triggers and frees, placed in the port's burst
 // order. A trigger's pos is the first burst that may take it, and its value
@@ -96,6 +97,7 @@ int cr_exp_prod = 0;
 bit cr_exp_wrap = 1'b0;
 int cr_exp_locks = 0;
 int cr_exp_triggers = 0;
+int cr_exp_unfired = 0;
 int cr_flags_seen = 0;
 
 // First APB setup after a reset
@@ -244,6 +246,7 @@ task automatic cr_setup(int port, int log2, int post);
   st_ring_base[cr_ring] = base;
   cr_rec_base = hly_model_stash_port_count(port);
   cr_first = cr_next_index();
+  cr_model_next = cr_first;
   $display("capture: port %0d ring %0d, %0d MiB in %0d segments of %0d lines, CAP_POST %0d", port,
            cr_ring, cr_size, 1 << log2, cr_lines, post);
 endtask
@@ -387,6 +390,7 @@ task automatic cr_replay(string what);
   wrong = 0;
   cr_exp_locks = 0;
   cr_exp_triggers = 0;
+  cr_exp_unfired = 0;
   cr_flags_seen = 0;
 
   for (int index = cr_first; index <= last + 1; index++) begin
@@ -395,6 +399,8 @@ task automatic cr_replay(string what);
            (cr_events[event_index].pos <= index || index > last)) begin
       case (cr_events[event_index].kind)
         CR_EV_ENABLE: begin
+          // An armed trigger closed here never gets its flag
+          if (state == CR_ARMED) cr_exp_unfired++;
           active = 0;
           rel = 0;
           state = CR_IDLE;
@@ -500,24 +506,51 @@ task automatic cr_replay(string what);
   cr_exp_locked = locked;
   cr_exp_prod = prod_segment * cr_lines + prod_rel;
   cr_exp_wrap = wrap;
-  $display("%s: bursts %0d to %0d replayed, %0d triggers accepted, %0d trigger flags, %0d locks, %0d differ",
-           what, cr_first, last, cr_exp_triggers, cr_flags_seen, cr_exp_locks, wrong);
+  $display("%s: bursts %0d to %0d replayed, %0d triggers accepted, %0d closed armed, %0d trigger flags, %0d locks, %0d differ",
+           what, cr_first, last, cr_exp_triggers, cr_exp_unfired, cr_flags_seen, cr_exp_locks, wrong);
+endtask
+
+// The records not yet seen by the model, in burst order. The model learns
+// from their trigger flags which burst took a trigger written during
+// traffic, and it predicts CAP_STATUS and CAP_MISSED only once it knows.
+task automatic cr_model_records(string what);
+  bit [511:0] rec;
+  int last;
+  int verdict;
+  last = hly_model_stash_port_count(cr_port) - 1;
+  for (int index = cr_model_next; index <= last; index++) begin
+    cr_record(index, rec);
+    verdict = hly_model_cap_seen(cr_port, index, rec);
+    if (verdict == 1) tb_fail($sformatf("%s: record %0d, %s", what, index, hly_model_msg()));
+  end
+  cr_model_next = last + 1;
+  if (hly_model_cap_ring(cr_ring, CAPF_UNRESOLVED) != 0) begin
+    tb_fail($sformatf("%s: the model cannot place the open trigger after every record", what));
+  end
+  if (hly_model_cap_ring(cr_ring, CAPF_UNSETTLED) != 0) begin
+    tb_fail($sformatf("%s: %0d bursts of the ring unsettled in the model on a quiet port", what,
+                      hly_model_cap_ring(cr_ring, CAPF_UNSETTLED)));
+  end
 endtask
 
 // Quiet port, then the records, CAP_STATUS, RING_PROD, CAP_MISSED and both
 // causes against the replay. The causes are cleared afterwards.
 task automatic cr_checkpoint(string what);
   logic [31:0] cause;
+  logic [31:0] status;
   st_port_wait_quiet(cr_port, 200_000, what);
   cr_replay(what);
+  cr_model_records(what);
   cr_expect_status(cr_ring, cr_status_word(cr_exp_state, cr_exp_active, cr_exp_reserved, 0,
                                            cr_exp_locked), what);
+  cr_read(cr_cap(cr_ring, CR_STATUS), status);
+  if (hly_model_cap_status_seen(cr_ring, int'(status)) != 0) tb_fail({what, ": ", hly_model_msg()});
   cr_expect(cr_ring_reg(cr_ring, 16'h0C), 32'h80FF_FFFF, {cr_exp_wrap, 7'h0, 24'(cr_exp_prod)}, {
             what, ", RING_PROD"});
   cr_expect_missed(cr_ring, what);
-  if (cr_flags_seen != cr_exp_triggers - int'(cr_exp_state == CR_ARMED)) begin
-    tb_fail($sformatf("%s: %0d trigger flags for %0d accepted triggers, STATE %0d", what,
-                      cr_flags_seen, cr_exp_triggers, cr_exp_state));
+  if (cr_flags_seen != cr_exp_triggers - cr_exp_unfired - int'(cr_exp_state == CR_ARMED)) begin
+    tb_fail($sformatf("%s: %0d trigger flags for %0d accepted triggers, %0d closed armed, STATE %0d",
+                      what, cr_flags_seen, cr_exp_triggers, cr_exp_unfired, cr_exp_state));
   end
   reg_read(16'h020, cause);
   if (cause[CR_CAP_MISS] !== cr_miss_owed) begin
@@ -1007,7 +1040,23 @@ task automatic test_cap_race_disable(int port);
   cr_checkpoint({what, ", enabled"});
   cr_expect_status(cr_ring, 32'h0, {what, ", enabled"});
 
-  // Trigger, then disable, with bursts flowing
+  // Trigger burst granted, then disable: post until the next enable, and
+  // bursts dropped while disabled count no post-trigger lines
+  cr_trigger(1'b1, {what, ", trigger burst then disable"});
+  cr_send(1);
+  cr_checkpoint({what, ", trigger burst then disable"});
+  cr_expect_status(cr_ring, cr_status_word(CR_POST_PHASE, 0, 1, 0, 0), {what, ", post"});
+  cr_disable({what, ", trigger burst then disable"});
+  cr_send(4);
+  cr_checkpoint({what, ", post while disabled"});
+  cr_expect_status(cr_ring, cr_status_word(CR_POST_PHASE, 0, 1, 0, 0), {what, ", still post"});
+  cr_trigger(1'b0, {what, ", while disabled in post"});
+  cr_enable({what, ", closing the trigger in post"});
+  cr_checkpoint({what, ", enabled after post"});
+  cr_expect_status(cr_ring, 32'h0, {what, ", enabled after post"});
+
+  // Trigger, then disable, with bursts flowing. Either outcome of the race
+  // is allowed, and the replay checks the records against it.
   cr_send(10);
   wait_cycles(150);
   cr_trigger(1'b1, {what, ", trigger then disable"});

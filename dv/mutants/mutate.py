@@ -38,6 +38,7 @@ TESTS = [
     ("rtl/ring/hly_ring_seg.sv", "ring_mgr_cap_random_1"),
     ("rtl/ring/", "ring_mgr_random_1"),
     ("rtl/maint/", "maint_unit"),
+    ("rtl/regs/hly_regs_cap.sv", "regs_capture"),
     ("rtl/regs/hly_events.sv", "regs_events"),
     ("rtl/regs/", "regs_unit"),
     ("rtl/top/", "top_regs"),

@@ -115,14 +115,14 @@ module hly_stash_issue
   // Ring decision
   // ==========================================================================
 
-  logic             dec_valid;
-  joined_t          dec;
-  logic             work_room;
-  logic             store;
-  logic             decide;
-  logic             stored;
-  hly_drop_e        drop;
-  hly_stage_grant_t work;
+  logic            dec_valid;
+  joined_t         dec;
+  logic            work_push_ready;
+  logic            store;
+  logic            decide;
+  logic            stored;
+  hly_drop_e       drop;
+  hly_stage_work_t work;
 
   hly_fifo #(
       .T     (joined_t),
@@ -143,7 +143,7 @@ module hly_stash_issue
   // Ring space for stored bursts
   assign store           = (dec.res.cls == CLASS_GOOD) || (dec.res.cls == CLASS_GAP);
 
-  assign o_space_valid   = dec_valid && i_alloc_ready && work_room;
+  assign o_space_valid   = dec_valid && i_alloc_ready && work_push_ready;
   assign o_space.store   = store;
   assign o_space.channel = dec.burst.hdr.channel;
   assign o_space.lines   = dec.burst.lines;
@@ -198,50 +198,10 @@ module hly_stash_issue
     work.ring_la  = i_space_gnt.ring_la;
     work.off      = i_space_gnt.off;
     work.seg_base = i_space_gnt.seg_base;
-    work.entries  = i_space_gnt.entries;
+    work.seg_end  = i_space_gnt.seg_base + i_space_gnt.entries;
     work.part     = i_space_gnt.part;
     work.iso      = i_space_gnt.iso;
     work.nt       = i_space_gnt.nt;
-  end
-
-  // ==========================================================================
-  // Work register
-  // ==========================================================================
-
-  // The grant arrives straight from the ring manager's decision register, so
-  // the segment end is added behind this register and not on the way in. The
-  // credit counts the register and the queue together.
-  logic             work_valid_r;
-  hly_stage_grant_t work_r;
-  hly_stage_work_t  work_push;
-  logic             work_push_ready;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      work_valid_r <= 1'b0;
-    end else begin
-      work_valid_r <= decide;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (decide) begin
-      work_r <= work;
-    end
-  end
-
-  always_comb begin
-    work_push.slot     = work_r.slot;
-    work_push.stored   = work_r.stored;
-    work_push.first    = work_r.first;
-    work_push.lines    = work_r.lines;
-    work_push.ring_la  = work_r.ring_la;
-    work_push.off      = work_r.off;
-    work_push.seg_base = work_r.seg_base;
-    work_push.seg_end  = work_r.seg_base + work_r.entries;
-    work_push.part     = work_r.part;
-    work_push.iso      = work_r.iso;
-    work_push.nt       = work_r.nt;
   end
 
   // ==========================================================================
@@ -263,25 +223,14 @@ module hly_stash_issue
   burst_lines_t    release_r;
   hly_line_side_t  side;
 
-  hly_credit #(
-      .MAX(WORK_DEPTH)
-  ) u_work_credit (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_take (decide),
-      .i_give (work_pop),
-      .o_avail(work_room),
-      .o_count()
-  );
-
   hly_fifo_reg #(
       .T    (hly_stage_work_t),
       .DEPTH(WORK_DEPTH)
   ) u_work_fifo (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
-      .i_push_valid(work_valid_r),
-      .i_push_data (work_push),
+      .i_push_valid(decide),
+      .i_push_data (work),
       .o_push_ready(work_push_ready),
       .o_pop_valid (work_valid),
       .o_pop_data  (work_head),
@@ -459,9 +408,6 @@ module hly_stash_issue
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_alloc_valid && !o_alloc_ret.stored |-> o_alloc_rec.body.seg == '0 &&
       !o_alloc_rec.body.trig_burst && !o_alloc_rec.body.end_burst);
-
-  a_work_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) work_valid_r |-> work_push_ready);
 
   a_line_in_segment :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -43,22 +43,6 @@ package hly_stash_rec_pkg;
   // Staging read work
   // ==========================================================================
 
-  // Work as granted, with the segment size
-  typedef struct packed {
-    slot_t        slot;
-    logic         stored;
-    stage_idx_t   first;
-    burst_lines_t lines;
-    la_t          ring_la;
-    ring_off_t    off;
-    ring_off_t    seg_base;
-    ring_off_t    entries;
-    part_t        part;
-    logic         iso;
-    logic         nt;
-  } hly_stage_grant_t;
-
-  // Work as queued, with the segment end
   typedef struct packed {
     slot_t        slot;
     logic         stored;

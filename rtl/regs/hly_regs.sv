@@ -50,6 +50,15 @@ module hly_regs
     output hly_rec_ring_t [STASH_PORTS-1:0]              o_rec,
     input  hly_ring_ptr_t [STASH_PORTS-1:0]              i_rec_prod,
 
+    // Trigger capture
+    output hly_cap_cfg_t    [RINGS-1:0]                   o_cap,
+    output logic            [RINGS-1:0]                   o_cap_trigger,
+    output seg_mask_t       [RINGS-1:0]                   o_cap_free,
+    input  hly_cap_status_t [RINGS-1:0]                   i_cap_status,
+    input  logic            [RINGS-1:0]                   i_cap_lock,
+    output logic            [RINGS-1:0]                   o_cap_miss,
+    input  logic            [RINGS-1:0][CAP_MISSED_W-1:0] i_cap_missed,
+
     // Channel settings
     output hly_chan_cfg_t [CHANNELS-1:0]                           o_chan,
     input  logic          [CHANNELS-1:0][  SEQ_W-1:0]              i_ch_expect,
@@ -77,7 +86,12 @@ module hly_regs
   localparam int unsigned SLICE_BITS = $clog2(SLICES);
   localparam int unsigned SET_BITS = $clog2(SETS);
   localparam int unsigned STRB_W = APB_DATA_W / 8;
-  localparam reg_word_t CONFIG_VALUE = {16'd0, 8'(WAYS), 4'(SET_BITS), 4'(SLICE_BITS)};
+  localparam reg_config_t CONFIG_VALUE = '{
+      ways: 8'(WAYS),
+      log2_sets: 4'(SET_BITS),
+      log2_slices: 4'(SLICE_BITS),
+      default: '0
+  };
 
   typedef logic [APB_ADDR_W-1:2] word_addr_t;
   typedef logic [COUNT_W-1:0] count_t;
@@ -104,7 +118,9 @@ module hly_regs
   reg_word_t                        byte_mask;
   reg_word_t                        rdata;
   reg_word_t                        ring_rdata;
-  reg_word_t                        value;
+  reg_word_t                        cap_rdata;
+  reg_word_t                        written;
+  reg_layout_t                      value;
   logic                             write;
   logic                             read_only;
   logic                             field_refused;
@@ -117,6 +133,7 @@ module hly_regs
   logic                             cons_race;
   logic                             cons_bad;
   logic                             cons_refused;
+  logic                             trigger_refused;
   logic                             refused;
   logic                             error;
   logic                             accept;
@@ -144,16 +161,24 @@ module hly_regs
   hly_rec_cfg_t   [STASH_PORTS-1:0] rec;
   hly_maint_cmd_t                   maint_r;
   hly_maint_cmd_t                   maint_nxt;
+  la_words_t                        maint_first;
+  la_words_t                        maint_first_nxt;
+  la_words_t                        maint_last;
+  la_words_t                        maint_last_nxt;
   logic                             maint_busy;
   logic                             snapshot_r;
   logic                             snapshot_nxt;
   logic           [      RINGS-1:0] overwrite_nxt;
   logic                             ring_wmark;
   logic           [STASH_PORTS-1:0] rec_wmark;
+  hly_cap_cfg_t   [      RINGS-1:0] cap;
+  logic                             cap_miss;
+  logic                             cap_lock;
 
   // Error log
   logic                             log_valid;
   hly_err_t                         log_entry;
+  pa_words_t                        log_addr;
   logic           [ERR_COUNT_W-1:0] log_count;
   logic                             log_overflow;
   logic           [ ERR_CAUSES-1:0] err_cause_set;
@@ -225,35 +250,62 @@ module hly_regs
     end
   end
 
+  assign log_addr    = log_entry.addr;
+  assign maint_first = maint_r.first;
+  assign maint_last  = maint_r.last;
+
   always_comb begin
     rdata = '0;
     case (sel.kind)
       K_ID:          rdata = ID_VALUE;
       K_CONFIG:      rdata = CONFIG_VALUE;
-      K_STATUS:      rdata = {29'd0, maint_busy, pending, i_init_done};
-      K_AGE_LIMIT:   rdata = reg_word_t'(cfg_r.age_limit);
-      K_COALESCE:    rdata = reg_word_t'(cfg_r.coalesce_wait);
-      K_SCRUB:       rdata = reg_word_t'(cfg_r.scrub_interval);
+      K_STATUS: begin
+        rdata = reg_status_t'{
+            maint_busy: maint_busy,
+            commit_pending: pending,
+            init_done: i_init_done,
+            default: '0
+        };
+      end
+      K_AGE_LIMIT:   rdata = reg_age_limit_t'{cycles: cfg_r.age_limit, default: '0};
+      K_COALESCE:    rdata = reg_coalesce_wait_t'{cycles: cfg_r.coalesce_wait, default: '0};
+      K_SCRUB:       rdata = reg_scrub_interval_t'{cycles: cfg_r.scrub_interval, default: '0};
       K_INT_CAUSE:   rdata = int_cause_r;
       K_INT_ENABLE:  rdata = int_enable_r;
-      K_ERR_INFO:    rdata = {log_valid, 19'd0, log_entry.src, 3'd0, log_entry.cause};
-      K_ERR_ADDR_LO: rdata = log_entry.addr[31:0];
-      K_ERR_ADDR_HI: rdata = reg_word_t'(log_entry.addr[PA_W-1:32]);
-      K_ERR_COUNT:   rdata = {log_overflow, log_count};
-      K_PART_MASK:   rdata = reg_word_t'(cfg_r.part_mask[unit]);
+      K_ERR_INFO: begin
+        rdata = reg_errlog_info_t'{
+            valid: log_valid,
+            source: log_entry.src,
+            cause: log_entry.cause,
+            default: '0
+        };
+      end
+      K_ERR_ADDR_LO: rdata = log_addr.low;
+      K_ERR_ADDR_HI: rdata = reg_errlog_addr_hi_t'{addr: log_addr.high, default: '0};
+      K_ERR_COUNT:   rdata = reg_errlog_count_t'{overflow: log_overflow, count: log_count};
+      K_PART_MASK:   rdata = reg_part_mask_t'{way_mask: cfg_r.part_mask[unit], default: '0};
       K_WIN_SHADOW:  rdata = win_word(shadow_r[sel.unit], sel.word[1:0]);
       K_WIN_ACTIVE:  rdata = win_word(active[sel.unit], sel.word[1:0]);
       K_RING, K_REC, K_CHAN: begin
         rdata = ring_rdata;
       end
+      K_CAP:         rdata = cap_rdata;
       K_MAINT: begin
         case (sel.word[2:0])
-          MAINT_CMD:      rdata = {25'd0, maint_r.part, maint_r.scope, maint_r.op};
-          MAINT_START_LO: rdata = {maint_r.first[25:0], 6'd0};
-          MAINT_START_HI: rdata = reg_word_t'(maint_r.first[LA_W-1:26]);
-          MAINT_END_LO:   rdata = {maint_r.last[25:0], 6'd0};
-          MAINT_END_HI:   rdata = reg_word_t'(maint_r.last[LA_W-1:26]);
-          MAINT_STATUS:   rdata = reg_word_t'(maint_busy);
+          MAINT_CMD: begin
+            rdata = reg_maint_cmd_t'{
+                start: 1'b0,
+                part: maint_r.part,
+                scope: maint_r.scope,
+                op: maint_r.op,
+                default: '0
+            };
+          end
+          MAINT_START_LO: rdata = reg_maint_addr_lo_t'{addr: maint_first.low, default: '0};
+          MAINT_START_HI: rdata = reg_maint_addr_hi_t'{addr: maint_first.high, default: '0};
+          MAINT_END_LO:   rdata = reg_maint_addr_lo_t'{addr: maint_last.low, default: '0};
+          MAINT_END_HI:   rdata = reg_maint_addr_hi_t'{addr: maint_last.high, default: '0};
+          MAINT_STATUS:   rdata = reg_maint_status_t'{busy: maint_busy, default: '0};
           default:        rdata = i_maint_kept;
         endcase
       end
@@ -296,11 +348,11 @@ module hly_regs
       .i_check          (write),
       .i_sel            (sel),
       .i_wdata          (wdata_r),
-      .i_strb           (strb_r),
       .i_byte_mask      (byte_mask),
       .i_shadow         (shadow_r),
       .i_bw             (cfg_r.bw),
       .i_ring           (ring),
+      .i_cap            (cap),
       .i_ring_inflight  (i_ring_inflight),
       .i_rec_en         (rec_en),
       .i_rec_part       (rec_part),
@@ -323,13 +375,15 @@ module hly_regs
   assign cons_race = ring_cons_check && i_ring_cons_set[unit];
   assign cons_bad = (ring_cons_check && !ring_fits[unit]) || (rec_cons_check && !rec_fits[port]);
   assign cons_refused = cons_bad || cons_race;
-  assign refused = field_refused || (pend_check && pending) || (maint_check && maint_busy);
+  assign refused = field_refused || trigger_refused || (pend_check && pending)
+      || (maint_check && maint_busy);
   assign error = (sel.kind == K_NONE) || (write_r && (read_only || refused || cons_refused));
   assign accept = write && !error;
 
   // Every writable register reads back what it holds, so its read word is the
   // base that the strobes merge into
   assign value = merge(rdata, wdata_r, byte_mask);
+  assign written = wdata_r & byte_mask;
 
   // ==========================================================================
   // Response
@@ -360,43 +414,45 @@ module hly_regs
     cfg_nxt         = cfg_r;
     int_enable_nxt  = int_enable_r;
     maint_nxt       = maint_r;
+    maint_first_nxt = maint_first;
+    maint_last_nxt  = maint_last;
     snapshot_nxt    = 1'b0;
     log_clear       = 1'b0;
     maint_nxt.start = 1'b0;
 
     if (accept) begin
       case (sel.kind)
-        K_AGE_LIMIT:  cfg_nxt.age_limit = value[AGE_W-1:0];
-        K_COALESCE:   cfg_nxt.coalesce_wait = value[COALESCE_W-1:0];
-        K_SCRUB:      cfg_nxt.scrub_interval = value[SCRUB_W-1:0];
-        K_INT_ENABLE: int_enable_nxt = value & INT_MASK;
+        K_AGE_LIMIT:  cfg_nxt.age_limit = value.age_limit.cycles;
+        K_COALESCE:   cfg_nxt.coalesce_wait = value.coalesce_wait.cycles;
+        K_SCRUB:      cfg_nxt.scrub_interval = value.scrub_interval.cycles;
+        K_INT_ENABLE: int_enable_nxt = value.word & INT_MASK;
         K_ERR_COUNT:  log_clear = 1'b1;
-        K_PART_MASK:  cfg_nxt.part_mask[unit] = value[WAYS-1:0];
-        K_BW_CTRL: begin
-          cfg_nxt.bw[unit] = '{mode: hly_bw_mode_e'(value[1:0]), rate: value[13:2], burst: value[25:16]};
-        end
+        K_PART_MASK:  cfg_nxt.part_mask[unit] = value.part_mask.way_mask;
+        K_BW_CTRL:    cfg_nxt.bw[unit] = bw_from_word(value.bw_ctrl);
         K_WIN_SHADOW: begin
-          shadow_nxt[sel.unit] = win_write(shadow_r[sel.unit], sel.word[1:0], value[MB_W-1:0]);
+          shadow_nxt[sel.unit] = win_write(shadow_r[sel.unit], sel.word[1:0], value);
         end
         K_MAINT: begin
           case (sel.word[2:0])
             MAINT_CMD: begin
-              maint_nxt.op    = hly_maint_op_e'(value[1:0]);
-              maint_nxt.scope = hly_maint_scope_e'(value[3:2]);
-              maint_nxt.part  = value[6:4];
-              maint_nxt.start = value[31];
+              maint_nxt.op    = value.maint_cmd.op;
+              maint_nxt.scope = value.maint_cmd.scope;
+              maint_nxt.part  = value.maint_cmd.part;
+              maint_nxt.start = value.maint_cmd.start;
             end
-            MAINT_START_LO: maint_nxt.first[25:0] = value[31:6];
-            MAINT_START_HI: maint_nxt.first[LA_W-1:26] = value[LA_W-27:0];
-            MAINT_END_LO:   maint_nxt.last[25:0] = value[31:6];
-            default:        maint_nxt.last[LA_W-1:26] = value[LA_W-27:0];
+            MAINT_START_LO: maint_first_nxt.low = value.maint_addr_lo.addr;
+            MAINT_START_HI: maint_first_nxt.high = value.maint_addr_hi.addr;
+            MAINT_END_LO:   maint_last_nxt.low = value.maint_addr_lo.addr;
+            default:        maint_last_nxt.high = value.maint_addr_hi.addr;
           endcase
         end
-        K_SNAPSHOT:   snapshot_nxt = value[0];
+        K_SNAPSHOT:   snapshot_nxt = value.evt_snapshot.snapshot;
         default:      snapshot_nxt = 1'b0;
       endcase
     end
 
+    maint_nxt.first        = maint_first_nxt;
+    maint_nxt.last         = maint_last_nxt;
     cfg_nxt.ring_overwrite = overwrite_nxt;
   end
 
@@ -450,10 +506,37 @@ module hly_regs
   );
 
   // ==========================================================================
+  // Trigger capture
+  // ==========================================================================
+
+  hly_regs_cap u_cap (
+      .i_clk            (i_clk),
+      .i_rst_n          (i_rst_n),
+      .i_check          (write),
+      .i_write          (accept),
+      .i_sel            (sel),
+      .i_value          (value),
+      .i_written        (written),
+      .o_rdata          (cap_rdata),
+      .o_trigger_refused(trigger_refused),
+      .i_ring           (ring),
+      .o_cap            (cap),
+      .o_cap_trigger    (o_cap_trigger),
+      .o_cap_free       (o_cap_free),
+      .i_cap_status     (i_cap_status),
+      .i_cap_lock       (i_cap_lock),
+      .o_cap_miss       (o_cap_miss),
+      .i_cap_missed     (i_cap_missed),
+      .o_cause_miss     (cap_miss),
+      .o_cause_lock     (cap_lock)
+  );
+
+  // ==========================================================================
   // Window commit
   // ==========================================================================
 
-  assign commit = accept && sel.kind == K_COMMIT && strb_r[0] && wdata_r[0];
+  // COMMIT reads as zero, so the merged value holds only the written bit
+  assign commit = accept && sel.kind == K_COMMIT && value.commit.commit;
 
   hly_regs_commit #(
       .COMMIT_HOLD(COMMIT_HOLD)
@@ -506,17 +589,20 @@ module hly_regs
 
   // Events set causes ahead of a clear in the same cycle
   always_comb begin
-    reg_word_t set;
+    reg_int_t  set;
     reg_word_t clear;
-    set                  = reg_word_t'(err_cause_set);
-    set[INT_COMMIT_DONE] = commit_done;
-    set[INT_MAINT_DONE]  = i_maint_done;
-    set[INT_RING_WMARK]  = ring_wmark;
-    set[INT_REC_WMARK]   = rec_wmark[0];
-    set[INT_REC_WMARK1]  = rec_wmark[1];
-    clear                = '0;
+    set             = '0;
+    set.err_cause   = err_cause_set;
+    set.commit_done = commit_done;
+    set.maint_done  = i_maint_done;
+    set.ring_wmark  = ring_wmark;
+    set.rec_wmark   = rec_wmark[0];
+    set.rec_wmark1  = rec_wmark[1];
+    set.cap_miss    = cap_miss;
+    set.cap_lock    = cap_lock;
+    clear           = '0;
     if (accept && sel.kind == K_INT_CAUSE) begin
-      clear = wdata_r & byte_mask;
+      clear = written;
     end
     int_cause_nxt = ((int_cause_r & ~clear) | set) & INT_MASK;
   end
@@ -541,6 +627,7 @@ module hly_regs
   assign o_commit_pending = pending;
   assign o_cfg            = cfg_r;
   assign o_ring           = ring;
+  assign o_cap            = cap;
   assign o_maint          = maint_r;
   assign o_evt_snapshot   = snapshot_r;
   assign o_irq            = irq_r;
@@ -554,12 +641,12 @@ module hly_regs
   // ==========================================================================
 
 `ifndef SYNTHESIS
-  logic                           access;
-  logic                           write_error;
-  logic           [WINDOWS-1:0]   mode_three;
-  hly_ring_cfg_t  [  RINGS-1:0]   ring_kept;
-  hly_chan_cfg_t  [CHANNELS-1:0]  chan_kept;
-  hly_maint_cmd_t                 maint_kept;
+  logic                          access;
+  logic                          write_error;
+  logic           [ WINDOWS-1:0] mode_three;
+  hly_ring_cfg_t  [   RINGS-1:0] ring_kept;
+  hly_chan_cfg_t  [CHANNELS-1:0] chan_kept;
+  hly_maint_cmd_t                maint_kept;
 
   assign access      = i_apb_psel && i_apb_penable;
   assign write_error = write && error;
@@ -646,12 +733,27 @@ module hly_regs
                            ##2 log_valid && (log_count != '0));
 
   a_refused_write_changes_nothing :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      write_error |=> (shadow_r == $past(shadow_r)) && (ring == $past(ring_kept))
-                      && (rec == $past(rec)) && (o_chan == $past(chan_kept))
-                      && (maint_r == $past(maint_kept))
-                      && (cfg_r == $past(cfg_r)) && (int_enable_r == $past(int_enable_r))
-                      && !snapshot_r && !$past(commit) && !$past(log_clear));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) write_error |=> (shadow_r == $past(
+      shadow_r
+  )) && (ring == $past(
+      ring_kept
+  )) && (rec == $past(
+      rec
+  )) && (cap == $past(
+      cap
+  )) && (o_chan == $past(
+      chan_kept
+  )) && (maint_r == $past(
+      maint_kept
+  )) && (cfg_r == $past(
+      cfg_r
+  )) && (int_enable_r == $past(
+      int_enable_r
+  )) && !snapshot_r && !$past(
+      commit
+  ) && !$past(
+      log_clear
+  ));
 `endif
 
 endmodule

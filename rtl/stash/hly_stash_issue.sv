@@ -166,6 +166,9 @@ module hly_stash_issue
     o_alloc_rec.body.off = stored ? i_space_gnt.off : '0;
     o_alloc_rec.body.crc = dec.burst.hdr.crc;
     o_alloc_rec.body.crc_calc = dec.burst.crc_calc;
+    o_alloc_rec.body.seg = stored ? i_space_gnt.seg : '0;
+    o_alloc_rec.body.trig_burst = stored && i_space_gnt.trig_burst;
+    o_alloc_rec.body.end_burst = stored && i_space_gnt.end_burst;
     o_alloc_rec.rec_la = i_space_gnt.rec_la;
     o_alloc_rec.rec_part = i_space_gnt.rec_part;
   end
@@ -177,6 +180,8 @@ module hly_stash_issue
     o_alloc_ret.epoch  = i_space_gnt.epoch;
     o_alloc_ret.win    = i_space_gnt.win;
     o_alloc_ret.lines  = dec.burst.lines;
+    o_alloc_ret.seg    = i_space_gnt.seg;
+    o_alloc_ret.end_burst = i_space_gnt.end_burst;
   end
 
   assign o_alloc_valid   = decide;
@@ -186,16 +191,17 @@ module hly_stash_issue
 
   // Staging work
   always_comb begin
-    work.slot    = i_alloc_slot;
-    work.stored  = stored;
-    work.first   = dec.burst.first;
-    work.lines   = dec.burst.lines;
-    work.ring_la = i_space_gnt.ring_la;
-    work.off     = i_space_gnt.off;
-    work.entries = i_space_gnt.entries;
-    work.part    = i_space_gnt.part;
-    work.iso     = i_space_gnt.iso;
-    work.nt      = i_space_gnt.nt;
+    work.slot     = i_alloc_slot;
+    work.stored   = stored;
+    work.first    = dec.burst.first;
+    work.lines    = dec.burst.lines;
+    work.ring_la  = i_space_gnt.ring_la;
+    work.off      = i_space_gnt.off;
+    work.seg_base = i_space_gnt.seg_base;
+    work.seg_end  = i_space_gnt.seg_base + i_space_gnt.entries;
+    work.part     = i_space_gnt.part;
+    work.iso      = i_space_gnt.iso;
+    work.nt       = i_space_gnt.nt;
   end
 
   // ==========================================================================
@@ -242,9 +248,9 @@ module hly_stash_issue
   assign last_line = (line_idx_r + burst_lines_t'(1)) == work_head.lines;
   assign work_pop = skip || (read && last_line);
 
-  // Ring position, wrapping
+  // Ring position, wrapping inside the segment
   assign ring_idx = (line_idx_r == '0) ? work_head.off : ring_idx_r;
-  assign ring_idx_nxt = (ring_idx + ring_off_t'(1) == work_head.entries) ? '0 :
+  assign ring_idx_nxt = (ring_idx + ring_off_t'(1) == work_head.seg_end) ? work_head.seg_base :
       ring_idx + ring_off_t'(1);
 
   always_ff @(posedge i_clk) begin
@@ -388,9 +394,31 @@ module hly_stash_issue
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       decide && stored |-> dec.burst.lines != '0 && int'(dec.burst.lines) <= BURST_LINES);
 
-  a_grant_in_ring :
+  a_grant_in_segment :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      decide && stored |-> i_space_gnt.off < i_space_gnt.entries);
+      decide && stored |-> i_space_gnt.entries != '0 &&
+      ring_off_t'(i_space_gnt.off - i_space_gnt.seg_base) < i_space_gnt.entries);
+
+  a_capture_only_stored :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      decide && !stored |-> i_space_gnt.seg == '0 && !i_space_gnt.trig_burst &&
+      !i_space_gnt.end_burst);
+
+  a_record_capture_zero :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_alloc_valid && !o_alloc_ret.stored |-> o_alloc_rec.body.seg == '0 &&
+      !o_alloc_rec.body.trig_burst && !o_alloc_rec.body.end_burst);
+
+  a_line_in_segment :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      read |-> ring_off_t'(ring_idx - work_head.seg_base) <
+      ring_off_t'(work_head.seg_end - work_head.seg_base));
+
+  a_line_address :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      read |-> side.la == work_head.ring_la + la_t'(work_head.seg_base) +
+      (la_t'(ring_off_t'(work_head.off - work_head.seg_base)) + la_t'(line_idx_r)) %
+      la_t'(ring_off_t'(work_head.seg_end - work_head.seg_base)));
 
   a_release_at_most_burst :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(o_release) <= BURST_LINES);

@@ -183,6 +183,15 @@ module hly_llc
   hly_regs_pkg::hly_mem_count_t [PARTS-1:0][MEM_PORTS-1:0] mem_count;
   hly_slice_evt_t [SLICES-1:0] slice_evt;
 
+  // Trigger capture
+  hly_cap_cfg_t    [RINGS-1:0]                   cap_cfg;
+  logic            [RINGS-1:0]                   cap_trigger;
+  seg_mask_t       [RINGS-1:0]                   cap_free;
+  hly_cap_status_t [RINGS-1:0]                   cap_status;
+  logic            [RINGS-1:0]                   cap_lock;
+  logic            [RINGS-1:0]                   cap_miss;
+  logic            [RINGS-1:0][CAP_MISSED_W-1:0] cap_missed;
+
   hly_events #(
       .SLICES(SLICES)
   ) u_events (
@@ -192,7 +201,9 @@ module hly_llc
       .i_bw_evt    (bw_evt),
       .i_snapshot  (evt_snapshot),
       .o_part_count(part_count),
-      .o_mem_count (mem_count)
+      .o_mem_count (mem_count),
+      .i_cap_miss  (cap_miss),
+      .o_cap_missed(cap_missed)
   );
 
   hly_regs #(
@@ -228,6 +239,13 @@ module hly_llc
       .i_ring_inflight (ring_inflight),
       .o_rec           (rec_cfg),
       .i_rec_prod      (rec_prod),
+      .o_cap           (cap_cfg),
+      .o_cap_trigger   (cap_trigger),
+      .o_cap_free      (cap_free),
+      .i_cap_status    (cap_status),
+      .i_cap_lock      (cap_lock),
+      .o_cap_miss      (cap_miss),
+      .i_cap_missed    (cap_missed),
       .o_chan          (chan_cfg),
       .i_ch_expect     (ch_expect),
       .i_ch_class      (ch_class),
@@ -425,6 +443,11 @@ module hly_llc
       .o_space_gnt     (space_gnt),
       .i_retire_valid  (retire_valid),
       .i_retire        (retire),
+      .i_cap           (cap_cfg),
+      .i_cap_trigger   (cap_trigger),
+      .i_cap_free      (cap_free),
+      .o_cap_status    (cap_status),
+      .o_cap_lock      (cap_lock),
       .o_err_valid     (err_valid[ERR_RING]),
       .o_err           (err[ERR_RING])
   );

@@ -310,6 +310,33 @@ stash_rec_capture_*                   the back end with capture grants on both p
                                       wrap at a segment end inside the ring for segments of 1,024 to
                                       40,960 lines, record word 10 and the retirement's seg and
                                       end_burst, each computed from the grant
+ring_mgr_cap_*, ring_mgr_two_port_cap, the ring manager's capture policy against a model of section 10.10
+ring_mgr_port1_cap_random             in the testbench: placement and wrap inside a segment for 2 to 16
+                                      segments and a 3 MiB ring, the trigger pulse arming the grant of
+                                      its own cycle, end bursts at CAP_POST 0, one burst and L - 64, the
+                                      segment change, the lock after the end burst's retirement, a
+                                      segment held closing (TC-1), disable and enable with an end burst
+                                      in flight (TC-2), frees and both ports
+regs_capture                          the capture registers against the rules of sections 10.10 and 13:
+                                      settings refused while enabled or out of range under PSTRB, the
+                                      enable check of CAP_POST, trigger acceptance sampled in the access
+                                      cycle, the pulses one cycle later, CAP_FREE, CAP_MISSED with a
+                                      forced saturation, the causes, the overwrite flag and the
+                                      watermark of every policy
+model_capture                         the reference model's capture rules against a C self-test
+top_cap_*                             the capture registers and races at the top on each stash port, with
+                                      records, CAP_STATUS, RING_PROD, CAP_MISSED and the causes replayed
+                                      from the specification: settings, refusals (disabled, open trigger,
+                                      every other segment locked), a trigger while a segment is closing
+                                      (TC-1), disable and enable with an end burst in flight (TC-2), a
+                                      trigger beside a free, a disable and a window commit, and reset in
+                                      the post phase with a trigger in the first cycle after it
+top_capture_*                         locked segments read back through the ring's window against the
+                                      model on each stash port: a capture on a quiet and on a busy port,
+                                      CAP_POST 0 and L - 64, an end burst that wraps the segment end, and
+                                      whole-line reads through a DISCARD window that drop no line
+                                      (TC-3); top_capture_target1 runs target 1 with its ring in capture
+                                      at full size in ``make regress``
 ring_ptr, ring_mgr_*                  ring pointer arithmetic and the ring manager's decisions, pointers,
                                       losses, window counts and errors against a model
 ring_mgr_two_port_rate, _held,        the ring manager with both stash ports against a model of section

@@ -1,4 +1,4 @@
-# Henley-LLC 1.2 pre-release
+# Henley-LLC 1.3 pre-release
 
 ## 1 Design
 
@@ -6,7 +6,8 @@ Henley-LLC is a 4 MiB last-level cache for a multi-channel digitizer SoC. It is 
 450 MHz clock on ASAP7 and is built from eight 512 KiB slices of 512 sets by 16 ways with 64-byte lines. Four AXI4
 host ports share the cache through a table of sixteen address windows, which gives each window its mode, partition,
 ring and remap. Two AXI4-Stream stash ports, one for each of two digitizers, take ADC bursts, check their header,
-length, CRC-32 and per-channel sequence, and store good bursts in rings inside the cache with one record per burst. Two AXI4 memory ports face an
+length, CRC-32 and per-channel sequence, and store good bursts in rings inside the cache with one record per burst. A ring in capture mode keeps the bursts
+around a software trigger in a locked segment until software frees it. Two AXI4 memory ports face an
 LPDDR5 controller, and each of them regulates the memory reads and writes of every partition with token buckets, so
 that a partition that misses heavily cannot take the bandwidth that the others need. A maintenance engine cleans and
 invalidates by range, partition or the whole cache beside traffic. Registers, rings and counters are reached over
@@ -70,6 +71,7 @@ it. Each test is an entry of dv/tests.list, and a pattern such as `top_maint_*` 
 | Sequence tracker per channel with a 64-burst window and five classes                            | implemented and tested             | track_*, top_stash_tracker, `make formal`                                                    |
 | One record per burst in the record ring                                                         | implemented and tested             | top_stash_basic, top_stash_rec_full, top_stash_target3, stash_rec_*                          |
 | Eight rings with backpressure, overwrite-oldest and drop-newest policies, loss counts           | implemented and tested             | top_stash_policy_*, top_stash_wrap_cons_*, ring_mgr_*                                        |
+| Trigger capture (RING_CTRL.POLICY 3): segments, trigger and refusal, post-trigger count, lock at the end burst's retirement, frees, missed-trigger counters, record word 10 | implemented and tested, not closed (section 7) | top_cap_*, top_capture_*, ring_mgr_cap_*, ring_mgr_two_port_cap, ring_mgr_port1_cap_random, regs_capture, regs_events, stash_rec_capture_*, model_capture, `make formal` |
 | Ring watermark interrupt                                                                        | implemented and tested             | top_regs, regs_unit                                                                          |
 | Record-ring watermark interrupt                                                                 | implemented and tested             | top_stash_rec_wmark, regs_unit                                                               |
 | Window, channel, ring and consumer-pointer writes during stash traffic                          | implemented and tested             | top_race_*, ring_mgr_commit, track_directed                                                  |
@@ -117,38 +119,42 @@ The CI test command is `make lint test elab mutants formal`.
 
 ## 4 Results
 
+The figures of this section were measured on the RTL of release 1.2, commit 304525d, before trigger capture. The
+capture policy (section 2) has only the figures of its own tests, and its closure runs have not been made
+(section 7).
+
 ### 4.1 Targets
 
 The following table gives the measured figure of each target, with the make target and test that measured it. Target
-2 and target 3 are read from the logs of a `.ci/run` of commit 6183b72, whose RTL differs from this tree's only in
+2 and target 3 are read from the logs of a `.ci/run` of commit 6183b72, whose RTL differs from that of release 1.2 only in
 assertions, and the other rows of `make test` from the `.ci/run` of commit baac203, the RTL before the stash share,
-except where a row names this tree. The full-size entries of `make regress`, marked (this tree), come from one
-`make regress` run of commit 1b6b7b1, whose RTL is that of this tree.
+except where a row is marked (1.2). The full-size entries of `make regress`, marked (1.2), come from one
+`make regress` run of commit 1b6b7b1, whose RTL is that of release 1.2.
 
 | figure                                                                                        | target                                        | measured                                                                   | make target (test)                    |
 | --------------------------------------------------------------------------------------------- | --------------------------------------------- | -------------------------------------------------------------------------- | ------------------------------------- |
-| target 1, 4 KiB stash bursts at 25.6 GB/s for 200,000 cycles, full size                       | no backpressure                               | (this tree) TREADY never low in 200,278 cycles of 2,782 bursts (25.60 GB/s)      | `make regress` (top_stash_target1)    |
-| target 1, records of the same run                                                             | every record as the model                     | (this tree) 2,782 of 2,782 records as the model                                  | `make regress` (top_stash_target1)    |
-| target 1, host reads at 40% into other partitions during the run                              | none                                          | (this tree) worst read 97 cycles over 159,984 reads                              | `make regress` (top_stash_target1)    |
+| target 1, 4 KiB stash bursts at 25.6 GB/s for 200,000 cycles, full size                       | no backpressure                               | (1.2) TREADY never low in 200,278 cycles of 2,782 bursts (25.60 GB/s)      | `make regress` (top_stash_target1)    |
+| target 1, records of the same run                                                             | every record as the model                     | (1.2) 2,782 of 2,782 records as the model                                  | `make regress` (top_stash_target1)    |
+| target 1, host reads at 40% into other partitions during the run                              | none                                          | (1.2) worst read 97 cycles over 159,984 reads                              | `make regress` (top_stash_target1)    |
 | target 2, first R beat of an idle read hit after the AR handshake                             | 16 cycles or fewer                            | 15 cycles at each of the four ports, at eight and at two slices            | `make test` (top_target2, top_layout_target2) |
 | target 3, records and ring data under the fault mix with SRAM bit errors                      | every record as the model, no good burst lost | every record and ring line as the model, 1,529 bursts, 238 SRAM bit errors                                                               | `make test` (top_stash_target3)       |
 | target 3, host requests under the same mix                                                    | within 4,000 cycles                           | worst request 706 cycles                                                                 | `make test` (top_stash_target3)       |
-| target 4, working-set hit rate beside a 16 MiB non-temporal stream, disjoint masks, full size | within 2 points of alone                      | (this tree) 100.00% alone, 100.00% beside the stream, 100.00% beside a temporal stream | `make regress` (top_target4)    |
-| target 4, the same with both partitions on all 16 ways, full size                             | within 2 points of alone                      | (this tree) 100.00% alone, 100.00% beside the non-temporal stream                | `make regress` (top_target4_shared)   |
-| the same working set and stream without the non-temporal hint, shared ways                    | none                                          | (this tree) 42.76%                                                               | `make regress` (top_target4_shared)   |
-| whole-cache clean of a fully dirty cache, full size                                           | 50,000 cycles or fewer                        | (this tree) 41,539 cycles                                                        | `make regress` (top_maint_full_clean) |
+| target 4, working-set hit rate beside a 16 MiB non-temporal stream, disjoint masks, full size | within 2 points of alone                      | (1.2) 100.00% alone, 100.00% beside the stream, 100.00% beside a temporal stream | `make regress` (top_target4)    |
+| target 4, the same with both partitions on all 16 ways, full size                             | within 2 points of alone                      | (1.2) 100.00% alone, 100.00% beside the non-temporal stream                | `make regress` (top_target4_shared)   |
+| the same working set and stream without the non-temporal hint, shared ways                    | none                                          | (1.2) 42.76%                                                               | `make regress` (top_target4_shared)   |
+| whole-cache clean of a fully dirty cache, full size                                           | 50,000 cycles or fewer                        | (1.2) 41,539 cycles                                                        | `make regress` (top_maint_full_clean) |
 | W beats of write-back bursts with memory always ready                                         | one beat per cycle inside a burst             | no idle W cycle in 192 beats of 48 four-line bursts                                                                    | `make test` (mem_port_wrate)          |
 
 The following table gives the figures of the second stash port, from the same runs.
 
 | figure                                                                                        | target                                        | measured                                                                   | make target (test)                    |
 | --------------------------------------------------------------------------------------------- | --------------------------------------------- | -------------------------------------------------------------------------- | ------------------------------------- |
-| both stash ports at 25.6 GB/s into 1 MiB overwrite rings, host reads at 40%, 200,000 cycles, full size | no backpressure on either port       | (this tree) TREADY never low on either port in 200,278 cycles, 2,782 bursts each (25.60 GB/s), worst host read 114 cycles | `make regress` (top_stash2_target_full) |
-| records of the same run                                                                       | every record as the model                     | (this tree) 2,782 of 2,782 records of each port as the model                     | `make regress` (top_stash2_target_full) |
+| both stash ports at 25.6 GB/s into 1 MiB overwrite rings, host reads at 40%, 200,000 cycles, full size | no backpressure on either port       | (1.2) TREADY never low on either port in 200,278 cycles, 2,782 bursts each (25.60 GB/s), worst host read 114 cycles | `make regress` (top_stash2_target_full) |
+| records of the same run                                                                       | every record as the model                     | (1.2) 2,782 of 2,782 records of each port as the model                     | `make regress` (top_stash2_target_full) |
 | the same mix over 20,000 cycles, full size                                                    | no backpressure on either port                | TREADY never low on either port in 20,229 cycles, 281 bursts each, every record as the model, worst host read 96 cycles                                                                  | `make test` (top_stash2_target)       |
 | port 1 at 25.6 GB/s while port 0 is held 50,000 cycles by its full ring or full record ring, full size | no backpressure on port 1             | port 1 TREADY never low over the 50,004 cycles of either hold, every record of both ports as the model                                                                   | `make test` (top_stash2_iso_ring_full, top_stash2_iso_rec_full) |
 | the same on the test build, and with a commit holding port 0                                 | no backpressure on port 1                     | none with a commit holding port 0; with its full ring or record ring, port 1 low in 7,504 and 7,507 cycles (section 5)                                                                   | `make test` (top_stash2_iso_*)        |
-| target-3 fault mix on both ports, records, stored bursts and host requests                   | every record as the model, no good burst lost, within 4,000 cycles | 1,020 and 1,026 records as the model, worst host request 1,349 cycles on this tree (623 before the stash share)                                                      | `make test` (top_stash2_faults)       |
+| target-3 fault mix on both ports, records, stored bursts and host requests                   | every record as the model, no good burst lost, within 4,000 cycles | 1,020 and 1,026 records as the model, worst host request 1,349 cycles on the 1.2 RTL (623 before the stash share)                                                      | `make test` (top_stash2_faults)       |
 | 64-byte bursts every two cycles on both ports, ring decisions                                 | one decision every two cycles per port        | every decision granted by its third cycle (800 and 795 over 1,706 cycles), TREADY low 699 and 684 cycles (section 5)                                                                        | `make test` (top_stash2_sp2)          |
 | largest pair rate without backpressure with both rings spilling to memory, test build        | none, a measured limit                        | 20.53 GB/s per port taken without backpressure, 21.69 and 21.84 GB/s taken at 25.6 GB/s offered                                                                      | `make test` (top_stash2_spill)        |
 
@@ -179,10 +185,10 @@ The following table gives the results of the checks of CI, of `make regress` and
 
 | figure                                                                       | target                                                | measured                                                         | make target     |
 | ---------------------------------------------------------------------------- | ----------------------------------------------------- | ---------------------------------------------------------------- | --------------- |
-| self-checking tests passing                                                  | all but the known issues                              | (baac203) 266 of 270 entries; on this tree's RTL, 228 of the first 229 entries that ended in one `.ci/run` of commit 6183b72, the one failure top_stash2_sp2 of section 5 (that run was stopped there, before its elaboration, mutant and formal steps) | `make test`     |
-| full-size tests passing                                                      | all                                                   | (this tree) 8 of 8 | `make regress`  |
-| planted test faults killed, proved equivalent or waived                      | at least 80 rows, every row settled, at most 2 waived | (baac203) 149 of 149 rows, 147 killed, 2 waived; the rows added for the stash share and the MSHR cap (M617 to M622) all killed on this tree's RTL (160 rows in the table, 6 of them in dv/regress.list) | `make mutants`  |
-| planted test faults of the regress list                                      | every row settled                                     | (this tree) 6 of 6 rows, 5 killed, 1 proved equivalent | `make regress`  |
+| self-checking tests passing                                                  | all but the known issues                              | (baac203) 266 of 270 entries; on the 1.2 RTL, 228 of the first 229 entries that ended in one `.ci/run` of commit 6183b72, the one failure top_stash2_sp2 of section 5 (that run was stopped there, before its elaboration, mutant and formal steps) | `make test`     |
+| full-size tests passing                                                      | all                                                   | (1.2) 8 of 8 | `make regress`  |
+| planted test faults killed, proved equivalent or waived                      | at least 80 rows, every row settled, at most 2 waived | (baac203) 149 of 149 rows, 147 killed, 2 waived; the rows added for the stash share and the MSHR cap (M617 to M622) all killed on the 1.2 RTL (160 rows in the table, 6 of them in dv/regress.list) | `make mutants`  |
+| planted test faults of the regress list                                      | every row settled                                     | (1.2) 6 of 6 rows, 5 killed, 1 proved equivalent | `make regress`  |
 | formal proofs of the tracker, ring pointers, MSHR lists, correction queue, bandwidth bucket and regulator vectors | every task passes          | every task of the tracker, ring pointer, MSHR, bucket and regulator vector jobs passed, the bounded ones to their depth        | `make formal`   |
 | line coverage of rtl/                                                        | 90%                                                   | (1.1) 99.0% (3,827 of 3,864)                                                      | `make coverage` |
 | branch coverage of rtl/                                                      | 90%                                                   | (1.1) 97.7% (1,301 of 1,332)                                                   | `make coverage` |
@@ -192,9 +198,9 @@ The following table gives the results of the checks of CI, of `make regress` and
 
 The figures marked baac203 come from one `.ci/run` of that commit, with an empty HOME on a clean clone, before the
 stash share. A `.ci/run` of commit 6183b72 on a clean clone with an empty HOME was started on a machine that was also
-running the layout and synthesis of this tree, and was stopped after 232 test entries, so this tree's CI time and
+running the layout and synthesis of release 1.2, and was stopped after 232 test entries, so the CI time and
 processor time were not measured. The rows marked (1.1) come from runs on the RTL of release 1.1 (the `make regress` run of commit 35011ed and
-the `make coverage` run of commit ff56c2f) and were not run again on this tree. The mutant table gained rows for the
+the `make coverage` run of commit ff56c2f) and were not run again on the 1.2 RTL. The mutant table gained rows for the
 issue window, the tag-write reservation, the shared decision stage, ring ownership by port, the per-port record path
 and the PORT refusal, and lost the five rows whose line text the changes removed (their faults have new rows).
 
@@ -207,17 +213,17 @@ entries). The bandwidth
 bucket is proved at small widths with refill, saturation at BURST, the floor and the overshoot bound (Formal proofs,
 section 4). The regulator's rd_hold, rd_low and wr_low vectors are proved against a reference bucket by PDR at small
 widths over two and eight partitions, and checked to 15 cycles from reset at the shipped widths (Formal proofs, section
-5). The models were run by one `make model` outside CI on this tree, which checks the pipeline model in nine runs,
+5). The models were run by one `make model` outside CI on the 1.2 RTL, which checks the pipeline model in nine runs,
 one per plan, each within the 300 s limit. They do not model the bandwidth holds.
 
 ### 4.4 Synthesis and layout
 
 The following table gives the figures of synthesis at full size, from one `make synth` run of commit 304525d, 638 s
 of synthesis at a peak of 5.3 GiB and 168 s of static timing. The figures of the layout build (SLICES=2, SETS=64) come from one uninterrupted
-`make pnr` of commit 304525d, whose RTL is that of this tree, read from its summary.
+`make pnr` of commit 304525d, whose RTL is that of release 1.2, read from its summary.
 `make equiv` and `make gls` ran on that run's own routed netlist 6_final.v (syn/README.rst gives their figures). The
 netlist is no longer rebuilt from the DEF, but the top's proof still ties one unit input that the routed top leaves
-undriven (syn/glue_cuts.py). `make coverage` was not run on this tree.
+undriven (syn/glue_cuts.py). `make coverage` was not run to its end on the 1.2 RTL.
 
 | figure                                                        | target                               | measured                                                                                | make target  |
 | ------------------------------------------------------------- | ------------------------------------ | --------------------------------------------------------------------------------------- | ------------ |
@@ -258,7 +264,7 @@ names them.
 | An unregulated partition aimed at one slice slows the others there | In top_bw_share_cap, partition A in MODE off reads one line at a time into slice 0 from two host ports beside partition B at 40% of a port and target-1 stash traffic. A's returned fills raise its at-cap bit at slice 0 in 2,764 of 15,000 cycles and the stash port is never backpressured, but B's read throughput falls by 26.91% against the 2% of isolation. The cap bounds A's MSHRs, not its share of slice 0's issue cycles, and nothing bounds an unregulated partition's reads in flight. With A hard-limited, B stays within its figure (top_bw_isolation_slice, section 4.2; specification section 17.4). |
 | Both stash ports with 64-byte bursts every two cycles | In top_stash2_sp2 every ring decision of either port is granted by its third cycle, as the shared decision stage requires (specification section 10.9), but TREADY is low in 699 and 684 cycles over 800 bursts per port, against none with either port alone. At that rate each port's request path carries exactly one line a cycle (a ring line and a record per burst), and the two ports' requests to one slice meet at its stash queue, which takes one a cycle, so a lost cycle is never made up (specification section 10.6, `make test TESTS=top_stash2_sp2`). |
 | Port 1 slowed beside a held port 0 on the test build | In top_stash2_iso_ring and top_stash2_iso_rec, port 1's 1 MiB ring is larger than the test build's 512 KiB cache and spills to memory, and port 1 at 25.6 GB/s is backpressured in about 15% of the 50,000 cycles in which port 0 waits on its full ring or full record ring. Port 1 already stalls before the hold starts. At full size, where the ring stays in the cache, port 1 is never backpressured (top_stash2_iso_ring_full, top_stash2_iso_rec_full, section 4.1). |
-| Crossbar equivalence refused on the routed netlist | In `make equiv` of this tree's layout run, the crossbar's job was refused: the routed crossbar leaves o_rsp bits 2093 and 2094 (bits 521 and 522 of the response to host port 3, which host port 3 does not read) without a driver. The other 15 jobs, the top's among them, proved. The run of the same flow on the RTL of commit da81656 proved all 16. The cause is in the RTL, which keeps unit outputs that no unit reads (syn/README.rst section 8). |
+| Crossbar equivalence refused on the routed netlist | In `make equiv` of the layout run of release 1.2, the crossbar's job was refused: the routed crossbar leaves o_rsp bits 2093 and 2094 (bits 521 and 522 of the response to host port 3, which host port 3 does not read) without a driver. The other 15 jobs, the top's among them, proved. The run of the same flow on the RTL of commit da81656 proved all 16. The cause is in the RTL, which keeps unit outputs that no unit reads (syn/README.rst section 8). |
 | Equivalence holds after reset only | Every unit job starts from two cycles of reset. Without it the checker found no relation between the registers of slice 0, whose netlist may power up in states the RTL cannot reach. |
 
 ## 6 Limits and open checks
@@ -298,21 +304,35 @@ The following checks are weaker than the rest of the verification.
 | Issue window and tag write stage                    | The slice tests check the order and data rules of the window by their effects at the slice's ports and by assertions in the RTL. The pipeline model of `make model` has windows of two entries per class, the tag write in stage 5 and the stash share with both write-back claims, but no maintenance or scrub visit, no aging in the host and stash arbiter, and never reaches a write stopped by a claim or the condition of the slot hold (doc/slice_model.rst, section 5). |
 | Second stash port at full size                      | top_stash2_target runs 20,000 cycles in CI and top_stash2_target_full 200,000 cycles under `make regress`. The port-1 corner cases, SP-1, reset and random entries run on the test build only. |
 | Coverage and layout of this tree                    | The test entries and mutant rows of `make regress` ran on this tree, but its coverage step was not run to the end, and the coverage figures in section 4 are those of release 1.1. `make pnr`, `make equiv` and `make gls` ran on the RTL before the two timing changes (section 4.4). The new files are in dv/coverage.list (the top_bw_* entries, the two-port fault mix, spill and commit-hold entries). |
+| Trigger capture at the top | Each top_cap_* and top_capture_* entry runs one seed on the test build. top_cap_reset resets the block while a trigger is in its post phase, before any end burst can be granted, so a reset while a segment is closing is not checked. top_capture_target1 (full size, in `make regress`) was not run. A capture ring inside a register-race episode and host reads of lines stored after an unresolved trigger are outside the model (dv/model/hly_model.c) and no test makes them. CAP_MISSED saturation is checked only in regs_capture and regs_events, by forcing the counter. |
+| Capture segment proof | formal/seg proves the assertions of hly_ring_seg by induction at two rings, with the end-burst decision left free and the register unit's trigger rule assumed from the specification. Five helper properties that tie the proof's model to the module have no simulator twin, and the grant-field assertions (a_grant_in_segment, a_whole_ring_grant, a_segments_in_range) run in simulation only (formal/README.rst section 6). |
 | Mutants M016 and M022                               | They survive and are waived, with their reasons in dv/mutants/mutants.tsv.                                                                                                                                                                          |
 
 ## 7 Release
 
-This tree is a pre-release of 1.2. Over release 1.1 it adds the slice issue window of four entries per class with the
-tag write in stage 5 (specification section 16.3), the second stash port with its own channels and record ring, ring
-ownership by port and the shared ring decision stage (specification sections 2.3 and 10), the stash share of a loaded
-slice with its owed fills and write-back claims, returned fills in the MSHR cap (specification sections 16.3 and 17.4),
-the isochronous-first rule as one assertion of the common arbiter, the MSHR hold exemption kept as a count per MSHR,
-unit ports narrowed to the fields that other units read (syn/README.rst section 5), and sections 8 and 9 of the design
-review. Every entry of dv/tests.list passes except the four entries of section 5, and no data corruption or hang is
-known. `make model` passes on this tree, and its full-size synthesis meets 450 MHz (section 4.4). The test entries
-and mutant rows of `make regress` pass on it, but its coverage step has not been run to the end, and the layout build
-passed `make pnr`, `make equiv` and `make gls` on the RTL before its two timing changes, so release 1.2 is not
-closed.
+This tree is a pre-release of 1.3. Over release 1.2 it adds trigger capture, the fourth ring policy (specification
+section 10.10): a capture ring is split into 2, 4, 8 or 16 segments, a CAP_TRIGGER write reserves a free segment,
+the end burst after CAP_POST post-trigger lines moves capture there, and the old segment is locked at the end
+burst's retirement until software frees it. Refused triggers answer PSLVERR, count in CAP_MISSED and raise
+CAP_MISS, and each lock raises CAP_LOCK. Record word 10 gives the segment and the trigger-burst and end-burst flags.
+The ring manager is split along its stages (decision, placement, segments, retirement and pointers), every register
+word is decoded through a named layout of the register package, and the design review gained section 10 (TC-1 to
+TC-3). The closure runs of 1.3 (full-size synthesis, layout, equivalence, gate level, coverage, `make regress` with
+top_capture_target1 and the measured CI time) have not been made on this tree. Its capture RTL had no failing end
+point in one full-size `make synth` of an earlier state of the capture branch, whose only misses were those of the
+memory port's write coalescer that release 1.2 fixed, so the capture paths are not shown to meet 450 MHz on this
+tree.
+
+Release 1.2 is the RTL of commit 304525d. Over release 1.1 it adds the slice issue window of four entries per class
+with the tag write in stage 5 (specification section 16.3), the second stash port with its own channels and record
+ring, ring ownership by port and the shared ring decision stage (specification sections 2.3 and 10), the stash share
+of a loaded slice with its owed fills and write-back claims, returned fills in the MSHR cap (specification sections
+16.3 and 17.4), the isochronous-first rule as one assertion of the common arbiter, the MSHR hold exemption kept as a
+count per MSHR, unit ports narrowed to the fields that other units read (syn/README.rst section 5), and sections 8
+and 9 of the design review. Its full-size synthesis meets 450 MHz, and one uninterrupted `make pnr` of its layout
+build meets setup at WC and hold at BC with no routing DRC violation (section 4.4). `make equiv` proved 15 of its 16
+jobs, the crossbar's job being refused for two unread output bits left without a driver (section 5). The test
+entries and mutant rows of `make regress` pass on it. GLS_AND_COVERAGE_PLACEHOLDER
 
 Release 1.1 added per-partition bandwidth regulation on the memory ports (specification section 17), the isochronous
 class in every request arbiter up to the memory ports, input registers at every port ahead of any decode, and port
@@ -320,5 +340,4 @@ budgets of the layout build that follow the block's own clock tree at each corne
 and hold at BC with no routing DRC violation, and its routed netlist is proved equal to the RTL unit by unit and at
 the top, after reset (section 4.4).
 
-The tree does not contain ring segments locked for pre- and post-trigger capture, or records that merge timestamps
-across channels.
+The tree does not contain records that merge timestamps across channels.

@@ -303,7 +303,7 @@ The following checks are weaker than the rest of the verification.
 | Layout of release 1.2                               | `make pnr` and `make gls` passed on the RTL of release 1.2, and `make equiv` proved 15 of its 16 jobs (section 5). The layout, equivalence and gate-level runs were not made on the capture RTL of this tree. |
 | Issue window and tag write stage                    | The slice tests check the order and data rules of the window by their effects at the slice's ports and by assertions in the RTL. The pipeline model of `make model` has windows of two entries per class, the tag write in stage 5 and the stash share with both write-back claims, but no maintenance or scrub visit, no aging in the host and stash arbiter, and never reaches a write stopped by a claim or the condition of the slot hold (doc/slice_model.rst, section 5). |
 | Second stash port at full size                      | top_stash2_target runs 20,000 cycles in CI and top_stash2_target_full 200,000 cycles under `make regress`. The port-1 corner cases, SP-1, reset and random entries run on the test build only. |
-| Coverage and layout of this tree                    | The test entries and mutant rows of `make regress` ran on this tree, but its coverage step was not run to the end, and the coverage figures in section 4 are those of release 1.1. `make pnr`, `make equiv` and `make gls` ran on the RTL before the two timing changes (section 4.4). The new files are in dv/coverage.list (the top_bw_* entries, the two-port fault mix, spill and commit-hold entries). |
+| Coverage                                            | The test entries and mutant rows of `make regress` ran on the RTL of release 1.2, but its coverage step was not run to the end on it, and the coverage figures in section 4 are those of release 1.1. Coverage was not run on the capture RTL, whose tests are not yet in dv/coverage.list. The 1.2 files are in dv/coverage.list (the top_bw_* entries, the two-port fault mix, spill and commit-hold entries). |
 | Trigger capture at the top | Each top_cap_* and top_capture_* entry runs one seed on the test build. top_cap_reset resets the block while a trigger is in its post phase, before any end burst can be granted, so a reset while a segment is closing is not checked. top_capture_target1 (full size, in `make regress`) was not run. A capture ring inside a register-race episode and host reads of lines stored after an unresolved trigger are outside the model (dv/model/hly_model.c) and no test makes them. CAP_MISSED saturation is checked only in regs_capture and regs_events, by forcing the counter. |
 | Capture segment proof | formal/seg proves the assertions of hly_ring_seg by induction at two rings, with the end-burst decision left free and the register unit's trigger rule assumed from the specification. Five helper properties that tie the proof's model to the module have no simulator twin, and the grant-field assertions (a_grant_in_segment, a_whole_ring_grant, a_segments_in_range) run in simulation only (formal/README.rst section 6). |
 | Mutants M016 and M022                               | They survive and are waived, with their reasons in dv/mutants/mutants.tsv.                                                                                                                                                                          |

@@ -193,8 +193,8 @@ The following table gives the results of the checks of CI, of `make regress` and
 | line coverage of rtl/                                                        | 90%                                                   | (1.1) 99.0% (3,827 of 3,864)                                                      | `make coverage` |
 | branch coverage of rtl/                                                      | 90%                                                   | (1.1) 97.7% (1,301 of 1,332)                                                   | `make coverage` |
 | cover points of the test plan                                                | every point                                           | (1.1) 36 of 36 hit over the 42 entries of dv/coverage.list                                                     | `make coverage` |
-| message model of the slice miss handling                                     | no error                                              | no error, 1,658,065 states in 104 s                                    | `make model`    |
-| pipeline model of the slice, issue windows, stash share, correction queue    | no error within 300 s per plan                        | no error in each of the nine plans, 7,535,055 states in all, the largest plan 1,222,748 states in 125 s (doc/slice_model.rst, section 4) | `make model`    |
+| message model of the slice miss handling                                     | no error                                              | no error, 1,658,065 states in 159 s                                    | `make model`    |
+| pipeline model of the slice, issue windows, stash share, correction queue    | no error within 300 s per plan                        | no error in each of the nine plans, 7,535,055 states in all, the slowest plan 188 s on a loaded machine (doc/slice_model.rst, section 4) | `make model`    |
 
 The figures marked baac203 come from one `.ci/run` of that commit, with an empty HOME on a clean clone, before the
 stash share. A `.ci/run` of commit 6183b72 on a clean clone with an empty HOME was started on a machine that was also
@@ -317,8 +317,11 @@ burst's retirement until software frees it. Refused triggers answer PSLVERR, cou
 CAP_MISS, and each lock raises CAP_LOCK. Record word 10 gives the segment and the trigger-burst and end-burst flags.
 The ring manager is split along its stages (decision, placement, segments, retirement and pointers), every register
 word is decoded through a named layout of the register package, and the design review gained section 10 (TC-1 to
-TC-3). The closure runs of 1.3 (full-size synthesis, layout, equivalence, gate level, coverage, `make regress` with
-top_capture_target1 and the measured CI time) have not been made on this tree. Its capture RTL had no failing end
+TC-3). top_capture_target1, target 1 at full size with its ring in capture, passed in one run on this tree: TREADY never
+low over 2,782 bursts at 25.6 GB/s, every record as the model, 19 triggers and 19 segments locked, and a locked
+segment read back as the model. `make model` passes on this tree. The other closure runs of 1.3 (full-size
+synthesis, layout, equivalence, gate level, coverage, the rest of `make regress` and the measured CI time) have
+not been made on it. Its capture RTL had no failing end
 point in one full-size `make synth` of an earlier state of the capture branch, whose only misses were those of the
 memory port's write coalescer that release 1.2 fixed, so the capture paths are not shown to meet 450 MHz on this
 tree.

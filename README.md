@@ -213,7 +213,7 @@ entries). The bandwidth
 bucket is proved at small widths with refill, saturation at BURST, the floor and the overshoot bound (Formal proofs,
 section 4). The regulator's rd_hold, rd_low and wr_low vectors are proved against a reference bucket by PDR at small
 widths over two and eight partitions, and checked to 15 cycles from reset at the shipped widths (Formal proofs, section
-5). The models were run by one `make model` outside CI on the 1.2 RTL, which checks the pipeline model in nine runs,
+5). The models were run by one `make model` outside CI on this tree, whose models are those of release 1.2, which checks the pipeline model in nine runs,
 one per plan, each within the 300 s limit. They do not model the bandwidth holds.
 
 ### 4.4 Synthesis and layout

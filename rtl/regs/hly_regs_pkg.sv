@@ -283,16 +283,18 @@ package hly_regs_pkg;
   } reg_bw_ctrl_t;
 
   // Windows
+  // The spare bits follow the ring field's width, so the word stays 32 bits
+  // in the small builds of the proofs
   typedef struct packed {
-    logic [18:0] rsvd;
-    logic        discard;
-    logic        nt;
-    ring_t       ring;
-    part_t       part;
-    logic        iso;
-    hly_mode_e   mode;
-    logic        cacheable;
-    logic        en;
+    logic [21-RING_W:0] rsvd;
+    logic               discard;
+    logic               nt;
+    ring_t              ring;
+    part_t              part;
+    logic               iso;
+    hly_mode_e          mode;
+    logic               cacheable;
+    logic               en;
   } reg_win_ctrl_t;
 
   // WIN_BASE, WIN_LIMIT, WIN_REMAP, RING_BASE and REC_BASE

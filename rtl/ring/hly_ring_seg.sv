@@ -85,12 +85,7 @@ module hly_ring_seg
       seg_t seg;
 
       wrap_mask = seg_t'(((SEG_W + 1)'(1) << i_cap[r].log2_segs) - (SEG_W + 1)'(1));
-      free_mask[r] = ~locked_r[r] & ~(seg_mask_t'(1) << active_r[r]);
-      for (int unsigned s = 0; s < SEGS; s++) begin
-        if (seg_t'(s) > wrap_mask) begin
-          free_mask[r][s] = 1'b0;
-        end
-      end
+      free_mask[r] = cap_segs(i_cap[r].log2_segs) & ~locked_r[r] & ~(seg_mask_t'(1) << active_r[r]);
       if (state_r[r] == CAP_CLOSING) begin
         free_mask[r][closing_r[r]] = 1'b0;
       end

@@ -81,10 +81,8 @@ module hly_ring_seg
 
   always_comb begin
     for (int unsigned r = 0; r < RINGS; r++) begin
-      seg_t wrap_mask;
       seg_t seg;
 
-      wrap_mask = seg_t'(((SEG_W + 1)'(1) << i_cap[r].log2_segs) - (SEG_W + 1)'(1));
       free_mask[r] = cap_segs(i_cap[r].log2_segs) & ~locked_r[r] & ~(seg_mask_t'(1) << active_r[r]);
       if (state_r[r] == CAP_CLOSING) begin
         free_mask[r][closing_r[r]] = 1'b0;
@@ -93,9 +91,11 @@ module hly_ring_seg
         free_mask[r][reserved_r[r]] = 1'b0;
       end
 
+      // The search wraps at SEGS, which every segment count divides, so it
+      // meets the ring's own segments in the order of a wrap at the count
       cand_nxt[r] = active_r[r];
       for (int unsigned step = SEGS - 1; step >= 1; step--) begin
-        seg = (active_r[r] + seg_t'(step)) & wrap_mask;
+        seg = active_r[r] + seg_t'(step);
         if (free_mask[r][seg]) begin
           cand_nxt[r] = seg;
         end

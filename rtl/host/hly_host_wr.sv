@@ -230,6 +230,7 @@ module hly_host_wr
   mask_t                         merged_mask;
   page_off_t                     piece_addr;
   logic      [PIECE_BEATS_W-1:0] piece_beats;
+  logic                          wrap_in_line;
   logic                          emit;
   logic                          complete;
   logic                          wlast_err;
@@ -260,6 +261,12 @@ module hly_host_wr
     piece_addr  = lb_vld_r ? lb_addr_r : ((idx == '0) ? wt.first_off : addr);
     piece_beats = (lb_vld_r ? lb_beats_r : '0) + PIECE_BEATS_W'(1);
   end
+
+  // A wrap inside one line is sent from its boundary with its own AWLEN, so
+  // that the beats above the boundary are written after an early WLAST. The
+  // missing beats carry no strobes.
+  assign wrap_in_line = (wt.burst == BURST_WRAP) &&
+                        (((page_off_t'(wt.len) + page_off_t'(1)) << wt.size) <= page_off_t'(LINE_BYTES));
 
   // Drop lines with no bytes
   assign emit      = beat && !drop && visit_end && (merged_mask != '0);
@@ -315,7 +322,7 @@ module hly_host_wr
     piece_req.write = 1'b1;
     piece_req.addr  = {wt.page, piece_addr};
     piece_req.size  = wt.size;
-    piece_req.len   = UNC_LEN_W'(piece_beats - PIECE_BEATS_W'(1));
+    piece_req.len   = wrap_in_line ? UNC_LEN_W'(wt.len) : UNC_LEN_W'(piece_beats - PIECE_BEATS_W'(1));
     piece_req.tag   = line_req.tag;
     piece_req.data  = merged_data;
     piece_req.strb  = merged_mask;

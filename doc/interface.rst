@@ -328,11 +328,11 @@ of those cleans is done.
 5.1 Reads and writes
 --------------------
 
-A host port accepts up to 64 read and 64 write transactions. It supports
-FIXED, INCR and WRAP bursts of every size up to 32 bytes, with narrow
-transfers placed on their byte lanes. Exclusive accesses are performed as
-normal accesses and answered OKAY. QoS, cache and protection attributes are
-ignored.
+A host port accepts at least 64 read and 64 write transactions. How many more
+it takes before it lowers ARREADY or AWREADY is free. It supports FIXED, INCR
+and WRAP bursts of every size up to 32 bytes, with narrow transfers placed on
+their byte lanes. Exclusive accesses are performed as normal accesses and
+answered OKAY. QoS, cache and protection attributes are ignored.
 
 A read is split into the lines it touches, and every line is read in full
 from the owning slice. Each beat returns the bytes of its address from its

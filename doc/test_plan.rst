@@ -723,7 +723,7 @@ c_commit_in_flight             a commit pending while a changed window has a    
                                transaction in flight
 c_mem_err_fill                 a fill returned with a memory error                    hit
 c_mem_err_write_back           a write-back acknowledged with a memory error          hit
-c_rob_txn_full                 a host port with all 64 read transactions open         missed                  top_rob_full
+c_rob_txn_full                 a host port with 64 read transactions open             missed                  top_rob_full
 c_rob_slot_full                a host port with every reorder-buffer line slot taken  hit
 =============================  =====================================================  ======================  ============================
 

@@ -17,7 +17,7 @@ The following table lists the ports of the top, hly_llc.
 
 | port      | protocol                | data | count | notes                                               |
 | --------- | ----------------------- | ---- | ----- | --------------------------------------------------- |
-| host      | AXI4 subordinate        | 256  | 4     | 6-bit IDs, 64 reads and 64 writes outstanding       |
+| host      | AXI4 subordinate        | 256  | 4     | 6-bit IDs, at least 64 reads and 64 writes open     |
 | stash     | AXI4-Stream subordinate | 512  | 2     | burst header in the 160-bit TUSER of the first beat |
 | memory    | AXI4 manager            | 512  | 2     | 7-bit IDs, 64 reads and 64 writes in flight         |
 | registers | APB4 completer          | 32   | 1     | 16-bit byte address                                 |

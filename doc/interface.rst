@@ -261,12 +261,12 @@ overrides it. A non-temporal line is inserted at distant re-reference and a
 non-temporal hit does not promote the line.
 
 In a window with DISCARD set and MODE normal or ring, a read that covers all
-64 bytes of a line consumes that line. The line is returned and then dropped
-from the cache without write-back, and its value is undefined until it is
-written again. A read of part of a line never consumes. In a window whose
-RING uses the overwrite or the capture policy, a whole-line read is a plain
-read, because the producer can overwrite the line between the read and its
-drop.
+64 bytes of a line in one line access (section 5.1) consumes that line. The
+line is returned and then dropped from the cache without write-back, and its
+value is undefined until it is written again. A read of part of a line never
+consumes. In a window whose RING uses the overwrite or the capture policy, a
+whole-line read is a plain read, because the producer can overwrite the line
+between the read and its drop.
 
 Uncached accesses do not see cached copies. Software must clean and
 invalidate a range before its window is made non-cacheable. The result of an
@@ -335,12 +335,14 @@ their byte lanes. Exclusive accesses are performed as normal accesses and
 answered OKAY. QoS, cache and protection attributes are ignored.
 
 A read is split into the lines it touches, and every line is read in full
-from the owning slice. Each beat returns the bytes of its address from its
-line. A write gathers its beats into line writes with byte masks, and bytes
-whose strobes are low are not written. A line write with every byte enabled
-is a full-line write, which installs the line without reading memory. A
-FIXED burst touches one address in every beat, so each beat is its own line
-access.
+from the owning slice. A WRAP read longer than a line that starts inside a
+line reads its first line twice, once for the beats at each end of the burst,
+and each is a line access of its own. Each beat returns the bytes of its
+address from its line. A write gathers its beats into line writes with byte
+masks, and bytes whose strobes are low are not written. A line write with
+every byte enabled is a full-line write, which installs the line without
+reading memory. A FIXED burst touches one address in every beat, so each beat
+is its own line access.
 
 The AR, AW and W inputs of a host port go straight into two-entry input
 registers, and the ready outputs are driven from flops, so no decode or burst

@@ -586,6 +586,10 @@ performed. Its W beats are taken and discarded up to WLAST, and a read
 returns the error on every beat. RDATA of a beat answered with an error is
 undefined.
 
+A read answered SLVERR for poison logs ERR_POISON_READ once for each line
+access (section 5.1). A read served by a failed fill logs the fill's
+ERR_MEM_RD as well.
+
 9.2 Error log
 -------------
 

@@ -2325,17 +2325,19 @@ the charges of section 17.2.
 17.6 Progress
 -------------
 
-No write, stash request, commit, maintenance operation or scrub waits on a
-regulator. A held fill of partition p waits at most
-(BURST + BW_OVERSHOOT + F + 1) x 4096 / RATE cycles plus the arbiter bounds,
-where F is the number of held fills of p ahead of it at the port, at most
-28 (HOLD_CAP + 24, section 17.4) for each of the port's four slices, 112 in all.
-Returned fills count toward the cap as well, but they have left the port, and
-the reads in flight of section 17.4 return as such fills, so neither is part
-of F. Host requests of a partition in hard mode, and later requests of the
-same host port, can therefore exceed the 4,000-cycle completion bound of
-section 15, which applies while every partition's mode is off or soft. The
-following table gives the bound for some settings, with F at 112.
+No write-back, full-line write, stash request, commit, maintenance operation
+or scrub waits on a regulator. A partial write that misses waits for its
+fill, which is held like a read (section 17.3). A held fill of partition p
+waits at most (BURST + BW_OVERSHOOT + F + 1) x 4096 / RATE cycles plus the
+arbiter bounds, where F is the number of held fills of p ahead of it at the
+port, at most 28 (HOLD_CAP + 24, section 17.4) for each of the port's four
+slices, 112 in all. Returned fills count toward the cap as well, but they
+have left the port, and the reads in flight of section 17.4 return as such
+fills, so neither is part of F. Host requests of a partition in hard mode,
+and later requests of the same host port, can therefore exceed the
+4,000-cycle completion bound of section 15, which applies while every
+partition's mode is off or soft. The following table gives the bound for some
+settings, with F at 112.
 
 ======  =====  ==================================
 RATE    BURST  wait of a held fill, in cycles

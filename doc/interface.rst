@@ -595,15 +595,16 @@ ERR_MEM_RD as well.
 
 The error log keeps the first error after it was cleared (cause, source and
 address), a count of errors and an overflow bit that is set by any error
-after the first. Corrected ECC errors set their cause bit and are not
-logged. The source field is 0 to 3 for the host ports, 4 for stash port 0,
-7 for stash port 1, 5 for the registers, 6 for the maintenance engine and
-8 plus the slice number for the slices. The address is
-the one the source saw, which is the host address for host-port errors, the
-translated address for slice and memory errors, and the APB address of the
-pointer register for a refused consumer-pointer write. Every write-back line
-that memory answers with an error is logged on its own. Writing ERRLOG_COUNT
-clears the log.
+after the first. Corrected ECC errors set their cause bit and are not logged.
+The source field is 0 to 3 for the host ports, 4 for stash port 0, 7 for
+stash port 1, 5 for the registers, 6 for the maintenance engine and 8 plus
+the slice number for the slices. The address is the one the source saw, which
+is the host address for host-port errors, the translated address for slice
+and memory errors, and the APB address of the pointer register for a refused
+consumer-pointer write. An uncached piece answered with an error is logged
+with its host port as the source and the translated address of the burst that
+the memory port sent for it. Every write-back line that memory answers with
+an error is logged on its own. Writing ERRLOG_COUNT clears the log.
 
 No error is dropped on its way to the log, so the count is exact. A memory
 port whose uncached write errors wait behind a run of read errors stops

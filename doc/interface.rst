@@ -1434,7 +1434,9 @@ memory port asserts a valid. STATUS.INIT_DONE is set when the walks finish.
 APB completes transfers from the first cycle after reset. A reset in the
 middle of traffic discards every transaction in flight, and the cache comes
 out of it empty. The memory controller must be reset with the block, because
-responses to transactions issued before the reset are not expected.
+responses to transactions issued before the reset are not expected. Every
+host manager and both stash sources must be reset with the block, as the
+memory controller must.
 
 15 Performance and limits
 =========================

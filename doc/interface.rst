@@ -474,16 +474,18 @@ SLVERR until a full-line write.
 -------
 
 Data lines carry SECDED per 64 bits, and tag and state entries carry SECDED
-of their own. A single-bit error is corrected, the corrected entry is
-written back in place, and the response is unchanged. An uncorrectable error
-in a data word answers SLVERR, poisons the line and logs ERR_ECC_UNCORR. A
+of their own. A single-bit error is corrected, the corrected entry is written
+back in place, and the response is unchanged. An uncorrectable error in a
+data word answers SLVERR, poisons the line and logs ERR_ECC_UNCORR. A
 poisoned line is never written back, so a line that was dirty when its data
 became uncorrectable loses its dirty bytes. An uncorrectable tag or state
 entry invalidates the affected ways, and a dirty line lost that way is logged
-as ERR_TAG_UNCORR. Scrub visits every valid line at SCRUB_INTERVAL and
-corrects single-bit errors in place. Every single-bit error that is found is
-written back, however many are found close together, and each is logged as
-ERR_ECC_CORR once.
+as ERR_TAG_UNCORR. Scrub corrects single-bit errors in place. A scrub visit
+checks one way. Visits go through the ways of each set and then the sets in
+order, one starting at most every SCRUB_INTERVAL cycles, and an idle slice
+completes a pass within SETS x 16 x (SCRUB_INTERVAL + 8) cycles. Every
+single-bit error that is found is written back, however many are found close
+together, and each is logged as ERR_ECC_CORR once.
 
 7 Partitions and replacement
 ============================
@@ -1285,7 +1287,7 @@ offset   name              reset       type  fields
 0x00C    COMMIT            -           WO    0 write 1 to commit, refused while pending
 0x010    AGE_LIMIT         64          RW    7:0 arbiter age limit in cycles
 0x014    COALESCE_WAIT     8           RW    7:0 write-back coalescing wait in cycles
-0x018    SCRUB_INTERVAL    0           RW    23:0 cycles between scrub visits, 0 off
+0x018    SCRUB_INTERVAL    0           RW    23:0 scrub visit interval in cycles, 0 off
 0x020    INT_CAUSE         0           W1C   causes of section 12
 0x024    INT_ENABLE        0           RW    enables of the same bits
 0x030    ERRLOG_INFO       0           RO    4:0 cause, 11:8 source, 31 valid

@@ -310,9 +310,9 @@ stash_rec_capture_*                   the back end with capture grants on both p
                                       wrap at a segment end inside the ring for segments of 1,024 to
                                       40,960 lines, record word 10 and the retirement's seg and
                                       end_burst, each computed from the grant
-ring_mgr_cap_*, ring_mgr_two_port_cap, the ring manager's capture policy against a model of section 10.10
-ring_mgr_port1_cap_random             in the testbench: placement and wrap inside a segment for 2 to 16
-                                      segments and a 3 MiB ring, the trigger pulse arming the grant of
+ring_mgr_cap_*,                       the ring manager's capture policy against a model of section 10.10
+ring_mgr_two_port_cap,                in the testbench: placement and wrap inside a segment for 2 to 16
+ring_mgr_port1_cap_random             segments and a 3 MiB ring, the trigger pulse arming the grant of
                                       its own cycle, end bursts at CAP_POST 0, one burst and L - 64, the
                                       segment change, the lock after the end burst's retirement, a
                                       segment held closing (TC-1), disable and enable with an end burst
@@ -707,7 +707,7 @@ c_drop_duplicate,
 c_drop_no_ring,
 c_drop_no_window,
 c_drop_ring_full
-c_ring_backpressure            a stash port stalled while an enabled backpressure   missed                  top_stash_policy_bp_short
+c_ring_backpressure            a stash port stalled while an enabled backpressure     missed                  top_stash_policy_bp_short
                                ring has less room than a 4 KiB burst (64 lines)
 c_ring_overwrite               an overwrite ring's consumer pointer moved by a        hit
                                shortfall

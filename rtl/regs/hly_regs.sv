@@ -641,6 +641,18 @@ module hly_regs
   // ==========================================================================
 
 `ifndef SYNTHESIS
+  // In the cycle after a reset the past values are from before it, which
+  // disable iff does not see, so properties that read them wait for this flag
+  logic past_valid_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      past_valid_r <= 1'b0;
+    end else begin
+      past_valid_r <= 1'b1;
+    end
+  end
+
   logic                          access;
   logic                          write_error;
   logic           [ WINDOWS-1:0] mode_three;
@@ -686,7 +698,8 @@ module hly_regs
       first_access_r |-> !o_apb_pready && !o_apb_pslverr && (o_apb_prdata == '0));
 
   a_ready_after_wait :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_apb_pready |-> $past(first_access_r));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      past_valid_r && o_apb_pready |-> $past(first_access_r));
 
   a_quiet_without_ready :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -722,7 +735,8 @@ module hly_regs
   assert property (@(posedge i_clk) disable iff (!i_rst_n) bw_bad == '0);
 
   a_maint_start_idle :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) maint_r.start |-> !$past(i_maint_busy));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      past_valid_r && maint_r.start |-> !$past(i_maint_busy));
 
   // A refused consumer write is in the log from the third cycle after it
   localparam int unsigned CAUSE_W = $clog2(ERR_CAUSES);

@@ -22,6 +22,9 @@ module tb_events_check #(
   localparam int unsigned LATENCY = 3;
   localparam int unsigned MEM_LATENCY = 2;
 
+  // A reset of one edge, late in the run and with traffic going on
+  localparam int unsigned SHORT_RESET_CYCLE = CYCLES - 500;
+
   hly_slice_evt_t  [   SLICES-1:0]                 evt;
   hly_bw_evt_t     [MEM_PORTS-1:0]                 bw_evt;
   logic                                            snapshot;
@@ -30,6 +33,7 @@ module tb_events_check #(
   logic            [    RINGS-1:0]                 cap_miss;
   logic            [    RINGS-1:0][CAP_MISSED_W-1:0] cap_missed;
   logic            [    RINGS-1:0][CAP_MISSED_W-1:0] missed_preset;
+  logic                                            short_reset;
 
   longint                       rd_lines      [  PARTS] [MEM_PORTS];
   longint                       wr_lines      [  PARTS] [MEM_PORTS];
@@ -61,7 +65,7 @@ module tb_events_check #(
       .OCC_W (OCC_W)
   ) u_dut (
       .i_clk       (i_clk),
-      .i_rst_n     (i_rst_n),
+      .i_rst_n     (i_rst_n && !short_reset),
       .i_evt       (evt),
       .i_bw_evt    (bw_evt),
       .i_snapshot  (snapshot),
@@ -154,6 +158,38 @@ module tb_events_check #(
     end
   endtask
 
+  // Model after a reset edge: the counts, the events of the edge's own cycle
+  // and those still in the input stages are gone, and the snapshot reads zero
+  task automatic clear_model();
+    for (int r = 0; r < RINGS; r++) begin
+      missed[r] = 0;
+    end
+    for (int p = 0; p < PARTS; p++) begin
+      occ[p]         = 0;
+      hits[p]        = 0;
+      misses[p]      = 0;
+      expect_occ[p]  = 0;
+      expect_hit[p]  = 0;
+      expect_miss[p] = 0;
+      for (int stage = 0; stage < LATENCY; stage++) begin
+        occ_hist[stage][p]  = 0;
+        hit_hist[stage][p]  = 0;
+        miss_hist[stage][p] = 0;
+      end
+      for (int m = 0; m < MEM_PORTS; m++) begin
+        rd_lines[p][m]  = 0;
+        wr_lines[p][m]  = 0;
+        expect_rd[p][m] = 0;
+        expect_wr[p][m] = 0;
+        for (int stage = 0; stage < MEM_LATENCY; stage++) begin
+          rd_hist[stage][p][m] = 0;
+          wr_hist[stage][p][m] = 0;
+        end
+      end
+    end
+    expect_valid = 1'b1;
+  endtask
+
   initial begin
     int busy_pct;
     o_done        = 1'b0;
@@ -166,6 +202,7 @@ module tb_events_check #(
     negative_seen = 0;
     busy_pct      = 50;
     cap_miss      = '0;
+    short_reset   = 1'b0;
     top_pulses    = 0;
     for (int r = 0; r < RINGS; r++) begin
       missed[r] = 0;
@@ -216,6 +253,10 @@ module tb_events_check #(
         force u_dut.missed_r = missed_preset;
       end
 
+      if (cycle == SHORT_RESET_CYCLE) begin
+        short_reset = 1'b1;
+      end
+
       // A snapshot taken now holds the totals from LATENCY cycles back
       if (snapshot) begin
         for (int p = 0; p < PARTS; p++) begin
@@ -248,7 +289,11 @@ module tb_events_check #(
         expect_valid = 1'b1;
         snapshots++;
       end
+      if (short_reset) begin
+        clear_model();
+      end
       #1;
+      short_reset = 1'b0;
       if (cycle == CYCLES / 2) begin
         release u_dut.missed_r;
       end

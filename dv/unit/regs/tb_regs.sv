@@ -372,6 +372,41 @@ module tb_regs;
     check(irq == 1'b0 && commit_pending == 1'b0, "irq or pending after reset");
   endtask
 
+  // A reset of one edge while a commit waits on a busy window clears the
+  // active table, the commit and the missed-trigger counts
+  task automatic test_short_reset();
+    int cycles;
+
+    // Window 0 active, then window 1 changed and held by its busy bit
+    wr(16'h100, 32'h3);
+    wr(16'h104, 32'h40);
+    wr(16'h108, 32'h4F);
+    wr(16'h00C, 32'd1);
+    cycles = 0;
+    while (commit_pending && cycles < 40) begin
+      idle(1);
+      cycles++;
+    end
+    check(!commit_pending && win_active[0].en && win_active[0].base == 20'h40,
+          "window 0 active before the short reset");
+    wr(16'h110, 32'h3);
+    win_busy[1] = 1'b1;
+    wr(16'h00C, 32'd1);
+    check(commit_pending && win_changed == 16'h0002, "commit waits on window 1");
+
+    // Refused trigger of ring 0, which is disabled
+    wr(cap_addr(0, 2), 32'd1, 1'b1);
+    rd(cap_addr(0, 5), 32'd1);
+
+    rst_n = 1'b0;
+    idle(1);
+    rst_n    = 1'b1;
+    win_busy = '0;
+    check(!commit_pending && win_active == '0 && win_changed == '0,
+          "commit state after the short reset");
+    test_reset_values();
+  endtask
+
   task automatic test_unmapped();
     logic [15:0] holes[] = '{
         16'h01C,
@@ -2194,6 +2229,7 @@ module tb_regs;
       "capture": test_capture();
       default: begin
         test_reset_values();
+        test_short_reset();
         test_unmapped();
         test_read_only();
         test_settings();

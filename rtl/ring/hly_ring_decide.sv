@@ -411,6 +411,18 @@ module hly_ring_decide
   // ==========================================================================
 
 `ifndef SYNTHESIS
+  // In the cycle after a reset the past values are from before it, which
+  // disable iff does not see, so properties that read them wait for this flag
+  logic past_valid_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      past_valid_r <= 1'b0;
+    end else begin
+      past_valid_r <= 1'b1;
+    end
+  end
+
   logic ring_grant;
 
   assign ring_grant = handshake && dec_r.stored;
@@ -472,7 +484,8 @@ module hly_ring_decide
     // Decision stage order between the ports
     a_grant_registered :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        o_space_ready[p] |-> $past(go && take_port == port_t'(p) && !port_grant[p]));
+        past_valid_r && o_space_ready[p]
+        |-> $past(go && take_port == port_t'(p) && !port_grant[p]));
 
     a_grant_not_twice :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) port_grant[p] |=> !port_grant[p]);

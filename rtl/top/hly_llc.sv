@@ -631,6 +631,18 @@ module hly_llc
   // ==========================================================================
 
 `ifndef SYNTHESIS
+  // In the cycle after a reset the past values are from before it, which
+  // disable iff does not see, so properties that read them wait for this flag
+  logic past_valid_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      past_valid_r <= 1'b0;
+    end else begin
+      past_valid_r <= 1'b1;
+    end
+  end
+
   // Host port handshakes
   for (genvar h = 0; h < HOSTS; h++) begin : g_host_check
     a_host_aw_held :
@@ -708,18 +720,18 @@ module hly_llc
 
   // APB protocol, one wait state per transfer
   a_apb_access_after_setup :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_apb_psel && i_apb_penable |-> $past(
-      i_apb_psel && (!i_apb_penable || !o_apb_pready)
-  ));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      past_valid_r && i_apb_psel && i_apb_penable
+      |-> $past(i_apb_psel && (!i_apb_penable || !o_apb_pready)));
 
   a_apb_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_apb_psel && i_apb_penable |-> $stable(
-      {i_apb_paddr, i_apb_pwrite, i_apb_pwdata, i_apb_pstrb}
-  ));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      past_valid_r && i_apb_psel && i_apb_penable
+      |-> $stable({i_apb_paddr, i_apb_pwrite, i_apb_pwdata, i_apb_pstrb}));
 
   a_apb_ready :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_apb_psel && i_apb_penable |->
-      o_apb_pready == $past(i_apb_penable));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      past_valid_r && i_apb_psel && i_apb_penable |-> o_apb_pready == $past(i_apb_penable));
 
   // Quiet while slices initialize
   a_quiet_until_init :

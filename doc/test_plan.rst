@@ -66,7 +66,9 @@ common_*                              FIFOs, credits, the arbiter (with its age 
                                       the register-file shapes of the memory port's slot lines and the
                                       stash line queue, and the register-file FIFO full, empty and at one
                                       entry per cycle
-regs_unit, regs_events                register map, access rules and event counters of the register unit
+regs_unit, regs_events                register map, access rules and event counters of the register unit,
+                                      and a reset of one edge in mid-run (in regs_unit with a commit
+                                      waiting and a missed trigger counted, in regs_events with traffic)
 regs_record_rings, regs_channels,     both record-ring register sets with their write rules, REC_CONS
 regs_ring_port                        checked against each port's REC_PROD, REC_WMARK and REC_WMARK1, the
                                       sixteen channel sets and the class counters at 0xA00 and 0xE00,

@@ -4,6 +4,7 @@
 # =============================================================================
 """Usage: tools/synth_report.py RESULT_FOLDER TOP"""
 
+import math
 import re
 import sys
 from pathlib import Path
@@ -24,6 +25,14 @@ def need(pattern, text, what):
     if not match:
         raise ReportError(f"no {what}")
     return match
+
+
+def figure(text, what):
+    """A slack in ps, where an unconstrained timer gives 1e30 or more."""
+    value = float(text)
+    if not math.isfinite(value) or abs(value) >= 1e29:
+        raise ReportError(f"no timed figure for {what} ({text})")
+    return value
 
 
 def paths(text, what):
@@ -91,7 +100,7 @@ def main():
         sta_wall = need(r"^sta_wall_s (\d+)", run, "timing run time").group(1)
         slack = read(out / "sta_slack.txt")
         setup_wns, setup_tns, hold_wns = (
-            float(need(rf"^{key}\s+(\S+)$", slack, key).group(1))
+            figure(need(rf"^{key}\s+(\S+)$", slack, key).group(1), key)
             for key in ("setup_wns", "setup_tns", "hold_wns"))
         setup = paths(read(out / "sta_setup.txt"), "setup")
         ends = failing_ends((out / "sta_ends.txt").read_text())
@@ -99,7 +108,7 @@ def main():
             raise ReportError("no failing end points read although the worst slack is negative")
         hold = paths(read(out / "sta_hold.txt"), "hold")
         modules = units(read(out / "cells.txt"), sys.argv[2])
-    except (ReportError, ValueError) as error:
+    except (ReportError, ValueError, OSError) as error:
         print(f"synth report: {error}", file=sys.stderr)
         return 1
 
@@ -125,7 +134,15 @@ def main():
     for name in sorted(modules):
         count, area, flops, macros = modules[name]
         print(f"{name:<18} {count:>5} {area:>12.0f} {flops:>9,} {macros:>7}")
-    return 0
+
+    checks = [
+        ("worst setup slack >= 0 ps", setup_wns >= 0),
+        ("worst hold slack >= 0 ps", hold_wns >= 0),
+    ]
+    print()
+    for name, met in checks:
+        print(f"{'met' if met else 'MISSED':7s} {name}")
+    return 0 if all(met for _, met in checks) else 1
 
 
 if __name__ == "__main__":

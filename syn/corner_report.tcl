@@ -1,5 +1,5 @@
 # =============================================================================
-# corner_report.tcl : slack and port paths by corner
+# corner_report.tcl : slack and port paths by corner, routing state
 # =============================================================================
 
 set report_path $::env(REPORTS_DIR)/6_corners.rpt
@@ -16,6 +16,13 @@ foreach corner $::env(CORNERS) {
   puts $report [format "slack %-3s %-5s ws %10.1f tns %12.1f" $corner hold \
     [worst_slack -min -corner $corner] [total_negative_slack -min -corner $corner]]
 }
+
+# -----------------------------------------------------------------------------
+# Routing
+# -----------------------------------------------------------------------------
+
+# Each net without wires is named in the log
+puts $report "every net routed [expr {[design_is_routed -verbose] ? {yes} : {no}}]"
 close $report
 
 # -----------------------------------------------------------------------------

@@ -6,6 +6,7 @@
 
 import glob
 import json
+import math
 import os
 import re
 import sys
@@ -33,12 +34,29 @@ def need(pattern, text, what):
 # Corner report
 # -----------------------------------------------------------------------------
 
+def figure(text, what):
+    """A slack in ps, where an unconstrained timer gives 1e30 or more."""
+    value = float(text)
+    if not math.isfinite(value) or abs(value) >= 1e29:
+        raise ReportError(f"no timed figure for {what} ({text})")
+    return value
+
+
 def corner_slacks(text):
     slacks = {}
-    for corner, kind, worst, total in need(
-            r"^slack (\w+)\s+(setup|hold)\s+ws\s+(\S+) tns\s+(\S+)$", text, "slack lines"):
-        slacks[(corner, kind)] = (float(worst), float(total))
+    for line in need(r"^slack .*$", text, "slack lines"):
+        match = re.fullmatch(r"slack (\w+)\s+(setup|hold)\s+ws\s+(\S+) tns\s+(\S+)", line)
+        if not match:
+            raise ReportError(f"unparsed line '{line}'")
+        corner, kind, worst, total = match.groups()
+        what = f"{kind} at {corner}"
+        slacks[(corner, kind)] = (figure(worst, what), figure(total, what))
     return slacks
+
+
+def every_net_routed(text):
+    answer = need(r"^every net routed (yes|no)$", text, "routing state")
+    return answer[-1] == "yes"
 
 
 def worst_paths(text):
@@ -133,6 +151,7 @@ def main():
     corners = read(os.path.join(report_dir, "6_corners.rpt"))
     slacks = corner_slacks(corners)
     paths = worst_paths(corners)
+    routed = every_net_routed(corners)
     metrics = json.loads(read(os.path.join(log_dir, "6_report.json")))
     drc, listed = route_drc(log_dir, report_dir)
     wall, peak_kb, steps = run_costs(log_dir)
@@ -161,6 +180,7 @@ def main():
     try:
         rows += [
             ("routing DRC violations", f"{drc} ({listed} listed)"),
+            ("every net routed", "yes" if routed else "no"),
             ("die and core area", f"{metrics['finish__design__die__area']:.0f} um2, "
              f"{metrics['finish__design__core__area']:.0f} um2"),
             ("utilization", f"{100 * metrics['finish__design__instance__utilization']:.1f}%"),
@@ -177,10 +197,11 @@ def main():
     for name, value in rows:
         print(f"{name:28s} {value}")
 
-    checks = [
-        ("setup slack at WC >= 0 ps", slacks[("WC", "setup")][0] >= 0),
-        ("hold slack at BC >= 0 ps", slacks[("BC", "hold")][0] >= 0),
+    checks = [(f"{kind} slack at {corner} >= 0 ps", slacks[(corner, kind)][0] >= 0)
+              for corner in ("WC", "BC") for kind in ("setup", "hold")]
+    checks += [
         ("no routing DRC violations", drc == 0 and listed == 0),
+        ("every net routed", routed),
     ]
     for name, met in checks:
         print(f"{'met' if met else 'MISSED':7s} {name}")

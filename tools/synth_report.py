@@ -135,9 +135,10 @@ def main():
         count, area, flops, macros = modules[name]
         print(f"{name:<18} {count:>5} {area:>12.0f} {flops:>9,} {macros:>7}")
 
+    # Hold is timed with an ideal clock before any hold repair, so it is shown
+    # and left to the layout's own check
     checks = [
         ("worst setup slack >= 0 ps", setup_wns >= 0),
-        ("worst hold slack >= 0 ps", hold_wns >= 0),
     ]
     print()
     for name, met in checks:

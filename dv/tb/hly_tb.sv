@@ -900,4 +900,9 @@ module hly_tb;
   `include "tests/capture_regs.svh"
 `endif
 
+  // Uncached WRAP writes ended by an early WLAST
+`ifndef HLY_TB_SKIP_DIRECTED
+  `include "tests/unc_wrap_wlast.svh"
+`endif
+
 endmodule

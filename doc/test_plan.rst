@@ -41,7 +41,7 @@ top_stash2_iso_ring and top_stash2_iso_rec are named there.
 2 Tests of this release
 =======================
 
-The following table groups the 284 entries of dv/tests.list by what they
+The following table groups the 325 entries of dv/tests.list by what they
 check. The top_target4, top_partition_masks and top_maint_* entries also
 compare memory with the model for every written line after a whole-cache
 clean, and check every memory write's bytes against the values the model
@@ -100,6 +100,13 @@ top_iso_latency                       64 single-line read misses of host 3 throu
                                       every response is checked against the model
 top_wlast*, top_unc_*                 early and late WLAST, uncached stream order, uncached copy with W data
                                       held for the read
+top_unc_wrap_wlast                    uncached WRAP writes inside one line ended by an early WLAST, at every
+                                      size, length, start beat and WLAST beat, with partial strobes, on the
+                                      four host ports in turn and at once, and WRAP bursts longer than a line
+                                      and INCR bursts beside them. Every write answers SLVERR and logs one
+                                      ERR_WLAST entry with its host and AWADDR, and memory holds the strobed
+                                      bytes of the beats up to WLAST and its earlier bytes everywhere else,
+                                      byte by byte against the model and the test's own image
 top_reset_traffic, top_first_cycle*   reset in the middle of traffic, accesses in the first cycle after reset
 top_target4, top_target4_shared       target 4 at full size, with the working set's hit rate taken from the
                                       partition counters alone and beside a 16 MiB stream with the

@@ -56,7 +56,7 @@ it. Each test is an entry of dv/tests.list, and a pattern such as `top_maint_*` 
 | Normal, ring and bypass modes, uncached strictly ordered pass-through                           | implemented and tested             | top_random_*, top_unc_order, top_unc_stream, top_unc_dma_copy*, host_uncached_*              |
 | Consume-and-drop of whole-line reads in discard windows                                         | implemented and tested             | host_ops, top_stash_consume_race, top_stash_consume_slverr                                   |
 | Host ports with FIXED, INCR and WRAP bursts, narrow transfers, 64 reads and 64 writes open      | implemented and tested             | host_bursts_*, top_random_stress, top_rob_full                                               |
-| Reorder buffer, same-ID order across slices, DECERR and SLVERR, early and late WLAST            | implemented and tested             | host_rob, host_errors_*, top_wlast*, top_random_faults                                       |
+| Reorder buffer, same-ID order across slices, DECERR and SLVERR, early and late WLAST            | implemented and tested             | host_rob, host_errors_*, top_wlast*, top_unc_wrap_wlast, top_random_faults                   |
 | Crossbar with the slice hash and separate queues and credits for host and stash classes         | implemented and tested             | xbar_smoke, top_random_*                                                                     |
 | Isochronous priority with aging in every request arbiter, up to the memory ports                | implemented and tested             | top_iso_latency, common_arb, xbar_smoke, slice_iso_*, mem_port_iso, mem_port_wr_*            |
 | Slices of 512 sets by 16 ways, 2-bit RRIP within the partition's way mask                       | implemented and tested             | slice_random*, top_partition_masks, top_target4*                                             |

@@ -28,7 +28,9 @@ LAYOUT_MACROS := $(sort $(shell grep -ohE '^\s*fake(ram|regfile)[0-9a-z_]+' $(SY
 export ADDITIONAL_LEFS  = $(foreach m,$(LAYOUT_MACROS),$(PLATFORM_DIR)/lef/$(m).lef)
 export ADDITIONAL_LIBS  = $(foreach m,$(LAYOUT_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(m).lib)
 export GDS_ALLOW_EMPTY  = fake.*
-export MACRO_PLACE_HALO = 2 2
+# The halo leaves channels of 10 um between macros, through which the wires
+# of the units around them must pass
+export MACRO_PLACE_HALO = 5 5
 
 # -----------------------------------------------------------------------------
 # Corners
@@ -43,7 +45,7 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 # Floorplan and placement
 # -----------------------------------------------------------------------------
 
-export CORE_UTILIZATION  = 45
+export CORE_UTILIZATION  = 40
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN       = 2
 export PLACE_DENSITY     = 0.60

@@ -73,6 +73,9 @@ export HOLD_SLACK_MARGIN = 40
 export OPENROAD_HIERARCHICAL = 1
 export PRE_FLOORPLAN_TCL     = $(SYN_DIR)/../tools/keep_modules.tcl
 
+# Pin edges of the wide buses
+export IO_CONSTRAINTS = $(SYN_DIR)/io_pins.tcl
+
 # From clock tree synthesis on, the ports are timed from the built tree, and
 # the reset, which placement has buffered by then, joins them
 export PRE_CTS_TCL = $(SYN_DIR)/port_reference.tcl

@@ -66,8 +66,21 @@ module hly_host_mux #(
   // ==========================================================================
 
 `ifndef SYNTHESIS
+  // Low in the cycle after reset, where disable iff no longer holds off a
+  // check that looks back into the reset
+  logic past_valid_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      past_valid_r <= 1'b0;
+    end else begin
+      past_valid_r <= 1'b1;
+    end
+  end
+
   a_out_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_valid && !i_ready |=> o_valid && $stable(o_data));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_valid && !i_ready ##1 past_valid_r |-> o_valid && $stable(o_data));
 
   a_one_grant :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(o_a_ready && o_b_ready));
@@ -76,10 +89,12 @@ module hly_host_mux #(
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(o_a_ready && i_a_hold) && !(o_b_ready && i_b_hold));
 
   a_a_held :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_a_valid && !o_a_ready |=> i_a_valid);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_a_valid && !o_a_ready ##1 past_valid_r |-> i_a_valid);
 
   a_b_held :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_b_valid && !o_b_ready |=> i_b_valid);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_b_valid && !o_b_ready ##1 past_valid_r |-> i_b_valid);
 `endif
 
 endmodule

@@ -72,8 +72,21 @@ module hly_host_skid #(
   // ==========================================================================
 
 `ifndef SYNTHESIS
+  // Low in the cycle after reset, where disable iff no longer holds off a
+  // check that looks back into the reset
+  logic past_valid_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      past_valid_r <= 1'b0;
+    end else begin
+      past_valid_r <= 1'b1;
+    end
+  end
+
   a_out_held :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_valid && !i_ready |=> o_valid && $stable(o_data));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_valid && !i_ready ##1 past_valid_r |-> o_valid && $stable(o_data));
 
   a_spare_behind_head :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_spare_valid |-> o_valid);
@@ -82,9 +95,8 @@ module hly_host_skid #(
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_spare_valid |-> !take);
 
   a_spare_moves_up :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_spare_valid && i_ready |=> o_valid && (o_data == $past(
-      o_spare_data
-  )));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_spare_valid && i_ready ##1 past_valid_r |-> o_valid && (o_data == $past(o_spare_data)));
 `endif
 
 endmodule

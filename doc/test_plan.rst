@@ -64,8 +64,9 @@ entries                               what is checked
 common_*                              FIFOs, credits, the arbiter (with its age bound, its isochronous and
                                       lowest groups) and the RAM wrappers against plain models, including
                                       the register-file shapes of the memory port's slot lines and the
-                                      stash line queue, and the register-file FIFO full, empty and at one
-                                      entry per cycle
+                                      stash line queue, the register-file FIFO full, empty and at one
+                                      entry per cycle, and each FIFO kind through 200 one-cycle resets
+                                      that meet a held head, driven at the clock edge as at the top level
 regs_unit, regs_events                register map, access rules and event counters of the register unit
 regs_record_rings, regs_channels,     both record-ring register sets with their write rules, REC_CONS
 regs_ring_port                        checked against each port's REC_PROD, REC_WMARK and REC_WMARK1, the

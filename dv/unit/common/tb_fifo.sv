@@ -4,7 +4,7 @@
 
 module tb_fifo;
 
-  localparam int unsigned CHECKS = 9;
+  localparam int unsigned CHECKS = 12;
   localparam int unsigned WATCHDOG = 400000;
 
   logic              clk;
@@ -105,6 +105,32 @@ module tb_fifo;
       .i_rst_n(rst_n),
       .o_done(done[8]),
       .o_errors(errors[8])
+  );
+
+  // One-cycle resets in the middle of traffic
+  tb_fifo_reset_check #(
+      .KIND("fifo")
+  ) u_reset_fifo (
+      .i_clk(clk),
+      .i_rst_n(rst_n),
+      .o_done(done[9]),
+      .o_errors(errors[9])
+  );
+  tb_fifo_reset_check #(
+      .KIND("reg")
+  ) u_reset_reg (
+      .i_clk(clk),
+      .i_rst_n(rst_n),
+      .o_done(done[10]),
+      .o_errors(errors[10])
+  );
+  tb_fifo_reset_check #(
+      .KIND("rf")
+  ) u_reset_rf (
+      .i_clk(clk),
+      .i_rst_n(rst_n),
+      .o_done(done[11]),
+      .o_errors(errors[11])
   );
 
   initial begin

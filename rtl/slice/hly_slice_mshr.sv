@@ -514,15 +514,25 @@ module hly_slice_mshr
   // ==========================================================================
 
 `ifndef SYNTHESIS
+  // Low in the cycle after reset, where disable iff no longer holds off a
+  // check that looks back into the reset
+  logic past_valid_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      past_valid_r <= 1'b0;
+    end else begin
+      past_valid_r <= 1'b1;
+    end
+  end
+
   a_fill_expected :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_fill_valid |-> valid_r[i_fill.id] && (state_r[i_fill.id] == MS_WAIT));
 
   a_mem_rd_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_mem_rd_valid && !i_mem_rd_ready |=> o_mem_rd_valid && $stable(
-      o_mem_rd
-  ));
+      o_mem_rd_valid && !i_mem_rd_ready ##1 past_valid_r |-> o_mem_rd_valid && $stable(o_mem_rd));
 
   a_alloc_free_entry :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_cmd.alloc |-> !valid_r[i_cmd.id]);
@@ -591,68 +601,52 @@ module hly_slice_mshr
 
   a_stash_exempt :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_cmd.park && is_stash_src(i_cmd.prim.src) |=> !held[$past(
-      i_cmd.id
-  )]);
+      i_cmd.park && is_stash_src(i_cmd.prim.src) ##1 past_valid_r |-> !held[$past(i_cmd.id)]);
 
   a_foreign_exempt :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_cmd.park && !i_cmd.alloc && i_cmd.prim.part != prim_r[i_cmd.id].part |=>
-      !held[$past(
-      i_cmd.id
-  )]);
+      i_cmd.park && !i_cmd.alloc && i_cmd.prim.part != prim_r[i_cmd.id].part ##1 past_valid_r |->
+      !held[$past(i_cmd.id)]);
 
-  // At-cap bit checks
-  mshr_vec_t send_held;
-  mshr_vec_t filled;
+  // At-cap counts. They are kept outside g_at_cap because Verilator keeps a
+  // single past sample of a variable declared in a generate block, which every
+  // instance of the block then reads.
+  mshr_vec_t                   send_held;
+  mshr_vec_t                   filled;
+  mshr_vec_t [PARTS-1:0]       in_part;
+  logic      [PARTS-1:0][31:0] send_held_count;
+  logic      [PARTS-1:0][31:0] filled_count;
 
   always_comb begin
     for (int unsigned idx = 0; idx < MSHRS; idx++) begin
       send_held[idx] = valid_r[idx] && (state_r[idx] == MS_SEND) && held[idx];
       filled[idx]    = valid_r[idx] && (state_r[idx] == MS_FILLED);
     end
+    for (int unsigned part = 0; part < PARTS; part++) begin
+      for (int unsigned idx = 0; idx < MSHRS; idx++) begin
+        in_part[part][idx] = (prim_r[idx].part == part_t'(part));
+      end
+      send_held_count[part] = $countones(send_held & in_part[part]);
+      filled_count[part]    = $countones(filled & in_part[part]);
+    end
   end
 
   for (genvar part = 0; part < PARTS; part++) begin : g_at_cap
-    mshr_vec_t   in_part;
-    int unsigned send_held_count;
-    int unsigned filled_count;
-
-    always_comb begin
-      for (int unsigned idx = 0; idx < MSHRS; idx++) begin
-        in_part[idx] = (prim_r[idx].part == part_t'(part));
-      end
-      send_held_count = $countones(send_held & in_part);
-      filled_count    = $countones(filled & in_part);
-    end
-
-    // The counts are taken through $past, because Verilator was seen to read a
-    // combinational count in a property after the clock edge's updates.
     a_at_cap_count :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
-        i_rst_n
-    ) |-> o_at_cap[part] == ($past(
-        send_held_count + filled_count
-    ) >= HOLD_LIMIT));
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        past_valid_r |->
+        o_at_cap[part] == ($past(send_held_count[part]) + $past(filled_count[part]) >= HOLD_LIMIT));
 
     // Without a hold only returned fills can raise the bit
     a_at_cap_unheld :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
-        i_rst_n
-    ) && !$past(
-        i_rd_hold[part]
-    ) && ($past(
-        filled_count
-    ) < HOLD_LIMIT) |-> !o_at_cap[part]);
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        past_valid_r && !$past(i_rd_hold[part]) && ($past(filled_count[part]) < HOLD_LIMIT) |->
+        !o_at_cap[part]);
 
     c_at_cap_filled_only :
-    cover property (@(posedge i_clk) disable iff (!i_rst_n) $past(
-        i_rst_n
-    ) && !$past(
-        o_at_cap[part]
-    ) && ($past(
-        send_held_count
-    ) == 0) && o_at_cap[part]);
+    cover property (@(posedge i_clk) disable iff (!i_rst_n)
+        past_valid_r && !$past(o_at_cap[part]) && ($past(send_held_count[part]) == 0) &&
+        o_at_cap[part]);
   end
 
   // Parked entry owners
@@ -676,8 +670,8 @@ module hly_slice_mshr
 
   a_mem_rd_class :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      send_load |=> o_mem_rd.part == prim_r[o_mem_rd.id].part &&
-      o_mem_rd.iso == prim_r[o_mem_rd.id].iso);
+      send_load ##1 past_valid_r |->
+      o_mem_rd.part == prim_r[o_mem_rd.id].part && o_mem_rd.iso == prim_r[o_mem_rd.id].iso);
 
   // One MSHR per line
   for (genvar idx_a = 0; idx_a < MSHRS; idx_a++) begin : g_one_per_line

@@ -64,8 +64,9 @@ entries                               what is checked
 common_*                              FIFOs, credits, the arbiter (with its age bound, its isochronous and
                                       lowest groups) and the RAM wrappers against plain models, including
                                       the register-file shapes of the memory port's slot lines and the
-                                      stash line queue, and the register-file FIFO full, empty and at one
-                                      entry per cycle
+                                      stash line queue, the register-file FIFO full, empty and at one
+                                      entry per cycle, and each FIFO kind through 200 one-cycle resets
+                                      that meet a held head, driven at the clock edge as at the top level
 regs_unit, regs_events                register map, access rules and event counters of the register unit,
                                       and a reset of one edge in mid-run (in regs_unit with a commit
                                       waiting and a missed trigger counted, in regs_events with traffic)

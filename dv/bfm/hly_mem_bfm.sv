@@ -595,23 +595,26 @@ module hly_mem_bfm
   ))
   else $error("mem_bfm%0d: X on W", PORT);
 
+  // A reset of one edge is released at that edge, so the disable condition
+  // no longer holds when its attempt starts. The sampled reset in these
+  // antecedents lets a valid drop at that edge.
   a_ar_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_arvalid && !o_arready |=> i_arvalid && $stable(
+    i_rst_n && i_arvalid && !o_arready |=> i_arvalid && $stable(
       {i_arid, i_araddr, i_arlen, i_arsize, i_arburst}
   ))
   else $error("mem_bfm%0d: AR dropped or changed before AREADY", PORT);
 
   a_aw_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_awvalid && !o_awready |=> i_awvalid && $stable(
+    i_rst_n && i_awvalid && !o_awready |=> i_awvalid && $stable(
       {i_awid, i_awaddr, i_awlen, i_awsize, i_awburst}
   ))
   else $error("mem_bfm%0d: AW dropped or changed before AWREADY", PORT);
 
   a_w_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_wvalid && !o_wready |=> i_wvalid && $stable(
+    i_rst_n && i_wvalid && !o_wready |=> i_wvalid && $stable(
       {i_wdata, i_wstrb, i_wlast}
   ))
   else $error("mem_bfm%0d: W dropped or changed before WREADY", PORT);

@@ -619,8 +619,9 @@ module hly_tb;
         (32'(nt) << 11) | (32'(discard) << 12);
   endfunction
 
-  // Reset the block in the middle of whatever runs. Every open transaction is
-  // dropped, and the model keeps only what memory holds.
+  // Reset the block at `cycles` rising edges in the middle of whatever runs.
+  // Every open transaction is dropped, and the model keeps only what memory
+  // holds.
   task automatic reset_block(int unsigned cycles);
     logic [31:0] value;
     longint start;
@@ -633,7 +634,7 @@ module hly_tb;
     u_stash.flush();
     u_stash1.flush();
     hly_model_forget();
-    repeat (cycles) @(posedge clk);
+    repeat (cycles - 1) @(posedge clk);
     rst_n <= 1'b1;
     start = cycle;
     do begin

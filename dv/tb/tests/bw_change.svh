@@ -116,7 +116,7 @@ task automatic test_bw_reset();
              bw_host_pending(0) + bw_host_pending(1) + bw_host_pending(2) + bw_host_pending(3),
              bw_rd_total(BW_PART_A));
     for (int h = 0; h < HOSTS; h++) bw_run[h] = 1'b0;
-    rt_reset_and_check(1 + 7 * round, what);
+    rt_reset_and_check(dt_reset_cycles(3 + 7 * round), what);
 
     // Settings return to reset, and the counters start again
     for (int p = 0; p < BW_PARTS; p++) reg_read(16'h0C0 + 16'(4 * p), value);

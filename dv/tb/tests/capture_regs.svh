@@ -1244,7 +1244,7 @@ task automatic test_cap_reset(int port);
   if (status[29:28] != 2'd2) tb_fail($sformatf("%s: not in post at the reset, %s", what,
                                                cr_status_text(status)));
   if (st_port_pending(port) == 0) tb_fail($sformatf("%s: no burst left at the reset", what));
-  reset_block(5);
+  reset_block(dt_reset_cycles(6));
   st_rec_on = 1'b0;
   dt_forget_windows();
   foreach (cr_missed[r]) cr_missed[r] = 0;

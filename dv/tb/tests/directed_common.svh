@@ -394,21 +394,88 @@ task automatic dt_check_first_apb(string what);
   end
 endtask
 
-// Assert reset for `cycles` in the middle of whatever runs, dropping every
-// open host transaction, and end it with the queued accesses presented in
-// the first cycle after it
+// Reset length of the tests that take one, in rising edges with i_rst_n low
+function automatic int unsigned dt_reset_cycles(int unsigned fallback);
+  int unsigned cycles;
+  if (!$value$plusargs("RESET_CYCLES=%d", cycles)) return fallback;
+  if (cycles == 0) $fatal(1, "+RESET_CYCLES must be 1 or more");
+  return cycles;
+endfunction
+
+function automatic void dt_flush_hosts(bit [HOSTS-1:0] hosts);
+  if (hosts[0]) g_host[0].u_host.flush();
+  if (hosts[1]) g_host[1].u_host.flush();
+  if (hosts[2]) g_host[2].u_host.flush();
+  if (hosts[3]) g_host[3].u_host.flush();
+endfunction
+
+// Reset of the early host BFMs alone, one edge ahead of the block
+function automatic void dt_early_reset(bit [HOSTS-1:0] early);
+  if (early[0]) force g_host[0].u_host.i_rst_n = 1'b0;
+  if (early[1]) force g_host[1].u_host.i_rst_n = 1'b0;
+  if (early[2]) force g_host[2].u_host.i_rst_n = 1'b0;
+  if (early[3]) force g_host[3].u_host.i_rst_n = 1'b0;
+endfunction
+
+// R and B valids as the early host BFMs see them
+function automatic void dt_mask_responses(bit [HOSTS-1:0] early, bit mask);
+  if (mask) begin
+    if (early[0]) force g_host[0].u_host.i_rvalid = 1'b0;
+    if (early[1]) force g_host[1].u_host.i_rvalid = 1'b0;
+    if (early[2]) force g_host[2].u_host.i_rvalid = 1'b0;
+    if (early[3]) force g_host[3].u_host.i_rvalid = 1'b0;
+    if (early[0]) force g_host[0].u_host.i_bvalid = 1'b0;
+    if (early[1]) force g_host[1].u_host.i_bvalid = 1'b0;
+    if (early[2]) force g_host[2].u_host.i_bvalid = 1'b0;
+    if (early[3]) force g_host[3].u_host.i_bvalid = 1'b0;
+  end else begin
+    release g_host[0].u_host.i_rvalid;
+    release g_host[1].u_host.i_rvalid;
+    release g_host[2].u_host.i_rvalid;
+    release g_host[3].u_host.i_rvalid;
+    release g_host[0].u_host.i_bvalid;
+    release g_host[1].u_host.i_bvalid;
+    release g_host[2].u_host.i_bvalid;
+    release g_host[3].u_host.i_bvalid;
+  end
+endfunction
+
+// Assert reset at exactly `cycles` rising edges in the middle of whatever
+// runs, dropping every open host transaction, and end it with the queued
+// accesses presented in the first cycle after it
 task automatic dt_reset_with_access(int unsigned cycles, bit [HOSTS-1:0] early,
                                     hly_axi_txn queued[HOSTS][$]);
+  if (cycles <= 1) begin
+    // A one-edge reset leaves the early BFMs no reset edge of their own
+    // before they must present, so they take it one edge ahead of the block.
+    // In the block's reset edge they are already out of reset and would see
+    // R and B valids registered before it, so those are masked for that edge.
+    @(negedge clk);
+    dt_early_reset(early);
+    @(posedge clk);
+    dt_flush_hosts(early);
+    rst_n <= 1'b0;
+    @(negedge clk);
+    dt_mask_responses(early, 1'b1);
+    dt_present_first_cycle(early, queued);
+    @(posedge clk);
+    rst_n <= 1'b1;
+    dt_flush_hosts(~early);
+    u_stash.flush();
+    hly_model_forget();
+    dt_forget_windows();
+    @(negedge clk);
+    dt_mask_responses(early, 1'b0);
+    return;
+  end
+
   rst_n <= 1'b0;
   @(posedge clk);
-  g_host[0].u_host.flush();
-  g_host[1].u_host.flush();
-  g_host[2].u_host.flush();
-  g_host[3].u_host.flush();
+  dt_flush_hosts('1);
   u_stash.flush();
   hly_model_forget();
   dt_forget_windows();
-  repeat (cycles) @(posedge clk);
+  repeat (cycles - 2) @(posedge clk);
 
   // Forces go on between edges, so that every BFM leaves reset at one edge
   @(negedge clk);

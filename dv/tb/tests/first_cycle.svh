@@ -33,7 +33,7 @@ task automatic test_first_cycle();
     commit_windows(10_000);
     rt_dirty_lines(written);
     wait_cycles(50);
-    rt_reset_and_check(1 + 20 * round, $sformatf("idle reset %0d", round));
+    rt_reset_and_check(dt_reset_cycles(3 + 20 * round), $sformatf("idle reset %0d", round));
     rt_check_dirty(written, $sformatf("idle reset %0d", round));
   end
 endtask

@@ -156,7 +156,7 @@ task automatic test_iso_latency();
   il_pick_lines(load_lines, probes);
 
   il_run(1'b0, outstanding, warmup, gap, plain);
-  reset_block(4);
+  reset_block(5);
   il_run(1'b1, outstanding, warmup, gap, iso);
 
   $display("iso_latency_mean_cycles=%0.1f/%0.1f iso_latency_worst_cycles=%0d/%0d (ISO clear/set)",

@@ -171,7 +171,7 @@ task automatic test_reset_traffic();
     $display("%s: reset at cycle %0d with %0d host transactions open", what, cycle,
              hosts_pending());
     if (hosts_pending() == 0) tb_fail($sformatf("%s: no transaction open at the reset", what));
-    rt_reset_and_check(4 + 3 * round, what);
+    rt_reset_and_check(dt_reset_cycles(6 + 3 * round), what);
     rt_check_dirty(written, what);
 
     // The cache works again, checked by the model

@@ -99,6 +99,7 @@ module hly_mem_bfm
   int unsigned ready_rate = 100;
   int unsigned err_rate = 0;
   logic [1:0] err_rate_resp = RESP_SLVERR;
+  int unsigned latency = LATENCY;
   int unsigned latency_jitter = 0;
   range_t rd_err_ranges[$];
   range_t wr_err_ranges[$];
@@ -173,6 +174,11 @@ module hly_mem_bfm
   function automatic void set_err_rate(int unsigned percent, logic [1:0] resp);
     err_rate      = (percent > 100) ? 100 : percent;
     err_rate_resp = resp;
+  endfunction
+
+  // Cycles from a request's handshake to its first response handshake
+  function automatic void set_latency(int unsigned cycles);
+    latency = cycles;
   endfunction
 
   // Extra random latency of 0 to cycles on each transaction
@@ -342,8 +348,8 @@ module hly_mem_bfm
   function automatic longint unsigned due_cycle();
     longint unsigned extra;
     extra = (latency_jitter == 0) ? 0 : longint'($urandom_range(latency_jitter));
-    // The response handshake can first happen LATENCY cycles after the request's
-    return cycle + ((LATENCY > 0) ? longint'(LATENCY) - 1 : 0) + extra;
+    // The response handshake can first happen `latency` cycles after the request's
+    return cycle + ((latency > 0) ? longint'(latency) - 1 : 0) + extra;
   endfunction
 
   // Oldest-of-its-ID transactions that are due and not held, one picked at

@@ -41,7 +41,7 @@ top_stash2_iso_ring and top_stash2_iso_rec are named there.
 2 Tests of this release
 =======================
 
-The following table groups the 284 entries of dv/tests.list by what they
+The following table groups the 331 entries of dv/tests.list by what they
 check. The top_target4, top_partition_masks and top_maint_* entries also
 compare memory with the model for every written line after a whole-cache
 clean, and check every memory write's bytes against the values the model
@@ -101,6 +101,22 @@ top_iso_latency                       64 single-line read misses of host 3 throu
 top_wlast*, top_unc_*                 early and late WLAST, uncached stream order, uncached copy with W data
                                       held for the read
 top_reset_traffic, top_first_cycle*   reset in the middle of traffic, accesses in the first cycle after reset
+top_reset_windows,                    a reset of one clock edge, after every window was set and committed
+top_reset_cap_missed                  and its shadow copy changed again, or after refused triggers of rings
+                                      0 and 5 with no window committed. The accesses of the first cycle
+                                      after it must answer as specified (ID over APB, DECERR on every host
+                                      once the walk is over), both copies of the window table must read 0
+                                      with no commit pending, every CAP_MISSED must read 0 with CAP_MISS
+                                      clear, and a later commit or refused trigger must act from reset
+top_reset_mid_traffic                 a reset of one edge with host reads and writes open on all four
+                                      ports, stash bursts waiting on port 0 and a commit pending behind a
+                                      read that memory holds, then the first-cycle accesses, the lines
+                                      written before the reset read back as memory holds them, and host
+                                      and stash traffic against the model
+top_first_cycle_r1,                   top_first_cycle, top_reset_traffic, top_bw_reset and
+top_reset_traffic_r1,                 top_cap_reset_p0 with a reset of one edge (+RESET_CYCLES=1 sets the
+top_bw_reset_r1,                      number of rising edges with i_rst_n low)
+top_cap_reset_p0_r1
 top_target4, top_target4_shared       target 4 at full size, with the working set's hit rate taken from the
                                       partition counters alone and beside a 16 MiB stream with the
                                       non-temporal hint on and off, within 2 points of the solo rate. The

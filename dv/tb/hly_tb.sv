@@ -901,4 +901,14 @@ module hly_tb;
   `include "tests/capture_regs.svh"
 `endif
 
+  // Short resets
+`ifndef HLY_TB_SKIP_DIRECTED
+  `include "tests/reset_regs.svh"
+`endif
+`ifndef HLY_TB_SKIP_STASH
+`ifndef HLY_TB_SKIP_DIRECTED
+  `include "tests/reset_mid.svh"
+`endif
+`endif
+
 endmodule

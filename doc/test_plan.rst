@@ -41,7 +41,7 @@ top_stash2_iso_ring and top_stash2_iso_rec are named there.
 2 Tests of this release
 =======================
 
-The following table groups the 331 entries of dv/tests.list by what they
+The following table groups the 333 entries of dv/tests.list by what they
 check. The top_target4, top_partition_masks and top_maint_* entries also
 compare memory with the model for every written line after a whole-cache
 clean, and check every memory write's bytes against the values the model
@@ -447,6 +447,12 @@ top_bw_share_cap                      A in MODE off reading one line at a time f
                                       set in some cycle. B's read throughput must stay within 2% of its
                                       figure with A idle, slice 0 must answer reads of B, and the stash
                                       port must never be backpressured
+top_bw_cap_fills,                     four line reads of one tag in sets 0 to 3 of slice 0 from host 0,
+top_bw_cap_fills_p0                   through a window of partition 5 (partition 0 in _p0) in MODE off,
+                                      with memory answering each fill 40 cycles after its AR. The
+                                      returned fills must raise the partition's at-cap bit at slice 0 and
+                                      no other partition's, and every read must return the model's data.
+                                      Both entries also run in the Verilator build of ``make coverage``
 model_unit, bfm_self                  the reference model and the BFMs themselves
 ====================================  ======================================================================
 

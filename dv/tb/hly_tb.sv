@@ -901,9 +901,10 @@ module hly_tb;
   `include "tests/capture_regs.svh"
 `endif
 
-  // Short resets
+  // Short resets, and returned fills at the MSHR cap
 `ifndef HLY_TB_SKIP_DIRECTED
   `include "tests/reset_regs.svh"
+  `include "tests/bw_cap_fills.svh"
 `endif
 `ifndef HLY_TB_SKIP_STASH
 `ifndef HLY_TB_SKIP_DIRECTED

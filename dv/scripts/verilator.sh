@@ -19,7 +19,8 @@ cd "$(dirname "$0")/../.."
 case "$test" in
   random | target2 | maint_random) group=traffic ;;
   regs | regs_channels | regs_header | commit_wait | recommit_misses) group=regs ;;
-  stash_* | stash2_*) group=stash ;;
+  stash_* | stash2_* | cap_* | capture_*) group=stash ;;
+  bw_* | reset_mid_traffic) group=combined ;;
   target4 | partition_masks | maint_ops | maint_ring_set | maint_commit_unc | maint_full_clean | maint_reset | \
     maint_ecc | maint_scopes | maint_commit_multi | maint_regs_busy | maint_age | maint_commit_race)
     group=maint
@@ -38,9 +39,13 @@ if [[ "${STEP:-all}" == group ]]; then
   echo "$group"
   exit 0
 fi
+# The combined group holds the tests that use both the stash and the
+# directed helpers
+keep=("${group%_full}")
+[[ "${group%_full}" == combined ]] && keep=(stash directed)
 skip=()
 for other in traffic regs directed stash maint; do
-  [[ $other == "${group%_full}" ]] || skip+=("+define+HLY_TB_SKIP_${other^^}")
+  [[ " ${keep[*]} " == *" $other "* ]] || skip+=("+define+HLY_TB_SKIP_${other^^}")
 done
 
 flist=dv/tb/hly_tb.f

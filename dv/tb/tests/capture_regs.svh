@@ -1174,6 +1174,7 @@ endtask
 // Reset with a CAP_TRIGGER write presented in the first cycle after it
 task automatic cr_reset_with_trigger(int ring, output logic err);
   bit done;
+  logic answer;
   longint access;
   int predicted;
   logic [31:0] status;
@@ -1197,7 +1198,7 @@ task automatic cr_reset_with_trigger(int ring, output logic err);
   cr_psel_watch = 1'b1;
   fork
     begin
-      u_apb.write(cr_cap(ring, CR_TRIGGER), 32'h1, err);
+      u_apb.write(cr_cap(ring, CR_TRIGGER), 32'h1, answer);
       access = apb_access_cycle();
       done   = 1'b1;
     end
@@ -1210,6 +1211,7 @@ task automatic cr_reset_with_trigger(int ring, output logic err);
   @(posedge clk);
   rst_n <= 1'b1;
   wait (done);
+  err = answer;
   cr_psel_watch = 1'b0;
   if (cr_psel_first != dt_rst_rise) begin
     tb_fail($sformatf("first-cycle trigger: APB setup at %0d, reset ended at %0d", cr_psel_first,

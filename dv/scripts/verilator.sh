@@ -59,10 +59,12 @@ fi
 mkdir -p "$obj"
 
 # The generated model is large, so it is split into many files and built
-# without optimization to keep the build short.
+# without optimization to keep the build short. Verilator would join the files
+# into one per build job, and one compiler run then takes more than 13 GiB, so
+# they are joined into OUTPUT_GROUPS (16) files instead.
 [[ "${STEP:-all}" == run ]] || verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
   -Wno-MULTIDRIVEN --x-assign unique --x-initial unique --top-module hly_tb -Mdir "$obj" \
-  -j "${JOBS:-2}" --output-split 20000 --output-split-cfuncs 2000 \
+  -j "${JOBS:-2}" --output-groups "${OUTPUT_GROUPS:-16}" --output-split 20000 --output-split-cfuncs 2000 \
   -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0" "${cov_flags[@]}" \
   "${skip[@]}" -f "$flist" >"$obj/build.log" 2>&1 \
   || { tail -n 30 "$obj/build.log"; exit 1; }

@@ -99,6 +99,7 @@ module hly_mem_bfm
   int unsigned ready_rate = 100;
   int unsigned err_rate = 0;
   logic [1:0] err_rate_resp = RESP_SLVERR;
+  int unsigned latency = LATENCY;
   int unsigned latency_jitter = 0;
   range_t rd_err_ranges[$];
   range_t wr_err_ranges[$];
@@ -173,6 +174,11 @@ module hly_mem_bfm
   function automatic void set_err_rate(int unsigned percent, logic [1:0] resp);
     err_rate      = (percent > 100) ? 100 : percent;
     err_rate_resp = resp;
+  endfunction
+
+  // Cycles from a request's handshake to its first response handshake
+  function automatic void set_latency(int unsigned cycles);
+    latency = cycles;
   endfunction
 
   // Extra random latency of 0 to cycles on each transaction
@@ -342,8 +348,8 @@ module hly_mem_bfm
   function automatic longint unsigned due_cycle();
     longint unsigned extra;
     extra = (latency_jitter == 0) ? 0 : longint'($urandom_range(latency_jitter));
-    // The response handshake can first happen LATENCY cycles after the request's
-    return cycle + ((LATENCY > 0) ? longint'(LATENCY) - 1 : 0) + extra;
+    // The response handshake can first happen `latency` cycles after the request's
+    return cycle + ((latency > 0) ? longint'(latency) - 1 : 0) + extra;
   endfunction
 
   // Oldest-of-its-ID transactions that are due and not held, one picked at
@@ -595,23 +601,26 @@ module hly_mem_bfm
   ))
   else $error("mem_bfm%0d: X on W", PORT);
 
+  // A reset of one edge is released at that edge, so the disable condition
+  // no longer holds when its attempt starts. The sampled reset in these
+  // antecedents lets a valid drop at that edge.
   a_ar_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_arvalid && !o_arready |=> i_arvalid && $stable(
+    i_rst_n && i_arvalid && !o_arready |=> i_arvalid && $stable(
       {i_arid, i_araddr, i_arlen, i_arsize, i_arburst}
   ))
   else $error("mem_bfm%0d: AR dropped or changed before AREADY", PORT);
 
   a_aw_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_awvalid && !o_awready |=> i_awvalid && $stable(
+    i_rst_n && i_awvalid && !o_awready |=> i_awvalid && $stable(
       {i_awid, i_awaddr, i_awlen, i_awsize, i_awburst}
   ))
   else $error("mem_bfm%0d: AW dropped or changed before AWREADY", PORT);
 
   a_w_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_wvalid && !o_wready |=> i_wvalid && $stable(
+    i_rst_n && i_wvalid && !o_wready |=> i_wvalid && $stable(
       {i_wdata, i_wstrb, i_wlast}
   ))
   else $error("mem_bfm%0d: W dropped or changed before WREADY", PORT);

@@ -19,7 +19,8 @@ cd "$(dirname "$0")/../.."
 case "$test" in
   random | target2 | maint_random) group=traffic ;;
   regs | regs_channels | regs_header | commit_wait | recommit_misses) group=regs ;;
-  stash_* | stash2_*) group=stash ;;
+  stash_* | stash2_* | cap_* | capture_*) group=stash ;;
+  bw_* | reset_mid_traffic) group=combined ;;
   target4 | partition_masks | maint_ops | maint_ring_set | maint_commit_unc | maint_full_clean | maint_reset | \
     maint_ecc | maint_scopes | maint_commit_multi | maint_regs_busy | maint_age | maint_commit_race)
     group=maint
@@ -38,9 +39,13 @@ if [[ "${STEP:-all}" == group ]]; then
   echo "$group"
   exit 0
 fi
+# The combined group holds the tests that use both the stash and the
+# directed helpers
+keep=("${group%_full}")
+[[ "${group%_full}" == combined ]] && keep=(stash directed)
 skip=()
 for other in traffic regs directed stash maint; do
-  [[ $other == "${group%_full}" ]] || skip+=("+define+HLY_TB_SKIP_${other^^}")
+  [[ " ${keep[*]} " == *" $other "* ]] || skip+=("+define+HLY_TB_SKIP_${other^^}")
 done
 
 flist=dv/tb/hly_tb.f
@@ -54,10 +59,12 @@ fi
 mkdir -p "$obj"
 
 # The generated model is large, so it is split into many files and built
-# without optimization to keep the build short.
+# without optimization to keep the build short. Verilator would join the files
+# into one per build job, and one compiler run then takes more than 13 GiB, so
+# they are joined into OUTPUT_GROUPS (16) files instead.
 [[ "${STEP:-all}" == run ]] || verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
   -Wno-MULTIDRIVEN --x-assign unique --x-initial unique --top-module hly_tb -Mdir "$obj" \
-  -j "${JOBS:-2}" --output-split 20000 --output-split-cfuncs 2000 \
+  -j "${JOBS:-2}" --output-groups "${OUTPUT_GROUPS:-16}" --output-split 20000 --output-split-cfuncs 2000 \
   -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0" "${cov_flags[@]}" \
   "${skip[@]}" -f "$flist" >"$obj/build.log" 2>&1 \
   || { tail -n 30 "$obj/build.log"; exit 1; }

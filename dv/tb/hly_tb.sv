@@ -619,8 +619,9 @@ module hly_tb;
         (32'(nt) << 11) | (32'(discard) << 12);
   endfunction
 
-  // Reset the block in the middle of whatever runs. Every open transaction is
-  // dropped, and the model keeps only what memory holds.
+  // Reset the block at `cycles` rising edges in the middle of whatever runs.
+  // Every open transaction is dropped, and the model keeps only what memory
+  // holds.
   task automatic reset_block(int unsigned cycles);
     logic [31:0] value;
     longint start;
@@ -633,7 +634,7 @@ module hly_tb;
     u_stash.flush();
     u_stash1.flush();
     hly_model_forget();
-    repeat (cycles) @(posedge clk);
+    repeat (cycles - 1) @(posedge clk);
     rst_n <= 1'b1;
     start = cycle;
     do begin
@@ -903,6 +904,17 @@ module hly_tb;
   // Uncached WRAP writes ended by an early WLAST
 `ifndef HLY_TB_SKIP_DIRECTED
   `include "tests/unc_wrap_wlast.svh"
+`endif
+
+  // Short resets, and returned fills at the MSHR cap
+`ifndef HLY_TB_SKIP_DIRECTED
+  `include "tests/reset_regs.svh"
+  `include "tests/bw_cap_fills.svh"
+`endif
+`ifndef HLY_TB_SKIP_STASH
+`ifndef HLY_TB_SKIP_DIRECTED
+  `include "tests/reset_mid.svh"
+`endif
 `endif
 
 endmodule

@@ -1174,6 +1174,7 @@ endtask
 // Reset with a CAP_TRIGGER write presented in the first cycle after it
 task automatic cr_reset_with_trigger(int ring, output logic err);
   bit done;
+  logic answer;
   longint access;
   int predicted;
   logic [31:0] status;
@@ -1197,7 +1198,7 @@ task automatic cr_reset_with_trigger(int ring, output logic err);
   cr_psel_watch = 1'b1;
   fork
     begin
-      u_apb.write(cr_cap(ring, CR_TRIGGER), 32'h1, err);
+      u_apb.write(cr_cap(ring, CR_TRIGGER), 32'h1, answer);
       access = apb_access_cycle();
       done   = 1'b1;
     end
@@ -1210,6 +1211,7 @@ task automatic cr_reset_with_trigger(int ring, output logic err);
   @(posedge clk);
   rst_n <= 1'b1;
   wait (done);
+  err = answer;
   cr_psel_watch = 1'b0;
   if (cr_psel_first != dt_rst_rise) begin
     tb_fail($sformatf("first-cycle trigger: APB setup at %0d, reset ended at %0d", cr_psel_first,
@@ -1244,7 +1246,7 @@ task automatic test_cap_reset(int port);
   if (status[29:28] != 2'd2) tb_fail($sformatf("%s: not in post at the reset, %s", what,
                                                cr_status_text(status)));
   if (st_port_pending(port) == 0) tb_fail($sformatf("%s: no burst left at the reset", what));
-  reset_block(5);
+  reset_block(dt_reset_cycles(6));
   st_rec_on = 1'b0;
   dt_forget_windows();
   foreach (cr_missed[r]) cr_missed[r] = 0;

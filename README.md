@@ -218,8 +218,10 @@ one per plan, each within the 300 s limit. They do not model the bandwidth holds
 
 ### 4.4 Synthesis and layout
 
-The following table gives the figures of synthesis at full size, from one `make synth` run of commit 304525d, 638 s
-of synthesis at a peak of 5.3 GiB and 168 s of static timing. The figures of the layout build (SLICES=2, SETS=64) come from one uninterrupted
+The following table gives the figures of synthesis at full size, from one `make synth` run of commit 20f10cc, 506 s
+of synthesis at a peak of 5.6 GiB and 123 s of static timing, read again by the summary script of this tree. The RTL
+that synthesis reads (with SYNTHESIS defined) is the same text in commit 20f10cc and in this tree, whose later commits
+change only assertion sections, tests, documents and scripts. The figures of the layout build (SLICES=2, SETS=64) come from one uninterrupted
 `make pnr` of commit 304525d, whose RTL is that of release 1.2, read from its summary.
 `make equiv` and `make gls` ran on that run's own routed netlist 6_final.v (syn/README.rst gives their figures). The
 netlist is no longer rebuilt from the DEF, but the top's proof still ties one unit input that the routed top leaves
@@ -227,10 +229,10 @@ undriven (syn/glue_cuts.py). `make coverage` was not run to its end on the 1.2 R
 
 | figure                                                        | target                               | measured                                                                                | make target  |
 | ------------------------------------------------------------- | ------------------------------------ | --------------------------------------------------------------------------------------- | ------------ |
-| worst setup slack at the slow corner before layout, 450 MHz   | 0 ps or more                         | +34.2 ps, total negative slack 0 ps; worst hold slack -22.5 ps on a host address input with an ideal clock, before any hold repair | `make synth` |
-| cells                                                         | none                                 | 2,152,092                                                                               | `make synth` |
-| area                                                          | none                                 | 309,160 um2 of logic, 1,026 macros                                                      | `make synth` |
-| flops                                                         | none                                 | 487,543                                                                                 | `make synth` |
+| worst setup slack at the slow corner before layout, 450 MHz   | 0 ps or more                         | +116.3 ps, total negative slack 0 ps; worst hold slack -22.5 ps on a host address input with an ideal clock, before any hold repair, shown and not checked | `make synth` |
+| cells                                                         | none                                 | 2,172,138                                                                               | `make synth` |
+| area                                                          | none                                 | 311,927 um2 of logic, 1,026 macros                                                      | `make synth` |
+| flops                                                         | none                                 | 490,256                                                                                 | `make synth` |
 | largest array held in flops                                   | 4,096 bits or fewer                  | within the limit, synthesis at its default memory limit of 4,096 bits                   | `make synth` |
 | routed layout build, worst setup slack at WC                  | 0 ps or more                         | +97.7 ps, total negative slack 0 ps                                                     | `make pnr`   |
 | routed layout build, worst hold slack at BC                   | 0 ps or more                         | +17.9 ps (WC hold +21.8 ps, BC setup +841.4 ps)                                          | `make pnr`   |
@@ -246,12 +248,12 @@ The following table gives the flops of each unit from the same `make synth` run.
 | ------------ | --------- | ---------------------- |
 | slice        | 8         | 285,200                |
 | host port    | 4         | 67,312                 |
-| memory port  | 2         | 41,606                 |
+| memory port  | 2         | 41,605                 |
 | crossbar     | 1         | 39,572                 |
-| stash        | 2         | 37,834                 |
-| events       | 1         | 7,344                  |
-| registers    | 1         | 5,447                  |
-| ring manager | 1         | 3,033                  |
+| stash        | 2         | 38,580                 |
+| events       | 1         | 7,600                  |
+| registers    | 1         | 5,811                  |
+| ring manager | 1         | 4,381                  |
 | maintenance  | 1         | 195                    |
 
 ## 5 Known issues

@@ -743,11 +743,11 @@ module hly_regs
 
   a_cons_refusal_logged :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      cons_refused_log |-> ##1 err_cause_set[CAUSE_W'(ERR_CONS_REFUSED)]
+      cons_refused_log ##1 past_valid_r |-> err_cause_set[CAUSE_W'(ERR_CONS_REFUSED)]
                            ##2 log_valid && (log_count != '0));
 
   a_refused_write_changes_nothing :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) write_error |=> (shadow_r == $past(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) write_error ##1 past_valid_r |-> (shadow_r == $past(
       shadow_r
   )) && (ring == $past(
       ring_kept

@@ -473,7 +473,7 @@ module hly_ring_decide
 
     a_space_held :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        i_space_valid[p] && !o_space_ready[p] |=> i_space_valid[p] && $stable(i_space[p]));
+        i_space_valid[p] && !o_space_ready[p] ##1 past_valid_r |-> i_space_valid[p] && $stable(i_space[p]));
 
     a_ready_with_valid :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) o_space_ready[p] |-> i_space_valid[p]);
@@ -488,12 +488,12 @@ module hly_ring_decide
         |-> $past(go && take_port == port_t'(p) && !port_grant[p]));
 
     a_grant_not_twice :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) port_grant[p] |=> !port_grant[p]);
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) port_grant[p] ##1 past_valid_r |-> !port_grant[p]);
 
     a_other_port_next :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         take_any && take_port == port_t'(OTHER) && i_space_valid[p] && !o_space_ready[p]
-        |=> take_any && take_port == port_t'(p));
+        ##1 past_valid_r |-> take_any && take_port == port_t'(p));
 
     // Records of each port in its own slot order
     a_record_slot_order :

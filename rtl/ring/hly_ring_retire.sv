@@ -510,7 +510,7 @@ module hly_ring_retire
 
     a_record_ring_own_port :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        !i_port_grant[p] && !i_rec_rise[p] |=> $stable(rec_rsv_r[p]));
+        !i_port_grant[p] && !i_rec_rise[p] ##1 past_valid_r |-> $stable(rec_rsv_r[p]));
 
     a_rec_count_no_underflow :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -10,7 +10,7 @@
 
 set port_max   [expr {0.30 * [get_property [get_clocks clk] period]}]
 set port_min   0
-set walk_depth 12
+set walk_depth 64
 
 # -----------------------------------------------------------------------------
 # Reference flop of each unit
@@ -46,7 +46,8 @@ if {[dict size $reference] == 0} {
 # -----------------------------------------------------------------------------
 
 # Top-level cells (port buffers, glue) are walked through, breadth first,
-# until a unit cell is reached
+# until a unit cell is reached. A bus whose pins lie on the far edge from its
+# unit reaches it through a long buffer chain, so the walk goes up to 64 cells.
 proc port_unit {bterm depth_limit} {
   set into  [expr {[$bterm getIoType] eq "INPUT" ? "INPUT" : "OUTPUT"}]
   set out   [expr {$into eq "INPUT" ? "OUTPUT" : "INPUT"}]

@@ -35,8 +35,8 @@ instead of ``make test`` and ``make mutants``, outside CI.
 
 A test passes when the simulator exits 0 and the log holds "TEST PASSED". An
 entry that fails and is named in dv/known_issues.list is reported without
-failing the run. top_bw_isolation_slice, top_bw_share_cap, top_stash2_sp2,
-top_stash2_iso_ring and top_stash2_iso_rec are named there.
+failing the run. top_bw_share_cap, top_stash2_sp2, top_stash2_iso_ring and
+top_stash2_iso_rec are named there.
 
 2 Tests of this release
 =======================

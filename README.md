@@ -319,14 +319,18 @@ burst's retirement until software frees it. Refused triggers answer PSLVERR, cou
 CAP_MISS, and each lock raises CAP_LOCK. Record word 10 gives the segment and the trigger-burst and end-burst flags.
 The ring manager is split along its stages (decision, placement, segments, retirement and pointers), every register
 word is decoded through a named layout of the register package, and the design review gained section 10 (TC-1 to
-TC-3). top_capture_target1, target 1 at full size with its ring in capture, passed in one run on this tree: TREADY never
+TC-3). top_capture_target1, target 1 at full size with its ring in capture, passed in one run on the capture RTL
+before the host write mend below: TREADY never
 low over 2,782 bursts at 25.6 GB/s, every record as the model, 19 triggers and 19 segments locked, and a locked
-segment read back as the model. `make model` passes on this tree. The other closure runs of 1.3 (full-size
-synthesis, layout, equivalence, gate level, coverage, the rest of `make regress` and the measured CI time) have
-not been made on it. Its capture RTL had no failing end
-point in one full-size `make synth` of an earlier state of the capture branch, whose only misses were those of the
-memory port's write coalescer that release 1.2 fixed, so the capture paths are not shown to meet 450 MHz on this
-tree.
+segment read back as the model. `make model` passes on the models of this tree.
+
+This tree also writes every beat of an uncached WRAP write inside one line up to an early WLAST, where the beats
+above the wrap boundary were lost before (specification section 5.3, top_unc_wrap_wlast). Every assertion that reads
+an earlier cycle waits for the cycle after a reset, so that a reset of one edge in mid-traffic passes (top_reset_*,
+the *_r1 entries), and the MSHR unit's at-cap checks sample each partition's own counts, which the Verilator build
+needs (top_bw_cap_fills). `make synth` now fails on negative setup slack and `make pnr` on negative setup or hold
+slack at either corner, on unrouted nets and on routing DRC violations. Its full-size `make synth` meets 450 MHz
+(section 4.4). LAYOUT_RELEASE_TEXT Coverage and the rest of `make regress` have not been run on it.
 
 Release 1.2 is the RTL of commit 304525d. Over release 1.1 it adds the slice issue window of four entries per class
 with the tag write in stage 5 (specification section 16.3), the second stash port with its own channels and record

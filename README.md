@@ -221,11 +221,16 @@ one per plan, each within the 300 s limit. They do not model the bandwidth holds
 The following table gives the figures of synthesis at full size, from one `make synth` run of commit 20f10cc, 506 s
 of synthesis at a peak of 5.6 GiB and 123 s of static timing, read again by the summary script of this tree. The RTL
 that synthesis reads (with SYNTHESIS defined) is the same text in commit 20f10cc and in this tree, whose later commits
-change only assertion sections, tests, documents and scripts. The figures of the layout build (SLICES=2, SETS=64) come from one uninterrupted
-`make pnr` of commit 304525d, whose RTL is that of release 1.2, read from its summary.
-`make equiv` and `make gls` ran on that run's own routed netlist 6_final.v (syn/README.rst gives their figures). The
-netlist is no longer rebuilt from the DEF, but the top's proof still ties one unit input that the routed top leaves
-undriven (syn/glue_cuts.py). `make coverage` was not run to its end on the 1.2 RTL.
+change only assertion sections, tests, documents and scripts. The rows marked (1.2) of the layout build (SLICES=2, SETS=64) come from one uninterrupted
+`make pnr` of commit 304525d, whose RTL is that of release 1.2, read from its summary, and
+`make equiv` and `make gls` ran on that run's own routed netlist 6_final.v (syn/README.rst gives their figures).
+The rows marked (1.3) come from the layout of this tree's RTL with the settings of this tree (a 5 um macro halo,
+40% utilization and one die edge for each 1,024-bit data bus, syn/io_pins.tcl), from the netlist of `make pnr` at
+commit 165a1e9. That run stopped in clock tree synthesis at the port walk's old limit of 12 cells, and the flow was
+continued from its placement with the limit of 64 of this tree. It routes every net with no DRC violation and meets
+hold at both corners, but misses setup at WC, so `make pnr` fails on this tree (section 5). Two earlier runs with the
+settings of release 1.2 and with the halo and utilization alone stopped in global routing with congestion.
+`make coverage` was not run to its end on the 1.2 RTL or on this tree.
 
 | figure                                                        | target                               | measured                                                                                | make target  |
 | ------------------------------------------------------------- | ------------------------------------ | --------------------------------------------------------------------------------------- | ------------ |
@@ -234,13 +239,16 @@ undriven (syn/glue_cuts.py). `make coverage` was not run to its end on the 1.2 R
 | area                                                          | none                                 | 311,927 um2 of logic, 1,026 macros                                                      | `make synth` |
 | flops                                                         | none                                 | 490,256                                                                                 | `make synth` |
 | largest array held in flops                                   | 4,096 bits or fewer                  | within the limit, synthesis at its default memory limit of 4,096 bits                   | `make synth` |
-| routed layout build, worst setup slack at WC                  | 0 ps or more                         | +97.7 ps, total negative slack 0 ps                                                     | `make pnr`   |
-| routed layout build, worst hold slack at BC                   | 0 ps or more                         | +17.9 ps (WC hold +21.8 ps, BC setup +841.4 ps)                                          | `make pnr`   |
-| port budgets at WC and BC, from the built tree                | 0 ps or more                         | inputs: setup +288.3 ps WC, hold +19.8 ps BC; outputs: setup +425.7 ps WC, hold +55.4 ps BC | `make pnr`   |
-| routing DRC violations                                        | 0                                    | 0                                                                                       | `make pnr`   |
-| die area, utilization, cells, flops, macros of the layout build | none                               | 607,962 um2, 48.4%, 1,307,008 cells, 246,810 flops, 324 macros, 52.8 min of flow in one call, 14.5 GiB | `make pnr`   |
-| routed netlist against the RTL, every unit and the top, after reset | proved                         | 15 of 16 jobs proved in 295 s, the top with three unread unit inputs tied; the crossbar's job refused, two crossbar output bits that no unit reads have no driver in the routed netlist (section 5) | `make equiv` |
-| gate-level tests of the routed netlist from unknown flops     | pass, control outputs known after reset | 8 of 8 pass, top_stash2_random_1 among them for stash port 1, each log matching its RTL run, 34 of 34 control output bits unknown before the first clock edge | `make gls`   |
+| routed layout build, worst setup slack at WC                  | 0 ps or more                         | (1.3) -80.3 ps, total negative slack -400.5 ps, missed; (1.2) +97.7 ps                  | `make pnr`   |
+| routed layout build, worst hold slack at WC                   | 0 ps or more                         | (1.3) +27.9 ps; (1.2) +21.8 ps                                                          | `make pnr`   |
+| routed layout build, worst setup slack at BC                  | 0 ps or more                         | (1.3) +863.9 ps; (1.2) +841.4 ps                                                        | `make pnr`   |
+| routed layout build, worst hold slack at BC                   | 0 ps or more                         | (1.3) +13.6 ps; (1.2) +17.9 ps                                                          | `make pnr`   |
+| routed layout build, unrouted nets                            | none                                 | (1.3) none                                                                              | `make pnr`   |
+| port budgets at WC and BC, from the built tree                | 0 ps or more                         | (1.2) inputs: setup +288.3 ps WC, hold +19.8 ps BC; outputs: setup +425.7 ps WC, hold +55.4 ps BC | `make pnr`   |
+| routing DRC violations                                        | 0                                    | (1.3) 0; (1.2) 0                                                                        | `make pnr`   |
+| die area, utilization, cells, flops, macros of the layout build | none                               | (1.2) 607,962 um2, 48.4%, 1,307,008 cells, 246,810 flops, 324 macros, 52.8 min of flow in one call, 14.5 GiB | `make pnr`   |
+| routed netlist against the RTL, every unit and the top, after reset | proved                         | (1.2) 15 of 16 jobs proved in 295 s, the top with three unread unit inputs tied; the crossbar's job refused, two crossbar output bits that no unit reads have no driver in the routed netlist (section 5) | `make equiv` |
+| gate-level tests of the routed netlist from unknown flops     | pass, control outputs known after reset | (1.2) 8 of 8 pass, top_stash2_random_1 among them for stash port 1, each log matching its RTL run, 34 of 34 control output bits unknown before the first clock edge | `make gls`   |
 
 The following table gives the flops of each unit from the same `make synth` run.
 
@@ -267,6 +275,8 @@ names them.
 | Both stash ports with 64-byte bursts every two cycles | In top_stash2_sp2 every ring decision of either port is granted by its third cycle, as the shared decision stage requires (specification section 10.9), but TREADY is low in 699 and 684 cycles over 800 bursts per port, against none with either port alone. At that rate each port's request path carries exactly one line a cycle (a ring line and a record per burst), and the two ports' requests to one slice meet at its stash queue, which takes one a cycle, so a lost cycle is never made up (specification section 10.6, `make test TESTS=top_stash2_sp2`). |
 | Port 1 slowed beside a held port 0 on the test build | In top_stash2_iso_ring and top_stash2_iso_rec, port 1's 1 MiB ring is larger than the test build's 512 KiB cache and spills to memory, and port 1 at 25.6 GB/s is backpressured in about 15% of the 50,000 cycles in which port 0 waits on its full ring or full record ring. Port 1 already stalls before the hold starts. At full size, where the ring stays in the cache, port 1 is never backpressured (top_stash2_iso_ring_full, top_stash2_iso_rec_full, section 4.1). |
 | Crossbar equivalence refused on the routed netlist | In `make equiv` of the layout run of release 1.2, the crossbar's job was refused: the routed crossbar leaves o_rsp bits 2093 and 2094 (bits 521 and 522 of the response to host port 3, which host port 3 does not read) without a driver. The other 15 jobs, the top's among them, proved. The run of the same flow on the RTL of commit da81656 proved all 16. The cause is in the RTL, which keeps unit outputs that no unit reads (syn/README.rst section 8). |
+| The layout of this tree misses setup at WC | The routed layout build of this tree's RTL (section 4.4) has a worst setup slack of -80.3 ps at WC (total -400.5 ps), on a path inside slice 0 from the issue stage's track_r to the pipe's pay_new_r, which carries 12 hold buffers (about 440 ps) that hold repair inserted for the same end point. Hold, BC setup, routing and DRC are met. The settings of release 1.2 no longer route this RTL (global routing ended with congestion behind the host port macros), and the settings of this tree route it at a larger die. `make equiv` and `make gls` of this layout are not figures of a release. |
+| top_bw_isolation_slice in the Verilator build | In the Verilator build of `make coverage`, B's throughput falls by 2.33% against the 2% limit (-0.58% in the simulator). The two simulators draw different random traffic from the same seed, so the figure of one seed is not a bound. |
 | Equivalence holds after reset only | Every unit job starts from two cycles of reset. Without it the checker found no relation between the registers of slice 0, whose netlist may power up in states the RTL cannot reach. |
 
 ## 6 Limits and open checks
@@ -302,7 +312,7 @@ The following checks are weaker than the rest of the verification.
 | Bandwidth regulation                                | Each top_bw_* entry runs one seed and one traffic mix. The overshoot check of every entry allows the specification's BW_OVERSHOOT of 24 lines charged to an empty hard partition, where the runs show at most 8. top_bw_soft checks only that B gains over soft A, because the specification gives no figure for soft mode. The proof of formal/bw takes the number of reads in flight past the hold from the specification, not from the RTL, and the vector proof of formal/bw_vec is bounded to 15 cycles at the shipped widths. The ISO bit of write-backs is checked only for ISO set on a normal line. |
 | CI's time and processor time                        | CI's own run of commit ea822b3, the stash share before the two timing changes, passed in 2,861 s (47.7 minutes). One `.ci/run` of commit baac203 took 21.7 minutes and 120 processor-minutes (116 user, 4.0 system) on an 8-core machine that was also running a synthesis and three full-size simulations, against a budget of about 150. A clean-clone `.ci/run` of the 1.2 tree on two cores of a machine that was also running the layout, a full test run and the proofs was stopped after 211 test entries in 77 minutes, so the processor time of release 1.2 and of this tree was not measured. This tree adds about 60 test entries and 63 mutant rows for trigger capture. |
 | Equivalence of the layout's top                     | The top's proof ties three unit input bits that no cell reads and the routed top leaves undriven (two response bits of host port 3 and i_win_active[352] of the ring manager), and 60 unit output bits that no reader uses keep the floorplan's dead-logic removal skipped (syn/README.rst). Narrowing those ports in the RTL would remove both. |
-| Layout of release 1.2                               | `make pnr` and `make gls` passed on the RTL of release 1.2, and `make equiv` proved 15 of its 16 jobs (section 5). The layout, equivalence and gate-level runs were not made on the capture RTL of this tree. |
+| Layout of release 1.2 and of this tree              | `make pnr` and `make gls` passed on the RTL of release 1.2, and `make equiv` proved 15 of its 16 jobs (section 5). The layout of this tree misses setup at WC (section 5), and its `make pnr` result comes from a flow continued from placement after a stop in clock tree synthesis (section 4.4). |
 | Issue window and tag write stage                    | The slice tests check the order and data rules of the window by their effects at the slice's ports and by assertions in the RTL. The pipeline model of `make model` has windows of two entries per class, the tag write in stage 5 and the stash share with both write-back claims, but no maintenance or scrub visit, no aging in the host and stash arbiter, and never reaches a write stopped by a claim or the condition of the slot hold (doc/slice_model.rst, section 5). |
 | Second stash port at full size                      | top_stash2_target runs 20,000 cycles in CI and top_stash2_target_full 200,000 cycles under `make regress`. The port-1 corner cases, SP-1, reset and random entries run on the test build only. |
 | Coverage                                            | The test entries and mutant rows of `make regress` ran on the RTL of release 1.2, but its coverage step was not run to the end on it, and the coverage figures in section 4 are those of release 1.1. Coverage was not run on the capture RTL, whose tests are not yet in dv/coverage.list. The 1.2 files are in dv/coverage.list (the top_bw_* entries, the two-port fault mix, spill and commit-hold entries). |
@@ -330,7 +340,7 @@ an earlier cycle waits for the cycle after a reset, so that a reset of one edge 
 the *_r1 entries), and the MSHR unit's at-cap checks sample each partition's own counts, which the Verilator build
 needs (top_bw_cap_fills). `make synth` now fails on negative setup slack and `make pnr` on negative setup or hold
 slack at either corner, on unrouted nets and on routing DRC violations. Its full-size `make synth` meets 450 MHz
-(section 4.4). LAYOUT_RELEASE_TEXT Coverage and the rest of `make regress` have not been run on it.
+(section 4.4). Its layout routes with no DRC violation and meets hold at both corners, but misses setup at WC by 80.3 ps (section 5), so release 1.3 is not closed. Coverage and the rest of `make regress` have not been run on it.
 
 Release 1.2 is the RTL of commit 304525d. Over release 1.1 it adds the slice issue window of four entries per class
 with the tag write in stage 5 (specification section 16.3), the second stash port with its own channels and record

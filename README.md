@@ -246,7 +246,7 @@ settings of release 1.2 and with the halo and utilization alone stopped in globa
 | routed layout build, unrouted nets                            | none                                 | (1.3) none                                                                              | `make pnr`   |
 | port budgets at WC and BC, from the built tree                | 0 ps or more                         | (1.2) inputs: setup +288.3 ps WC, hold +19.8 ps BC; outputs: setup +425.7 ps WC, hold +55.4 ps BC | `make pnr`   |
 | routing DRC violations                                        | 0                                    | (1.3) 0; (1.2) 0                                                                        | `make pnr`   |
-| die area, utilization, cells, flops, macros of the layout build | none                               | (1.2) 607,962 um2, 48.4%, 1,307,008 cells, 246,810 flops, 324 macros, 52.8 min of flow in one call, 14.5 GiB | `make pnr`   |
+| die area, utilization, cells, flops, macros of the layout build | none                               | (1.3) 688,243 um2, 43.3%, 1,331,880 cells, 249,530 flops, 324 macros, 4 pins over the slew limit (the worst 83.5% over); (1.2) 607,962 um2, 48.4%, 1,307,008 cells, 246,810 flops, 324 macros, 52.8 min of flow in one call, 14.5 GiB | `make pnr`   |
 | routed netlist against the RTL, every unit and the top, after reset | proved                         | (1.2) 15 of 16 jobs proved in 295 s, the top with three unread unit inputs tied; the crossbar's job refused, two crossbar output bits that no unit reads have no driver in the routed netlist (section 5) | `make equiv` |
 | gate-level tests of the routed netlist from unknown flops     | pass, control outputs known after reset | (1.2) 8 of 8 pass, top_stash2_random_1 among them for stash port 1, each log matching its RTL run, 34 of 34 control output bits unknown before the first clock edge | `make gls`   |
 

@@ -247,7 +247,7 @@ settings of release 1.2 and with the halo and utilization alone stopped in globa
 | port budgets at WC and BC, from the built tree                | 0 ps or more                         | (1.2) inputs: setup +288.3 ps WC, hold +19.8 ps BC; outputs: setup +425.7 ps WC, hold +55.4 ps BC | `make pnr`   |
 | routing DRC violations                                        | 0                                    | (1.3) 0; (1.2) 0                                                                        | `make pnr`   |
 | die area, utilization, cells, flops, macros of the layout build | none                               | (1.3) 688,243 um2, 43.3%, 1,331,880 cells, 249,530 flops, 324 macros, 4 pins over the slew limit (the worst 83.5% over); (1.2) 607,962 um2, 48.4%, 1,307,008 cells, 246,810 flops, 324 macros, 52.8 min of flow in one call, 14.5 GiB | `make pnr`   |
-| routed netlist against the RTL, every unit and the top, after reset | proved                         | (1.2) 15 of 16 jobs proved in 295 s, the top with three unread unit inputs tied; the crossbar's job refused, two crossbar output bits that no unit reads have no driver in the routed netlist (section 5) | `make equiv` |
+| routed netlist against the RTL, every unit and the top, after reset | proved                         | (1.3) 16 of 16 jobs proved in 505 s, the crossbar's among them, the top with three unread unit inputs tied, on the layout that misses setup at WC; (1.2) 15 of 16 jobs proved in 295 s, the top with three unread unit inputs tied; the crossbar's job refused, two crossbar output bits that no unit reads have no driver in the routed netlist (section 5) | `make equiv` |
 | gate-level tests of the routed netlist from unknown flops     | pass, control outputs known after reset | (1.2) 8 of 8 pass, top_stash2_random_1 among them for stash port 1, each log matching its RTL run, 34 of 34 control output bits unknown before the first clock edge | `make gls`   |
 
 The following table gives the flops of each unit from the same `make synth` run.
@@ -274,8 +274,8 @@ names them.
 | An unregulated partition aimed at one slice slows the others there | In top_bw_share_cap, partition A in MODE off reads one line at a time into slice 0 from two host ports beside partition B at 40% of a port and target-1 stash traffic. A's returned fills raise its at-cap bit at slice 0 in 2,764 of 15,000 cycles and the stash port is never backpressured, but B's read throughput falls by 26.91% against the 2% of isolation. The cap bounds A's MSHRs, not its share of slice 0's issue cycles, and nothing bounds an unregulated partition's reads in flight. With A hard-limited, B stays within its figure (top_bw_isolation_slice, section 4.2; specification section 17.4). |
 | Both stash ports with 64-byte bursts every two cycles | In top_stash2_sp2 every ring decision of either port is granted by its third cycle, as the shared decision stage requires (specification section 10.9), but TREADY is low in 699 and 684 cycles over 800 bursts per port, against none with either port alone. At that rate each port's request path carries exactly one line a cycle (a ring line and a record per burst), and the two ports' requests to one slice meet at its stash queue, which takes one a cycle, so a lost cycle is never made up (specification section 10.6, `make test TESTS=top_stash2_sp2`). |
 | Port 1 slowed beside a held port 0 on the test build | In top_stash2_iso_ring and top_stash2_iso_rec, port 1's 1 MiB ring is larger than the test build's 512 KiB cache and spills to memory, and port 1 at 25.6 GB/s is backpressured in about 15% of the 50,000 cycles in which port 0 waits on its full ring or full record ring. Port 1 already stalls before the hold starts. At full size, where the ring stays in the cache, port 1 is never backpressured (top_stash2_iso_ring_full, top_stash2_iso_rec_full, section 4.1). |
-| Crossbar equivalence refused on the routed netlist | In `make equiv` of the layout run of release 1.2, the crossbar's job was refused: the routed crossbar leaves o_rsp bits 2093 and 2094 (bits 521 and 522 of the response to host port 3, which host port 3 does not read) without a driver. The other 15 jobs, the top's among them, proved. The run of the same flow on the RTL of commit da81656 proved all 16. The cause is in the RTL, which keeps unit outputs that no unit reads (syn/README.rst section 8). |
-| The layout of this tree misses setup at WC | The routed layout build of this tree's RTL (section 4.4) has a worst setup slack of -80.3 ps at WC (total -400.5 ps), on a path inside slice 0 from the issue stage's track_r to the pipe's pay_new_r, which carries 12 hold buffers (about 440 ps) that hold repair inserted for the same end point. Hold, BC setup, routing and DRC are met. The settings of release 1.2 no longer route this RTL (global routing ended with congestion behind the host port macros), and the settings of this tree route it at a larger die. `make equiv` and `make gls` of this layout are not figures of a release. |
+| Crossbar equivalence refused on the routed netlist of release 1.2 | In `make equiv` of the layout run of release 1.2, the crossbar's job was refused: the routed crossbar left o_rsp bits 2093 and 2094 (bits 521 and 522 of the response to host port 3, which host port 3 does not read) without a driver. On the layout of this tree all 16 jobs proved, the crossbar's among them. The RTL still keeps unit outputs that no unit reads, which can let the flow remove a driver again (syn/README.rst section 8). |
+| The layout of this tree misses setup at WC | The routed layout build of this tree's RTL (section 4.4) has a worst setup slack of -80.3 ps at WC (total -400.5 ps), on a path inside slice 0 from the issue stage's track_r to the pipe's pay_new_r, which carries 12 hold buffers (about 440 ps) that hold repair inserted for the same end point. Hold, BC setup, routing and DRC are met. The settings of release 1.2 no longer route this RTL (global routing ended with congestion behind the host port macros), and the settings of this tree route it at a larger die. `make equiv` proved all 16 jobs on this layout, and `make gls` was not run on it. |
 | top_bw_isolation_slice in the Verilator build | In the Verilator build of `make coverage`, B's throughput falls by 2.33% against the 2% limit (-0.58% in the simulator). The two simulators draw different random traffic from the same seed, so the figure of one seed is not a bound. |
 | Equivalence holds after reset only | Every unit job starts from two cycles of reset. Without it the checker found no relation between the registers of slice 0, whose netlist may power up in states the RTL cannot reach. |
 

@@ -310,7 +310,7 @@ The following checks are weaker than the rest of the verification.
 | Record-ring watermark interrupt                     | top_stash_rec_wmark reads INT_CAUSE and o_irq at quiet points only, so the cycle in which the cause is set is not checked at the top. |
 | Two-slice build in the RTL testbench                | top_layout_target2, top_layout_random_1 and top_layout_stash_basic run the RTL of the layout build. The maintenance and stash-target tests pick slices 2 to 7 themselves and run at eight slices only. |
 | Bandwidth regulation                                | Each top_bw_* entry runs one seed and one traffic mix. The overshoot check of every entry allows the specification's BW_OVERSHOOT of 24 lines charged to an empty hard partition, where the runs show at most 8. top_bw_soft checks only that B gains over soft A, because the specification gives no figure for soft mode. The proof of formal/bw takes the number of reads in flight past the hold from the specification, not from the RTL, and the vector proof of formal/bw_vec is bounded to 15 cycles at the shipped widths. The ISO bit of write-backs is checked only for ISO set on a normal line. |
-| CI's time and processor time                        | CI's own run of commit ea822b3, the stash share before the two timing changes, passed in 2,861 s (47.7 minutes). One `.ci/run` of commit baac203 took 21.7 minutes and 120 processor-minutes (116 user, 4.0 system) on an 8-core machine that was also running a synthesis and three full-size simulations, against a budget of about 150. A clean-clone `.ci/run` of the 1.2 tree on two cores of a machine that was also running the layout, a full test run and the proofs was stopped after 211 test entries in 77 minutes, so the processor time of release 1.2 and of this tree was not measured. This tree adds about 60 test entries and 63 mutant rows for trigger capture. A clean-clone `.ci/run` of commit 9bf9361 with an empty HOME on an 8-core machine that was also running the layout, an equivalence run and Verilator builds passed `make lint`, and in `make test` 319 entries passed, the 4 known issues failed, and top_stash2_random_1 and top_stash_random_2 reached their wall-clock limits (900 s and 1,800 s) while still running their second round, after 59.8 minutes and 258 processor-minutes, so `make elab`, `make mutants` and `make formal` were not reached in that run. |
+| CI's time and processor time                        | CI's own run of commit ea822b3, the stash share before the two timing changes, passed in 2,861 s (47.7 minutes). One `.ci/run` of commit baac203 took 21.7 minutes and 120 processor-minutes (116 user, 4.0 system) on an 8-core machine that was also running a synthesis and three full-size simulations, against a budget of about 150. A clean-clone `.ci/run` of the 1.2 tree on two cores of a machine that was also running the layout, a full test run and the proofs was stopped after 211 test entries in 77 minutes, so the processor time of release 1.2 and of this tree was not measured. This tree adds about 60 test entries and 63 mutant rows for trigger capture. A clean-clone `.ci/run` of commit 9bf9361 with an empty HOME on an 8-core machine that was also running the layout, an equivalence run and Verilator builds passed `make lint`, and in `make test` 319 entries passed, the 4 known issues failed, and top_stash2_random_1 and top_stash_random_2 reached their wall-clock limits (900 s and 1,800 s) while still running their second round, after 59.8 minutes and 258 processor-minutes, so `make elab`, `make mutants` and `make formal` were not reached in that run. Run again on this tree beside fewer jobs, top_stash2_random_1 passed in 463 s, and `make elab` and `make formal` passed. `make mutants` was not run on this tree as a whole. |
 | Equivalence of the layout's top                     | The top's proof ties three unit input bits that no cell reads and the routed top leaves undriven (two response bits of host port 3 and i_win_active[352] of the ring manager), and 60 unit output bits that no reader uses keep the floorplan's dead-logic removal skipped (syn/README.rst). Narrowing those ports in the RTL would remove both. |
 | Layout of release 1.2 and of this tree              | `make pnr` and `make gls` passed on the RTL of release 1.2, and `make equiv` proved 15 of its 16 jobs (section 5). The layout of this tree misses setup at WC (section 5), and its `make pnr` result comes from a flow continued from placement after a stop in clock tree synthesis (section 4.4). |
 | Issue window and tag write stage                    | The slice tests check the order and data rules of the window by their effects at the slice's ports and by assertions in the RTL. The pipeline model of `make model` has windows of two entries per class, the tag write in stage 5 and the stash share with both write-back claims, but no maintenance or scrub visit, no aging in the host and stash arbiter, and never reaches a write stopped by a claim or the condition of the slot hold (doc/slice_model.rst, section 5). |

@@ -8,8 +8,6 @@ dv/unit/common/tb_fifo_check.sv
 dv/unit/common/tb_arb_check.sv
 dv/unit/common/tb_sram_check.sv
 dv/unit/common/tb_rf_check.sv
-dv/unit/common/tb_fifo_rf_check.sv
-dv/unit/common/tb_fifo_reset_check.sv
 dv/unit/common/tb_misc.sv
 dv/unit/common/tb_fifo.sv
 dv/unit/common/tb_arb.sv

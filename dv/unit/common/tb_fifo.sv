@@ -24,6 +24,7 @@ module tb_fifo;
   end
 
   tb_fifo_check #(
+      .KIND  ("fifo"),
       .DEPTH (1),
       .BYPASS(1'b0)
   ) u_d1 (
@@ -33,6 +34,7 @@ module tb_fifo;
       .o_errors(errors[0])
   );
   tb_fifo_check #(
+      .KIND  ("fifo"),
       .DEPTH (1),
       .BYPASS(1'b1)
   ) u_d1_bypass (
@@ -42,6 +44,7 @@ module tb_fifo;
       .o_errors(errors[1])
   );
   tb_fifo_check #(
+      .KIND  ("fifo"),
       .DEPTH (2),
       .BYPASS(1'b0)
   ) u_d2 (
@@ -51,6 +54,7 @@ module tb_fifo;
       .o_errors(errors[2])
   );
   tb_fifo_check #(
+      .KIND  ("fifo"),
       .DEPTH (3),
       .BYPASS(1'b1)
   ) u_d3_bypass (
@@ -60,6 +64,7 @@ module tb_fifo;
       .o_errors(errors[3])
   );
   tb_fifo_check #(
+      .KIND  ("fifo"),
       .DEPTH (8),
       .BYPASS(1'b0)
   ) u_d8 (
@@ -69,6 +74,7 @@ module tb_fifo;
       .o_errors(errors[4])
   );
   tb_fifo_check #(
+      .KIND  ("fifo"),
       .DEPTH (5),
       .BYPASS(1'b1)
   ) u_d5_bypass (
@@ -79,7 +85,8 @@ module tb_fifo;
   );
 
   // Register-file FIFOs: flops, odd depth, and the macro shape of the stash line queue
-  tb_fifo_rf_check #(
+  tb_fifo_check #(
+      .KIND ("rf"),
       .WIDTH(16),
       .DEPTH(2)
   ) u_rf_d2 (
@@ -88,7 +95,8 @@ module tb_fifo;
       .o_done(done[6]),
       .o_errors(errors[6])
   );
-  tb_fifo_rf_check #(
+  tb_fifo_check #(
+      .KIND ("rf"),
       .WIDTH(40),
       .DEPTH(5)
   ) u_rf_d5 (
@@ -97,7 +105,8 @@ module tb_fifo;
       .o_done(done[7]),
       .o_errors(errors[7])
   );
-  tb_fifo_rf_check #(
+  tb_fifo_check #(
+      .KIND ("rf"),
       .WIDTH(556),
       .DEPTH(8)
   ) u_rf_d8_macro (
@@ -108,24 +117,36 @@ module tb_fifo;
   );
 
   // One-cycle resets in the middle of traffic
-  tb_fifo_reset_check #(
-      .KIND("fifo")
+  tb_fifo_check #(
+      .KIND  ("fifo"),
+      .DEPTH (4),
+      .RESETS(1'b1),
+      .PERIOD(40),
+      .CYCLES(8000)
   ) u_reset_fifo (
       .i_clk(clk),
       .i_rst_n(rst_n),
       .o_done(done[9]),
       .o_errors(errors[9])
   );
-  tb_fifo_reset_check #(
-      .KIND("reg")
+  tb_fifo_check #(
+      .KIND  ("reg"),
+      .DEPTH (4),
+      .RESETS(1'b1),
+      .PERIOD(40),
+      .CYCLES(8000)
   ) u_reset_reg (
       .i_clk(clk),
       .i_rst_n(rst_n),
       .o_done(done[10]),
       .o_errors(errors[10])
   );
-  tb_fifo_reset_check #(
-      .KIND("rf")
+  tb_fifo_check #(
+      .KIND  ("rf"),
+      .DEPTH (4),
+      .RESETS(1'b1),
+      .PERIOD(40),
+      .CYCLES(8000)
   ) u_reset_rf (
       .i_clk(clk),
       .i_rst_n(rst_n),

@@ -108,21 +108,9 @@ module hly_slice_arrays
   // ==========================================================================
 
 `ifndef SYNTHESIS
-  // Low in the cycle after reset, where disable iff no longer holds off a
-  // check that looks back into the reset
-  logic past_valid_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      past_valid_r <= 1'b0;
-    end else begin
-      past_valid_r <= 1'b1;
-    end
-  end
-
   a_data_read_returns :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_data_en && !i_data_we ##1 past_valid_r [*3] |-> data_rvalid);
+      i_data_en && !i_data_we ##1 $past(i_rst_n) [*3] |-> data_rvalid);
 `endif
 
 endmodule

@@ -135,29 +135,17 @@ module hly_slice_data_ram #(
   // ==========================================================================
 
 `ifndef SYNTHESIS
-  // Low in the cycle after reset, where disable iff no longer holds off a
-  // check that looks back into the reset
-  logic past_valid_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      past_valid_r <= 1'b0;
-    end else begin
-      past_valid_r <= 1'b1;
-    end
-  end
-
   a_access_known :
   assert property (@(posedge i_clk) i_en |-> !$isunknown({i_we, i_addr}));
   a_read_latency :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_en && !i_we ##1 past_valid_r [*3] |-> o_rvalid);
+      i_en && !i_we ##1 $past(i_rst_n) [*3] |-> o_rvalid);
   a_idle_latency :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      !(i_en && !i_we) ##1 past_valid_r [*3] |-> !o_rvalid && o_single == '0 && o_double == '0);
+      !(i_en && !i_we) ##1 $past(i_rst_n) [*3] |-> !o_rvalid && o_single == '0 && o_double == '0);
   a_flags_exclusive :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_en && !i_we ##1 past_valid_r [*3] |->
+      i_en && !i_we ##1 $past(i_rst_n) [*3] |->
       $isunknown({o_single, o_double}) || (o_single & o_double) == '0);
 `endif
 

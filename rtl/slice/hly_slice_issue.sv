@@ -660,18 +660,6 @@ module hly_slice_issue
   // ==========================================================================
 
 `ifndef SYNTHESIS
-  // Low in the cycle after reset, where disable iff no longer holds off a
-  // check that looks back into the reset
-  logic past_valid_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      past_valid_r <= 1'b0;
-    end else begin
-      past_valid_r <= 1'b1;
-    end
-  end
-
   a_one_issue :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
       {o_fix_take, o_fill_take, o_replay_take, |o_host_take, |o_stash_take, o_scrub_take, o_walk_take}
@@ -735,14 +723,14 @@ module hly_slice_issue
   a_replay_offer_moves :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_replay_cand && cand_set_busy[C_REPL] ##1
-      past_valid_r && i_replay_cand && cand_set_busy[C_REPL] && $stable(i_replay_id) ##1
-      past_valid_r |-> !(i_replay_cand && cand_set_busy[C_REPL] && $stable(i_replay_id)));
+      $past(i_rst_n) && i_replay_cand && cand_set_busy[C_REPL] && $stable(i_replay_id) ##1
+      $past(i_rst_n) |-> !(i_replay_cand && cand_set_busy[C_REPL] && $stable(i_replay_id)));
 
   a_fill_offer_moves :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_fill_cand && cand_set_busy[C_FILL] ##1
-      past_valid_r && i_fill_cand && cand_set_busy[C_FILL] && $stable(i_fill_id) ##1
-      past_valid_r |-> !(i_fill_cand && cand_set_busy[C_FILL] && $stable(i_fill_id)));
+      $past(i_rst_n) && i_fill_cand && cand_set_busy[C_FILL] && $stable(i_fill_id) ##1
+      $past(i_rst_n) |-> !(i_fill_cand && cand_set_busy[C_FILL] && $stable(i_fill_id)));
 
   a_no_issue_before_init :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_enable |-> !issue_op.valid);
@@ -834,7 +822,7 @@ module hly_slice_issue
 
   a_one_pass_per_fill :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      waited_pass ##1 past_valid_r |-> !waited_pass until mshr_take);
+      waited_pass ##1 $past(i_rst_n) |-> !waited_pass until mshr_take);
 
   // The slot four cycles on is left to the waiting stash entry, because every
   // op but a correction needs the current lookup slot, which is taken

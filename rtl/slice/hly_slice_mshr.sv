@@ -514,25 +514,13 @@ module hly_slice_mshr
   // ==========================================================================
 
 `ifndef SYNTHESIS
-  // Low in the cycle after reset, where disable iff no longer holds off a
-  // check that looks back into the reset
-  logic past_valid_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      past_valid_r <= 1'b0;
-    end else begin
-      past_valid_r <= 1'b1;
-    end
-  end
-
   a_fill_expected :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_fill_valid |-> valid_r[i_fill.id] && (state_r[i_fill.id] == MS_WAIT));
 
   a_mem_rd_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_mem_rd_valid && !i_mem_rd_ready ##1 past_valid_r |-> o_mem_rd_valid && $stable(o_mem_rd));
+      o_mem_rd_valid && !i_mem_rd_ready ##1 $past(i_rst_n) |-> o_mem_rd_valid && $stable(o_mem_rd));
 
   a_alloc_free_entry :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_cmd.alloc |-> !valid_r[i_cmd.id]);
@@ -601,11 +589,11 @@ module hly_slice_mshr
 
   a_stash_exempt :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_cmd.park && is_stash_src(i_cmd.prim.src) ##1 past_valid_r |-> !held[$past(i_cmd.id)]);
+      i_cmd.park && is_stash_src(i_cmd.prim.src) ##1 $past(i_rst_n) |-> !held[$past(i_cmd.id)]);
 
   a_foreign_exempt :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_cmd.park && !i_cmd.alloc && i_cmd.prim.part != prim_r[i_cmd.id].part ##1 past_valid_r |->
+      i_cmd.park && !i_cmd.alloc && i_cmd.prim.part != prim_r[i_cmd.id].part ##1 $past(i_rst_n) |->
       !held[$past(i_cmd.id)]);
 
   // At-cap counts. They are kept outside g_at_cap because Verilator keeps a
@@ -634,18 +622,18 @@ module hly_slice_mshr
   for (genvar part = 0; part < PARTS; part++) begin : g_at_cap
     a_at_cap_count :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        past_valid_r |->
+        $past(i_rst_n) |->
         o_at_cap[part] == ($past(send_held_count[part]) + $past(filled_count[part]) >= HOLD_LIMIT));
 
     // Without a hold only returned fills can raise the bit
     a_at_cap_unheld :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        past_valid_r && !$past(i_rd_hold[part]) && ($past(filled_count[part]) < HOLD_LIMIT) |->
+        $past(i_rst_n) && !$past(i_rd_hold[part]) && ($past(filled_count[part]) < HOLD_LIMIT) |->
         !o_at_cap[part]);
 
     c_at_cap_filled_only :
     cover property (@(posedge i_clk) disable iff (!i_rst_n)
-        past_valid_r && !$past(o_at_cap[part]) && ($past(send_held_count[part]) == 0) &&
+        $past(i_rst_n) && !$past(o_at_cap[part]) && ($past(send_held_count[part]) == 0) &&
         o_at_cap[part]);
   end
 
@@ -670,7 +658,7 @@ module hly_slice_mshr
 
   a_mem_rd_class :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      send_load ##1 past_valid_r |->
+      send_load ##1 $past(i_rst_n) |->
       o_mem_rd.part == prim_r[o_mem_rd.id].part && o_mem_rd.iso == prim_r[o_mem_rd.id].iso);
 
   // One MSHR per line

@@ -66,24 +66,12 @@ module hly_slice_rsp_q
   // ==========================================================================
 
 `ifndef SYNTHESIS
-  // Low in the cycle after reset, where disable iff no longer holds off a
-  // check that looks back into the reset
-  logic past_valid_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      past_valid_r <= 1'b0;
-    end else begin
-      past_valid_r <= 1'b1;
-    end
-  end
-
   a_rsp_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_push |-> push_ready);
 
   a_rsp_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_rsp_valid && !i_rsp_ready ##1 past_valid_r |-> o_rsp_valid && $stable(o_rsp));
+      o_rsp_valid && !i_rsp_ready ##1 $past(i_rst_n) |-> o_rsp_valid && $stable(o_rsp));
 `endif
 
 endmodule

@@ -70,24 +70,12 @@ module hly_slice_scrub
   // ==========================================================================
 
 `ifndef SYNTHESIS
-  // Low in the cycle after reset, where disable iff no longer holds off a
-  // check that looks back into the reset
-  logic past_valid_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      past_valid_r <= 1'b0;
-    end else begin
-      past_valid_r <= 1'b1;
-    end
-  end
-
   a_take_due :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_take |-> due_r);
 
   a_off_when_zero :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_interval == '0 && !due_r ##1 past_valid_r |-> !due_r);
+      i_interval == '0 && !due_r ##1 $past(i_rst_n) |-> !due_r);
 `endif
 
 endmodule

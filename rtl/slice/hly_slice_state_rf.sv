@@ -153,21 +153,9 @@ module hly_slice_state_rf #(
   // ==========================================================================
 
 `ifndef SYNTHESIS
-  // Low in the cycle after reset, where disable iff no longer holds off a
-  // check that looks back into the reset
-  logic past_valid_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      past_valid_r <= 1'b0;
-    end else begin
-      past_valid_r <= 1'b1;
-    end
-  end
-
   a_init_done_stays :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_init_done ##1 past_valid_r |-> o_init_done);
+      o_init_done ##1 $past(i_rst_n) |-> o_init_done);
   a_ctrl_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown({i_re, i_we}));
   a_read_known :

@@ -263,18 +263,6 @@ module hly_slice_wbb
   // ==========================================================================
 
 `ifndef SYNTHESIS
-  // Low in the cycle after reset, where disable iff no longer holds off a
-  // check that looks back into the reset
-  logic past_valid_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      past_valid_r <= 1'b0;
-    end else begin
-      past_valid_r <= 1'b1;
-    end
-  end
-
   a_ack_in_flight :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_wr_ack_valid |-> valid_r[i_wr_ack.id] && flight_r[i_wr_ack.id]);
@@ -293,7 +281,7 @@ module hly_slice_wbb
 
   a_mem_wr_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_mem_wr_valid && !i_mem_wr_ready ##1 past_valid_r |-> o_mem_wr_valid && $stable(o_mem_wr));
+      o_mem_wr_valid && !i_mem_wr_ready ##1 $past(i_rst_n) |-> o_mem_wr_valid && $stable(o_mem_wr));
 
   // Arbiter classes from the entries
   for (genvar idx = 0; idx < WBB_ENTRIES; idx++) begin : g_arb_class

@@ -411,18 +411,6 @@ module hly_ring_decide
   // ==========================================================================
 
 `ifndef SYNTHESIS
-  // In the cycle after a reset the past values are from before it, which
-  // disable iff does not see, so properties that read them wait for this flag
-  logic past_valid_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      past_valid_r <= 1'b0;
-    end else begin
-      past_valid_r <= 1'b1;
-    end
-  end
-
   logic ring_grant;
 
   assign ring_grant = handshake && dec_r.stored;
@@ -473,7 +461,8 @@ module hly_ring_decide
 
     a_space_held :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        i_space_valid[p] && !o_space_ready[p] ##1 past_valid_r |-> i_space_valid[p] && $stable(i_space[p]));
+        i_space_valid[p] && !o_space_ready[p] ##1 $past(i_rst_n) |->
+        i_space_valid[p] && $stable(i_space[p]));
 
     a_ready_with_valid :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) o_space_ready[p] |-> i_space_valid[p]);
@@ -484,16 +473,17 @@ module hly_ring_decide
     // Decision stage order between the ports
     a_grant_registered :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        past_valid_r && o_space_ready[p]
+        $past(i_rst_n) && o_space_ready[p]
         |-> $past(go && take_port == port_t'(p) && !port_grant[p]));
 
     a_grant_not_twice :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) port_grant[p] ##1 past_valid_r |-> !port_grant[p]);
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        port_grant[p] ##1 $past(i_rst_n) |-> !port_grant[p]);
 
     a_other_port_next :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         take_any && take_port == port_t'(OTHER) && i_space_valid[p] && !o_space_ready[p]
-        ##1 past_valid_r |-> take_any && take_port == port_t'(p));
+        ##1 $past(i_rst_n) |-> take_any && take_port == port_t'(p));
 
     // Records of each port in its own slot order
     a_record_slot_order :

@@ -62,22 +62,10 @@ module hly_ring_edge
   // ==========================================================================
 
 `ifndef SYNTHESIS
-  // In the cycle after a reset the past values are from before it, which
-  // disable iff does not see, so properties that read them wait for this flag
-  logic past_valid_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      past_valid_r <= 1'b0;
-    end else begin
-      past_valid_r <= 1'b1;
-    end
-  end
-
   for (genvar r = 0; r < RINGS; r++) begin : g_ring_check
     a_port_held_while_enabled :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        past_valid_r && en_r[r] && i_ring[r].en |-> $stable(
+        $past(i_rst_n) && en_r[r] && i_ring[r].en |-> $stable(
         i_ring[r].port
     ));
   end

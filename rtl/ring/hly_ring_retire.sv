@@ -443,18 +443,6 @@ module hly_ring_retire
   // ==========================================================================
 
 `ifndef SYNTHESIS
-  // In the cycle after a reset the past values are from before it, which
-  // disable iff does not see, so properties that read them wait for this flag
-  logic past_valid_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      past_valid_r <= 1'b0;
-    end else begin
-      past_valid_r <= 1'b1;
-    end
-  end
-
   // Enabled in this cycle and the last, so without a rising edge
   logic [  RINGS-1:0] ring_ordered;
   logic [  RINGS-1:0] ring_fill_ok;
@@ -494,7 +482,7 @@ module hly_ring_retire
 
     a_port_change_idle :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        past_valid_r && $changed(i_ring[r].port) |-> $past(inflight_r[r] == '0));
+        $past(i_rst_n) && $changed(i_ring[r].port) |-> $past(inflight_r[r] == '0));
   end
 
   for (genvar p = 0; p < STASH_PORTS; p++) begin : g_port_check
@@ -510,7 +498,7 @@ module hly_ring_retire
 
     a_record_ring_own_port :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        !i_port_grant[p] && !i_rec_rise[p] ##1 past_valid_r |-> $stable(rec_rsv_r[p]));
+        !i_port_grant[p] && !i_rec_rise[p] ##1 $past(i_rst_n) |-> $stable(rec_rsv_r[p]));
 
     a_rec_count_no_underflow :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -76,23 +76,12 @@ module hly_stash_count
   // ==========================================================================
 
 `ifndef SYNTHESIS
-  // In the cycle after a reset the past values are from before it, which
-  // disable iff does not see, so properties that read them wait for this flag
-  logic past_valid_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      past_valid_r <= 1'b0;
-    end else begin
-      past_valid_r <= 1'b1;
-    end
-  end
-
   a_class_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid |-> int'(i_class) < CLASSES);
 
   a_snapshot_copies :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_snapshot ##1 past_valid_r |-> snap_r == $past(count_r));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_snapshot ##1 $past(i_rst_n) |-> snap_r == $past(count_r));
 `endif
 
 endmodule

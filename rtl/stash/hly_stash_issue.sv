@@ -368,34 +368,22 @@ module hly_stash_issue
   // ==========================================================================
 
 `ifndef SYNTHESIS
-  // In the cycle after a reset the past values are from before it, which
-  // disable iff does not see, so properties that read them wait for this flag
-  logic past_valid_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      past_valid_r <= 1'b0;
-    end else begin
-      past_valid_r <= 1'b1;
-    end
-  end
-
   a_burst_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_burst_valid && !o_burst_ready ##1 past_valid_r |-> i_burst_valid && $stable(
+      i_burst_valid && !o_burst_ready ##1 $past(i_rst_n) |-> i_burst_valid && $stable(
       i_burst
   ));
 
   a_track_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_track_valid && !i_track_ready ##1 past_valid_r |-> o_track_valid);
+      o_track_valid && !i_track_ready ##1 $past(i_rst_n) |-> o_track_valid);
 
   a_track_result_has_burst :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_track_valid |-> burst_head_valid);
 
   a_space_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_space_valid && !i_space_ready ##1 past_valid_r |-> o_space_valid && $stable(
+      o_space_valid && !i_space_ready ##1 $past(i_rst_n) |-> o_space_valid && $stable(
       o_space
   ));
 
@@ -443,7 +431,7 @@ module hly_stash_issue
 
   a_line_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_line_valid && !i_line_ready ##1 past_valid_r |-> o_line_valid && $stable(
+      o_line_valid && !i_line_ready ##1 $past(i_rst_n) |-> o_line_valid && $stable(
       o_line
   ));
 `endif

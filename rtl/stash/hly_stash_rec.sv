@@ -179,21 +179,9 @@ module hly_stash_rec
   // ==========================================================================
 
 `ifndef SYNTHESIS
-  // In the cycle after a reset the past values are from before it, which
-  // disable iff does not see, so properties that read them wait for this flag
-  logic past_valid_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      past_valid_r <= 1'b0;
-    end else begin
-      past_valid_r <= 1'b1;
-    end
-  end
-
   a_req_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_req_valid && !i_req_ready ##1 past_valid_r |-> o_req_valid && $stable(
+      o_req_valid && !i_req_ready ##1 $past(i_rst_n) |-> o_req_valid && $stable(
       o_req
   ));
 

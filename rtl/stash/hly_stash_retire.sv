@@ -274,18 +274,6 @@ module hly_stash_retire
   // ==========================================================================
 
 `ifndef SYNTHESIS
-  // In the cycle after a reset the past values are from before it, which
-  // disable iff does not see, so properties that read them wait for this flag
-  logic past_valid_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      past_valid_r <= 1'b0;
-    end else begin
-      past_valid_r <= 1'b1;
-    end
-  end
-
   slot_ptr_t used;
   assign used = alloc_ptr_r - ret_ptr_r;
 
@@ -307,7 +295,7 @@ module hly_stash_retire
 
   a_alloc_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_alloc_valid && !o_alloc_ready ##1 past_valid_r |-> i_alloc_valid);
+      i_alloc_valid && !o_alloc_ready ##1 $past(i_rst_n) |-> i_alloc_valid);
 
   a_ack_to_live_slot :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -335,7 +323,7 @@ module hly_stash_retire
 
   a_rec_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_rec_valid && !i_rec_ready ##1 past_valid_r |-> o_rec_valid && $stable(
+      o_rec_valid && !i_rec_ready ##1 $past(i_rst_n) |-> o_rec_valid && $stable(
       o_rec
   ));
 

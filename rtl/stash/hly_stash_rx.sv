@@ -407,18 +407,6 @@ module hly_stash_rx
   // ==========================================================================
 
 `ifndef SYNTHESIS
-  // In the cycle after a reset the past values are from before it, which
-  // disable iff does not see, so properties that read them wait for this flag
-  logic past_valid_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      past_valid_r <= 1'b0;
-    end else begin
-      past_valid_r <= 1'b1;
-    end
-  end
-
   a_no_ready_before_enable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_enable |-> !o_tready);
 
@@ -431,7 +419,7 @@ module hly_stash_rx
 
   a_beat_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_tvalid && !o_tready ##1 past_valid_r |-> i_tvalid);
+      i_tvalid && !o_tready ##1 $past(i_rst_n) |-> i_tvalid);
 
   a_release_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

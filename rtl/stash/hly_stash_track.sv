@@ -422,18 +422,6 @@ module hly_stash_track
   // ==========================================================================
 
 `ifndef SYNTHESIS
-  // In the cycle after a reset the past values are from before it, which
-  // disable iff does not see, so properties that read them wait for this flag
-  logic past_valid_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      past_valid_r <= 1'b0;
-    end else begin
-      past_valid_r <= 1'b1;
-    end
-  end
-
   held_t outstanding_r;
 
   always_ff @(posedge i_clk) begin
@@ -455,13 +443,13 @@ module hly_stash_track
 
   a_request_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_valid && !o_ready ##1 past_valid_r |-> i_valid && $stable(
+      i_valid && !o_ready ##1 $past(i_rst_n) |-> i_valid && $stable(
       i_req
   ));
 
   a_result_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_valid && !i_ready ##1 past_valid_r |-> o_valid && $stable(
+      o_valid && !i_ready ##1 $past(i_rst_n) |-> o_valid && $stable(
       o_res
   ));
 
@@ -480,7 +468,7 @@ module hly_stash_track
     a_head_open :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         b_update && b_ch_r == ch_idx_t'(c) && !load[c] && i_chan[c].en
-        ##1 past_valid_r |-> !seen_r[c][WINDOW]);
+        ##1 $past(i_rst_n) |-> !seen_r[c][WINDOW]);
   end
 `endif
 

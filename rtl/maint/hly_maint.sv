@@ -185,18 +185,6 @@ module hly_maint
   // ==========================================================================
 
 `ifndef SYNTHESIS
-  // Low in the cycle after reset, where disable iff no longer holds off a
-  // check that looks back into the reset
-  logic past_valid_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      past_valid_r <= 1'b0;
-    end else begin
-      past_valid_r <= 1'b1;
-    end
-  end
-
   a_start_not_queued :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_cmd.start |-> !queued_r);
 
@@ -204,11 +192,11 @@ module hly_maint
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_walk_start |-> i_walk_done == '1);
 
   a_done_one_cycle :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_done ##1 past_valid_r |-> !o_done);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_done ##1 $past(i_rst_n) |-> !o_done);
 
   a_cc_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_cc_valid && !o_cc_ready ##1 past_valid_r |->
+      i_cc_valid && !o_cc_ready ##1 $past(i_rst_n) |->
       i_cc_valid && $stable({i_cc_first, i_cc_last}));
 `endif
 

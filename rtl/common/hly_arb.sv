@@ -148,18 +148,6 @@ module hly_arb
   // ==========================================================================
 
 `ifndef SYNTHESIS
-  // Low in the cycle after reset, where disable iff no longer holds off a
-  // check that looks back into the reset
-  logic past_valid_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      past_valid_r <= 1'b0;
-    end else begin
-      past_valid_r <= 1'b1;
-    end
-  end
-
   a_grant_onehot :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(o_gnt));
 
@@ -203,7 +191,7 @@ module hly_arb
   end
 
   a_aged_matches_age :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) past_valid_r |-> aged_r == aged_check);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(i_rst_n) |-> aged_r == aged_check);
 
   a_index_matches :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_gnt != '0) |-> o_gnt[o_gnt_idx]);

@@ -119,18 +119,6 @@ module hly_fifo #(
   // ==========================================================================
 
 `ifndef SYNTHESIS
-  // Low in the cycle after reset, where disable iff no longer holds off a
-  // check that looks back into the reset
-  logic past_valid_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      past_valid_r <= 1'b0;
-    end else begin
-      past_valid_r <= 1'b1;
-    end
-  end
-
   initial begin
     assert (DEPTH >= 1)
     else $fatal(1, "hly_fifo: DEPTH must be at least 1");
@@ -148,7 +136,7 @@ module hly_fifo #(
 
   a_pop_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      !empty && !i_pop_ready ##1 past_valid_r |-> o_pop_valid && $stable(o_pop_data));
+      !empty && !i_pop_ready ##1 $past(i_rst_n) |-> o_pop_valid && $stable(o_pop_data));
 
   a_no_bypass_without_option :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) BYPASS || !bypass_pop);

@@ -104,18 +104,6 @@ module hly_fifo_reg #(
   // ==========================================================================
 
 `ifndef SYNTHESIS
-  // Low in the cycle after reset, where disable iff no longer holds off a
-  // check that looks back into the reset
-  logic past_valid_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      past_valid_r <= 1'b0;
-    end else begin
-      past_valid_r <= 1'b1;
-    end
-  end
-
   initial begin
     assert (DEPTH >= 2)
     else $fatal(1, "hly_fifo_reg: DEPTH must be at least 2");
@@ -129,7 +117,7 @@ module hly_fifo_reg #(
 
   a_head_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_pop_valid && !i_pop_ready ##1 past_valid_r |-> o_pop_valid && $stable(o_pop_data));
+      o_pop_valid && !i_pop_ready ##1 $past(i_rst_n) |-> o_pop_valid && $stable(o_pop_data));
 `endif
 
 endmodule

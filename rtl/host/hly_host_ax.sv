@@ -531,18 +531,6 @@ module hly_host_ax
   // ==========================================================================
 
 `ifndef SYNTHESIS
-  // Low in the cycle after reset, where disable iff no longer holds off a
-  // check that looks back into the reset
-  logic past_valid_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      past_valid_r <= 1'b0;
-    end else begin
-      past_valid_r <= 1'b1;
-    end
-  end
-
   a_no_ready_before_enable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_enable |-> !o_ready);
 
@@ -552,12 +540,12 @@ module hly_host_ax
 
   a_take_lands :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      take ##1 past_valid_r |->
+      take ##1 $past(i_rst_n) |->
       head_valid && (spare_valid ? (spare.addr == $past(i_addr)) : (head.addr == $past(i_addr))));
 
   a_head_kept :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      head_valid && !capture ##1 past_valid_r |-> head_valid && $stable(head));
+      head_valid && !capture ##1 $past(i_rst_n) |-> head_valid && $stable(head));
 
   a_accept_has_entry :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) accept |-> vld_r);
@@ -586,11 +574,11 @@ module hly_host_ax
 
   a_counted_table_kept :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      past_valid_r && head_valid && !head_fresh && $past(head_valid) |-> $stable(i_win_active));
+      $past(i_rst_n) && head_valid && !head_fresh && $past(head_valid) |-> $stable(i_win_active));
 
   a_decoded_busy :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      capture && dec_pick.hit ##1 past_valid_r |->
+      capture && dec_pick.hit ##1 $past(i_rst_n) |->
       o_busy_valid && (o_busy_win == $past(dec_pick.idx)));
 
   // Decode and translation
@@ -610,7 +598,7 @@ module hly_host_ax
 
   a_decode_kept :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      vld_r && !capture ##1 past_valid_r |-> $stable(dec_r));
+      vld_r && !capture ##1 $past(i_rst_n) |-> $stable(dec_r));
 
   a_err_not_lost :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) accept && txn_err |-> !err_vld_r);

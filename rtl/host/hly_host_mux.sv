@@ -66,21 +66,9 @@ module hly_host_mux #(
   // ==========================================================================
 
 `ifndef SYNTHESIS
-  // Low in the cycle after reset, where disable iff no longer holds off a
-  // check that looks back into the reset
-  logic past_valid_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      past_valid_r <= 1'b0;
-    end else begin
-      past_valid_r <= 1'b1;
-    end
-  end
-
   a_out_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_valid && !i_ready ##1 past_valid_r |-> o_valid && $stable(o_data));
+      o_valid && !i_ready ##1 $past(i_rst_n) |-> o_valid && $stable(o_data));
 
   a_one_grant :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(o_a_ready && o_b_ready));
@@ -90,11 +78,11 @@ module hly_host_mux #(
 
   a_a_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_a_valid && !o_a_ready ##1 past_valid_r |-> i_a_valid);
+      i_a_valid && !o_a_ready ##1 $past(i_rst_n) |-> i_a_valid);
 
   a_b_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_b_valid && !o_b_ready ##1 past_valid_r |-> i_b_valid);
+      i_b_valid && !o_b_ready ##1 $past(i_rst_n) |-> i_b_valid);
 `endif
 
 endmodule

@@ -210,25 +210,13 @@ module hly_host_rd
   // ==========================================================================
 
 `ifndef SYNTHESIS
-  // Low in the cycle after reset, where disable iff no longer holds off a
-  // check that looks back into the reset
-  logic past_valid_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      past_valid_r <= 1'b0;
-    end else begin
-      past_valid_r <= 1'b1;
-    end
-  end
-
   a_req_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_req_valid && !i_req_ready ##1 past_valid_r |-> o_req_valid && $stable(o_req));
+      o_req_valid && !i_req_ready ##1 $past(i_rst_n) |-> o_req_valid && $stable(o_req));
 
   a_unc_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_unc_valid && !i_unc_ready ##1 past_valid_r |-> o_unc_valid && $stable(o_unc));
+      o_unc_valid && !i_unc_ready ##1 $past(i_rst_n) |-> o_unc_valid && $stable(o_unc));
 
   a_one_target :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(o_req_valid && o_unc_valid));

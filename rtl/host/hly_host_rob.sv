@@ -598,21 +598,9 @@ module hly_host_rob
   // ==========================================================================
 
 `ifndef SYNTHESIS
-  // Low in the cycle after reset, where disable iff no longer holds off a
-  // check that looks back into the reset
-  logic past_valid_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      past_valid_r <= 1'b0;
-    end else begin
-      past_valid_r <= 1'b1;
-    end
-  end
-
   a_r_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_rvalid && !i_rready ##1 past_valid_r |->
+      o_rvalid && !i_rready ##1 $past(i_rst_n) |->
       o_rvalid && $stable({o_rid, o_rdata, o_rresp, o_rlast}));
 
   a_line_rsp_owed :
@@ -646,7 +634,7 @@ module hly_host_rob
   // Served in this cycle or the next
   a_refused_served :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (refused_cand != '0) && prefer_refused_r && space && !take_refused ##1 past_valid_r |->
+      (refused_cand != '0) && prefer_refused_r && space && !take_refused ##1 $past(i_rst_n) |->
       take_refused);
 
   a_skip_drops_copy :
@@ -664,7 +652,8 @@ module hly_host_rob
   end
 
   a_read_addr_copy :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) past_valid_r |-> read_addr_r == pick_r);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      $past(i_rst_n) |-> read_addr_r == pick_r);
 
   a_pick_is_candidate :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) pick_vld_r |-> slot_cand[pick_r]);

@@ -72,21 +72,9 @@ module hly_host_skid #(
   // ==========================================================================
 
 `ifndef SYNTHESIS
-  // Low in the cycle after reset, where disable iff no longer holds off a
-  // check that looks back into the reset
-  logic past_valid_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      past_valid_r <= 1'b0;
-    end else begin
-      past_valid_r <= 1'b1;
-    end
-  end
-
   a_out_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_valid && !i_ready ##1 past_valid_r |-> o_valid && $stable(o_data));
+      o_valid && !i_ready ##1 $past(i_rst_n) |-> o_valid && $stable(o_data));
 
   a_spare_behind_head :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_spare_valid |-> o_valid);
@@ -96,7 +84,7 @@ module hly_host_skid #(
 
   a_spare_moves_up :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_spare_valid && i_ready ##1 past_valid_r |-> o_valid && (o_data == $past(o_spare_data)));
+      o_spare_valid && i_ready ##1 $past(i_rst_n) |-> o_valid && (o_data == $past(o_spare_data)));
 `endif
 
 endmodule

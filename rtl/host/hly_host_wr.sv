@@ -544,21 +544,9 @@ module hly_host_wr
   // ==========================================================================
 
 `ifndef SYNTHESIS
-  // Low in the cycle after reset, where disable iff no longer holds off a
-  // check that looks back into the reset
-  logic past_valid_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      past_valid_r <= 1'b0;
-    end else begin
-      past_valid_r <= 1'b1;
-    end
-  end
-
   a_b_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_bvalid && !i_bready ##1 past_valid_r |-> o_bvalid && $stable({o_bid, o_bresp}));
+      o_bvalid && !i_bready ##1 $past(i_rst_n) |-> o_bvalid && $stable({o_bid, o_bresp}));
 
   a_b_pick_eligible :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) b_load |-> eligible[b_pick_r]);

@@ -86,48 +86,36 @@ module hly_mem_bw
   // ==========================================================================
 
 `ifndef SYNTHESIS
-  // Low in the cycle after reset, where disable iff no longer holds off a
-  // check that looks back into the reset
-  logic past_valid_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      past_valid_r <= 1'b0;
-    end else begin
-      past_valid_r <= 1'b1;
-    end
-  end
-
   for (genvar part = 0; part < PARTS; part++) begin : g_part_check
     a_hold_or_low :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) !(vec_r.rd_hold[part] && vec_r.rd_low[part]));
 
     a_hold_hard :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        past_valid_r && vec_r.rd_hold[part] |-> $past(hard_mode[part] && !i_commit_pending));
+        $past(i_rst_n) && vec_r.rd_hold[part] |-> $past(hard_mode[part] && !i_commit_pending));
 
     a_rd_over_budget :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        past_valid_r && (vec_r.rd_hold[part] || vec_r.rd_low[part]) |-> $past(rd_over[part]));
+        $past(i_rst_n) && (vec_r.rd_hold[part] || vec_r.rd_low[part]) |-> $past(rd_over[part]));
 
     a_wr_over_budget :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        past_valid_r && vec_r.wr_low[part] |-> $past(wr_over[part]));
+        $past(i_rst_n) && vec_r.wr_low[part] |-> $past(wr_over[part]));
 
     // Off mode only counts
     a_off_counts_only :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        past_valid_r && $past(!hard_mode[part] && !soft_mode[part])
+        $past(i_rst_n) && $past(!hard_mode[part] && !soft_mode[part])
         |-> !vec_r.rd_hold[part] && !vec_r.rd_low[part] && !vec_r.wr_low[part]);
 
     a_hold_when_over :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        past_valid_r && $past(hard_mode[part] && rd_over[part] && !i_commit_pending) |->
+        $past(i_rst_n) && $past(hard_mode[part] && rd_over[part] && !i_commit_pending) |->
         vec_r.rd_hold[part]);
 
     a_low_when_over :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        past_valid_r && $past(soft_mode[part] && rd_over[part]) |-> vec_r.rd_low[part]);
+        $past(i_rst_n) && $past(soft_mode[part] && rd_over[part]) |-> vec_r.rd_low[part]);
   end
 `endif
 

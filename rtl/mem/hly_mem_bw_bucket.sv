@@ -89,39 +89,29 @@ module hly_mem_bw_bucket
   // ==========================================================================
 
 `ifndef SYNTHESIS
-  // Low in the cycle after reset, where disable iff no longer holds off a
-  // check that looks back into the reset
-  logic past_valid_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      past_valid_r <= 1'b0;
-    end else begin
-      past_valid_r <= 1'b1;
-    end
-  end
-
   initial begin
     assert (RATE_W <= FRAC_W && COUNT_W >= BURST_W + FRAC_W + 2 && OVERSHOOT + CHARGES < (1 << BURST_W))
     else $fatal(1, "hly_mem_bw_bucket: widths too small for the refill, floor or charges");
   end
 
   a_count_at_most_burst :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) past_valid_r |-> count_r <= $past(top));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      $past(i_rst_n) |-> count_r <= $past(top));
 
   a_count_at_least_floor :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) past_valid_r |-> count_r >= $past(bottom));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      $past(i_rst_n) |-> count_r >= $past(bottom));
 
   // Without charges the count grows by RATE until it reaches BURST, unless a
   // smaller BURST has raised the floor above it
   a_refill :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      past_valid_r && $past(charge_r == '0 && filled <= top && filled >= bottom) |->
+      $past(i_rst_n) && $past(charge_r == '0 && filled <= top && filled >= bottom) |->
       count_r == $past(filled));
 
   a_saturate :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      past_valid_r && $past(charge_r == '0 && filled >= top) |-> count_r == $past(top));
+      $past(i_rst_n) && $past(charge_r == '0 && filled >= top) |-> count_r == $past(top));
 `endif
 
 endmodule

@@ -315,18 +315,6 @@ module hly_mem_coal
   // ==========================================================================
 
 `ifndef SYNTHESIS
-  // Low in the cycle after reset, where disable iff no longer holds off a
-  // check that looks back into the reset
-  logic past_valid_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      past_valid_r <= 1'b0;
-    end else begin
-      past_valid_r <= 1'b1;
-    end
-  end
-
   a_issue_pending :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_issue |-> o_ready[i_issue_slot] && issue_run != '0);
 
@@ -399,7 +387,7 @@ module hly_mem_coal
   for (genvar slc = 0; slc < NS; slc++) begin : g_wr_check
     a_wr_held :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        i_wr_valid[slc] && !o_wr_ready[slc] ##1 past_valid_r |->
+        i_wr_valid[slc] && !o_wr_ready[slc] ##1 $past(i_rst_n) |->
         i_wr_valid[slc] && $stable(i_wr[slc]));
   end
 `endif

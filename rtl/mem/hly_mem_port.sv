@@ -250,18 +250,6 @@ module hly_mem_port
   // ==========================================================================
 
 `ifndef SYNTHESIS
-  // Low in the cycle after reset, where disable iff no longer holds off a
-  // check that looks back into the reset
-  logic past_valid_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      past_valid_r <= 1'b0;
-    end else begin
-      past_valid_r <= 1'b1;
-    end
-  end
-
   initial begin
     assert (PORT_ID < MEM_PORTS && NS >= 1 && (NS & (NS - 1)) == 0)
     else $fatal(1, "hly_mem_port: PORT_ID below %0d and NS a power of two", MEM_PORTS);
@@ -270,7 +258,7 @@ module hly_mem_port
   for (genvar stream = 0; stream < UNC_STREAMS; stream++) begin : g_stream_check
     a_unc_held :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        i_unc_valid[stream] && !o_unc_ready[stream] ##1 past_valid_r |->
+        i_unc_valid[stream] && !o_unc_ready[stream] ##1 $past(i_rst_n) |->
         i_unc_valid[stream] && $stable(i_unc[stream]));
 
     a_unc_one_rsp :

@@ -484,18 +484,6 @@ module hly_mem_rd
   // ==========================================================================
 
 `ifndef SYNTHESIS
-  // Low in the cycle after reset, where disable iff no longer holds off a
-  // check that looks back into the reset
-  logic past_valid_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      past_valid_r <= 1'b0;
-    end else begin
-      past_valid_r <= 1'b1;
-    end
-  end
-
   logic [INFLIGHT_W:0] busy_fills;
   logic [INFLIGHT_W:0] busy_pieces;
 
@@ -513,7 +501,7 @@ module hly_mem_rd
 
   a_ar_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_arvalid && !i_arready ##1 past_valid_r |-> o_arvalid && $stable(ar_head));
+      o_arvalid && !i_arready ##1 $past(i_rst_n) |-> o_arvalid && $stable(ar_head));
 
   a_inflight_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) inflight_r <= INFLIGHT_W'(MEM_FILL_IDS));
@@ -600,7 +588,7 @@ module hly_mem_rd
   for (genvar slc = 0; slc < NS; slc++) begin : g_rd_check
     a_rd_held :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        i_rd_valid[slc] && !o_rd_ready[slc] ##1 past_valid_r |->
+        i_rd_valid[slc] && !o_rd_ready[slc] ##1 $past(i_rst_n) |->
         i_rd_valid[slc] && $stable(i_rd[slc]));
   end
 

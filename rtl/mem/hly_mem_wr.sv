@@ -645,25 +645,13 @@ module hly_mem_wr
   // ==========================================================================
 
 `ifndef SYNTHESIS
-  // Low in the cycle after reset, where disable iff no longer holds off a
-  // check that looks back into the reset
-  logic past_valid_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      past_valid_r <= 1'b0;
-    end else begin
-      past_valid_r <= 1'b1;
-    end
-  end
-
   a_aw_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_awvalid && !i_awready ##1 past_valid_r |-> o_awvalid && $stable(aw_head));
+      o_awvalid && !i_awready ##1 $past(i_rst_n) |-> o_awvalid && $stable(aw_head));
 
   a_w_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_wvalid && !i_wready ##1 past_valid_r |-> o_wvalid && $stable(w_head));
+      o_wvalid && !i_wready ##1 $past(i_rst_n) |-> o_wvalid && $stable(w_head));
 
   a_w_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) w_push |-> w_push_ready);

@@ -151,21 +151,9 @@ module hly_mem_wr_err
   // ==========================================================================
 
 `ifndef SYNTHESIS
-  // Low in the cycle after reset, where disable iff no longer holds off a
-  // check that looks back into the reset
-  logic past_valid_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      past_valid_r <= 1'b0;
-    end else begin
-      past_valid_r <= 1'b1;
-    end
-  end
-
   a_err_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_err_valid && !i_err_ready ##1 past_valid_r |-> o_err_valid && $stable(o_err));
+      o_err_valid && !i_err_ready ##1 $past(i_rst_n) |-> o_err_valid && $stable(o_err));
 
   a_unc_err_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_unc_fail |-> unc_err_room);

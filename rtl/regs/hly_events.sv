@@ -247,18 +247,6 @@ module hly_events
   // ==========================================================================
 
 `ifndef SYNTHESIS
-  // In the cycle after a reset the past values are from before it, which
-  // disable iff does not see, so properties that read them wait for this flag
-  logic past_valid_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      past_valid_r <= 1'b0;
-    end else begin
-      past_valid_r <= 1'b1;
-    end
-  end
-
   initial begin
     assert (LOW_W >= NUM_W + 1 && LOW_W < COUNT_W && OCC_W <= COUNT_W && OCC_W > OCC_LOW_W)
     else $fatal(1, "hly_events: LOW_W or OCC_W out of range");
@@ -277,21 +265,21 @@ module hly_events
 
   a_snapshot_holds :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      past_valid_r && !$past(i_snapshot) |-> $stable(snap_r) && $stable(mem_snap_r));
+      $past(i_rst_n) && !$past(i_snapshot) |-> $stable(snap_r) && $stable(mem_snap_r));
 
   for (genvar r = 0; r < RINGS; r++) begin : g_ring
     a_missed_never_wraps :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        past_valid_r |-> missed_r[r] >= $past(missed_r[r]));
+        $past(i_rst_n) |-> missed_r[r] >= $past(missed_r[r]));
 
     a_missed_counts :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        past_valid_r && $past(i_cap_miss[r]) && ($past(missed_r[r]) != '1)
+        $past(i_rst_n) && $past(i_cap_miss[r]) && ($past(missed_r[r]) != '1)
         |-> missed_r[r] == $past(missed_r[r]) + CAP_MISSED_W'(1));
 
     a_missed_holds :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        past_valid_r && !$past(i_cap_miss[r]) |-> $stable(missed_r[r]));
+        $past(i_rst_n) && !$past(i_cap_miss[r]) |-> $stable(missed_r[r]));
   end
 
   a_bw_evt_known :

@@ -641,18 +641,6 @@ module hly_regs
   // ==========================================================================
 
 `ifndef SYNTHESIS
-  // In the cycle after a reset the past values are from before it, which
-  // disable iff does not see, so properties that read them wait for this flag
-  logic past_valid_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      past_valid_r <= 1'b0;
-    end else begin
-      past_valid_r <= 1'b1;
-    end
-  end
-
   logic                          access;
   logic                          write_error;
   logic           [ WINDOWS-1:0] mode_three;
@@ -699,7 +687,7 @@ module hly_regs
 
   a_ready_after_wait :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      past_valid_r && o_apb_pready |-> $past(first_access_r));
+      $past(i_rst_n) && o_apb_pready |-> $past(first_access_r));
 
   a_quiet_without_ready :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -736,38 +724,23 @@ module hly_regs
 
   a_maint_start_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      past_valid_r && maint_r.start |-> !$past(i_maint_busy));
+      $past(i_rst_n) && maint_r.start |-> !$past(i_maint_busy));
 
   // A refused consumer write is in the log from the third cycle after it
   localparam int unsigned CAUSE_W = $clog2(ERR_CAUSES);
 
   a_cons_refusal_logged :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      cons_refused_log ##1 past_valid_r |-> err_cause_set[CAUSE_W'(ERR_CONS_REFUSED)]
+      cons_refused_log ##1 $past(i_rst_n) |-> err_cause_set[CAUSE_W'(ERR_CONS_REFUSED)]
                            ##2 log_valid && (log_count != '0));
 
   a_refused_write_changes_nothing :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) write_error ##1 past_valid_r |-> (shadow_r == $past(
-      shadow_r
-  )) && (ring == $past(
-      ring_kept
-  )) && (rec == $past(
-      rec
-  )) && (cap == $past(
-      cap
-  )) && (o_chan == $past(
-      chan_kept
-  )) && (maint_r == $past(
-      maint_kept
-  )) && (cfg_r == $past(
-      cfg_r
-  )) && (int_enable_r == $past(
-      int_enable_r
-  )) && !snapshot_r && !$past(
-      commit
-  ) && !$past(
-      log_clear
-  ));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      write_error ##1 $past(i_rst_n) |->
+      (shadow_r == $past(shadow_r)) && (ring == $past(ring_kept)) && (rec == $past(rec))
+      && (cap == $past(cap)) && (o_chan == $past(chan_kept)) && (maint_r == $past(maint_kept))
+      && (cfg_r == $past(cfg_r)) && (int_enable_r == $past(int_enable_r)) && !snapshot_r
+      && !$past(commit) && !$past(log_clear));
 `endif
 
 endmodule

@@ -143,18 +143,6 @@ module hly_regs_cap
   // ==========================================================================
 
 `ifndef SYNTHESIS
-  // In the cycle after a reset the past values are from before it, which
-  // disable iff does not see, so properties that read them wait for this flag
-  logic past_valid_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      past_valid_r <= 1'b0;
-    end else begin
-      past_valid_r <= 1'b1;
-    end
-  end
-
   logic [RINGS-1:0] ring_en;
   logic [RINGS-1:0] segs_valid;
   logic [RINGS-1:0] post_bad;
@@ -175,15 +163,15 @@ module hly_regs_cap
   // Pulses
   a_trigger_when_ready :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      past_valid_r |-> (trigger_r & ~$past(ready)) == '0);
+      $past(i_rst_n) |-> (trigger_r & ~$past(ready)) == '0);
 
   a_trigger_from_write :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      past_valid_r && (trigger_r != '0) |-> $past(i_write && trigger));
+      $past(i_rst_n) && (trigger_r != '0) |-> $past(i_write && trigger));
 
   a_miss_when_not_ready :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      past_valid_r |-> (miss_r & $past(ready)) == '0);
+      $past(i_rst_n) |-> (miss_r & $past(ready)) == '0);
 
   a_trigger_or_miss :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -191,14 +179,14 @@ module hly_regs_cap
 
   a_free_from_write :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      past_valid_r && (free_r != '0)
+      $past(i_rst_n) && (free_r != '0)
       |-> $past(i_write && cap_access && (i_sel.word[2:0] == CAP_FREE_WORD)));
 
   // Settings
   for (genvar r = 0; r < RINGS; r++) begin : g_ring
     a_settings_while_disabled :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        past_valid_r && $past(ring_en[r]) |-> $stable(cap_r[r]));
+        $past(i_rst_n) && $past(ring_en[r]) |-> $stable(cap_r[r]));
   end
 
   a_log2_segs_in_range :

@@ -178,27 +178,12 @@ module hly_regs_commit
   // ==========================================================================
 
 `ifndef SYNTHESIS
-  // In the cycle after a reset the past values are from before it, which
-  // disable iff does not see, so properties that read them wait for this flag
-  logic past_valid_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      past_valid_r <= 1'b0;
-    end else begin
-      past_valid_r <= 1'b1;
-    end
-  end
-
   a_no_commit_while_pending :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) pending_r |-> !i_commit);
 
   a_shadow_held_while_pending :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) past_valid_r && pending_r && $past(
-      pending_r
-  ) |-> $stable(
-      i_shadow
-  ));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      $past(i_rst_n) && pending_r && $past(pending_r) |-> $stable(i_shadow));
 
   a_changed_only_while_pending :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !pending_r |-> changed_r == '0);
@@ -216,11 +201,8 @@ module hly_regs_commit
       i_cc_done |-> pending_r && phase_r == PH_WALK);
 
   a_active_moves_only_on_swap :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) past_valid_r && !$past(
-      o_done
-  ) |-> $stable(
-      active_r
-  ));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      $past(i_rst_n) && !$past(o_done) |-> $stable(active_r));
 `endif
 
 endmodule

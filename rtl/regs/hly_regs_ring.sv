@@ -254,18 +254,6 @@ module hly_regs_ring
   // ==========================================================================
 
 `ifndef SYNTHESIS
-  // In the cycle after a reset the past values are from before it, which
-  // disable iff does not see, so properties that read them wait for this flag
-  logic past_valid_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      past_valid_r <= 1'b0;
-    end else begin
-      past_valid_r <= 1'b1;
-    end
-  end
-
   // The register block refuses a consumer write that meets a move
   a_no_cons_write_on_move :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -274,7 +262,7 @@ module hly_regs_ring
   a_enable_clears_cons :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       ring_write && (i_sel.word[2:0] == RING_CTRL) && value.ring_ctrl.en && !ring_r[unit].en
-      && !i_ring_cons_set[unit] ##1 past_valid_r |-> ring_r[$past(unit)].cons == '0);
+      && !i_ring_cons_set[unit] ##1 $past(i_rst_n) |-> ring_r[$past(unit)].cons == '0);
 
   a_port_moves_when_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -284,7 +272,7 @@ module hly_regs_ring
   a_rec_enable_clears_cons :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       rec_write && (i_sel.word[2:0] == REC_CTRL) && value.rec_ctrl.en && !rec_r[port].en
-      ##1 past_valid_r |-> rec_r[$past(port)].cons == '0);
+      ##1 $past(i_rst_n) |-> rec_r[$past(port)].cons == '0);
 `endif
 
 endmodule

@@ -70,18 +70,6 @@ module hly_regs_wmark
   // ==========================================================================
 
 `ifndef SYNTHESIS
-  // In the cycle after a reset the past values are from before it, which
-  // disable iff does not see, so properties that read them wait for this flag
-  logic past_valid_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      past_valid_r <= 1'b0;
-    end else begin
-      past_valid_r <= 1'b1;
-    end
-  end
-
   logic [RINGS-1:0] ring_en;
   logic [RINGS-1:0] ring_capture;
 
@@ -94,15 +82,15 @@ module hly_regs_wmark
 
   a_no_capture_mark :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      past_valid_r |-> (ring_wmark_r & $past(ring_capture)) == '0);
+      $past(i_rst_n) |-> (ring_wmark_r & $past(ring_capture)) == '0);
 
   a_ring_mark_needs_enable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      past_valid_r |-> (ring_wmark_r & ~$past(ring_en)) == '0);
+      $past(i_rst_n) |-> (ring_wmark_r & ~$past(ring_en)) == '0);
 
   a_rec_mark_needs_enable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      past_valid_r |-> (rec_wmark_r & ~$past(i_rec_en)) == '0);
+      $past(i_rst_n) |-> (rec_wmark_r & ~$past(i_rec_en)) == '0);
 `endif
 
 endmodule

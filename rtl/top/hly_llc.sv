@@ -631,47 +631,35 @@ module hly_llc
   // ==========================================================================
 
 `ifndef SYNTHESIS
-  // In the cycle after a reset the past values are from before it, which
-  // disable iff does not see, so properties that read them wait for this flag
-  logic past_valid_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      past_valid_r <= 1'b0;
-    end else begin
-      past_valid_r <= 1'b1;
-    end
-  end
-
   // Host port handshakes
   for (genvar h = 0; h < HOSTS; h++) begin : g_host_check
     a_host_aw_held :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        i_host_awvalid[h] && !o_host_awready[h] ##1 past_valid_r |-> i_host_awvalid[h] && $stable(
+        i_host_awvalid[h] && !o_host_awready[h] ##1 $past(i_rst_n) |-> i_host_awvalid[h] && $stable(
         {i_host_awid[h], i_host_awaddr[h], i_host_awlen[h], i_host_awsize[h], i_host_awburst[h]}
     ));
 
     a_host_w_held :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        i_host_wvalid[h] && !o_host_wready[h] ##1 past_valid_r |-> i_host_wvalid[h] && $stable(
+        i_host_wvalid[h] && !o_host_wready[h] ##1 $past(i_rst_n) |-> i_host_wvalid[h] && $stable(
         {i_host_wdata[h], i_host_wstrb[h], i_host_wlast[h]}
     ));
 
     a_host_ar_held :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        i_host_arvalid[h] && !o_host_arready[h] ##1 past_valid_r |-> i_host_arvalid[h] && $stable(
+        i_host_arvalid[h] && !o_host_arready[h] ##1 $past(i_rst_n) |-> i_host_arvalid[h] && $stable(
         {i_host_arid[h], i_host_araddr[h], i_host_arlen[h], i_host_arsize[h], i_host_arburst[h]}
     ));
 
     a_host_b_held :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        o_host_bvalid[h] && !i_host_bready[h] ##1 past_valid_r |-> o_host_bvalid[h] && $stable(
+        o_host_bvalid[h] && !i_host_bready[h] ##1 $past(i_rst_n) |-> o_host_bvalid[h] && $stable(
         {o_host_bid[h], o_host_bresp[h]}
     ));
 
     a_host_r_held :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        o_host_rvalid[h] && !i_host_rready[h] ##1 past_valid_r |-> o_host_rvalid[h] && $stable(
+        o_host_rvalid[h] && !i_host_rready[h] ##1 $past(i_rst_n) |-> o_host_rvalid[h] && $stable(
         {o_host_rid[h], o_host_rdata[h], o_host_rresp[h], o_host_rlast[h]}
     ));
   end
@@ -680,7 +668,7 @@ module hly_llc
   for (genvar p = 0; p < STASH_PORTS; p++) begin : g_stash_check
     a_stash_held :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        i_stash_tvalid[p] && !o_stash_tready[p] ##1 past_valid_r |-> i_stash_tvalid[p] && $stable(
+        i_stash_tvalid[p] && !o_stash_tready[p] ##1 $past(i_rst_n) |-> i_stash_tvalid[p] && $stable(
         {i_stash_tdata[p], i_stash_tkeep[p], i_stash_tlast[p], i_stash_tuser[p]}
     ));
   end
@@ -689,31 +677,31 @@ module hly_llc
   for (genvar p = 0; p < MEM_PORTS; p++) begin : g_mem_check
     a_mem_aw_held :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        o_mem_awvalid[p] && !i_mem_awready[p] ##1 past_valid_r |-> o_mem_awvalid[p] && $stable(
+        o_mem_awvalid[p] && !i_mem_awready[p] ##1 $past(i_rst_n) |-> o_mem_awvalid[p] && $stable(
         {o_mem_awid[p], o_mem_awaddr[p], o_mem_awlen[p], o_mem_awsize[p], o_mem_awburst[p]}
     ));
 
     a_mem_w_held :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        o_mem_wvalid[p] && !i_mem_wready[p] ##1 past_valid_r |-> o_mem_wvalid[p] && $stable(
+        o_mem_wvalid[p] && !i_mem_wready[p] ##1 $past(i_rst_n) |-> o_mem_wvalid[p] && $stable(
         {o_mem_wdata[p], o_mem_wstrb[p], o_mem_wlast[p]}
     ));
 
     a_mem_ar_held :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        o_mem_arvalid[p] && !i_mem_arready[p] ##1 past_valid_r |-> o_mem_arvalid[p] && $stable(
+        o_mem_arvalid[p] && !i_mem_arready[p] ##1 $past(i_rst_n) |-> o_mem_arvalid[p] && $stable(
         {o_mem_arid[p], o_mem_araddr[p], o_mem_arlen[p], o_mem_arsize[p], o_mem_arburst[p]}
     ));
 
     a_mem_b_held :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        i_mem_bvalid[p] && !o_mem_bready[p] ##1 past_valid_r |-> i_mem_bvalid[p] && $stable(
+        i_mem_bvalid[p] && !o_mem_bready[p] ##1 $past(i_rst_n) |-> i_mem_bvalid[p] && $stable(
         {i_mem_bid[p], i_mem_bresp[p]}
     ));
 
     a_mem_r_held :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        i_mem_rvalid[p] && !o_mem_rready[p] ##1 past_valid_r |-> i_mem_rvalid[p] && $stable(
+        i_mem_rvalid[p] && !o_mem_rready[p] ##1 $past(i_rst_n) |-> i_mem_rvalid[p] && $stable(
         {i_mem_rid[p], i_mem_rdata[p], i_mem_rresp[p], i_mem_rlast[p]}
     ));
   end
@@ -721,17 +709,17 @@ module hly_llc
   // APB protocol, one wait state per transfer
   a_apb_access_after_setup :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      past_valid_r && i_apb_psel && i_apb_penable
+      $past(i_rst_n) && i_apb_psel && i_apb_penable
       |-> $past(i_apb_psel && (!i_apb_penable || !o_apb_pready)));
 
   a_apb_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      past_valid_r && i_apb_psel && i_apb_penable
+      $past(i_rst_n) && i_apb_psel && i_apb_penable
       |-> $stable({i_apb_paddr, i_apb_pwrite, i_apb_pwdata, i_apb_pstrb}));
 
   a_apb_ready :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      past_valid_r && i_apb_psel && i_apb_penable |-> o_apb_pready == $past(i_apb_penable));
+      $past(i_rst_n) && i_apb_psel && i_apb_penable |-> o_apb_pready == $past(i_apb_penable));
 
   // Quiet while slices initialize
   a_quiet_until_init :

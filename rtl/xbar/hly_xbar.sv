@@ -406,18 +406,6 @@ module hly_xbar
   // ==========================================================================
 
 `ifndef SYNTHESIS
-  // Low in the cycle after reset, where disable iff no longer holds off a
-  // check that looks back into the reset
-  logic past_valid_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      past_valid_r <= 1'b0;
-    end else begin
-      past_valid_r <= 1'b1;
-    end
-  end
-
   initial begin
     assert (SLICES >= 1 && SLICES <= 8 && (SLICES & (SLICES - 1)) == 0)
     else $fatal(1, "hly_xbar: SLICES must be a power of two from 1 to 8");
@@ -428,7 +416,7 @@ module hly_xbar
   for (genvar src = 0; src < SOURCES; src++) begin : g_src_check
     a_req_held :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        i_req_valid[src] && !o_req_ready[src] ##1 past_valid_r |->
+        i_req_valid[src] && !o_req_ready[src] ##1 $past(i_rst_n) |->
         i_req_valid[src] && $stable(i_req[src]));
 
     a_req_source :
@@ -441,17 +429,17 @@ module hly_xbar
   for (genvar slc = 0; slc < SLICES; slc++) begin : g_slice_check
     a_host_held :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        o_host_valid[slc] && !i_host_ready[slc] ##1 past_valid_r |->
+        o_host_valid[slc] && !i_host_ready[slc] ##1 $past(i_rst_n) |->
         o_host_valid[slc] && $stable(o_host_req[slc]));
 
     a_stash_held :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        o_stash_valid[slc] && !i_stash_ready[slc] ##1 past_valid_r |->
+        o_stash_valid[slc] && !i_stash_ready[slc] ##1 $past(i_rst_n) |->
         o_stash_valid[slc] && $stable(o_stash_req[slc]));
 
     a_slc_rsp_held :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        i_slc_rsp_valid[slc] && !o_slc_rsp_ready[slc] ##1 past_valid_r |->
+        i_slc_rsp_valid[slc] && !o_slc_rsp_ready[slc] ##1 $past(i_rst_n) |->
         i_slc_rsp_valid[slc] && $stable(i_slc_rsp[slc]));
 
     a_rsp_source_range :

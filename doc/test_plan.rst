@@ -41,7 +41,7 @@ top_stash2_iso_rec are named there.
 2 Tests of this release
 =======================
 
-The following table groups the 334 entries of dv/tests.list by what they
+The following table groups the 336 entries of dv/tests.list by what they
 check. The top_target4, top_partition_masks and top_maint_* entries also
 compare memory with the model for every written line after a whole-cache
 clean, and check every memory write's bytes against the values the model
@@ -123,6 +123,18 @@ top_reset_mid_traffic                 a reset of one edge with host reads and wr
                                       read that memory holds, then the first-cycle accesses, the lines
                                       written before the reset read back as memory holds them, and host
                                       and stash traffic against the model
+top_reset_sweep,                      eight resets, one of each length from 1 to 8 edges in a drawn order,
+top_reset_sweep_2                     at drawn points of host traffic on all four ports in cached, bypass
+                                      and uncached windows, with bursts waiting on both stash ports, a
+                                      commit pending behind a read that memory holds, settings changed in
+                                      unused partitions, rings and channels, a logged DECERR, and refused
+                                      triggers of a disabled ring and of capture ring 1, whose trigger is
+                                      armed, in its post phase or closed at the reset. After each reset
+                                      every readable register must read its reset value (the counters
+                                      after a snapshot), o_irq must stay low, the first error must be
+                                      logged with a count of 1, and host traffic, the records and ring data
+                                      of port 0 and a capture of port 1 with a refused trigger must match
+                                      the model
 top_first_cycle_r1,                   top_first_cycle, top_reset_traffic, top_bw_reset and
 top_reset_traffic_r1,                 top_cap_reset_p0 with a reset of one edge (+RESET_CYCLES=1 sets the
 top_bw_reset_r1,                      number of rising edges with i_rst_n low)

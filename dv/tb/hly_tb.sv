@@ -914,6 +914,7 @@ module hly_tb;
 `ifndef HLY_TB_SKIP_STASH
 `ifndef HLY_TB_SKIP_DIRECTED
   `include "tests/reset_mid.svh"
+  `include "tests/reset_sweep.svh"
 `endif
 `endif
 

@@ -82,7 +82,7 @@ it. Each test is an entry of dv/tests.list, and a pattern such as `top_maint_*` 
 | Occupancy, hit and miss counters per partition, class counters per channel, snapshot            | implemented and tested             | regs_events, top_partition_masks, top_target4*, top_stash_faults                             |
 | Error log with exact count, interrupt causes and enables                                        | implemented and tested             | top_regs, top_race_errlog, mem_port_err_storm, top_maint_ops                                 |
 | APB4 register map and the C header sw/hly_regs.h                                                | implemented and tested             | top_regs, top_regs_channels, top_regs_header                                                 |
-| Reset in the middle of traffic, access in the first cycle after reset                           | implemented and tested             | top_reset_traffic, top_first_cycle*, top_stash_reset, top_maint_reset, host_reset_*, top_bw_reset |
+| Reset in the middle of traffic, access in the first cycle after reset                           | implemented and tested             | top_reset_traffic, top_first_cycle*, top_stash_reset, top_maint_reset, host_reset_*, top_bw_reset, top_reset_sweep* |
 | Every port's data inputs registered before decode, commit hold of an address in the register    | implemented and tested             | host_commit_register, host_commit_*, top_commit_wait, stash_rx_*, regs_unit, top_regs        |
 | Bandwidth regulation: read and write buckets per partition and memory port, off, soft and hard  | implemented and tested             | mem_bw_bucket, mem_port_bw, top_bw_rate_*, top_bw_soft, top_bw_change, top_bw_random_*, `make formal` |
 | Hard read holds at the MSHRs and uncached streams, exemptions, no hold while a commit is pending | implemented and tested             | slice_rd_hold, slice_rd_exempt, host_bw_hold, top_bw_overwrite_held, top_bw_commit_held      |

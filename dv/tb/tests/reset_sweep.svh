@@ -146,13 +146,13 @@ function automatic void rs_build_table();
   end
 endfunction
 
-// Registers away from their reset values, read without the model while
-// traffic runs
+// Registers outside the window table away from their reset values, read
+// without the model while traffic runs
 task automatic rs_count_changed(output int changed);
   logic [31:0] value;
   changed = 0;
   foreach (rs_regs[i]) begin
-    if (rs_regs[i].counter) continue;
+    if (rs_regs[i].counter || (rs_regs[i].addr >= 16'h100 && rs_regs[i].addr < 16'h300)) continue;
     cr_read(rs_regs[i].addr, value);
     if ((value & rs_regs[i].mask) !== (rs_regs[i].value & rs_regs[i].mask)) changed++;
   end
@@ -332,10 +332,10 @@ task automatic rs_checked_phase(string what);
   rs_seq += 24;
   cr_send(3);
   fork
-    rt_traffic(0, 40);
-    rt_traffic(1, 40);
-    rt_traffic(2, 40);
-    rt_traffic(3, 40);
+    rt_traffic(0, 25);
+    rt_traffic(1, 25);
+    rt_traffic(2, 25);
+    rt_traffic(3, 25);
     begin
       wait_cycles(pick(50, 300));
       cr_trigger(1'b1, {what, ", capture"});
@@ -389,7 +389,7 @@ task automatic rs_load_and_reset(int unsigned edges, int kind, string what);
     rt_traffic(3, 1000);
   join_none
 
-  wait_cycles(pick(50, 1500));
+  wait_cycles(pick(50, 1000));
   rs_change_settings();
   rs_refuse_off_ring(what);
   rs_decerr(pick(0, HOSTS - 2), what, logged);

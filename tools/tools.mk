@@ -20,6 +20,11 @@ ELAB_CMD     := gatesyn lint --rules chip --no-latches
 SYNTH_CMD    := gatesyn
 SYNTH_RUN    := tools/synth.sh
 PNR_EXE      := /usr/local/bin/laypnr
+
+# The clock tree and later timing repair keep all skew within 60 ps. Without
+# the bound, skew spent on the setup of the slice's issue-to-pipe paths came
+# back as hold padding on nets those paths share, and they missed setup.
+PNR_CTS_ARGS := -max_skew 60
 EQ_CMD       := eqcheck
 
 # Layout build: netlist and references, equivalence run

@@ -131,7 +131,8 @@ PNR_NETLIST  = $(PNR_DIR)/synth/$(TOP).v
 PNR_FINAL    = $(PNR_RESULTS)/6_final.v
 PNR_FLOW     = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
                DESIGN_CONFIG=$(abspath syn/config.mk) WORK_HOME=$(PNR_DIR) \
-               OPENROAD_EXE=$(PNR_EXE) SYNTH_NETLIST_FILES=$(PNR_NETLIST)
+               OPENROAD_EXE=$(PNR_EXE) SYNTH_NETLIST_FILES=$(PNR_NETLIST) \
+               CTS_ARGS="$(PNR_CTS_ARGS)"
 
 # The second call names the copied netlist and constraints as old, because
 # the flow would otherwise start again from synthesis

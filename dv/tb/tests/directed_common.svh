@@ -462,6 +462,7 @@ task automatic dt_reset_with_access(int unsigned cycles, bit [HOSTS-1:0] early,
     rst_n <= 1'b1;
     dt_flush_hosts(~early);
     u_stash.flush();
+    u_stash1.flush();
     hly_model_forget();
     dt_forget_windows();
     @(negedge clk);
@@ -473,6 +474,7 @@ task automatic dt_reset_with_access(int unsigned cycles, bit [HOSTS-1:0] early,
   @(posedge clk);
   dt_flush_hosts('1);
   u_stash.flush();
+  u_stash1.flush();
   hly_model_forget();
   dt_forget_windows();
   repeat (cycles - 2) @(posedge clk);

@@ -558,16 +558,16 @@ module tb_stash_rec #(
     void'($value$plusargs("BURSTS=%d", bursts));
     make_plan();
     repeat (5) @(posedge clk);
-    rst_n = 1'b1;
+    rst_n <= 1'b1;
     start = cycle;
     while (ret_burst < bursts && cycle - start < WATCHDOG - 1000) @(posedge clk);
     took = cycle - start;
     repeat (5) @(posedge clk);
 
     // Class counters through the snapshot
-    snapshot = 1'b1;
+    snapshot <= 1'b1;
     @(posedge clk);
-    snapshot = 1'b0;
+    snapshot <= 1'b0;
     repeat (3) @(posedge clk);
     for (int chan = 0; chan < PORT_CHANNELS; chan++) begin
       for (int cls = 0; cls < CLASSES; cls++) begin

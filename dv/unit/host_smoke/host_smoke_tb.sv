@@ -1356,12 +1356,12 @@ module host_smoke_tb;
     mbs                = '{MB_CACHED, MB_UNCACHED, MB_BYPASS, MB_DISCARD, MB_OVERWRITE};
 
     repeat (5) @(posedge clk);
-    rst_n = 1'b1;
+    rst_n <= 1'b1;
     repeat (5) @(posedge clk);
     if (arready || awready || wready) begin
       fail($sformatf("ready before the port is enabled"));
     end
-    enable = 1'b1;
+    enable <= 1'b1;
     repeat (2) @(posedge clk);
 
     latency_probe();

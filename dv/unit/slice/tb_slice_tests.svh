@@ -229,8 +229,8 @@ task automatic test_ecc_single();
   int unsigned way;
   int unsigned word;
   int unsigned flips;
-  allow_ecc_corr     = 1'b1;
-  cfg.scrub_interval = 24'd300;
+  allow_ecc_corr = 1'b1;
+  cfg.scrub_interval <= 24'd300;
   make_pools(10, 14, 2);
   flips = 0;
   fork
@@ -1962,7 +1962,7 @@ task automatic test_iso_send();
   logic        done;
 
   // Ageing is pushed past the test's waits, so only the class orders the reads
-  cfg.age_limit = 8'd255;
+  cfg.age_limit <= 8'd255;
   for (int unsigned round = 0; round < 4; round++) begin
     iso_slot = round == 0 ? 6 : round == 1 ? 3 : round == 2 ? 1 : 5;
     u_mem.rd_ready_pct = 0;
@@ -2009,7 +2009,7 @@ task automatic test_iso_send();
     u_mem.rd_ready_pct = 80;
     drain();
   end
-  cfg.age_limit = 8'd64;
+  cfg.age_limit <= 8'd64;
   sweep();
 endtask
 
@@ -2030,7 +2030,7 @@ task automatic test_iso_writeback();
   int unsigned set;
   int unsigned place;
   logic        done;
-  cfg.age_limit = 8'd255;
+  cfg.age_limit <= 8'd255;
   for (int unsigned round = 0; round < 4; round++) begin
     iso_slot = round == 0 ? 6 : round == 1 ? 4 : round == 2 ? 3 : 5;
     u_mem.wr_ready_pct = 0;
@@ -2071,7 +2071,7 @@ task automatic test_iso_writeback();
     u_mem.wr_ready_pct = 80;
     drain();
   end
-  cfg.age_limit = 8'd64;
+  cfg.age_limit <= 8'd64;
   sweep();
 endtask
 
@@ -2308,7 +2308,7 @@ task automatic test_bw_low();
   la_t         held;
   int unsigned first_low;
   logic        done;
-  cfg.age_limit = 8'd255;
+  cfg.age_limit <= 8'd255;
 
   // Line reads
   bw_vec.rd_low[1] <= 1'b1;
@@ -2373,7 +2373,7 @@ task automatic test_bw_low();
   end
   bw_vec.wr_low[1] <= 1'b0;
   u_mem.wr_ready_pct = 80;
-  cfg.age_limit = 8'd64;
+  cfg.age_limit <= 8'd64;
   drain();
   sweep();
 endtask
@@ -3675,7 +3675,7 @@ task automatic test_at_cap_filled();
   u_mem.rd_ready_pct = 100;
   u_mem.rd_delay_min = 2;
   u_mem.rd_delay_max = 4;
-  cfg.part_mask[4] = 16'h0002;
+  cfg.part_mask[4] <= 16'h0002;
   cap_seen = '0;
 
   // Dirty victims for every later fill

@@ -266,15 +266,17 @@ module hly_bfm_tb;
     end
   endfunction
 
+  // Waits end at the falling edge, so that a test never changes a setting of
+  // the memory BFM at an edge where the BFM reads it.
   task automatic wait_cycles(int n);
-    repeat (n) @(posedge clk);
+    repeat (n) @(negedge clk);
   endtask
 
   task automatic wait_idle();
     int guard = 0;
     while (ar_queue.size() + aw_queue.size() + w_queue.size() != 0 ||
            u_mem.get_rd_outstanding() + u_mem.get_wr_outstanding() != 0) begin
-      @(posedge clk);
+      @(negedge clk);
       guard++;
       if (guard > 100_000) $fatal(1, "BFM did not drain");
     end

@@ -394,8 +394,10 @@ module tb_stash_rx;
     burst_ready = rst_n && ($urandom_range(99) < ready_pct);
     if (!rst_n) rd_valid = 1'b0;
 
-    // A refused read is held, as a sender would
-    if (!rd_valid || rd_taken) begin
+    // A refused read is held, as a sender would. It is dropped once a reset
+    // has emptied the queue, because a reset of one cycle is low at no
+    // falling edge after its rising edge.
+    if (!rd_valid || rd_taken || read_line_q.size() == 0) begin
       rd_valid = read_line_q.size() != 0 && $urandom_range(99) < rd_pct;
       rd_line  = (read_line_q.size() != 0) ? read_line_q[0] : '0;
     end

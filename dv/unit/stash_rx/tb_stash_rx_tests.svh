@@ -134,6 +134,7 @@ task automatic test_directed();
   wait_drained(50_000);
 
   // Channel 6 enabled after its bursts were refused
+  @(negedge clk);
   chan_en = '1;
   send_good(128, 6);
   send_good(4096, 6);
@@ -193,7 +194,8 @@ task automatic test_random();
   while (drive_q.size() != 0 || driving) @(posedge clk);
   toggle_enable = 1'b0;
   toggle_chans  = 1'b0;
-  enable        = 1'b1;
+  @(negedge clk);
+  enable = 1'b1;
   wait_drained(100_000);
   expect_count("bursts", n_bursts, 500);
 endtask
@@ -306,9 +308,11 @@ task automatic test_reset();
   for (int round = 0; round < 12; round++) begin
     for (int idx = 0; idx < 25; idx++) send(random_burst());
     wait_cycles($urandom_range(20, 600));
-    // Enable stays high through some resets, so the receiver's own gate shows
-    rst_n  = 1'b0;
-    enable = $urandom_range(1);
+    // Enable stays high through some resets, so the receiver's own gate shows.
+    // Reset is asserted at the rising edge, because the stand-ins read it at
+    // the falling edge.
+    rst_n  <= 1'b0;
+    enable <= $urandom_range(1);
     drive_q.delete();
     wait_cycles($urandom_range(1, 4));
     @(negedge clk);

@@ -12,6 +12,11 @@ set port_max   [expr {0.30 * [get_property [get_clocks clk] period]}]
 set port_min   0
 set walk_depth 64
 
+# Input hold is timed 30 ps harder than the budget. An input's capturing flop
+# can lie far from its unit's reference flop, and detailed routing moved their
+# clocks up to 43 ps further apart than the global routes that hold repair saw.
+set input_hold_reserve 30
+
 # -----------------------------------------------------------------------------
 # Reference flop of each unit
 # -----------------------------------------------------------------------------
@@ -126,11 +131,13 @@ dict for {key ports} $groups {
   set pin [dict get $reference $unit]
   if {$direction eq "INPUT"} {
     set command set_input_delay
+    set min     [expr {$port_min - $input_hold_reserve}]
   } else {
     set command set_output_delay
+    set min     $port_min
   }
   $command -clock clk -reference_pin $pin -max $port_max [get_ports $ports]
-  $command -clock clk -reference_pin $pin -min $port_min [get_ports $ports]
+  $command -clock clk -reference_pin $pin -min $min [get_ports $ports]
   puts [format "port reference %-48s %5d %s ports" [get_full_name $pin] [llength $ports] \
     [string tolower $direction]]
 }

@@ -3,7 +3,29 @@
 # =============================================================================
 
 set report_path $::env(REPORTS_DIR)/6_corners.rpt
-set report      [open $report_path w]
+
+# -----------------------------------------------------------------------------
+# Input budgets
+# -----------------------------------------------------------------------------
+
+# Hold repair timed the inputs 30 ps harder than their budget
+# (port_reference.tcl). The figures here time them against the budget itself,
+# a minimum delay of 0 from the same reference flop.
+set input_min 0
+set sdc       [open $::env(RESULTS_DIR)/6_1_fill.sdc]
+set inputs    0
+foreach line [split [read $sdc] "\n"] {
+  if {[regexp {^set_input_delay -?[0-9.]+ (.* -min .*)$} $line -> rest]} {
+    eval set_input_delay $input_min [string map {" -add_delay" ""} $rest]
+    incr inputs
+  }
+}
+close $sdc
+if {$inputs == 0} {
+  error "no minimum input delay in 6_1_fill.sdc"
+}
+
+set report [open $report_path w]
 
 # -----------------------------------------------------------------------------
 # Slack by corner

@@ -219,18 +219,15 @@ one per plan, each within the 300 s limit. They do not model the bandwidth holds
 ### 4.4 Synthesis and layout
 
 The following table gives the figures of synthesis at full size, from one `make synth` run of commit 20f10cc, 506 s
-of synthesis at a peak of 5.6 GiB and 123 s of static timing, read again by the summary script of this tree. The RTL
-that synthesis reads (with SYNTHESIS defined) is the same text in commit 20f10cc and in this tree, whose later commits
-change only assertion sections, tests, documents and scripts. The rows marked (1.2) of the layout build (SLICES=2, SETS=64) come from one uninterrupted
-`make pnr` of commit 304525d, whose RTL is that of release 1.2, read from its summary, and
-`make equiv` and `make gls` ran on that run's own routed netlist 6_final.v (syn/README.rst gives their figures).
-The rows marked (1.3) come from the layout of this tree's RTL with the settings of this tree (a 5 um macro halo,
-40% utilization and one die edge for each 1,024-bit data bus, syn/io_pins.tcl), from the netlist of `make pnr` at
-commit 165a1e9. That run stopped in clock tree synthesis at the port walk's old limit of 12 cells, and the flow was
-continued from its placement with the limit of 64 of this tree. It routes every net with no DRC violation and meets
-hold at both corners, but misses setup at WC, so `make pnr` fails on this tree (section 5). Two earlier runs with the
-settings of release 1.2 and with the halo and utilization alone stopped in global routing with congestion.
-`make coverage` was not run to its end on the 1.2 RTL or on this tree.
+of synthesis at a peak of 5.6 GiB and 123 s of static timing. The RTL that synthesis reads (with SYNTHESIS defined)
+is the same text in commit 20f10cc and in this tree, whose later commits change only assertion sections, tests,
+documents and scripts. The rows marked (1.3) of the layout build (SLICES=2, SETS=64) come from one `make pnr` of commit
+df043e0, 47.6 minutes of flow at a peak of 14.1 GiB. Its final report step was run again with the report script of
+commit d82699d, which times every input against its budget of 0 ps minimum delay, where the flow's repair steps keep
+a reserve of 30 ps (syn/README.rst section 2); the layout files are those of the run. The rows marked (1.2) come from
+one `make pnr` of commit 304525d, whose RTL is that of release 1.2. `make equiv` and `make gls` ran on each run's own
+routed netlist 6_final.v (syn/README.rst section 8). `make coverage` was not run to its end on the 1.2 RTL or on this
+tree.
 
 | figure                                                        | target                               | measured                                                                                | make target  |
 | ------------------------------------------------------------- | ------------------------------------ | --------------------------------------------------------------------------------------- | ------------ |
@@ -239,16 +236,16 @@ settings of release 1.2 and with the halo and utilization alone stopped in globa
 | area                                                          | none                                 | 311,927 um2 of logic, 1,026 macros                                                      | `make synth` |
 | flops                                                         | none                                 | 490,256                                                                                 | `make synth` |
 | largest array held in flops                                   | 4,096 bits or fewer                  | within the limit, synthesis at its default memory limit of 4,096 bits                   | `make synth` |
-| routed layout build, worst setup slack at WC                  | 0 ps or more                         | (1.3) -80.3 ps, total negative slack -400.5 ps, missed; (1.2) +97.7 ps                  | `make pnr`   |
-| routed layout build, worst hold slack at WC                   | 0 ps or more                         | (1.3) +27.9 ps; (1.2) +21.8 ps                                                          | `make pnr`   |
-| routed layout build, worst setup slack at BC                  | 0 ps or more                         | (1.3) +863.9 ps; (1.2) +841.4 ps                                                        | `make pnr`   |
-| routed layout build, worst hold slack at BC                   | 0 ps or more                         | (1.3) +13.6 ps; (1.2) +17.9 ps                                                          | `make pnr`   |
+| routed layout build, worst setup slack at WC                  | 0 ps or more                         | (1.3) +76.5 ps, total negative slack 0 ps; (1.2) +97.7 ps                               | `make pnr`   |
+| routed layout build, worst hold slack at WC                   | 0 ps or more                         | (1.3) +30.7 ps; (1.2) +21.8 ps                                                          | `make pnr`   |
+| routed layout build, worst setup slack at BC                  | 0 ps or more                         | (1.3) +830.3 ps; (1.2) +841.4 ps                                                        | `make pnr`   |
+| routed layout build, worst hold slack at BC                   | 0 ps or more                         | (1.3) +18.5 ps; (1.2) +17.9 ps                                                          | `make pnr`   |
 | routed layout build, unrouted nets                            | none                                 | (1.3) none                                                                              | `make pnr`   |
-| port budgets at WC and BC, from the built tree                | 0 ps or more                         | (1.2) inputs: setup +288.3 ps WC, hold +19.8 ps BC; outputs: setup +425.7 ps WC, hold +55.4 ps BC | `make pnr`   |
+| port budgets at WC and BC, from the built tree                | 0 ps or more                         | (1.3) inputs: setup +217.8 ps WC, hold +24.2 ps BC; outputs: setup +375.1 ps WC, hold +44.5 ps BC; (1.2) inputs: setup +288.3 ps WC, hold +19.8 ps BC; outputs: setup +425.7 ps WC, hold +55.4 ps BC | `make pnr`   |
 | routing DRC violations                                        | 0                                    | (1.3) 0; (1.2) 0                                                                        | `make pnr`   |
-| die area, utilization, cells, flops, macros of the layout build | none                               | (1.3) 688,243 um2, 43.3%, 1,331,880 cells, 249,530 flops, 324 macros, 4 pins over the slew limit (the worst 83.5% over); (1.2) 607,962 um2, 48.4%, 1,307,008 cells, 246,810 flops, 324 macros, 52.8 min of flow in one call, 14.5 GiB | `make pnr`   |
-| routed netlist against the RTL, every unit and the top, after reset | proved                         | (1.3) 16 of 16 jobs proved in 505 s, the crossbar's among them, the top with three unread unit inputs tied, on the layout that misses setup at WC; (1.2) 15 of 16 jobs proved in 295 s, the top with three unread unit inputs tied; the crossbar's job refused, two crossbar output bits that no unit reads have no driver in the routed netlist (section 5) | `make equiv` |
-| gate-level tests of the routed netlist from unknown flops     | pass, control outputs known after reset | (1.2) 8 of 8 pass, top_stash2_random_1 among them for stash port 1, each log matching its RTL run, 34 of 34 control output bits unknown before the first clock edge | `make gls`   |
+| die area, utilization, cells, flops, macros of the layout build | none                               | (1.3) 688,243 um2, 43.5%, 1,343,782 cells, 249,530 flops, 324 macros, 6 pins over the slew limit (the worst 90.6% over), 47.6 min of flow, 14.1 GiB; (1.2) 607,962 um2, 48.4%, 1,307,008 cells, 246,810 flops, 324 macros, 52.8 min of flow, 14.5 GiB | `make pnr`   |
+| routed netlist against the RTL, every unit and the top, after reset | proved                         | (1.3) 16 of 16 jobs proved in 1,027 s, the crossbar's among them, the top with three unread ring manager input bits tied; (1.2) 15 of 16 jobs proved in 295 s, the top with three unread unit inputs tied; the crossbar's job refused, two crossbar output bits that no unit reads have no driver in the routed netlist (section 5) | `make equiv` |
+| gate-level tests of the routed netlist from unknown flops     | pass, control outputs known after reset | (1.3) 8 of 8 pass, top_stash2_random_1 among them for stash port 1, each log matching its RTL run, 34 of 34 control output bits unknown before the first clock edge; (1.2) 8 of 8 pass, each log matching its RTL run | `make gls`   |
 
 The following table gives the flops of each unit from the same `make synth` run.
 
@@ -275,7 +272,6 @@ names them.
 | Both stash ports with 64-byte bursts every two cycles | In top_stash2_sp2 every ring decision of either port is granted by its third cycle, as the shared decision stage requires (specification section 10.9), but TREADY is low in 699 and 684 cycles over 800 bursts per port, against none with either port alone. At that rate each port's request path carries exactly one line a cycle (a ring line and a record per burst), and the two ports' requests to one slice meet at its stash queue, which takes one a cycle, so a lost cycle is never made up (specification section 10.6, `make test TESTS=top_stash2_sp2`). |
 | Port 1 slowed beside a held port 0 on the test build | In top_stash2_iso_ring and top_stash2_iso_rec, port 1's 1 MiB ring is larger than the test build's 512 KiB cache and spills to memory, and port 1 at 25.6 GB/s is backpressured in about 15% of the 50,000 cycles in which port 0 waits on its full ring or full record ring. Port 1 already stalls before the hold starts. At full size, where the ring stays in the cache, port 1 is never backpressured (top_stash2_iso_ring_full, top_stash2_iso_rec_full, section 4.1). |
 | Crossbar equivalence refused on the routed netlist of release 1.2 | In `make equiv` of the layout run of release 1.2, the crossbar's job was refused: the routed crossbar left o_rsp bits 2093 and 2094 (bits 521 and 522 of the response to host port 3, which host port 3 does not read) without a driver. On the layout of this tree all 16 jobs proved, the crossbar's among them. The RTL still keeps unit outputs that no unit reads, which can let the flow remove a driver again (syn/README.rst section 8). |
-| The layout of this tree misses setup at WC | The routed layout build of this tree's RTL (section 4.4) has a worst setup slack of -80.3 ps at WC (total -400.5 ps), on a path inside slice 0 from the issue stage's track_r to the pipe's pay_new_r, which carries 12 hold buffers (about 440 ps) that hold repair inserted for the same end point. Hold, BC setup, routing and DRC are met. The settings of release 1.2 no longer route this RTL (global routing ended with congestion behind the host port macros), and the settings of this tree route it at a larger die. `make equiv` proved all 16 jobs on this layout, and `make gls` was not run on it. |
 | top_bw_isolation_slice in the Verilator build | In the Verilator build of `make coverage`, B's throughput falls by 2.33% against the 2% limit (-0.58% in the simulator). The two simulators draw different random traffic from the same seed, so the figure of one seed is not a bound. |
 | Equivalence holds after reset only | Every unit job starts from two cycles of reset. Without it the checker found no relation between the registers of slice 0, whose netlist may power up in states the RTL cannot reach. |
 
@@ -311,8 +307,8 @@ The following checks are weaker than the rest of the verification.
 | Two-slice build in the RTL testbench                | top_layout_target2, top_layout_random_1 and top_layout_stash_basic run the RTL of the layout build. The maintenance and stash-target tests pick slices 2 to 7 themselves and run at eight slices only. |
 | Bandwidth regulation                                | Each top_bw_* entry runs one seed and one traffic mix. The overshoot check of every entry allows the specification's BW_OVERSHOOT of 24 lines charged to an empty hard partition, where the runs show at most 8. top_bw_soft checks only that B gains over soft A, because the specification gives no figure for soft mode. The proof of formal/bw takes the number of reads in flight past the hold from the specification, not from the RTL, and the vector proof of formal/bw_vec is bounded to 15 cycles at the shipped widths. The ISO bit of write-backs is checked only for ISO set on a normal line. |
 | CI's time and processor time                        | CI's own run of commit ea822b3, the stash share before the two timing changes, passed in 2,861 s (47.7 minutes). One `.ci/run` of commit baac203 took 21.7 minutes and 120 processor-minutes (116 user, 4.0 system) on an 8-core machine that was also running a synthesis and three full-size simulations, against a budget of about 150. A clean-clone `.ci/run` of the 1.2 tree on two cores of a machine that was also running the layout, a full test run and the proofs was stopped after 211 test entries in 77 minutes, so the processor time of release 1.2 and of this tree was not measured. This tree adds about 60 test entries and 63 mutant rows for trigger capture. A clean-clone `.ci/run` of commit 9bf9361 with an empty HOME on an 8-core machine that was also running the layout, an equivalence run and Verilator builds passed `make lint`, and in `make test` 319 entries passed, the 4 known issues failed, and top_stash2_random_1 and top_stash_random_2 reached their wall-clock limits (900 s and 1,800 s) while still running their second round, after 59.8 minutes and 258 processor-minutes, so `make elab`, `make mutants` and `make formal` were not reached in that run. Run again on this tree beside fewer jobs, top_stash2_random_1 passed in 463 s, and `make elab` and `make formal` passed. `make mutants` was not run on this tree as a whole. |
-| Equivalence of the layout's top                     | The top's proof ties three unit input bits that no cell reads and the routed top leaves undriven (two response bits of host port 3 and i_win_active[352] of the ring manager), and 60 unit output bits that no reader uses keep the floorplan's dead-logic removal skipped (syn/README.rst). Narrowing those ports in the RTL would remove both. |
-| Layout of release 1.2 and of this tree              | `make pnr` and `make gls` passed on the RTL of release 1.2, and `make equiv` proved 15 of its 16 jobs (section 5). The layout of this tree misses setup at WC (section 5), and its `make pnr` result comes from a flow continued from placement after a stop in clock tree synthesis (section 4.4). |
+| Equivalence of the layout's top                     | The top's proof ties unit input bits that no cell reads and the routed top leaves undriven (three bits of the ring manager's i_win_active on this tree's layout, two response bits of host port 3 and one such bit on that of release 1.2), and 60 unit output bits that no reader uses keep the floorplan's dead-logic removal skipped (syn/README.rst). Narrowing those ports in the RTL would remove both. |
+| Layout of this tree                                 | The layout figures come from one `make pnr` of commit df043e0, whose final report step was run again with the report script of commit d82699d, which times the inputs against their budget (section 4.4). `make pnr` of the final commit has not been run as one call. |
 | Issue window and tag write stage                    | The slice tests check the order and data rules of the window by their effects at the slice's ports and by assertions in the RTL. The pipeline model of `make model` has windows of two entries per class, the tag write in stage 5 and the stash share with both write-back claims, but no maintenance or scrub visit, no aging in the host and stash arbiter, and never reaches a write stopped by a claim or the condition of the slot hold (doc/slice_model.rst, section 5). |
 | Second stash port at full size                      | top_stash2_target runs 20,000 cycles in CI and top_stash2_target_full 200,000 cycles under `make regress`. The port-1 corner cases, SP-1, reset and random entries run on the test build only. |
 | Coverage                                            | The test entries and mutant rows of `make regress` ran on the RTL of release 1.2, but its coverage step was not run to the end on it, and the coverage figures in section 4 are those of release 1.1. Coverage was not run on the capture RTL, whose tests are not yet in dv/coverage.list. The 1.2 files are in dv/coverage.list (the top_bw_* entries, the two-port fault mix, spill and commit-hold entries). |
@@ -334,13 +330,16 @@ before the host write mend below: TREADY never
 low over 2,782 bursts at 25.6 GB/s, every record as the model, 19 triggers and 19 segments locked, and a locked
 segment read back as the model. `make model` passes on the models of this tree.
 
-This tree also writes every beat of an uncached WRAP write inside one line up to an early WLAST, where the beats
-above the wrap boundary were lost before (specification section 5.3, top_unc_wrap_wlast). Every assertion that reads
-an earlier cycle waits for the cycle after a reset, so that a reset of one edge in mid-traffic passes (top_reset_*,
-the *_r1 entries), and the MSHR unit's at-cap checks sample each partition's own counts, which the Verilator build
-needs (top_bw_cap_fills). `make synth` now fails on negative setup slack and `make pnr` on negative setup or hold
-slack at either corner, on unrouted nets and on routing DRC violations. Its full-size `make synth` meets 450 MHz
-(section 4.4). Its layout routes with no DRC violation and meets hold at both corners, but misses setup at WC by 80.3 ps (section 5), so release 1.3 is not closed. Coverage and the rest of `make regress` have not been run on it.
+In this tree an uncached WRAP write inside one line writes every beat up to an early WLAST (specification section
+5.3, top_unc_wrap_wlast). Every assertion that reads an earlier cycle is held off in the cycle after a reset of any
+length (top_reset_*, top_reset_sweep*, the *_r1 entries), and the MSHR unit's at-cap checks sample each partition's
+own counts in the Verilator build too (top_bw_cap_fills). `make synth` fails on negative setup slack, and `make pnr`
+on negative setup or hold slack at either corner, on unrouted nets and on routing DRC violations. Its full-size `make synth` meets 450 MHz
+(section 4.4). Its layout build routes every net with no DRC violation and meets setup and hold at WC and BC, with
+the clock tree's skew bounded at 60 ps and the inputs' hold repaired with a reserve of 30 ps over their budget
+(syn/README.rst section 2). `make equiv` proves all 16 jobs on its routed netlist, and its eight `make gls` tests pass, each log matching its RTL
+run. Coverage and the
+rest of `make regress` have not been run on it, so release 1.3 is not closed.
 
 Release 1.2 is the RTL of commit 304525d. Over release 1.1 it adds the slice issue window of four entries per class
 with the tag write in stage 5 (specification section 16.3), the second stash port with its own channels and record

@@ -94,6 +94,15 @@ module hly_axi_host_bfm
 
   int reads_open = 0;
   int writes_open = 0;
+
+  // Counts behind max_reads and max_writes. A response block retires its
+  // transaction with a nonblocking update, so a slot freed at a clock edge is
+  // reused from the next edge whichever block the simulator runs first.
+  int reads_issued = 0;
+  int reads_retired = 0;
+  int writes_issued = 0;
+  int writes_retired = 0;
+
   longint reads_done = 0;
   longint writes_done = 0;
   longint read_beats = 0;
@@ -251,11 +260,13 @@ module hly_axi_host_bfm
         aw_current = null;
       end
       if (aw_current == null) begin
-        if (aw_queue.size() != 0 && writes_open < int'(max_writes) && !(addr_gap_rate != 0 && pick(
+        if (aw_queue.size() != 0 && writes_issued - writes_retired < int'(max_writes) &&
+            !(addr_gap_rate != 0 && pick(
                 0, 99
             ) < addr_gap_rate)) begin
           aw_current = aw_queue.pop_front();
           writes_open++;
+          writes_issued++;
           o_awid    <= ID_W'(aw_current.id);
           o_awaddr  <= aw_current.addr;
           o_awlen   <= aw_current.len;
@@ -357,6 +368,7 @@ module hly_axi_host_bfm
         end
         txn.done = 1'b1;
         writes_open--;
+        writes_retired <= writes_retired + 1;
         writes_done++;
       end
     end
@@ -411,11 +423,13 @@ module hly_axi_host_bfm
         ar_current = null;
       end
       if (ar_current == null) begin
-        if (ar_queue.size() != 0 && reads_open < int'(max_reads) && !(addr_gap_rate != 0 && pick(
+        if (ar_queue.size() != 0 && reads_issued - reads_retired < int'(max_reads) &&
+            !(addr_gap_rate != 0 && pick(
                 0, 99
             ) < addr_gap_rate)) begin
           ar_current = ar_queue.pop_front();
           reads_open++;
+          reads_issued++;
           o_arid    <= ID_W'(ar_current.id);
           o_araddr  <= ar_current.addr;
           o_arlen   <= ar_current.len;
@@ -499,6 +513,7 @@ module hly_axi_host_bfm
           txn.done = 1'b1;
           open_line_txn = null;
           reads_open--;
+          reads_retired <= reads_retired + 1;
           reads_done++;
         end
       end
@@ -531,6 +546,8 @@ module hly_axi_host_bfm
     open_line_txn = null;
     reads_open    = 0;
     writes_open   = 0;
+    reads_issued  = reads_retired;
+    writes_issued = writes_retired;
   endfunction
 
 endmodule

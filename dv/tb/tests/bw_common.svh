@@ -474,19 +474,23 @@ endfunction
 // Reads of lines never read earlier, `len` + 1 beats of 32 bytes each, one
 // every `gap` cycles or as fast as the queue of `depth` allows. A paced host
 // that falls behind does not catch up.
+//
+// The generators work on the falling edge. The host takes from its queue at
+// the rising edge, and a push in that time step would be taken at that edge
+// or the next, depending on which process the simulator runs first.
 task automatic bw_stream(int h, addr_t first, int len, int stride, int gap, int depth);
   hly_axi_txn txn;
   addr_t addr;
   addr = first;
+  @(negedge clk);
   while (bw_run[h]) begin
-    while (host_queued(h) >= depth && bw_run[h]) @(posedge clk);
+    while (host_queued(h) >= depth && bw_run[h]) @(negedge clk);
     if (!bw_run[h]) break;
     txn = make_burst(1'b0, addr, 8'(len), 3'd5, BURST_INCR, 6'(pick(0, 15)));
     host_push(h, txn);
     bw_txns[h].push_back(txn);
     addr += addr_t'(stride);
-    if (gap > 0) wait_cycles(gap);
-    else @(posedge clk);
+    repeat ((gap > 0) ? gap : 1) @(negedge clk);
   end
 endtask
 
@@ -496,15 +500,16 @@ task automatic bw_column(int h, addr_t first, int slice, int depth);
   addr_t addr;
   longint translated;
   addr = first;
+  @(negedge clk);
   while (bw_run[h]) begin
     translated = hly_model_translate(longint'(addr));
     if (hly_model_slice_of(translated >> 6) == slice) begin
-      while (host_queued(h) >= depth && bw_run[h]) @(posedge clk);
+      while (host_queued(h) >= depth && bw_run[h]) @(negedge clk);
       if (!bw_run[h]) break;
       txn = make_burst(1'b0, addr, 8'd1, 3'd5, BURST_INCR, 6'(pick(0, 15)));
       host_push(h, txn);
       bw_txns[h].push_back(txn);
-      @(posedge clk);
+      @(negedge clk);
     end
     addr += 512;
   end

@@ -2275,11 +2275,13 @@ data writes take one more cycle in which no lookup can issue (section 16.3).
 The issue window lets other partitions' requests and stash writes pass the
 partition's requests whose sets are busy, but not take cycles that the slice
 does not have. In top_bw_isolation_slice, partition A reads at its RATE
-through slice 0. With the stash share of section 16.3 it sends 1,519 lines
-in 15,000 cycles, B's read throughput changes by -0.58% (0.800 to 0.795
-lines per cycle), within the 2% that isolation allows, and the stash port is
-never backpressured, as isolation requires. The following table compares
-these figures with those of the earlier designs of the slice.
+through slice 0. With the stash share of section 16.3 it sends 1,518 lines
+in 15,000 cycles and the stash port is never backpressured, as isolation
+requires, but B's read throughput changes by -2.78% (0.800 to 0.778 lines
+per cycle), which misses the 2% that isolation allows. The following table
+compares these figures with those of the earlier designs of the slice,
+which were measured with a host BFM that could reuse a freed read slot in
+the cycle it was freed.
 
 ==================================================  =======  ========  =====================
 slice                                               A lines  B change  stash stalled (cycles)
@@ -2287,31 +2289,32 @@ slice                                               A lines  B change  stash sta
 first-in, first-out queues, tag write in stage 4    1,283    -15.25%   979
 issue windows, tag write in stage 4                 1,550    -5.67%    2,570
 issue windows, tag write in stage 5                 1,500    +0.59%    2,896
-issue windows, tag write in stage 5, stash share    1,519    -0.58%    0
+issue windows, tag write in stage 5, stash share    1,518    -2.78%    0
 ==================================================  =======  ========  =====================
 
 In top_bw_share_cap, partition A stays in MODE off and reads one line at a
 time into slice 0 from two host ports, beside the same B and stash traffic,
 so only its returned fills can raise its at-cap bit there. The following
 table gives the figures of the 15,000 cycles with A busy, without and with
-the stash share and the count of returned fills.
+the stash share and the count of returned fills. The column without them was
+measured with the earlier host BFM.
 
 ===================================================  ==============  ===========
 figure                                               without share   with share
 ===================================================  ==============  ===========
-A lines sent at memory port 0                        2,177           2,020
-cycles with A at the cap of slice 0                  0               2,764
-most reads of A inside slice 0                       25              26
-B read throughput change against A idle              -6.80%          -26.91%
+A lines sent at memory port 0                        2,177           2,048
+cycles with A at the cap of slice 0                  0               2,763
+most reads of A inside slice 0                       25              27
+B read throughput change against A idle              -6.80%          -27.01%
 stash stalled by the end of the phase (cycles)       3,040           0
 ===================================================  ==============  ===========
 
 Returned fills now hold A at the cap and the stash port is not
-backpressured, but B loses 26.91% of its read throughput where isolation
+backpressured, but B loses 27.01% of its read throughput where isolation
 allows 2%. The cap bounds A's MSHRs, not its share of the slice's issue
 cycles, and in MODE off nothing bounds A's reads in flight, so B's requests
-at slice 0 wait behind higher-priority ops and fills on offer (5,749
-cycles), for port slots (4,861) and for an MSHR (1,363).
+at slice 0 wait behind higher-priority ops and fills on offer (5,707
+cycles), for port slots (4,957) and for an MSHR (1,407).
 
 With the stash share the stash is isolated from a partition whose misses go
 to one slice, whether that partition is regulated or not. Other partitions

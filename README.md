@@ -88,7 +88,7 @@ it. Each test is an entry of dv/tests.list, and a pattern such as `top_maint_*` 
 | Hard read holds at the MSHRs and uncached streams, exemptions, no hold while a commit is pending | implemented and tested             | slice_rd_hold, slice_rd_exempt, host_bw_hold, top_bw_overwrite_held, top_bw_commit_held      |
 | Lowest group for over-budget reads and write-backs in the slice and memory-port arbiters         | implemented and tested             | common_arb, slice_bw_low, mem_port_bw, mem_port_wr_low, mem_port_wr_age, mem_port_rd_order, top_bw_soft, top_bw_ring_writeback |
 | MSHR cap of held and returned fills per partition and slice, at-cap hold at the host ports   | implemented, one case misses (section 5) | slice_at_cap, slice_at_cap_filled, host_bw_hold, top_bw_isolation_slice, top_bw_share_cap |
-| Stash share of a loaded slice: waited stash entries ahead of fills, owed fills, write-back claims of fills, visits and aged host writes | implemented and tested | slice_stash_share, slice_stash_fill_bound, slice_wbb_claim, slice_offer_wait, top_bw_isolation_slice, top_stash2_share, top_stash2_faults |
+| Stash share of a loaded slice: waited stash entries ahead of fills, owed fills, write-back claims of fills, visits and aged host writes | implemented, one case misses (section 5) | slice_stash_share, slice_stash_fill_bound, slice_wbb_claim, slice_offer_wait, top_bw_isolation_slice, top_stash2_share, top_stash2_faults |
 | BW_CTRL registers with refused settings, read and write line counters per partition and port    | implemented and tested             | regs_unit, regs_events, top_regs, top_regs_header, top_bw_unc_narrow, top_bw_*               |
 
 ## 3 Use
@@ -171,12 +171,12 @@ RATE x cycles plus BURST plus 24 lines).
 | rate at 10% (RATE 410, BURST 64), 20,000 cycles                          | 1,959.9 to 2,090.0 lines                 | 2,002 lines at each port (100.0%)                                        | `make test` (top_bw_rate_10pct)    |
 | rate at 50% (RATE 2048, BURST 64), 20,000 cycles                         | 9,798.0 to 10,088.0 lines                | 10,003 lines at each port (100.0%)                                       | `make test` (top_bw_rate_50pct)    |
 | rate at RATE 1, BURST 1, 204,800 cycles (50 refills)                     | 47.0 to 75.0 lines                       | 51 lines at each port (102.0%)                                           | `make test` (top_bw_rate_min)      |
-| isolation, A hard at 10% over every slice, B reading at 40%, stash at target-1 rate | B within 2%, no stash backpressure | B +0.03% (0.800 to 0.800 lines per cycle), TREADY never low with a beat waiting | `make test` (top_bw_isolation) |
-| isolation, A hard at 10% aimed at one slice                              | B within 2%, no stash backpressure       | B -0.58% (0.800 to 0.795), TREADY never low with a beat waiting over 504 bursts | `make test` (top_bw_isolation_slice) |
-| A in MODE off aimed at one slice, its returned fills at the MSHR cap     | B within 2%, no stash backpressure       | B -26.91% (0.800 to 0.585), TREADY never low with a beat waiting, A at the cap in 2,764 of 15,000 cycles (section 5) | `make test` (top_bw_share_cap) |
+| isolation, A hard at 10% over every slice, B reading at 40%, stash at target-1 rate | B within 2%, no stash backpressure | B +0.02% (0.800 to 0.800 lines per cycle), TREADY never low with a beat waiting over 504 bursts | `make test` (top_bw_isolation) |
+| isolation, A hard at 10% aimed at one slice                              | B within 2%, no stash backpressure       | B -2.78% (0.800 to 0.778), missed (section 5); TREADY never low with a beat waiting over 504 bursts | `make test` (top_bw_isolation_slice) |
+| A in MODE off aimed at one slice, its returned fills at the MSHR cap     | B within 2%, no stash backpressure       | B -27.01% (0.800 to 0.584), missed (section 5); TREADY never low with a beat waiting over 504 bursts, A at the cap in 2,763 of 15,000 cycles | `make test` (top_bw_share_cap) |
 | stash at the target-1 rate beside A held at the MSHR cap of one slice and B missing into it | no stash backpressure | TREADY never low with a beat waiting over 337 bursts, every record as the model | `make test` (top_bw_mshr_stash) |
 | soft mode, A alone at 10%                                                | at least 90% of its MODE off throughput  | 100.0%                                                                   | `make test` (top_bw_soft)          |
-| soft mode, A beside B                                                    | A ranked below B                         | B from 0.476 to 0.527 lines per cycle, B's mean latency from 131.4 to 117.7 cycles | `make test` (top_bw_soft) |
+| soft mode, A beside B                                                    | A ranked below B                         | B from 0.476 to 0.527 lines per cycle, B's mean latency from 131.4 to 118.6 cycles | `make test` (top_bw_soft) |
 | isochronous read misses beside a saturated memory port, AR to last R beat | ISO figures lower than without the bit  | mean 110.5 against 171.0 cycles, worst 121 against 183                   | `make test` (top_iso_latency)      |
 
 ### 4.3 Verification
@@ -263,16 +263,16 @@ The following table gives the flops of each unit from the same `make synth` run.
 
 ## 5 Known issues
 
-The following table lists the open issues of this tree. Four entries of dv/tests.list fail, and dv/known_issues.list
+The following table lists the open issues of this tree. Five entries of dv/tests.list fail, and dv/known_issues.list
 names them.
 
 | issue | reason |
 | ----- | ------ |
-| An unregulated partition aimed at one slice slows the others there | In top_bw_share_cap, partition A in MODE off reads one line at a time into slice 0 from two host ports beside partition B at 40% of a port and target-1 stash traffic. A's returned fills raise its at-cap bit at slice 0 in 2,764 of 15,000 cycles and the stash port is never backpressured, but B's read throughput falls by 26.91% against the 2% of isolation. The cap bounds A's MSHRs, not its share of slice 0's issue cycles, and nothing bounds an unregulated partition's reads in flight. With A hard-limited, B stays within its figure (top_bw_isolation_slice, section 4.2; specification section 17.4). |
+| An unregulated partition aimed at one slice slows the others there | In top_bw_share_cap, partition A in MODE off reads one line at a time into slice 0 from two host ports beside partition B at 40% of a port and target-1 stash traffic. A's returned fills raise its at-cap bit at slice 0 in 2,763 of 15,000 cycles and the stash port is never backpressured, but B's read throughput falls by 27.01% against the 2% of isolation. The cap bounds A's MSHRs, not its share of slice 0's issue cycles, and nothing bounds an unregulated partition's reads in flight (specification section 17.4). |
 | Both stash ports with 64-byte bursts every two cycles | In top_stash2_sp2 every ring decision of either port is granted by its third cycle, as the shared decision stage requires (specification section 10.9), but TREADY is low in 699 and 684 cycles over 800 bursts per port, against none with either port alone. At that rate each port's request path carries exactly one line a cycle (a ring line and a record per burst), and the two ports' requests to one slice meet at its stash queue, which takes one a cycle, so a lost cycle is never made up (specification section 10.6, `make test TESTS=top_stash2_sp2`). |
 | Port 1 slowed beside a held port 0 on the test build | In top_stash2_iso_ring and top_stash2_iso_rec, port 1's 1 MiB ring is larger than the test build's 512 KiB cache and spills to memory, and port 1 at 25.6 GB/s is backpressured in about 15% of the 50,000 cycles in which port 0 waits on its full ring or full record ring. Port 1 already stalls before the hold starts. At full size, where the ring stays in the cache, port 1 is never backpressured (top_stash2_iso_ring_full, top_stash2_iso_rec_full, section 4.1). |
 | Crossbar equivalence refused on the routed netlist of release 1.2 | In `make equiv` of the layout run of release 1.2, the crossbar's job was refused: the routed crossbar left o_rsp bits 2093 and 2094 (bits 521 and 522 of the response to host port 3, which host port 3 does not read) without a driver. On the layout of this tree all 16 jobs proved, the crossbar's among them. The RTL still keeps unit outputs that no unit reads, which can let the flow remove a driver again (syn/README.rst section 8). |
-| top_bw_isolation_slice in the Verilator build | In the Verilator build of `make coverage`, B's throughput falls by 2.33% against the 2% limit (-0.58% in the simulator). The two simulators draw different random traffic from the same seed, so the figure of one seed is not a bound. |
+| A hard-limited partition aimed at one slice slows the others there by more than 2% | In top_bw_isolation_slice, partition A hard at 10% reads through slice 0 beside B at 40% of a port and target-1 stash traffic. A sends 1,518 lines (RATE x cycles 1,501.5) and is held at its MSHR cap of slice 0 in 12,135 of 15,000 cycles, and the stash port is never backpressured over 504 bursts, but B's read throughput falls by 2.78% (0.800 to 0.778 lines per cycle) against the 2% of isolation. The Verilator build gives -2.74% on the same entry. The cause in the slice has not been analysed. |
 | Equivalence holds after reset only | Every unit job starts from two cycles of reset. Without it the checker found no relation between the registers of slice 0, whose netlist may power up in states the RTL cannot reach. |
 
 ## 6 Limits and open checks

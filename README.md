@@ -185,9 +185,9 @@ The following table gives the results of the checks of CI, of `make regress` and
 
 | figure                                                                       | target                                                | measured                                                         | make target     |
 | ---------------------------------------------------------------------------- | ----------------------------------------------------- | ---------------------------------------------------------------- | --------------- |
-| self-checking tests passing                                                  | all but the known issues                              | (baac203) 266 of 270 entries; on the 1.2 RTL, 228 of the first 229 entries that ended in one `.ci/run` of commit 6183b72, the one failure top_stash2_sp2 of section 5 (that run was stopped there, before its elaboration, mutant and formal steps) | `make test`     |
+| self-checking tests passing                                                  | all but the known issues                              | (7532ddd) 322 of 327 entries, the 5 known issues of section 5 failing | `make test`     |
 | full-size tests passing                                                      | all                                                   | (1.2) 8 of 8 | `make regress`  |
-| planted test faults killed, proved equivalent or waived                      | at least 80 rows, every row settled, at most 2 waived | (baac203) 149 of 149 rows, 147 killed, 2 waived; the rows added for the stash share and the MSHR cap (M617 to M622) all killed on the 1.2 RTL (160 rows in the table, 6 of them in dv/regress.list) | `make mutants`  |
+| planted test faults killed, proved equivalent or waived                      | at least 80 rows, every row settled, at most 2 waived | (7532ddd) 209 of 210 rows settled, 207 killed, 2 waived; M618 had no passing reference run, as its test had become a known issue, and is killed by slice_stash_share, its test from commit 27f925f (216 rows in the table, 6 of them in dv/regress.list) | `make mutants`  |
 | planted test faults of the regress list                                      | every row settled                                     | (1.2) 6 of 6 rows, 5 killed, 1 proved equivalent | `make regress`  |
 | formal proofs of the tracker, ring pointers, MSHR lists, correction queue, bandwidth bucket and regulator vectors | every task passes          | every task of the tracker, ring pointer, MSHR, bucket and regulator vector jobs passed, the bounded ones to their depth        | `make formal`   |
 | line coverage of rtl/                                                        | 90%                                                   | (1.1) 99.0% (3,827 of 3,864)                                                      | `make coverage` |
@@ -196,10 +196,8 @@ The following table gives the results of the checks of CI, of `make regress` and
 | message model of the slice miss handling                                     | no error                                              | no error, 1,658,065 states in 159 s                                    | `make model`    |
 | pipeline model of the slice, issue windows, stash share, correction queue    | no error within 300 s per plan                        | no error in each of the nine plans, 7,535,055 states in all, the slowest plan 188 s on a loaded machine (doc/slice_model.rst, section 4) | `make model`    |
 
-The figures marked baac203 come from one `.ci/run` of that commit, with an empty HOME on a clean clone, before the
-stash share. A `.ci/run` of commit 6183b72 on a clean clone with an empty HOME was started on a machine that was also
-running the layout and synthesis of release 1.2, and was stopped after 232 test entries, so the CI time and
-processor time were not measured. The rows marked (1.1) come from runs on the RTL of release 1.1 (the `make regress` run of commit 35011ed and
+The figures marked 7532ddd come from one `.ci/run` of that commit, with an empty HOME on a clean clone, which ended
+in `make mutants` on row M618, so its `make formal` step was run on its own in the same clone, where every task passed. The rows marked (1.1) come from runs on the RTL of release 1.1 (the `make regress` run of commit 35011ed and
 the `make coverage` run of commit ff56c2f) and were not run again on the 1.2 RTL. The mutant table gained rows for the
 issue window, the tag-write reservation, the shared decision stage, ring ownership by port, the per-port record path
 and the PORT refusal, and lost the five rows whose line text the changes removed (their faults have new rows).
@@ -306,7 +304,7 @@ The following checks are weaker than the rest of the verification.
 | Record-ring watermark interrupt                     | top_stash_rec_wmark reads INT_CAUSE and o_irq at quiet points only, so the cycle in which the cause is set is not checked at the top. |
 | Two-slice build in the RTL testbench                | top_layout_target2, top_layout_random_1 and top_layout_stash_basic run the RTL of the layout build. The maintenance and stash-target tests pick slices 2 to 7 themselves and run at eight slices only. |
 | Bandwidth regulation                                | Each top_bw_* entry runs one seed and one traffic mix. The overshoot check of every entry allows the specification's BW_OVERSHOOT of 24 lines charged to an empty hard partition, where the runs show at most 8. top_bw_soft checks only that B gains over soft A, because the specification gives no figure for soft mode. The proof of formal/bw takes the number of reads in flight past the hold from the specification, not from the RTL, and the vector proof of formal/bw_vec is bounded to 15 cycles at the shipped widths. The ISO bit of write-backs is checked only for ISO set on a normal line. |
-| CI's time and processor time                        | CI's own run of commit ea822b3, the stash share before the two timing changes, passed in 2,861 s (47.7 minutes). One `.ci/run` of commit baac203 took 21.7 minutes and 120 processor-minutes (116 user, 4.0 system) on an 8-core machine that was also running a synthesis and three full-size simulations, against a budget of about 150. A clean-clone `.ci/run` of the 1.2 tree on two cores of a machine that was also running the layout, a full test run and the proofs was stopped after 211 test entries in 77 minutes, so the processor time of release 1.2 and of this tree was not measured. This tree adds about 60 test entries and 63 mutant rows for trigger capture. A clean-clone `.ci/run` of commit 9bf9361 with an empty HOME on an 8-core machine that was also running the layout, an equivalence run and Verilator builds passed `make lint`, and in `make test` 319 entries passed, the 4 known issues failed, and top_stash2_random_1 and top_stash_random_2 reached their wall-clock limits (900 s and 1,800 s) while still running their second round, after 59.8 minutes and 258 processor-minutes, so `make elab`, `make mutants` and `make formal` were not reached in that run. Run again on this tree beside fewer jobs, top_stash2_random_1 passed in 463 s, and `make elab` and `make formal` passed. `make mutants` was not run on this tree as a whole. |
+| CI's time and processor time                        | CI's own run of commit 265cd0b passed in 3,284 s (54.7 minutes). A clean-clone `.ci/run` of commit 7532ddd with an empty HOME, on an 8-core machine that ran little else, took 50.2 minutes and 349 processor-minutes (341 user, 7.6 system) for lint, tests, elaboration and mutants, against a budget of about 150, so the budget is not met, and on two cores the run would not end within CI's 120 minutes. The test entries take about 310 minutes of simulation in all, the longest top_stash_random_2 (1,628 s) and top_stash_random_3 (1,084 s), and the mutant rows about 28. |
 | Equivalence of the layout's top                     | The top's proof ties unit input bits that no cell reads and the routed top leaves undriven (three bits of the ring manager's i_win_active on this tree's layout, two response bits of host port 3 and one such bit on that of release 1.2), and 60 unit output bits that no reader uses keep the floorplan's dead-logic removal skipped (syn/README.rst). Narrowing those ports in the RTL would remove both. |
 | Layout of this tree                                 | The layout figures come from one `make pnr` of commit df043e0, whose final report step was run again with the report script of commit d82699d, which times the inputs against their budget (section 4.4). `make pnr` of the final commit has not been run as one call. |
 | Issue window and tag write stage                    | The slice tests check the order and data rules of the window by their effects at the slice's ports and by assertions in the RTL. The pipeline model of `make model` has windows of two entries per class, the tag write in stage 5 and the stash share with both write-back claims, but no maintenance or scrub visit, no aging in the host and stash arbiter, and never reaches a write stopped by a claim or the condition of the slot hold (doc/slice_model.rst, section 5). |
@@ -334,12 +332,14 @@ In this tree an uncached WRAP write inside one line writes every beat up to an e
 5.3, top_unc_wrap_wlast). Every assertion that reads an earlier cycle is held off in the cycle after a reset of any
 length (top_reset_*, top_reset_sweep*, the *_r1 entries), and the MSHR unit's at-cap checks sample each partition's
 own counts in the Verilator build too (top_bw_cap_fills). `make synth` fails on negative setup slack, and `make pnr`
-on negative setup or hold slack at either corner, on unrouted nets and on routing DRC violations. Its full-size `make synth` meets 450 MHz
-(section 4.4). Its layout build routes every net with no DRC violation and meets setup and hold at WC and BC, with
-the clock tree's skew bounded at 60 ps and the inputs' hold repaired with a reserve of 30 ps over their budget
-(syn/README.rst section 2). `make equiv` proves all 16 jobs on its routed netlist, and its eight `make gls` tests pass, each log matching its RTL
-run. Coverage and the
-rest of `make regress` have not been run on it, so release 1.3 is not closed.
+on negative setup or hold slack at either corner, on unrouted nets and on routing DRC violations. Its full-size
+`make synth` meets 450 MHz (section 4.4). Its layout build routes every net with no DRC violation and meets setup and
+hold at WC and BC, with the clock tree's skew bounded at 60 ps and the inputs' hold repaired with a reserve of 30 ps
+over their budget (syn/README.rst section 2). `make equiv` proves all 16 jobs on its routed netlist, and its eight
+`make gls` tests pass, each log matching its RTL run. The host BFM and the bandwidth tests' read generators change
+their state away from the sampling edge, so the simulator and the Verilator build send the same traffic, and with
+that top_bw_isolation_slice misses the 2% isolation figure (section 5). Release 1.3 is not closed: that figure and
+CI's processor time (section 6) are missed, and coverage and the rest of `make regress` have not been run on it.
 
 Release 1.2 is the RTL of commit 304525d. Over release 1.1 it adds the slice issue window of four entries per class
 with the tag write in stage 5 (specification section 16.3), the second stash port with its own channels and record

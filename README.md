@@ -187,7 +187,7 @@ The following table gives the results of the checks of CI, of `make regress` and
 | ---------------------------------------------------------------------------- | ----------------------------------------------------- | ---------------------------------------------------------------- | --------------- |
 | self-checking tests passing                                                  | all but the known issues                              | (7532ddd) 322 of 327 entries, the 5 known issues of section 5 failing | `make test`     |
 | full-size tests passing                                                      | all                                                   | (1.2) 8 of 8 | `make regress`  |
-| planted test faults killed, proved equivalent or waived                      | at least 80 rows, every row settled, at most 2 waived | (7532ddd) 209 of 210 rows settled, 207 killed, 2 waived; M618 had no passing reference run, as its test had become a known issue, and is killed by slice_stash_share, its test from commit 27f925f (216 rows in the table, 6 of them in dv/regress.list) | `make mutants`  |
+| planted test faults killed, proved equivalent or waived                      | at least 80 rows, every row settled, at most 2 waived | (306f817) 210 of 210 rows settled, 208 killed, 2 waived, in one `make mutants` of the clean clone after the `.ci/run` of 7532ddd, which had stopped on M618 because that row's test had become a known issue (its test is slice_stash_share from commit 27f925f); 216 rows in the table, 6 of them in dv/regress.list | `make mutants`  |
 | planted test faults of the regress list                                      | every row settled                                     | (1.2) 6 of 6 rows, 5 killed, 1 proved equivalent | `make regress`  |
 | formal proofs of the tracker, ring pointers, MSHR lists, correction queue, bandwidth bucket and regulator vectors | every task passes          | every task of the tracker, ring pointer, MSHR, bucket and regulator vector jobs passed, the bounded ones to their depth        | `make formal`   |
 | line coverage of rtl/                                                        | 90%                                                   | (1.1) 99.0% (3,827 of 3,864)                                                      | `make coverage` |

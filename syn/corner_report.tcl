@@ -10,10 +10,12 @@ set report_path $::env(REPORTS_DIR)/6_corners.rpt
 
 # Hold repair timed the inputs 30 ps harder than their budget
 # (port_reference.tcl). The figures here time them against the budget itself,
-# a minimum delay of 0 from the same reference flop.
-set input_min 0
-set sdc       [open $::env(RESULTS_DIR)/6_1_fill.sdc]
-set inputs    0
+# a minimum delay of 0 from the same reference flop. The constraints hold one
+# line for each input bit, and every one must be found.
+set port_inputs [delete_from_list [all_inputs] [get_ports i_clk]]
+set input_min   0
+set sdc         [open $::env(RESULTS_DIR)/6_1_fill.sdc]
+set inputs      0
 foreach line [split [read $sdc] "\n"] {
   if {[regexp {^set_input_delay -?[0-9.]+ (.* -min .*)$} $line -> rest]} {
     eval set_input_delay $input_min [string map {" -add_delay" ""} $rest]
@@ -21,8 +23,8 @@ foreach line [split [read $sdc] "\n"] {
   }
 }
 close $sdc
-if {$inputs == 0} {
-  error "no minimum input delay in 6_1_fill.sdc"
+if {$inputs != [llength $port_inputs]} {
+  error "6_1_fill.sdc gives $inputs minimum input delays for [llength $port_inputs] inputs"
 }
 
 set report [open $report_path w]
@@ -53,7 +55,6 @@ close $report
 
 # The port paths show the far side's clock at each corner, which must be the
 # propagated arrival at the port's reference flop
-set port_inputs [delete_from_list [all_inputs] [get_ports i_clk]]
 foreach corner $::env(CORNERS) {
   foreach {kind delay} {setup max hold min} {
     foreach {name ends} [list design {} input [list -from $port_inputs] \
